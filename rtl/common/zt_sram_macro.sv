@@ -1,0 +1,57 @@
+// =============================================================================
+// zt_sram_macro.sv : binding of one SG13G2 1P SRAM macro
+// =============================================================================
+
+module zt_sram_macro #(
+  parameter int DEPTH = 2048,
+  parameter int WIDTH = 64,
+  parameter int ADDR_W = $clog2(DEPTH)
+) (
+  input  logic              i_clk,
+  input  logic              i_en,
+  input  logic              i_we,
+  input  logic [ADDR_W-1:0] i_addr,
+  input  logic [WIDTH-1:0]  i_wdata,
+  input  logic [WIDTH-1:0]  i_wmask,
+  output logic [WIDTH-1:0]  o_rdata
+);
+
+  // BIST port held idle, read delay at its default
+  `define ZT_SRAM_PORTS \
+      .A_CLK       (i_clk), \
+      .A_MEN       (i_en), \
+      .A_WEN       (i_en & i_we), \
+      .A_REN       (i_en & ~i_we), \
+      .A_ADDR      (i_addr), \
+      .A_DIN       (i_wdata), \
+      .A_DLY       (1'b1), \
+      .A_DOUT      (o_rdata), \
+      .A_BM        (i_wmask), \
+      .A_BIST_CLK  (1'b0), \
+      .A_BIST_EN   (1'b0), \
+      .A_BIST_MEN  (1'b0), \
+      .A_BIST_WEN  (1'b0), \
+      .A_BIST_REN  (1'b0), \
+      .A_BIST_ADDR ('0), \
+      .A_BIST_DIN  ('0), \
+      .A_BIST_BM   ('0)
+
+  if (DEPTH == 4096 && WIDTH == 16) begin : g_4096x16
+    RM_IHPSG13_1P_4096x16_c3_bm_bist u_sram (`ZT_SRAM_PORTS);
+  end else if (DEPTH == 2048 && WIDTH == 64) begin : g_2048x64
+    RM_IHPSG13_1P_2048x64_c2_bm_bist u_sram (`ZT_SRAM_PORTS);
+  end else if (DEPTH == 1024 && WIDTH == 64) begin : g_1024x64
+    RM_IHPSG13_1P_1024x64_c2_bm_bist u_sram (`ZT_SRAM_PORTS);
+  end else if (DEPTH == 512 && WIDTH == 64) begin : g_512x64
+    RM_IHPSG13_1P_512x64_c2_bm_bist u_sram (`ZT_SRAM_PORTS);
+  end else if (DEPTH == 256 && WIDTH == 64) begin : g_256x64
+    RM_IHPSG13_1P_256x64_c2_bm_bist u_sram (`ZT_SRAM_PORTS);
+  end else if (DEPTH == 64 && WIDTH == 64) begin : g_64x64
+    RM_IHPSG13_1P_64x64_c2_bm_bist u_sram (`ZT_SRAM_PORTS);
+  end else begin : g_none
+    $error("zt_sram_macro: no macro of %0d x %0d", DEPTH, WIDTH);
+  end
+
+  `undef ZT_SRAM_PORTS
+
+endmodule
