@@ -1,0 +1,299 @@
+// =============================================================================
+// zt_mac_rx_core.sv : receive beats and SFD stamps in the core domain
+// =============================================================================
+
+module zt_mac_rx_core
+  import zt_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Configuration and status
+    input port_cfg_t i_cfg,
+    input logic      i_core_ready,
+    input timebus_t  i_timebus,
+
+    // FIFO read side
+    input  logic     i_fifo_valid,
+    input  rx_beat_t i_fifo_beat,
+    input  logic     i_fifo_sfd_hi,
+    input  logic     i_fifo_busy,
+    output logic     o_fifo_pop,
+
+    // SFD toggle from the receive domain
+    input logic i_sfd_toggle,
+
+    // Core
+    output rx_beat_t  o_rx_beat,
+    output rx_stamp_t o_rx_stamp,
+    output port_evt_t o_evt
+);
+
+  // Mean time from the SFD sampling edge to the reported core cycle, in ns.
+  // One receive cycle to the toggle flop, one core cycle through the
+  // synchronizer, and half of the 8 ns sampling grid.
+  localparam int SYNC_LAT_NS = 36;
+
+  localparam int ADJ_W = 18;
+  localparam int DIFF_W = NS_W + 1;
+
+  // ===========================================================================
+  // Stamp synchronizer
+  // ===========================================================================
+
+  logic seen;
+  logic fell;
+
+  zt_sync_stamp u_sync_stamp (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_toggle(i_sfd_toggle),
+      .o_seen  (seen),
+      .o_fell  (fell)
+  );
+
+  // ===========================================================================
+  // Latency constants
+  // ===========================================================================
+
+  // Subtrahend for lane 0 is the latency plus 8 ns if the falling edge saw
+  // the toggle first. Lane 1 refers 8 ns later, so its subtrahend is 8 less.
+  logic [ADJ_W-1:0] lat_lo_r;
+  logic [ADJ_W-1:0] lat_mid_r;
+  logic [ADJ_W-1:0] lat_hi_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lat_lo_r  <= '0;
+      lat_mid_r <= '0;
+      lat_hi_r  <= '0;
+    end else begin
+      lat_lo_r  <= ADJ_W'(i_cfg.rx_phy_lat) + ADJ_W'(SYNC_LAT_NS - LANE_NS);
+      lat_mid_r <= ADJ_W'(i_cfg.rx_phy_lat) + ADJ_W'(SYNC_LAT_NS);
+      lat_hi_r  <= ADJ_W'(i_cfg.rx_phy_lat) + ADJ_W'(SYNC_LAT_NS + LANE_NS);
+    end
+  end
+
+  // ===========================================================================
+  // Stamp capture
+  // ===========================================================================
+
+  logic [   ADJ_W-1:0] sub_lane0;
+  logic [   ADJ_W-1:0] sub_lane1;
+  logic [  DIFF_W-1:0] rc_diff0_nxt;
+  logic [  DIFF_W-1:0] rc_diff1_nxt;
+  logic [  DIFF_W-1:0] tod_diff0_nxt;
+  logic [  DIFF_W-1:0] tod_diff1_nxt;
+
+  logic [   SEC_W-1:0] rc_sec_r;
+  logic [   SUB_W-1:0] rc_sub_r;
+  logic [  DIFF_W-1:0] rc_diff0_r;
+  logic [  DIFF_W-1:0] rc_diff1_r;
+  logic [   SEC_W-1:0] tod_sec_r;
+  logic [   SUB_W-1:0] tod_sub_r;
+  logic [  DIFF_W-1:0] tod_diff0_r;
+  logic [  DIFF_W-1:0] tod_diff1_r;
+  logic [RR_ACC_W-1:0] rr_acc_r;
+  logic                accept_r;
+
+  assign sub_lane0 = fell ? lat_hi_r : lat_mid_r;
+  assign sub_lane1 = fell ? lat_mid_r : lat_lo_r;
+
+  assign rc_diff0_nxt = DIFF_W'(i_timebus.rc.ns) - DIFF_W'(sub_lane0);
+  assign rc_diff1_nxt = DIFF_W'(i_timebus.rc.ns) - DIFF_W'(sub_lane1);
+  assign tod_diff0_nxt = DIFF_W'(i_timebus.tod.ns) - DIFF_W'(sub_lane0);
+  assign tod_diff1_nxt = DIFF_W'(i_timebus.tod.ns) - DIFF_W'(sub_lane1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      accept_r <= 1'b0;
+    end else if (seen) begin
+      accept_r <= i_core_ready && i_cfg.rx_en;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (seen) begin
+      rc_sec_r    <= i_timebus.rc.sec;
+      rc_sub_r    <= i_timebus.rc.frac[FRAC_W-1-:SUB_W];
+      rc_diff0_r  <= rc_diff0_nxt;
+      rc_diff1_r  <= rc_diff1_nxt;
+      tod_sec_r   <= i_timebus.tod.sec;
+      tod_sub_r   <= i_timebus.tod.frac[FRAC_W-1-:SUB_W];
+      tod_diff0_r <= tod_diff0_nxt;
+      tod_diff1_r <= tod_diff1_nxt;
+      rr_acc_r    <= i_timebus.rr_acc;
+    end
+  end
+
+  // ===========================================================================
+  // Lane select and wrap
+  // ===========================================================================
+
+  function automatic stamp_t wrap_stamp(input logic [SEC_W-1:0] sec, input logic [SUB_W-1:0] sub,
+                                        input logic [DIFF_W-1:0] diff);
+    stamp_t value;
+    value.sub = sub;
+    if (diff[DIFF_W-1]) begin
+      value.ns  = NS_W'(diff + DIFF_W'(NS_PER_SEC));
+      value.sec = sec - SEC_W'(1);
+    end else begin
+      value.ns  = NS_W'(diff);
+      value.sec = sec;
+    end
+    return value;
+  endfunction
+
+  stamp_t rc_stamp;
+  stamp_t tod_stamp;
+
+  assign rc_stamp  = wrap_stamp(rc_sec_r, rc_sub_r, i_fifo_sfd_hi ? rc_diff1_r : rc_diff0_r);
+  assign tod_stamp = wrap_stamp(tod_sec_r, tod_sub_r, i_fifo_sfd_hi ? tod_diff1_r : tod_diff0_r);
+
+  // ===========================================================================
+  // Beat delivery
+  // ===========================================================================
+
+  logic      pop;
+  logic      deliver;
+  logic      in_frame_r;
+  logic      in_frame_nxt;
+  logic      pass_r;
+  logic      pass_nxt;
+  logic      cut;
+  rx_beat_t  beat_nxt;
+  rx_stamp_t stamp_nxt;
+  port_evt_t evt_nxt;
+
+  assign pop        = i_fifo_valid;
+  assign o_fifo_pop = pop;
+
+  // A frame passes if its SFD was seen while the core was ready and the port
+  // enabled. The choice holds until its eof.
+  assign deliver    = pop && (i_fifo_beat.sof ? accept_r : pass_r);
+
+  // The write side was reset in mid-frame, so end the frame here
+  assign cut        = i_fifo_busy && in_frame_r;
+
+  always_comb begin
+    in_frame_nxt = in_frame_r;
+    pass_nxt     = pass_r;
+    beat_nxt     = '0;
+    stamp_nxt    = '0;
+    evt_nxt      = '0;
+
+    if (cut) begin
+      beat_nxt.valid    = 1'b1;
+      beat_nxt.eof      = 1'b1;
+      beat_nxt.hi_valid = 1'b0;
+      beat_nxt.err      = FERR_RESET;
+      evt_nxt.rx_reset  = 1'b1;
+      in_frame_nxt      = 1'b0;
+      pass_nxt          = 1'b0;
+    end else if (pop) begin
+      if (i_fifo_beat.sof) begin
+        pass_nxt = accept_r && !i_fifo_beat.eof;
+      end else if (i_fifo_beat.eof) begin
+        pass_nxt = 1'b0;
+      end
+      in_frame_nxt = pass_nxt;
+
+      if (deliver) begin
+        beat_nxt       = i_fifo_beat;
+        beat_nxt.valid = 1'b1;
+        if (i_fifo_beat.sof) begin
+          stamp_nxt.valid  = 1'b1;
+          stamp_nxt.rc     = rc_stamp;
+          stamp_nxt.tod    = tod_stamp;
+          stamp_nxt.rr_acc = rr_acc_r;
+        end
+        if (i_fifo_beat.eof) begin
+          evt_nxt.rx_frame  = (i_fifo_beat.err == FERR_NONE);
+          evt_nxt.rx_fcs    = (i_fifo_beat.err == FERR_FCS);
+          evt_nxt.rx_runt   = (i_fifo_beat.err == FERR_RUNT);
+          evt_nxt.rx_jabber = (i_fifo_beat.err == FERR_JABBER);
+          evt_nxt.rx_phy    = (i_fifo_beat.err == FERR_PHY);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_frame_r <= 1'b0;
+      pass_r     <= 1'b0;
+      o_rx_beat  <= '0;
+      o_rx_stamp <= '0;
+      o_evt      <= '0;
+    end else begin
+      in_frame_r <= in_frame_nxt;
+      pass_r     <= pass_nxt;
+      o_rx_beat  <= beat_nxt;
+      o_rx_stamp <= stamp_nxt;
+      o_evt      <= evt_nxt;
+    end
+  end
+
+  // ===========================================================================
+  // Unused configuration
+  // ===========================================================================
+
+  logic unused;
+  assign unused = ^{i_cfg.tx_en, i_cfg.learn_en, i_cfg.max_len, i_cfg.pvid, i_cfg.def_tc,
+                    i_cfg.ptp_tc, i_cfg.flood_mask, i_cfg.tx_phy_lat, i_cfg.link_delay,
+                    i_timebus.rc.frac[FRAC_W-SUB_W-1:0], i_timebus.tod.frac[FRAC_W-SUB_W-1:0],
+                    i_timebus.addend, i_timebus.tod_set, i_fifo_beat.valid};
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_sof_outside_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_rx_beat.valid && o_rx_beat.sof) |-> !$past(
+      in_frame_r
+  ));
+
+  a_body_inside_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_rx_beat.valid && !o_rx_beat.sof) |-> $past(
+      in_frame_r
+  ));
+
+  a_stamp_with_sof :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rx_stamp.valid == (o_rx_beat.valid && o_rx_beat.sof));
+
+  a_half_only_eof :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_rx_beat.valid && !o_rx_beat.hi_valid) |-> o_rx_beat.eof);
+
+  a_err_only_eof :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_rx_beat.valid && !o_rx_beat.eof) |-> o_rx_beat.err == FERR_NONE);
+
+  // Every popped beat belongs to a frame whose sof was popped, whether the
+  // frame passes or not
+  logic open_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_fifo_busy) begin
+      open_r <= 1'b0;
+    end else if (pop) begin
+      open_r <= !i_fifo_beat.eof;
+    end
+  end
+
+  a_pop_sof_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (pop && i_fifo_beat.sof) |-> !open_r);
+
+  a_pop_body_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (pop && !i_fifo_beat.sof) |-> open_r);
+
+  // The capture registers load at the end of the cycle that sees the toggle
+  a_stamp_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) seen |-> !(pop && i_fifo_beat.sof));
+`endif
+
+endmodule
