@@ -1,0 +1,892 @@
+// =============================================================================
+// tb_zt_csr.sv : unit testbench of the register block
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_zt_csr;
+  import zt_pkg::*;
+
+  // ===========================================================================
+  // Clock, reset and DUT
+  // ===========================================================================
+
+  localparam int CLK_HALF = 8;
+  localparam int WATCHDOG = 400_000;
+
+  logic                       clk = 1'b0;
+  logic                       rst_n = 1'b0;
+  logic                       psel = 1'b0;
+  logic                       penable = 1'b0;
+  logic                       pwrite = 1'b0;
+  logic      [          15:0] paddr = '0;
+  logic      [          31:0] pwdata = '0;
+  logic      [           3:0] pstrb = '0;
+  logic                       pready;
+  logic      [          31:0] prdata;
+  logic                       pslverr;
+  logic                       core_ready = 1'b0;
+  timebus_t                   timebus = '0;
+  rx_stamp_t [           1:0] capture = '0;
+  port_cfg_t [NUM_BPORTS-1:0] port_cfg;
+  tc_cfg_t                    tc_cfg;
+  fdb_cfg_t                   fdb_cfg;
+  qcfg_t     [  NUM_QUEUES:0] qcfg;
+  tod_cfg_t                   tod_cfg;
+  tod_cmd_t                   tod_cmd;
+  tbl_req_t                   tbl_req;
+  tbl_rsp_t                   fdb_rsp = '0;
+  port_evt_t [NUM_BPORTS-1:0] port_evt = '0;
+  glob_evt_t                  glob_evt = '0;
+  host_ts_t  [ NUM_PORTS-1:0] host_ts = '0;
+  logic                       irq;
+
+  always #(CLK_HALF) clk = ~clk;
+
+  zt_csr u_dut (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_psel        (psel),
+      .i_penable     (penable),
+      .i_pwrite      (pwrite),
+      .i_paddr       (paddr),
+      .i_pwdata      (pwdata),
+      .i_pstrb       (pstrb),
+      .i_pprot       (3'b000),
+      .o_pready      (pready),
+      .o_prdata      (prdata),
+      .o_pslverr     (pslverr),
+      .i_core_ready  (core_ready),
+      .i_timebus     (timebus),
+      .i_capture     (capture),
+      .o_port_cfg    (port_cfg),
+      .o_tc_cfg      (tc_cfg),
+      .o_fdb_cfg     (fdb_cfg),
+      .o_qcfg        (qcfg),
+      .o_tod_cfg     (tod_cfg),
+      .o_tod_cmd     (tod_cmd),
+      .o_tbl_req     (tbl_req),
+      .i_fdb_tbl_rsp (fdb_rsp),
+      .i_gcl_tbl_rsp ('0),
+      .i_corr_tbl_rsp('0),
+      .i_port_evt    (port_evt),
+      .i_glob_evt    (glob_evt),
+      .i_host_ts     (host_ts),
+      .o_irq         (irq)
+  );
+
+  int cycle = 0;
+  int errors = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $display("ERROR watchdog at cycle %0d", cycle);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  function automatic void check(bit ok, string what);
+    if (!ok) begin
+      errors++;
+      if (errors <= 30) begin
+        $display("[%0d] ERROR %s", cycle, what);
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // Register table, typed from the register map
+  // ===========================================================================
+
+  typedef struct {
+    logic [15:0] addr;
+    logic [31:0] reset;
+    logic [31:0] rw_mask;
+  } reg_t;
+
+  reg_t regs  [$];
+  bit   mapped[logic [15:0]];
+
+  function automatic void add_reg(logic [15:0] addr, logic [31:0] reset, logic [31:0] rw_mask);
+    reg_t r;
+    r.addr    = addr;
+    r.reset   = reset;
+    r.rw_mask = rw_mask;
+    regs.push_back(r);
+    mapped[addr] = 1'b1;
+  endfunction
+
+  // Registers with side effects are mapped but kept out of the plain table
+  function automatic void add_special(logic [15:0] addr);
+    mapped[addr] = 1'b1;
+  endfunction
+
+  function automatic void build_table();
+    add_reg(16'h0000, 32'h5A54_0001, 32'h0000_0000);
+    add_reg(16'h0004, 32'h0000_0000, 32'h0000_0001);
+    add_special(16'h0008);
+    add_special(16'h000C);
+    add_reg(16'h0010, 32'h0000_0000, 32'h0000_0007);
+    add_reg(16'h0014, 32'h3B9A_CA00, 32'hFFFF_FFFF);
+    add_reg(16'h0020, 32'h0000_0000, 32'h0000_0003);
+    add_reg(16'h0024, 32'h0000_0000, 32'h0000_003F);
+    add_reg(16'h0028, 32'h0000_0000, 32'hFFFF_FFFF);
+    for (int a = 16'h0100; a <= 16'h0114; a += 4) add_special(16'(a));
+    add_reg(16'h0118, 32'h0000_0000, 32'h3FFF_FFFF);
+    add_reg(16'h011C, 32'h0000_0000, 32'hFFFF_FFFF);
+    add_reg(16'h0120, 32'h0000_0000, 32'h0000_FFFF);
+    add_special(16'h0124);
+    add_reg(16'h0128, 32'h0000_0010, 32'h0000_00FF);
+    add_reg(16'h012C, 32'h0000_0000, 32'hFFFF_FFFF);
+    add_reg(16'h0130, 32'h0000_0000, 32'hFFFF_FFFF);
+    add_reg(16'h0134, 32'h000F_4240, 32'hFFFF_FFFF);
+    for (int a = 16'h0138; a <= 16'h014C; a += 4) add_reg(16'(a), 32'h0, 32'h0);
+    for (int a = 16'h0180; a <= 16'h0190; a += 4) add_special(16'(a));
+    add_special(16'h0200);
+    add_reg(16'h0204, 32'h0000_0000, 32'hFFFF_FFFF);
+    add_reg(16'h0208, 32'h0000_0000, 32'h0FFF_FFFF);
+    add_reg(16'h020C, 32'h0000_0000, 32'hFF07_01FF);
+    add_reg(16'h0210, 32'h0000_0000, 32'h0000_0FFF);
+    for (int i = 0; i < 4; i++) add_special(16'(16'h0300 + 4 * i));
+    for (int q = 0; q <= 64; q++) add_reg(16'(16'h0400 + 4 * q), 32'h07FF_0000, 32'h0FFF_0FFF);
+    for (int p = 0; p <= 8; p++) begin
+      logic [15:0] base;
+      base = 16'(16'h1000 + 16'h100 * p);
+      add_reg(base + 16'h00, 32'h0000_0007, 32'h0000_0007);
+      add_reg(base + 16'h04, 32'd2000, 32'h0000_07FF);
+      add_reg(base + 16'h08, 32'h0000_0001, 32'h0007_0FFF);
+      add_reg(base + 16'h0C, 32'h0000_0007, 32'h0000_0007);
+      add_reg(base + 16'h10, 32'h0000_00FF, 32'h0000_01FF);
+      add_reg(base + 16'h14, 32'h0000_0000, 32'h0000_FFFF);
+      add_reg(base + 16'h18, 32'h0000_0000, 32'h0000_FFFF);
+      add_reg(base + 16'h1C, 32'h0000_0000, 32'hFFFF_FFFF);
+      for (int i = 0; i < 16; i++) add_special(base + 16'(16'h40 + 4 * i));
+    end
+  endfunction
+
+  // ===========================================================================
+  // APB master, driven and sampled at the falling edge
+  // ===========================================================================
+
+  int last_wait;
+
+  task automatic apb(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+                     input logic [3:0] strb, output logic [31:0] rdata, output bit err);
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = wdata;
+    pstrb   = write ? strb : 4'b0000;
+    @(negedge clk);
+    penable   = 1'b1;
+    last_wait = 0;
+    #1;
+    while (!pready) begin
+      @(negedge clk);
+      #1;
+      last_wait++;
+    end
+    rdata = prdata;
+    err   = pslverr;
+    @(posedge clk);
+    #1;
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic wr(input logic [15:0] addr, input logic [31:0] data,
+                    input logic [3:0] strb = 4'hF);
+    logic [31:0] unused;
+    bit err;
+    apb(1'b1, addr, data, strb, unused, err);
+    check(err == !mapped.exists(addr), $sformatf("write %h pslverr %0d", addr, err));
+  endtask
+
+  task automatic rd(input logic [15:0] addr, output logic [31:0] data);
+    bit err;
+    apb(1'b0, addr, '0, '0, data, err);
+    check(err == !mapped.exists(addr), $sformatf("read %h pslverr %0d", addr, err));
+  endtask
+
+  task automatic rd_check(input logic [15:0] addr, input logic [31:0] expect_value, string what);
+    logic [31:0] data;
+    rd(addr, data);
+    check(data === expect_value, $sformatf(
+          "%s: read %h = %h, expected %h", what, addr, data, expect_value));
+  endtask
+
+  // ===========================================================================
+  // Time bus and captures
+  // ===========================================================================
+
+  always @(negedge clk) begin
+    timebus.tod.ns  <= 30'((cycle * 16) % 1_000_000_000);
+    timebus.tod.sec <= 48'h1234_0000_0000 + 48'(cycle / 5);
+    timebus.rc.ns   <= 30'((cycle * 16 + 7) % 1_000_000_000);
+    timebus.rc.sec  <= 48'h0000_8765_0000 + 48'(cycle / 3);
+  end
+
+  // ===========================================================================
+  // Event models
+  // ===========================================================================
+
+  int unsigned model_port_cnt [NUM_BPORTS] [16];
+  int unsigned model_glob_cnt [         4];
+  int          evt_pct = 0;
+  bit          evt_all = 1'b0;
+
+  always @(negedge clk) begin
+    port_evt_t [NUM_BPORTS-1:0] pe;
+    glob_evt_t                  ge;
+    for (int p = 0; p < NUM_BPORTS; p++) begin
+      pe[p] = evt_all ? '1 : ($urandom_range(99) < evt_pct) ? port_evt_t'($urandom) : '0;
+    end
+    ge = evt_all ? '1 : ($urandom_range(99) < evt_pct) ? glob_evt_t'($urandom) : '0;
+    port_evt <= pe;
+    glob_evt <= ge;
+  end
+
+  // Counter i is field i of the record, rx_frame first
+  function automatic logic [15:0] port_fields(port_evt_t e);
+    return {
+      e.ts_miss,
+      e.ptp_discarded,
+      e.ptp_uncorrected,
+      e.ptp_corrected,
+      e.tx_trunc,
+      e.tx_underrun,
+      e.tx_bad_fcs,
+      e.tx_frame,
+      e.drop_dest,
+      e.drop_no_cell,
+      e.rx_reset,
+      e.rx_phy,
+      e.rx_jabber,
+      e.rx_runt,
+      e.rx_fcs,
+      e.rx_frame
+    };
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (model_port_cnt[p, i]) model_port_cnt[p][i] = 0;
+      foreach (model_glob_cnt[i]) model_glob_cnt[i] = 0;
+    end else begin
+      for (int p = 0; p < NUM_BPORTS; p++) begin
+        logic [15:0] f;
+        f = port_fields(port_evt[p]);
+        for (int i = 0; i < 16; i++) model_port_cnt[p][i] += f[i];
+      end
+      model_glob_cnt[0] += glob_evt.learn_refused;
+      model_glob_cnt[1] += glob_evt.learn_new;
+      model_glob_cnt[2] += glob_evt.age_removed;
+      model_glob_cnt[3] += glob_evt.ts_set_full;
+    end
+  end
+
+  // ===========================================================================
+  // Timestamp FIFO model
+  // ===========================================================================
+
+  host_ts_t model_tsf   [$];
+  bit       model_ovf;
+  int       ts_pct = 0;
+  int       ts_lost = 0;
+
+  always @(negedge clk) begin
+    host_ts_t [NUM_PORTS-1:0] ts;
+    for (int k = 0; k < NUM_PORTS; k++) begin
+      ts[k]       = '0;
+      ts[k].valid = $urandom_range(99) < ts_pct;
+      if (ts[k].valid) begin
+        ts[k].port = 4'(k);
+        ts[k].tag  = 8'($urandom);
+        ts[k].sec  = {16'($urandom), 32'($urandom)};
+        ts[k].ns   = 30'($urandom_range(0, 999_999_999));
+      end
+    end
+    host_ts <= ts;
+  end
+
+  always @(posedge clk) begin
+    bit lost;
+    if (!rst_n) begin
+      model_tsf.delete();
+      model_ovf = 1'b0;
+    end else begin
+      if (psel && penable && !pwrite && paddr == 16'h0190 && model_tsf.size() != 0) begin
+        void'(model_tsf.pop_front());
+      end
+      if (psel && penable && !pwrite && paddr == 16'h0180) begin
+        model_ovf = 1'b0;
+      end
+      lost = 1'b0;
+      for (int k = 0; k < NUM_PORTS; k++) begin
+        if (host_ts[k].valid) begin
+          if (model_tsf.size() < 16) model_tsf.push_back(host_ts[k]);
+          else lost = 1'b1;
+        end
+      end
+      if (lost) begin
+        model_ovf = 1'b1;
+        ts_lost++;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Forwarding table stand-in
+  // ===========================================================================
+
+  typedef struct {
+    logic [8:0] mask;
+    logic       is_static;
+    logic       sh_valid;
+    logic [7:0] sh;
+  } fdb_entry_t;
+
+  fdb_entry_t fdb_model          [logic [59:0]];
+  int         fdb_delay_max = 20;
+  tbl_req_t   seen_req;
+  int         seen_reqs = 0;
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (rst_n && tbl_req.valid) begin
+        int       delay;
+        tbl_rsp_t rsp;
+        seen_req = tbl_req;
+        seen_reqs++;
+        check(tbl_req.sel == TBL_FDB, "table request sel");
+        delay = $urandom_range(0, fdb_delay_max);
+        repeat (delay) @(negedge clk);
+        rsp = fdb_answer(tbl_req);
+        @(negedge clk);
+        fdb_rsp = rsp;
+        @(negedge clk);
+        fdb_rsp = '0;
+        @(posedge clk);
+      end
+    end
+  end
+
+  function automatic tbl_rsp_t fdb_answer(tbl_req_t req);
+    tbl_rsp_t rsp;
+    logic [59:0] key;
+    fdb_entry_t e;
+    rsp      = '0;
+    rsp.done = 1'b1;
+    key      = req.wdata[59:0];
+    case (req.addr[2:0])
+      3'd1: begin
+        // An all-ones address stands for a full set
+        if (req.wdata[47:0] == '1) begin
+          rsp.err = 1'b1;
+        end else begin
+          e.mask         = req.wdata[68:60];
+          e.is_static    = 1'b1;
+          e.sh_valid     = req.wdata[71];
+          e.sh           = req.wdata[79:72];
+          fdb_model[key] = e;
+        end
+      end
+      3'd2, 3'd3: begin
+        if (fdb_model.exists(key)) begin
+          e = fdb_model[key];
+          rsp.rdata[59:0]  = key;
+          rsp.rdata[68:60] = e.mask;
+          rsp.rdata[69]    = e.is_static;
+          rsp.rdata[70]    = 1'b1;
+          rsp.rdata[71]    = e.sh_valid;
+          rsp.rdata[79:72] = e.sh;
+          rsp.rdata[81:80] = 2'd2;
+          rsp.rdata[127]   = 1'b1;
+          if (req.addr[2:0] == 3'd3) fdb_model.delete(key);
+        end
+      end
+      default: begin
+        rsp.rdata[47:0]  = {36'hABC_DEF0_12, req.addr[15:4]};
+        rsp.rdata[59:48] = 12'h5A5;
+        rsp.rdata[68:60] = 9'h101;
+        rsp.rdata[70]    = 1'b1;
+        rsp.rdata[81:80] = 2'd1;
+        rsp.rdata[127]   = 1'b1;
+      end
+    endcase
+    return rsp;
+  endfunction
+
+  // ===========================================================================
+  // Time command monitor
+  // ===========================================================================
+
+  tod_cmd_t cmd_seen[$];
+
+  always @(posedge clk) begin
+    if (rst_n && (tod_cmd.set || tod_cmd.step || tod_cmd.neg)) begin
+      cmd_seen.push_back(tod_cmd);
+    end
+  end
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+
+  task automatic test_reset_values();
+    foreach (regs[i]) begin
+      rd_check(regs[i].addr, regs[i].reset, "reset value");
+    end
+    rd_check(16'h0008, 32'h0, "STATUS before init");
+    rd_check(16'h000C, 32'h0, "IRQ_STATUS reset");
+    rd_check(16'h0180, 32'h0, "TSF_STATUS reset");
+    rd_check(16'h0200, 32'h0, "FDB_CMD reset");
+    rd_check(16'h0124, 32'h0, "TIME_CMD reads zero");
+    for (int p = 0; p <= 8; p++) begin
+      for (int i = 0; i < 16; i += 5)
+      rd_check(16'(16'h1040 + 16'h100 * p + 4 * i), 0, "counter reset");
+    end
+  endtask
+
+  task automatic test_read_write();
+    logic [31:0] shadow[logic [15:0]];
+    foreach (regs[i]) shadow[regs[i].addr] = regs[i].reset;
+
+    // Every register once, then full and partial writes in random order
+    foreach (regs[k]) begin
+      logic [31:0] data;
+      data = $urandom;
+      wr(regs[k].addr, data);
+      shadow[regs[k].addr] = (shadow[regs[k].addr] & ~regs[k].rw_mask) | (data & regs[k].rw_mask);
+    end
+    for (int n = 0; n < 3 * regs.size(); n++) begin
+      int          k;
+      logic [31:0] data;
+      logic [ 3:0] strb;
+      logic [31:0] bytes;
+      k     = $urandom_range(0, regs.size() - 1);
+      data  = $urandom;
+      strb  = ($urandom_range(3) == 0) ? 4'($urandom) : 4'hF;
+      bytes = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+      wr(regs[k].addr, data, strb);
+      shadow[regs[k].addr] = (shadow[regs[k].addr] & ~(regs[k].rw_mask & bytes)) |
+                             (data & regs[k].rw_mask & bytes);
+      if ($urandom_range(3) == 0) begin
+        rd_check(regs[k].addr, shadow[regs[k].addr], "read back");
+      end
+    end
+    foreach (regs[i]) rd_check(regs[i].addr, shadow[regs[i].addr], "final read back");
+
+    // Configuration outputs follow the registers
+    for (int p = 0; p <= 8; p++) begin
+      logic [15:0] b;
+      b = 16'(16'h1000 + 16'h100 * p);
+      check(
+          port_cfg[p].rx_en == shadow[b][0] && port_cfg[p].tx_en == shadow[b][1] &&
+            port_cfg[p].learn_en == shadow[b][2],
+          $sformatf("port %0d ctrl out", p));
+      check(port_cfg[p].max_len == shadow[b+4][10:0], $sformatf("port %0d max_len", p));
+      check(port_cfg[p].pvid == shadow[b+8][11:0] && port_cfg[p].def_tc == shadow[b+8][18:16],
+            $sformatf("port %0d vlan", p));
+      check(port_cfg[p].ptp_tc == shadow[b+12][2:0], $sformatf("port %0d ptp_tc", p));
+      check(port_cfg[p].flood_mask == shadow[b+16][8:0], $sformatf("port %0d flood", p));
+      check(
+          port_cfg[p].rx_phy_lat == shadow[b+20][15:0] &&
+            port_cfg[p].tx_phy_lat == shadow[b+24][15:0],
+          $sformatf("port %0d phy lat", p));
+      check(port_cfg[p].link_delay == shadow[b+28], $sformatf("port %0d link delay", p));
+    end
+    for (int q = 0; q <= 64; q++) begin
+      logic [31:0] v;
+      v = shadow[16'(16'h0400+4*q)];
+      check(qcfg[q].reserve == v[11:0] && qcfg[q].limit == v[27:16], $sformatf("qcfg %0d", q));
+    end
+    check(fdb_cfg.age_en == shadow[16'h0004][0], "age_en out");
+    check(fdb_cfg.age_period == shadow[16'h0014], "age_period out");
+    check(tc_cfg.mode.p2p == shadow[16'h0020][0] && tc_cfg.mode.two_step == shadow[16'h0020][1],
+          "tc mode out");
+    check(
+        tc_cfg.announce == gen_act_e'(shadow[16'h0024][1:0]) &&
+          tc_cfg.signaling == gen_act_e'(shadow[16'h0024][3:2]) &&
+          tc_cfg.management == gen_act_e'(shadow[16'h0024][5:4]),
+        "gen action out");
+    check(tc_cfg.eps == shadow[16'h0028], "eps out");
+    check(tod_cfg.addend.ns == shadow[16'h0128][7:0] && tod_cfg.addend.frac == shadow[16'h012C],
+          "addend out");
+    check(tod_cfg.slew == shadow[16'h0130] && tod_cfg.pps_width == shadow[16'h0134], "slew, pps");
+    check(tod_cfg.servo_en == 1'b0, "servo_en");
+  endtask
+
+  task automatic test_unmapped();
+    logic [31:0] saved[$];
+    foreach (regs[i]) begin
+      logic [31:0] v;
+      rd(regs[i].addr, v);
+      saved.push_back(v);
+    end
+    for (int n = 0; n < 400; n++) begin
+      logic [15:0] a;
+      logic [31:0] d;
+      bit          err;
+      a = 16'($urandom);
+      if (n < 40) a[1:0] = 2'(1 + n % 3);
+      if (n >= 40 && n < 120) a = 16'($urandom_range(0, 16'h1900));
+      if (mapped.exists(a)) continue;
+      apb(1'b1, a, $urandom, 4'hF, d, err);
+      check(err == 1'b1, $sformatf("unmapped write %h without pslverr", a));
+      apb(1'b0, a, '0, '0, d, err);
+      check(err == 1'b1, $sformatf("unmapped read %h without pslverr", a));
+    end
+    foreach (regs[i]) rd_check(regs[i].addr, saved[i], "unchanged after unmapped writes");
+  endtask
+
+  task automatic test_counters();
+    evt_pct = 60;
+    for (int n = 0; n < 3000; n++) begin
+      logic        [31:0] data;
+      int                 p;
+      int                 i;
+      int unsigned        expect_value;
+      p = $urandom_range(0, 8);
+      i = $urandom_range(0, 15);
+      @(negedge clk);
+      // Burst of back-to-back reads keeps the flush engine waiting
+      if (n % 500 == 0) begin
+        evt_all = 1'b1;
+        for (int b = 0; b < 200; b++) begin
+          apb_read_at(16'(16'h1040 + 16'h100 * p + 4 * ((i + b) % 16)), data, expect_value, p,
+                      (i + b) % 16);
+          check(data == expect_value, $sformatf(
+                "burst counter p%0d = %0d, expected %0d", p, data, expect_value));
+        end
+        evt_all = 1'b0;
+      end
+      apb_read_at(16'(16'h1040 + 16'h100 * p + 4 * i), data, expect_value, p, i);
+      check(data == expect_value, $sformatf(
+            "counter p%0d i%0d = %0d, expected %0d", p, i, data, expect_value));
+      if (n % 7 == 0) begin
+        int g;
+        g = $urandom_range(0, 3);
+        apb_read_at(16'(16'h0300 + 4 * g), data, expect_value, -1, g);
+        check(data == expect_value, $sformatf(
+              "global counter %0d = %0d, expected %0d", g, data, expect_value));
+      end
+    end
+    evt_pct = 100;
+    repeat (3000) @(negedge clk);
+    for (int p = 0; p <= 8; p++) begin
+      for (int i = 0; i < 16; i++) begin
+        logic [31:0] data;
+        int unsigned expect_value;
+        apb_read_at(16'(16'h1040 + 16'h100 * p + 4 * i), data, expect_value, p, i);
+        check(data == expect_value, $sformatf(
+              "saturated counter p%0d i%0d = %0d, expected %0d", p, i, data, expect_value));
+      end
+    end
+    evt_pct = 0;
+  endtask
+
+  // Read with the model value taken in the access cycle
+  task automatic apb_read_at(input logic [15:0] addr, output logic [31:0] data,
+                             output int unsigned expect_value, input int p, input int i);
+    bit err;
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = addr;
+    pstrb   = '0;
+    @(negedge clk);
+    penable = 1'b1;
+    #1;
+    expect_value = (p < 0) ? model_glob_cnt[i] : model_port_cnt[p][i];
+    check(pready == 1'b1, "counter read wait state");
+    data = prdata;
+    err  = pslverr;
+    check(!err, "counter read pslverr");
+    @(posedge clk);
+    #1;
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic test_irq_capture();
+    logic [31:0] data;
+    wr(16'h0010, 32'h3);
+    for (int c = 0; c < 2; c++) begin
+      rx_stamp_t s;
+      s         = '0;
+      s.valid   = 1'b1;
+      s.tod.sec = {16'($urandom), 32'($urandom)};
+      s.tod.ns  = 30'($urandom_range(0, 999_999_999));
+      @(negedge clk);
+      capture[c] = s;
+      @(negedge clk);
+      capture[c] = '0;
+      repeat (2) @(negedge clk);
+      check(irq == 1'b1, $sformatf("irq after capture %0d", c));
+      rd_check(16'(16'h0138 + 12 * c), 32'(s.tod.ns), "capture ns");
+      rd_check(16'(16'h013C + 12 * c), s.tod.sec[31:0], "capture sec lo");
+      rd_check(16'(16'h0140 + 12 * c), 32'(s.tod.sec[47:32]), "capture sec hi");
+    end
+    rd_check(16'h000C, 32'h3, "irq status both captures");
+
+    // Clear one bit, then the other with a strobe that misses it
+    wr(16'h000C, 32'h1);
+    rd_check(16'h000C, 32'h2, "irq status after clearing cap0");
+    wr(16'h000C, 32'h2, 4'b1110);
+    rd_check(16'h000C, 32'h2, "W1C ignores a missing strobe");
+    wr(16'h0010, 32'h1);
+    repeat (2) @(negedge clk);
+    check(irq == 1'b0, "irq masked");
+    wr(16'h0010, 32'h2);
+    repeat (2) @(negedge clk);
+    check(irq == 1'b1, "irq enabled");
+    wr(16'h000C, 32'hFFFF_FFFF);
+    rd_check(16'h000C, 32'h0, "irq status cleared");
+    repeat (2) @(negedge clk);
+    check(irq == 1'b0, "irq cleared");
+    rd(16'h000C, data);
+    wr(16'h0010, 32'h0);
+  endtask
+
+  task automatic test_snapshots();
+    for (int n = 0; n < 10; n++) begin
+      logic [31:0] ns;
+      logic [31:0] lo;
+      logic [31:0] hi;
+      logic [47:0] sec_at_read;
+      logic [15:0] base;
+      @(negedge clk);
+      psel    = 1'b1;
+      penable = 1'b0;
+      pwrite  = 1'b0;
+      base    = (n % 2 == 0) ? 16'h0100 : 16'h010C;
+      paddr   = base;
+      @(negedge clk);
+      penable = 1'b1;
+      #1;
+      ns          = prdata;
+      sec_at_read = (n % 2 == 0) ? timebus.tod.sec : timebus.rc.sec;
+      check(ns == 32'((n % 2 == 0) ? timebus.tod.ns : timebus.rc.ns), "snapshot ns");
+      @(posedge clk);
+      #1;
+      psel    = 1'b0;
+      penable = 1'b0;
+      repeat ($urandom_range(0, 20)) @(negedge clk);
+      rd(base + 16'h4, lo);
+      rd(base + 16'h8, hi);
+      check({hi[15:0], lo} == sec_at_read && hi[31:16] == 0, $sformatf(
+            "snapshot sec %h%h expected %h", hi, lo, sec_at_read));
+    end
+  endtask
+
+  task automatic test_time_cmd();
+    logic [47:0] sec;
+    logic [29:0] ns;
+    sec = {16'($urandom), 32'($urandom)};
+    ns  = 30'($urandom_range(0, 999_999_999));
+    wr(16'h0118, 32'(ns));
+    wr(16'h011C, sec[31:0]);
+    wr(16'h0120, 32'(sec[47:32]));
+    cmd_seen.delete();
+    wr(16'h0124, 32'h1);
+    wr(16'h0124, 32'h6);
+    wr(16'h0124, 32'h2);
+    wr(16'h0124, 32'h7, 4'b1110);
+    repeat (3) @(negedge clk);
+    check(cmd_seen.size() == 3, $sformatf("time command pulses %0d", cmd_seen.size()));
+    if (cmd_seen.size() == 3) begin
+      check(cmd_seen[0].set && !cmd_seen[0].step && !cmd_seen[0].neg, "SET pulse");
+      check(!cmd_seen[1].set && cmd_seen[1].step && cmd_seen[1].neg, "STEP NEG pulse");
+      check(!cmd_seen[2].set && cmd_seen[2].step && !cmd_seen[2].neg, "STEP pulse");
+      foreach (cmd_seen[k]) check(cmd_seen[k].sec == sec && cmd_seen[k].ns == ns, "command value");
+    end
+  endtask
+
+  task automatic test_tsf();
+    int popped = 0;
+    ts_pct = 3;
+    for (int n = 0; n < 1500; n++) begin
+      logic [31:0] st;
+      logic [31:0] info;
+      logic [31:0] lo;
+      logic [31:0] hi;
+      logic [31:0] ns;
+      host_ts_t    head;
+      if (n == 700) ts_pct = 30;
+      if (n == 900) ts_pct = 3;
+      apb_tsf_status(st);
+      if (st[4:0] != 0 && model_tsf.size() != 0) begin
+        head = model_tsf[0];
+        rd(16'h0184, info);
+        rd(16'h0188, lo);
+        rd(16'h018C, hi);
+        // Entries only leave on a pop, so the head is still the one read
+        check(info == {16'b0, head.tag, 4'b0, head.port}, $sformatf("tsf info %h", info));
+        check(lo == head.sec[31:0] && hi == 32'(head.sec[47:32]), "tsf sec");
+        rd(16'h0190, ns);
+        check(ns == 32'(head.ns), "tsf ns");
+        popped++;
+      end
+    end
+    ts_pct = 0;
+    $display("tsf: popped %0d, lost %0d", popped, ts_lost);
+    check(ts_lost > 0, "overflow never reached");
+  endtask
+
+  task automatic apb_tsf_status(output logic [31:0] st);
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = 16'h0180;
+    @(negedge clk);
+    penable = 1'b1;
+    #1;
+    st = prdata;
+    check(st[4:0] == 5'(model_tsf.size()) && st[8] == model_ovf && st[31:9] == 0 && st[7:5] == 0,
+          $sformatf("tsf status %h, model %0d entries ovf %0d", st, model_tsf.size(), model_ovf));
+    @(posedge clk);
+    #1;
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic test_fdb();
+    logic [31:0] data;
+    logic [47:0] mac;
+    logic [11:0] vid;
+
+    // Insert, look up, delete, look up again
+    for (int n = 0; n < 40; n++) begin
+      logic [8:0] mask;
+      logic [7:0] sh;
+      mac  = {16'($urandom), 32'($urandom)};
+      vid  = 12'($urandom);
+      mask = 9'($urandom);
+      sh   = 8'($urandom);
+      if (n % 10 == 9) mac = '1;
+      wr(16'h0204, mac[31:0]);
+      wr(16'h0208, {4'b0, vid, mac[47:32]});
+      wr(16'h020C, {sh, 4'b0, 1'b0, 1'b1, 1'b1, 1'b1, 7'b0, mask});
+      wr(16'h0200, 32'h1);
+      check(seen_req.write && seen_req.addr[2:0] == 3'd1, "insert request");
+      check(
+          seen_req.wdata[47:0] == mac && seen_req.wdata[59:48] == vid &&
+            seen_req.wdata[68:60] == mask && seen_req.wdata[69] && seen_req.wdata[71] &&
+            seen_req.wdata[79:72] == sh,
+          "insert request data");
+      rd_check(16'h0200, {(n % 10 == 9), 1'b0, 27'b0, 3'd1}, "insert status");
+
+      wr(16'h020C, 32'h0);
+      wr(16'h0200, 32'h2);
+      check(!seen_req.write && seen_req.addr[2:0] == 3'd2, "lookup request");
+      if (n % 10 == 9) begin
+        rd_check(16'h0200, {2'b00, 27'b0, 3'd2}, "lookup miss status");
+        // AGE is read-only and keeps the last value returned
+        rd_check(16'h020C, 32'h0020_0000, "lookup miss leaves data");
+      end else begin
+        rd_check(16'h0200, {2'b01, 27'b0, 3'd2}, "lookup found status");
+        rd_check(16'h020C, {sh, 2'b00, 2'b10, 1'b0, 1'b1, 1'b1, 1'b1, 7'b0, mask}, "lookup data");
+        rd_check(16'h0204, mac[31:0], "lookup mac lo");
+        rd_check(16'h0208, {4'b0, vid, mac[47:32]}, "lookup mac hi");
+        wr(16'h0200, 32'h3);
+        check(seen_req.write && seen_req.addr[2:0] == 3'd3, "delete request");
+        rd_check(16'h0200, {2'b01, 27'b0, 3'd3}, "delete status");
+        wr(16'h0200, 32'h2);
+        rd_check(16'h0200, {2'b00, 27'b0, 3'd2}, "lookup after delete");
+      end
+    end
+
+    // Read by index
+    wr(16'h0210, 32'hABC);
+    wr(16'h0200, 32'h4);
+    check(seen_req.addr == 16'hABC4, "read by index address");
+    rd_check(16'h0204, 32'hEF01_2ABC, "index read mac lo");
+    rd_check(16'h0208, {4'b0, 12'h5A5, 16'hABCD}, "index read mac hi");
+    rd_check(16'h020C, {8'h00, 2'b00, 2'b01, 1'b0, 1'b0, 1'b1, 1'b0, 7'b0, 9'h101},
+             "index read data");
+
+    // Invalid OP and a missing strobe complete at once
+    wr(16'h0200, 32'h5);
+    check(last_wait == 0, "invalid op waits");
+    rd_check(16'h0200, {2'b01, 27'b0, 3'd5}, "invalid op stored");
+    wr(16'h0200, 32'h1, 4'b1110);
+    check(last_wait == 0, "op without strobe waits");
+
+    // Wait states follow the table
+    fdb_delay_max = 60;
+    for (int n = 0; n < 10; n++) begin
+      wr(16'h0200, 32'h2);
+      check(last_wait >= 1, "command without wait state");
+    end
+    fdb_delay_max = 20;
+  endtask
+
+  task automatic test_cmd_before_init();
+    int t0;
+    t0 = cycle;
+    fork
+      begin
+        repeat (30) @(negedge clk);
+        core_ready = 1'b1;
+      end
+    join_none
+    wr(16'h0200, 32'h2);
+    check(cycle - t0 >= 30, "table command before INIT_DONE completed early");
+    rd_check(16'h0008, 32'h1, "STATUS.INIT_DONE");
+  endtask
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+
+  initial begin
+    int seed;
+    logic [31:0] data;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    build_table();
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    // Register read in the first cycle after reset
+    rd_check(16'h0000, 32'h5A54_0001, "first access after reset");
+    test_reset_values();
+    test_cmd_before_init();
+    test_read_write();
+    test_unmapped();
+    test_irq_capture();
+    test_snapshots();
+    test_time_cmd();
+    test_fdb();
+    test_tsf();
+    test_counters();
+
+    // Reset in mid-traffic clears everything
+    evt_pct = 50;
+    ts_pct  = 10;
+    repeat (50) @(negedge clk);
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    evt_pct = 0;
+    ts_pct  = 0;
+    rst_n   = 1'b1;
+    rd_check(16'h1040, 32'h0, "counter after reset");
+    rd_check(16'h0004, 32'h0, "CTRL after reset");
+    rd_check(16'h0180, 32'h0, "TSF after reset");
+    rd(16'h0000, data);
+
+    $display("tb_zt_csr: %0d registers, %0d table commands, errors %0d", regs.size(), seen_reqs,
+             errors);
+    if (errors != 0) $fatal(1, "FAIL");
+    $display("PASS");
+    $finish;
+  end
+
+endmodule

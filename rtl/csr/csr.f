@@ -1,0 +1,3 @@
+rtl/csr/zt_csr_cnt.sv
+rtl/csr/zt_csr_tsf.sv
+rtl/csr/zt_csr.sv

@@ -1,0 +1,686 @@
+// =============================================================================
+// zt_csr.sv : APB4 registers, counters and table commands
+// =============================================================================
+
+module zt_csr
+  import zt_pkg::*;
+(
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_psel,
+    input  logic                       i_penable,
+    input  logic                       i_pwrite,
+    input  logic      [          15:0] i_paddr,
+    input  logic      [          31:0] i_pwdata,
+    input  logic      [           3:0] i_pstrb,
+    input  logic      [           2:0] i_pprot,
+    output logic                       o_pready,
+    output logic      [          31:0] o_prdata,
+    output logic                       o_pslverr,
+    input  logic                       i_core_ready,
+    input  timebus_t                   i_timebus,
+    input  rx_stamp_t [           1:0] i_capture,
+    output port_cfg_t [NUM_BPORTS-1:0] o_port_cfg,
+    output tc_cfg_t                    o_tc_cfg,
+    output fdb_cfg_t                   o_fdb_cfg,
+    output qcfg_t     [  NUM_QUEUES:0] o_qcfg,
+    output tod_cfg_t                   o_tod_cfg,
+    output tod_cmd_t                   o_tod_cmd,
+    output tbl_req_t                   o_tbl_req,
+    input  tbl_rsp_t                   i_fdb_tbl_rsp,
+    input  tbl_rsp_t                   i_gcl_tbl_rsp,
+    input  tbl_rsp_t                   i_corr_tbl_rsp,
+    input  port_evt_t [NUM_BPORTS-1:0] i_port_evt,
+    input  glob_evt_t                  i_glob_evt,
+    input  host_ts_t  [ NUM_PORTS-1:0] i_host_ts,
+    output logic                       o_irq
+);
+
+  // ===========================================================================
+  // Register map
+  // ===========================================================================
+
+  localparam logic [15:0] A_ID = 16'h0000;
+  localparam logic [15:0] A_CTRL = 16'h0004;
+  localparam logic [15:0] A_STATUS = 16'h0008;
+  localparam logic [15:0] A_IRQ_STATUS = 16'h000C;
+  localparam logic [15:0] A_IRQ_ENABLE = 16'h0010;
+  localparam logic [15:0] A_AGE_PERIOD = 16'h0014;
+  localparam logic [15:0] A_TC_MODE = 16'h0020;
+  localparam logic [15:0] A_GEN_ACTION = 16'h0024;
+  localparam logic [15:0] A_RR_EPS = 16'h0028;
+
+  localparam logic [15:0] A_TOD_NS = 16'h0100;
+  localparam logic [15:0] A_TOD_SEC_LO = 16'h0104;
+  localparam logic [15:0] A_TOD_SEC_HI = 16'h0108;
+  localparam logic [15:0] A_RC_NS = 16'h010C;
+  localparam logic [15:0] A_RC_SEC_LO = 16'h0110;
+  localparam logic [15:0] A_RC_SEC_HI = 16'h0114;
+  localparam logic [15:0] A_SET_NS = 16'h0118;
+  localparam logic [15:0] A_SET_SEC_LO = 16'h011C;
+  localparam logic [15:0] A_SET_SEC_HI = 16'h0120;
+  localparam logic [15:0] A_TIME_CMD = 16'h0124;
+  localparam logic [15:0] A_ADDEND_NS = 16'h0128;
+  localparam logic [15:0] A_ADDEND_FRAC = 16'h012C;
+  localparam logic [15:0] A_SLEW = 16'h0130;
+  localparam logic [15:0] A_PPS_WIDTH = 16'h0134;
+  localparam logic [15:0] A_CAP0_NS = 16'h0138;
+  localparam logic [15:0] A_CAP0_SEC_LO = 16'h013C;
+  localparam logic [15:0] A_CAP0_SEC_HI = 16'h0140;
+  localparam logic [15:0] A_CAP1_NS = 16'h0144;
+  localparam logic [15:0] A_CAP1_SEC_LO = 16'h0148;
+  localparam logic [15:0] A_CAP1_SEC_HI = 16'h014C;
+
+  localparam logic [15:0] A_TSF_STATUS = 16'h0180;
+  localparam logic [15:0] A_TSF_INFO = 16'h0184;
+  localparam logic [15:0] A_TSF_SEC_LO = 16'h0188;
+  localparam logic [15:0] A_TSF_SEC_HI = 16'h018C;
+  localparam logic [15:0] A_TSF_NS = 16'h0190;
+
+  localparam logic [15:0] A_FDB_CMD = 16'h0200;
+  localparam logic [15:0] A_FDB_MAC_LO = 16'h0204;
+  localparam logic [15:0] A_FDB_MAC_HI = 16'h0208;
+  localparam logic [15:0] A_FDB_DATA = 16'h020C;
+  localparam logic [15:0] A_FDB_INDEX = 16'h0210;
+
+  localparam logic [15:0] A_GCNT_BASE = 16'h0300;
+  localparam logic [15:0] A_QCFG_BASE = 16'h0400;
+  localparam logic [3:0] A_PORT_PAGE = 4'h1;
+
+  // Port register offsets
+  localparam logic [2:0] P_CTRL = 3'd0;
+  localparam logic [2:0] P_MAX_LEN = 3'd1;
+  localparam logic [2:0] P_VLAN = 3'd2;
+  localparam logic [2:0] P_PTP_TC = 3'd3;
+  localparam logic [2:0] P_FLOOD_MASK = 3'd4;
+  localparam logic [2:0] P_RX_PHY_LAT = 3'd5;
+  localparam logic [2:0] P_TX_PHY_LAT = 3'd6;
+  localparam logic [2:0] P_LINK_DELAY = 3'd7;
+
+  // Reset values
+  localparam logic [31:0] ID_VALUE = 32'h5A54_0001;
+  localparam logic [31:0] AGE_RESET = 32'h3B9A_CA00;
+  localparam logic [31:0] PPS_RESET = 32'h000F_4240;
+  localparam logic [2:0] CTRL_RESET = 3'h7;
+  localparam logic [10:0] MAXLEN_RESET = 11'(MAX_FRAME);
+  localparam logic [11:0] PVID_RESET = 12'd1;
+  localparam logic [2:0] PTPTC_RESET = 3'd7;
+  localparam logic [8:0] FLOOD_RESET = 9'h0FF;
+  localparam logic [11:0] LIMIT_RESET = 12'd2047;
+
+  // FDB commands
+  localparam logic [2:0] OP_INSERT = 3'd1;
+  localparam logic [2:0] OP_LOOKUP = 3'd2;
+  localparam logic [2:0] OP_DELETE = 3'd3;
+  localparam logic [2:0] OP_READ = 3'd4;
+
+  localparam int NUM_CNT = $bits(port_evt_t);
+  localparam int NUM_GCNT = $bits(glob_evt_t);
+  localparam int TSF_W = 5;
+
+  // ===========================================================================
+  // Registers
+  // ===========================================================================
+
+  logic                                      age_en_r;
+  logic     [           1:0]                 irq_cap_r;
+  logic     [           2:0]                 irq_en_r;
+  logic     [          31:0]                 age_period_r;
+  tc_mode_t                                  tc_mode_r;
+  logic     [           5:0]                 gen_action_r;
+  logic     [          31:0]                 rr_eps_r;
+  logic     [     SEC_W-1:0]                 tod_snap_r;
+  logic     [     SEC_W-1:0]                 rc_snap_r;
+  logic     [      NS_W-1:0]                 set_ns_r;
+  logic     [     SEC_W-1:0]                 set_sec_r;
+  logic     [           7:0]                 addend_ns_r;
+  logic     [          31:0]                 addend_frac_r;
+  logic     [          31:0]                 slew_r;
+  logic     [          31:0]                 pps_width_r;
+  logic     [           1:0][     SEC_W-1:0] cap_sec_r;
+  logic     [           1:0][      NS_W-1:0] cap_ns_r;
+  logic                                      tsf_ovf_r;
+  logic     [           2:0]                 fdb_op_r;
+  logic                                      fdb_fail_r;
+  logic                                      fdb_found_r;
+  logic     [     MAC_W-1:0]                 fdb_mac_r;
+  logic     [     VID_W-1:0]                 fdb_vid_r;
+  logic     [NUM_BPORTS-1:0]                 fdb_mask_r;
+  logic                                      fdb_static_r;
+  logic                                      fdb_valid_r;
+  logic                                      fdb_sh_valid_r;
+  logic     [      SH_W-1:0]                 fdb_sh_r;
+  logic     [           1:0]                 fdb_age_r;
+  logic     [          11:0]                 fdb_index_r;
+  qcfg_t    [  NUM_QUEUES:0]                 qcfg_r;
+  logic     [NUM_BPORTS-1:0][           2:0] port_ctrl_r;
+  logic     [NUM_BPORTS-1:0][     LEN_W-1:0] max_len_r;
+  logic     [NUM_BPORTS-1:0][     VID_W-1:0] pvid_r;
+  logic     [NUM_BPORTS-1:0][      TC_W-1:0] def_tc_r;
+  logic     [NUM_BPORTS-1:0][      TC_W-1:0] ptp_tc_r;
+  logic     [NUM_BPORTS-1:0][NUM_BPORTS-1:0] flood_r;
+  logic     [NUM_BPORTS-1:0][          15:0] rx_lat_r;
+  logic     [NUM_BPORTS-1:0][          15:0] tx_lat_r;
+  logic     [NUM_BPORTS-1:0][          31:0] link_delay_r;
+  logic     [  NUM_GCNT-1:0][          31:0] gcnt_r;
+  tod_cmd_t                                  tod_cmd_r;
+  tbl_req_t                                  tbl_req_r;
+  logic                                      cmd_done_r;
+  logic                                      irq_r;
+
+  // ===========================================================================
+  // APB phases
+  // ===========================================================================
+
+  logic                                      setup;
+  logic                                      access;
+  logic                                      cmd_access;
+  logic                                      cmd_start;
+  logic                                      wr_done;
+  logic                                      rd_done;
+  logic     [          31:0]                 wmask;
+  logic     [          31:0]                 wbits;
+  logic     [          31:0]                 wr_image;
+
+  assign setup = i_psel && !i_penable;
+  assign access = i_psel && i_penable;
+  assign wmask = {{8{i_pstrb[3]}}, {8{i_pstrb[2]}}, {8{i_pstrb[1]}}, {8{i_pstrb[0]}}};
+  assign wbits = i_pwdata & wmask;
+
+  // Only a write that carries a valid OP in its low byte starts a command
+  assign cmd_access = access && i_pwrite && i_paddr == A_FDB_CMD && i_pstrb[0] &&
+                      i_pwdata[2:0] inside {OP_INSERT, OP_LOOKUP, OP_DELETE, OP_READ};
+  assign cmd_start = cmd_access && !tbl_req_r.valid && !cmd_done_r && i_core_ready;
+  assign o_pready = !cmd_access || cmd_done_r;
+  assign wr_done = access && i_pwrite && o_pready;
+  assign rd_done = access && !i_pwrite;
+
+  // ===========================================================================
+  // Address decode
+  // ===========================================================================
+
+  logic               aligned;
+  logic               is_port;
+  logic [ PORT_W-1:0] port_sel;
+  logic               is_port_cfg;
+  logic [        2:0] port_reg;
+  logic               is_port_cnt;
+  logic [        3:0] cnt_idx;
+  logic               is_qcfg;
+  logic [QUEUE_W-1:0] queue_sel;
+  logic               is_gcnt;
+  logic [        1:0] gcnt_idx;
+
+  assign aligned = i_paddr[1:0] == 2'b00;
+  assign port_sel = i_paddr[11:8];
+  assign is_port = aligned && i_paddr[15:12] == A_PORT_PAGE && port_sel <= PORT_W'(HOST_PORT);
+  assign port_reg = i_paddr[4:2];
+  assign is_port_cfg = is_port && i_paddr[7:5] == 3'b000;
+  assign cnt_idx = i_paddr[5:2];
+  assign is_port_cnt = is_port && i_paddr[7:6] == 2'b01;
+  assign queue_sel = i_paddr[8:2];
+  assign is_qcfg     = aligned && i_paddr[15:9] == A_QCFG_BASE[15:9] &&
+                       queue_sel <= QUEUE_W'(NUM_QUEUES);
+  assign gcnt_idx = i_paddr[3:2];
+  assign is_gcnt = aligned && i_paddr[15:4] == A_GCNT_BASE[15:4];
+
+  // ===========================================================================
+  // Statistics banks
+  // ===========================================================================
+
+  logic [NUM_BPORTS-1:0][31:0] port_count;
+  logic [NUM_BPORTS-1:0]       cnt_rd_en;
+
+  for (genvar p = 0; p < NUM_BPORTS; p++) begin : g_cnt
+    logic [NUM_CNT-1:0] evt;
+
+    // Counter i is field i of the event record, counted from rx_frame
+    always_comb begin
+      for (int i = 0; i < NUM_CNT; i++) begin
+        evt[i] = i_port_evt[p][NUM_CNT-1-i];
+      end
+    end
+
+    assign cnt_rd_en[p] = setup && !i_pwrite && is_port_cnt && port_sel == PORT_W'(p);
+
+    zt_csr_cnt #(
+        .NUM_CNT(NUM_CNT),
+        .PRE_W  (8),
+        .CNT_W  (32)
+    ) u_cnt (
+        .i_clk   (i_clk),
+        .i_rst_n (i_rst_n),
+        .i_evt   (evt),
+        .i_rd_en (cnt_rd_en[p]),
+        .i_rd_idx(cnt_idx),
+        .o_count (port_count[p])
+    );
+  end
+
+  // ===========================================================================
+  // Timestamp FIFO
+  // ===========================================================================
+
+  host_ts_t             tsf_head;
+  logic     [TSF_W-1:0] tsf_count;
+  logic                 tsf_lost;
+  logic                 tsf_pop;
+
+  assign tsf_pop = rd_done && i_paddr == A_TSF_NS;
+
+  zt_csr_tsf #(
+      .DEPTH(16),
+      .LANES(NUM_PORTS)
+  ) u_tsf (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_ts   (i_host_ts),
+      .i_pop  (tsf_pop),
+      .o_head (tsf_head),
+      .o_count(tsf_count),
+      .o_lost (tsf_lost)
+  );
+
+  // ===========================================================================
+  // Read image
+  // ===========================================================================
+
+  logic        mapped;
+  logic [31:0] reg_image;
+  logic [ 2:0] irq_status;
+
+  assign irq_status = {tsf_count != '0, irq_cap_r};
+
+  always_comb begin
+    mapped    = 1'b1;
+    reg_image = '0;
+
+    case (i_paddr)
+      A_ID:         reg_image = ID_VALUE;
+      A_CTRL:       reg_image = 32'(age_en_r);
+      A_STATUS:     reg_image = 32'(i_core_ready);
+      A_IRQ_STATUS: reg_image = 32'(irq_status);
+      A_IRQ_ENABLE: reg_image = 32'(irq_en_r);
+      A_AGE_PERIOD: reg_image = age_period_r;
+      A_TC_MODE:    reg_image = 32'({tc_mode_r.two_step, tc_mode_r.p2p});
+      A_GEN_ACTION: reg_image = 32'(gen_action_r);
+      A_RR_EPS:     reg_image = rr_eps_r;
+
+      A_TOD_NS:      reg_image = 32'(i_timebus.tod.ns);
+      A_TOD_SEC_LO:  reg_image = tod_snap_r[31:0];
+      A_TOD_SEC_HI:  reg_image = 32'(tod_snap_r[SEC_W-1:32]);
+      A_RC_NS:       reg_image = 32'(i_timebus.rc.ns);
+      A_RC_SEC_LO:   reg_image = rc_snap_r[31:0];
+      A_RC_SEC_HI:   reg_image = 32'(rc_snap_r[SEC_W-1:32]);
+      A_SET_NS:      reg_image = 32'(set_ns_r);
+      A_SET_SEC_LO:  reg_image = set_sec_r[31:0];
+      A_SET_SEC_HI:  reg_image = 32'(set_sec_r[SEC_W-1:32]);
+      A_TIME_CMD:    reg_image = '0;
+      A_ADDEND_NS:   reg_image = 32'(addend_ns_r);
+      A_ADDEND_FRAC: reg_image = addend_frac_r;
+      A_SLEW:        reg_image = slew_r;
+      A_PPS_WIDTH:   reg_image = pps_width_r;
+      A_CAP0_NS:     reg_image = 32'(cap_ns_r[0]);
+      A_CAP0_SEC_LO: reg_image = cap_sec_r[0][31:0];
+      A_CAP0_SEC_HI: reg_image = 32'(cap_sec_r[0][SEC_W-1:32]);
+      A_CAP1_NS:     reg_image = 32'(cap_ns_r[1]);
+      A_CAP1_SEC_LO: reg_image = cap_sec_r[1][31:0];
+      A_CAP1_SEC_HI: reg_image = 32'(cap_sec_r[1][SEC_W-1:32]);
+
+      A_TSF_STATUS: reg_image = {23'b0, tsf_ovf_r, 3'b0, tsf_count};
+      A_TSF_INFO:   reg_image = {16'b0, tsf_head.tag, 4'b0, tsf_head.port};
+      A_TSF_SEC_LO: reg_image = tsf_head.sec[31:0];
+      A_TSF_SEC_HI: reg_image = 32'(tsf_head.sec[SEC_W-1:32]);
+      A_TSF_NS:     reg_image = 32'(tsf_head.ns);
+
+      A_FDB_CMD: reg_image = {fdb_fail_r, fdb_found_r, 27'b0, fdb_op_r};
+      A_FDB_MAC_LO: reg_image = fdb_mac_r[31:0];
+      A_FDB_MAC_HI: reg_image = {4'b0, fdb_vid_r, fdb_mac_r[MAC_W-1:32]};
+      A_FDB_DATA:
+      reg_image = {
+        fdb_sh_r, 2'b0, fdb_age_r, 1'b0, fdb_sh_valid_r, fdb_valid_r, fdb_static_r, 7'b0, fdb_mask_r
+      };
+      A_FDB_INDEX: reg_image = 32'(fdb_index_r);
+
+      default: begin
+        if (is_gcnt) begin
+          reg_image = gcnt_r[gcnt_idx];
+        end else if (is_qcfg) begin
+          reg_image = {4'b0, qcfg_r[queue_sel].limit, 4'b0, qcfg_r[queue_sel].reserve};
+        end else if (is_port_cfg) begin
+          case (port_reg)
+            P_CTRL:       reg_image = 32'(port_ctrl_r[port_sel]);
+            P_MAX_LEN:    reg_image = 32'(max_len_r[port_sel]);
+            P_VLAN:       reg_image = {13'b0, def_tc_r[port_sel], 4'b0, pvid_r[port_sel]};
+            P_PTP_TC:     reg_image = 32'(ptp_tc_r[port_sel]);
+            P_FLOOD_MASK: reg_image = 32'(flood_r[port_sel]);
+            P_RX_PHY_LAT: reg_image = 32'(rx_lat_r[port_sel]);
+            P_TX_PHY_LAT: reg_image = 32'(tx_lat_r[port_sel]);
+            P_LINK_DELAY: reg_image = link_delay_r[port_sel];
+          endcase
+        end else if (!is_port_cnt) begin
+          mapped = 1'b0;
+        end
+      end
+    endcase
+  end
+
+  assign wr_image = (reg_image & ~wmask) | wbits;
+
+  // Port counters bypass the image, because writes never reach them
+  always_comb begin
+    o_prdata = '0;
+    if (rd_done) begin
+      o_prdata = is_port_cnt ? port_count[port_sel] : reg_image;
+    end
+  end
+
+  assign o_pslverr = access && o_pready && !mapped;
+
+  // ===========================================================================
+  // Table response
+  // ===========================================================================
+
+  // Only forwarding table commands are mapped so far
+  tbl_rsp_t tbl_rsp;
+
+  assign tbl_rsp = i_fdb_tbl_rsp;
+
+  // ===========================================================================
+  // Register updates
+  // ===========================================================================
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      age_en_r       <= 1'b0;
+      irq_cap_r      <= '0;
+      irq_en_r       <= '0;
+      age_period_r   <= AGE_RESET;
+      tc_mode_r      <= '0;
+      gen_action_r   <= '0;
+      rr_eps_r       <= '0;
+      tod_snap_r     <= '0;
+      rc_snap_r      <= '0;
+      set_ns_r       <= '0;
+      set_sec_r      <= '0;
+      addend_ns_r    <= ADDEND_NOMINAL.ns;
+      addend_frac_r  <= ADDEND_NOMINAL.frac;
+      slew_r         <= '0;
+      pps_width_r    <= PPS_RESET;
+      cap_sec_r      <= '0;
+      cap_ns_r       <= '0;
+      tsf_ovf_r      <= 1'b0;
+      fdb_op_r       <= '0;
+      fdb_fail_r     <= 1'b0;
+      fdb_found_r    <= 1'b0;
+      fdb_mac_r      <= '0;
+      fdb_vid_r      <= '0;
+      fdb_mask_r     <= '0;
+      fdb_static_r   <= 1'b0;
+      fdb_valid_r    <= 1'b0;
+      fdb_sh_valid_r <= 1'b0;
+      fdb_sh_r       <= '0;
+      fdb_age_r      <= '0;
+      fdb_index_r    <= '0;
+      for (int q = 0; q <= NUM_QUEUES; q++) begin
+        qcfg_r[q].reserve <= '0;
+        qcfg_r[q].limit   <= LIMIT_RESET;
+      end
+      for (int p = 0; p < NUM_BPORTS; p++) begin
+        port_ctrl_r[p]  <= CTRL_RESET;
+        max_len_r[p]    <= MAXLEN_RESET;
+        pvid_r[p]       <= PVID_RESET;
+        def_tc_r[p]     <= '0;
+        ptp_tc_r[p]     <= PTPTC_RESET;
+        flood_r[p]      <= FLOOD_RESET;
+        rx_lat_r[p]     <= '0;
+        tx_lat_r[p]     <= '0;
+        link_delay_r[p] <= '0;
+      end
+      gcnt_r     <= '0;
+      tod_cmd_r  <= '0;
+      tbl_req_r  <= '0;
+      cmd_done_r <= 1'b0;
+      irq_r      <= 1'b0;
+    end else begin
+
+      // Global and time base writes
+      if (wr_done) begin
+        case (i_paddr)
+          A_CTRL:        age_en_r <= wr_image[0];
+          A_IRQ_STATUS:  irq_cap_r <= irq_cap_r & ~wbits[1:0];
+          A_IRQ_ENABLE:  irq_en_r <= wr_image[2:0];
+          A_AGE_PERIOD:  age_period_r <= wr_image;
+          A_TC_MODE:     tc_mode_r <= '{two_step: wr_image[1], p2p: wr_image[0]};
+          A_GEN_ACTION:  gen_action_r <= wr_image[5:0];
+          A_RR_EPS:      rr_eps_r <= wr_image;
+          A_SET_NS:      set_ns_r <= wr_image[NS_W-1:0];
+          A_SET_SEC_LO:  set_sec_r[31:0] <= wr_image;
+          A_SET_SEC_HI:  set_sec_r[SEC_W-1:32] <= wr_image[SEC_W-33:0];
+          A_ADDEND_NS:   addend_ns_r <= wr_image[7:0];
+          A_ADDEND_FRAC: addend_frac_r <= wr_image;
+          A_SLEW:        slew_r <= wr_image;
+          A_PPS_WIDTH:   pps_width_r <= wr_image;
+          A_FDB_CMD:     fdb_op_r <= wr_image[2:0];
+          A_FDB_MAC_LO:  fdb_mac_r[31:0] <= wr_image;
+          A_FDB_MAC_HI: begin
+            fdb_mac_r[MAC_W-1:32] <= wr_image[15:0];
+            fdb_vid_r             <= wr_image[27:16];
+          end
+          A_FDB_DATA: begin
+            fdb_mask_r     <= wr_image[8:0];
+            fdb_static_r   <= wr_image[16];
+            fdb_valid_r    <= wr_image[17];
+            fdb_sh_valid_r <= wr_image[18];
+            fdb_sh_r       <= wr_image[31:24];
+          end
+          A_FDB_INDEX:   fdb_index_r <= wr_image[11:0];
+          default: begin
+            if (is_qcfg) begin
+              qcfg_r[queue_sel].reserve <= wr_image[11:0];
+              qcfg_r[queue_sel].limit   <= wr_image[27:16];
+            end else if (is_port_cfg) begin
+              case (port_reg)
+                P_CTRL:       port_ctrl_r[port_sel] <= wr_image[2:0];
+                P_MAX_LEN:    max_len_r[port_sel] <= wr_image[LEN_W-1:0];
+                P_VLAN: begin
+                  pvid_r[port_sel]   <= wr_image[VID_W-1:0];
+                  def_tc_r[port_sel] <= wr_image[18:16];
+                end
+                P_PTP_TC:     ptp_tc_r[port_sel] <= wr_image[TC_W-1:0];
+                P_FLOOD_MASK: flood_r[port_sel] <= wr_image[NUM_BPORTS-1:0];
+                P_RX_PHY_LAT: rx_lat_r[port_sel] <= wr_image[15:0];
+                P_TX_PHY_LAT: tx_lat_r[port_sel] <= wr_image[15:0];
+                P_LINK_DELAY: link_delay_r[port_sel] <= wr_image;
+              endcase
+            end
+          end
+        endcase
+      end
+
+      // Snapshots and read side effects
+      if (rd_done && i_paddr == A_TOD_NS) begin
+        tod_snap_r <= i_timebus.tod.sec;
+      end
+      if (rd_done && i_paddr == A_RC_NS) begin
+        rc_snap_r <= i_timebus.rc.sec;
+      end
+      if (rd_done && i_paddr == A_TSF_STATUS) begin
+        tsf_ovf_r <= 1'b0;
+      end
+      if (tsf_lost) begin
+        tsf_ovf_r <= 1'b1;
+      end
+
+      // Captures win over a clear in the same cycle
+      for (int c = 0; c < 2; c++) begin
+        if (i_capture[c].valid) begin
+          cap_sec_r[c] <= i_capture[c].tod.sec;
+          cap_ns_r[c]  <= i_capture[c].tod.ns;
+          irq_cap_r[c] <= 1'b1;
+        end
+      end
+
+      // Time commands
+      tod_cmd_r.set <= wr_done && i_paddr == A_TIME_CMD && wbits[0];
+      tod_cmd_r.step <= wr_done && i_paddr == A_TIME_CMD && wbits[1];
+      tod_cmd_r.neg <= wr_done && i_paddr == A_TIME_CMD && wbits[2];
+      tod_cmd_r.sec <= set_sec_r;
+      tod_cmd_r.ns <= set_ns_r;
+
+      // Table commands
+      cmd_done_r <= 1'b0;
+      if (cmd_start) begin
+        tbl_req_r.valid        <= 1'b1;
+        tbl_req_r.write        <= i_pwdata[2:0] inside {OP_INSERT, OP_DELETE};
+        tbl_req_r.sel          <= TBL_FDB;
+        tbl_req_r.addr         <= {fdb_index_r, 1'b0, i_pwdata[2:0]};
+        tbl_req_r.wdata        <= '0;
+        tbl_req_r.wdata[47:0]  <= fdb_mac_r;
+        tbl_req_r.wdata[59:48] <= fdb_vid_r;
+        tbl_req_r.wdata[68:60] <= fdb_mask_r;
+        tbl_req_r.wdata[69]    <= fdb_static_r;
+        tbl_req_r.wdata[70]    <= fdb_valid_r;
+        tbl_req_r.wdata[71]    <= fdb_sh_valid_r;
+        tbl_req_r.wdata[79:72] <= fdb_sh_r;
+        fdb_fail_r             <= 1'b0;
+        fdb_found_r            <= 1'b0;
+      end else if (tbl_req_r.valid && tbl_rsp.done) begin
+        tbl_req_r.valid <= 1'b0;
+        cmd_done_r      <= 1'b1;
+        fdb_fail_r      <= tbl_rsp.err;
+        fdb_found_r     <= tbl_rsp.rdata[127];
+        if (tbl_req_r.addr[2:0] == OP_READ ||
+            (tbl_req_r.addr[2:0] == OP_LOOKUP && tbl_rsp.rdata[127])) begin
+          fdb_mac_r      <= tbl_rsp.rdata[47:0];
+          fdb_vid_r      <= tbl_rsp.rdata[59:48];
+          fdb_mask_r     <= tbl_rsp.rdata[68:60];
+          fdb_static_r   <= tbl_rsp.rdata[69];
+          fdb_valid_r    <= tbl_rsp.rdata[70];
+          fdb_sh_valid_r <= tbl_rsp.rdata[71];
+          fdb_sh_r       <= tbl_rsp.rdata[79:72];
+          fdb_age_r      <= tbl_rsp.rdata[81:80];
+        end
+      end
+
+      // Global counters
+      for (int i = 0; i < NUM_GCNT; i++) begin
+        gcnt_r[i] <= gcnt_r[i] + 32'(i_glob_evt[NUM_GCNT-1-i]);
+      end
+
+      irq_r <= (irq_status & irq_en_r) != '0;
+    end
+  end
+
+  // ===========================================================================
+  // Configuration outputs
+  // ===========================================================================
+
+  always_comb begin
+    for (int p = 0; p < NUM_BPORTS; p++) begin
+      o_port_cfg[p].rx_en      = port_ctrl_r[p][0];
+      o_port_cfg[p].tx_en      = port_ctrl_r[p][1];
+      o_port_cfg[p].learn_en   = port_ctrl_r[p][2];
+      o_port_cfg[p].max_len    = max_len_r[p];
+      o_port_cfg[p].pvid       = pvid_r[p];
+      o_port_cfg[p].def_tc     = def_tc_r[p];
+      o_port_cfg[p].ptp_tc     = ptp_tc_r[p];
+      o_port_cfg[p].flood_mask = flood_r[p];
+      o_port_cfg[p].rx_phy_lat = rx_lat_r[p];
+      o_port_cfg[p].tx_phy_lat = tx_lat_r[p];
+      o_port_cfg[p].link_delay = link_delay_r[p];
+    end
+
+    o_tc_cfg.mode         = tc_mode_r;
+    o_tc_cfg.announce     = gen_act_e'(gen_action_r[1:0]);
+    o_tc_cfg.signaling    = gen_act_e'(gen_action_r[3:2]);
+    o_tc_cfg.management   = gen_act_e'(gen_action_r[5:4]);
+    o_tc_cfg.eps          = rr_eps_r;
+
+    o_fdb_cfg.age_en      = age_en_r;
+    o_fdb_cfg.age_period  = age_period_r;
+
+    o_tod_cfg.addend.ns   = addend_ns_r;
+    o_tod_cfg.addend.frac = addend_frac_r;
+    o_tod_cfg.slew        = slew_r;
+    o_tod_cfg.pps_width   = pps_width_r;
+    o_tod_cfg.servo_en    = 1'b0;
+  end
+
+  assign o_qcfg    = qcfg_r;
+  assign o_tod_cmd = tod_cmd_r;
+  assign o_tbl_req = tbl_req_r;
+  assign o_irq     = irq_r;
+
+  // ===========================================================================
+  // Unused inputs
+  // ===========================================================================
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_inputs;
+  assign unused_inputs = ^{i_pprot, i_timebus.tod.frac, i_timebus.rc.frac, i_timebus.rr_acc,
+                           i_timebus.addend, i_timebus.tod_set, i_capture[0].rc,
+                           i_capture[1].rc, i_capture[0].tod.sub, i_capture[1].tod.sub,
+                           i_capture[0].rr_acc, i_capture[1].rr_acc, tbl_rsp.rdata[126:82],
+                           tsf_head.valid, i_gcl_tbl_rsp, i_corr_tbl_rsp};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+
+  logic [6:0] cmd_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !tbl_req_r.valid) begin
+      cmd_wait_r <= '0;
+    end else if (cmd_wait_r != '1) begin
+      cmd_wait_r <= cmd_wait_r + 7'd1;
+    end
+  end
+
+  // APB sequencing
+  a_apb_enable_sel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_penable |-> i_psel);
+  a_apb_setup_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(i_penable) |-> $past(setup));
+  a_apb_access_follows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) setup |=> access);
+  a_apb_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) access |-> ($stable(
+      i_paddr
+  ) && $stable(
+      i_pwrite
+  ) && $stable(
+      i_pwdata
+  ) && $stable(
+      i_pstrb
+  )));
+  a_apb_hold_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (access && !o_pready) |=> access);
+
+  // Table request held until done, answered within 64 cycles
+  a_tbl_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (tbl_req_r.valid && !tbl_rsp.done) |=> (tbl_req_r.valid && $stable(
+      tbl_req_r
+  )));
+  a_tbl_answer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_wait_r <= 7'd64);
+  a_tbl_done_spurious :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_fdb_tbl_rsp.done |-> (tbl_req_r.valid && tbl_req_r.sel == TBL_FDB));
+
+  // Command completion only inside its transfer
+  a_cmd_done_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_done_r |-> cmd_access);
+
+  // Timestamp FIFO bound
+  a_tsf_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tsf_count <= TSF_W'(16));
+
+`endif
+
+endmodule

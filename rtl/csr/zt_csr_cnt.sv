@@ -1,0 +1,192 @@
+// =============================================================================
+// zt_csr_cnt.sv : one port's statistics bank with pre-counters
+// =============================================================================
+
+module zt_csr_cnt #(
+    parameter int NUM_CNT = 16,
+    parameter int PRE_W   = 8,
+    parameter int CNT_W   = 32,
+    parameter int IDX_W   = $clog2(NUM_CNT)
+) (
+    input  logic               i_clk,
+    input  logic               i_rst_n,
+    input  logic [NUM_CNT-1:0] i_evt,
+    input  logic               i_rd_en,
+    input  logic [  IDX_W-1:0] i_rd_idx,
+    output logic [  CNT_W-1:0] o_count
+);
+
+  // ===========================================================================
+  // Flush states
+  // ===========================================================================
+
+  typedef enum logic [1:0] {
+    FL_READ    = 2'd0,
+    FL_CAPTURE = 2'd1,
+    FL_WRITE   = 2'd2
+  } flush_e;
+
+  // ===========================================================================
+  // Signals
+  // ===========================================================================
+
+  logic   [NUM_CNT-1:0][PRE_W-1:0] pre_r;
+  logic   [NUM_CNT-1:0][PRE_W-1:0] pre_nxt;
+  logic   [NUM_CNT-1:0]            written_r;
+  logic   [NUM_CNT-1:0]            written_nxt;
+  flush_e                          state_r;
+  flush_e                          state_nxt;
+  logic   [  IDX_W-1:0]            flush_idx_r;
+  logic   [  IDX_W-1:0]            flush_idx_nxt;
+  logic   [  CNT_W-1:0]            sum_r;
+  logic   [  CNT_W-1:0]            sum_nxt;
+  logic                            inflight_r;
+  logic                            inflight_nxt;
+  logic   [  IDX_W-1:0]            rd_idx_r;
+
+  logic                            ram_en;
+  logic                            ram_we;
+  logic   [  IDX_W-1:0]            ram_addr;
+  logic   [  CNT_W-1:0]            ram_rdata;
+  logic   [  CNT_W-1:0]            bank_value;
+  logic   [  CNT_W-1:0]            read_base;
+
+  // ===========================================================================
+  // Flush engine
+  // ===========================================================================
+
+  // A register read takes the bank port in its setup cycle, and the flush
+  // engine waits. Its read data is always taken in the cycle after its own
+  // read, so the capture step never needs the port.
+  assign bank_value = written_r[flush_idx_r] ? ram_rdata : '0;
+
+  always_comb begin
+    state_nxt     = state_r;
+    flush_idx_nxt = flush_idx_r;
+    sum_nxt       = sum_r;
+    inflight_nxt  = inflight_r;
+    written_nxt   = written_r;
+    ram_en        = 1'b0;
+    ram_we        = 1'b0;
+    ram_addr      = flush_idx_r;
+
+    for (int i = 0; i < NUM_CNT; i++) begin
+      pre_nxt[i] = pre_r[i] + PRE_W'(i_evt[i]);
+    end
+
+    case (state_r)
+      FL_READ: begin
+        if (!i_rd_en) begin
+          ram_en    = 1'b1;
+          state_nxt = FL_CAPTURE;
+        end
+      end
+      FL_CAPTURE: begin
+        sum_nxt              = bank_value + CNT_W'(pre_r[flush_idx_r]);
+        pre_nxt[flush_idx_r] = PRE_W'(i_evt[flush_idx_r]);
+        inflight_nxt         = 1'b1;
+        state_nxt            = FL_WRITE;
+      end
+      default: begin
+        if (!i_rd_en) begin
+          ram_en                   = 1'b1;
+          ram_we                   = 1'b1;
+          inflight_nxt             = 1'b0;
+          written_nxt[flush_idx_r] = 1'b1;
+          flush_idx_nxt            = flush_idx_r + IDX_W'(1);
+          state_nxt                = FL_READ;
+        end
+      end
+    endcase
+
+    if (i_rd_en) begin
+      ram_en   = 1'b1;
+      ram_addr = i_rd_idx;
+    end
+  end
+
+  // ===========================================================================
+  // Bank
+  // ===========================================================================
+
+  zt_ram_sp #(
+      .DEPTH(NUM_CNT),
+      .WIDTH(CNT_W)
+  ) u_bank (
+      .i_clk  (i_clk),
+      .i_en   (ram_en),
+      .i_we   (ram_we),
+      .i_addr (ram_addr),
+      .i_wdata(sum_r),
+      .i_wmask({CNT_W{1'b1}}),
+      .o_rdata(ram_rdata)
+  );
+
+  // ===========================================================================
+  // Register read
+  // ===========================================================================
+
+  // The value in flight between capture and write-back is neither in the
+  // bank nor in its pre-counter, so a read of that counter takes it instead.
+  always_comb begin
+    if (inflight_r && rd_idx_r == flush_idx_r) begin
+      read_base = sum_r;
+    end else if (written_r[rd_idx_r]) begin
+      read_base = ram_rdata;
+    end else begin
+      read_base = '0;
+    end
+  end
+
+  assign o_count = read_base + CNT_W'(pre_r[rd_idx_r]);
+
+  // ===========================================================================
+  // Registers
+  // ===========================================================================
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pre_r       <= '0;
+      written_r   <= '0;
+      state_r     <= FL_READ;
+      flush_idx_r <= '0;
+      sum_r       <= '0;
+      inflight_r  <= 1'b0;
+      rd_idx_r    <= '0;
+    end else begin
+      pre_r       <= pre_nxt;
+      written_r   <= written_nxt;
+      state_r     <= state_nxt;
+      flush_idx_r <= flush_idx_nxt;
+      sum_r       <= sum_nxt;
+      inflight_r  <= inflight_nxt;
+      if (i_rd_en) begin
+        rd_idx_r <= i_rd_idx;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+
+  // Pre-counters never wrap
+  for (genvar i = 0; i < NUM_CNT; i++) begin : g_pre_check
+    a_pre_no_wrap :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_evt[i] && pre_r[i] == {PRE_W{1'b1}}));
+  end
+
+  // Register reads come at most every other cycle
+  a_read_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_en |=> !i_rd_en);
+
+  // In-flight value only between capture and write-back
+  a_inflight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) inflight_r == (state_r == FL_WRITE));
+
+`endif
+
+endmodule
