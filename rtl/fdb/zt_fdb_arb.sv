@@ -1,0 +1,136 @@
+// =============================================================================
+// zt_fdb_arb.sv : decision arbiter over the ingress lanes
+// =============================================================================
+
+module zt_fdb_arb
+  import zt_pkg::*;
+#(
+  parameter int LANES  = NUM_BPORTS,
+  parameter int LANE_W = $clog2(LANES)
+) (
+  input  logic             i_clk,
+  input  logic             i_rst_n,
+  input  dec_t [LANES-1:0] i_dec,
+  output logic [LANES-1:0] o_dec_ready,
+  output dec_t             o_dec,
+  input  logic             i_dec_ready
+);
+
+  // ===========================================================================
+  // Lane pick
+  // ===========================================================================
+
+  logic [LANES-1:0]  lane_valid;
+  logic [LANES-1:0]  lane_urgent;
+  logic [LANES-1:0]  grant;
+  logic [LANE_W-1:0] grant_index;
+  logic              any_valid;
+  logic [LANE_W-1:0] last_r;
+  logic [LANE_W-1:0] last_nxt;
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      lane_valid[l]  = i_dec[l].valid;
+      lane_urgent[l] = i_dec[l].urgent;
+    end
+  end
+
+  zt_fdb_rr #(
+    .N (LANES)
+  ) u_rr (
+    .i_req    (lane_valid),
+    .i_urgent (lane_urgent),
+    .i_last   (last_r),
+    .o_any    (any_valid),
+    .o_grant  (grant),
+    .o_index  (grant_index)
+  );
+
+  // ===========================================================================
+  // Output register with skid
+  // ===========================================================================
+
+  // The skid entry keeps o_dec_ready free of any path from i_dec_ready.
+  dec_t out_r;
+  dec_t out_nxt;
+  dec_t skid_r;
+  dec_t skid_nxt;
+  dec_t picked;
+  logic accept;
+  logic take;
+  logic drain;
+
+  assign accept      = !skid_r.valid;
+  assign take        = accept && any_valid;
+  assign o_dec_ready = accept ? grant : '0;
+  assign drain       = !out_r.valid || i_dec_ready;
+
+  always_comb begin
+    picked = '0;
+    for (int l = 0; l < LANES; l++) begin
+      picked = picked | (grant[l] ? i_dec[l] : '0);
+    end
+  end
+
+  always_comb begin
+    out_nxt  = out_r;
+    skid_nxt = skid_r;
+    last_nxt = take ? grant_index : last_r;
+
+    if (drain) begin
+      if (skid_r.valid) begin
+        out_nxt  = skid_r;
+        skid_nxt = '0;
+      end else if (take) begin
+        out_nxt = picked;
+      end else begin
+        out_nxt = '0;
+      end
+    end else if (take) begin
+      skid_nxt = picked;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_r  <= '0;
+      skid_r <= '0;
+      last_r <= LANE_W'(LANES - 1);
+    end else begin
+      out_r  <= out_nxt;
+      skid_r <= skid_nxt;
+      last_r <= last_nxt;
+    end
+  end
+
+  assign o_dec = out_r;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // Output held until taken
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    out_r.valid && !i_dec_ready |=> out_r.valid && $stable(out_r));
+
+  // Lanes hold their decision until taken
+  for (genvar l = 0; l < LANES; l++) begin : g_lane_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_dec[l].valid && !o_dec_ready[l] |=> i_dec[l].valid && $stable(i_dec[l]));
+  end
+
+  // One lane taken per cycle, and only a valid one
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $onehot0(o_dec_ready) && ((o_dec_ready & ~lane_valid) == '0));
+
+  // An urgent lane is never passed over for a non-urgent one
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    take && |(lane_valid & lane_urgent) |-> |(grant & lane_urgent));
+
+  // The skid entry fills only behind a stalled output
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    skid_r.valid |-> out_r.valid);
+`endif
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/gcl/zt_gcl.sv
