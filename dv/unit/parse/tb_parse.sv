@@ -1,0 +1,943 @@
+// =============================================================================
+// tb_parse.sv : unit testbench of the ingress parser
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_parse;
+
+  import zt_pkg::*;
+
+  // ===========================================================================
+  // Settings
+  // ===========================================================================
+
+  localparam int LANES = NUM_BPORTS;
+  localparam int PHASES = 12;
+  localparam int FRAMES = 40;
+  localparam int DEC_LAT = 3;
+  localparam int LKP_SLACK = 20;
+  localparam int WATCHDOG = 400_000;
+
+  // ===========================================================================
+  // Device under test
+  // ===========================================================================
+
+  logic                       clk;
+  logic                       rst_n;
+  port_cfg_t  [    LANES-1:0] port_cfg;
+  tc_cfg_t                    tc_cfg;
+  rx_beat_t   [    LANES-1:0] rx_beat;
+  rx_stamp_t  [    LANES-1:0] rx_stamp;
+  frame_id_t  [    LANES-1:0] frame_id;
+  htx_user_t                  host_user;
+  lkp_req_t   [    LANES-1:0] lkp_req;
+  lkp_rsp_t   [    LANES-1:0] lkp_rsp;
+  learn_req_t [    LANES-1:0] learn;
+  dec_t       [    LANES-1:0] dec;
+  logic       [    LANES-1:0] dec_ready;
+  ptp_rec_t   [NUM_PORTS-1:0] ptp_rec;
+  port_evt_t  [    LANES-1:0] evt;
+
+  zt_parse u_dut (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_port_cfg (port_cfg),
+      .i_tc_cfg   (tc_cfg),
+      .i_rx_beat  (rx_beat),
+      .i_rx_stamp (rx_stamp),
+      .i_frame_id (frame_id),
+      .i_host_user(host_user),
+      .o_lkp_req  (lkp_req),
+      .i_lkp_rsp  (lkp_rsp),
+      .o_learn    (learn),
+      .o_dec      (dec),
+      .i_dec_ready(dec_ready),
+      .o_ptp_rec  (ptp_rec),
+      .o_evt      (evt)
+  );
+
+  // Each lane is driven by its own process, so the drives are kept in
+  // unpacked arrays and packed onto the ports here.
+  rx_beat_t  beat_drv [LANES];
+  rx_stamp_t stamp_drv[LANES];
+  frame_id_t id_drv   [LANES];
+  lkp_rsp_t  rsp_drv  [LANES];
+  logic      ready_drv[LANES];
+
+  for (genvar l = 0; l < LANES; l++) begin : g_drv
+    assign rx_beat[l]   = beat_drv[l];
+    assign rx_stamp[l]  = stamp_drv[l];
+    assign frame_id[l]  = id_drv[l];
+    assign lkp_rsp[l]   = rsp_drv[l];
+    assign dec_ready[l] = ready_drv[l];
+  end
+
+  initial clk = 1'b0;
+  always #8 clk = ~clk;
+
+  int unsigned cycle;
+  int          errors;
+  int          checked_dec;
+  int          checked_full;
+  int          checked_lkp;
+  int          checked_learn;
+  int          checked_rec;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $error("watchdog: cycle %0d", cycle);
+      $finish;
+    end
+  end
+
+  task automatic fail(input string msg);
+    errors++;
+    if (errors <= 20) $display("ERROR %0d: %s", cycle, msg);
+  endtask
+
+  function automatic string dec_diff(dec_t g, dec_t e);
+    string s = "";
+    if (g.id != e.id) s = {s, $sformatf(" id %0d/%0d", g.id, e.id)};
+    if (g.in_port != e.in_port) s = {s, $sformatf(" in_port %0d/%0d", g.in_port, e.in_port)};
+    if (g.dest != e.dest) s = {s, $sformatf(" dest %h/%h", g.dest, e.dest)};
+    if (g.tc != e.tc) s = {s, $sformatf(" tc %0d/%0d", g.tc, e.tc)};
+    if (g.urgent != e.urgent) s = {s, $sformatf(" urgent %0d/%0d", g.urgent, e.urgent)};
+    if (g.drop != e.drop) s = {s, $sformatf(" drop %s/%s", g.drop.name(), e.drop.name())};
+    if (g.reason != e.reason) s = {s, $sformatf(" reason %s/%s", g.reason.name(), e.reason.name())};
+    if (g.sh_valid != e.sh_valid || g.sh != e.sh)
+      s = {s, $sformatf(" sh %0d:%h/%0d:%h", g.sh_valid, g.sh, e.sh_valid, e.sh)};
+    if (g.ts_req != e.ts_req || g.tag != e.tag) s = {s, " ts_req/tag"};
+    if (g.ptp.is_ptp != e.ptp.is_ptp)
+      s = {s, $sformatf(" is_ptp %0d/%0d", g.ptp.is_ptp, e.ptp.is_ptp)};
+    if (g.ptp.supported != e.ptp.supported)
+      s = {s, $sformatf(" supported %0d/%0d", g.ptp.supported, e.ptp.supported)};
+    if (g.ptp.enc != e.ptp.enc) s = {s, $sformatf(" enc %0d/%0d", g.ptp.enc, e.ptp.enc)};
+    if (g.ptp.vlan != e.ptp.vlan) s = {s, " vlan"};
+    if (g.ptp.ptp_off != e.ptp.ptp_off)
+      s = {s, $sformatf(" ptp_off %0d/%0d", g.ptp.ptp_off, e.ptp.ptp_off)};
+    if (g.ptp.msg_type != e.ptp.msg_type)
+      s = {s, $sformatf(" msg_type %h/%h", g.ptp.msg_type, e.ptp.msg_type)};
+    if (g.ptp.domain != e.ptp.domain) s = {s, " domain"};
+    if (g.ptp.two_step_flag != e.ptp.two_step_flag) s = {s, " two_step_flag"};
+    if (g.ptp.msg_len != e.ptp.msg_len) s = {s, " msg_len"};
+    if (g.ptp.comp_ok != e.ptp.comp_ok)
+      s = {s, $sformatf(" comp_ok %0d/%0d", g.ptp.comp_ok, e.ptp.comp_ok)};
+    if (g.ptp.corr_en != e.ptp.corr_en)
+      s = {s, $sformatf(" corr_en %0d/%0d", g.ptp.corr_en, e.ptp.corr_en)};
+    if (g.ptp.add_link != e.ptp.add_link) s = {s, " add_link"};
+    if (g.ptp.ts_insert != e.ptp.ts_insert)
+      s = {s, $sformatf(" ts_insert %0d/%0d", g.ptp.ts_insert, e.ptp.ts_insert)};
+    if (g.ptp.ts_lookup != e.ptp.ts_lookup) s = {s, " ts_lookup"};
+    if (g.ptp.mode != e.ptp.mode) s = {s, " mode"};
+    if (g.key.is_dreq != e.key.is_dreq) s = {s, " key.is_dreq"};
+    if (g.key.domain != e.key.domain) s = {s, " key.domain"};
+    if (g.key.port_id != e.key.port_id)
+      s = {s, $sformatf(" key.port_id %h/%h", g.key.port_id, e.key.port_id)};
+    if (g.key.seq_id != e.key.seq_id) s = {s, " key.seq_id"};
+    return s;
+  endfunction
+
+  // ===========================================================================
+  // Expected records
+  // ===========================================================================
+
+  typedef struct {
+    dec_t        d;
+    bit          full;
+    bit          lkp_late;
+    bit          count_disc;
+    int unsigned dp_cycle;
+  } exp_dec_t;
+
+  typedef struct {lkp_req_t r;} exp_lkp_t;
+
+  exp_dec_t   exp_dec   [LANES][$];
+  lkp_req_t   exp_lkp   [LANES][$];
+  learn_req_t exp_learn [LANES][$];
+  ptp_rec_t   exp_rec   [NUM_PORTS][$];
+
+  // Forwarding table of the lookup model, key {vid, da}
+  lkp_rsp_t   table_q   [bit [59:0]];
+  bit [47:0]  da_pool   [8];
+
+  // ===========================================================================
+  // Frame builder and reference classification
+  // ===========================================================================
+
+  typedef enum int {
+    K_RAW  = 0,
+    K_L2   = 1,
+    K_IPV4 = 2,
+    K_IPV6 = 3
+  } kind_e;
+
+  class frame_c;
+    int                     lane;
+    int                     ntag;
+    bit        [      11:0] vid;
+    bit        [       2:0] pcp;
+    kind_e                  kind;
+    int                     ihl;
+    bit                     ip_bad;
+    bit        [       7:0] proto;
+    bit        [      15:0] dport;
+    bit        [       3:0] msg_type;
+    bit        [       3:0] version;
+    bit        [       7:0] domain;
+    bit        [      15:0] flags;
+    bit        [      63:0] corr;
+    bit        [      79:0] src_port;
+    bit        [      15:0] seq;
+    int                     body_len;
+    bit        [      15:0] msg_len;
+    bit        [      15:0] udp_len;
+    bit        [      47:0] da;
+    bit        [      47:0] sa;
+    bit        [       7:0] bytes    [$];
+    int                     ptp_off;
+    int                     l3;
+    int                     udp;
+    ferr_e                  err;
+    htx_user_t              user;
+    bit        [CELL_W-1:0] id;
+    rx_stamp_t              stamp;
+
+    function automatic bit [7:0] rnd8();
+      return 8'($urandom);
+    endfunction
+
+    function automatic void push16(bit [15:0] v);
+      bytes.push_back(v[15:8]);
+      bytes.push_back(v[7:0]);
+    endfunction
+
+    function automatic void push_n(bit [79:0] v, int n);
+      for (int i = n - 1; i >= 0; i--) bytes.push_back(v[8*i+:8]);
+    endfunction
+
+    // Random frame of the given lane
+    function automatic void pick(int l);
+      int r;
+      lane = l;
+      r = $urandom_range(0, 99);
+      ntag = (r < 55) ? 0 : (r < 92) ? 1 : (r < 98) ? 2 : 3;
+      vid = 12'($urandom);
+      pcp = 3'($urandom);
+      r = $urandom_range(0, 99);
+      kind = (r < 20) ? K_RAW : (r < 50) ? K_L2 : (r < 75) ? K_IPV4 : K_IPV6;
+      ihl = ($urandom_range(0, 9) == 0) ? $urandom_range(6, 15) : 5;
+      proto = ($urandom_range(0, 9) == 0) ? 8'd6 : 8'd17;
+      ip_bad = $urandom_range(0, 29) == 0;
+      r = $urandom_range(0, 9);
+      dport = (r < 5) ? 16'd319 : (r < 9) ? 16'd320 : 16'd1234;
+      r = $urandom_range(0, 14);
+      case (r)
+        0, 1:    msg_type = 4'h0;
+        2:       msg_type = 4'h1;
+        3:       msg_type = 4'h2;
+        4:       msg_type = 4'h3;
+        5, 6:    msg_type = 4'h8;
+        7, 8:    msg_type = 4'h9;
+        9:       msg_type = 4'hA;
+        10:      msg_type = 4'hB;
+        11:      msg_type = 4'hC;
+        12:      msg_type = 4'hD;
+        default: msg_type = 4'($urandom);
+      endcase
+      version = ($urandom_range(0, 14) == 0) ? 4'd1 : 4'd2;
+      domain = 8'($urandom);
+      flags = 16'($urandom);
+      corr = {$urandom, $urandom};
+      src_port = {16'($urandom), $urandom, $urandom};
+      seq = 16'($urandom);
+      body_len = (msg_type == 4'h9) ? $urandom_range(54, 70) : $urandom_range(44, 70);
+      msg_len = ($urandom_range(0, 4) == 0) ? 16'($urandom_range(34, 90)) : 16'(body_len);
+      r = $urandom_range(0, 3);
+      udp_len = 16'(8 + body_len + ((r == 0) ? 0 : (r == 1) ? 1 : 2));
+      da = ($urandom_range(0, 1) == 0) ? da_pool[$urandom_range(0, 7)] :
+          {$urandom_range(0, 3) == 0 ? 8'hFF : 8'($urandom), 8'($urandom), $urandom};
+      if (da[47:40] == 8'hFF) da = '1;
+      sa = {8'($urandom), 8'($urandom), $urandom};
+      if ($urandom_range(0, 9) == 0) sa[40] = 1'b1;
+      user           = '0;
+      user.lookup    = $urandom_range(0, 1);
+      user.port_mask = 8'($urandom);
+      user.tc        = 3'($urandom);
+      user.ts_req    = $urandom_range(0, 1);
+      user.tag       = 8'($urandom);
+      stamp          = '0;
+      stamp.valid    = 1'b1;
+      stamp.rc.sec   = {16'($urandom), $urandom};
+      stamp.rc.ns    = 30'($urandom);
+      stamp.tod.ns   = 30'($urandom);
+      stamp.rr_acc   = {16'($urandom), $urandom};
+      r              = $urandom_range(0, 99);
+      err            = FERR_NONE;
+      if (lane != HOST_PORT) begin
+        if (r < 6) err = FERR_FCS;
+        else if (r < 8) err = FERR_PHY;
+        else if (r < 9) err = FERR_RESET;
+        else if (r < 15) err = FERR_RUNT;
+      end
+    endfunction
+
+    function automatic void build();
+      bytes.delete();
+      ptp_off = -1;
+      udp = -1;
+      push_n(80'(da), 6);
+      push_n(80'(sa), 6);
+      for (int t = 0; t < ntag; t++) begin
+        push16(16'h8100);
+        push16({pcp, 1'b0, (t == 0) ? vid : 12'($urandom)});
+      end
+      l3 = bytes.size() + 2;
+      case (kind)
+        K_RAW: begin
+          bit [15:0] et;
+          do
+          et = 16'($urandom);
+          while (et == 16'h8100 || et == 16'h0800 || et == 16'h86DD || et == 16'h88F7);
+          push16(et);
+        end
+        K_L2: begin
+          push16(16'h88F7);
+          ptp_off = bytes.size();
+        end
+        K_IPV4: begin
+          push16(16'h0800);
+          bytes.push_back(ip_bad ? (($urandom_range(0, 1) == 0) ? 8'h44 : 8'h55) : 8'(8'h40 | ihl));
+          bytes.push_back(rnd8());
+          push16(16'(ihl * 4 + udp_len));
+          push16(16'($urandom));
+          push16(16'h0000);
+          bytes.push_back(8'd64);
+          bytes.push_back(proto);
+          push16(16'($urandom));
+          push_n(80'($urandom), 4);
+          push_n(80'($urandom), 4);
+          for (int i = 0; i < (ihl - 5) * 4; i++) bytes.push_back(rnd8());
+        end
+        default: begin
+          push16(16'h86DD);
+          bytes.push_back(ip_bad ? 8'h45 : 8'h60);
+          bytes.push_back(rnd8());
+          push16(16'($urandom));
+          push16(udp_len);
+          bytes.push_back(proto);
+          bytes.push_back(8'd64);
+          for (int i = 0; i < 32; i++) bytes.push_back(rnd8());
+        end
+      endcase
+      if (kind == K_IPV4 || kind == K_IPV6) begin
+        udp = bytes.size();
+        push16(16'($urandom));
+        push16(dport);
+        push16(udp_len);
+        push16(16'($urandom));
+        ptp_off = bytes.size();
+      end
+      if (kind != K_RAW) begin
+        bytes.push_back({4'($urandom), msg_type});
+        bytes.push_back({4'($urandom), version});
+        push16(msg_len);
+        bytes.push_back(domain);
+        bytes.push_back(rnd8());
+        push16(flags);
+        push_n(80'(corr), 8);
+        push_n(80'($urandom), 4);
+        push_n(src_port, 10);
+        push16(seq);
+        while (bytes.size() < ptp_off + body_len) bytes.push_back(rnd8());
+        if (kind == K_IPV6) begin
+          bytes.push_back(rnd8());
+          bytes.push_back(rnd8());
+        end
+      end
+      while (bytes.size() < 60 + $urandom_range(
+          0, 1
+      ) * $urandom_range(
+          0, 30
+      ))
+      bytes.push_back(rnd8());
+      for (int i = 0; i < 4; i++) bytes.push_back(rnd8());
+      if (err == FERR_RUNT) begin
+        int keep = $urandom_range(2, 63);
+        while (bytes.size() > keep) void'(bytes.pop_back());
+      end
+    endfunction
+
+    function automatic bit [7:0] ptp_byte(int k);
+      int at = ptp_off + k;
+      return (at < bytes.size()) ? bytes[at] : 8'h00;
+    endfunction
+
+    function automatic bit [79:0] ptp_field(int k, int n);
+      bit [79:0] v = '0;
+      for (int i = 0; i < n; i++) v = {v[71:0], ptp_byte(k + i)};
+      return v;
+    endfunction
+  endclass
+
+  // Reference classification, written from the interface rules
+  function automatic void expect_frame(frame_c f, output exp_dec_t e, output bit lkp,
+                                       output lkp_req_t lr, output int dp);
+    port_cfg_t                  cfg = port_cfg[f.lane];
+    bit                         direct = (f.lane == HOST_PORT) && !f.user.lookup;
+    bit                         is_ptp;
+    bit                         supported;
+    int                         known;
+    int                         len = f.bytes.size();
+    int                         beats = (len + 1) / 2;
+    bit                         ended;
+    bit                         act;
+    bit                         two_step_ins;
+    bit                         corr;
+    bit                         add;
+    bit                         ins;
+    bit                         lkup;
+    bit                         disc;
+    bit                         cnt;
+    bit                         trap;
+    bit                         copy;
+    bit                         comp_ok;
+    bit                         hit;
+    lkp_rsp_t                   t;
+    bit        [NUM_BPORTS-1:0] base;
+    bit        [NUM_BPORTS-1:0] reach;
+    bit        [NUM_BPORTS-1:0] txm;
+    bit        [          11:0] vid_eff;
+    bit        [           2:0] tc;
+    gen_act_e                   g;
+
+    // Recognition
+    is_ptp = 1'b0;
+    if (f.ntag <= 2) begin
+      case (f.kind)
+        K_L2: is_ptp = 1'b1;
+        K_IPV4:
+        is_ptp = !f.ip_bad && f.proto == 8'd17 && (f.dport == 16'd319 || f.dport == 16'd320);
+        K_IPV6:
+        is_ptp = !f.ip_bad && f.proto == 8'd17 && (f.dport == 16'd319 || f.dport == 16'd320);
+        default: is_ptp = 1'b0;
+      endcase
+    end
+    supported = is_ptp && f.version == 4'd2 && f.ntag <= 1 && !(f.kind == K_IPV4 && f.ihl != 5);
+    two_step_ins = tc_cfg.mode.two_step &&
+                   ((f.msg_type == 4'h0 && f.flags[9]) || (f.msg_type == 4'h1 && !tc_cfg.mode.p2p));
+
+    // Byte count at which the needed fields are complete
+    if (f.ntag == 3) begin
+      known = 22;
+    end else if (f.kind == K_RAW) begin
+      known = f.l3;
+    end else if ((f.kind == K_IPV4 || f.kind == K_IPV6) && f.ip_bad) begin
+      known = f.l3 + 2;
+    end else if (f.kind == K_IPV4 && f.proto != 8'd17) begin
+      known = f.l3 + 10;
+    end else if (f.kind == K_IPV6 && f.proto != 8'd17) begin
+      known = f.l3 + 8;
+    end else if (!is_ptp) begin
+      known = f.udp + 4;
+    end else if (!supported) begin
+      known = f.ptp_off + 2;
+    end else if (f.msg_type[3:2] == 2'b00) begin
+      known = f.ptp_off + (two_step_ins ? 32 : 8);
+    end else if (f.msg_type == 4'h8) begin
+      known = f.ptp_off + 32;
+    end else if (f.msg_type == 4'h9) begin
+      known = f.ptp_off + 54;
+    end else begin
+      known = f.ptp_off + 8;
+    end
+    dp = (known > 64) ? known : 64;
+    if (len < dp) dp = len;
+    ended = ((len - 1) / 2) == ((dp - 1) / 2);
+
+    // Lookup
+    vid_eff = (f.ntag >= 1) ? f.vid : cfg.pvid;
+    lkp = !direct && beats >= 9;
+    lr = '0;
+    lr.valid = 1'b1;
+    lr.da = f.da;
+    lr.vid = vid_eff;
+    lr.urgent = (((f.ntag >= 1) ? f.pcp : cfg.def_tc) == cfg.ptp_tc) || (f.kind == K_L2 && f.ntag <= 1 && len >= f.l3);
+    t = table_q.exists({vid_eff, f.da}) ? table_q[{vid_eff, f.da}] : lkp_rsp_t'('0);
+    hit = t.hit;
+
+    // PTP actions
+    act = !direct && supported;
+    corr = 0;
+    add = 0;
+    ins = 0;
+    lkup = 0;
+    disc = 0;
+    cnt = 0;
+    trap = 0;
+    copy = 0;
+    g = GACT_FORWARD;
+    if (act) begin
+      case (f.msg_type)
+        4'h0: begin
+          add = tc_cfg.mode.p2p;
+          if (tc_cfg.mode.two_step && f.flags[9]) ins = 1;
+          else corr = 1;
+        end
+        4'h1: begin
+          if (tc_cfg.mode.p2p) begin
+            disc = 1;
+            cnt  = 1;
+          end else if (tc_cfg.mode.two_step) ins = 1;
+          else corr = 1;
+        end
+        4'h2, 4'h3: begin
+          if (tc_cfg.mode.p2p) disc = 1;
+          else corr = 1;
+        end
+        4'h8: lkup = 1;
+        4'h9: begin
+          if (tc_cfg.mode.p2p) begin
+            disc = 1;
+            cnt  = 1;
+          end else lkup = 1;
+        end
+        4'hA: disc = tc_cfg.mode.p2p;
+        4'hB, 4'hC, 4'hD: begin
+          g = (f.msg_type == 4'hB) ? tc_cfg.announce :
+              (f.msg_type == 4'hC) ? tc_cfg.signaling : tc_cfg.management;
+          copy = g == GACT_COPY;
+          trap = g == GACT_TRAP;
+          disc = g == GACT_DROP;
+          cnt = g == GACT_DROP;
+        end
+        default: ;
+      endcase
+    end
+    comp_ok = f.kind == K_IPV6 && is_ptp && (int'(f.udp_len) >= 8 + int'(f.msg_len) + 2);
+    if (f.kind == K_IPV6 && !comp_ok) corr = 0;
+
+    // Destination
+    for (int p = 0; p < NUM_BPORTS; p++) txm[p] = port_cfg[p].tx_en;
+    if (direct) base = {1'b0, f.user.port_mask};
+    else if (hit) base = t.port_mask;
+    else base = cfg.flood_mask;
+    reach = trap ? 9'h100 : copy ? (base | 9'h100) : base;
+    e.d = '0;
+    e.d.valid = 1'b1;
+    e.d.id = f.id;
+    e.d.in_port = PORT_W'(f.lane);
+    e.d.dest = reach & ~(NUM_BPORTS'(1) << f.lane) & txm;
+    if (ended && f.err != FERR_NONE) e.d.drop = DROP_RX_ERR;
+    else if (!cfg.rx_en) e.d.drop = DROP_PORT_OFF;
+    else if (disc) e.d.drop = DROP_PTP_DISC;
+    else if (e.d.dest == '0) e.d.drop = DROP_NO_DEST;
+    else e.d.drop = DROP_NONE;
+    if (!e.d.dest[8]) e.d.reason = RSN_NONE;
+    else if (trap) e.d.reason = RSN_PTP_TRAP;
+    else if (copy) e.d.reason = RSN_PTP_COPY;
+    else if (!hit) e.d.reason = RSN_FLOOD;
+    else e.d.reason = RSN_FDB;
+    if (direct) tc = f.user.tc;
+    else if (supported) tc = cfg.ptp_tc;
+    else if (f.ntag >= 1) tc = f.pcp;
+    else tc = cfg.def_tc;
+    e.d.tc = tc;
+    e.d.urgent = supported || tc == cfg.ptp_tc;
+    e.d.sh_valid = !direct && hit && t.sh_valid;
+    e.d.sh = e.d.sh_valid ? t.sh : '0;
+    if (f.lane == HOST_PORT) begin
+      e.d.ts_req = f.user.ts_req;
+      e.d.tag = f.user.tag;
+    end
+    e.d.ptp.is_ptp = is_ptp;
+    e.d.ptp.supported = supported;
+    e.d.ptp.enc = !is_ptp ? ENC_NONE : (f.kind == K_L2) ? ENC_L2 : (f.kind == K_IPV4) ? ENC_IPV4 : ENC_IPV6;
+    e.d.ptp.vlan = f.ntag != 0;
+    e.d.ptp.ptp_off = is_ptp ? 7'(f.ptp_off) : '0;
+    e.d.ptp.msg_type = is_ptp ? ptp_msg_e'(f.msg_type) : PTP_SYNC;
+    if (supported) begin
+      e.d.ptp.domain = f.domain;
+      e.d.ptp.two_step_flag = f.flags[9];
+      e.d.ptp.msg_len = f.msg_len[10:0];
+      e.d.ptp.comp_ok = comp_ok;
+    end
+    if (ins || lkup) begin
+      e.d.key.is_dreq = f.msg_type == 4'h1 || f.msg_type == 4'h9;
+      e.d.key.domain  = f.domain;
+      e.d.key.port_id = (f.msg_type == 4'h9) ? f.ptp_field(44, 10) : f.src_port;
+      e.d.key.seq_id  = f.seq;
+    end
+    e.d.ptp.corr_en = corr;
+    e.d.ptp.add_link = add;
+    e.d.ptp.ts_insert = ins;
+    e.d.ptp.ts_lookup = lkup;
+    e.d.ptp.mode = tc_cfg.mode;
+    e.full = !(ended && f.err != FERR_NONE);
+    e.lkp_late = lkp && ended && len < 64;
+    e.count_disc = e.d.drop == DROP_PTP_DISC && cnt;
+  endfunction
+
+  // ===========================================================================
+  // Lane drivers
+  // ===========================================================================
+
+  int frames_left[LANES];
+  int id_next    [LANES];
+
+  task automatic send_frame(frame_c f);
+    exp_dec_t e;
+    bit       lkp;
+    lkp_req_t lr;
+    int       dp;
+    int       len;
+    int       dp_beat;
+    int       l = f.lane;
+
+    f.id = CELL_W'(id_next[l]);
+    id_next[l] = (id_next[l] + 7) % NUM_CELLS;
+    expect_frame(f, e, lkp, lr, dp);
+    len = f.bytes.size();
+    dp_beat = (dp - 1) / 2;
+    if (lkp) exp_lkp[l].push_back(lr);
+    if (l != HOST_PORT && f.err == FERR_NONE && port_cfg[l].learn_en && !f.sa[40]) begin
+      learn_req_t lq;
+      lq = '0;
+      lq.valid = 1'b1;
+      lq.sa = f.sa;
+      lq.vid = lr.vid;
+      lq.port = PORT_W'(l);
+      exp_learn[l].push_back(lq);
+    end
+    if (l != HOST_PORT && f.err == FERR_NONE && e.d.ptp.supported) begin
+      ptp_rec_t rq;
+      rq = '0;
+      rq.valid = 1'b1;
+      rq.port = PORT_W'(l);
+      rq.msg_type = ptp_msg_e'(f.msg_type);
+      rq.domain = f.domain;
+      rq.flags = f.flags;
+      rq.corr = f.corr;
+      rq.src_port_id = f.src_port;
+      rq.seq_id = f.seq;
+      rq.body_ts = (len >= f.ptp_off + 44) ? f.ptp_field(34, 10) : '0;
+      rq.req_port_id = (len >= f.ptp_off + 54) ? f.ptp_field(44, 10) : '0;
+      rq.stamp = f.stamp;
+      exp_rec[l].push_back(rq);
+    end
+
+    for (int k = 0; k < (len + 1) / 2; k++) begin
+      rx_beat_t b;
+      b = '0;
+      b.valid = 1'b1;
+      b.sof = k == 0;
+      b.eof = k == (len + 1) / 2 - 1;
+      b.hi_valid = !(b.eof && (len % 2 == 1));
+      b.data[7:0] = f.bytes[2*k];
+      b.data[15:8] = b.hi_valid ? f.bytes[2*k+1] : 8'h00;
+      b.err = b.eof ? f.err : FERR_NONE;
+      beat_drv[l]  <= b;
+      stamp_drv[l] <= b.sof ? f.stamp : rx_stamp_t'('0);
+      if (l == HOST_PORT) host_user <= b.sof ? f.user : htx_user_t'('0);
+      if (k == dp_beat) begin
+        e.dp_cycle = cycle;
+        exp_dec[l].push_back(e);
+      end
+      @(negedge clk);
+      beat_drv[l]  <= '0;
+      stamp_drv[l] <= '0;
+      if (k == 0) begin
+        id_drv[l] <= '{valid: 1'b1, id: f.id};
+      end else begin
+        id_drv[l] <= '0;
+      end
+      if (l == HOST_PORT && !b.eof) begin
+        int gap = ($urandom_range(0, 3) == 0) ? $urandom_range(1, 3) : 0;
+        for (int g = 0; g < gap; g++) begin
+          @(negedge clk);
+          id_drv[l] <= '0;
+        end
+      end
+    end
+    if (len <= 2) begin
+      @(negedge clk);
+      id_drv[l] <= '0;
+    end
+  endtask
+
+  task automatic run_lane(int l, int n);
+    for (int i = 0; i < n; i++) begin
+      frame_c f = new();
+      f.pick(l);
+      f.build();
+      send_frame(f);
+      if (l == HOST_PORT) begin
+        repeat ($urandom_range(0, 2)) @(negedge clk);
+      end else begin
+        repeat ($urandom_range(10, 30)) @(negedge clk);
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Lookup model
+  // ===========================================================================
+
+  int rsp_delay[LANES];
+  lkp_req_t rsp_req[LANES];
+
+  always @(negedge clk) begin
+    for (int l = 0; l < LANES; l++) begin
+      rsp_drv[l] <= '0;
+      if (rsp_delay[l] > 0) begin
+        rsp_delay[l]--;
+        if (rsp_delay[l] == 0) begin
+          lkp_rsp_t r;
+          bit [59:0] key;
+          key = {rsp_req[l].vid, rsp_req[l].da};
+          r = table_q.exists(key) ? table_q[key] : lkp_rsp_t'('0);
+          r.valid = 1'b1;
+          rsp_drv[l] <= r;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int l = 0; l < LANES; l++) begin
+        if (lkp_req[l].valid) begin
+          lkp_req_t x;
+          checked_lkp++;
+          if (exp_lkp[l].size() == 0) begin
+            fail($sformatf("lane %0d: unexpected lookup", l));
+          end else begin
+            x = exp_lkp[l].pop_front();
+            if (x != lkp_req[l]) begin
+              fail($sformatf(
+                   "lane %0d: lookup da %h/%h vid %h/%h urgent %0d/%0d (got/exp)",
+                   l,
+                   lkp_req[l].da,
+                   x.da,
+                   lkp_req[l].vid,
+                   x.vid,
+                   lkp_req[l].urgent,
+                   x.urgent
+                   ));
+            end
+          end
+          rsp_req[l]   = lkp_req[l];
+          rsp_delay[l] = $urandom_range(1, 15);
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Decision, learn and record monitors
+  // ===========================================================================
+
+  bit stall_hist[LANES] [256];
+  bit dec_seen  [LANES];
+  int stall_len [LANES];
+  int disc_cnt  [LANES];
+  int dest_cnt  [LANES];
+
+  always @(negedge clk) begin
+    for (int l = 0; l < LANES; l++) begin
+      if (stall_len[l] > 0) begin
+        stall_len[l]--;
+        ready_drv[l] <= 1'b0;
+      end else if ($urandom_range(0, 199) == 0) begin
+        stall_len[l] = $urandom_range(1, 40);
+        ready_drv[l] <= 1'b0;
+      end else begin
+        ready_drv[l] <= $urandom_range(0, 3) != 0;
+      end
+    end
+  end
+
+  function automatic bit stalled_between(int l, int unsigned from, int unsigned upto);
+    for (int unsigned c = from; c < upto; c++) begin
+      if (stall_hist[l][c%256]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int l = 0; l < LANES; l++) begin
+        stall_hist[l][cycle%256] = dec[l].valid && !dec_ready[l];
+        if (evt[l].ptp_discarded) disc_cnt[l]++;
+        if (evt[l].drop_dest) dest_cnt[l]++;
+        if (dec[l].valid && !dec_seen[l]) begin
+          exp_dec_t e;
+          dec_t     got;
+          checked_dec++;
+          if (exp_dec[l].size() == 0) begin
+            fail($sformatf("lane %0d: unexpected decision %p", l, dec[l]));
+          end else begin
+            e   = exp_dec[l].pop_front();
+            got = dec[l];
+            if (cycle < e.dp_cycle + DEC_LAT) begin
+              fail($sformatf("lane %0d: decision at %0d before its point %0d", l, cycle, e.dp_cycle
+                   ));
+            end else if (cycle != e.dp_cycle + DEC_LAT && !e.lkp_late && !stalled_between(
+                    l, e.dp_cycle, cycle
+                )) begin
+              fail($sformatf("lane %0d: decision at %0d, point %0d", l, cycle, e.dp_cycle));
+            end else if (e.lkp_late && cycle > e.dp_cycle + DEC_LAT + LKP_SLACK && !stalled_between(
+                    l, e.dp_cycle, cycle
+                )) begin
+              fail($sformatf("lane %0d: late decision at %0d, point %0d", l, cycle, e.dp_cycle));
+            end
+            if (e.full) begin
+              checked_full++;
+              if (got != e.d) begin
+                fail($sformatf("lane %0d: decision (got/exp)%s", l, dec_diff(got, e.d)));
+              end
+              if (evt[l].ptp_discarded != e.count_disc || evt[l].drop_dest != (e.d.drop == DROP_NO_DEST)) begin
+                fail($sformatf("lane %0d: events %b %b", l, evt[l].ptp_discarded, evt[l].drop_dest
+                     ));
+              end
+            end else begin
+              if (got.id != e.d.id || got.in_port != e.d.in_port || got.drop != DROP_RX_ERR) begin
+                fail($sformatf("lane %0d: error decision (got/exp)%s", l, dec_diff(got, e.d)));
+              end
+            end
+          end
+        end
+        dec_seen[l] = dec[l].valid && !dec_ready[l];
+      end
+
+      for (int l = 0; l < LANES; l++) begin
+        if (learn[l].valid) begin
+          learn_req_t x;
+          checked_learn++;
+          if (exp_learn[l].size() == 0) fail($sformatf("lane %0d: unexpected learn", l));
+          else begin
+            x = exp_learn[l].pop_front();
+            if (x != learn[l]) fail($sformatf("lane %0d: learn %p, expected %p", l, learn[l], x));
+          end
+        end
+      end
+
+      for (int l = 0; l < NUM_PORTS; l++) begin
+        if (ptp_rec[l].valid) begin
+          ptp_rec_t x;
+          checked_rec++;
+          if (exp_rec[l].size() == 0) fail($sformatf("lane %0d: unexpected PTP record", l));
+          else begin
+            x = exp_rec[l].pop_front();
+            if (x.body_ts == '0) x.body_ts = ptp_rec[l].body_ts;
+            if (x.req_port_id == '0) x.req_port_id = ptp_rec[l].req_port_id;
+            if (x != ptp_rec[l])
+              fail($sformatf("lane %0d: record\n  got %p\n  exp %p", l, ptp_rec[l], x));
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Configuration
+  // ===========================================================================
+
+  task automatic configure(int phase);
+    table_q.delete();
+    for (int i = 0; i < 8; i++) begin
+      da_pool[i] = {(i == 7) ? 8'h01 : 8'h02, 8'($urandom), $urandom};
+    end
+    for (int l = 0; l < LANES; l++) begin
+      port_cfg[l]            = '0;
+      port_cfg[l].rx_en      = (phase % 5 == 4 && l == 3) ? 1'b0 : 1'b1;
+      port_cfg[l].tx_en      = $urandom_range(0, 9) != 0;
+      port_cfg[l].learn_en   = $urandom_range(0, 3) != 0;
+      port_cfg[l].max_len    = 11'd2000;
+      port_cfg[l].pvid       = 12'($urandom_range(1, 3));
+      port_cfg[l].def_tc     = 3'($urandom);
+      port_cfg[l].ptp_tc     = 3'($urandom);
+      port_cfg[l].flood_mask = 9'($urandom);
+    end
+    for (int i = 0; i < 8; i++) begin
+      for (int v = 0; v < 4; v++) begin
+        if ($urandom_range(0, 2) != 0) begin
+          lkp_rsp_t r;
+          r = '0;
+          r.hit = 1'b1;
+          r.port_mask = 9'($urandom);
+          r.sh_valid = $urandom_range(0, 1);
+          r.sh = 8'($urandom);
+          table_q[{12'(v), da_pool[i]}] = r;
+        end
+      end
+    end
+    tc_cfg = '0;
+    tc_cfg.mode.p2p = phase[0];
+    tc_cfg.mode.two_step = phase[1];
+    tc_cfg.announce = gen_act_e'($urandom_range(0, 3));
+    tc_cfg.signaling = gen_act_e'($urandom_range(0, 3));
+    tc_cfg.management = gen_act_e'($urandom_range(0, 3));
+  endtask
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+
+  initial begin
+    cycle  = 0;
+    errors = 0;
+    rst_n  = 1'b0;
+    for (int l = 0; l < LANES; l++) begin
+      beat_drv[l] = '0;
+      stamp_drv[l] = '0;
+      id_drv[l] = '0;
+      rsp_drv[l] = '0;
+      ready_drv[l] = 1'b1;
+    end
+    host_user = '0;
+    configure(0);
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(negedge clk);
+
+    for (int phase = 0; phase < PHASES; phase++) begin
+      configure(phase);
+      for (int l = 0; l < LANES; l++) begin
+        automatic int lane = l;
+        fork
+          run_lane(lane, FRAMES);
+        join_none
+      end
+      wait fork;
+      repeat (120) @(negedge clk);
+      for (int l = 0; l < LANES; l++) begin
+        if (exp_dec[l].size() != 0)
+          fail($sformatf("lane %0d: %0d decisions missing", l, exp_dec[l].size()));
+        if (exp_lkp[l].size() != 0)
+          fail($sformatf("lane %0d: %0d lookups missing", l, exp_lkp[l].size()));
+        if (exp_learn[l].size() != 0)
+          fail($sformatf("lane %0d: %0d learns missing", l, exp_learn[l].size()));
+        exp_dec[l].delete();
+        exp_lkp[l].delete();
+        exp_learn[l].delete();
+      end
+      for (int l = 0; l < NUM_PORTS; l++) begin
+        if (exp_rec[l].size() != 0)
+          fail($sformatf("lane %0d: %0d records missing", l, exp_rec[l].size()));
+        exp_rec[l].delete();
+      end
+    end
+
+    $display("decisions %0d (full %0d), lookups %0d, learns %0d, records %0d, errors %0d",
+             checked_dec, checked_full, checked_lkp, checked_learn, checked_rec, errors);
+    if (errors != 0 || checked_full == 0) begin
+      $error("FAIL");
+    end else begin
+      $display("PASS");
+    end
+    $finish;
+  end
+
+endmodule

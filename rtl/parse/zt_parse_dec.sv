@@ -1,0 +1,225 @@
+// =============================================================================
+// zt_parse_dec.sv : decision buffer and destination of one lane
+// =============================================================================
+
+module zt_parse_dec
+  import zt_pkg::*;
+  import zt_parse_pkg::*;
+#(
+    parameter int LANE = 0
+) (
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  port_cfg_t [NUM_BPORTS-1:0] i_port_cfg,
+    input  logic                       i_pre_valid,
+    input  pre_dec_t                   i_pre,
+    input  lkp_rsp_t                   i_lkp_rsp,
+    output logic                       o_pend_wait,
+    output dec_t                       o_dec,
+    input  logic                       i_dec_ready,
+    output port_evt_t                  o_evt
+);
+
+  localparam logic [PORT_W-1:0] IN_PORT = PORT_W'(LANE);
+  localparam logic [NUM_BPORTS-1:0] IN_BIT = NUM_BPORTS'(1) << LANE;
+  localparam logic [NUM_BPORTS-1:0] HOST_BIT = NUM_BPORTS'(1) << HOST_PORT;
+
+  // Shared configuration record, partly read here
+  /* verilator lint_off UNUSEDSIGNAL */
+  port_cfg_t cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign cfg = i_port_cfg[LANE];
+
+  // ===========================================================================
+  // Source select
+  // ===========================================================================
+
+  // The pending slot holds a decision that waits for its lookup answer or for
+  // the arbiter. It is older than a new trigger, so it always goes first.
+  pre_dec_t pend_r;
+  logic     pend_valid_r;
+  logic     dec_valid_r;
+  dec_t     dec_data_r;
+
+  pre_dec_t src;
+  logic     src_ready;
+  logic     out_free;
+  logic     form;
+  logic     pend_load;
+
+  assign src         = pend_valid_r ? pend_r : i_pre;
+  assign src_ready   = (pend_valid_r || i_pre_valid) && !src.lk_wait;
+  assign out_free    = !dec_valid_r || i_dec_ready;
+  assign form        = src_ready && out_free;
+  assign pend_load   = pend_valid_r ? (form && i_pre_valid) : (i_pre_valid && !form);
+
+  assign o_pend_wait = pend_valid_r && pend_r.lk_wait;
+
+  // ===========================================================================
+  // Destination, drop and reason
+  // ===========================================================================
+
+  logic    [NUM_BPORTS-1:0] tx_mask;
+  logic    [NUM_BPORTS-1:0] base;
+  logic    [NUM_BPORTS-1:0] reach;
+  logic    [NUM_BPORTS-1:0] dest;
+  logic                     flooded;
+  drop_e                    drop;
+  reason_e                  reason;
+  dec_t                     dec_nxt;
+
+  always_comb begin
+    for (int p = 0; p < NUM_BPORTS; p++) begin
+      tx_mask[p] = i_port_cfg[p].tx_en;
+    end
+  end
+
+  always_comb begin
+    if (src.direct) begin
+      base = {1'b0, src.host_mask};
+    end else if (!src.lk_need) begin
+      base = '0;
+    end else if (src.lk.hit) begin
+      base = src.lk.port_mask;
+    end else begin
+      base = cfg.flood_mask;
+    end
+    flooded = !src.direct && src.lk_need && !src.lk.hit;
+
+    if (src.trap) begin
+      reach = HOST_BIT;
+    end else if (src.copy) begin
+      reach = base | HOST_BIT;
+    end else begin
+      reach = base;
+    end
+    dest = reach & ~IN_BIT & tx_mask;
+
+    if (src.rx_err) begin
+      drop = DROP_RX_ERR;
+    end else if (!cfg.rx_en) begin
+      drop = DROP_PORT_OFF;
+    end else if (src.discard) begin
+      drop = DROP_PTP_DISC;
+    end else if (dest == '0) begin
+      drop = DROP_NO_DEST;
+    end else begin
+      drop = DROP_NONE;
+    end
+
+    if (!dest[HOST_PORT]) begin
+      reason = RSN_NONE;
+    end else if (src.trap) begin
+      reason = RSN_PTP_TRAP;
+    end else if (src.copy) begin
+      reason = RSN_PTP_COPY;
+    end else if (flooded) begin
+      reason = RSN_FLOOD;
+    end else begin
+      reason = RSN_FDB;
+    end
+  end
+
+  always_comb begin
+    dec_nxt          = '0;
+    dec_nxt.valid    = 1'b1;
+    dec_nxt.id       = src.id;
+    dec_nxt.in_port  = IN_PORT;
+    dec_nxt.dest     = dest;
+    dec_nxt.tc       = src.tc;
+    dec_nxt.urgent   = src.urgent;
+    dec_nxt.drop     = drop;
+    dec_nxt.reason   = reason;
+    dec_nxt.sh_valid = !src.direct && src.lk_need && src.lk.hit && src.lk.sh_valid;
+    dec_nxt.sh       = dec_nxt.sh_valid ? src.lk.sh : '0;
+    dec_nxt.ts_req   = src.ts_req;
+    dec_nxt.tag      = src.tag;
+    dec_nxt.ptp      = src.ptp;
+    dec_nxt.key      = src.key;
+  end
+
+  // ===========================================================================
+  // Registers
+  // ===========================================================================
+
+  port_evt_t evt_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pend_valid_r <= 1'b0;
+      dec_valid_r  <= 1'b0;
+      evt_r        <= '0;
+    end else begin
+      if (pend_valid_r) begin
+        pend_valid_r <= !form || i_pre_valid;
+      end else begin
+        pend_valid_r <= pend_load;
+      end
+
+      if (form) begin
+        dec_valid_r <= 1'b1;
+      end else if (i_dec_ready) begin
+        dec_valid_r <= 1'b0;
+      end
+
+      evt_r               <= '0;
+      evt_r.ptp_discarded <= form && drop == DROP_PTP_DISC && src.discard_count;
+      evt_r.drop_dest     <= form && drop == DROP_NO_DEST;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pend_load) begin
+      pend_r <= i_pre;
+    end else if (o_pend_wait && i_lkp_rsp.valid) begin
+      pend_r.lk      <= i_lkp_rsp;
+      pend_r.lk_wait <= 1'b0;
+    end
+
+    if (form) begin
+      dec_data_r <= dec_nxt;
+    end
+  end
+
+  always_comb begin
+    o_dec       = dec_data_r;
+    o_dec.valid = dec_valid_r;
+  end
+
+  assign o_evt = evt_r;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+
+  // A new trigger always finds a free slot
+  a_slot_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pre_valid |-> !pend_valid_r || form);
+
+  // Decision held until taken
+  a_dec_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_dec.valid && !i_dec_ready |=> o_dec.valid && $stable(
+      o_dec
+  ));
+
+  // A waiting decision never meets a second answer
+  a_wait_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_pre_valid && i_pre.lk_wait |-> !o_pend_wait);
+
+  // Empty destination is always reported as a drop
+  a_no_dest_dropped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_dec.valid && o_dec.dest == '0 |-> o_dec.drop != DROP_NONE);
+
+  // The ingress port never appears in its own destination
+  a_no_hairpin :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dec.valid |-> !o_dec.dest[LANE]);
+
+`endif
+
+endmodule

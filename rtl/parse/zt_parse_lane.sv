@@ -1,0 +1,748 @@
+// =============================================================================
+// zt_parse_lane.sv : header parser of one ingress lane
+// =============================================================================
+
+module zt_parse_lane
+  import zt_pkg::*;
+  import zt_parse_pkg::*;
+#(
+    parameter int LANE = 0
+) (
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  port_cfg_t  [NUM_BPORTS-1:0] i_port_cfg,
+    input  tc_cfg_t                     i_tc_cfg,
+    input  rx_beat_t                    i_rx_beat,
+    input  rx_stamp_t                   i_rx_stamp,
+    input  frame_id_t                   i_frame_id,
+    input  htx_user_t                   i_host_user,
+    output lkp_req_t                    o_lkp_req,
+    input  lkp_rsp_t                    i_lkp_rsp,
+    output learn_req_t                  o_learn,
+    output dec_t                        o_dec,
+    input  logic                        i_dec_ready,
+    output ptp_rec_t                    o_ptp_rec,
+    output port_evt_t                   o_evt
+);
+
+  localparam bit IS_HOST = (LANE == HOST_PORT);
+  localparam logic [PORT_W-1:0] IN_PORT = PORT_W'(LANE);
+  localparam logic [6:0] BEAT_MAX = 7'h7F;
+
+  // Configuration records are shared by all units, and a lane reads only part
+  /* verilator lint_off UNUSEDSIGNAL */
+  port_cfg_t cfg;
+  tc_cfg_t   tc_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign cfg    = i_port_cfg[LANE];
+  assign tc_cfg = i_tc_cfg;
+
+  // ===========================================================================
+  // Input stage
+  // ===========================================================================
+
+  // The odd-length flag of the last beat is not needed, the frame has ended
+  /* verilator lint_off UNUSEDSIGNAL */
+  rx_beat_t  beat_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  htx_user_t user_in_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beat_r <= '0;
+    end else begin
+      beat_r <= i_rx_beat;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rx_beat.valid && i_rx_beat.sof) begin
+      user_in_r <= i_host_user;
+    end
+  end
+
+  // ===========================================================================
+  // Beat decode
+  // ===========================================================================
+
+  logic        in_frame_r;
+  seg_e        seg_r;
+  logic [ 4:0] rel_r;
+  logic [ 6:0] count_r;
+
+  logic        step;
+  logic        first;
+  logic        live;
+  logic        last;
+  logic [ 7:0] byte_lo;
+  logic [ 7:0] byte_hi;
+  logic [15:0] word;
+  seg_e        seg_cur;
+  logic [ 4:0] rel_cur;
+  logic [ 6:0] idx;
+
+  assign step    = beat_r.valid;
+  assign first   = step && beat_r.sof;
+  assign live    = step && (first || in_frame_r);
+  assign last    = live && beat_r.eof;
+  assign byte_lo = beat_r.data[7:0];
+  assign byte_hi = beat_r.data[15:8];
+  assign word    = {byte_lo, byte_hi};
+  assign seg_cur = first ? SEG_L2 : seg_r;
+  assign rel_cur = first ? '0 : rel_r;
+  assign idx     = first ? '0 : count_r;
+
+  // ===========================================================================
+  // Segment walk
+  // ===========================================================================
+
+  logic     [1:0] ntag_r;
+  ptp_enc_e       enc_r;
+  logic           ihl5_r;
+  logic     [4:0] ip4_last_r;
+  logic           is_ptp_r;
+  logic           supported_r;
+  logic     [6:0] ptp_off_r;
+  logic           need_r;
+  logic           ts_wait_r;
+  logic           mode_lock_r;
+  tc_mode_t       mode_r;
+  logic     [3:0] msg_type_r;
+
+  seg_e           seg_nxt;
+  logic     [4:0] rel_nxt;
+  logic     [6:0] count_nxt;
+  logic     [1:0] ntag_cur;
+  logic     [1:0] ntag_nxt;
+  ptp_enc_e       enc_nxt;
+  logic           is_ptp_nxt;
+  logic           supported_nxt;
+  logic     [6:0] ptp_off_nxt;
+  logic           need_set;
+  logic           need_nxt;
+  logic           ts_wait_nxt;
+  logic           mode_lock_nxt;
+  logic           ptp_ok;
+  logic           dispatch;
+  logic           ts_insert_now;
+  logic           stored_follow;
+  logic           stored_dresp;
+
+  assign ntag_cur = first ? '0 : ntag_r;
+  assign dispatch      = live && ((seg_cur == SEG_L2 && rel_cur == 5'd6) ||
+                                  (seg_cur == SEG_TAG && rel_cur == 5'd1));
+  assign ptp_ok = byte_hi[3:0] == PTP_VERSION && ntag_r <= 2'd1 && (enc_r != ENC_IPV4 || ihl5_r);
+  assign stored_follow = msg_type_r == PTP_FOLLOW_UP;
+  assign stored_dresp = msg_type_r == PTP_DELAY_RESP;
+
+  // A two-step insert needs the whole key in the record, so the decision of
+  // such an event waits for sequenceId.
+  assign ts_insert_now = tc_cfg.mode.two_step &&
+                         ((msg_type_r == PTP_SYNC && byte_lo[1]) ||
+                          (msg_type_r == PTP_DELAY_REQ && !tc_cfg.mode.p2p));
+
+  assign count_nxt = !live ? count_r : (idx == BEAT_MAX) ? idx : idx + 7'd1;
+
+  always_comb begin
+    seg_nxt       = first ? SEG_L2 : seg_r;
+    rel_nxt       = rel_r;
+    ntag_nxt      = ntag_cur;
+    enc_nxt       = first ? ENC_NONE : enc_r;
+    is_ptp_nxt    = first ? 1'b0 : is_ptp_r;
+    supported_nxt = first ? 1'b0 : supported_r;
+    ptp_off_nxt   = first ? '0 : ptp_off_r;
+    ts_wait_nxt   = first ? 1'b0 : ts_wait_r;
+    mode_lock_nxt = first ? 1'b0 : mode_lock_r;
+    need_set      = 1'b0;
+
+    if (live) begin
+      rel_nxt = rel_cur + 5'd1;
+
+      // EtherType after the addresses or a tag
+      if (dispatch) begin
+        rel_nxt = '0;
+        if (word == ET_VLAN && ntag_cur != 2'd2) begin
+          seg_nxt  = SEG_TAG;
+          ntag_nxt = ntag_cur + 2'd1;
+        end else if (word == ET_IPV4) begin
+          seg_nxt = SEG_IPV4;
+          enc_nxt = ENC_IPV4;
+        end else if (word == ET_IPV6) begin
+          seg_nxt = SEG_IPV6;
+          enc_nxt = ENC_IPV6;
+        end else if (word == ET_PTP) begin
+          seg_nxt     = SEG_PTP;
+          enc_nxt     = ENC_L2;
+          is_ptp_nxt  = 1'b1;
+          ptp_off_nxt = {idx[5:0] + 6'd1, 1'b0};
+        end else begin
+          seg_nxt  = SEG_END;
+          need_set = 1'b1;
+        end
+      end
+
+      unique case (seg_cur)
+        SEG_IPV4: begin
+          if (rel_cur == '0) begin
+            if (byte_lo[7:4] != 4'd4 || byte_lo[3:0] < 4'd5) begin
+              seg_nxt  = SEG_END;
+              need_set = 1'b1;
+            end
+          end else if (rel_cur == 5'd4 && byte_hi != IP_UDP) begin
+            seg_nxt  = SEG_END;
+            need_set = 1'b1;
+          end else if (rel_cur == ip4_last_r) begin
+            rel_nxt = '0;
+            seg_nxt = SEG_UDP;
+          end
+        end
+
+        SEG_IPV6: begin
+          if (rel_cur == '0 && byte_lo[7:4] != 4'd6) begin
+            seg_nxt  = SEG_END;
+            need_set = 1'b1;
+          end else if (rel_cur == 5'd3 && byte_lo != IP_UDP) begin
+            seg_nxt  = SEG_END;
+            need_set = 1'b1;
+          end else if (rel_cur == 5'd19) begin
+            rel_nxt = '0;
+            seg_nxt = SEG_UDP;
+          end
+        end
+
+        SEG_UDP: begin
+          if (rel_cur == 5'd1 && word != UDP_EVENT && word != UDP_GENERAL) begin
+            seg_nxt  = SEG_END;
+            need_set = 1'b1;
+          end else if (rel_cur == 5'd3) begin
+            rel_nxt     = '0;
+            seg_nxt     = SEG_PTP;
+            is_ptp_nxt  = 1'b1;
+            ptp_off_nxt = {idx[5:0] + 6'd1, 1'b0};
+          end
+        end
+
+        SEG_PTP: begin
+          if (rel_cur == PB_TYPE) begin
+            supported_nxt = ptp_ok;
+            if (!ptp_ok) begin
+              seg_nxt  = SEG_END;
+              need_set = 1'b1;
+            end
+          end
+
+          // Every supported message waits for the common header up to flags
+          if (rel_cur == PB_FLAGS) begin
+            if (msg_type_r[3:2] == 2'b00) begin
+              mode_lock_nxt = 1'b1;
+              ts_wait_nxt   = ts_insert_now;
+              need_set      = !ts_insert_now;
+            end else begin
+              need_set = !stored_follow && !stored_dresp;
+            end
+          end
+
+          if (rel_cur == PB_SEQ && (stored_follow || ts_wait_r)) begin
+            need_set = 1'b1;
+          end
+
+          if (rel_cur == PB_REQ_HI) begin
+            seg_nxt  = SEG_END;
+            need_set = stored_dresp;
+          end
+        end
+
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  assign need_nxt = (first ? 1'b0 : need_r) || need_set;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seg_r       <= SEG_END;
+      rel_r       <= '0;
+      count_r     <= '0;
+      ntag_r      <= '0;
+      enc_r       <= ENC_NONE;
+      is_ptp_r    <= 1'b0;
+      supported_r <= 1'b0;
+      ptp_off_r   <= '0;
+      need_r      <= 1'b0;
+      ts_wait_r   <= 1'b0;
+      mode_lock_r <= 1'b0;
+    end else begin
+      seg_r       <= seg_nxt;
+      rel_r       <= rel_nxt;
+      count_r     <= count_nxt;
+      ntag_r      <= ntag_nxt;
+      enc_r       <= enc_nxt;
+      is_ptp_r    <= is_ptp_nxt;
+      supported_r <= supported_nxt;
+      ptp_off_r   <= ptp_off_nxt;
+      need_r      <= need_nxt;
+      ts_wait_r   <= ts_wait_nxt;
+      mode_lock_r <= mode_lock_nxt;
+    end
+  end
+
+  // ===========================================================================
+  // Field capture
+  // ===========================================================================
+
+  logic [MAC_W-1:0] da_r;
+  logic [MAC_W-1:0] sa_r;
+  logic [VID_W-1:0] vid_r;
+  logic [ TC_W-1:0] pcp_r;
+  logic [     15:0] udp_len_r;
+  logic [     16:0] udp_room_r;
+  logic [     15:0] msg_len_r;
+  logic             comp_ok_r;
+  logic [      7:0] domain_r;
+  logic [     15:0] flags_r;
+  logic [     63:0] corr_r;
+  logic [     79:0] src_port_r;
+  logic [     15:0] seq_r;
+  logic [     79:0] body_ts_r;
+  logic [     79:0] req_port_r;
+
+  logic             in_l2;
+  logic             in_tag;
+  logic             in_ipv4;
+  logic             in_udp;
+  logic             in_ptp;
+
+  assign in_l2   = live && seg_cur == SEG_L2;
+  assign in_tag  = live && seg_cur == SEG_TAG;
+  assign in_ipv4 = live && seg_cur == SEG_IPV4;
+  assign in_udp  = live && seg_cur == SEG_UDP;
+  assign in_ptp  = live && seg_cur == SEG_PTP;
+
+  always_ff @(posedge i_clk) begin
+    if (first) begin
+      sa_r       <= '0;
+      vid_r      <= '0;
+      pcp_r      <= '0;
+      ihl5_r     <= 1'b0;
+      ip4_last_r <= '0;
+      udp_len_r  <= '0;
+      udp_room_r <= '0;
+      msg_type_r <= '0;
+      msg_len_r  <= '0;
+      comp_ok_r  <= 1'b0;
+      domain_r   <= '0;
+      flags_r    <= '0;
+      corr_r     <= '0;
+      src_port_r <= '0;
+      seq_r      <= '0;
+      body_ts_r  <= '0;
+      req_port_r <= '0;
+    end
+
+    // Addresses
+    if (in_l2 && rel_cur <= 5'd2) begin
+      da_r <= {da_r[MAC_W-17:0], word};
+    end
+    if (in_l2 && rel_cur >= 5'd3 && rel_cur <= 5'd5) begin
+      sa_r <= {sa_r[MAC_W-17:0], word};
+    end
+
+    // First VLAN tag
+    if (in_tag && rel_cur == '0 && ntag_cur == 2'd1) begin
+      pcp_r <= byte_lo[7:5];
+      vid_r <= {byte_lo[3:0], byte_hi};
+    end
+
+    // IP headers
+    if (in_ipv4 && rel_cur == '0) begin
+      ihl5_r     <= byte_lo[3:0] == 4'd5;
+      ip4_last_r <= {byte_lo[3:0], 1'b0} - 5'd1;
+    end
+    // UDP
+    if (in_udp && rel_cur == 5'd2) begin
+      udp_len_r <= word;
+    end
+    if (in_udp && rel_cur == 5'd3) begin
+      udp_room_r <= {1'b0, udp_len_r} - UDP_ROOM;
+    end
+
+    // PTP header
+    if (in_ptp && rel_cur == PB_TYPE) begin
+      msg_type_r <= byte_lo[3:0];
+    end
+    if (in_ptp && rel_cur == PB_LENGTH) begin
+      msg_len_r <= word;
+    end
+    if (in_ptp && rel_cur == PB_DOMAIN) begin
+      domain_r  <= byte_lo;
+      comp_ok_r <= !udp_room_r[16] && udp_room_r[15:0] >= msg_len_r;
+    end
+    if (in_ptp && rel_cur == PB_FLAGS) begin
+      flags_r <= word;
+    end
+    if (in_ptp && rel_cur >= PB_CORR_LO && rel_cur <= PB_CORR_HI) begin
+      corr_r <= {corr_r[47:0], word};
+    end
+    if (in_ptp && rel_cur >= PB_SRC_LO && rel_cur <= PB_SRC_HI) begin
+      src_port_r <= {src_port_r[63:0], word};
+    end
+    if (in_ptp && rel_cur == PB_SEQ) begin
+      seq_r <= word;
+    end
+    if (in_ptp && rel_cur >= PB_BODY_LO && rel_cur <= PB_BODY_HI) begin
+      body_ts_r <= {body_ts_r[63:0], word};
+    end
+    if (in_ptp && rel_cur >= PB_REQ_LO && rel_cur <= PB_REQ_HI) begin
+      req_port_r <= {req_port_r[63:0], word};
+    end
+  end
+
+  // Transparent clock mode, held from the flags of an event message
+  always_ff @(posedge i_clk) begin
+    if (in_ptp && rel_cur == PB_FLAGS && !mode_lock_r) begin
+      mode_r <= tc_cfg.mode;
+    end
+  end
+
+  // ===========================================================================
+  // Frame state
+  // ===========================================================================
+
+  logic                   at_min_nxt;
+  logic                   trig_nxt;
+  logic                   trig_r;
+  logic                   trig_done_r;
+  logic                   ended_r;
+  ferr_e                  err_r;
+  logic                   direct;
+  htx_user_t              user_r;
+  logic      [CELL_W-1:0] id_r;
+
+  assign at_min_nxt = count_nxt >= 7'(MIN_BEATS);
+  assign trig_nxt   = live && (first || !trig_done_r) && ((at_min_nxt && need_nxt) || beat_r.eof);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_frame_r  <= 1'b0;
+      trig_r      <= 1'b0;
+      trig_done_r <= 1'b0;
+      ended_r     <= 1'b0;
+      err_r       <= FERR_NONE;
+    end else begin
+      trig_r <= trig_nxt;
+      if (live) begin
+        in_frame_r  <= !beat_r.eof;
+        trig_done_r <= (first ? 1'b0 : trig_done_r) || trig_nxt;
+        ended_r     <= beat_r.eof;
+        err_r       <= beat_r.eof ? beat_r.err : FERR_NONE;
+      end
+    end
+  end
+
+  assign direct = IS_HOST && !user_r.lookup;
+
+  always_ff @(posedge i_clk) begin
+    if (first) begin
+      user_r <= user_in_r;
+    end
+    if (i_frame_id.valid) begin
+      id_r <= i_frame_id.id;
+    end
+  end
+
+  // ===========================================================================
+  // Forwarding lookup
+  // ===========================================================================
+
+  logic                 lkp_fire;
+  logic                 lkp_valid_r;
+  logic                 lkp_urgent_r;
+  logic     [VID_W-1:0] lkp_vid_r;
+  logic                 lk_need_r;
+  logic                 lk_got_r;
+  logic                 lk_out_r;
+  lkp_rsp_t             lk_r;
+  logic                 pend_wait;
+  logic                 rsp_to_cur;
+  logic                 l2_ptp_now;
+  logic     [ TC_W-1:0] tc_now;
+
+  assign lkp_fire   = live && !first && idx == 7'(LKP_BEAT) && !direct;
+  assign l2_ptp_now = is_ptp_r || (seg_cur == SEG_TAG && rel_cur == 5'd1 && word == ET_PTP);
+  assign tc_now     = (ntag_r != '0) ? pcp_r : cfg.def_tc;
+  assign rsp_to_cur = i_lkp_rsp.valid && !pend_wait;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lkp_valid_r <= 1'b0;
+      lk_need_r   <= 1'b0;
+      lk_got_r    <= 1'b0;
+      lk_out_r    <= 1'b0;
+    end else begin
+      lkp_valid_r <= lkp_fire;
+      if (first) begin
+        lk_need_r <= 1'b0;
+        lk_got_r  <= 1'b0;
+      end else begin
+        lk_need_r <= lk_need_r || lkp_fire;
+        lk_got_r  <= lk_got_r || rsp_to_cur;
+      end
+      if (lkp_fire) begin
+        lk_out_r <= 1'b1;
+      end else if (i_lkp_rsp.valid) begin
+        lk_out_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (lkp_fire) begin
+      lkp_urgent_r <= tc_now == cfg.ptp_tc || l2_ptp_now;
+      lkp_vid_r    <= (ntag_r != '0) ? vid_r : cfg.pvid;
+    end
+    if (rsp_to_cur) begin
+      lk_r <= i_lkp_rsp;
+    end
+  end
+
+  always_comb begin
+    o_lkp_req        = '0;
+    o_lkp_req.valid  = lkp_valid_r;
+    o_lkp_req.urgent = lkp_urgent_r;
+    o_lkp_req.da     = da_r;
+    o_lkp_req.vid    = lkp_vid_r;
+  end
+
+  // ===========================================================================
+  // PTP actions
+  // ===========================================================================
+
+  tc_mode_t mode_use;
+  logic     act_on;
+  logic     is_dreq;
+  logic     is_dresp;
+  logic     corr_en;
+  logic     add_link;
+  logic     ts_insert;
+  logic     ts_lookup;
+  logic     discard;
+  logic     discard_count;
+  logic     trap;
+  logic     copy;
+
+  assign mode_use = mode_lock_r ? mode_r : tc_cfg.mode;
+  assign act_on   = !direct && is_ptp_r && supported_r;
+  assign is_dreq  = msg_type_r == PTP_DELAY_REQ;
+  assign is_dresp = stored_dresp;
+
+  zt_parse_act u_act (
+      .i_enable       (act_on),
+      .i_msg_type     (msg_type_r),
+      .i_two_step_flag(flags_r[9]),
+      .i_no_room      (enc_r == ENC_IPV6 && !comp_ok_r),
+      .i_mode         (mode_use),
+      .i_announce     (tc_cfg.announce),
+      .i_signaling    (tc_cfg.signaling),
+      .i_management   (tc_cfg.management),
+      .o_corr_en      (corr_en),
+      .o_add_link     (add_link),
+      .o_ts_insert    (ts_insert),
+      .o_ts_lookup    (ts_lookup),
+      .o_discard      (discard),
+      .o_discard_count(discard_count),
+      .o_trap         (trap),
+      .o_copy         (copy)
+  );
+
+  // ===========================================================================
+  // Decision record
+  // ===========================================================================
+
+  pre_dec_t pre;
+  logic     ptp_class;
+
+  assign ptp_class = is_ptp_r && supported_r;
+
+  always_comb begin
+    pre               = '0;
+    pre.direct        = direct;
+    pre.host_mask     = user_r.port_mask;
+    pre.id            = id_r;
+    pre.rx_err        = ended_r && err_r != FERR_NONE;
+    pre.trap          = trap;
+    pre.copy          = copy;
+    pre.discard       = discard;
+    pre.discard_count = discard_count;
+    pre.lk_need       = lk_need_r;
+    pre.lk_wait       = lk_need_r && !lk_got_r && !rsp_to_cur;
+    pre.lk            = rsp_to_cur ? i_lkp_rsp : lk_r;
+
+    if (IS_HOST) begin
+      pre.ts_req = user_r.ts_req;
+      pre.tag    = user_r.tag;
+    end
+
+    // Traffic class
+    if (direct) begin
+      pre.tc = user_r.tc;
+    end else if (ptp_class) begin
+      pre.tc = cfg.ptp_tc;
+    end else if (ntag_r != '0) begin
+      pre.tc = pcp_r;
+    end else begin
+      pre.tc = cfg.def_tc;
+    end
+    pre.urgent            = ptp_class || pre.tc == cfg.ptp_tc;
+
+    // PTP summary
+    pre.ptp.is_ptp        = is_ptp_r;
+    pre.ptp.supported     = supported_r;
+    pre.ptp.enc           = is_ptp_r ? enc_r : ENC_NONE;
+    pre.ptp.vlan          = ntag_r != '0;
+    pre.ptp.ptp_off       = ptp_off_r;
+    pre.ptp.msg_type      = ptp_msg_e'(msg_type_r);
+    pre.ptp.domain        = domain_r;
+    pre.ptp.two_step_flag = flags_r[9];
+    pre.ptp.msg_len       = msg_len_r[10:0];
+    pre.ptp.comp_ok       = enc_r == ENC_IPV6 && comp_ok_r;
+    pre.ptp.corr_en       = corr_en;
+    pre.ptp.add_link      = add_link;
+    pre.ptp.ts_insert     = ts_insert;
+    pre.ptp.ts_lookup     = ts_lookup;
+    pre.ptp.mode          = mode_use;
+
+    // Two-step key, the requester's for a Delay_Resp
+    if (pre.ptp.ts_insert || pre.ptp.ts_lookup) begin
+      pre.key.is_dreq = is_dreq || is_dresp;
+      pre.key.domain  = domain_r;
+      pre.key.port_id = is_dresp ? req_port_r : src_port_r;
+      pre.key.seq_id  = seq_r;
+    end
+  end
+
+  zt_parse_dec #(
+      .LANE(LANE)
+  ) u_dec (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_port_cfg (i_port_cfg),
+      .i_pre_valid(trig_r),
+      .i_pre      (pre),
+      .i_lkp_rsp  (i_lkp_rsp),
+      .o_pend_wait(pend_wait),
+      .o_dec      (o_dec),
+      .i_dec_ready(i_dec_ready),
+      .o_evt      (o_evt)
+  );
+
+  // ===========================================================================
+  // Learn and PTP record at the end of a good frame
+  // ===========================================================================
+
+  logic      good_end;
+  logic      learn_r;
+  logic      rec_r;
+  rx_stamp_t stamp_r;
+
+  assign good_end = last && beat_r.err == FERR_NONE;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      learn_r <= 1'b0;
+      rec_r   <= 1'b0;
+    end else begin
+      learn_r <= !IS_HOST && good_end && cfg.learn_en && !sa_r[40];
+      rec_r   <= !IS_HOST && good_end && is_ptp_nxt && supported_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rx_beat.valid && i_rx_beat.sof) begin
+      stamp_r <= i_rx_stamp;
+    end
+  end
+
+  always_comb begin
+    o_learn       = '0;
+    o_learn.valid = learn_r;
+    o_learn.sa    = sa_r;
+    o_learn.vid   = (ntag_r != '0) ? vid_r : cfg.pvid;
+    o_learn.port  = IN_PORT;
+  end
+
+  always_comb begin
+    o_ptp_rec             = '0;
+    o_ptp_rec.valid       = rec_r;
+    o_ptp_rec.port        = IN_PORT;
+    o_ptp_rec.msg_type    = ptp_msg_e'(msg_type_r);
+    o_ptp_rec.domain      = domain_r;
+    o_ptp_rec.flags       = flags_r;
+    o_ptp_rec.corr        = corr_r;
+    o_ptp_rec.src_port_id = src_port_r;
+    o_ptp_rec.seq_id      = seq_r;
+    o_ptp_rec.body_ts     = body_ts_r;
+    o_ptp_rec.req_port_id = req_port_r;
+    o_ptp_rec.stamp       = stamp_r;
+    o_ptp_rec.stamp.valid = rec_r;
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+
+  // Frames open and close in pairs
+  a_sof_outside_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) first |-> !in_frame_r);
+
+  a_beat_inside_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) step |-> first || in_frame_r);
+
+  // Frame id one cycle after the sof beat
+  a_id_after_sof :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_frame_id.valid |-> first);
+
+  a_sof_gets_id :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) first |-> i_frame_id.valid);
+
+  // One lookup at a time, answered within 16 cycles
+  a_lkp_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    lkp_fire |-> !lk_out_r || i_lkp_rsp.valid);
+
+  a_rsp_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lkp_rsp.valid |-> lk_out_r);
+
+  a_rsp_in_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_lkp_req.valid |-> ##[1:16] i_lkp_rsp.valid);
+
+  a_no_direct_lookup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lkp_req.valid |-> !direct);
+
+  // One decision trigger per frame
+  a_trig_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) trig_nxt && !first |-> !trig_done_r);
+
+  a_trig_by_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    last |-> trig_nxt || (!first && trig_done_r));
+
+  if (!IS_HOST) begin : g_mac_checks
+    // The record and stamp are read after eof, so a MAC lane needs a gap
+    a_mac_gap :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rx_beat.valid && i_rx_beat.eof |=> !(i_rx_beat.valid && i_rx_beat.sof));
+
+    a_stamp_with_sof :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rx_beat.valid && i_rx_beat.sof |-> i_rx_stamp.valid);
+  end
+
+`endif
+
+endmodule
