@@ -1,0 +1,137 @@
+// =============================================================================
+// zt_corr.sv : egress editor, eight lanes
+// =============================================================================
+
+module zt_corr
+  import zt_pkg::*;
+  import zt_corr_pkg::*;
+(
+  input  logic                          i_clk,
+  input  logic                          i_rst_n,
+
+  input  timebus_t                      i_timebus,
+  input  port_cfg_t  [NUM_BPORTS-1:0]   i_port_cfg,
+  // Rate ratio comes through the time bus
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  tc_cfg_t                       i_tc_cfg,
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Selection
+  input  eg_grant_t  [NUM_PORTS-1:0]    i_grant,
+  output logic       [NUM_PORTS-1:0]    o_sel_req,
+
+  // Frame sources
+  input  eg_word_t   [NUM_PORTS-1:0]    i_eg_word,
+  input  desc_t      [NUM_PORTS-1:0]    i_eg_desc,
+  output logic       [NUM_PORTS-1:0]    o_eg_ready,
+  input  eg_word_t   [NUM_PORTS-1:0]    i_local_word,
+  input  desc_t      [NUM_PORTS-1:0]    i_local_desc,
+  output logic       [NUM_PORTS-1:0]    o_local_ready,
+
+  // MACs
+  output tx_beat_t   [NUM_PORTS-1:0]    o_tx_beat,
+  input  logic       [NUM_PORTS-1:0]    i_tx_ready,
+  input  tx_commit_t [NUM_PORTS-1:0]    i_tx_commit,
+  input  tx_stamp_t  [NUM_PORTS-1:0]    i_tx_stamp,
+  output host_ts_t   [NUM_PORTS-1:0]    o_host_ts,
+
+  // Two-step table access
+  // Only the select is decoded
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  tbl_req_t                      i_tbl_req,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output tbl_rsp_t                      o_tbl_rsp,
+
+  output port_evt_t  [NUM_PORTS-1:0]    o_evt,
+  output glob_evt_t                     o_glob_evt
+);
+
+  // ===========================================================================
+  // Rate accumulator step
+  // ===========================================================================
+
+  // The accumulator step is measured from the bus rather than carried on it.
+  // It moves by at most 2^14 units per cycle, so 16 bits of the difference
+  // hold it.
+  logic [RR_ACC_W-1:0]         rr_last_r;
+  logic signed [RR_STEP_W-1:0] rr_step_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rr_last_r <= '0;
+      rr_step_r <= '0;
+    end else begin
+      rr_last_r <= i_timebus.rr_acc;
+      rr_step_r <= RR_STEP_W'(i_timebus.rr_acc - rr_last_r);
+    end
+  end
+
+  // ===========================================================================
+  // Lanes
+  // ===========================================================================
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_lane
+    zt_corr_lane #(
+      .PORT(p)
+    ) u_lane (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_timebus     (i_timebus),
+      .i_rr_step     (rr_step_r),
+      .i_port_cfg    (i_port_cfg),
+      .i_grant       (i_grant[p]),
+      .o_sel_req     (o_sel_req[p]),
+      .i_eg_word     (i_eg_word[p]),
+      .i_eg_desc     (i_eg_desc[p]),
+      .o_eg_ready    (o_eg_ready[p]),
+      .i_local_word  (i_local_word[p]),
+      .i_local_desc  (i_local_desc[p]),
+      .o_local_ready (o_local_ready[p]),
+      .o_tx_beat     (o_tx_beat[p]),
+      .i_tx_ready    (i_tx_ready[p]),
+      .i_tx_commit   (i_tx_commit[p]),
+      .i_tx_stamp    (i_tx_stamp[p]),
+      .o_host_ts     (o_host_ts[p]),
+      .o_evt         (o_evt[p])
+    );
+  end
+
+  // ===========================================================================
+  // Two-step table
+  // ===========================================================================
+
+  // The table is not built yet. Its requests are answered at once with an
+  // error.
+  logic tbl_done_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tbl_done_r <= 1'b0;
+    end else begin
+      tbl_done_r <= i_tbl_req.valid && (i_tbl_req.sel == TBL_TS) && !tbl_done_r;
+    end
+  end
+
+  always_comb begin
+    o_tbl_rsp       = '0;
+    o_tbl_rsp.done  = tbl_done_r;
+    o_tbl_rsp.err   = tbl_done_r;
+    o_glob_evt      = '0;
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_tbl_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tbl_done_r |=> !tbl_done_r)
+  else $error("table answer longer than one cycle");
+
+  a_tbl_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    tbl_done_r |-> i_tbl_req.valid && i_tbl_req.sel == TBL_TS)
+  else $error("table request dropped before its answer");
+`endif
+
+endmodule

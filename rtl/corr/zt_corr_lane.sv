@@ -1,0 +1,779 @@
+// =============================================================================
+// zt_corr_lane.sv : one-step editor and FCS regeneration for one port
+// =============================================================================
+
+module zt_corr_lane
+  import zt_pkg::*;
+  import zt_corr_pkg::*;
+#(
+  parameter int PORT = 0
+) (
+  input  logic                        i_clk,
+  input  logic                        i_rst_n,
+
+  input  timebus_t                    i_timebus,
+  input  logic signed [RR_STEP_W-1:0] i_rr_step,
+  input  port_cfg_t [NUM_BPORTS-1:0]  i_port_cfg,
+
+  // Selection
+  // Class of the grant is not needed here
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  eg_grant_t                   i_grant,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output logic                        o_sel_req,
+
+  // Frame sources
+  input  eg_word_t                    i_eg_word,
+  input  desc_t                       i_eg_desc,
+  output logic                        o_eg_ready,
+  input  eg_word_t                    i_local_word,
+  input  desc_t                       i_local_desc,
+  output logic                        o_local_ready,
+
+  // MAC
+  output tx_beat_t                    o_tx_beat,
+  input  logic                        i_tx_ready,
+  input  tx_commit_t                  i_tx_commit,
+  input  tx_stamp_t                   i_tx_stamp,
+
+  output host_ts_t                    o_host_ts,
+  output port_evt_t                   o_evt
+);
+
+  // ===========================================================================
+  // Frame summary
+  // ===========================================================================
+
+  // Two-step fields stay in the descriptor
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic slot_desc_t summary(input desc_t d);
+    /* verilator lint_on UNUSEDSIGNAL */
+    slot_desc_t s;
+    logic       edit;
+    edit = d.ptp.corr_en && (d.ptp.enc != ENC_NONE) &&
+           ((d.ptp.enc != ENC_IPV6) || d.ptp.comp_ok);
+    s.in_port   = d.in_port;
+    s.ts_req    = d.ts_req;
+    s.tag       = d.tag;
+    s.rc_sec    = d.rc_sec;
+    s.rc_ns     = d.rc_ns;
+    s.rc_sub    = d.rc_sub;
+    s.rr_acc    = d.rr_acc;
+    s.add_link  = d.ptp.add_link;
+    s.event_msg = d.ptp.is_ptp && !d.ptp.msg_type[3];
+    s.corr      = edit;
+    s.cks_zero  = edit && (d.ptp.enc == ENC_IPV4);
+    s.comp_edit = edit && (d.ptp.enc == ENC_IPV6);
+    s.comp_odd  = d.ptp.msg_len[0];
+    s.corr_pos  = POS_W'(d.ptp.ptp_off) + POS_W'(8);
+    s.cks_pos   = POS_W'(d.ptp.ptp_off) - POS_W'(2);
+    s.comp_pos  = POS_W'(d.ptp.ptp_off) + POS_W'(d.ptp.msg_len);
+    return s;
+  endfunction
+
+  function automatic logic [15:0] ones_add(input logic [15:0] a, input logic [15:0] b);
+    logic [16:0] sum;
+    sum = {1'b0, a} + {1'b0, b};
+    return sum[15:0] + {15'd0, sum[16]};
+  endfunction
+
+  function automatic logic [17:0] word_sum(input logic [63:0] x);
+    return {2'd0, x[63:48]} + {2'd0, x[47:32]} + {2'd0, x[31:16]} + {2'd0, x[15:0]};
+  endfunction
+
+  function automatic logic [15:0] fold(input logic [17:0] x);
+    logic [16:0] sum;
+    sum = {1'b0, x[15:0]} + {15'd0, x[17:16]};
+    return sum[15:0] + {15'd0, sum[16]};
+  endfunction
+
+  // ===========================================================================
+  // Selection and intake
+  // ===========================================================================
+
+  logic                   sel_req_r;
+  logic                   in_busy_r;
+  logic                   in_src_r;
+  logic                   in_slot_r;
+  logic [WIDX_W-1:0]      in_widx_r;
+  logic [LA_PTR_W-1:0]    la_count_r;
+  logic                   in_space;
+  eg_word_t               in_word;
+  desc_t                  in_desc;
+  logic                   in_take;
+  logic                   in_push;
+  logic [WIDX_W-1:0]      in_widx;
+  slot_desc_t             in_summary;
+
+  assign in_word       = in_src_r ? i_local_word : i_eg_word;
+  assign in_desc       = in_src_r ? i_local_desc : i_eg_desc;
+  assign in_space      = (la_count_r != LA_PTR_W'(LA_DEPTH));
+  assign o_eg_ready    = in_busy_r && !in_src_r && in_space;
+  assign o_local_ready = in_busy_r && in_src_r && in_space;
+  assign in_take       = in_busy_r && in_space && in_word.valid;
+  assign in_push       = in_take && !in_word.skip;
+  assign in_widx       = in_word.sof ? '0 : in_widx_r;
+  assign o_sel_req     = sel_req_r;
+
+  // ===========================================================================
+  // Slots
+  // ===========================================================================
+
+  slot_desc_t [SLOTS-1:0]        slot_r;
+  logic       [SLOTS-1:0]        slot_valid_r;
+  logic       [SLOTS-1:0][63:0]  old_corr_r;
+  logic       [SLOTS-1:0][7:0]   corr_got_r;
+  logic       [SLOTS-1:0][15:0]  comp_old_r;
+  logic       [SLOTS-1:0][1:0]   comp_got_r;
+  logic       [SLOTS-1:0][POS_W-1:0] fcs_pos_r;
+  logic       [SLOTS-1:0]        len_known_r;
+  logic       [SLOTS-1:0]        bad_r;
+  logic       [SLOTS-1:0]        abort_r;
+
+  // Field bytes taken from the arriving word
+  // Only positions are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  slot_desc_t                    word_desc;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       [POS_W-1:0]        word_base;
+  logic       [7:0]              corr_hit;
+  logic       [7:0][7:0]         corr_byte;
+  logic       [1:0]              comp_hit;
+  logic       [1:0][7:0]         comp_byte;
+
+  always_comb begin
+    word_desc = in_word.sof ? in_summary : slot_r[in_slot_r];
+    word_base = {1'b0, in_widx, 4'd0};
+    for (int k = 0; k < 8; k++) begin
+      logic [POS_W-1:0] rel;
+      rel          = word_desc.corr_pos + POS_W'(k) - word_base;
+      corr_hit[k]  = (rel < POS_W'(WORD_BYTES));
+      corr_byte[k] = in_word.data[8*rel[3:0] +: 8];
+    end
+    for (int k = 0; k < 2; k++) begin
+      logic [POS_W-1:0] rel;
+      rel          = word_desc.comp_pos + POS_W'(k) - word_base;
+      comp_hit[k]  = (rel < POS_W'(WORD_BYTES));
+      comp_byte[k] = in_word.data[8*rel[3:0] +: 8];
+    end
+  end
+
+  assign in_summary = summary(in_desc);
+
+  // ===========================================================================
+  // Look-ahead
+  // ===========================================================================
+
+  la_entry_t [LA_DEPTH-1:0] la_r;
+  logic [LA_PTR_W-1:0]      la_wr_r;
+  logic [LA_PTR_W-1:0]      la_rd_r;
+  logic                     pop;
+
+  function automatic logic [LA_PTR_W-1:0] la_next(input logic [LA_PTR_W-1:0] ptr);
+    return (ptr == LA_PTR_W'(LA_DEPTH - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (in_push) begin
+      la_r[la_wr_r].data   <= in_word.data;
+      la_r[la_wr_r].sof    <= in_word.sof;
+      la_r[la_wr_r].eof    <= in_word.eof;
+      la_r[la_wr_r].nbytes <= in_word.nbytes;
+      la_r[la_wr_r].slot   <= in_slot_r;
+      la_r[la_wr_r].widx   <= in_widx;
+    end
+  end
+
+  // ===========================================================================
+  // Beat formation
+  // ===========================================================================
+
+  la_entry_t              head;
+  // Only edit fields are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  slot_desc_t             head_desc;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                   head_valid;
+  logic                   head_abort;
+  logic                   head_last;
+  logic [2:0]             last_beat;
+  logic [2:0]             beat_pos_r;
+  logic [POS_W-1:0]       byte_pos;
+  logic [1:0][7:0]        form_byte;
+  logic [1:0]             in_corr;
+  logic [1:0]             in_comp;
+  logic [1:0]             in_fcs;
+  logic [1:0][1:0]        fcs_idx;
+  logic                   fields_ready;
+  logic                   fcs_safe;
+  logic                   can_form;
+  logic                   discard;
+  logic                   hi_valid;
+
+  // Edit results, owned by the frame last committed
+  logic                   calc_slot_r;
+  logic [63:0]            new_corr_r;
+  logic                   new_valid_r;
+  logic [15:0]            comp_new_r;
+  logic                   comp_new_valid_r;
+
+  always_comb begin
+    head       = la_r[la_rd_r];
+    head_desc  = slot_r[head.slot];
+    head_valid = (la_count_r != '0);
+    head_abort = abort_r[head.slot];
+    last_beat  = head.eof ? 3'((head.nbytes - 5'd1) >> 1) : 3'd7;
+    head_last  = (beat_pos_r == last_beat);
+    hi_valid   = !head.eof || ({1'b0, beat_pos_r, 1'b1} < head.nbytes);
+    byte_pos   = {1'b0, head.widx, beat_pos_r, 1'b0};
+
+    for (int j = 0; j < 2; j++) begin
+      logic [POS_W-1:0] at_corr;
+      logic [POS_W-1:0] at_cks;
+      logic [POS_W-1:0] at_comp;
+      logic [POS_W-1:0] at_fcs;
+      logic [POS_W-1:0] pos;
+      pos        = byte_pos + POS_W'(j);
+      at_corr    = pos - head_desc.corr_pos;
+      at_cks     = pos - head_desc.cks_pos;
+      at_comp    = pos - head_desc.comp_pos;
+      at_fcs     = pos - fcs_pos_r[head.slot];
+      in_corr[j] = head_desc.corr && (at_corr < POS_W'(8));
+      in_comp[j] = head_desc.comp_edit && (at_comp < POS_W'(2));
+      in_fcs[j]  = len_known_r[head.slot] && (at_fcs < POS_W'(4));
+      fcs_idx[j] = at_fcs[1:0];
+
+      form_byte[j] = head.data[16*beat_pos_r+8*j +: 8];
+      if (in_corr[j]) begin
+        form_byte[j] = new_corr_r[8*(7-at_corr[2:0])+:8];
+      end
+      if (head_desc.cks_zero && (at_cks < POS_W'(2))) begin
+        form_byte[j] = 8'd0;
+      end
+      if (in_comp[j]) begin
+        form_byte[j] = comp_new_r[8*(1-at_comp[0])+:8];
+      end
+    end
+    if (!hi_valid) begin
+      in_corr[1] = 1'b0;
+      in_comp[1] = 1'b0;
+      in_fcs[1]  = 1'b0;
+    end
+
+    // A beat leaves only with its edits known. Without the end of frame in
+    // hand, a byte may leave only if four more bytes are known to follow.
+    fields_ready = (!(|in_corr) || (new_valid_r && calc_slot_r == head.slot)) &&
+                   (!(|in_comp) || (comp_new_valid_r && calc_slot_r == head.slot));
+    fcs_safe     = len_known_r[head.slot] ||
+                   (in_busy_r && in_slot_r == head.slot &&
+                    (byte_pos + POS_W'(5) <= {1'b0, in_widx_r, 4'd0}));
+    can_form     = head_valid && !head_abort && fields_ready && fcs_safe;
+    discard      = head_valid && head_abort;
+  end
+
+  // ===========================================================================
+  // Output pipeline
+  // ===========================================================================
+
+  form_beat_t form_r;
+  form_beat_t form_nxt;
+  tx_beat_t   beat_r;
+  tx_beat_t   beat_nxt;
+  logic       beat_slot_r;
+  logic [31:0] crc_r;
+  logic [31:0] crc_nxt;
+  logic       beat_consume;
+  logic       beat_take;
+  logic       underrun;
+  logic       form_load;
+
+  assign beat_consume = beat_r.valid && i_tx_ready;
+  assign beat_take    = form_r.valid && (!beat_r.valid || beat_consume);
+  assign underrun     = beat_consume && !beat_r.eof && !form_r.valid;
+  assign form_load    = can_form && (!form_r.valid || beat_take) && !underrun;
+  assign pop          = (form_load && head_last) || discard;
+
+  always_comb begin
+    form_nxt = form_r;
+    if (beat_take) begin
+      form_nxt.valid = 1'b0;
+    end
+    if (form_load) begin
+      form_nxt.valid     = 1'b1;
+      form_nxt.sof       = head.sof && (beat_pos_r == '0);
+      form_nxt.eof       = head.eof && head_last;
+      form_nxt.hi_valid  = hi_valid;
+      form_nxt.data      = {form_byte[1], form_byte[0]};
+      form_nxt.slot      = head.slot;
+      form_nxt.fcs       = in_fcs;
+      form_nxt.fcs_idx0  = fcs_idx[0];
+      form_nxt.fcs_idx1  = fcs_idx[1];
+      form_nxt.bad       = bad_r[head.slot];
+      form_nxt.corr      = head_desc.corr;
+      form_nxt.event_msg = head_desc.event_msg;
+    end
+  end
+
+  // FCS insertion
+  logic [31:0] crc_base;
+  logic [31:0] crc_low;
+  logic [31:0] crc_mid;
+  logic [31:0] crc_high;
+  logic [7:0]  out_low;
+  logic [7:0]  out_high;
+
+  function automatic logic [7:0] fcs_byte(input logic [31:0] crc, input logic [1:0] idx,
+                                          input logic bad);
+    logic [31:0] fcs;
+    fcs = bad ? crc : ~crc;
+    return fcs[8*idx+:8];
+  endfunction
+
+  zt_corr_crc u_crc_low (
+    .i_crc  (crc_base),
+    .i_data (form_r.data[7:0]),
+    .o_crc  (crc_low)
+  );
+
+  zt_corr_crc u_crc_high (
+    .i_crc  (crc_mid),
+    .i_data (form_r.data[15:8]),
+    .o_crc  (crc_high)
+  );
+
+  always_comb begin
+    crc_base = form_r.sof ? 32'hFFFF_FFFF : crc_r;
+    crc_mid  = form_r.fcs[0] ? crc_base : crc_low;
+    out_low  = form_r.fcs[0] ? fcs_byte(crc_base, form_r.fcs_idx0, form_r.bad) :
+                               form_r.data[7:0];
+    out_high = form_r.fcs[1] ? fcs_byte(crc_mid, form_r.fcs_idx1, form_r.bad) :
+                               form_r.data[15:8];
+
+    beat_nxt = beat_r;
+    crc_nxt  = crc_r;
+    if (beat_consume) begin
+      beat_nxt.valid = 1'b0;
+    end
+    if (beat_take) begin
+      beat_nxt.valid    = 1'b1;
+      beat_nxt.sof      = form_r.sof;
+      beat_nxt.eof      = form_r.eof;
+      beat_nxt.hi_valid = form_r.hi_valid;
+      beat_nxt.data     = {out_high, out_low};
+      beat_nxt.err      = 1'b0;
+      crc_nxt           = (form_r.fcs[1] || !form_r.hi_valid) ? crc_mid : crc_high;
+    end else if (underrun) begin
+      beat_nxt.valid    = 1'b1;
+      beat_nxt.sof      = 1'b0;
+      beat_nxt.eof      = 1'b1;
+      beat_nxt.hi_valid = 1'b1;
+      beat_nxt.data     = '0;
+      beat_nxt.err      = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      form_r      <= '0;
+      beat_r      <= '0;
+      beat_slot_r <= 1'b0;
+      crc_r       <= '1;
+    end else begin
+      form_r <= form_nxt;
+      beat_r <= beat_nxt;
+      crc_r  <= crc_nxt;
+      if (beat_take) begin
+        beat_slot_r <= form_r.slot;
+      end
+    end
+  end
+
+  assign o_tx_beat = beat_r;
+
+  // ===========================================================================
+  // Lane state
+  // ===========================================================================
+
+  logic                in_busy_nxt;
+  logic                in_slot_nxt;
+  logic [SLOTS-1:0]    slot_valid_nxt;
+  logic                free_slot;
+  logic                free;
+
+  assign free      = (form_load && head_last && head.eof) || (discard && head.eof);
+  assign free_slot = head.slot;
+
+  always_comb begin
+    in_busy_nxt    = in_busy_r;
+    in_slot_nxt    = in_slot_r;
+    slot_valid_nxt = slot_valid_r;
+    if (i_grant.valid) begin
+      in_busy_nxt = 1'b1;
+    end else if (in_take && (in_word.skip || in_word.eof)) begin
+      in_busy_nxt = 1'b0;
+    end
+    if (in_push && in_word.eof) begin
+      in_slot_nxt = !in_slot_r;
+    end
+    if (free) begin
+      slot_valid_nxt[free_slot] = 1'b0;
+    end
+    if (in_push && in_word.sof) begin
+      slot_valid_nxt[in_slot_r] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sel_req_r    <= 1'b0;
+      in_busy_r    <= 1'b0;
+      in_src_r     <= 1'b0;
+      in_slot_r    <= 1'b0;
+      in_widx_r    <= '0;
+      slot_valid_r <= '0;
+      la_wr_r      <= '0;
+      la_rd_r      <= '0;
+      la_count_r   <= '0;
+      beat_pos_r   <= '0;
+    end else begin
+      sel_req_r    <= !in_busy_nxt && !slot_valid_nxt[in_slot_nxt];
+      in_busy_r    <= in_busy_nxt;
+      in_slot_r    <= in_slot_nxt;
+      slot_valid_r <= slot_valid_nxt;
+      if (i_grant.valid) begin
+        in_src_r <= i_grant.local_src;
+      end
+      if (in_push) begin
+        in_widx_r <= in_widx + 1'b1;
+        la_wr_r   <= la_next(la_wr_r);
+      end
+
+      if (pop) begin
+        la_rd_r    <= la_next(la_rd_r);
+        beat_pos_r <= '0;
+      end else if (form_load) begin
+        beat_pos_r <= beat_pos_r + 1'b1;
+      end
+      la_count_r <= la_count_r + LA_PTR_W'(in_push) - LA_PTR_W'(pop);
+    end
+  end
+
+  // Per-slot capture
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_r      <= '0;
+      old_corr_r  <= '0;
+      corr_got_r  <= '0;
+      comp_old_r  <= '0;
+      comp_got_r  <= '0;
+      fcs_pos_r   <= '0;
+      len_known_r <= '0;
+      bad_r       <= '0;
+      abort_r     <= '0;
+    end else begin
+      if (in_push) begin
+        if (in_word.sof) begin
+          slot_r[in_slot_r]      <= in_summary;
+          len_known_r[in_slot_r] <= 1'b0;
+          bad_r[in_slot_r]       <= 1'b0;
+          abort_r[in_slot_r]     <= 1'b0;
+        end
+        for (int k = 0; k < 8; k++) begin
+          if (corr_hit[k]) begin
+            old_corr_r[in_slot_r][8*(7-k)+:8] <= corr_byte[k];
+          end
+        end
+        for (int k = 0; k < 2; k++) begin
+          if (comp_hit[k]) begin
+            comp_old_r[in_slot_r][8*(1-k)+:8] <= comp_byte[k];
+          end
+        end
+        corr_got_r[in_slot_r] <= (in_word.sof ? 8'd0 : corr_got_r[in_slot_r]) | corr_hit;
+        comp_got_r[in_slot_r] <= (in_word.sof ? 2'd0 : comp_got_r[in_slot_r]) | comp_hit;
+        if (in_word.eof) begin
+          fcs_pos_r[in_slot_r]   <= word_base + POS_W'(in_word.nbytes) - POS_W'(4);
+          len_known_r[in_slot_r] <= 1'b1;
+          bad_r[in_slot_r]       <= (in_word.err != FERR_NONE);
+        end
+      end
+      if (underrun) begin
+        abort_r[beat_slot_r] <= 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Correction
+  // ===========================================================================
+
+  // Only stamp fields are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  slot_desc_t         calc_desc;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [31:0]        link_delay;
+  logic               egress_valid;
+  logic [1:0]         egress_sec;
+  logic [NS_W-1:0]    egress_ns;
+  logic [SUB_W-1:0]   egress_sub;
+  logic               total_valid;
+  logic [CORR_W-1:0]  total;
+
+  assign calc_desc = slot_r[calc_slot_r];
+
+  always_comb begin
+    link_delay = '0;
+    if (calc_desc.add_link && calc_desc.in_port < PORT_W'(NUM_BPORTS)) begin
+      link_delay = i_port_cfg[calc_desc.in_port].link_delay;
+    end
+  end
+
+  zt_corr_calc u_calc (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_start        (i_tx_commit.valid),
+    .i_cycles       (i_tx_commit.cycles),
+    .i_sfd_hi       (i_tx_commit.sfd_hi),
+    .i_timebus      (i_timebus),
+    .i_rr_step      (i_rr_step),
+    .i_tx_phy_lat   (i_port_cfg[PORT].tx_phy_lat),
+    .i_rc_sec       (calc_desc.rc_sec),
+    .i_rc_ns        (calc_desc.rc_ns),
+    .i_rc_sub       (calc_desc.rc_sub),
+    .i_rr_acc       (calc_desc.rr_acc),
+    .i_link_delay   (link_delay),
+    .o_egress_valid (egress_valid),
+    .o_egress_sec   (egress_sec),
+    .o_egress_ns    (egress_ns),
+    .o_egress_sub   (egress_sub),
+    .o_total_valid  (total_valid),
+    .o_total        (total)
+  );
+
+  // New correctionField, then the IPv6 compensation in one's complement
+  logic [2:0]  ones_v_r;
+  logic [17:0] old_sum_r;
+  logic [17:0] new_sum_r;
+  logic [15:0] old_fold_r;
+  logic [15:0] new_fold_r;
+  logic [15:0] comp_delta;
+
+  assign comp_delta = ones_add(old_fold_r, ~new_fold_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      calc_slot_r      <= 1'b0;
+      new_corr_r       <= '0;
+      new_valid_r      <= 1'b0;
+      ones_v_r         <= '0;
+      old_sum_r        <= '0;
+      new_sum_r        <= '0;
+      old_fold_r       <= '0;
+      new_fold_r       <= '0;
+      comp_new_r       <= '0;
+      comp_new_valid_r <= 1'b0;
+    end else if (i_tx_commit.valid) begin
+      calc_slot_r      <= beat_slot_r;
+      new_valid_r      <= 1'b0;
+      ones_v_r         <= '0;
+      comp_new_valid_r <= 1'b0;
+    end else begin
+      if (total_valid && &corr_got_r[calc_slot_r] && !new_valid_r) begin
+        new_corr_r  <= old_corr_r[calc_slot_r] + total;
+        new_valid_r <= 1'b1;
+        ones_v_r[0] <= 1'b1;
+      end
+      if (ones_v_r[0]) begin
+        old_sum_r   <= word_sum(old_corr_r[calc_slot_r]);
+        new_sum_r   <= word_sum(new_corr_r);
+        ones_v_r[0] <= 1'b0;
+        ones_v_r[1] <= 1'b1;
+      end
+      if (ones_v_r[1]) begin
+        old_fold_r  <= fold(old_sum_r);
+        new_fold_r  <= fold(new_sum_r);
+        ones_v_r[1] <= 1'b0;
+        ones_v_r[2] <= 1'b1;
+      end
+      if (ones_v_r[2] && &comp_got_r[calc_slot_r] && !comp_new_valid_r) begin
+        comp_new_valid_r <= 1'b1;
+        comp_new_r       <= ones_add(comp_old_r[calc_slot_r],
+                                     calc_desc.comp_odd ? {comp_delta[7:0], comp_delta[15:8]} :
+                                                          comp_delta);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Host stamps and events
+  // ===========================================================================
+
+  logic       ts_pending_r;
+  logic [7:0] ts_tag_r;
+  host_ts_t   host_ts_r;
+  port_evt_t  evt_r;
+  port_evt_t  evt_nxt;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ts_pending_r <= 1'b0;
+      ts_tag_r     <= '0;
+      host_ts_r    <= '0;
+    end else begin
+      host_ts_r.valid <= 1'b0;
+      if (i_tx_commit.valid) begin
+        ts_pending_r <= slot_r[beat_slot_r].ts_req;
+        ts_tag_r     <= slot_r[beat_slot_r].tag;
+      end else if (i_tx_stamp.valid) begin
+        ts_pending_r    <= 1'b0;
+        host_ts_r.valid <= ts_pending_r;
+        host_ts_r.port  <= PORT_W'(PORT);
+        host_ts_r.tag   <= ts_tag_r;
+        host_ts_r.sec   <= i_tx_stamp.tod.sec;
+        host_ts_r.ns    <= i_tx_stamp.tod.ns;
+      end
+    end
+  end
+
+  assign o_host_ts = host_ts_r;
+
+  always_comb begin
+    evt_nxt = '0;
+    if (beat_take && form_r.eof) begin
+      evt_nxt.tx_bad_fcs      = form_r.bad;
+      evt_nxt.ptp_corrected   = form_r.corr;
+      evt_nxt.ptp_uncorrected = form_r.event_msg && !form_r.corr;
+    end
+    if (underrun) begin
+      evt_nxt.tx_bad_fcs      = 1'b1;
+      evt_nxt.tx_underrun     = 1'b1;
+      evt_nxt.ptp_uncorrected = slot_r[beat_slot_r].event_msg;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      evt_r <= '0;
+    end else begin
+      evt_r <= evt_nxt;
+    end
+  end
+
+  assign o_evt = evt_r;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // Look-ahead
+  a_la_push :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    in_push |-> la_count_r < LA_PTR_W'(LA_DEPTH))
+  else $error("look-ahead overflow");
+
+  a_la_pop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> head_valid)
+  else $error("pop of an empty look-ahead");
+
+  // Handshakes
+  a_grant_req :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant.valid |-> sel_req_r)
+  else $error("grant without request");
+
+  a_req_drop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant.valid |=> !sel_req_r)
+  else $error("request held after grant");
+
+  a_beat_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_r.valid && !i_tx_ready |=> $stable(
+    beat_r
+  ))
+  else $error("transmit beat changed while waiting");
+
+  a_commit_sof :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_tx_commit.valid |-> beat_r.valid && beat_r.sof)
+  else $error("commit without a start of frame");
+
+  a_sof_desc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    in_push && in_word.sof |-> !slot_valid_r[in_slot_r])
+  else $error("frame started into a busy slot");
+
+  a_calc_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !new_valid_r && total_valid |-> slot_valid_r[calc_slot_r])
+  else $error("correction slot freed early");
+
+  // Egress stamp against the MAC, to one unit of 2^-16 ns
+  logic               mac_stamp_v_r;
+  stamp_t             mac_stamp_r;
+  logic [47:0]        stamp_gap;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_tx_commit.valid) begin
+      mac_stamp_v_r <= 1'b0;
+    end else if (i_tx_stamp.valid) begin
+      mac_stamp_v_r <= 1'b1;
+      mac_stamp_r   <= i_tx_stamp.rc;
+    end else if (mac_stamp_v_r && egress_valid) begin
+      mac_stamp_v_r <= 1'b0;
+    end
+  end
+
+  assign stamp_gap = {egress_sec, egress_ns, egress_sub} -
+                     {mac_stamp_r.sec[1:0], mac_stamp_r.ns, mac_stamp_r.sub};
+
+  a_stamp :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    mac_stamp_v_r && egress_valid |->
+      (stamp_gap == '0 || stamp_gap == 48'd1 || stamp_gap == '1))
+  else
+    $error(
+      "egress stamp %0d.%0d differs from the MAC stamp %0d.%0d",
+      egress_ns,
+      egress_sub,
+      mac_stamp_r.ns,
+      mac_stamp_r.sub
+    );
+
+  // FCS region is the last four bytes
+  logic [2:0] fcs_count_r;
+  logic       fcs_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fcs_count_r <= '0;
+      fcs_seen_r  <= 1'b0;
+    end else if (beat_take) begin
+      if (form_r.eof) begin
+        fcs_count_r <= '0;
+        fcs_seen_r  <= 1'b0;
+      end else begin
+        fcs_count_r <= fcs_count_r + 3'(form_r.fcs[0]) + 3'(form_r.fcs[1]);
+        fcs_seen_r  <= fcs_seen_r || (|form_r.fcs);
+      end
+    end else if (underrun) begin
+      fcs_count_r <= '0;
+      fcs_seen_r  <= 1'b0;
+    end
+  end
+
+  a_fcs_tail :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    beat_take && fcs_seen_r |-> form_r.fcs[0] && (form_r.fcs[1] || !form_r.hi_valid))
+  else $error("data byte after the FCS began");
+
+  a_fcs_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    beat_take && form_r.eof |->
+      fcs_count_r + 3'(form_r.fcs[0]) + 3'(form_r.fcs[1] && form_r.hi_valid) == 3'd4)
+  else $error("frame left without exactly four FCS bytes");
+
+  a_fcs_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    beat_take && form_r.fcs[0] |-> form_r.fcs_idx0 == fcs_count_r[1:0])
+  else $error("FCS bytes out of order");
+`endif
+
+endmodule
