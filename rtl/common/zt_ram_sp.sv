@@ -54,7 +54,10 @@ module zt_ram_sp #(
 
     logic [PAD_W-1:0]   wdata_pad;
     logic [PAD_W-1:0]   wmask_pad;
+    // Tile bits above WIDTH are written as zero and never read
+    /* verilator lint_off UNUSEDSIGNAL */
     logic [PAD_W-1:0]   rdata_pad;
+    /* verilator lint_on UNUSEDSIGNAL */
     logic [MACRO_A-1:0] addr_pad;
 
     assign wdata_pad = PAD_W'(i_wdata);

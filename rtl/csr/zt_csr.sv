@@ -166,6 +166,13 @@ module zt_csr
   tod_cmd_t                                  tod_cmd_r;
   tbl_req_t                                  tbl_req_r;
   logic                                      cmd_done_r;
+  logic                                      cmd_sel_r;
+  logic     [          31:0]                 rd_data_r;
+  logic                                      rd_cnt_r;
+  logic     [    PORT_W-1:0]                 rd_port_r;
+  logic                                      rd_gcnt_r;
+  logic     [           1:0]                 rd_gidx_r;
+  logic                                      err_r;
   logic                                      irq_r;
 
   // ===========================================================================
@@ -174,10 +181,11 @@ module zt_csr
 
   logic                                      setup;
   logic                                      access;
+  logic                                      rd_setup;
+  logic                                      cmd_setup;
   logic                                      cmd_access;
   logic                                      cmd_start;
   logic                                      wr_done;
-  logic                                      rd_done;
   logic     [          31:0]                 wmask;
   logic     [          31:0]                 wbits;
   logic     [          31:0]                 wr_image;
@@ -187,13 +195,16 @@ module zt_csr
   assign wmask = {{8{i_pstrb[3]}}, {8{i_pstrb[2]}}, {8{i_pstrb[1]}}, {8{i_pstrb[0]}}};
   assign wbits = i_pwdata & wmask;
 
-  // Only a write that carries a valid OP in its low byte starts a command
-  assign cmd_access = access && i_pwrite && i_paddr == A_FDB_CMD && i_pstrb[0] &&
-                      i_pwdata[2:0] inside {OP_INSERT, OP_LOOKUP, OP_DELETE, OP_READ};
+  // Only a write that carries a valid OP in its low byte starts a command.
+  // The decode is taken in the setup cycle, so PREADY, PRDATA and PSLVERR
+  // all leave from flops.
+  assign rd_setup = setup && !i_pwrite;
+  assign cmd_setup = setup && i_pwrite && i_paddr == A_FDB_CMD && i_pstrb[0] &&
+                     i_pwdata[2:0] inside {OP_INSERT, OP_LOOKUP, OP_DELETE, OP_READ};
+  assign cmd_access = access && cmd_sel_r;
   assign cmd_start = cmd_access && !tbl_req_r.valid && !cmd_done_r && i_core_ready;
-  assign o_pready = !cmd_access || cmd_done_r;
+  assign o_pready = !cmd_sel_r || cmd_done_r;
   assign wr_done = access && i_pwrite && o_pready;
-  assign rd_done = access && !i_pwrite;
 
   // ===========================================================================
   // Address decode
@@ -241,7 +252,7 @@ module zt_csr
       end
     end
 
-    assign cnt_rd_en[p] = setup && !i_pwrite && is_port_cnt && port_sel == PORT_W'(p);
+    assign cnt_rd_en[p] = rd_setup && is_port_cnt && port_sel == PORT_W'(p);
 
     zt_csr_cnt #(
         .NUM_CNT(NUM_CNT),
@@ -266,7 +277,9 @@ module zt_csr
   logic                 tsf_lost;
   logic                 tsf_pop;
 
-  assign tsf_pop = rd_done && i_paddr == A_TSF_NS;
+  // Pop in the setup cycle that samples the head, so a stamp pushed into an
+  // empty FIFO during the transfer is never popped unread
+  assign tsf_pop = rd_setup && i_paddr == A_TSF_NS;
 
   zt_csr_tsf #(
       .DEPTH(16),
@@ -367,15 +380,45 @@ module zt_csr
 
   assign wr_image = (reg_image & ~wmask) | wbits;
 
-  // Port counters bypass the image, because writes never reach them
-  always_comb begin
-    o_prdata = '0;
-    if (rd_done) begin
-      o_prdata = is_port_cnt ? port_count[port_sel] : reg_image;
+  // Read data and error are taken in the setup cycle and held for the
+  // access cycle. Counters are read as they stand in the access cycle, from
+  // their bank's read port or from the global counter flops.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_data_r <= '0;
+      rd_cnt_r  <= 1'b0;
+      rd_port_r <= '0;
+      rd_gcnt_r <= 1'b0;
+      rd_gidx_r <= '0;
+      err_r     <= 1'b0;
+      cmd_sel_r <= 1'b0;
+    end else begin
+      rd_data_r <= (rd_setup && !is_port_cnt && !is_gcnt) ? reg_image : '0;
+      rd_cnt_r  <= rd_setup && is_port_cnt;
+      rd_port_r <= port_sel;
+      rd_gcnt_r <= rd_setup && is_gcnt;
+      rd_gidx_r <= gcnt_idx;
+      if (setup) begin
+        err_r     <= !mapped;
+        cmd_sel_r <= cmd_setup;
+      end else if (!access || o_pready) begin
+        err_r     <= 1'b0;
+        cmd_sel_r <= 1'b0;
+      end
     end
   end
 
-  assign o_pslverr = access && o_pready && !mapped;
+  always_comb begin
+    if (rd_cnt_r) begin
+      o_prdata = port_count[rd_port_r];
+    end else if (rd_gcnt_r) begin
+      o_prdata = gcnt_r[rd_gidx_r];
+    end else begin
+      o_prdata = rd_data_r;
+    end
+  end
+
+  assign o_pslverr = err_r;
 
   // ===========================================================================
   // Table response
@@ -498,14 +541,14 @@ module zt_csr
         endcase
       end
 
-      // Snapshots and read side effects
-      if (rd_done && i_paddr == A_TOD_NS) begin
+      // Snapshots and read side effects, in the setup cycle with the data
+      if (rd_setup && i_paddr == A_TOD_NS) begin
         tod_snap_r <= i_timebus.tod.sec;
       end
-      if (rd_done && i_paddr == A_RC_NS) begin
+      if (rd_setup && i_paddr == A_RC_NS) begin
         rc_snap_r <= i_timebus.rc.sec;
       end
-      if (rd_done && i_paddr == A_TSF_STATUS) begin
+      if (rd_setup && i_paddr == A_TSF_STATUS) begin
         tsf_ovf_r <= 1'b0;
       end
       if (tsf_lost) begin
@@ -672,6 +715,14 @@ module zt_csr
   a_tbl_done_spurious :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_fdb_tbl_rsp.done |-> (tbl_req_r.valid && tbl_req_r.sel == TBL_FDB));
+
+  // Setup-cycle decode matches the access cycle
+  a_cmd_sel_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cmd_access |-> (i_pwrite && i_paddr == A_FDB_CMD));
+  a_read_data_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(access && !i_pwrite) |-> (o_prdata == '0 && !rd_cnt_r && !rd_gcnt_r));
 
   // Command completion only inside its transfer
   a_cmd_done_access :

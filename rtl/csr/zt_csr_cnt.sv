@@ -42,6 +42,8 @@ module zt_csr_cnt #(
   logic   [  CNT_W-1:0]            sum_nxt;
   logic                            inflight_r;
   logic                            inflight_nxt;
+  logic   [  PRE_W-1:0]            flush_pre_r;
+  logic                            flush_written_r;
   logic   [  IDX_W-1:0]            rd_idx_r;
 
   logic                            ram_en;
@@ -58,7 +60,7 @@ module zt_csr_cnt #(
   // A register read takes the bank port in its setup cycle, and the flush
   // engine waits. Its read data is always taken in the cycle after its own
   // read, so the capture step never needs the port.
-  assign bank_value = written_r[flush_idx_r] ? ram_rdata : '0;
+  assign bank_value = flush_written_r ? ram_rdata : '0;
 
   always_comb begin
     state_nxt     = state_r;
@@ -82,7 +84,7 @@ module zt_csr_cnt #(
         end
       end
       FL_CAPTURE: begin
-        sum_nxt              = bank_value + CNT_W'(pre_r[flush_idx_r]);
+        sum_nxt              = bank_value + CNT_W'(flush_pre_r);
         pre_nxt[flush_idx_r] = PRE_W'(i_evt[flush_idx_r]);
         inflight_nxt         = 1'b1;
         state_nxt            = FL_WRITE;
@@ -102,6 +104,23 @@ module zt_csr_cnt #(
     if (i_rd_en) begin
       ram_en   = 1'b1;
       ram_addr = i_rd_idx;
+    end
+  end
+
+  // ===========================================================================
+  // Flush operands
+  // ===========================================================================
+
+  // The pre-counter and written flag of the counter under flush are taken
+  // one cycle ahead, in every FL_READ cycle, so the capture add starts from
+  // flops. The last FL_READ cycle holds the values that capture sees.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush_pre_r     <= '0;
+      flush_written_r <= 1'b0;
+    end else if (state_r == FL_READ) begin
+      flush_pre_r     <= pre_nxt[flush_idx_r];
+      flush_written_r <= written_r[flush_idx_r];
     end
   end
 
@@ -182,6 +201,12 @@ module zt_csr_cnt #(
   // Register reads come at most every other cycle
   a_read_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_en |=> !i_rd_en);
+
+  // Flush operands match the counter under capture
+  a_flush_pre :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == FL_CAPTURE) |-> (flush_pre_r == pre_r[flush_idx_r] &&
+                                 flush_written_r == written_r[flush_idx_r]));
 
   // In-flight value only between capture and write-back
   a_inflight :

@@ -101,11 +101,36 @@ module zt_mac_rx
   logic                  sfd_hi_nxt;
   logic                  toggle_r;
   logic                  toggle_nxt;
+  logic      [      1:0] at_max_r;
+  logic      [      1:0] at_max_nxt;
   logic      [      1:0] lane_byte;
   logic                  frame_start;
   logic                  frame_end;
   logic                  frame_abort;
   logic      [      7:0] lane_data;
+  logic                  lane_full;
+  logic                  lane_two;
+  logic                  phy_end;
+
+  // ===========================================================================
+  // Length limits
+  // ===========================================================================
+
+  // at_max_r[k] is set when count_r + k has reached max_len, so neither lane
+  // waits for a count increment before its length check.
+  logic      [      3:0] count_ge;
+  logic      [      2:0] start_ge;
+  logic      [      1:0] count_added;
+  logic      [LEN_W-1:0] count_base;
+
+  always_comb begin
+    for (int j = 0; j < 4; j++) begin
+      count_ge[j] = ((LEN_W + 1)'(count_r) + (LEN_W + 1)'(j)) >= (LEN_W + 1)'(max_len);
+    end
+    for (int j = 0; j < 3; j++) begin
+      start_ge[j] = LEN_W'(j) >= max_len;
+    end
+  end
 
   // Lanes are taken in wire order, lane 0 first, each from the state that the
   // lane before it left.
@@ -122,9 +147,30 @@ module zt_mac_rx
     frame_start = 1'b0;
     frame_end   = 1'b0;
     lane_data   = '0;
+    lane_full   = 1'b0;
+    lane_two    = 1'b0;
+    phy_end     = 1'b0;
 
     for (int l = 0; l < 2; l++) begin
       lane_data = pin_data_r[8*l+:8];
+
+      // Bytes before this lane, from a frame that started in lane 0 or from
+      // count_r plus a byte taken in lane 0
+      if (frame_start) begin
+        lane_full = start_ge[0];
+        lane_two  = 1'b0;
+      end else if (lane_byte[0]) begin
+        lane_full = at_max_r[1];
+        lane_two  = |count_r;
+      end else begin
+        lane_full = at_max_r[0];
+        lane_two  = |count_r[LEN_W-1:1];
+      end
+
+      // A PHY error ends the frame in front of the errored byte, as a jabber
+      // does. An error in the preamble or the first two bytes ends it after
+      // byte 1 instead, because a shorter frame is discarded uncounted.
+      phy_end = (pin_er_r[l] || phy_nxt) && lane_two;
       unique case (state_nxt)
         RX_WAIT: begin
           if (!pin_dv_r[l]) begin
@@ -154,7 +200,6 @@ module zt_mac_rx
             state_nxt   = RX_DATA;
             frame_start = 1'b1;
             sfd_hi_nxt  = 1'(l);
-            count_nxt   = '0;
             phy_nxt     = pre_err_nxt | pin_er_r[l];
             jabber_nxt  = 1'b0;
             toggle_nxt  = !toggle_r;
@@ -167,13 +212,16 @@ module zt_mac_rx
           if (!pin_dv_r[l]) begin
             state_nxt = RX_IDLE;
             frame_end = 1'b1;
-          end else if (count_nxt >= max_len) begin
+          end else if (lane_full) begin
             state_nxt  = RX_WAIT;
             frame_end  = 1'b1;
             jabber_nxt = 1'b1;
+          end else if (phy_end) begin
+            state_nxt = RX_WAIT;
+            frame_end = 1'b1;
+            phy_nxt   = 1'b1;
           end else begin
             lane_byte[l] = 1'b1;
-            count_nxt    = count_nxt + LEN_W'(1);
             phy_nxt      = phy_nxt | pin_er_r[l];
           end
         end
@@ -182,6 +230,14 @@ module zt_mac_rx
           state_nxt = RX_WAIT;
         end
       endcase
+    end
+
+    // Count and limit flags, one adder after both lanes
+    count_base  = frame_start ? '0 : count_r;
+    count_added = 2'(lane_byte[0]) + 2'(lane_byte[1]);
+    count_nxt   = count_base + LEN_W'(count_added);
+    for (int k = 0; k < 2; k++) begin
+      at_max_nxt[k] = frame_start ? start_ge[int'(count_added)+k] : count_ge[int'(count_added)+k];
     end
 
     // The FIFO went into reset under a frame, so the frame is given up. A
@@ -199,6 +255,7 @@ module zt_mac_rx
       pre_cnt_r <= '0;
       pre_err_r <= 1'b0;
       count_r   <= '0;
+      at_max_r  <= '0;
       phy_r     <= 1'b0;
       jabber_r  <= 1'b0;
       sfd_hi_r  <= 1'b0;
@@ -208,6 +265,7 @@ module zt_mac_rx
       pre_cnt_r <= pre_cnt_nxt;
       pre_err_r <= pre_err_nxt;
       count_r   <= count_nxt;
+      at_max_r  <= at_max_nxt;
       phy_r     <= phy_nxt;
       jabber_r  <= jabber_nxt;
       sfd_hi_r  <= sfd_hi_nxt;
@@ -406,6 +464,18 @@ module zt_mac_rx
   a_hi_only_last :
   assert property (@(posedge i_rx_clk) disable iff (!i_rx_rst_n)
     (write && !held_hi_r) |-> held_last_r);
+
+  a_at_max :
+  assert property (@(posedge i_rx_clk) disable iff (!i_rx_rst_n) ($stable(
+      max_len
+  ) && $past(
+      i_rx_rst_n
+  )) |-> (at_max_r ==
+          {(LEN_W + 1)'(count_r) + (LEN_W + 1)'(1) >= (LEN_W + 1)'(max_len), count_r >= max_len}));
+
+  a_phy_ends :
+  assert property (@(posedge i_rx_clk) disable iff (!i_rx_rst_n)
+    (state_r == RX_DATA && phy_r) |-> count_r <= LEN_W'(2));
 
   a_count_bound :
   assert property (@(posedge i_rx_clk) disable iff (!i_rx_rst_n)

@@ -58,19 +58,29 @@ module zt_mac_rx_core
 
   // Subtrahend for lane 0 is the latency plus 8 ns if the falling edge saw
   // the toggle first. Lane 1 refers 8 ns later, so its subtrahend is 8 less.
+  // The wrap addends are 10^9 less each subtrahend.
   logic [ADJ_W-1:0] lat_lo_r;
   logic [ADJ_W-1:0] lat_mid_r;
   logic [ADJ_W-1:0] lat_hi_r;
+  logic [ NS_W-1:0] wrap_lo_r;
+  logic [ NS_W-1:0] wrap_mid_r;
+  logic [ NS_W-1:0] wrap_hi_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      lat_lo_r  <= '0;
-      lat_mid_r <= '0;
-      lat_hi_r  <= '0;
+      lat_lo_r   <= '0;
+      lat_mid_r  <= '0;
+      lat_hi_r   <= '0;
+      wrap_lo_r  <= NS_W'(NS_PER_SEC);
+      wrap_mid_r <= NS_W'(NS_PER_SEC);
+      wrap_hi_r  <= NS_W'(NS_PER_SEC);
     end else begin
-      lat_lo_r  <= ADJ_W'(i_cfg.rx_phy_lat) + ADJ_W'(SYNC_LAT_NS - LANE_NS);
-      lat_mid_r <= ADJ_W'(i_cfg.rx_phy_lat) + ADJ_W'(SYNC_LAT_NS);
-      lat_hi_r  <= ADJ_W'(i_cfg.rx_phy_lat) + ADJ_W'(SYNC_LAT_NS + LANE_NS);
+      lat_lo_r   <= ADJ_W'(i_cfg.rx_phy_lat) + ADJ_W'(SYNC_LAT_NS - LANE_NS);
+      lat_mid_r  <= ADJ_W'(i_cfg.rx_phy_lat) + ADJ_W'(SYNC_LAT_NS);
+      lat_hi_r   <= ADJ_W'(i_cfg.rx_phy_lat) + ADJ_W'(SYNC_LAT_NS + LANE_NS);
+      wrap_lo_r  <= NS_W'(NS_PER_SEC - SYNC_LAT_NS + LANE_NS) - NS_W'(i_cfg.rx_phy_lat);
+      wrap_mid_r <= NS_W'(NS_PER_SEC - SYNC_LAT_NS) - NS_W'(i_cfg.rx_phy_lat);
+      wrap_hi_r  <= NS_W'(NS_PER_SEC - SYNC_LAT_NS - LANE_NS) - NS_W'(i_cfg.rx_phy_lat);
     end
   end
 
@@ -78,31 +88,55 @@ module zt_mac_rx_core
   // Stamp capture
   // ===========================================================================
 
-  logic [   ADJ_W-1:0] sub_lane0;
-  logic [   ADJ_W-1:0] sub_lane1;
-  logic [  DIFF_W-1:0] rc_diff0_nxt;
-  logic [  DIFF_W-1:0] rc_diff1_nxt;
-  logic [  DIFF_W-1:0] tod_diff0_nxt;
-  logic [  DIFF_W-1:0] tod_diff1_nxt;
+  // Both lanes are stamped and wrapped in the cycle that sees the toggle,
+  // the difference and its wrapped value side by side, so the sof cycle only
+  // selects. The sof can leave the FIFO one cycle after the toggle is seen.
+  typedef struct packed {
+    logic [SEC_W-1:0] sec;
+    logic [SEC_W-1:0] sec_less;
+    logic [SUB_W-1:0] sub;
+    logic [NS_W-1:0]  ns0;
+    logic [NS_W-1:0]  ns1;
+    logic             borrow0;
+    logic             borrow1;
+  } capture_t;
 
-  logic [   SEC_W-1:0] rc_sec_r;
-  logic [   SUB_W-1:0] rc_sub_r;
-  logic [  DIFF_W-1:0] rc_diff0_r;
-  logic [  DIFF_W-1:0] rc_diff1_r;
-  logic [   SEC_W-1:0] tod_sec_r;
-  logic [   SUB_W-1:0] tod_sub_r;
-  logic [  DIFF_W-1:0] tod_diff0_r;
-  logic [  DIFF_W-1:0] tod_diff1_r;
-  logic [RR_ACC_W-1:0] rr_acc_r;
-  logic                accept_r;
+  function automatic capture_t capture_time(
+      input tod_t now, input logic [ADJ_W-1:0] sub0, input logic [ADJ_W-1:0] sub1,
+      input logic [NS_W-1:0] wrap0, input logic [NS_W-1:0] wrap1);
+    capture_t              value;
+    logic     [DIFF_W-1:0] diff0;
+    logic     [DIFF_W-1:0] diff1;
+    logic     [  NS_W-1:0] wrapped0;
+    logic     [  NS_W-1:0] wrapped1;
+    diff0          = DIFF_W'(now.ns) - DIFF_W'(sub0);
+    diff1          = DIFF_W'(now.ns) - DIFF_W'(sub1);
+    wrapped0       = now.ns + wrap0;
+    wrapped1       = now.ns + wrap1;
+    value.sec      = now.sec;
+    value.sec_less = now.sec - SEC_W'(1);
+    value.sub      = now.frac[FRAC_W-1-:SUB_W];
+    value.borrow0  = diff0[DIFF_W-1];
+    value.borrow1  = diff1[DIFF_W-1];
+    value.ns0      = diff0[DIFF_W-1] ? wrapped0 : NS_W'(diff0);
+    value.ns1      = diff1[DIFF_W-1] ? wrapped1 : NS_W'(diff1);
+    return value;
+  endfunction
 
-  assign sub_lane0 = fell ? lat_hi_r : lat_mid_r;
-  assign sub_lane1 = fell ? lat_mid_r : lat_lo_r;
+  logic     [   ADJ_W-1:0] sub_lane0;
+  logic     [   ADJ_W-1:0] sub_lane1;
+  logic     [    NS_W-1:0] wrap_lane0;
+  logic     [    NS_W-1:0] wrap_lane1;
 
-  assign rc_diff0_nxt = DIFF_W'(i_timebus.rc.ns) - DIFF_W'(sub_lane0);
-  assign rc_diff1_nxt = DIFF_W'(i_timebus.rc.ns) - DIFF_W'(sub_lane1);
-  assign tod_diff0_nxt = DIFF_W'(i_timebus.tod.ns) - DIFF_W'(sub_lane0);
-  assign tod_diff1_nxt = DIFF_W'(i_timebus.tod.ns) - DIFF_W'(sub_lane1);
+  capture_t                rc_cap_r;
+  capture_t                tod_cap_r;
+  logic     [RR_ACC_W-1:0] rr_acc_r;
+  logic                    accept_r;
+
+  assign sub_lane0  = fell ? lat_hi_r : lat_mid_r;
+  assign sub_lane1  = fell ? lat_mid_r : lat_lo_r;
+  assign wrap_lane0 = fell ? wrap_hi_r : wrap_mid_r;
+  assign wrap_lane1 = fell ? wrap_mid_r : wrap_lo_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -114,41 +148,31 @@ module zt_mac_rx_core
 
   always_ff @(posedge i_clk) begin
     if (seen) begin
-      rc_sec_r    <= i_timebus.rc.sec;
-      rc_sub_r    <= i_timebus.rc.frac[FRAC_W-1-:SUB_W];
-      rc_diff0_r  <= rc_diff0_nxt;
-      rc_diff1_r  <= rc_diff1_nxt;
-      tod_sec_r   <= i_timebus.tod.sec;
-      tod_sub_r   <= i_timebus.tod.frac[FRAC_W-1-:SUB_W];
-      tod_diff0_r <= tod_diff0_nxt;
-      tod_diff1_r <= tod_diff1_nxt;
-      rr_acc_r    <= i_timebus.rr_acc;
+      rc_cap_r  <= capture_time(i_timebus.rc, sub_lane0, sub_lane1, wrap_lane0, wrap_lane1);
+      tod_cap_r <= capture_time(i_timebus.tod, sub_lane0, sub_lane1, wrap_lane0, wrap_lane1);
+      rr_acc_r  <= i_timebus.rr_acc;
     end
   end
 
   // ===========================================================================
-  // Lane select and wrap
+  // Lane select
   // ===========================================================================
 
-  function automatic stamp_t wrap_stamp(input logic [SEC_W-1:0] sec, input logic [SUB_W-1:0] sub,
-                                        input logic [DIFF_W-1:0] diff);
+  function automatic stamp_t lane_stamp(input capture_t cap, input logic hi);
     stamp_t value;
-    value.sub = sub;
-    if (diff[DIFF_W-1]) begin
-      value.ns  = NS_W'(diff + DIFF_W'(NS_PER_SEC));
-      value.sec = sec - SEC_W'(1);
-    end else begin
-      value.ns  = NS_W'(diff);
-      value.sec = sec;
-    end
+    logic   borrow;
+    borrow    = hi ? cap.borrow1 : cap.borrow0;
+    value.sub = cap.sub;
+    value.ns  = hi ? cap.ns1 : cap.ns0;
+    value.sec = borrow ? cap.sec_less : cap.sec;
     return value;
   endfunction
 
   stamp_t rc_stamp;
   stamp_t tod_stamp;
 
-  assign rc_stamp  = wrap_stamp(rc_sec_r, rc_sub_r, i_fifo_sfd_hi ? rc_diff1_r : rc_diff0_r);
-  assign tod_stamp = wrap_stamp(tod_sec_r, tod_sub_r, i_fifo_sfd_hi ? tod_diff1_r : tod_diff0_r);
+  assign rc_stamp  = lane_stamp(rc_cap_r, i_fifo_sfd_hi);
+  assign tod_stamp = lane_stamp(tod_cap_r, i_fifo_sfd_hi);
 
   // ===========================================================================
   // Beat delivery
@@ -290,6 +314,11 @@ module zt_mac_rx_core
 
   a_pop_body_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (pop && !i_fifo_beat.sof) |-> open_r);
+
+  a_stamp_ns_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rx_stamp.valid |-> (o_rx_stamp.rc.ns < NS_W'(NS_PER_SEC) &&
+                          o_rx_stamp.tod.ns < NS_W'(NS_PER_SEC)));
 
   // The capture registers load at the end of the cycle that sees the toggle
   a_stamp_ready :

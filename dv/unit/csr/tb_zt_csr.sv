@@ -318,10 +318,11 @@ module tb_zt_csr;
       model_tsf.delete();
       model_ovf = 1'b0;
     end else begin
-      if (psel && penable && !pwrite && paddr == 16'h0190 && model_tsf.size() != 0) begin
+      // Read side effects act in the setup cycle, with the read data
+      if (psel && !penable && !pwrite && paddr == 16'h0190 && model_tsf.size() != 0) begin
         void'(model_tsf.pop_front());
       end
-      if (psel && penable && !pwrite && paddr == 16'h0180) begin
+      if (psel && !penable && !pwrite && paddr == 16'h0180) begin
         model_ovf = 1'b0;
       end
       lost = 1'b0;
@@ -660,6 +661,7 @@ module tb_zt_csr;
       logic [31:0] lo;
       logic [31:0] hi;
       logic [47:0] sec_at_read;
+      logic [29:0] ns_at_read;
       logic [15:0] base;
       @(negedge clk);
       psel    = 1'b1;
@@ -667,12 +669,14 @@ module tb_zt_csr;
       pwrite  = 1'b0;
       base    = (n % 2 == 0) ? 16'h0100 : 16'h010C;
       paddr   = base;
+      #1;
+      sec_at_read = (n % 2 == 0) ? timebus.tod.sec : timebus.rc.sec;
+      ns_at_read  = (n % 2 == 0) ? timebus.tod.ns : timebus.rc.ns;
       @(negedge clk);
       penable = 1'b1;
       #1;
-      ns          = prdata;
-      sec_at_read = (n % 2 == 0) ? timebus.tod.sec : timebus.rc.sec;
-      check(ns == 32'((n % 2 == 0) ? timebus.tod.ns : timebus.rc.ns), "snapshot ns");
+      ns = prdata;
+      check(ns == 32'(ns_at_read), "snapshot ns");
       @(posedge clk);
       #1;
       psel    = 1'b0;
@@ -739,18 +743,24 @@ module tb_zt_csr;
     check(ts_lost > 0, "overflow never reached");
   endtask
 
+  // Status as the model holds it in the setup cycle
   task automatic apb_tsf_status(output logic [31:0] st);
+    int entries;
+    bit ovf;
     @(negedge clk);
     psel    = 1'b1;
     penable = 1'b0;
     pwrite  = 1'b0;
     paddr   = 16'h0180;
+    #1;
+    entries = model_tsf.size();
+    ovf     = model_ovf;
     @(negedge clk);
     penable = 1'b1;
     #1;
     st = prdata;
-    check(st[4:0] == 5'(model_tsf.size()) && st[8] == model_ovf && st[31:9] == 0 && st[7:5] == 0,
-          $sformatf("tsf status %h, model %0d entries ovf %0d", st, model_tsf.size(), model_ovf));
+    check(st[4:0] == 5'(entries) && st[8] == ovf && st[31:9] == 0 && st[7:5] == 0, $sformatf(
+          "tsf status %h, model %0d entries ovf %0d", st, entries, ovf));
     @(posedge clk);
     #1;
     psel    = 1'b0;

@@ -270,6 +270,7 @@ module tb;
     byte unsigned payload   [$];
     int           gap_beats;
     bit           phy;
+    int           cut;
     frame = new();
     make_payload(payload, len, bad);
     frame.id       = frames.size();
@@ -280,7 +281,11 @@ module tb;
     phy            = (er_at == -2) || (er_at >= 0 && er_at < max_len_now && er_at < len);
     frame.err      = (kind == KIND_RESET) ? FERR_RESET : expect_err(len, bad, phy, max_len_now);
     frame.expected = expected && (len >= 2);
-    for (int i = 0; i < len && i < max_len_now; i++) frame.data.push_back(payload[i]);
+    // A PHY error ends the frame before the errored byte, but never before
+    // byte 1, so an error in the preamble or the first two bytes leaves two
+    cut            = max_len_now;
+    if (phy) cut = (er_at < 2) ? 2 : er_at;
+    for (int i = 0; i < len && i < cut; i++) frame.data.push_back(payload[i]);
     frames.push_back(frame);
     if (frame.expected) rx_exp_q.push_back(frame);
 
@@ -752,6 +757,7 @@ module tb;
   task automatic rx_directed();
     rx_frame_c f;
     rx_frame_c g;
+    int        phy_at[12] = '{0, 1, 2, 3, 20, 21, 62, 63, 64, 65, 250, 251};
 
     // Good frames, either lane, short and long preambles
     stamp_reset();
@@ -779,6 +785,24 @@ module tb;
     send_frame(201, 0, 7, 1, 200, 1, KIND_NORMAL, f);
     send_frame(90, 0, 7, 0, -2, 1, KIND_NORMAL, f);
     send_frame(70, 1, 7, 1, 3, 1, KIND_NORMAL, f);
+    wait_rx_done();
+
+    // PHY errors early and late, both lanes and both byte parities. The
+    // bytes after the error carry a preamble and SFD, which must not start a
+    // frame before rx_dv drops.
+    foreach (phy_at[k]) begin
+      for (int hi = 0; hi < 2; hi++) begin
+        int base;
+        base = sym_q.size() + hi + 7 + 1;
+        send_frame(300, 0, 7, 1'(hi), phy_at[k], 1, KIND_NORMAL, f);
+        if (phy_at[k] + 20 < 292) begin
+          for (int i = 0; i < 8; i++) begin
+            sym_q[base+phy_at[k]+12+i] = data_sym(i < 7 ? 8'h55 : 8'hD5, 0);
+          end
+        end
+        if (k % 3 == 2) wait_rx_done();
+      end
+    end
     wait_rx_done();
 
     // Preamble of one byte and a broken preamble are ignored
