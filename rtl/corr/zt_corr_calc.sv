@@ -55,7 +55,16 @@ module zt_corr_calc
   // Stage 1, sample at commit
   // ===========================================================================
 
-  logic [4:1]                  stage_v_r;
+  // Every stage below is one add, or two adds side by side, with any select
+  // on registered inputs. The total is valid 7 cycles after the commit and the
+  // new correctionField 8 cycles after it. The MAC pulls the start beat 3
+  // cycles after the commit and one beat per cycle after that, so frame byte
+  // 22 (the first correctionField byte of an untagged L2 frame) is pulled 14
+  // cycles after the commit and must be formed some cycles earlier. The lane
+  // asserts that the total is ready when that beat can be formed. In the lane
+  // testbench that assertion still holds with the total 2 cycles later and
+  // fails with it 3 cycles later, so 2 cycles are in hand.
+  logic [6:1]                  stage_v_r;
   logic [1:0]                  s1_sec_r;
   logic [NF_W-1:0]             s1_nf_r;
   addend_t                     s1_addend_r;
@@ -69,7 +78,7 @@ module zt_corr_calc
     if (!i_rst_n) begin
       stage_v_r <= '0;
     end else begin
-      stage_v_r <= {stage_v_r[3:1], i_start};
+      stage_v_r <= {stage_v_r[5:1], i_start};
     end
   end
 
@@ -87,70 +96,116 @@ module zt_corr_calc
   end
 
   // ===========================================================================
-  // Stage 2, offset to the SFD
+  // Stage 2, partial sums of the offset to the SFD
   // ===========================================================================
 
-  logic [16:0]         phy_ns;
-  logic [63:0]         offset;
-  logic [RR_ACC_W-1:0] rr_ahead;
-  logic [63:0]         s2_offset_r;
-  logic [63:0]         s2_offset_wrap_r;
-  logic [1:0]          s2_sec_r;
-  logic [NF_W-1:0]     s2_nf_r;
-  logic [RR_ACC_W-1:0] s2_rr_r;
+  logic [2:0][63:0]          step_ns;
+  logic [2:0][RR_ACC_W-1:0]  step_rr;
+  logic [63:0]               s2_part_a_r;
+  logic [63:0]               s2_part_b_r;
+  logic [63:0]               s2_base_r;
+  logic [RR_ACC_W-1:0]       s2_rr_a_r;
+  logic [RR_ACC_W-1:0]       s2_rr_b_r;
+  logic [1:0]                s2_sec_r;
 
   always_comb begin
-    phy_ns   = {1'b0, s1_phy_r} + (s1_sfd_hi_r ? 17'(LANE_NS) : 17'd0);
-    offset   = {15'd0, phy_ns, 32'd0};
-    rr_ahead = s1_rr_r;
     for (int b = 0; b < 3; b++) begin
-      if (s1_cycles_r[b]) begin
-        offset   = offset + ({24'd0, s1_addend_r} << b);
-        rr_ahead = rr_ahead + (RR_ACC_W'(s1_step_r) << b);
-      end
+      step_ns[b] = s1_cycles_r[b] ? ({24'd0, s1_addend_r} << b) : '0;
+      step_rr[b] = s1_cycles_r[b] ? (RR_ACC_W'(s1_step_r) << b) : '0;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (stage_v_r[1]) begin
-      s2_offset_r      <= offset;
-      s2_offset_wrap_r <= offset - SEC_NF;
-      s2_sec_r         <= s1_sec_r;
-      s2_nf_r          <= s1_nf_r;
-      s2_rr_r          <= rr_ahead;
+      s2_part_a_r <= step_ns[0] + step_ns[1];
+      s2_part_b_r <= step_ns[2] + {16'd0, s1_phy_r, 32'd0};
+      s2_base_r   <= {2'd0, s1_nf_r} + (s1_sfd_hi_r ? 64'(LANE_NS) << FRAC_W : 64'd0);
+      s2_rr_a_r   <= s1_rr_r + step_rr[0];
+      s2_rr_b_r   <= step_rr[1] + step_rr[2];
+      s2_sec_r    <= s1_sec_r;
     end
   end
 
   // ===========================================================================
-  // Stage 3, egress stamp
+  // Stage 3, offset and the base less one second
+  // ===========================================================================
+
+  logic [63:0]         s3_offset_r;
+  logic [63:0]         s3_base_r;
+  logic [63:0]         s3_base_wrap_r;
+  logic [RR_ACC_W-1:0] s3_rr_r;
+  logic [1:0]          s3_sec_r;
+
+  always_ff @(posedge i_clk) begin
+    if (stage_v_r[2]) begin
+      s3_offset_r    <= s2_part_a_r + s2_part_b_r;
+      s3_base_r      <= s2_base_r;
+      s3_base_wrap_r <= s2_base_r - SEC_NF;
+      s3_rr_r        <= s2_rr_a_r + s2_rr_b_r;
+      s3_sec_r       <= s2_sec_r;
+    end
+  end
+
+  // ===========================================================================
+  // Stage 4, egress stamp both ways, ingress side sampled
+  // ===========================================================================
+
+  logic [63:0]         s4_plain_r;
+  logic [63:0]         s4_wrap_r;
+  logic [1:0]          s4_sec_r;
+  logic [47:0]         s4_rc_r;
+  logic [47:0]         s4_rc_wrap_r;
+  logic [1:0]          s4_rc_sec_r;
+  logic [RR_ACC_W-1:0] s4_rr_r;
+  logic [31:0]         s4_link_r;
+
+  always_ff @(posedge i_clk) begin
+    if (stage_v_r[3]) begin
+      s4_plain_r   <= s3_base_r + s3_offset_r;
+      s4_wrap_r    <= s3_base_wrap_r + s3_offset_r;
+      s4_sec_r     <= s3_sec_r;
+      s4_rc_r      <= {2'd0, i_rc_ns, i_rc_sub};
+      s4_rc_wrap_r <= SEC_SUB - {2'd0, i_rc_ns, i_rc_sub};
+      s4_rc_sec_r  <= i_rc_sec;
+      s4_rr_r      <= s3_rr_r - i_rr_acc;
+      s4_link_r    <= i_link_delay;
+    end
+  end
+
+  // ===========================================================================
+  // Stage 5, egress stamp and nanosecond differences
   // ===========================================================================
 
   // Sign bits and low fraction are dropped
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [63:0]         egress_plain;
-  logic [63:0]         egress_wrap;
   logic                egress_rolls;
-  logic [NF_W-1:0]     egress_nf;
+  logic [63:0]         egress_nf;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [1:0]          s3_sec_r;
-  logic [NS_W-1:0]     s3_ns_r;
-  logic [SUB_W-1:0]    s3_sub_r;
-  logic [RR_ACC_W-1:0] s3_rr_r;
+  logic [47:0]         egress_ns_sub;
+  logic [1:0]          s5_sec_r;
+  logic [NS_W-1:0]     s5_ns_r;
+  logic [SUB_W-1:0]    s5_sub_r;
+  logic [47:0]         s5_diff_r;
+  logic [47:0]         s5_diff_wrap_r;
+  logic [1:0]          s5_sec_diff_r;
+  logic [CORR_W-1:0]   s5_extra_r;
   logic                egress_valid_r;
 
-  always_comb begin
-    egress_plain = {2'd0, s2_nf_r} + s2_offset_r;
-    egress_wrap  = {2'd0, s2_nf_r} + s2_offset_wrap_r;
-    egress_rolls = !egress_wrap[63];
-    egress_nf    = egress_rolls ? egress_wrap[NF_W-1:0] : egress_plain[NF_W-1:0];
-  end
+  assign egress_rolls  = !s4_wrap_r[63];
+  assign egress_nf     = egress_rolls ? s4_wrap_r : s4_plain_r;
+  assign egress_ns_sub = {2'd0, egress_nf[NF_W-1:FRAC_W-SUB_W]};
 
+  // The seconds difference is taken mod 4 with the borrow of the
+  // nanoseconds, which covers residences up to 3 s across rollovers.
   always_ff @(posedge i_clk) begin
-    if (stage_v_r[2]) begin
-      s3_sec_r <= s2_sec_r + {1'b0, egress_rolls};
-      s3_ns_r  <= egress_nf[NF_W-1:FRAC_W];
-      s3_sub_r <= egress_nf[FRAC_W-1:FRAC_W-SUB_W];
-      s3_rr_r  <= s2_rr_r;
+    if (stage_v_r[4]) begin
+      s5_sec_r       <= s4_sec_r + {1'b0, egress_rolls};
+      s5_ns_r        <= egress_nf[NF_W-1:FRAC_W];
+      s5_sub_r       <= egress_nf[FRAC_W-1:FRAC_W-SUB_W];
+      s5_diff_r      <= egress_ns_sub - s4_rc_r;
+      s5_diff_wrap_r <= egress_ns_sub + s4_rc_wrap_r;
+      s5_sec_diff_r  <= s4_sec_r + {1'b0, egress_rolls} - s4_rc_sec_r;
+      s5_extra_r     <= CORR_W'(signed'(s4_rr_r)) + {32'd0, s4_link_r};
     end
   end
 
@@ -159,56 +214,47 @@ module zt_corr_calc
       egress_valid_r <= 1'b0;
     end else if (i_start) begin
       egress_valid_r <= 1'b0;
-    end else if (stage_v_r[2]) begin
+    end else if (stage_v_r[4]) begin
       egress_valid_r <= 1'b1;
     end
   end
 
   assign o_egress_valid = egress_valid_r;
-  assign o_egress_sec   = s3_sec_r;
-  assign o_egress_ns    = s3_ns_r;
-  assign o_egress_sub   = s3_sub_r;
+  assign o_egress_sec   = s5_sec_r;
+  assign o_egress_ns    = s5_ns_r;
+  assign o_egress_sub   = s5_sub_r;
 
   // ===========================================================================
-  // Stage 4, differences
+  // Stage 6, residence without the seconds
   // ===========================================================================
 
-  // The seconds difference is taken mod 4 with the borrow of the
-  // nanoseconds, which covers residences up to 3 s across rollovers.
-  logic [47:0]         ns_diff;
-  logic [47:0]         ns_diff_wrap;
-  logic                ns_borrow;
-  logic [47:0]         s4_ns_r;
-  logic [1:0]          s4_sec_r;
-  logic [RR_ACC_W-1:0] s4_rr_r;
-  logic [31:0]         s4_link_r;
+  logic              ns_borrow;
+  logic [47:0]       ns_residence;
+  logic [1:0]        sec_index;
+  logic [CORR_W-1:0] s6_part_r;
+  logic [CORR_W-1:0] s6_seconds_r;
 
-  always_comb begin
-    ns_diff      = {2'd0, s3_ns_r, s3_sub_r} - {2'd0, i_rc_ns, i_rc_sub};
-    ns_diff_wrap = {2'd0, s3_ns_r, s3_sub_r} + SEC_SUB - {2'd0, i_rc_ns, i_rc_sub};
-    ns_borrow    = ns_diff[47];
-  end
+  assign ns_borrow    = s5_diff_r[47];
+  assign ns_residence = ns_borrow ? s5_diff_wrap_r : s5_diff_r;
+  assign sec_index    = s5_sec_diff_r - {1'b0, ns_borrow};
 
   always_ff @(posedge i_clk) begin
-    if (stage_v_r[3]) begin
-      s4_ns_r   <= ns_borrow ? ns_diff_wrap : ns_diff;
-      s4_sec_r  <= s3_sec_r - i_rc_sec - {1'b0, ns_borrow};
-      s4_rr_r   <= s3_rr_r - i_rr_acc;
-      s4_link_r <= i_link_delay;
+    if (stage_v_r[5]) begin
+      s6_part_r    <= {16'd0, ns_residence} + s5_extra_r;
+      s6_seconds_r <= SECONDS[sec_index];
     end
   end
 
   // ===========================================================================
-  // Stage 5, total
+  // Stage 7, total
   // ===========================================================================
 
   logic [CORR_W-1:0] total_r;
   logic              total_valid_r;
 
   always_ff @(posedge i_clk) begin
-    if (stage_v_r[4]) begin
-      total_r <= {16'd0, s4_ns_r} + SECONDS[s4_sec_r] +
-                 CORR_W'(signed'(s4_rr_r)) + {32'd0, s4_link_r};
+    if (stage_v_r[6]) begin
+      total_r <= s6_part_r + s6_seconds_r;
     end
   end
 
@@ -217,7 +263,7 @@ module zt_corr_calc
       total_valid_r <= 1'b0;
     end else if (i_start) begin
       total_valid_r <= 1'b0;
-    end else if (stage_v_r[4]) begin
+    end else if (stage_v_r[6]) begin
       total_valid_r <= 1'b1;
     end
   end
@@ -235,7 +281,7 @@ module zt_corr_calc
   else $error("correction restarted while busy");
 
   a_ns_positive :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_v_r[4] |-> s4_ns_r < SEC_SUB)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_v_r[5] |-> ns_residence < SEC_SUB)
   else $error("nanosecond difference out of range");
 
   initial begin

@@ -550,14 +550,12 @@ module zt_corr_lane
   );
 
   // New correctionField, then the IPv6 compensation in one's complement
-  logic [2:0]  ones_v_r;
+  logic [3:0]  ones_v_r;
   logic [17:0] old_sum_r;
   logic [17:0] new_sum_r;
   logic [15:0] old_fold_r;
   logic [15:0] new_fold_r;
-  logic [15:0] comp_delta;
-
-  assign comp_delta = ones_add(old_fold_r, ~new_fold_r);
+  logic [15:0] comp_delta_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -569,6 +567,7 @@ module zt_corr_lane
       new_sum_r        <= '0;
       old_fold_r       <= '0;
       new_fold_r       <= '0;
+      comp_delta_r     <= '0;
       comp_new_r       <= '0;
       comp_new_valid_r <= 1'b0;
     end else if (i_tx_commit.valid) begin
@@ -594,11 +593,16 @@ module zt_corr_lane
         ones_v_r[1] <= 1'b0;
         ones_v_r[2] <= 1'b1;
       end
-      if (ones_v_r[2] && &comp_got_r[calc_slot_r] && !comp_new_valid_r) begin
+      if (ones_v_r[2]) begin
+        comp_delta_r <= ones_add(old_fold_r, ~new_fold_r);
+        ones_v_r[2]  <= 1'b0;
+        ones_v_r[3]  <= 1'b1;
+      end
+      if (ones_v_r[3] && &comp_got_r[calc_slot_r] && !comp_new_valid_r) begin
         comp_new_valid_r <= 1'b1;
         comp_new_r       <= ones_add(comp_old_r[calc_slot_r],
-                                     calc_desc.comp_odd ? {comp_delta[7:0], comp_delta[15:8]} :
-                                                          comp_delta);
+                                     calc_desc.comp_odd ? {comp_delta_r[7:0], comp_delta_r[15:8]} :
+                                                          comp_delta_r);
       end
     end
   end
@@ -704,6 +708,22 @@ module zt_corr_lane
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !new_valid_r && total_valid |-> slot_valid_r[calc_slot_r])
   else $error("correction slot freed early");
+
+  // The total is ready by the time the first correctionField beat could be
+  // formed. The new field may still wait for late original bytes from a slow
+  // source, which is an underrun and not a pipeline fault.
+  logic corr_got_past_r;
+
+  always_ff @(posedge i_clk) begin
+    corr_got_past_r <= &corr_got_r[calc_slot_r];
+  end
+
+  a_corr_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    head_valid && !head_abort && (|in_corr) && calc_slot_r == head.slot &&
+      (!form_r.valid || beat_take) |->
+      total_valid && (new_valid_r || !corr_got_past_r))
+  else $error("correctionField reached the form stage before its new value");
 
   // Egress stamp against the MAC, to one unit of 2^-16 ns
   logic               mac_stamp_v_r;

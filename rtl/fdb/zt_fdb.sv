@@ -9,6 +9,7 @@ module zt_fdb
   input  logic                        i_clk,
   input  logic                        i_rst_n,
   input  fdb_cfg_t                    i_cfg,
+  output logic                        o_ready,
 
   // Lookups and learns from the parse lanes
   input  lkp_req_t   [NUM_BPORTS-1:0] i_lkp_req,
@@ -175,10 +176,15 @@ module zt_fdb
   // Aging timer and sweep
   // ===========================================================================
 
-  // A period that ends during a sweep is remembered and starts the next sweep
-  // as soon as the current one has issued its last set. Further periods that
-  // end before then are merged into that one.
+  // The first sweep starts in the cycle AGE_EN is set, not a period later.
+  // Otherwise an entry learned before the first sweep reaches its set waits up
+  // to a period plus a sweep for its first step and goes up to that long after
+  // 3 periods. A period that ends during a sweep is remembered and starts the
+  // next sweep as soon as the current one has issued its last set. Further
+  // periods that end before then are merged into that one.
   logic [31:0]          age_cnt_r;
+  logic                 age_en_r;
+  logic                 age_start;
   logic                 age_tick;
   logic                 sweep_active_r;
   logic                 sweep_active_nxt;
@@ -191,15 +197,20 @@ module zt_fdb
   logic                 issue_age;
   logic [REMOVED_PEND_W-1:0] removed_pend_r;
 
-  assign age_tick = i_cfg.age_en && (age_cnt_r >= i_cfg.age_period);
+  assign age_start = i_cfg.age_en && !age_en_r;
+  assign age_tick  = age_start || (i_cfg.age_en && (age_cnt_r >= i_cfg.age_period));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      age_cnt_r <= 32'd1;
-    end else if (!i_cfg.age_en || age_tick) begin
+      age_en_r  <= 1'b0;
       age_cnt_r <= 32'd1;
     end else begin
-      age_cnt_r <= age_cnt_r + 1'b1;
+      age_en_r <= i_cfg.age_en;
+      if (!i_cfg.age_en || age_tick) begin
+        age_cnt_r <= 32'd1;
+      end else begin
+        age_cnt_r <= age_cnt_r + 1'b1;
+      end
     end
   end
 
@@ -266,6 +277,7 @@ module zt_fdb
   assign bubble      = s2_r.valid && s2_r.rmw;
   assign issue_lkp   = !bubble && lkp_any;
   assign issue_other = !bubble && !lkp_any && !init_r;
+  assign o_ready     = !init_r;
   assign issue_tbl   = issue_other && tbl_want;
   assign issue_learn = issue_other && !tbl_want && learn_valid;
   assign issue_age   = issue_other && !tbl_want && !learn_valid && age_ok;
@@ -560,6 +572,10 @@ module zt_fdb
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     tbl_rsp_r.done |-> tbl_busy_r);
+
+  // The first sweep starts with AGE_EN
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_cfg.age_en && !age_en_r |=> sweep_active_r || !i_cfg.age_en);
 
   // Event counters never wrap
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -24,8 +24,10 @@ module tb_fdb;
   localparam int     INIT_BOUND   = 1100;
   localparam int     TABLE_BOUND  = 64;
   localparam longint WATCHDOG     = 600_000;
-  localparam int     AGE_PERIOD   = 8000;
+  localparam int     AGE_PERIOD   = 8192;
   localparam int     AGE_SWEEP    = 6000;
+  localparam int     AGE_SLACK    = 64;
+  localparam int     RACERS       = 6;
 
   typedef logic [KEY_W-1:0] key_t;
 
@@ -859,21 +861,22 @@ module tb_fdb;
       end
     join_none
 
-    // After each sweep the others have aged by one, and the third sweep
-    // removes them. Every check lies before the next period starts.
-    for (int k = 1; k <= 3; k++) begin
+    // The first sweep starts with AGE_EN. After each sweep the others have
+    // aged by one, and the third sweep removes them, 2 periods after AGE_EN.
+    // Every check lies before the next period starts.
+    for (int k = 0; k <= 2; k++) begin
       while (cyc < age_start + k * AGE_PERIOD + AGE_SWEEP) @(posedge clk);
-      if (k == 3 && n_removed - n_rm_before != stale.size()) begin
+      if (k == 2 && n_removed - n_rm_before != stale.size()) begin
         fail($sformatf("age_removed %0d, expected %0d", n_removed - n_rm_before, stale.size()));
       end
       for (int i = 0; i < stale.size() && i < 40; i++) begin
         tbl_cmd(3'd2, stale[i], '0, 1'b0, '0, 0, 0, err, rdata);
-        if (k < 3 && (!rdata[127] || rdata[81:80] != 2'(k))) begin
+        if (k < 2 && (!rdata[127] || rdata[81:80] != 2'(k + 1))) begin
           fail($sformatf("sweep %0d at %0d: key %h set %0d sweep at %0d found %0b age %0d", k, cyc - age_start, stale[i], ref_set(stale[i]), u_dut.sweep_set_r, rdata[127],
                          rdata[81:80]));
         end
-        if (k == 3 && rdata[127]) begin
-          fail($sformatf("sweep 3: key %h not removed", stale[i]));
+        if (k == 2 && rdata[127]) begin
+          fail($sformatf("third sweep: key %h not removed", stale[i]));
         end
       end
       tbl_cmd(3'd2, statics[0], '0, 1'b0, '0, 0, 0, err, rdata);
@@ -914,6 +917,140 @@ module tb_fdb;
       key_t keys[$];
       foreach (statics[i]) keys.push_back(statics[i]);
       lookup_all(keys);
+    end
+
+    // -------------------------------------------------------------------------
+    // Entries learned once aging is on
+    // -------------------------------------------------------------------------
+    // One key is learned just after AGE_EN is set and before the first period
+    // ends, the others while the first sweep is at their set, each a cycle
+    // later than the one before so that the learn meets the age step of that
+    // set at every offset. Each must go between 2 and 3 periods after its
+    // learn. AGE_SLACK covers the sweep being held up by the table commands
+    // that poll it.
+    begin
+      key_t   early [$];
+      key_t   track [$];
+      longint learn_cyc [$];
+      key_t   late;
+      int     n_new_start;
+
+      late        = make_key(48'h0200_005A_0607, 12'd1);
+      n_new_start = n_new;
+      for (int i = 0; i < 25; i++) begin
+        automatic key_t key  = new_key();
+        automatic int   port = $urandom_range(0, NUM_PORTS - 1);
+        if (model_learn(key, port) == 0) begin
+          early.push_back(key);
+        end
+        do_learn(key, port, i % LANES);
+      end
+      settle(100);
+
+      n_rm_before    = n_removed;
+      cfg.age_period = AGE_PERIOD;
+      cfg.age_en     = 1'b1;
+      age_start      = cyc;
+      settle(20);
+
+      if (model_learn(late, 6) != 0) begin
+        fail("late key not new");
+      end
+      do_learn(late, 6, 6);
+      track.push_back(late);
+      learn_cyc.push_back(cyc);
+
+      while (cyc < learn_cyc[0] + AGE_PERIOD) @(posedge clk);
+      tbl_cmd(3'd2, late, '0, 1'b0, '0, 0, 0, err, rdata);
+      if (!rdata[127]) begin
+        fail($sformatf("key %h not found one period after its learn", late));
+      end
+
+      // Learns that race the first sweep
+      for (int r = 0; r < RACERS; r++) begin
+        automatic int   set = 100 + 40 * r;
+        automatic key_t key = key_in_set(set);
+        while (set_fill[set] >= FDB_WAYS - 1) begin
+          set++;
+          key = key_in_set(set);
+        end
+        void'(model_learn(key, r % NUM_PORTS));
+        wait (u_dut.sweep_active_r && u_dut.sweep_set_r == FDB_SET_W'(set));
+        @(posedge clk);
+        settle(r);
+        do_learn(key, r % NUM_PORTS, r % LANES);
+        track.push_back(key);
+        learn_cyc.push_back(cyc);
+      end
+
+      // Found until 2 periods, gone after 3
+      begin
+        longint at    [$];
+        int     which [$];
+        bit     want  [$];
+        foreach (track[i]) begin
+          if (i != 0) begin
+            at.push_back(learn_cyc[i] + AGE_PERIOD);
+            which.push_back(i);
+            want.push_back(1'b1);
+          end
+          at.push_back(learn_cyc[i] + 2 * AGE_PERIOD - AGE_SLACK);
+          which.push_back(i);
+          want.push_back(1'b1);
+          at.push_back(learn_cyc[i] + 3 * AGE_PERIOD + AGE_SLACK);
+          which.push_back(i);
+          want.push_back(1'b0);
+        end
+        at.push_back(learn_cyc[0] + (9 * AGE_PERIOD) / 2);
+        which.push_back(0);
+        want.push_back(1'b0);
+
+        while (at.size() != 0) begin
+          automatic int first = 0;
+          foreach (at[i]) begin
+            if (at[i] < at[first]) first = i;
+          end
+          while (cyc < at[first]) @(posedge clk);
+          if (cyc > at[first] + AGE_SLACK / 2) begin
+            fail($sformatf("aging check of key %0d ran %0d cycles late", which[first],
+                           cyc - at[first]));
+          end
+          tbl_cmd(3'd2, track[which[first]], '0, 1'b0, '0, 0, 0, err, rdata);
+          if (rdata[127] != want[first]) begin
+            fail($sformatf("key %h learned at %0d: found %0b at %0d, expected %0b",
+                           track[which[first]], learn_cyc[which[first]] - age_start, rdata[127],
+                           cyc - age_start, want[first]));
+          end
+          at.delete(first);
+          which.delete(first);
+          want.delete(first);
+        end
+      end
+
+      // Entries learned before AGE_EN are gone after the third sweep
+      while (cyc < age_start + 3 * AGE_PERIOD + AGE_SWEEP) @(posedge clk);
+      foreach (early[i]) begin
+        tbl_cmd(3'd2, early[i], '0, 1'b0, '0, 0, 0, err, rdata);
+        if (rdata[127]) begin
+          fail($sformatf("key %h learned before AGE_EN not removed", early[i]));
+        end
+      end
+      settle(10);
+      if (n_new - n_new_start != early.size() + track.size()) begin
+        fail($sformatf("learn_new %0d, expected %0d", n_new - n_new_start,
+                       early.size() + track.size()));
+      end
+      if (n_removed - n_rm_before != early.size() + track.size()) begin
+        fail($sformatf("learned once aging is on: age_removed %0d, expected %0d",
+                       n_removed - n_rm_before, early.size() + track.size()));
+      end
+      foreach (early[i]) void'(model_delete(early[i]));
+      foreach (track[i]) void'(model_delete(track[i]));
+      cfg.age_en = 1'b0;
+
+      // A frame to the removed address is flooded
+      lane_lookup(2, late, 1'b0);
+      settle(20);
     end
 
     // -------------------------------------------------------------------------
