@@ -101,7 +101,8 @@ Bits     Field      Meaning
 
 A host frame contains the destination address through the last data byte, without
 FCS. The switch appends the FCS. A frame shorter than 60 bytes is padded with
-zero bytes to 60 before the FCS.
+zero bytes to 60 before the FCS. A frame of more than 1,996 data bytes is cut at
+2,000 bytes with a jabber error and dropped.
 
 2.4 Host receive sideband
 -------------------------
@@ -119,7 +120,8 @@ Bits     Field      Meaning
 =======  =========  =============================================================
 
 Frames to the host carry their FCS as received. A frame that arrived with a bad
-FCS is never delivered to the host.
+FCS is never delivered to the host. The host receive path is store-and-forward,
+so a frame is streamed only when its last byte and status are known.
 
 3 Clocks and resets
 ===================
@@ -170,7 +172,8 @@ Receive port p             A frame whose SFD is received after INIT_DONE is set,
                            i_rx_rst_n[p] high
 =========================  ==================================================================
 
-INIT_DONE is set within 600 cycles of the end of a core reset.
+INIT_DONE is set within 1,100 cycles of the end of a core reset, when the buffer's
+free list is filled and every forwarding table set has been cleared.
 
 4 Frame forwarding
 ==================
@@ -179,7 +182,7 @@ INIT_DONE is set within 600 cycles of the end of a core reset.
 ------------------
 
 A frame is tagged when its EtherType at bytes 12 and 13 is 0x8100, and its VID
-and PCP come from the tag. An untagged frame takes the port's PVID, and its
+and PCP come from the tag, VID 0 included. An untagged frame takes the port's PVID, and its
 traffic class is the port's DEF_TC. A tagged frame's traffic class is its PCP.
 Frames are forwarded with their tags unchanged. There is no VLAN membership
 check.
@@ -221,7 +224,8 @@ Aging runs when CTRL.AGE_EN is set. Every AGE_PERIOD cycles each learned entry's
 age is advanced by one, and an entry whose age would pass 2 is removed and
 counted (AGE_REMOVED). A frame whose SA hits an entry resets its age to 0. An
 entry not refreshed is therefore removed between 2 and 3 periods after its last
-frame.
+frame. A sweep of the table takes up to 5,000 cycles, so AGE_PERIOD must be at
+least 8,192. Clearing AGE_EN stops a sweep in progress.
 
 4.4 Queues and transmission selection
 -------------------------------------
@@ -236,8 +240,9 @@ other, frames of one class never do.
 
 A frame from a MAC port becomes eligible for egress at its decision point, the
 later of 64 received bytes and the end of the header fields needed to forward
-it. For a Follow_Up it is the end of PTP byte 32, and for a Delay_Resp the end of
-PTP byte 54. A frame from the host is eligible only when its last byte has been
+it. For a Follow_Up, and for a Sync or Delay_Req whose correction goes into the
+two-step table, it is the end of PTP byte 32, and for a Delay_Resp the end of PTP
+byte 54. A frame from the host is eligible only when its last byte has been
 stored. A frame may start leaving while it is still being received.
 
 4.6 Admission
@@ -273,7 +278,9 @@ Egress underrun                                         Bad FCS and o_tx_er, cou
 ======================================================  ===========================================
 
 A frame is a jabber when it passes the port's MAX_LEN bytes including FCS. It is
-ended there with a jabber error, and the rest of it is ignored.
+ended there with a jabber error, and the rest of it is ignored. A frame is ended
+in the same way at the first byte received with ``rx_er``, so a PHY error before
+the decision point always drops the frame.
 
 5 Time base and transparent clock
 =================================
@@ -345,9 +352,11 @@ within ±16 ns, and sets its IRQ_STATUS bit.
 PTP version 2 messages are recognized over L2 (EtherType 0x88F7), L2 with one
 VLAN tag, IPv4/UDP with IHL 5 and IPv6/UDP with no extension headers, on UDP
 destination ports 319 (event) and 320 (general), each with or without one VLAN
-tag. Other frames, including PTP in other encapsulations or of another version,
-are forwarded unchanged. A recognized event message that is not corrected is
-counted as PTP_UNCORRECTED.
+tag. A frame is recognized as PTP by EtherType 0x88F7 or UDP port 319 or 320.
+A recognized event message that is not corrected, because its encapsulation
+(IPv4 with options, for example) or its version is not supported or for another
+reason, is forwarded unchanged and counted as PTP_UNCORRECTED. IPv6 extension
+headers are not walked, so PTP behind them is not recognized.
 
 6.2 Actions
 -----------
@@ -392,8 +401,8 @@ Registers are 32 bits wide at word-aligned byte addresses. Writes honor
 ``i_pstrb``. A register access completes in the cycle after the setup cycle,
 with no wait state. An indirect table command takes wait states only on the
 command register and completes within 64 cycles. An access to an address not
-listed below completes with ``o_pslverr`` high, and a write to it has no effect.
-Reserved bits read as zero.
+listed below completes with ``o_pslverr`` high, and a write to it has no effect. So does an access
+with ``i_paddr[1:0]`` not zero. Reserved bits read as zero.
 
 7.2 Global registers
 --------------------
@@ -420,7 +429,8 @@ Offset  Name          Access  Reset       Fields
 
 The time base registers are listed in the following table. A read of TOD_NS
 latches the whole ToD into a snapshot that TOD_SEC_LO and TOD_SEC_HI return, and
-a read of RC_NS does the same for the RC.
+a read of RC_NS does the same for the RC. The snapshot is the value at the
+``i_clk`` edge that samples the setup phase of the read.
 
 ======  ============  ======  ==========  ====================================================
 Offset  Name          Access  Reset       Fields
@@ -456,6 +466,7 @@ A SET or STEP takes effect within 8 cycles of the write.
 Egress SFD times of host frames with TS_REQ are queued in a 16-entry FIFO. A
 stamp that finds the FIFO full is lost and sets TSF_STATUS.OVERFLOW. The
 registers are listed in the following table. A read of TSF_NS pops the entry.
+Reads of an empty FIFO return zero and pop nothing.
 
 ======  ============  ======  ==========  ====================================================
 Offset  Name          Access  Reset       Fields
@@ -489,8 +500,10 @@ Offset  Name          Access  Reset       Fields
 Insert writes a static entry for (MAC, VID) into the way that holds that key or
 into a free way, replacing a learned entry of the same key, and sets FAIL when
 the set has no such way. Look up and read return the entry in FDB_MAC_LO,
-FDB_MAC_HI and FDB_DATA and set FOUND. A learned entry's PORT_MASK has one bit
-set. Commands and the switch's own lookups and learns meet on the table, and each
+FDB_MAC_HI and FDB_DATA and set FOUND. Read by index sets FOUND to the entry's VALID bit. Delete
+sets FOUND when it removed an entry and returns that entry. Insert always writes
+VALID and STATIC as 1 and AGE as 0. Other OP values complete with FAIL. A learned
+entry's PORT_MASK has one bit set. Commands and the switch's own lookups and learns meet on the table, and each
 table operation is atomic. A learn of a key that an insert has just written finds
 the static entry and leaves it unchanged.
 
@@ -537,7 +550,7 @@ i      Name             Counts
 5      RX_RESET         Frames cut by a receive reset
 6      DROP_NO_CELL     Copies refused at admission or cut by lack of cells (egress)
 7      DROP_DEST        Frames with no destination (ingress)
-8      TX_FRAME         Frames sent
+8      TX_FRAME         Frames sent, bad FCS included
 9      TX_BAD_FCS       Frames sent with a bad FCS
 10     TX_UNDERRUN      Egress underruns
 11     TX_TRUNC         Frames truncated at queueMaxSDU
@@ -552,3 +565,53 @@ i      Name             Counts
 
 The global counters are at 0x0300 + 4i: 0 LEARN_REFUSED, 1 LEARN_NEW,
 2 AGE_REMOVED, 3 TS_SET_FULL.
+
+7.9 Concurrent requests
+-----------------------
+
+The outcome of requests that meet on one register or resource is given in the
+following table.
+
+================================================  ==================================================
+Requests                                          Outcome
+================================================  ==================================================
+A capture edge and a W1C clear of its             The capture wins. The bit stays set and the
+IRQ_STATUS bit in the same cycle                  capture registers hold the new value
+A second capture edge before the first is read    The capture registers hold the later edge
+TIME_CMD with SET and STEP both set               SET is done, STEP is ignored
+Two TIME_CMD writes less than 8 cycles apart      Order free. Software must wait 8 cycles
+Stamps of several ports for the timestamp FIFO    All are queued, lower port first. Those that find
+in one cycle                                      the FIFO full are lost and set OVERFLOW
+A TSF_NS pop and new stamps in one cycle          Both take effect, and the pop makes room
+Events of one counter from several ports, or      Every event is counted exactly once
+from one port in consecutive cycles
+A counter read and an event of that counter       Order free. The event is counted in this read or
+in the same cycle                                 the next
+An FDB command and the switch's own lookups,      Each table operation is atomic. Lookups go first,
+learns and aging                                  then commands, then learns, then aging
+Lookups of several lanes in one cycle             PTP and scheduled lookups first. Every lookup is
+                                                  answered within 16 cycles
+Decisions of several lanes in one cycle           PTP and scheduled decisions first, the others in
+                                                  round-robin order
+A TC_MODE write and a frame in flight             The frame uses the mode sampled at its decision
+Any other configuration write and traffic         Takes effect from the next frame boundary of the
+                                                  port, order with the frame in flight free
+================================================  ==================================================
+
+8 Gate control
+==============
+
+Gate control lists, the guard band and credit-based shaping are not built yet,
+and transmission selection is by strict priority alone (section 4.4). The rules
+below bind the gate engines when they are built.
+
+- A software set or step of the ToD is signalled to every port and stream gate
+  engine. Each engine then recomputes its cycle start and current entry from its
+  base time, by the calculation used for a list change, and starts no frame
+  until that is done. Gates therefore follow a new time within a bounded number
+  of cycles, however far the time moved.
+- A list change swaps at the first cycle start of the new list that is at or
+  after its base time and at least one guard-band horizon after the engine has
+  seen the change request. A request whose base time is nearer is treated as a
+  base time already past. A frame that started under the old list therefore
+  always ends before a window of the new list opens.

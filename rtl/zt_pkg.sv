@@ -505,12 +505,15 @@ package zt_pkg;
 
   function automatic logic [QUEUE_W-1:0] queue_of(input logic [PORT_W-1:0] port,
                                                   input logic [TC_W-1:0] tc);
-    return (port == PORT_W'(HOST_PORT)) ? QUEUE_W'(HOST_QUEUE) : {port[2:0], tc};
+    return (port == PORT_W'(HOST_PORT)) ? QUEUE_W'(HOST_QUEUE) : {1'b0, port[2:0], tc};
   endfunction
 
+  // Only the low bits of port and word pick the bank
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [BANK_W-1:0] bank_of(input logic [PORT_W-1:0] in_port,
                                                 input logic [LEN_W-5:0] word);
-    return BANK_W'(word) + BANK_W'(in_port);
+    return word[BANK_W-1:0] + in_port[BANK_W-1:0];
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage
