@@ -1,0 +1,753 @@
+// =============================================================================
+// zt_qm_adm.sv : admission, queues, charges and frame status
+// =============================================================================
+
+module zt_qm_adm
+  import zt_pkg::*;
+  import zt_qm_pkg::*;
+(
+    input logic                       i_clk,
+    input logic                       i_rst_n,
+    input logic                       i_ready,
+    input qcfg_t     [  NUM_QUEUES:0] i_qcfg,
+    input port_cfg_t [NUM_BPORTS-1:0] i_port_cfg,
+
+    // Decisions
+    input  dec_t                       i_dec,
+    output logic                       o_dec_ready,
+    output dec_note_t [NUM_BPORTS-1:0] o_note,
+    output logic                       o_dec_we,
+    output logic      [    CELL_W-1:0] o_dec_id,
+    output desc_dec_t                  o_dec_data,
+    output logic      [NUM_BPORTS-1:0] o_drop_no_cell,
+
+    // Writers
+    input  rel_t       [NUM_BPORTS-1:0]             i_rel,
+    output logic       [NUM_BPORTS-1:0]             o_rel_gnt,
+    input  wr_prog_t   [NUM_BPORTS-1:0]             i_prog,
+    input  wr_prog_t   [NUM_BPORTS-1:0]             i_prog_end,
+    input  wr_fin_t    [NUM_BPORTS-1:0]             i_fin,
+    input  logic       [NUM_BPORTS-1:0]             i_stat_req,
+    input  logic       [NUM_BPORTS-1:0][CELL_W-1:0] i_stat_id,
+    input  desc_stat_t [NUM_BPORTS-1:0]             i_stat_data,
+    output logic       [NUM_BPORTS-1:0]             o_stat_gnt,
+
+    // Chains pending return
+    input logic               i_job_push,
+    input logic [NCELL_W-1:0] i_job_cells,
+    input logic               i_walk_free,
+
+    // Readers
+    input  logic       [NUM_BPORTS-1:0]             i_pop,
+    input  logic       [NUM_BPORTS-1:0][  TC_W-1:0] i_pop_tc,
+    output head_info_t [NUM_BPORTS-1:0][NUM_TC-1:0] o_head,
+    input  rd_rel_t    [NUM_BPORTS-1:0]             i_rel_cur,
+    input  rd_rel_t    [NUM_BPORTS-1:0]             i_rel_fin,
+    input  logic       [NUM_BPORTS-1:0]             i_ecnt_req,
+    input  logic       [NUM_BPORTS-1:0][CELL_W-1:0] i_ecnt_id,
+    output logic       [NUM_BPORTS-1:0]             o_ecnt_gnt,
+    output logic       [NUM_BPORTS-1:0]             o_ecnt_done,
+    output logic                                    o_ecnt_last,
+
+    output qhead_t [NUM_PORTS-1:0][NUM_TC-1:0] o_qhead
+);
+
+  localparam int NQ = NUM_QUEUES + 1;
+  localparam int GROUP = 4;
+  localparam int GROUPS = (NQ + GROUP - 1) / GROUP;
+  localparam int GROUPS2 = (GROUPS + GROUP - 1) / GROUP;
+  localparam int HIST = 8;
+  localparam int SUM_W = 17;
+  localparam int DRAW_W = 10;
+  localparam int POOL_W = 16;
+
+  typedef enum logic [2:0] {
+    H_READY     = 3'd0,
+    H_WAIT      = 3'd1,
+    H_STAT      = 3'd2,
+    H_STAT_WAIT = 3'd3
+  } head_state_e;
+
+  function automatic logic [QIDX_W-1:0] qidx(input int port, input logic [TC_W-1:0] tc);
+    return (port == HOST_PORT) ? QIDX_W'(HOST_QUEUE) : QIDX_W'(port * NUM_TC + int'(tc));
+  endfunction
+
+  // ===========================================================================
+  // Queue state
+  // ===========================================================================
+
+  logic        [NQ-1:0][    CELL_W:0] cnt_r;
+  logic        [NQ-1:0][  CELL_W-1:0] head_r;
+  logic        [NQ-1:0][  CELL_W-1:0] tail_r;
+  logic        [NQ-1:0][  PORT_W-1:0] hport_r;
+  head_state_e [NQ-1:0]               hst_r;
+  logic        [NQ-1:0]               hknown_r;
+  logic        [NQ-1:0][   LEN_W-1:0] hlen_r;
+  ferr_e       [NQ-1:0]               herr_r;
+  logic        [NQ-1:0][CHARGE_W-1:0] charge_r;
+
+  // ===========================================================================
+  // Head view
+  // ===========================================================================
+
+  logic        [NQ-1:0]               hvalid;
+
+  always_comb begin
+    for (int q = 0; q < NQ; q++) begin
+      hvalid[q] = (cnt_r[q] != '0) && (hst_r[q] == H_READY) &&
+                  ((hport_r[q] != PORT_W'(HOST_PORT)) || hknown_r[q]);
+    end
+    o_head = '0;
+    for (int p = 0; p < NUM_BPORTS; p++) begin
+      for (int t = 0; t < NUM_TC; t++) begin
+        logic [QIDX_W-1:0] q;
+        q = qidx(p, TC_W'(t));
+        if ((p != HOST_PORT) || (t == 0)) begin
+          o_head[p][t].valid = hvalid[q];
+          o_head[p][t].id    = head_r[q];
+          o_head[p][t].port  = hport_r[q];
+          o_head[p][t].known = hknown_r[q];
+          o_head[p][t].len   = hlen_r[q];
+          o_head[p][t].err   = herr_r[q];
+        end
+      end
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int t = 0; t < NUM_TC; t++) begin
+        o_qhead[p][t].valid     = hvalid[p*NUM_TC+t];
+        o_qhead[p][t].len_known = hknown_r[p*NUM_TC+t];
+        o_qhead[p][t].len       = hlen_r[p*NUM_TC+t];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Per-port admission constants
+  // ===========================================================================
+
+  logic [NUM_BPORTS-1:0][NCELL_W-1:0] nmax_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      nmax_r <= '0;
+    end else begin
+      for (int p = 0; p < NUM_BPORTS; p++) begin
+        nmax_r[p] <= cells_of(i_port_cfg[p].max_len);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Shared pool
+  // ===========================================================================
+
+  // Reserves change only by software, so their sum is refreshed one queue per
+  // cycle instead of through a 65-input adder. The cells drawn from the pool
+  // are summed by a three-stage tree of four-input adders, and the stages in
+  // flight are covered by the draws of the last HIST cycles.
+  logic        [ QIDX_W-1:0]             rsv_idx_r;
+  logic        [  SUM_W-1:0]             rsv_acc_r;
+  logic        [  SUM_W-1:0]             rsv_sum_r;
+  logic        [ GROUPS-1:0][ SUM_W-1:0] over_grp_r;
+  logic        [GROUPS2-1:0][ SUM_W-1:0] over_grp2_r;
+  logic        [  SUM_W-1:0]             over_sum_r;
+  logic signed [ POOL_W-1:0]             pend_r;
+  logic        [   HIST-1:0][DRAW_W-1:0] hist_r;
+  logic        [  SUM_W-1:0]             hist_sum_r;
+  logic signed [ POOL_W+1:0]             base_r;
+  logic signed [ POOL_W+1:0]             held_r;
+  logic signed [ POOL_W-1:0]             avail_r;
+
+  function automatic logic [SUM_W-1:0] sum4(input logic [SUM_W-1:0] a, input logic [SUM_W-1:0] b,
+                                            input logic [SUM_W-1:0] c, input logic [SUM_W-1:0] d);
+    return (a + b) + (c + d);
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rsv_idx_r   <= '0;
+      rsv_acc_r   <= '0;
+      rsv_sum_r   <= '0;
+      over_grp_r  <= '0;
+      over_grp2_r <= '0;
+      over_sum_r  <= '0;
+      hist_sum_r  <= '0;
+      base_r      <= '0;
+      held_r      <= '0;
+      avail_r     <= '0;
+    end else begin
+      logic [3:0][SUM_W-1:0] part;
+      logic signed [POOL_W+1:0] avail;
+
+      if (int'(rsv_idx_r) == NQ - 1) begin
+        rsv_idx_r <= '0;
+        rsv_acc_r <= '0;
+        rsv_sum_r <= rsv_acc_r + SUM_W'(i_qcfg[rsv_idx_r].reserve);
+      end else begin
+        rsv_idx_r <= rsv_idx_r + QIDX_W'(1);
+        rsv_acc_r <= rsv_acc_r + SUM_W'(i_qcfg[rsv_idx_r].reserve);
+      end
+
+      for (int g = 0; g < GROUPS; g++) begin
+        part = '0;
+        for (int i = 0; i < GROUP; i++) begin
+          if (g * GROUP + i < NQ) begin
+            if (charge_r[g*GROUP+i] > CHARGE_W'(i_qcfg[g*GROUP+i].reserve)) begin
+              part[i] = SUM_W'(charge_r[g*GROUP+i] - CHARGE_W'(i_qcfg[g*GROUP+i].reserve));
+            end
+          end
+        end
+        over_grp_r[g] <= sum4(part[0], part[1], part[2], part[3]);
+      end
+      for (int g = 0; g < GROUPS2; g++) begin
+        part = '0;
+        for (int i = 0; i < GROUP; i++) begin
+          if (g * GROUP + i < GROUPS) begin
+            part[i] = over_grp_r[g*GROUP+i];
+          end
+        end
+        over_grp2_r[g] <= sum4(part[0], part[1], part[2], part[3]);
+      end
+      part = '0;
+      for (int i = 0; i < GROUP; i++) begin
+        if (i < GROUPS2) begin
+          part[i] = over_grp2_r[i];
+        end
+      end
+      over_sum_r <= sum4(
+          part[0], part[1], part[2], part[3]
+      ) + ((GROUPS2 > GROUP) ? over_grp2_r[GROUPS2-1] : '0);
+
+      part = '0;
+      for (int h = 0; h < HIST; h++) begin
+        part[h%4] = part[h%4] + SUM_W'(hist_r[h]);
+      end
+      hist_sum_r <= sum4(part[0], part[1], part[2], part[3]);
+
+      base_r  <= (POOL_W+2)'(NUM_CELLS - PRE_CELLS) - (POOL_W+2)'(rsv_sum_r) -
+                 (POOL_W+2)'(over_sum_r);
+      held_r <= (POOL_W + 2)'(pend_r) + (POOL_W + 2)'(hist_sum_r);
+      avail = base_r - held_r;
+      avail_r <= (avail < 0) ? '0 : POOL_W'(avail);
+    end
+  end
+
+  // ===========================================================================
+  // Admission pipeline
+  // ===========================================================================
+
+  logic                               s1_v_r;
+  dec_t                               s1_r;
+  logic                               s2_v_r;
+  dec_t                               s2_r;
+  logic [   NCELL_W-1:0]              s2_nmax_r;
+  logic [NUM_BPORTS-1:0]              s2_lim_r;
+  logic [NUM_BPORTS-1:0]              s2_need_r;
+  logic [NUM_BPORTS-1:0][NCELL_W-1:0] s2_draw_r;
+  logic [  NUM_BPORTS:0][ DRAW_W-1:0] s2_mult_r;
+  logic [    POOL_W-1:0]              s2_avail_r;
+  logic                               s3_v_r;
+  // Drop, dest and stream fields of the decision are used by stage 2 only
+  /* verilator lint_off UNUSEDSIGNAL */
+  dec_t                               s3_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [   NCELL_W-1:0]              s3_nmax_r;
+  logic [NUM_BPORTS-1:0]              s3_admit_r;
+  logic [    DRAW_W-1:0]              s3_draw_r;
+  logic [NUM_BPORTS-1:0]              drop_r;
+
+  assign o_dec_ready = i_ready && !s1_v_r && !s2_v_r;
+
+  // Stage 1: per-copy charge after a max_len frame
+  logic [   NCELL_W-1:0]              s1_nmax;
+  logic [NUM_BPORTS-1:0]              s1_lim;
+  logic [NUM_BPORTS-1:0]              s1_need;
+  logic [NUM_BPORTS-1:0][NCELL_W-1:0] s1_draw;
+
+  always_comb begin
+    s1_nmax = nmax_r[s1_r.in_port];
+    for (int p = 0; p < NUM_BPORTS; p++) begin
+      logic [  QIDX_W-1:0] q;
+      logic [CHARGE_W-1:0] now;
+      logic [CHARGE_W-1:0] after;
+      logic [CHARGE_W-1:0] rsv;
+      logic [CHARGE_W-1:0] over_now;
+      logic [CHARGE_W-1:0] over_after;
+      q = qidx(p, s1_r.tc);
+      now = charge_r[q];
+      after = now + CHARGE_W'(s1_nmax);
+      rsv = CHARGE_W'(i_qcfg[q].reserve);
+      over_now = (now > rsv) ? now - rsv : '0;
+      over_after = (after > rsv) ? after - rsv : '0;
+      s1_lim[p] = (s1_r.drop == DROP_NONE) && s1_r.dest[p] && (after <= CHARGE_W'(i_qcfg[q].limit));
+      s1_draw[p] = NCELL_W'(over_after - over_now);
+      s1_need[p] = (over_after != over_now);
+    end
+  end
+
+  // Stage 2: copies in port order, each against the pool left after a full
+  // max_len draw by every earlier copy that needs the pool
+  logic [NUM_BPORTS-1:0] s2_admit;
+  logic [    DRAW_W-1:0] s2_draw_sum;
+
+  always_comb begin
+    s2_draw_sum = '0;
+    for (int p = 0; p < NUM_BPORTS; p++) begin
+      int k;
+      k = 0;
+      for (int j = 0; j < p; j++) begin
+        k = k + int'(s2_lim_r[j] && s2_need_r[j]);
+      end
+      s2_admit[p] = s2_lim_r[p] &&
+                    (!s2_need_r[p] ||
+                     (POOL_W'(s2_mult_r[k]) + POOL_W'(s2_draw_r[p]) <= s2_avail_r));
+      if (s2_admit[p]) begin
+        s2_draw_sum = s2_draw_sum + DRAW_W'(s2_draw_r[p]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_v_r     <= 1'b0;
+      s1_r       <= '0;
+      s2_v_r     <= 1'b0;
+      s2_r       <= '0;
+      s2_nmax_r  <= '0;
+      s2_lim_r   <= '0;
+      s2_need_r  <= '0;
+      s2_draw_r  <= '0;
+      s2_mult_r  <= '0;
+      s2_avail_r <= '0;
+      s3_v_r     <= 1'b0;
+      s3_r       <= '0;
+      s3_nmax_r  <= '0;
+      s3_admit_r <= '0;
+      s3_draw_r  <= '0;
+      drop_r     <= '0;
+      hist_r     <= '0;
+    end else begin
+      s1_v_r <= i_dec.valid && o_dec_ready;
+      if (i_dec.valid && o_dec_ready) begin
+        s1_r <= i_dec;
+      end
+
+      s2_v_r <= s1_v_r;
+      if (s1_v_r) begin
+        s2_r      <= s1_r;
+        s2_nmax_r <= s1_nmax;
+        s2_lim_r  <= s1_lim;
+        s2_need_r <= s1_need;
+        s2_draw_r <= s1_draw;
+        for (int k = 0; k <= NUM_BPORTS; k++) begin
+          s2_mult_r[k] <= DRAW_W'(k * int'(s1_nmax));
+        end
+        // The decision now in stage 3 is not yet in the pool sum
+        s2_avail_r <= (s3_v_r && (avail_r < POOL_W'(s3_draw_r))) ? '0 :
+                      POOL_W'(avail_r) - (s3_v_r ? POOL_W'(s3_draw_r) : '0);
+      end
+
+      s3_v_r <= s2_v_r;
+      drop_r <= '0;
+      if (s2_v_r) begin
+        s3_r       <= s2_r;
+        s3_nmax_r  <= s2_nmax_r;
+        s3_admit_r <= s2_admit;
+        s3_draw_r  <= s2_draw_sum;
+        drop_r     <= (s2_r.drop == DROP_NONE) ? (s2_r.dest & ~s2_admit) : '0;
+      end
+
+      hist_r <= {hist_r[HIST-2:0], (s3_v_r ? s3_draw_r : DRAW_W'(0))};
+    end
+  end
+
+  assign o_drop_no_cell = drop_r;
+
+  // Stage 3: commit
+  logic [NUM_BPORTS-1:0] s3_copy;
+
+  always_comb begin
+    s3_copy = s3_v_r ? s3_admit_r : '0;
+    o_dec_we = s3_v_r;
+    o_dec_id = s3_r.id;
+    o_dec_data = '{
+        mcast: ($countones(s3_admit_r) > 1),
+        tc: s3_r.tc,
+        reason: s3_r.reason,
+        ts_req: s3_r.ts_req,
+        tag: s3_r.tag,
+        ptp: s3_r.ptp,
+        key: s3_r.key
+    };
+    o_note = '0;
+    for (int p = 0; p < NUM_BPORTS; p++) begin
+      if (s3_v_r && (s3_r.in_port == PORT_W'(p))) begin
+        o_note[p] = '{
+            valid: 1'b1,
+            id: s3_r.id,
+            keep: (s3_admit_r != '0),
+            mask: s3_admit_r,
+            tc: s3_r.tc,
+            nmax: s3_nmax_r
+        };
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Frame status RAM
+  // ===========================================================================
+
+  logic       [        NQ-1:0] stat_need;
+  logic       [NUM_BPORTS-1:0] stat_port_req;
+  logic       [NUM_BPORTS-1:0] stat_port_gnt;
+  logic                        stat_we;
+  logic       [    CELL_W-1:0] stat_waddr;
+  desc_stat_t                  stat_wdata;
+  logic                        stat_rd;
+  logic       [    QIDX_W-1:0] stat_rd_q;
+  logic                        stat_rd_pend_r;
+  logic       [    QIDX_W-1:0] stat_rd_q_r;
+  desc_stat_t                  stat_q;
+
+  zt_qm_rr #(
+      .N(NUM_BPORTS)
+  ) u_stat_wr_rr (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (1'b1),
+      .i_req  (i_stat_req),
+      .o_gnt  (o_stat_gnt)
+  );
+
+  always_comb begin
+    for (int q = 0; q < NQ; q++) begin
+      stat_need[q] = (cnt_r[q] != '0) && (hst_r[q] == H_STAT);
+    end
+    for (int p = 0; p < NUM_BPORTS; p++) begin
+      stat_port_req[p] = (p == HOST_PORT) ? stat_need[HOST_QUEUE] : |stat_need[p*NUM_TC+:NUM_TC];
+    end
+  end
+
+  zt_qm_rr #(
+      .N(NUM_BPORTS)
+  ) u_stat_rd_rr (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (!(|i_stat_req)),
+      .i_req  (stat_port_req),
+      .o_gnt  (stat_port_gnt)
+  );
+
+  always_comb begin
+    stat_we    = |o_stat_gnt;
+    stat_waddr = '0;
+    stat_wdata = '0;
+    for (int p = 0; p < NUM_BPORTS; p++) begin
+      if (o_stat_gnt[p]) begin
+        stat_waddr = stat_waddr | i_stat_id[p];
+        stat_wdata = stat_wdata | i_stat_data[p];
+      end
+    end
+    stat_rd   = |stat_port_gnt;
+    stat_rd_q = '0;
+    for (int p = 0; p < NUM_BPORTS; p++) begin
+      if (stat_port_gnt[p]) begin
+        if (p == HOST_PORT) begin
+          stat_rd_q = QIDX_W'(HOST_QUEUE);
+        end else begin
+          for (int t = 0; t < NUM_TC; t++) begin
+            if (stat_need[p*NUM_TC+t]) begin
+              stat_rd_q = QIDX_W'(p * NUM_TC + t);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  zt_ram_sp #(
+      .DEPTH(NUM_CELLS),
+      .WIDTH(STAT_W)
+  ) u_stat_ram (
+      .i_clk  (i_clk),
+      .i_en   (stat_we || stat_rd),
+      .i_we   (stat_we),
+      .i_addr (stat_we ? stat_waddr : head_r[stat_rd_q]),
+      .i_wdata(stat_wdata),
+      .i_wmask({STAT_W{1'b1}}),
+      .o_rdata(stat_q)
+  );
+
+  // ===========================================================================
+  // Next-frame RAMs, one per egress port
+  // ===========================================================================
+
+  logic  [NUM_BPORTS-1:0]             nx_pend_r;
+  logic  [NUM_BPORTS-1:0][  TC_W-1:0] nx_tc_r;
+  logic  [NUM_BPORTS-1:0][CELL_W-1:0] nx_addr_r;
+  logic  [NUM_BPORTS-1:0]             nx_wait_r;
+  logic  [NUM_BPORTS-1:0]             nx_we;
+  logic  [NUM_BPORTS-1:0]             nx_rd;
+  logic  [NUM_BPORTS-1:0][CELL_W-1:0] nx_waddr;
+  next_t [NUM_BPORTS-1:0]             nx_q;
+
+  for (genvar p = 0; p < NUM_BPORTS; p++) begin : g_next
+    logic [QIDX_W-1:0] q_enq;
+
+    always_comb begin
+      q_enq = qidx(p, s3_r.tc);
+      nx_we[p]  = s3_copy[p] && (cnt_r[q_enq] != '0) &&
+                  !((cnt_r[q_enq] == (CELL_W+1)'(1)) && i_pop[p] && (i_pop_tc[p] == s3_r.tc || p == HOST_PORT));
+      nx_waddr[p] = tail_r[q_enq];
+      nx_rd[p] = nx_pend_r[p] && !nx_we[p];
+    end
+
+    zt_ram_sp #(
+        .DEPTH(NUM_CELLS),
+        .WIDTH(NEXT_W)
+    ) u_next_ram (
+        .i_clk  (i_clk),
+        .i_en   (nx_we[p] || nx_rd[p]),
+        .i_we   (nx_we[p]),
+        .i_addr (nx_we[p] ? nx_waddr[p] : nx_addr_r[p]),
+        .i_wdata({s3_r.in_port, s3_r.id}),
+        .i_wmask({NEXT_W{1'b1}}),
+        .o_rdata(nx_q[p])
+    );
+  end
+
+  // ===========================================================================
+  // Egress count RAM
+  // ===========================================================================
+
+  zt_qm_ecnt u_ecnt (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_set     (s3_v_r && ($countones(s3_admit_r) > 1)),
+      .i_set_id  (s3_r.id),
+      .i_set_mask(s3_admit_r),
+      .i_req     (i_ecnt_req),
+      .i_id      (i_ecnt_id),
+      .o_gnt     (o_ecnt_gnt),
+      .o_done    (o_ecnt_done),
+      .o_last    (o_ecnt_last)
+  );
+
+  // ===========================================================================
+  // Charge releases from the writers
+  // ===========================================================================
+
+  zt_qm_rr #(
+      .N(NUM_BPORTS)
+  ) u_rel_rr (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en(1'b1),
+      .i_req({
+        i_rel[8].valid,
+        i_rel[7].valid,
+        i_rel[6].valid,
+        i_rel[5].valid,
+        i_rel[4].valid,
+        i_rel[3].valid,
+        i_rel[2].valid,
+        i_rel[1].valid,
+        i_rel[0].valid
+      }),
+      .o_gnt(o_rel_gnt)
+  );
+
+  rel_t rel;
+
+  always_comb begin
+    rel = '0;
+    for (int p = 0; p < NUM_BPORTS; p++) begin
+      if (o_rel_gnt[p]) begin
+        rel = rel | i_rel[p];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Queue and charge update
+  // ===========================================================================
+
+  // Head of a queue changes to frame (id, port). Its length is taken from the
+  // final status if the writer has just recorded it, is unknown while the
+  // writer still stores it, and is read from the status RAM otherwise.
+  function automatic head_state_e head_state(
+      input logic [CELL_W-1:0] id, input logic [PORT_W-1:0] port,
+      input wr_prog_t [NUM_BPORTS-1:0] prog, input wr_prog_t [NUM_BPORTS-1:0] prog_end,
+      input wr_fin_t [NUM_BPORTS-1:0] fin);
+    if (fin[port].valid && (fin[port].id == id)) begin
+      return H_READY;
+    end else if ((prog[port].active && (prog[port].id == id)) ||
+                 (prog_end[port].active && (prog_end[port].id == id))) begin
+      return H_READY;
+    end else begin
+      return H_STAT;
+    end
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cnt_r          <= '0;
+      head_r         <= '0;
+      tail_r         <= '0;
+      hport_r        <= '0;
+      hst_r          <= {NQ{H_READY}};
+      hknown_r       <= '0;
+      hlen_r         <= '0;
+      herr_r         <= {NQ{FERR_NONE}};
+      charge_r       <= '0;
+      nx_pend_r      <= '0;
+      nx_tc_r        <= '0;
+      nx_addr_r      <= '0;
+      nx_wait_r      <= '0;
+      stat_rd_pend_r <= 1'b0;
+      stat_rd_q_r    <= '0;
+      pend_r         <= '0;
+    end else begin
+      // Pending chains
+      pend_r <= pend_r + POOL_W'(i_job_push ? i_job_cells : '0) + POOL_W'(rel.hold) -
+                POOL_W'(rel.unhold) - POOL_W'(i_walk_free);
+
+      stat_rd_pend_r <= stat_rd;
+      stat_rd_q_r <= stat_rd_q;
+
+      for (int p = 0; p < NUM_BPORTS; p++) begin
+        nx_wait_r[p] <= nx_rd[p];
+        if (nx_rd[p]) begin
+          nx_pend_r[p] <= 1'b0;
+        end
+      end
+
+      for (int q = 0; q < NQ; q++) begin
+        int                  p;
+        logic [    TC_W-1:0] t;
+        logic                pop;
+        logic                enq;
+        logic [    CELL_W:0] cnt;
+        logic [CHARGE_W-1:0] charge;
+        logic                new_head;
+        logic [  CELL_W-1:0] nh_id;
+        logic [  PORT_W-1:0] nh_port;
+
+        p        = (q == HOST_QUEUE) ? HOST_PORT : q / NUM_TC;
+        t        = (q == HOST_QUEUE) ? '0 : TC_W'(q % NUM_TC);
+        pop      = i_pop[p] && ((q == HOST_QUEUE) || (i_pop_tc[p] == t));
+        enq      = s3_copy[p] && ((q == HOST_QUEUE) || (s3_r.tc == t));
+        cnt      = cnt_r[q];
+        new_head = 1'b0;
+        nh_id    = s3_r.id;
+        nh_port  = s3_r.in_port;
+
+        // Charge
+        charge   = charge_r[q];
+        if (enq) begin
+          charge = charge + CHARGE_W'(s3_nmax_r);
+        end
+        if (rel.valid && rel.mask[p] && ((q == HOST_QUEUE) || (rel.tc == t))) begin
+          charge = charge - CHARGE_W'(rel.excess);
+        end
+        if ((q == HOST_QUEUE) || (i_rel_cur[p].tc == t)) begin
+          charge = charge - CHARGE_W'(i_rel_cur[p].amount);
+        end
+        if ((q == HOST_QUEUE) || (i_rel_fin[p].tc == t)) begin
+          charge = charge - CHARGE_W'(i_rel_fin[p].amount);
+        end
+        charge_r[q] <= charge;
+
+        // Snoop the final status of the head frame
+        if ((cnt_r[q] != '0) && i_fin[hport_r[q]].valid && (i_fin[hport_r[q]].id == head_r[q]) &&
+            (hst_r[q] != H_WAIT)) begin
+          hknown_r[q] <= 1'b1;
+          hlen_r[q]   <= i_fin[hport_r[q]].len;
+          herr_r[q]   <= i_fin[hport_r[q]].err;
+          hst_r[q]    <= H_READY;
+        end else if (stat_rd_pend_r && (stat_rd_q_r == QIDX_W'(q)) && (hst_r[q] == H_STAT_WAIT)) begin
+          hknown_r[q] <= 1'b1;
+          hlen_r[q]   <= stat_q.len;
+          herr_r[q]   <= stat_q.err;
+          hst_r[q]    <= H_READY;
+        end else if (stat_rd && (stat_rd_q == QIDX_W'(q))) begin
+          hst_r[q] <= H_STAT_WAIT;
+        end
+
+        // Next head fetched after a pop
+        if (nx_wait_r[p] && (hst_r[q] == H_WAIT) && ((q == HOST_QUEUE) || (nx_tc_r[p] == t))) begin
+          new_head = 1'b1;
+          nh_id    = nx_q[p].id;
+          nh_port  = nx_q[p].port;
+        end
+
+        // Pop and enqueue
+        if (pop) begin
+          cnt = cnt - (CELL_W + 1)'(1);
+          if (cnt != '0) begin
+            hst_r[q]     <= H_WAIT;
+            nx_pend_r[p] <= 1'b1;
+            nx_tc_r[p]   <= t;
+            nx_addr_r[p] <= head_r[q];
+          end
+        end
+        if (enq) begin
+          if (cnt == '0) begin
+            new_head = 1'b1;
+            nh_id    = s3_r.id;
+            nh_port  = s3_r.in_port;
+          end
+          tail_r[q] <= s3_r.id;
+          cnt = cnt + (CELL_W + 1)'(1);
+        end
+        cnt_r[q] <= cnt;
+
+        if (new_head) begin
+          head_state_e st;
+          st = head_state(nh_id, nh_port, i_prog, i_prog_end, i_fin);
+          head_r[q]   <= nh_id;
+          hport_r[q]  <= nh_port;
+          hst_r[q]    <= st;
+          hknown_r[q] <= i_fin[nh_port].valid && (i_fin[nh_port].id == nh_id);
+          hlen_r[q]   <= i_fin[nh_port].len;
+          herr_r[q]   <= i_fin[nh_port].err;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_dec_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_dec.valid && !o_dec_ready) |=> (i_dec.valid && $stable(
+      i_dec
+  )));
+
+  a_one_pop_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|(i_pop & nx_pend_r & ~nx_rd)) == 1'b0);
+
+  a_pend_positive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pend_r >= 0);
+
+  for (genvar q = 0; q < NQ; q++) begin : g_queue
+    a_count_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) cnt_r[q] <= (CELL_W + 1)'(NUM_CELLS));
+
+    a_charge_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      charge_r[q] <= CHARGE_W'(NUM_CELLS * 2));
+  end
+
+  for (genvar p = 0; p < NUM_BPORTS; p++) begin : g_port
+    a_pop_valid :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_pop[p] |-> o_head[p][(p == HOST_PORT) ? 0 : i_pop_tc[p]].valid);
+  end
+`endif
+
+endmodule

@@ -1,0 +1,119 @@
+// =============================================================================
+// zt_qm_desc.sv : frame descriptor RAMs written at start and decision
+// =============================================================================
+
+module zt_qm_desc
+  import zt_pkg::*;
+  import zt_qm_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Start of frame, from the writers
+    input  logic      [NUM_BPORTS-1:0]             i_sof_req,
+    input  logic      [NUM_BPORTS-1:0][CELL_W-1:0] i_sof_id,
+    input  desc_sof_t [NUM_BPORTS-1:0]             i_sof_data,
+    output logic      [NUM_BPORTS-1:0]             o_sof_gnt,
+
+    // Decision, always accepted
+    input logic                   i_dec_we,
+    input logic      [CELL_W-1:0] i_dec_id,
+    input desc_dec_t              i_dec_data,
+
+    // Frame start reads, data one cycle after the grant
+    input  logic      [NUM_BPORTS-1:0]             i_start_req,
+    input  logic      [NUM_BPORTS-1:0][CELL_W-1:0] i_start_id,
+    output logic      [NUM_BPORTS-1:0]             o_start_gnt,
+    output desc_sof_t                              o_sof_q,
+    output desc_dec_t                              o_dec_q
+);
+
+  // ===========================================================================
+  // Arbitration
+  // ===========================================================================
+
+  logic                   rd_any;
+  logic      [CELL_W-1:0] rd_id;
+  logic                   sof_we;
+  logic      [CELL_W-1:0] sof_id;
+  desc_sof_t              sof_data;
+
+  // Reads of both RAMs go together and wait for a decision write
+  zt_qm_rr #(
+      .N(NUM_BPORTS)
+  ) u_start_rr (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (!i_dec_we),
+      .i_req  (i_start_req),
+      .o_gnt  (o_start_gnt)
+  );
+
+  zt_qm_rr #(
+      .N(NUM_BPORTS)
+  ) u_sof_rr (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (!(|o_start_gnt)),
+      .i_req  (i_sof_req),
+      .o_gnt  (o_sof_gnt)
+  );
+
+  always_comb begin
+    rd_any   = |o_start_gnt;
+    rd_id    = '0;
+    sof_we   = |o_sof_gnt;
+    sof_id   = '0;
+    sof_data = '0;
+    for (int i = 0; i < NUM_BPORTS; i++) begin
+      if (o_start_gnt[i]) begin
+        rd_id = rd_id | i_start_id[i];
+      end
+      if (o_sof_gnt[i]) begin
+        sof_id   = sof_id | i_sof_id[i];
+        sof_data = sof_data | i_sof_data[i];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // RAMs
+  // ===========================================================================
+
+  zt_ram_sp #(
+      .DEPTH(NUM_CELLS),
+      .WIDTH(SOF_W)
+  ) u_sof_ram (
+      .i_clk  (i_clk),
+      .i_en   (rd_any || sof_we),
+      .i_we   (!rd_any),
+      .i_addr (rd_any ? rd_id : sof_id),
+      .i_wdata(sof_data),
+      .i_wmask({SOF_W{1'b1}}),
+      .o_rdata(o_sof_q)
+  );
+
+  zt_ram_sp #(
+      .DEPTH(NUM_CELLS),
+      .WIDTH(DEC_W)
+  ) u_dec_ram (
+      .i_clk  (i_clk),
+      .i_en   (rd_any || i_dec_we),
+      .i_we   (i_dec_we),
+      .i_addr (i_dec_we ? i_dec_id : rd_id),
+      .i_wdata(i_dec_data),
+      .i_wmask({DEC_W{1'b1}}),
+      .o_rdata(o_dec_q)
+  );
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_one_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(rd_any && sof_we) && !(rd_any && i_dec_we));
+`endif
+
+endmodule

@@ -1,0 +1,153 @@
+// =============================================================================
+// zt_qm_pkg.sv : buffer manager internal records
+// =============================================================================
+
+package zt_qm_pkg;
+
+  import zt_pkg::*;
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+
+  localparam int NUM_REQ = 2 * NUM_BPORTS;
+  localparam int WIDX_W = 8;
+  localparam int NCELL_W = 6;
+  localparam int CHARGE_W = 13;
+  localparam int FREE_WORDS = NUM_CELLS / 4;
+  localparam int FREE_PTR_W = $clog2(FREE_WORDS);
+  localparam int PRE_CELLS = PREALLOC_CELLS * NUM_BPORTS;
+  localparam int QIDX_W = 7;
+
+  // Bank arbitration. A first read may pass other requests only while no
+  // request at the bank has waited AGE_LIMIT cycles, which bounds every wait
+  // to AGE_LIMIT + NUM_REQ - 1 cycles (see zt_qm_bank).
+  localparam int AGE_LIMIT = 6;
+  localparam int WAIT_BOUND = AGE_LIMIT + NUM_REQ - 1;
+  localparam int WAIT_W = 6;
+
+  // ===========================================================================
+  // Records
+  // ===========================================================================
+
+  // One bank access, data travels separately
+  typedef struct packed {
+    logic              valid;
+    logic              first;
+    logic              we;
+    logic [BANK_W-1:0] bank;
+    logic [CELL_W-1:0] addr;
+  } bank_req_t;
+
+  // Writer progress, followed by cut-through readers
+  typedef struct packed {
+    logic              active;
+    logic [CELL_W-1:0] id;
+    logic [WIDX_W-1:0] words;
+  } wr_prog_t;
+
+  // Final length and status, one pulse when recorded
+  typedef struct packed {
+    logic              valid;
+    logic [CELL_W-1:0] id;
+    logic [LEN_W-1:0]  len;
+    ferr_e             err;
+  } wr_fin_t;
+
+  // Descriptor part written at start of frame
+  typedef struct packed {
+    logic [PORT_W-1:0]   in_port;
+    logic [1:0]          rc_sec;
+    logic [NS_W-1:0]     rc_ns;
+    logic [SUB_W-1:0]    rc_sub;
+    logic [RR_ACC_W-1:0] rr_acc;
+    logic [SEC_W-1:0]    tod_sec;
+    logic [NS_W-1:0]     tod_ns;
+  } desc_sof_t;
+
+  // Descriptor part written at the decision
+  typedef struct packed {
+    logic            mcast;
+    logic [TC_W-1:0] tc;
+    reason_e         reason;
+    logic            ts_req;
+    logic [7:0]      tag;
+    ptp_info_t       ptp;
+    ts_key_t         key;
+  } desc_dec_t;
+
+  localparam int SOF_W = $bits(desc_sof_t);
+  localparam int DEC_W = $bits(desc_dec_t);
+
+  // Status part written when the writer is done
+  typedef struct packed {
+    logic [LEN_W-1:0] len;
+    ferr_e            err;
+  } desc_stat_t;
+
+  localparam int STAT_W = $bits(desc_stat_t);
+
+  // Next-frame entry of one egress port
+  typedef struct packed {
+    logic [PORT_W-1:0] port;
+    logic [CELL_W-1:0] id;
+  } next_t;
+
+  localparam int NEXT_W = $bits(next_t);
+
+  // Decision outcome returned to the ingress writer
+  typedef struct packed {
+    logic                  valid;
+    logic [CELL_W-1:0]     id;
+    logic                  keep;
+    logic [NUM_BPORTS-1:0] mask;
+    logic [TC_W-1:0]       tc;
+    logic [NCELL_W-1:0]    nmax;
+  } dec_note_t;
+
+  // Charge adjustments from a writer
+  typedef struct packed {
+    logic                  valid;
+    logic [NUM_BPORTS-1:0] mask;
+    logic [TC_W-1:0]       tc;
+    logic [NCELL_W-1:0]    excess;
+    logic [NCELL_W:0]      hold;
+    logic [NCELL_W:0]      unhold;
+  } rel_t;
+
+  // Chain to be walked back to the free list
+  typedef struct packed {
+    logic               valid;
+    logic [CELL_W-1:0]  head;
+    logic [NCELL_W-1:0] cells;
+  } job_t;
+
+  // Head of one queue as seen by its reader
+  typedef struct packed {
+    logic              valid;
+    logic [CELL_W-1:0] id;
+    logic [PORT_W-1:0] port;
+    logic              known;
+    logic [LEN_W-1:0]  len;
+    ferr_e             err;
+  } head_info_t;
+
+  // Charge release from a reader
+  typedef struct packed {
+    logic [TC_W-1:0]    tc;
+    logic [NCELL_W-1:0] amount;
+  } rd_rel_t;
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+
+  function automatic logic [NCELL_W-1:0] cells_of(input logic [LEN_W-1:0] len);
+    return NCELL_W'((LEN_W + 1)'(len) + (LEN_W + 1)'(63) >> 6);
+  endfunction
+
+  function automatic logic [WIDX_W-1:0] words_of(input logic [LEN_W-1:0] len);
+    return WIDX_W'(((LEN_W + 1)'(len) + (LEN_W + 1)'(15)) >> 4);
+  endfunction
+
+endpackage

@@ -1,0 +1,575 @@
+// =============================================================================
+// zt_qm_wr.sv : ingress writer, beats to cells
+// =============================================================================
+
+module zt_qm_wr
+  import zt_pkg::*;
+  import zt_qm_pkg::*;
+#(
+    parameter int PORT = 0
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_ready,
+
+    // Ingress
+    input  rx_beat_t  i_beat,
+    input  rx_stamp_t i_stamp,
+    output frame_id_t o_frame_id,
+
+    // Bank write
+    output bank_req_t              o_bank_req,
+    output logic      [WORD_W-1:0] o_bank_data,
+    input  logic                   i_bank_gnt,
+
+    // Cell link write
+    output logic              o_link_req,
+    output logic [CELL_W-1:0] o_link_addr,
+    output logic [CELL_W-1:0] o_link_data,
+    input  logic              i_link_gnt,
+
+    // Cell allocation
+    output logic              o_alloc_req,
+    output logic              o_alloc_pair,
+    input  logic              i_alloc_gnt,
+    input  logic [CELL_W-1:0] i_alloc_id,
+    input  logic [CELL_W-1:0] i_alloc_id2,
+    input  logic              i_alloc_two,
+
+    // Descriptor at start of frame
+    output logic                   o_sof_req,
+    output logic      [CELL_W-1:0] o_sof_id,
+    output desc_sof_t              o_sof_data,
+    input  logic                   i_sof_gnt,
+
+    // Final length and status
+    output logic                    o_stat_req,
+    output logic       [CELL_W-1:0] o_stat_id,
+    output desc_stat_t              o_stat_data,
+    input  logic                    i_stat_gnt,
+
+    // Progress for cut-through readers
+    output wr_prog_t o_prog,
+    output wr_prog_t o_prog_end,
+    output wr_fin_t  o_fin,
+
+    // Decision outcome and follow-up
+    input  dec_note_t i_note,
+    output rel_t      o_rel,
+    input  logic      i_rel_gnt,
+    output job_t      o_job,
+    input  logic      i_job_gnt,
+
+    output logic o_nocell
+);
+
+  localparam int STAGE = 3;
+
+  // ===========================================================================
+  // State
+  // ===========================================================================
+
+  logic      [    CELL_W-1:0]             cur_r;
+  logic                                   cur_ok_r;
+  logic      [    CELL_W-1:0]             nxt_r;
+  logic                                   nxt_ok_r;
+
+  logic                                   in_frame_r;
+  logic                                   busy_r;
+  logic      [    CELL_W-1:0]             id_r;
+  logic      [     LEN_W-1:0]             len_r;
+  logic      [    WORD_W-1:0]             asm_r;
+  logic      [           4:0]             asm_cnt_r;
+  logic      [    WIDX_W-1:0]             widx_r;
+  logic      [   NCELL_W-1:0]             cells_r;
+  logic      [    WIDX_W-1:0]             words_r;
+
+  logic      [     STAGE-1:0][WORD_W-1:0] st_data_r;
+  logic      [     STAGE-1:0][CELL_W-1:0] st_cell_r;
+  logic      [     STAGE-1:0][WIDX_W-1:0] st_widx_r;
+  logic      [           1:0]             st_cnt_r;
+  logic                                   req_on_r;
+
+  logic                                   link_busy_r;
+  logic      [    CELL_W-1:0]             link_addr_r;
+  logic      [    CELL_W-1:0]             link_data_r;
+  logic                                   link_need_r;
+
+  logic                                   dec_r;
+  logic                                   keep_r;
+  logic      [NUM_BPORTS-1:0]             mask_r;
+  logic      [      TC_W-1:0]             tc_r;
+  logic      [   NCELL_W-1:0]             dnmax_r;
+
+  logic                                   old_v_r;
+  logic      [    CELL_W-1:0]             old_id_r;
+  logic      [   NCELL_W-1:0]             old_cells_r;
+
+  logic                                   end_r;
+  logic      [    CELL_W-1:0]             end_id_r;
+  logic      [     LEN_W-1:0]             end_len_r;
+  ferr_e                                  end_err_r;
+  logic      [    WIDX_W-1:0]             end_words_r;
+  logic      [           1:0]             end_left_r;
+
+  logic                                   sof_pend_r;
+  logic      [    CELL_W-1:0]             sof_id_r;
+  desc_sof_t                              sof_data_r;
+
+  rel_t                                   rel_r;
+  job_t                                   job_r;
+  frame_id_t                              fid_r;
+  wr_fin_t                                fin_r;
+  logic                                   nocell_r;
+
+  // ===========================================================================
+  // Requests
+  // ===========================================================================
+
+  logic                                   head_first;
+  logic                                   bank_block;
+
+  // The first word of a cell waits for the link into that cell, so a reader
+  // that finds the word written also finds the link.
+  assign head_first = (st_widx_r[0][1:0] == 2'd0) && (st_widx_r[0] != '0);
+  assign bank_block = head_first && link_busy_r && !req_on_r;
+
+  always_comb begin
+    o_bank_req       = '0;
+    o_bank_req.valid = (st_cnt_r != '0) && !bank_block;
+    o_bank_req.first = 1'b0;
+    o_bank_req.we    = 1'b1;
+    o_bank_req.bank  = bank_of(PORT_W'(PORT), (LEN_W - 4)'(st_widx_r[0]));
+    o_bank_req.addr  = st_cell_r[0];
+    o_bank_data      = st_data_r[0];
+  end
+
+  assign o_link_req  = link_busy_r;
+  assign o_link_addr = link_addr_r;
+  assign o_link_data = link_data_r;
+
+  always_comb begin
+    o_alloc_req = 1'b0;
+    if (!cur_ok_r) begin
+      o_alloc_req = !busy_r;
+    end else if (!nxt_ok_r) begin
+      o_alloc_req = !busy_r || (cells_r < NCELL_W'(PREALLOC_CELLS)) ||
+                    (dec_r && keep_r && (cells_r < dnmax_r));
+    end
+  end
+
+  assign o_alloc_pair      = !cur_ok_r && !nxt_ok_r;
+
+  assign o_sof_req         = sof_pend_r;
+  assign o_sof_id          = sof_id_r;
+  assign o_sof_data        = sof_data_r;
+
+  assign o_stat_req        = end_r && (end_left_r == '0);
+  assign o_stat_id         = end_id_r;
+  assign o_stat_data.len   = end_len_r;
+  assign o_stat_data.err   = end_err_r;
+
+  assign o_prog.active     = busy_r;
+  assign o_prog.id         = id_r;
+  assign o_prog.words      = words_r;
+  assign o_prog_end.active = end_r;
+  assign o_prog_end.id     = end_id_r;
+  assign o_prog_end.words  = end_words_r;
+  assign o_fin             = fin_r;
+
+  assign o_rel             = rel_r;
+  // A frame is freed only after its status is recorded, so its id is not
+  // reused while a reader may still look it up.
+  always_comb begin
+    o_job       = job_r;
+    o_job.valid = job_r.valid && !(end_r && (end_id_r == job_r.head));
+  end
+  assign o_frame_id = fid_r;
+  assign o_nocell   = nocell_r;
+
+  // ===========================================================================
+  // Frame storage
+  // ===========================================================================
+
+  logic beat_v;
+  logic note_cur;
+  logic note_old;
+
+  assign beat_v   = i_ready && i_beat.valid && (in_frame_r || i_beat.sof);
+  assign note_cur = i_note.valid && busy_r && (i_note.id == id_r);
+  assign note_old = i_note.valid && !note_cur && old_v_r && (i_note.id == old_id_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cur_r       <= CELL_W'(PREALLOC_CELLS * PORT);
+      cur_ok_r    <= 1'b1;
+      nxt_r       <= CELL_W'(PREALLOC_CELLS * PORT + 1);
+      nxt_ok_r    <= 1'b1;
+      in_frame_r  <= 1'b0;
+      busy_r      <= 1'b0;
+      id_r        <= '0;
+      len_r       <= '0;
+      asm_r       <= '0;
+      asm_cnt_r   <= '0;
+      widx_r      <= '0;
+      cells_r     <= '0;
+      words_r     <= '0;
+      st_data_r   <= '0;
+      st_cell_r   <= '0;
+      st_widx_r   <= '0;
+      st_cnt_r    <= '0;
+      req_on_r    <= 1'b0;
+      link_busy_r <= 1'b0;
+      link_addr_r <= '0;
+      link_data_r <= '0;
+      link_need_r <= 1'b0;
+      dec_r       <= 1'b0;
+      keep_r      <= 1'b0;
+      mask_r      <= '0;
+      tc_r        <= '0;
+      dnmax_r     <= '0;
+      old_v_r     <= 1'b0;
+      old_id_r    <= '0;
+      old_cells_r <= '0;
+      end_r       <= 1'b0;
+      end_id_r    <= '0;
+      end_len_r   <= '0;
+      end_err_r   <= FERR_NONE;
+      end_words_r <= '0;
+      end_left_r  <= '0;
+      sof_pend_r  <= 1'b0;
+      sof_id_r    <= '0;
+      sof_data_r  <= '0;
+      rel_r       <= '0;
+      job_r       <= '0;
+      fid_r       <= '0;
+      fin_r       <= '0;
+      nocell_r    <= 1'b0;
+    end else begin
+      logic  [ CELL_W-1:0]             cur;
+      logic                            cur_ok;
+      logic  [ CELL_W-1:0]             nxt;
+      logic                            nxt_ok;
+      logic                            busy;
+      logic  [  LEN_W-1:0]             len;
+      logic  [ WORD_W-1:0]             asm;
+      logic  [        4:0]             asm_cnt;
+      logic  [ WIDX_W-1:0]             widx;
+      logic  [NCELL_W-1:0]             cells;
+      logic  [ WIDX_W-1:0]             words;
+      logic  [  STAGE-1:0][WORD_W-1:0] st_data;
+      logic  [  STAGE-1:0][CELL_W-1:0] st_cell;
+      logic  [  STAGE-1:0][WIDX_W-1:0] st_widx;
+      logic  [        1:0]             st_cnt;
+      logic                            link_need;
+      logic                            dec;
+      logic                            keep;
+      logic                            store_end;
+      ferr_e                           store_err;
+      logic                            enter_fail;
+      logic                            granted_end;
+      rel_t                            rel;
+      job_t                            job;
+
+      cur        = cur_r;
+      cur_ok     = cur_ok_r;
+      nxt        = nxt_r;
+      nxt_ok     = nxt_ok_r;
+      busy       = busy_r;
+      len        = len_r;
+      asm        = asm_r;
+      asm_cnt    = asm_cnt_r;
+      widx       = widx_r;
+      cells      = cells_r;
+      words      = words_r;
+      st_data    = st_data_r;
+      st_cell    = st_cell_r;
+      st_widx    = st_widx_r;
+      st_cnt     = st_cnt_r;
+      link_need  = link_need_r;
+      dec        = dec_r || note_cur;
+      keep       = note_cur ? i_note.keep : keep_r;
+      store_end  = 1'b0;
+      store_err  = FERR_NONE;
+      enter_fail = 1'b0;
+      rel        = rel_r;
+      job        = job_r;
+      fid_r    <= '0;
+      fin_r    <= '0;
+      nocell_r <= 1'b0;
+
+      // Handshakes of pending requests
+      if (i_rel_gnt) begin
+        rel = '0;
+      end
+      if (i_job_gnt) begin
+        job = '0;
+      end
+      if (i_sof_gnt) begin
+        sof_pend_r <= 1'b0;
+      end
+      if (i_link_gnt) begin
+        link_busy_r <= 1'b0;
+      end
+
+      // Bank write done
+      granted_end = 1'b0;
+      if (i_bank_gnt) begin
+        for (int i = 0; i < STAGE - 1; i++) begin
+          st_data[i] = st_data[i+1];
+          st_cell[i] = st_cell[i+1];
+          st_widx[i] = st_widx[i+1];
+        end
+        st_cnt = st_cnt - 2'd1;
+        if (end_r && (end_left_r != '0)) begin
+          granted_end = 1'b1;
+        end else begin
+          words = words + WIDX_W'(1);
+        end
+      end
+      req_on_r <= o_bank_req.valid && !i_bank_gnt;
+
+      // Allocation
+      if (i_alloc_gnt) begin
+        if (!cur_ok) begin
+          cur    = i_alloc_id;
+          cur_ok = 1'b1;
+          if (!nxt_ok && i_alloc_two) begin
+            nxt    = i_alloc_id2;
+            nxt_ok = 1'b1;
+          end
+        end else begin
+          nxt    = i_alloc_id;
+          nxt_ok = 1'b1;
+        end
+      end
+
+      // Link into the current cell
+      if (!link_busy_r && link_need_r && nxt_ok_r && busy_r) begin
+        link_busy_r <= 1'b1;
+        link_addr_r <= cur_r;
+        link_data_r <= nxt_r;
+        link_need = 1'b0;
+      end
+
+      // Decision for the frame being stored
+      if (note_cur) begin
+        dec_r   <= 1'b1;
+        keep_r  <= i_note.keep;
+        mask_r  <= i_note.mask;
+        tc_r    <= i_note.tc;
+        dnmax_r <= i_note.nmax;
+      end
+
+      // Start of frame
+      if (beat_v && i_beat.sof) begin
+        in_frame_r <= 1'b1;
+        if (cur_ok) begin
+          busy = 1'b1;
+          id_r <= cur;
+          len       = '0;
+          asm       = '0;
+          asm_cnt   = '0;
+          widx      = '0;
+          cells     = NCELL_W'(1);
+          words     = '0;
+          link_need = 1'b1;
+          dec       = 1'b0;
+          keep      = 1'b0;
+          dec_r <= 1'b0;
+          keep_r <= 1'b0;
+          fid_r <= '{valid: 1'b1, id: cur};
+          sof_pend_r <= 1'b1;
+          sof_id_r <= cur;
+          sof_data_r <= '{
+              in_port: PORT_W'(PORT),
+              rc_sec: i_stamp.rc.sec[1:0],
+              rc_ns: i_stamp.rc.ns,
+              rc_sub: i_stamp.rc.sub,
+              rr_acc: i_stamp.rr_acc,
+              tod_sec: i_stamp.tod.sec,
+              tod_ns: i_stamp.tod.ns
+          };
+        end
+      end
+
+      // Bytes
+      if (beat_v && busy) begin
+        if ((asm_cnt == '0) && (widx[1:0] == 2'd0) && (widx != '0)) begin
+          if (nxt_ok && !link_need && !(dec && !keep)) begin
+            cur       = nxt;
+            nxt_ok    = 1'b0;
+            cells     = cells + NCELL_W'(1);
+            link_need = 1'b1;
+          end else begin
+            enter_fail = 1'b1;
+          end
+        end
+        if (enter_fail) begin
+          store_end = 1'b1;
+          store_err = FERR_TRUNC;
+          nocell_r <= !(dec && !keep);
+        end else begin
+          asm[asm_cnt*8+:16] = i_beat.data;
+          asm_cnt            = asm_cnt + (i_beat.hi_valid ? 5'd2 : 5'd1);
+          len                = len + (i_beat.hi_valid ? LEN_W'(2) : LEN_W'(1));
+          if ((asm_cnt >= 5'd16) || i_beat.eof) begin
+            st_data[st_cnt] = asm;
+            st_cell[st_cnt] = cur;
+            st_widx[st_cnt] = widx;
+            st_cnt          = st_cnt + 2'd1;
+            widx            = widx + WIDX_W'(1);
+            asm             = '0;
+            asm_cnt         = '0;
+          end
+          if (i_beat.eof) begin
+            store_end = 1'b1;
+            store_err = i_beat.err;
+          end
+        end
+      end
+
+      if (beat_v && i_beat.eof) begin
+        in_frame_r <= 1'b0;
+      end
+
+      // End of storage: the unused cells stay with the port
+      if (store_end) begin
+        busy = 1'b0;
+        end_r       <= 1'b1;
+        end_id_r    <= id_r;
+        end_len_r   <= len;
+        end_err_r   <= store_err;
+        end_words_r <= words;
+        end_left_r  <= st_cnt;
+        words     = '0;
+        cur       = nxt;
+        cur_ok    = nxt_ok;
+        nxt_ok    = 1'b0;
+        link_need = 1'b0;
+        if (dec && keep) begin
+          rel.valid  = 1'b1;
+          rel.mask   = note_cur ? i_note.mask : mask_r;
+          rel.tc     = note_cur ? i_note.tc : tc_r;
+          rel.excess = (note_cur ? i_note.nmax : dnmax_r) - cells;
+        end else if (dec) begin
+          job.valid = 1'b1;
+          job.head  = id_r;
+          job.cells = cells;
+        end else begin
+          old_v_r     <= 1'b1;
+          old_id_r    <= id_r;
+          old_cells_r <= cells;
+          rel.valid = 1'b1;
+          rel.hold  = rel.hold + (NCELL_W + 1)'(cells);
+        end
+      end else begin
+        if (granted_end) begin
+          end_words_r <= end_words_r + WIDX_W'(1);
+          end_left_r  <= end_left_r - 2'd1;
+        end
+      end
+
+      // Decision that arrives after the end of storage
+      if (note_old) begin
+        old_v_r <= 1'b0;
+        rel.valid  = 1'b1;
+        rel.unhold = rel.unhold + (NCELL_W + 1)'(old_cells_r);
+        if (i_note.keep) begin
+          rel.mask   = i_note.mask;
+          rel.tc     = i_note.tc;
+          rel.excess = i_note.nmax - old_cells_r;
+        end else begin
+          job.valid = 1'b1;
+          job.head  = old_id_r;
+          job.cells = old_cells_r;
+        end
+      end
+
+      // Status recorded
+      if (o_stat_req && i_stat_gnt) begin
+        if (!store_end) begin
+          end_r <= 1'b0;
+        end
+        fin_r <= '{valid: 1'b1, id: end_id_r, len: end_len_r, err: end_err_r};
+      end
+
+      cur_r       <= cur;
+      cur_ok_r    <= cur_ok;
+      nxt_r       <= nxt;
+      nxt_ok_r    <= nxt_ok;
+      busy_r      <= busy;
+      len_r       <= len;
+      asm_r       <= asm;
+      asm_cnt_r   <= asm_cnt;
+      widx_r      <= widx;
+      cells_r     <= cells;
+      words_r     <= words;
+      st_data_r   <= st_data;
+      st_cell_r   <= st_cell;
+      st_widx_r   <= st_widx;
+      st_cnt_r    <= st_cnt;
+      link_need_r <= link_need;
+      rel_r       <= rel;
+      job_r       <= job;
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_stage_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (beat_v && busy_r) |-> (st_cnt_r < 2'(STAGE) || i_bank_gnt));
+
+  a_cell_at_sof :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (beat_v && i_beat.sof) |-> cur_ok_r);
+
+  a_sof_in_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (beat_v && i_beat.sof) |-> !in_frame_r);
+
+  a_one_ending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (beat_v && i_beat.eof && busy_r) |-> (!end_r || (o_stat_req && i_stat_gnt)));
+
+  a_one_undecided :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (beat_v && i_beat.eof && busy_r && !dec_r && !note_cur) |-> (!old_v_r || note_old));
+
+  a_sof_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (beat_v && i_beat.sof) |-> (!sof_pend_r || i_sof_gnt));
+
+  a_note_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_note.valid |-> (note_cur || note_old));
+
+  a_excess_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (rel_r.valid && rel_r.mask != '0 && !i_rel_gnt) |=> (rel_r.mask == $past(
+      rel_r.mask
+  )));
+
+  a_job_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_job.valid && !i_job_gnt) |=> $stable(
+      job_r
+  ));
+
+  a_link_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_link_req && !i_link_gnt) |=> (o_link_req && $stable(
+      o_link_addr
+  ) && $stable(
+      o_link_data
+  )));
+
+  a_stamp_with_sof :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (beat_v && i_beat.sof) |-> i_stamp.valid);
+
+  a_no_reject_beats :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_ready |-> !i_beat.valid);
+`endif
+
+endmodule
