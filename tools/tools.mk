@@ -1,0 +1,66 @@
+# =============================================================================
+# tools.mk : simulator, synthesis and checker commands
+# =============================================================================
+
+POPPY        ?= poppy
+GATESYN      ?= gatesyn
+LAYPNR       ?= laypnr
+EQCHECK      ?= eqcheck
+
+# =============================================================================
+# Simulation
+# =============================================================================
+
+SIM_BUILD    ?= build/sim
+SIM_LIBZ     ?= /usr/lib/x86_64-linux-gnu/libz.so
+SIM_FLAGS    := $(addprefix -f ,$(DV_RTL_F)) -f $(DV_TB_F) $(DV_C) --c-include dv/model \
+                --top tb_top -sv_lib $(basename $(SIM_LIBZ)) --cache $(SIM_BUILD)/cache
+
+# Random start state of the design for random_init
+SIM_OPTS_random_init := --two-state=random:$(DV_SEED) --two-state-module zt_top
+
+# PTP egress frames go to a capture that tshark decodes after the run
+$(foreach t,$(DV_PTP_PCAP),$(eval SIM_PLUS_$(t) := +PTP_PCAP=$(SIM_BUILD)/$(t).pcap))
+$(foreach t,$(DV_PTP_PCAP),$(eval SIM_POST_$(t) := $(PTP_CHECK) $(SIM_BUILD)/$(t).pcap))
+
+.PHONY: $(addprefix sim-run-,$(TESTS) $(DV_PTP_RELEASE))
+$(addprefix sim-run-,$(TESTS) $(DV_PTP_RELEASE)): sim-run-%:
+	@mkdir -p $(SIM_BUILD)
+	@test -e $(SIM_LIBZ) || (echo "FAIL $*: $(SIM_LIBZ) missing"; exit 1)
+	@$(POPPY) sim $(SIM_FLAGS) --seed $(DV_SEED) $(SIM_OPTS_$*) +TEST=$* +SEED=$(DV_SEED) $(SIM_PLUS_$*) \
+	  > $(SIM_BUILD)/$*.log 2>&1; \
+	  grep -q "^SUMMARY.* : PASS" $(SIM_BUILD)/$*.log || \
+	  (echo "FAIL $* (simulator)"; grep -E "ERROR|error|SUMMARY" $(SIM_BUILD)/$*.log | head -20; exit 1)
+	@$(if $(SIM_POST_$*),$(SIM_POST_$*) >> $(SIM_BUILD)/$*.log 2>&1 || \
+	  (echo "FAIL $* (capture check)"; tail -20 $(SIM_BUILD)/$*.log; \
+	   sed -i 's/^SUMMARY\(.*\) : PASS/SUMMARY\1 : FAIL (capture)/' $(SIM_BUILD)/$*.log; exit 1))
+	@echo "PASS $* (simulator)"
+
+.PHONY: sim-test
+sim-test:
+	@rm -f $(SIM_BUILD)/failed.txt
+	@$(MAKE) --no-print-directory -k -j $(DV_JOBS) $(addprefix sim-run-,$(TESTS)) || true
+	@for t in $(TESTS); do \
+	  grep -q "^SUMMARY.* : PASS" $(SIM_BUILD)/$$t.log 2>/dev/null || echo $$t >> $(SIM_BUILD)/failed.txt; \
+	done
+	@grep -h "^MEASURE" $(addprefix $(SIM_BUILD)/,$(addsuffix .log,$(TESTS))) 2>/dev/null || true
+	@if [ -s $(SIM_BUILD)/failed.txt ]; then echo "failed (simulator):"; cat $(SIM_BUILD)/failed.txt; exit 1; fi
+	@echo "all $(words $(TESTS)) tests passed (simulator)"
+
+# =============================================================================
+# Elaboration check
+# =============================================================================
+
+ELAB_BUILD   ?= build/elab
+ELAB_OURS    := $(addprefix --ours ,$(shell cat rtl/sram/sram.f))
+
+# Refuses latches, combinational loops, undriven and multiply driven nets
+.PHONY: elab
+elab:
+	@mkdir -p $(ELAB_BUILD)
+	@$(GATESYN) lint --top zt_top --rules chip --no-latches $(ELAB_OURS) -f rtl/zt.f \
+	  > $(ELAB_BUILD)/elab.log 2>&1 || (cat $(ELAB_BUILD)/elab.log; echo "FAIL elab"; exit 1)
+	@grep -E "^(Error|error)" $(ELAB_BUILD)/elab.log && (echo "FAIL elab"; exit 1) || true
+	@echo "PASS elab: no latch, loop, undriven or multiply driven net"
+
+include tools/synth.mk
