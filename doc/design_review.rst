@@ -1,0 +1,133 @@
+.. =============================================================================
+.. design_review.rst : review findings and the runs that cover them
+.. =============================================================================
+
+######################
+Design review findings
+######################
+
+1 Findings
+==========
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan, and a second set of cases was later found by reading
+the plan against the requirements. The following table gives each finding that
+held for the plan, its severity, the change made and the test or run that covers
+it. A test marked pending is not written yet and stands in the known issues of
+the README.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Minimum frames in lock step on all nine ports opened in one bank, and nine
+       decisions shared one table, so latency reached 72 to 88 cycles against 62.
+     - High
+     - Early lookups, urgent requests first at every arbiter, bank rotation by
+       ingress port, first-read priority, no start delay.
+     - ``latency_ct``, ``line_rate_64``, ``line_rate_65``
+   * - R2
+     - A flooded two-step Delay_Resp was consumed by the first egress lane, so the
+       slave's copy missed and was dropped.
+     - High
+     - Delay_Req leaves an entry only on the master-facing port. Delay_Resp is
+       looked up once at ingress and the result travels in the descriptor.
+     - Pending (two-step table)
+   * - R3
+     - One-step mode dropped every Follow_Up, two-step mode counted a Delay_Req
+       twice, and a mode switch lost a recorded correction.
+     - High
+     - Mode table per event, lookups in both modes, drop on miss only in
+       two-step mode, mode sampled per frame at the decision.
+     - ``tc_modes`` (in-line part); table part pending
+   * - R4
+     - An IPv4 Delay_Resp or Follow_Up could start leaving before its two-step
+       key had arrived.
+     - High
+     - Decision point at PTP byte 32 for Follow_Up and 54 for Delay_Resp.
+     - Pending (two-step table)
+   * - R5
+     - An IPv6 Sync with a VLAN tag needed a second cell before its queues were
+       known and was dropped under best-effort congestion.
+     - Medium
+     - Two pre-allocated cells per ingress port.
+     - ``reserved_class``
+   * - R6
+     - A list of short entries kept a class open, but the guard band saw only
+       10 us ahead and a 1,522-byte frame never started.
+     - High
+     - Close time seen through a horizon of at least one longest frame.
+     - Pending (gate lists)
+   * - R7
+     - With 65-byte frames on nine lanes the link, descriptor and statistics RAMs
+       needed more than one access per cycle.
+     - High
+     - Free list in its own RAM, unicast cells freed as read, separate egress
+       count RAM, statistics banked per port behind pre-counters.
+     - ``line_rate_65``
+   * - R8
+     - The correction of an untagged L2 Sync had no cycles left between its SFD
+       and its correctionField.
+     - Medium
+     - Egress stamp computed at the transmit commit, checked against the MAC's
+       SFD stamp by an assertion.
+     - ``tc_b2b_l2``
+   * - R9
+     - With locked receive and core clocks a 16 ns capture gave a fixed bias of
+       up to 8 ns.
+     - High
+     - Dual-edge stamp synchronizer, 8 ns capture, unbiased arithmetic.
+     - ``tc_lock_phase``
+   * - R10
+     - The acceptance runs at 128 Sync/s needed billions of cycles.
+     - Medium
+     - Dense messages with residences made by queuing, long runs as release
+       tests.
+     - ``tc_accuracy`` states its cycle count
+   * - P1
+     - A cut-through unicast frame returned its head cell early, so its id was
+       reused and its descriptor overwritten while it was still in flight.
+     - High
+     - The head cell is returned last, after the egress and the writer's final
+       status.
+     - ``id_reuse``
+   * - P2
+     - A multicast copy to a best-effort queue ran out of cells and ended the
+       scheduled copy with a bad FCS.
+     - High
+     - Each copy is charged for a frame of the ingress port's maximum length at
+       the decision, and a refused copy leaves the others untouched.
+     - ``mcast_reserve``
+   * - P3
+     - A pause of the host transmit stream underran a host frame that had been
+       cut through.
+     - Medium
+     - Host frames become eligible only when complete.
+     - ``host_pause``
+   * - P4
+     - A software ToD set froze the gates for a second, or left 10^12 edges to
+       catch up.
+     - High
+     - The time bus signals each software set. Gate engines recompute their
+       cycle start from the base time and start no frame until done.
+     - Pending (gate lists)
+   * - P5
+     - A servo frequency update while a Sync was resident applied the new rate
+       ratio to the whole residence, 20 ns short.
+     - High
+     - RR_ACC accumulates addend times RR_EPS every cycle and is stamped at
+       ingress and egress, so a change applies only after it.
+     - ``tc_freq_step``
+   * - P6
+     - A gate-list change requested shortly before its base time let a started
+       frame overrun the new window.
+     - High
+     - The swap waits for the first new-list cycle start at least one horizon
+       after the change is seen.
+     - Pending (gate lists)

@@ -1,0 +1,96 @@
+# =============================================================================
+# dv.mk : testbench build and run rules
+# =============================================================================
+
+# =============================================================================
+# Settings
+# =============================================================================
+
+DV_BUILD      ?= build/verilator
+DV_RTL_F      ?= rtl/zt.f rtl/sram/sram.f
+DV_TB_F       := dv/tb/tb.f
+DV_C          := dv/model/zt_model.c dv/model/zt_model_ptp.c $(wildcard dv/model/zt_pcap.c)
+DV_SEED       ?= 1
+DV_JOBS       ?= 8
+VERILATOR     ?= verilator
+DV_BIN        := $(DV_BUILD)/obj/Vtb_top
+
+TESTS         := fwd_basic fwd_order line_rate_64 line_rate_65 latency_ct errors \
+                 reserved_class reset_rx reset_core random_init host_pause mcast_reserve id_reuse
+
+# Transparent clock tests and their checks
+include dv/ptp.mk
+TESTS         += $(DV_PTP_TESTS)
+
+# Warnings left on but not fatal, each with its reason
+#   WIDTHTRUNC, WIDTHEXPAND  the testbench packs int fields into narrow ports
+#   UNUSEDSIGNAL             monitors read only part of some buses
+#   INITIALDLY               drivers start in initial blocks with delayed writes
+DV_WAIVERS    := -Wno-fatal -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND -Wno-UNUSEDSIGNAL -Wno-INITIALDLY
+
+# The C model is built apart at -O2, so that the generated code keeps the
+# simulator's own cheaper optimization and the build stays short.
+DV_CC         ?= gcc
+DV_MODEL_LIB  := $(DV_BUILD)/model/libztmodel.a
+
+$(DV_MODEL_LIB): $(DV_C) $(wildcard dv/model/*.h)
+	@mkdir -p $(DV_BUILD)/model
+	cd $(DV_BUILD)/model && for f in $(abspath $(DV_C)); do \
+	  $(DV_CC) -O2 -fPIC -I$(CURDIR)/dv/model -c $$f || exit 1; done
+	ar rcs $@ $(patsubst %.c,$(DV_BUILD)/model/%.o,$(notdir $(DV_C)))
+
+# Unknown initial values are randomized so that random_init can seed them.
+# The RTL files set no time unit, so they take 1ns/1ps.
+DV_VFLAGS     := --binary --timing --assert --top-module tb_top -j $(DV_JOBS) \
+                 --x-assign unique --x-initial unique --timescale 1ns/1ps $(DV_WAIVERS) $(DV_COV) \
+                 -CFLAGS "-I$(CURDIR)/dv/model" -LDFLAGS "-lz -lm"
+
+DV_PLUS_random_init := +verilator+rand+reset+2 +verilator+seed+$(DV_SEED)
+
+# Line and branch coverage, for example DV_COV = --coverage-line --coverage-user
+DV_COV        ?=
+
+# =============================================================================
+# Build
+# =============================================================================
+
+DV_SOURCES    := $(shell sed -e '/^\s*[-+#]/d' $(DV_TB_F)) $(wildcard dv/tb/*.svh) \
+                 $(DV_C) $(wildcard dv/model/*.h) $(DV_RTL_F)
+
+$(DV_BIN): $(DV_SOURCES) $(DV_MODEL_LIB)
+	@mkdir -p $(DV_BUILD)
+	$(VERILATOR) $(DV_VFLAGS) --Mdir $(DV_BUILD)/obj $(addprefix -f ,$(DV_RTL_F)) -f $(DV_TB_F) \
+	  $(abspath $(DV_MODEL_LIB)) \
+	  > $(DV_BUILD)/build.log 2>&1 || (tail -40 $(DV_BUILD)/build.log; exit 1)
+
+.PHONY: dv-build
+dv-build: $(DV_BIN)
+
+# =============================================================================
+# Run
+# =============================================================================
+
+# One test by name: make dv-run-fwd_basic. The log holds the SUMMARY line,
+# and a test with a DV_POST_<test> command passes only if that check passes too.
+.PHONY: $(addprefix dv-run-,$(TESTS) $(DV_PTP_RELEASE))
+$(addprefix dv-run-,$(TESTS) $(DV_PTP_RELEASE)): dv-run-%: $(DV_BIN)
+	@rm -f $(DV_BUILD)/$*.result
+	@$(DV_BIN) +TEST=$* +SEED=$(DV_SEED) $(DV_PLUS_$*) > $(DV_BUILD)/$*.log 2>&1; rc=$$?; \
+	  if [ $$rc -eq 0 ] && grep -q "^SUMMARY.* : PASS" $(DV_BUILD)/$*.log \
+	    $(if $(DV_POST_$*),&& $(DV_POST_$*) >> $(DV_BUILD)/$*.log 2>&1); \
+	  then echo PASS > $(DV_BUILD)/$*.result; echo "PASS $*"; \
+	  else echo FAIL > $(DV_BUILD)/$*.result; echo "FAIL $*"; \
+	    grep -E "^ERROR|%Error|SUMMARY" $(DV_BUILD)/$*.log | head -20; exit 1; fi
+
+# Every test, then a failure if any of them failed
+.PHONY: dv-test
+dv-test: $(DV_BIN)
+	@rm -f $(DV_BUILD)/failed.txt
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k -j $(DV_JOBS) \
+	  $(addprefix dv-run-,$(TESTS)) || true
+	@for t in $(TESTS); do \
+	  grep -qx PASS $(DV_BUILD)/$$t.result 2>/dev/null || echo $$t >> $(DV_BUILD)/failed.txt; \
+	done
+	@grep -h "^MEASURE" $(addprefix $(DV_BUILD)/,$(addsuffix .log,$(TESTS))) 2>/dev/null || true
+	@if [ -s $(DV_BUILD)/failed.txt ]; then echo "failed:"; cat $(DV_BUILD)/failed.txt; exit 1; fi
+	@echo "all $(words $(TESTS)) tests passed"

@@ -1,0 +1,83 @@
+# =============================================================================
+# config.mk : OpenROAD flow settings for ihp-sg13g2
+# =============================================================================
+
+# -----------------------------------------------------------------------------
+# Design
+# -----------------------------------------------------------------------------
+
+SYN_DIR    := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+REPO_DIR   := $(abspath $(SYN_DIR)/..)
+
+export PLATFORM            = ihp-sg13g2
+export DESIGN_NAME        ?= zt_top
+export DESIGN_NICKNAME    ?= $(DESIGN_NAME)
+
+# The flow takes the netlist of synthesis as it is, so the sources are the
+# netlist too
+export SYNTH_NETLIST_FILES ?= $(REPO_DIR)/build/synth/$(DESIGN_NAME).v
+export VERILOG_FILES       ?= $(SYNTH_NETLIST_FILES)
+export SDC_FILE            ?= $(SYN_DIR)/$(DESIGN_NAME).sdc
+
+# -----------------------------------------------------------------------------
+# Corners
+# -----------------------------------------------------------------------------
+
+export CORNERS             = slow fast
+
+# -----------------------------------------------------------------------------
+# SRAM macros
+# -----------------------------------------------------------------------------
+
+# Every 1P macro that the RAM wrapper can bind. A block without macros sets
+# SRAM_MACROS empty.
+SRAM_DIR    ?= $(or $(PDK_ROOT),/opt/pdk)/ihp-sg13g2/libs.ref/sg13g2_sram
+SRAM_MACROS ?= RM_IHPSG13_1P_4096x16_c3_bm_bist \
+               RM_IHPSG13_1P_2048x64_c2_bm_bist \
+               RM_IHPSG13_1P_1024x64_c2_bm_bist \
+               RM_IHPSG13_1P_512x64_c2_bm_bist  \
+               RM_IHPSG13_1P_256x64_c2_bm_bist  \
+               RM_IHPSG13_1P_64x64_c2_bm_bist
+
+export ADDITIONAL_LEFS      += $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lef/$(m).lef)
+export ADDITIONAL_GDS       += $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/gds/$(m).gds)
+export ADDITIONAL_LIBS      += $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_typ_1p20V_25C.lib)
+export ADDITIONAL_TYP_LIBS  += $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_typ_1p20V_25C.lib)
+export ADDITIONAL_SLOW_LIBS += $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_slow_1p08V_125C.lib)
+export ADDITIONAL_FAST_LIBS += $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_fast_1p32V_m55C.lib)
+
+# -----------------------------------------------------------------------------
+# Floorplan and power grid
+# -----------------------------------------------------------------------------
+
+# The power ring of the platform's grid needs a core of at least 100 um on
+# each side and 20 um between core and die edge. Blocks that would come out
+# smaller set DIE_AREA and CORE_AREA instead of the utilization.
+export CORE_UTILIZATION    ?= 40
+export CORE_ASPECT_RATIO   ?= 1
+export CORE_MARGIN         ?= 20
+export PLACE_DENSITY       ?= 0.60
+
+# The grid of the platform, with straps for the SRAM supplies
+ifneq ($(strip $(SRAM_MACROS)),)
+export PDN_TCL             ?= $(SYN_DIR)/pdn.tcl
+endif
+
+# Units laid out alone have thousands of ports (zt_corr about 13,000), so pins
+# take every track of the edge
+export PLACE_PINS_ARGS     ?= -min_distance 1 -min_distance_in_tracks
+
+# -----------------------------------------------------------------------------
+# Timing repair
+# -----------------------------------------------------------------------------
+
+export HOLD_SLACK_MARGIN   ?= 0.2
+export TNS_END_PERCENT     ?= 100
+
+# -----------------------------------------------------------------------------
+# Finishing
+# -----------------------------------------------------------------------------
+
+# Decap cells break rule M1.b of the kit's DRC deck, so only fill cells fill
+export FILL_CELLS           = sg13g2_fill_1 sg13g2_fill_2
+export USE_FILL            ?= 1

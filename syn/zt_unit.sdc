@@ -1,0 +1,45 @@
+# =============================================================================
+# zt_unit.sdc : timing constraints of one unit laid out alone
+# =============================================================================
+
+# -----------------------------------------------------------------------------
+# Clock
+# -----------------------------------------------------------------------------
+
+set core_period 16.0
+
+create_clock -name core_clk -period $core_period [get_ports i_clk]
+set_clock_uncertainty 0.30 [get_clocks core_clk]
+
+# -----------------------------------------------------------------------------
+# Ports
+# -----------------------------------------------------------------------------
+
+# Inputs come from registers of other units and outputs go to registers of
+# other units, so each side gets a quarter of the period for its wires
+set unit_max_delay 4.0
+set unit_min_delay 0.5
+
+set capture_inputs [get_ports -quiet i_capture*]
+set unit_inputs    [delete_from_list [all_inputs] [concat [get_ports i_clk] $capture_inputs]]
+set unit_outputs   [all_outputs]
+
+set_input_delay  -max $unit_max_delay -clock core_clk $unit_inputs
+set_input_delay  -min $unit_min_delay -clock core_clk $unit_inputs
+set_output_delay -max $unit_max_delay -clock core_clk $unit_outputs
+set_output_delay -min $unit_min_delay -clock core_clk $unit_outputs
+
+# Capture inputs, where a unit has them, are asynchronous and pass a
+# synchronizer
+if {[llength $capture_inputs] > 0} {
+  set_input_delay  -max $unit_max_delay -clock core_clk $capture_inputs
+  set_input_delay  -min $unit_min_delay -clock core_clk $capture_inputs
+  set_false_path -from $capture_inputs
+}
+
+# -----------------------------------------------------------------------------
+# Environment
+# -----------------------------------------------------------------------------
+
+set_load 0.01 [all_outputs]
+set_driving_cell -lib_cell sg13g2_buf_2 [all_inputs]
