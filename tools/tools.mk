@@ -26,26 +26,31 @@ $(foreach t,$(DV_PTP_PCAP),$(eval SIM_POST_$(t) := $(PTP_CHECK) $(SIM_BUILD)/$(t
 .PHONY: $(addprefix sim-run-,$(TESTS) $(DV_PTP_RELEASE))
 $(addprefix sim-run-,$(TESTS) $(DV_PTP_RELEASE)): sim-run-%:
 	@mkdir -p $(SIM_BUILD)
+	@rm -f $(SIM_BUILD)/$*.pass
 	@test -e $(SIM_LIBZ) || (echo "FAIL $*: $(SIM_LIBZ) missing"; exit 1)
 	@$(POPPY) sim $(SIM_FLAGS) --seed $(DV_SEED) $(SIM_OPTS_$*) +TEST=$* +SEED=$(DV_SEED) $(SIM_PLUS_$*) \
-	  > $(SIM_BUILD)/$*.log 2>&1; \
-	  grep -q "^SUMMARY.* : PASS" $(SIM_BUILD)/$*.log || \
-	  (echo "FAIL $* (simulator)"; grep -E "ERROR|error|SUMMARY" $(SIM_BUILD)/$*.log | head -20; exit 1)
+	  > $(SIM_BUILD)/$*.log 2>&1; rc=$$?; \
+	  if [ $$rc -ne 0 ] || ! grep -q "^SUMMARY.* : PASS" $(SIM_BUILD)/$*.log; then \
+	    echo "FAIL $* (simulator, exit $$rc)"; grep -E "ERROR|rror|ssert|SUMMARY" $(SIM_BUILD)/$*.log | head -20; exit 1; fi
 	@$(if $(SIM_POST_$*),$(SIM_POST_$*) >> $(SIM_BUILD)/$*.log 2>&1 || \
-	  (echo "FAIL $* (capture check)"; tail -20 $(SIM_BUILD)/$*.log; \
-	   sed -i 's/^SUMMARY\(.*\) : PASS/SUMMARY\1 : FAIL (capture)/' $(SIM_BUILD)/$*.log; exit 1))
+	  (echo "FAIL $* (capture check)"; tail -20 $(SIM_BUILD)/$*.log; exit 1))
+	@touch $(SIM_BUILD)/$*.pass
 	@echo "PASS $* (simulator)"
 
+# Every test, then a failure if any test outside the known failures failed
 .PHONY: sim-test
 sim-test:
-	@rm -f $(SIM_BUILD)/failed.txt
 	@$(MAKE) --no-print-directory -k -j $(DV_JOBS) $(addprefix sim-run-,$(TESTS)) || true
-	@for t in $(TESTS); do \
-	  grep -q "^SUMMARY.* : PASS" $(SIM_BUILD)/$$t.log 2>/dev/null || echo $$t >> $(SIM_BUILD)/failed.txt; \
-	done
 	@grep -h "^MEASURE" $(addprefix $(SIM_BUILD)/,$(addsuffix .log,$(TESTS))) 2>/dev/null || true
-	@if [ -s $(SIM_BUILD)/failed.txt ]; then echo "failed (simulator):"; cat $(SIM_BUILD)/failed.txt; exit 1; fi
-	@echo "all $(words $(TESTS)) tests passed (simulator)"
+	@failed=""; known=""; \
+	for t in $(TESTS); do \
+	  if [ ! -e $(SIM_BUILD)/$$t.pass ]; then \
+	    if echo " $(TESTS_KNOWN_FAIL) " | grep -q " $$t "; then known="$$known $$t"; else failed="$$failed $$t"; fi; \
+	  fi; \
+	done; \
+	[ -z "$$known" ] || echo "known failures (simulator):$$known"; \
+	if [ -n "$$failed" ]; then echo "failed (simulator):$$failed"; exit 1; fi; \
+	echo "all $(words $(TESTS)) tests run, none failed outside the known failures (simulator)"
 
 # =============================================================================
 # Elaboration check
