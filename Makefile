@@ -32,7 +32,7 @@ lint-slang:
 
 # Unit testbenches of the hardest units, each in its own build folder
 UNIT_BUILD   := build/unit
-UNIT_TESTS   := mac parse fdb csr corr
+UNIT_TESTS   := mac parse fdb csr corr qm
 
 .PHONY: unit-test $(addprefix unit-,$(UNIT_TESTS))
 unit-mac:

@@ -558,14 +558,25 @@ module zt_qm_adm
       .o_gnt(o_rel_gnt)
   );
 
+  // The granted record is registered before it reaches the charges, which
+  // only delays a release by a cycle.
+  rel_t rel_pick;
   rel_t rel;
 
   always_comb begin
-    rel = '0;
+    rel_pick = '0;
     for (int p = 0; p < NUM_BPORTS; p++) begin
       if (o_rel_gnt[p]) begin
-        rel = rel | i_rel[p];
+        rel_pick = rel_pick | i_rel[p];
       end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rel <= '0;
+    end else begin
+      rel <= rel_pick;
     end
   end
 

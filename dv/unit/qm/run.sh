@@ -1,0 +1,35 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run.sh : build and run the buffer unit testbench
+# =============================================================================
+# Usage: dv/unit/qm/run.sh [build folder] [seed ...]
+
+set -euo pipefail
+
+ROOT=$(cd "$(dirname "$0")/../../.." && pwd)
+OUT=${1:-$ROOT/build/qm/unit}
+[ $# -gt 0 ] && shift
+SEEDS=${*:-1}
+TESTS="unicast multicast lockstep broadcast errors full reserve limit reset"
+
+mkdir -p "$OUT"
+cd "$ROOT"
+verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --top-module tb_qm \
+  -Mdir "$OUT/obj" -o tb_qm -f dv/unit/qm/tb_qm.f > "$OUT/build.log" 2>&1 \
+  || { tail -n 40 "$OUT/build.log"; exit 1; }
+
+status=0
+for seed in $SEEDS; do
+  for test in $TESTS; do
+    log="$OUT/${test}_$seed.log"
+    "$OUT/obj/tb_qm" +test="$test" +seed="$seed" +verilator+seed+"$seed" > "$log" 2>&1 || true
+    if grep -q "^tb_qm: PASS" "$log"; then
+      echo "PASS qm $test seed $seed"
+    else
+      echo "FAIL qm $test seed $seed"
+      tail -n 20 "$log"
+      status=1
+    fi
+  done
+done
+exit $status

@@ -1,0 +1,6 @@
+rtl/zt_pkg.sv
+rtl/common/zt_ram_sp.sv
+rtl/common/zt_sram_macro.sv
+-f rtl/sram/sram.f
+-f rtl/qm/qm.f
+dv/unit/qm/tb_qm.sv

@@ -1,0 +1,1148 @@
+// =============================================================================
+// tb_qm.sv : unit testbench of the cell buffer and queue manager
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_qm;
+
+  import zt_pkg::*;
+
+  // ===========================================================================
+  // Knobs
+  // ===========================================================================
+
+  localparam int CLK_NS = 16;
+  localparam int SERIAL_AT = 6;
+
+  string                                  test_name;
+  int                                     seed;
+  int                                     num_frames;
+  int                                     watchdog;
+  int                                     min_len;
+  int                                     max_len;
+  int                                     lock_step;
+  int                                     mcast_pct;
+  int                                     err_pct;
+  int                                     late_dec_pct;
+  int                                     ready_pct;
+  int                                     host_in;
+  int                                     block_until;
+  int                                     block_mask;
+  int                                     expect_drops;
+  int                                     rsv_queue;
+  int                                     rsv_cells;
+  int                                     be_queue_port;
+
+  // ===========================================================================
+  // DUT
+  // ===========================================================================
+
+  logic                                   clk;
+  logic                                   rst_n;
+  logic                                   ready;
+  timebus_t                               timebus;
+  qcfg_t     [  NUM_QUEUES:0]             qcfg;
+  port_cfg_t [NUM_BPORTS-1:0]             port_cfg;
+  rx_beat_t  [ NUM_PORTS-1:0]             rx_beat;
+  rx_stamp_t [ NUM_PORTS-1:0]             rx_stamp;
+  rx_beat_t                               host_beat;
+  rx_stamp_t                              host_stamp;
+  htx_user_t                              host_user;
+  frame_id_t [NUM_BPORTS-1:0]             frame_id;
+  dec_t                                   dec;
+  logic                                   dec_ready;
+  qhead_t    [ NUM_PORTS-1:0][NUM_TC-1:0] qhead;
+  eg_grant_t [ NUM_PORTS-1:0]             grant;
+  eg_word_t  [ NUM_PORTS-1:0]             eg_word;
+  desc_t     [ NUM_PORTS-1:0]             eg_desc;
+  logic      [ NUM_PORTS-1:0]             eg_ready;
+  logic                                   htx_tvalid;
+  logic                                   htx_tready;
+  logic      [          31:0]             htx_tdata;
+  logic      [           3:0]             htx_tkeep;
+  logic                                   htx_tlast;
+  logic      [HTX_USER_W-1:0]             htx_tuser;
+  logic                                   hrx_tvalid;
+  logic                                   hrx_tready;
+  logic      [          31:0]             hrx_tdata;
+  logic      [           3:0]             hrx_tkeep;
+  logic                                   hrx_tlast;
+  logic      [HRX_USER_W-1:0]             hrx_tuser;
+  port_evt_t [NUM_BPORTS-1:0]             evt;
+
+  zt_qm u_dut (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .o_ready     (ready),
+      .i_core_ready(ready),
+      .i_timebus   (timebus),
+      .i_qcfg      (qcfg),
+      .i_port_cfg  (port_cfg),
+      .i_rx_beat   (rx_beat),
+      .i_rx_stamp  (rx_stamp),
+      .o_host_beat (host_beat),
+      .o_host_stamp(host_stamp),
+      .o_host_user (host_user),
+      .o_frame_id  (frame_id),
+      .i_dec       (dec),
+      .o_dec_ready (dec_ready),
+      .o_qhead     (qhead),
+      .i_grant     (grant),
+      .o_eg_word   (eg_word),
+      .o_eg_desc   (eg_desc),
+      .i_eg_ready  (eg_ready),
+      .i_htx_tvalid(htx_tvalid),
+      .o_htx_tready(htx_tready),
+      .i_htx_tdata (htx_tdata),
+      .i_htx_tkeep (htx_tkeep),
+      .i_htx_tlast (htx_tlast),
+      .i_htx_tuser (htx_tuser),
+      .o_hrx_tvalid(hrx_tvalid),
+      .i_hrx_tready(hrx_tready),
+      .o_hrx_tdata (hrx_tdata),
+      .o_hrx_tkeep (hrx_tkeep),
+      .o_hrx_tlast (hrx_tlast),
+      .o_hrx_tuser (hrx_tuser),
+      .o_evt       (evt)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #(CLK_NS / 2) clk = ~clk;
+  end
+
+  longint cycle;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    timebus.rc.ns <= timebus.rc.ns + NS_W'(CLK_NS);
+  end
+
+  // ===========================================================================
+  // Reference records
+  // ===========================================================================
+
+  typedef struct {
+    int           serial;
+    int           lane;
+    int           id;
+    byte unsigned data[$];
+    ferr_e        err;
+    bit           ended;
+    bit           decided;
+    int           dest;
+    int           tc;
+    bit           drop;
+    bit           late;
+    bit           accepted;
+    longint       accepted_at;
+    int           copies_left;
+  } frame_t;
+
+  frame_t frames        [int];
+  int     plan_q        [  NUM_BPORTS] [$];
+  int     cur_serial    [  NUM_BPORTS];
+  int     id_owner      [int];
+  int     dec_q         [           $];
+  int     expect_q      [NUM_QUEUES+1] [$];
+  int     next_serial;
+  int     errors;
+  int     delivered;
+  int     skipped;
+  int     missing       [  NUM_BPORTS];
+  int     drops_seen    [  NUM_BPORTS];
+  int     nocell_seen;
+  int     max_first;
+  int     sent_frames;
+  int     delivered_port[  NUM_BPORTS];
+  int     limit_test;
+  int     line_rate;
+  int     reset_at;
+
+  function automatic int qof(int port, int tc);
+    return (port == HOST_PORT) ? HOST_QUEUE : port * NUM_TC + tc;
+  endfunction
+
+  function automatic void fail(string msg);
+    errors++;
+    $display("%%Error: tb_qm: cycle %0d: %s", cycle, msg);
+  endfunction
+
+  // Frame bytes with the serial at bytes 6 to 9
+  function automatic int new_frame(int lane, int len, int dest, int tc, bit drop, ferr_e err,
+                                   bit late);
+    frame_t f;
+    f.serial      = next_serial++;
+    f.lane        = lane;
+    f.id          = -1;
+    f.err         = err;
+    f.ended       = 1'b0;
+    f.decided     = 1'b0;
+    f.dest        = dest;
+    f.tc          = tc;
+    f.drop        = drop;
+    f.late        = late;
+    f.accepted    = 1'b0;
+    f.accepted_at = 0;
+    f.copies_left = 0;
+    for (int i = 0; i < len; i++) begin
+      f.data.push_back(8'($urandom));
+    end
+    for (int i = 0; i < 4; i++) begin
+      f.data[SERIAL_AT+i] = 8'(f.serial >> (8 * i));
+    end
+    frames[f.serial] = f;
+    return f.serial;
+  endfunction
+
+  function automatic int serial_of(byte unsigned b[$]);
+    int s;
+    s = 0;
+    for (int i = 0; i < 4; i++) begin
+      s = s | (int'(b[SERIAL_AT+i]) << (8 * i));
+    end
+    return s;
+  endfunction
+
+  // ===========================================================================
+  // Ingress monitor: bytes written per frame, frame ids and decision points
+  // ===========================================================================
+
+  int lane_bytes[NUM_BPORTS];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int l = 0; l < NUM_BPORTS; l++) begin
+        rx_beat_t b;
+        b = (l == HOST_PORT) ? host_beat : rx_beat[l];
+
+        if (frame_id[l].valid) begin
+          int s;
+          s = cur_serial[l];
+          if (id_owner.exists(int'(frame_id[l].id))) begin
+            fail($sformatf(
+                 "id %0d reused while frame %0d holds it",
+                 frame_id[l].id,
+                 id_owner[int'(frame_id[l].id)]
+                 ));
+          end
+          id_owner[int'(frame_id[l].id)] = s;
+          frames[s].id = int'(frame_id[l].id);
+        end
+
+        if (b.valid) begin
+          if (b.sof) begin
+            if (plan_q[l].size() == 0) begin
+              fail($sformatf("lane %0d sof without a planned frame", l));
+            end else begin
+              cur_serial[l] = plan_q[l].pop_front();
+            end
+            lane_bytes[l] = 0;
+            if (l == HOST_PORT) begin
+              frames[cur_serial[l]].data.delete();
+            end
+          end
+          if (l == HOST_PORT) begin
+            frames[cur_serial[l]].data.push_back(b.data[7:0]);
+            if (b.hi_valid) begin
+              frames[cur_serial[l]].data.push_back(b.data[15:8]);
+            end
+          end
+          lane_bytes[l] += b.hi_valid ? 2 : 1;
+          if (b.eof) begin
+            frames[cur_serial[l]].ended = 1'b1;
+            frames[cur_serial[l]].err   = b.err;
+          end
+          if (!frames[cur_serial[l]].decided &&
+              ((b.eof) || (!frames[cur_serial[l]].late && lane_bytes[l] >= 64))) begin
+            frames[cur_serial[l]].decided = 1'b1;
+            dec_q.push_back(cur_serial[l]);
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Decision stream
+  // ===========================================================================
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      dec <= '0;
+    end else if (!dec.valid && dec_q.size() != 0) begin
+      frame_t f;
+      dec_t   d;
+      f         = frames[dec_q[0]];
+      d         = '0;
+      d.valid   = 1'b1;
+      d.id      = CELL_W'(f.id);
+      d.in_port = PORT_W'(f.lane);
+      d.dest    = NUM_BPORTS'(f.dest);
+      d.tc      = TC_W'(f.tc);
+      d.drop    = f.drop ? DROP_RX_ERR : DROP_NONE;
+      d.tag     = 8'(f.serial);
+      dec <= d;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && dec.valid && dec_ready) begin
+      int s;
+      s = dec_q.pop_front();
+      frames[s].accepted    = 1'b1;
+      frames[s].accepted_at = cycle;
+      if (!frames[s].drop) begin
+        for (int p = 0; p < NUM_BPORTS; p++) begin
+          if (frames[s].dest[p]) begin
+            expect_q[qof(p, frames[s].tc)].push_back(s);
+            frames[s].copies_left++;
+          end
+        end
+      end
+      dec.valid <= 1'b0;
+    end
+  end
+
+  // ===========================================================================
+  // Refused copies, as reported by the drop counter pulses of the decision
+  // ===========================================================================
+
+  int refused[NUM_BPORTS];
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_adm.s3_v_r) begin
+      int s;
+      if (!id_owner.exists(int'(u_dut.u_adm.s3_r.id))) begin
+        fail("decision committed for an unknown frame id");
+      end else begin
+        s = id_owner[int'(u_dut.u_adm.s3_r.id)];
+        for (int p = 0; p < NUM_BPORTS; p++) begin
+          if (u_dut.u_adm.drop_r[p]) begin
+            int q;
+            q = qof(p, frames[s].tc);
+            refused[p]++;
+            if (frames[s].tc == 7 && rsv_queue >= 0) begin
+              fail($sformatf("scheduled frame %0d refused on port %0d", s, p));
+            end
+            frames[s].copies_left--;
+            foreach (expect_q[q][i]) begin
+              if (expect_q[q][i] == s) begin
+                expect_q[q].delete(i);
+                break;
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Longest bank wait
+  // ===========================================================================
+
+  int max_wait;
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_wait
+    always @(posedge clk) begin
+      for (int r = 0; r < 2 * NUM_BPORTS; r++) begin
+        if (int'(u_dut.g_bank[b].u_bank.wait_r[r]) > max_wait) begin
+          max_wait = int'(u_dut.g_bank[b].u_bank.wait_r[r]);
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Drop counters
+  // ===========================================================================
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < NUM_BPORTS; p++) begin
+        if (evt[p].drop_no_cell) begin
+          drops_seen[p]++;
+        end
+      end
+      for (int p = 0; p < NUM_BPORTS; p++) begin
+        if (u_dut.nocell[p]) begin
+          nocell_seen++;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // MAC ingress drivers
+  // ===========================================================================
+
+  rx_beat_t  drv_beat [NUM_PORTS];
+  rx_stamp_t drv_stamp[NUM_PORTS];
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      rx_beat[p]  = drv_beat[p];
+      rx_stamp[p] = drv_stamp[p];
+    end
+  end
+
+  task automatic send_beats(int p, int s);
+    int len;
+    len = frames[s].data.size();
+    for (int i = 0; i < len; i += 2) begin
+      rx_beat_t b;
+      b            = '0;
+      b.valid      = 1'b1;
+      b.sof        = (i == 0);
+      b.eof        = (i + 2 >= len);
+      b.hi_valid   = (i + 1 < len);
+      b.data       = {(i + 1 < len) ? frames[s].data[i+1] : 8'h00, frames[s].data[i]};
+      b.err        = b.eof ? frames[s].err : FERR_NONE;
+      drv_beat[p]  = b;
+      drv_stamp[p] = '0;
+      if (i == 0) begin
+        drv_stamp[p].valid  = 1'b1;
+        drv_stamp[p].rc.ns  = NS_W'(cycle);
+        drv_stamp[p].rr_acc = RR_ACC_W'(s);
+      end
+      @(negedge clk);
+    end
+    drv_beat[p]  = '0;
+    drv_stamp[p] = '0;
+  endtask
+
+  // ===========================================================================
+  // Host ingress driver
+  // ===========================================================================
+
+  task automatic send_host(int s);
+    int len;
+    htx_user_t u;
+    len = frames[s].data.size();
+    u = '0;
+    u.lookup = 1'b1;
+    for (int i = 0; i < len; i += 4) begin
+      htx_tvalid <= 1'b1;
+      htx_tdata <= {
+        (i + 3 < len) ? frames[s].data[i+3] : 8'h00,
+        (i + 2 < len) ? frames[s].data[i+2] : 8'h00,
+        (i + 1 < len) ? frames[s].data[i+1] : 8'h00,
+        frames[s].data[i]
+      };
+      htx_tkeep <= (i + 4 <= len) ? 4'hF : 4'((1 << (len - i)) - 1);
+      htx_tlast <= (i + 4 >= len);
+      htx_tuser <= u;
+      // The host may pause in mid-frame
+      if (int'($urandom_range(0, 99)) < 3) begin
+        htx_tvalid <= 1'b0;
+        repeat (int'($urandom_range(1, 60))) @(negedge clk);
+        htx_tvalid <= 1'b1;
+      end
+      do begin
+        @(posedge clk);
+      end while (!htx_tready);
+      @(negedge clk);
+    end
+    htx_tvalid <= 1'b0;
+    htx_tlast  <= 1'b0;
+  endtask
+
+  // ===========================================================================
+  // Traffic
+  // ===========================================================================
+
+  function automatic int pick_dest(int lane, int mode_mcast);
+    int d;
+    if (lock_step != 0 && mode_mcast != 0) begin
+      return ((1 << NUM_BPORTS) - 1) & ~(1 << lane);
+    end
+    if (lock_step != 0) begin
+      if (lane == HOST_PORT) begin
+        return 1;
+      end else if (lane == NUM_PORTS - 1) begin
+        return 1 << HOST_PORT;
+      end else begin
+        return 1 << (lane + 1);
+      end
+    end
+    if (be_queue_port >= 0) begin
+      return (lane == be_queue_port) ? (1 << (be_queue_port + 1)) : (1 << be_queue_port);
+    end
+    if (mode_mcast != 0) begin
+      do begin
+        d = int'($urandom) & ((1 << NUM_BPORTS) - 1);
+        d = d & ~(1 << lane);
+      end while (d == 0);
+      return d;
+    end
+    do begin
+      d = int'($urandom_range(0, NUM_BPORTS - 1));
+    end while (d == lane);
+    return 1 << d;
+  endfunction
+
+  // Scheduled frames into the reserved class of the congested port, sent once
+  // best-effort traffic has filled the shared pool
+  task automatic reserve_traffic();
+    while (cycle < 20000) begin
+      @(negedge clk);
+    end
+    for (int n = 0; n < 10; n++) begin
+      int s;
+      s = new_frame(0, 1000, 1 << 1, 7, 1'b0, FERR_NONE, 1'b0);
+      plan_q[0].push_back(s);
+      sent_frames++;
+      send_beats(0, s);
+      repeat (10) @(negedge clk);
+    end
+  endtask
+
+  // Full-size frames from one port into a queue with a limit and then into a
+  // queue that only has the shared pool left
+  task automatic limit_traffic();
+    for (int n = 0; n < 16; n++) begin
+      int s;
+      s = new_frame(0, 1536, (n < 8) ? (1 << 2) : (1 << 3), 0, 1'b0, FERR_NONE, 1'b0);
+      plan_q[0].push_back(s);
+      sent_frames++;
+      send_beats(0, s);
+      repeat (10) @(negedge clk);
+    end
+  endtask
+
+  task automatic lane_traffic(int lane, int count);
+    if (test_name == "reserve" && lane == 0) begin
+      reserve_traffic();
+      return;
+    end
+    if (limit_test != 0) begin
+      if (lane == 0) begin
+        limit_traffic();
+      end
+      return;
+    end
+    for (int n = 0; n < count; n++) begin
+      int    len;
+      int    s;
+      int    tc;
+      ferr_e err;
+      bit    late;
+      bit    drop;
+      if (lock_step != 0) begin
+        len = ((n % 2) == 0) ? 64 : 65;
+      end else begin
+        len = int'($urandom_range(min_len, max_len));
+      end
+      if (lane == HOST_PORT) begin
+        len = len - 4;
+      end
+      tc   = (be_queue_port >= 0) ? 0 : int'($urandom_range(0, NUM_TC - 1));
+      err  = FERR_NONE;
+      late = 1'b0;
+      drop = 1'b0;
+      // A decision comes at the end only for frames that end before their
+      // decision point, and an error known by then drops the frame.
+      if (lane != HOST_PORT && int'($urandom_range(0, 99)) < err_pct) begin
+        err = FERR_FCS;
+        if (len < 128 && int'($urandom_range(0, 1)) == 0) begin
+          late = 1'b1;
+          drop = 1'b1;
+        end
+      end else if (len < 128 && int'($urandom_range(0, 99)) < late_dec_pct) begin
+        late = 1'b1;
+      end
+      s = new_frame(lane, len, pick_dest(lane, int'($urandom_range(0, 99)) < mcast_pct), tc, drop,
+                    err, late);
+      plan_q[lane].push_back(s);
+      sent_frames++;
+      if (lane == HOST_PORT) begin
+        send_host(s);
+      end else begin
+        send_beats(lane, s);
+      end
+      if (lock_step != 0) begin
+        repeat (10) @(negedge clk);
+      end else begin
+        repeat (10 + int'($urandom_range(0, 20))) @(negedge clk);
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Egress model: selection and word check per MAC port
+  // ===========================================================================
+
+  function automatic void check_frame(int port, int tc, byte unsigned got[$], ferr_e err, bit skip);
+    int q;
+    int s;
+    q = qof(port, tc);
+    if (skip) begin
+      if (expect_q[q].size() == 0) begin
+        fail($sformatf("port %0d tc %0d: skip with no frame expected", port, tc));
+        return;
+      end
+      s = expect_q[q].pop_front();
+      if (frames[s].err == FERR_NONE) begin
+        fail($sformatf("port %0d: frame %0d skipped without an error", port, s));
+      end
+      skipped++;
+      frames[s].copies_left--;
+      return;
+    end
+    s = serial_of(got);
+    if (!frames.exists(s)) begin
+      fail($sformatf("port %0d: unknown frame serial %0d", port, s));
+      return;
+    end
+    while (expect_q[q].size() != 0 && expect_q[q][0] != s) begin
+      int x;
+      x = expect_q[q].pop_front();
+      frames[x].copies_left--;
+      if (port == HOST_PORT && frames[x].err != FERR_NONE) begin
+        skipped++;
+      end else begin
+        missing[port]++;
+        fail($sformatf("port %0d: frame %0d passed over by frame %0d", port, x, s));
+      end
+    end
+    if (expect_q[q].size() == 0) begin
+      fail($sformatf("port %0d tc %0d: frame %0d not expected here", port, tc, s));
+      return;
+    end
+    void'(expect_q[q].pop_front());
+    frames[s].copies_left--;
+    delivered++;
+    delivered_port[port]++;
+    if (err == FERR_NONE) begin
+      if (frames[s].err != FERR_NONE) begin
+        fail($sformatf("port %0d: frame %0d lost its error", port, s));
+      end
+      if (got.size() != frames[s].data.size()) begin
+        fail($sformatf(
+             "port %0d: frame %0d length %0d, expected %0d",
+             port,
+             s,
+             got.size(),
+             frames[s].data.size()
+             ));
+      end
+    end else if (frames[s].err == FERR_NONE) begin
+      fail($sformatf("port %0d: frame %0d ended with error %0d", port, s, err));
+    end
+    for (int i = 0; i < got.size() && i < frames[s].data.size(); i++) begin
+      if (got[i] != frames[s].data[i]) begin
+        fail($sformatf(
+             "port %0d: frame %0d byte %0d is %02x, expected %02x",
+             port,
+             s,
+             i,
+             got[i],
+             frames[s].data[i]
+             ));
+        break;
+      end
+    end
+  endfunction
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_eg
+    bit           busy;
+    int           tc;
+    int           gap;
+    longint       granted_at;
+    bit           first_seen;
+    int           gap_len;
+    int           credit;
+    int           pace;
+    byte unsigned got        [$];
+    desc_t        desc;
+
+    always @(negedge clk) begin
+      grant[p] <= '0;
+      if (line_rate != 0) begin
+        eg_ready[p] <= (credit > 0);
+      end else begin
+        eg_ready[p] <= (int'($urandom_range(0, 99)) < ready_pct);
+      end
+      if (!rst_n) begin
+        busy = 1'b0;
+        gap  = 0;
+        got.delete();
+      end
+      if (rst_n && !busy && gap == 0 && (cycle >= block_until || !block_mask[p])) begin
+        for (int t = 0; t < NUM_TC; t++) begin
+          if (qhead[p][t].valid && !busy) begin
+            busy = 1'b1;
+          end
+        end
+        if (busy) begin
+          for (int t = NUM_TC - 1; t >= 0; t--) begin
+            if (qhead[p][t].valid) begin
+              tc = t;
+              break;
+            end
+          end
+          grant[p] <= '{valid: 1'b1, local_src: 1'b0, tc: TC_W'(tc)};
+          granted_at = cycle;
+          first_seen = 1'b0;
+          got.delete();
+        end
+      end else if (gap > 0) begin
+        gap--;
+      end
+    end
+
+    always @(posedge clk) begin
+      if (rst_n && busy && eg_word[p].valid && !first_seen) begin
+        first_seen = 1'b1;
+        if (int'(cycle - granted_at) > max_first) begin
+          max_first = int'(cycle - granted_at);
+        end
+      end
+      // Line-rate egress with a look-ahead of three words: a new word is due
+      // every 8 cycles. A frame from the host is complete before it is
+      // granted, so its look-ahead must never run dry.
+      if (line_rate != 0) begin
+        if (!busy || got.size() == 0) begin
+          credit  = 3;
+          pace    = 0;
+          gap_len = 0;
+        end else begin
+          pace++;
+          if (pace == 8) begin
+            pace = 0;
+            if (credit < 3) begin
+              credit++;
+            end else if (!eg_word[p].valid) begin
+              gap_len++;
+              if (gap_len == 1 && int'(desc.in_port) == HOST_PORT) begin
+                fail($sformatf("port %0d: host frame underrun at line rate", p));
+              end
+            end
+          end
+        end
+        if (eg_word[p].valid && eg_ready[p] && credit > 0) begin
+          credit--;
+        end
+      end
+      if (rst_n && eg_word[p].valid && eg_ready[p]) begin
+        eg_word_t w;
+        w = eg_word[p];
+        if (!busy) begin
+          fail($sformatf("port %0d: word without a grant", p));
+        end
+        if (w.sof != (got.size() == 0)) begin
+          fail($sformatf("port %0d: sof out of place", p));
+        end
+        if (w.sof) begin
+          desc = eg_desc[p];
+        end
+        if (!w.skip) begin
+          for (int i = 0; i < (w.eof ? int'(w.nbytes) : WORD_BYTES); i++) begin
+            got.push_back(w.data[8*i+:8]);
+          end
+        end
+        if (w.eof && !w.skip) begin
+          int ser;
+          ser = serial_of(got);
+          if (frames.exists(
+                  ser
+              ) && (int'(desc.tag) != (ser & 8'hFF) || int'(desc.in_port) != frames[ser].lane ||
+                    (frames[ser].lane != HOST_PORT && int'(desc.rr_acc) != ser))) begin
+            fail($sformatf("port %0d: descriptor of frame %0d does not match", p, ser));
+          end
+        end
+        if (w.eof) begin
+          check_frame(p, tc, got, w.err, w.skip);
+          busy = 1'b0;
+          gap  = int'($urandom_range(0, 4));
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Host egress
+  // ===========================================================================
+
+  byte unsigned hrx_got[$];
+
+  always @(negedge clk) begin
+    hrx_tready <= (int'($urandom_range(0, 99)) < ready_pct);
+  end
+
+  // Frames are checked where the host reader hands them to the stream
+  // adapter, and the stream must then carry the good ones in the same order.
+  byte unsigned hrd_got   [$];
+  int           hrx_expect[$];
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.word[HOST_PORT].valid && u_dut.word_ready[HOST_PORT]) begin
+      eg_word_t w;
+      w = u_dut.word[HOST_PORT];
+      if (w.sof != (hrd_got.size() == 0)) begin
+        fail("host reader: sof out of place");
+      end
+      if (!w.skip) begin
+        for (int i = 0; i < (w.eof ? int'(w.nbytes) : WORD_BYTES); i++) begin
+          hrd_got.push_back(w.data[8*i+:8]);
+        end
+      end
+      if (w.eof) begin
+        if (!w.skip) begin
+          if (w.err != FERR_NONE) begin
+            fail("host reader: errored frame sent to the host");
+          end
+          hrx_expect.push_back(serial_of(hrd_got));
+        end
+        check_frame(HOST_PORT, 0, hrd_got, w.err, w.skip);
+        hrd_got.delete();
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && hrx_tvalid && hrx_tready) begin
+      for (int i = 0; i < 4; i++) begin
+        if (hrx_tkeep[i]) begin
+          hrx_got.push_back(hrx_tdata[8*i+:8]);
+        end
+      end
+      if (hrx_tlast) begin
+        int s;
+        s = serial_of(hrx_got);
+        if (hrx_expect.size() == 0 || hrx_expect[0] != s) begin
+          fail($sformatf("host stream: frame %0d out of order", s));
+        end else begin
+          void'(hrx_expect.pop_front());
+          if (hrx_got != frames[s].data) begin
+            fail($sformatf("host stream: frame %0d bytes differ", s));
+          end
+        end
+        hrx_got.delete();
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Frame retirement: a frame leaves the id table once every copy is out
+  // ===========================================================================
+
+  always @(posedge clk) begin
+    foreach (id_owner[i]) begin
+      int s;
+      s = id_owner[i];
+      if (frames[s].ended && frames[s].accepted && frames[s].copies_left == 0 &&
+          cycle > frames[s].accepted_at + 4 &&
+          !(u_dut.prog_end[frames[s].lane].active &&
+            int'(u_dut.prog_end[frames[s].lane].id) == frames[s].id)) begin
+        id_owner.delete(i);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+
+  function automatic int pending();
+    int n;
+    n = dec_q.size();
+    for (int q = 0; q <= NUM_QUEUES; q++) begin
+      n += expect_q[q].size();
+    end
+    return n + hrx_expect.size();
+  endfunction
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "unicast";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    process::self().srandom(seed);
+    num_frames    = 40;
+    reset_at      = 0;
+    line_rate     = 0;
+    watchdog      = 200000;
+    min_len       = 64;
+    max_len       = 1518;
+    lock_step     = 0;
+    mcast_pct     = 0;
+    err_pct       = 0;
+    late_dec_pct  = 50;
+    ready_pct     = 80;
+    host_in       = 1;
+    block_until   = 0;
+    block_mask    = 0;
+    expect_drops  = 0;
+    rsv_queue     = -1;
+    rsv_cells     = 0;
+    be_queue_port = -1;
+    case (test_name)
+      "unicast": begin
+        line_rate = 1;
+      end
+      "multicast": begin
+        mcast_pct    = 70;
+        expect_drops = 2;
+      end
+      "lockstep": begin
+        lock_step  = 1;
+        line_rate  = 1;
+        num_frames = 60;
+        ready_pct  = 100;
+      end
+      "broadcast": begin
+        lock_step    = 1;
+        line_rate    = 1;
+        num_frames   = 40;
+        mcast_pct    = 100;
+        ready_pct    = 100;
+        expect_drops = 2;
+      end
+      "limit": begin
+        limit_test   = 1;
+        host_in      = 0;
+        block_until  = 30000;
+        block_mask   = 8'h0C;
+        expect_drops = 1;
+      end
+      "reset": begin
+        reset_at  = 3000;
+        mcast_pct = 30;
+      end
+      "errors": begin
+        err_pct   = 30;
+        mcast_pct = 30;
+      end
+      "full": begin
+        num_frames   = 60;
+        min_len      = 600;
+        max_len      = 1518;
+        block_until  = 40000;
+        block_mask   = 8'hFF;
+        mcast_pct    = 20;
+        expect_drops = 1;
+      end
+      "reserve": begin
+        num_frames    = 60;
+        min_len       = 1000;
+        max_len       = 1518;
+        block_until   = 60000;
+        block_mask    = 8'h02;
+        be_queue_port = 1;
+        rsv_queue     = 1 * NUM_TC + 7;
+        rsv_cells     = 200;
+        expect_drops  = 1;
+      end
+      default: begin
+        $fatal(1, "tb_qm: unknown test %s", test_name);
+      end
+    endcase
+
+    rst_n   = 1'b0;
+    cycle   = 0;
+    timebus = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      drv_beat[p]  = '0;
+      drv_stamp[p] = '0;
+    end
+    htx_tvalid = 1'b0;
+    htx_tdata  = '0;
+    htx_tkeep  = '0;
+    htx_tlast  = 1'b0;
+    htx_tuser  = '0;
+    hrx_tready = 1'b0;
+    grant      = '0;
+    eg_ready   = '0;
+    dec        = '0;
+    for (int q = 0; q <= NUM_QUEUES; q++) begin
+      qcfg[q].reserve = '0;
+      qcfg[q].limit   = 12'd2048;
+    end
+    if (limit_test != 0) begin
+      qcfg[qof(2, 0)].limit   = 12'd100;
+      qcfg[qof(7, 7)].reserve = 12'd1900;
+    end
+    if (rsv_queue >= 0) begin
+      qcfg[rsv_queue].reserve = 12'(rsv_cells);
+      qcfg[qof(1, 0)].limit   = 12'd4095;
+    end
+    for (int p = 0; p < NUM_BPORTS; p++) begin
+      port_cfg[p]         = '0;
+      port_cfg[p].max_len = LEN_W'(1536);
+      port_cfg[p].rx_en   = 1'b1;
+      port_cfg[p].tx_en   = 1'b1;
+    end
+
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    begin
+      int waited;
+      waited = 0;
+      while (!ready) begin
+        @(negedge clk);
+        waited++;
+      end
+      if (waited > 600) begin
+        fail($sformatf("ready after %0d cycles", waited));
+      end
+      $display("tb_qm: ready after %0d cycles", waited);
+    end
+
+    for (int l = 0; l < NUM_PORTS; l++) begin
+      automatic int lane = l;
+      fork
+        lane_traffic(lane, num_frames);
+      join_none
+    end
+    if (host_in != 0) begin
+      fork
+        lane_traffic(HOST_PORT, num_frames / 2);
+      join_none
+    end
+    if (reset_at != 0) begin
+      // Core reset in mid-traffic: everything in flight is lost, and the
+      // checks restart with the traffic after INIT_DONE.
+      while (cycle < reset_at) begin
+        @(negedge clk);
+      end
+      disable fork;
+      rst_n = 1'b0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        drv_beat[p]  = '0;
+        drv_stamp[p] = '0;
+      end
+      htx_tvalid = 1'b0;
+      htx_tlast  = 1'b0;
+      repeat (5) @(negedge clk);
+      frames.delete();
+      id_owner.delete();
+      dec_q.delete();
+      hrd_got.delete();
+      hrx_got.delete();
+      hrx_expect.delete();
+      for (int q = 0; q <= NUM_QUEUES; q++) begin
+        expect_q[q].delete();
+      end
+      for (int l = 0; l < NUM_BPORTS; l++) begin
+        plan_q[l].delete();
+        drops_seen[l]     = 0;
+        refused[l]        = 0;
+        delivered_port[l] = 0;
+      end
+      delivered   = 0;
+      skipped     = 0;
+      sent_frames = 0;
+      rst_n       = 1'b1;
+      begin
+        int waited;
+        waited = 0;
+        @(negedge clk);
+        while (!ready) begin
+          @(negedge clk);
+          waited++;
+        end
+        if (waited > 600) begin
+          fail($sformatf("ready after %0d cycles following the second reset", waited));
+        end
+      end
+      for (int l = 0; l < NUM_PORTS; l++) begin
+        automatic int lane = l;
+        fork
+          lane_traffic(lane, num_frames / 2);
+        join_none
+      end
+      fork
+        lane_traffic(HOST_PORT, num_frames / 4);
+      join_none
+    end
+    wait fork;
+
+
+    while (pending() != 0 && cycle < watchdog) begin
+      @(negedge clk);
+    end
+    repeat (200) @(negedge clk);
+
+    // ===========================================================================
+    // Final checks
+    // ===========================================================================
+
+    if (cycle >= watchdog) begin
+      fail($sformatf("watchdog at cycle %0d with %0d copies pending", cycle, pending()));
+    end
+    for (int p = 0; p < NUM_BPORTS; p++) begin
+      if (drops_seen[p] != refused[p] && nocell_seen == 0) begin
+        fail($sformatf(
+             "port %0d: %0d drop pulses for %0d refused copies", p, drops_seen[p], refused[p]));
+      end
+      if (expect_drops == 0 && drops_seen[p] != 0) begin
+        fail($sformatf("port %0d: %0d unexpected drops", p, drops_seen[p]));
+      end
+    end
+    // Limit 100 takes four frames of 24 cells, and the 34 pool cells left
+    // after them take one more.
+    if (limit_test != 0 && (delivered_port[2] != 4 || delivered_port[3] != 1)) begin
+      fail($sformatf(
+           "admitted %0d and %0d frames, expected 4 and 1", delivered_port[2], delivered_port[3]));
+    end
+    if (nocell_seen != 0) begin
+      fail($sformatf("%0d frames ran out of cells", nocell_seen));
+    end
+    if (expect_drops == 1 && (refused.sum() == 0)) begin
+      fail("no copy was refused in a congestion test");
+    end
+    foreach (frames[s]) begin
+      if (frames[s].copies_left != 0) begin
+        fail($sformatf(
+             "frame %0d (lane %0d, dest %0h, tc %0d, id %0d) still has %0d copies to send",
+             s,
+             frames[s].lane,
+             frames[s].dest,
+             frames[s].tc,
+             frames[s].id,
+             frames[s].copies_left
+             ));
+      end
+      if (test_name == "reserve" && frames[s].tc == 7 && frames[s].copies_left != 0) begin
+        fail($sformatf("scheduled frame %0d lost", s));
+      end
+    end
+    if (int'(u_dut.u_free.o_free_count) != NUM_CELLS - 2 * NUM_BPORTS) begin
+      fail($sformatf(
+           "%0d free cells after drain, expected %0d",
+           u_dut.u_free.o_free_count,
+           NUM_CELLS - 2 * NUM_BPORTS
+           ));
+    end
+    for (int q = 0; q <= NUM_QUEUES; q++) begin
+      if (u_dut.u_adm.charge_r[q] != '0) begin
+        fail($sformatf("queue %0d still charged %0d cells", q, u_dut.u_adm.charge_r[q]));
+      end
+      if (u_dut.u_adm.cnt_r[q] != '0) begin
+        fail($sformatf("queue %0d still holds %0d frames", q, u_dut.u_adm.cnt_r[q]));
+      end
+    end
+    if (u_dut.u_adm.pend_r != 0) begin
+      fail($sformatf("pending chain count %0d after drain", u_dut.u_adm.pend_r));
+    end
+
+    $display(
+        "tb_qm: test %s seed %0d: %0d frames sent, %0d delivered, %0d skipped, %0d refused, first word after %0d cycles at most, bank wait %0d cycles at most, %0d cycles",
+        test_name, seed, sent_frames, delivered, skipped, refused.sum(), max_first, max_wait,
+        cycle);
+    if (errors != 0) begin
+      $fatal(1, "tb_qm: FAIL with %0d errors", errors);
+    end
+    $display("tb_qm: PASS");
+    $finish;
+  end
+
+  // Cycle watchdog
+  always @(posedge clk) begin
+    if (cycle > longint'(watchdog) + 1000) begin
+      $fatal(1, "tb_qm: FAIL, watchdog");
+    end
+  end
+
+endmodule
