@@ -13,8 +13,8 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan, and a second set of cases was later found by reading
 the plan against the requirements. The following table gives each finding that
 held for the plan, its severity, the change made and the test or run that covers
-it. A test marked pending is not written yet and stands in the known issues of
-the README.
+it. A test marked pending is not written yet. It is listed in the test plan and
+stands in the known issues of the README.
 
 .. list-table::
    :header-rows: 1
@@ -38,20 +38,20 @@ the README.
      - High
      - Delay_Req leaves an entry only on the master-facing port. Delay_Resp is
        looked up once at ingress and the result travels in the descriptor.
-     - Pending (two-step table)
+     - ``ts_flood_dresp``, pending (two-step table)
    * - R3
      - One-step mode dropped every Follow_Up, two-step mode counted a Delay_Req
        twice, and a mode switch lost a recorded correction.
      - High
      - Mode table per event, lookups in both modes, drop on miss only in
        two-step mode, mode sampled per frame at the decision.
-     - ``tc_modes`` (in-line part); table part pending
+     - ``tc_modes`` for the in-line rules, ``ts_mode_switch`` pending
    * - R4
      - An IPv4 Delay_Resp or Follow_Up could start leaving before its two-step
        key had arrived.
      - High
      - Decision point at PTP byte 32 for Follow_Up and 54 for Delay_Resp.
-     - Pending (two-step table)
+     - ``ts_cut_key``, pending (two-step table)
    * - R5
      - An IPv6 Sync with a VLAN tag needed a second cell before its queues were
        known and was dropped under best-effort congestion.
@@ -63,7 +63,7 @@ the README.
        10 us ahead and a 1,522-byte frame never started.
      - High
      - Close time seen through a horizon of at least one longest frame.
-     - Pending (gate lists)
+     - ``gcl_short_entries``, pending (gate lists)
    * - R7
      - With 65-byte frames on nine lanes the link, descriptor and statistics RAMs
        needed more than one access per cycle.
@@ -116,7 +116,7 @@ the README.
      - High
      - The time bus signals each software set. Gate engines recompute their
        cycle start from the base time and start no frame until done.
-     - Pending (gate lists)
+     - ``gcl_tod_set``, pending (gate lists)
    * - P5
      - A servo frequency update while a Sync was resident applied the new rate
        ratio to the whole residence, 20 ns short.
@@ -130,4 +130,4 @@ the README.
      - High
      - The swap waits for the first new-list cycle start at least one horizon
        after the change is seen.
-     - Pending (gate lists)
+     - ``gcl_late_change``, pending (gate lists)
