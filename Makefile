@@ -62,5 +62,9 @@ test: unit-test sim-test
 
 test-verilator: dv-test
 
+# Long runs kept out of the per-change checks
+.PHONY: release-test
+release-test: $(addprefix sim-run-,$(DV_PTP_RELEASE))
+
 clean:
 	rm -rf build

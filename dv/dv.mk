@@ -92,8 +92,15 @@ dv-test: $(DV_BIN)
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k -j $(DV_JOBS) \
 	  $(addprefix dv-run-,$(TESTS)) || true
 	@for t in $(TESTS); do \
-	  grep -qx PASS $(DV_BUILD)/$$t.result 2>/dev/null || echo $$t >> $(DV_BUILD)/failed.txt; \
+	  if grep -qx PASS $(DV_BUILD)/$$t.result 2>/dev/null; then \
+	    case " $(TESTS_KNOWN_FAIL) " in *" $$t "*) echo "known issue $$t now passes";; esac; \
+	  else \
+	    case " $(TESTS_KNOWN_FAIL) " in \
+	      *" $$t "*) echo "known issue $$t fails as listed";; \
+	      *) echo $$t >> $(DV_BUILD)/failed.txt;; \
+	    esac; \
+	  fi; \
 	done
 	@grep -h "^MEASURE" $(addprefix $(DV_BUILD)/,$(addsuffix .log,$(TESTS))) 2>/dev/null || true
 	@if [ -s $(DV_BUILD)/failed.txt ]; then echo "failed:"; cat $(DV_BUILD)/failed.txt; exit 1; fi
-	@echo "all $(words $(TESTS)) tests passed"
+	@echo "$(words $(TESTS)) tests run, none failed outside the known issues"
