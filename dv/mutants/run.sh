@@ -45,22 +45,21 @@ run_test() {
   fi
 }
 
-# Equivalence proof of a waived row, on the module that holds the line
+# Equivalence proof of a waived row, on the whole unit. Unused bits are
+# purged first, because eqy would otherwise compare a dead net by its name.
 prove() {
-  local dest=$1 unit=$2 file=$3 line=$4 top side tree
-  top=$(awk -v n="$line" 'NR <= n && /^module / { name = $2 } END { print name }' "$ROOT/$file")
-  top=${top%%[(#]*}
+  local dest=$1 unit=$2 top=zt_$2 side tree
   {
     for side in gold gate; do
       tree=$([ "$side" = gold ] && echo "$ROOT" || echo "$dest")
       echo "[$side]"
       echo "read_slang --top $top $tree/rtl/zt_pkg.sv $tree/rtl/common/*.sv" \
         $(sed "s|^|$tree/|" "$tree/rtl/sram/sram.f" "$tree/rtl/$unit/$unit.f")
-      printf 'prep -top %s\nmemory_map\n\n' "$top"
+      printf 'prep -top %s\nmemory_map\nflatten\nsplitnets\nopt_clean -purge\n\n' "$top"
     done
     printf '[strategy simple]\nuse sat\ndepth 10\n\n[strategy deep]\nuse sby\ndepth 10\nengine smtbmc bitwuzla\n'
   } > "$dest/proof.eqy"
-  [ -n "$top" ] && ( cd "$dest" && timeout -k 30 "$LIMIT" eqy -f proof.eqy ) > "$dest/proof.log" 2>&1
+  ( cd "$dest" && timeout -k 30 "$LIMIT" eqy -f proof.eqy ) > "$dest/proof.log" 2>&1
 }
 
 # Unmutated run of one test command
@@ -89,9 +88,15 @@ if [ "${1:-}" = "--row" ]; then
     exit 0
   fi
   run_test "$dest" "$test" > "$dest/result"
+  # A row marked equivalent must be proved again, any other waiver stands on its reason
   if [ -n "$waiver" ] && [ "$(cut -f1 "$dest/result")" = passed ]; then
-    prove "$dest" "$unit" "$file" "$line" && echo proved > "$dest/result" \
-      || printf 'passed\tno equivalence proof, see %s\n' "$dest/proof.log" > "$dest/result"
+    case $waiver in
+      Equivalent:*)
+        prove "$dest" "$unit" && echo proved > "$dest/result" \
+          || printf 'passed\tno equivalence proof, see %s\n' "$dest/proof.log" > "$dest/result" ;;
+      *)
+        printf 'waived\t%s\n' "$waiver" > "$dest/result" ;;
+    esac
   fi
   exit 0
 fi
