@@ -99,7 +99,7 @@ endef
 # One unit, synthesized and laid out alone
 # -----------------------------------------------------------------------------
 
-LAYPNR_EXE       ?= $(shell command -v laypnr)
+LAYPNR_EXE       ?= $(shell command -v $(or $(LAYPNR),laypnr))
 FLOW_HOME        ?= /opt/orfs/flow
 UNIT             ?= zt_tod
 UNIT_BUILD       := $(SYNTH_BUILD)/$(UNIT)
@@ -108,6 +108,19 @@ UNIT_SDC         ?= syn/zt_unit.sdc
 UNIT_FLOW        := make -C $(UNIT_BUILD) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
                     DESIGN_NAME=$(UNIT) SYNTH_NETLIST_FILES=$(abspath $(UNIT_NETLIST)) SDC_FILE=$(abspath $(UNIT_SDC)) SRAM_MACROS= \
                     OPENROAD_EXE=$(LAYPNR_EXE) NUM_CORES=$(SYNTH_THREADS)
+
+# Final timing of a layout: worst setup slack, TNS, periods and the counts of
+# setup and hold violations, any of which fails the target
+define LAYOUT_TIMING
+grep -A12 -E "^finish (report_(worst_slack|tns|clock_min_period)|(setup|hold)_violation_count)" \
+  $(1)/reports/ihp-sg13g2/$(2)/base/6_finish.rpt | \
+  grep -E "^(tns max|worst slack max|\S+ period_min|(setup|hold) violation count)" > $(1)/timing.txt || true; \
+cat $(1)/timing.txt; \
+test $$(grep -c "violation count" $(1)/timing.txt) -eq 2 -a $$(grep -c period_min $(1)/timing.txt) -ge 1 || \
+  { echo "FAIL $(3): no final timing"; exit 1; }; \
+! grep -E "violation count [1-9]" $(1)/timing.txt > /dev/null || { echo "FAIL $(3): timing violations"; exit 1; }; \
+echo "PASS $(3): $(1)/results"
+endef
 
 .PHONY: synth-unit layout-unit
 synth-unit:
@@ -128,12 +141,7 @@ layout-unit: synth-unit
 	@test -x "$(LAYPNR_EXE)" || { echo "FAIL layout-unit: laypnr not found"; exit 1; }
 	@$(UNIT_FLOW) finish > $(UNIT_BUILD)/flow.log 2>&1 || \
 	  { tail -30 $(UNIT_BUILD)/flow.log; echo "FAIL layout-unit $(UNIT)"; exit 1; }
-	@grep -A2 -E "^finish report_(worst_slack|tns|clock_min_period)" \
-	  $(UNIT_BUILD)/reports/ihp-sg13g2/$(UNIT)/base/6_finish.rpt | grep -E "^(tns max|worst slack max|\S+ period_min)" \
-	  > $(UNIT_BUILD)/timing.txt || true
-	@test $$(wc -l < $(UNIT_BUILD)/timing.txt) -eq 3 || { echo "FAIL layout-unit: no final timing"; exit 1; }
-	@cat $(UNIT_BUILD)/timing.txt
-	@echo "PASS layout-unit: $(UNIT_BUILD)/results"
+	@$(call LAYOUT_TIMING,$(UNIT_BUILD),$(UNIT),layout-unit)
 
 # -----------------------------------------------------------------------------
 # Whole design laid out from the netlist of synth
@@ -154,9 +162,4 @@ layout-top:
 	@mkdir -p $(LAYOUT_BUILD)
 	@$(TOP_FLOW) finish > $(LAYOUT_BUILD)/flow.log 2>&1 || \
 	  { tail -30 $(LAYOUT_BUILD)/flow.log; echo "FAIL layout-top"; exit 1; }
-	@grep -A2 -E "^finish report_(worst_slack|tns|clock_min_period)" \
-	  $(LAYOUT_BUILD)/reports/ihp-sg13g2/$(SYNTH_TOP)/base/6_finish.rpt | \
-	  grep -E "^(tns max|worst slack max|\S+ period_min)" > $(LAYOUT_BUILD)/timing.txt || true
-	@test $$(wc -l < $(LAYOUT_BUILD)/timing.txt) -ge 3 || { echo "FAIL layout-top: no final timing"; exit 1; }
-	@cat $(LAYOUT_BUILD)/timing.txt
-	@echo "PASS layout-top: $(LAYOUT_BUILD)/results"
+	@$(call LAYOUT_TIMING,$(LAYOUT_BUILD),$(SYNTH_TOP),layout-top)
