@@ -399,8 +399,8 @@ the frame arrived with a bad FCS or failed later.
 
 Registers are 32 bits wide at word-aligned byte addresses. Writes honor
 ``i_pstrb``. A register access completes in the cycle after the setup cycle,
-with no wait state. ``o_pready`` and ``o_pslverr`` are low in every cycle that is
-not an access phase. An indirect table command takes wait states only on the
+with no wait state. ``o_pready`` and ``o_pslverr`` are defined only in the access
+phase. An indirect table command takes wait states only on the
 command register and completes within 64 cycles. An access to an address not
 listed below completes with ``o_pslverr`` high, and a write to it has no effect. So does an access
 with ``i_paddr[1:0]`` not zero. Reserved bits read as zero.

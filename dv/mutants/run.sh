@@ -162,7 +162,8 @@ for result in "${!count[@]}"; do
   case $result in base-*) summary+=", ${count[$result]} $result" ;; esac
 done
 echo "mutants: $summary"
-waivers=$(awk -F'\t' '$1 !~ /^#/ && $1 != "id" && $9 != ""' "$TABLE" | wc -l)
+# Rows proved equivalent are not waivers
+waivers=$(awk -F'\t' '$1 !~ /^#/ && $1 != "id" && $9 != "" && $9 !~ /^Equivalent:/' "$TABLE" | wc -l)
 if [ "$waivers" -gt "$WAIVER_LIMIT" ]; then
   echo "mutants: $waivers waived rows in the table, at most $WAIVER_LIMIT allowed"
   failed=1

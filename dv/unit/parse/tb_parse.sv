@@ -83,6 +83,7 @@ module tb_parse;
   int          checked_lkp;
   int          checked_learn;
   int          checked_rec;
+  int          checked_switch;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -203,6 +204,7 @@ module tb_parse;
     htx_user_t              user;
     bit        [CELL_W-1:0] id;
     rx_stamp_t              stamp;
+    tc_mode_t               mode;
 
     function automatic bit [7:0] rnd8();
       return 8'($urandom);
@@ -273,6 +275,7 @@ module tb_parse;
       stamp.rc.ns    = 30'($urandom);
       stamp.tod.ns   = 30'($urandom);
       stamp.rr_acc   = {16'($urandom), $urandom};
+      mode           = tc_cfg.mode;
       r              = $urandom_range(0, 99);
       err            = FERR_NONE;
       if (lane != HOST_PORT) begin
@@ -425,8 +428,8 @@ module tb_parse;
       endcase
     end
     supported = is_ptp && f.version == 4'd2 && f.ntag <= 1 && !(f.kind == K_IPV4 && f.ihl != 5);
-    two_step_ins = tc_cfg.mode.two_step &&
-                   ((f.msg_type == 4'h0 && f.flags[9]) || (f.msg_type == 4'h1 && !tc_cfg.mode.p2p));
+    two_step_ins = f.mode.two_step &&
+                   ((f.msg_type == 4'h0 && f.flags[9]) || (f.msg_type == 4'h1 && !f.mode.p2p));
 
     // Byte count at which the needed fields are complete
     if (f.ntag == 3) begin
@@ -481,29 +484,29 @@ module tb_parse;
     if (act) begin
       case (f.msg_type)
         4'h0: begin
-          add = tc_cfg.mode.p2p;
-          if (tc_cfg.mode.two_step && f.flags[9]) ins = 1;
+          add = f.mode.p2p;
+          if (f.mode.two_step && f.flags[9]) ins = 1;
           else corr = 1;
         end
         4'h1: begin
-          if (tc_cfg.mode.p2p) begin
+          if (f.mode.p2p) begin
             disc = 1;
             cnt  = 1;
-          end else if (tc_cfg.mode.two_step) ins = 1;
+          end else if (f.mode.two_step) ins = 1;
           else corr = 1;
         end
         4'h2, 4'h3: begin
-          if (tc_cfg.mode.p2p) disc = 1;
+          if (f.mode.p2p) disc = 1;
           else corr = 1;
         end
         4'h8: lkup = 1;
         4'h9: begin
-          if (tc_cfg.mode.p2p) begin
+          if (f.mode.p2p) begin
             disc = 1;
             cnt  = 1;
           end else lkup = 1;
         end
-        4'hA: disc = tc_cfg.mode.p2p;
+        4'hA: disc = f.mode.p2p;
         4'hB, 4'hC, 4'hD: begin
           g = (f.msg_type == 4'hB) ? tc_cfg.announce :
               (f.msg_type == 4'hC) ? tc_cfg.signaling : tc_cfg.management;
@@ -573,7 +576,7 @@ module tb_parse;
     e.d.ptp.add_link = add;
     e.d.ptp.ts_insert = ins;
     e.d.ptp.ts_lookup = lkup;
-    e.d.ptp.mode = tc_cfg.mode;
+    e.d.ptp.mode = f.mode;
     e.full = !(ended && f.err != FERR_NONE);
     e.lkp_late = lkp && ended && len < 64;
     e.count_disc = e.d.drop == DROP_PTP_DISC && cnt;
@@ -881,6 +884,82 @@ module tb_parse;
     tc_cfg.management = gen_act_e'($urandom_range(0, 3));
   endtask
 
+  // Expected queues empty once the lanes are quiet
+  task automatic drain();
+    repeat (120) @(negedge clk);
+    for (int l = 0; l < LANES; l++) begin
+      if (exp_dec[l].size() != 0)
+        fail($sformatf("lane %0d: %0d decisions missing", l, exp_dec[l].size()));
+      if (exp_lkp[l].size() != 0)
+        fail($sformatf("lane %0d: %0d lookups missing", l, exp_lkp[l].size()));
+      if (exp_learn[l].size() != 0)
+        fail($sformatf("lane %0d: %0d learns missing", l, exp_learn[l].size()));
+      exp_dec[l].delete();
+      exp_lkp[l].delete();
+      exp_learn[l].delete();
+    end
+    for (int l = 0; l < NUM_PORTS; l++) begin
+      if (exp_rec[l].size() != 0)
+        fail($sformatf("lane %0d: %0d records missing", l, exp_rec[l].size()));
+      exp_rec[l].delete();
+    end
+  endtask
+
+  // ===========================================================================
+  // Mode change within a frame
+  // ===========================================================================
+
+  // Beat of the frame whose mode the lane keeps. An event message takes the
+  // mode with its flags word, one cycle after that beat is on the port
+  // because the lane registers its input. A general message takes the mode
+  // when its decision is formed, one cycle before the decision is presented.
+  function automatic int mode_beat(frame_c f, int dp);
+    if (f.msg_type[3:2] == 2'b00) return (f.ptp_off + 7) / 2 + 1;
+    return (dp - 1) / 2 + DEC_LAT - 1;
+  endfunction
+
+  // Sync with and without twoStepFlag, Delay_Req and Follow_Up, with the
+  // mode changed at every beat from before the flags to after the decision
+  task automatic test_mode_switch();
+    bit [3:0] kinds[4] = '{4'h0, 4'h0, 4'h1, 4'h8};
+    for (int m = 0; m < 4; m++) begin
+      for (int from = 0; from < 4; from++) begin
+        for (int to = 0; to < 4; to++) begin
+          for (int at = 8; at <= 36; at++) begin
+            frame_c   f = new();
+            exp_dec_t e;
+            bit       lkp;
+            lkp_req_t lr;
+            int       dp;
+            if (to == from) continue;
+
+            tc_cfg.mode = tc_mode_t'(from);
+            f.pick(0);
+            f.kind     = K_L2;
+            f.ntag     = 0;
+            f.version  = 4'd2;
+            f.err      = FERR_NONE;
+            f.msg_type = kinds[m];
+            f.flags[9] = m == 1;
+            f.build();
+            expect_frame(f, e, lkp, lr, dp);
+            f.mode = (at <= mode_beat(f, dp)) ? tc_mode_t'(to) : tc_mode_t'(from);
+
+            fork
+              send_frame(f);
+              begin
+                repeat (at) @(negedge clk);
+                tc_cfg.mode = tc_mode_t'(to);
+              end
+            join
+            repeat (12) @(negedge clk);
+            checked_switch++;
+          end
+        end
+      end
+    end
+  endtask
+
   // ===========================================================================
   // Sequence
   // ===========================================================================
@@ -911,27 +990,16 @@ module tb_parse;
         join_none
       end
       wait fork;
-      repeat (120) @(negedge clk);
-      for (int l = 0; l < LANES; l++) begin
-        if (exp_dec[l].size() != 0)
-          fail($sformatf("lane %0d: %0d decisions missing", l, exp_dec[l].size()));
-        if (exp_lkp[l].size() != 0)
-          fail($sformatf("lane %0d: %0d lookups missing", l, exp_lkp[l].size()));
-        if (exp_learn[l].size() != 0)
-          fail($sformatf("lane %0d: %0d learns missing", l, exp_learn[l].size()));
-        exp_dec[l].delete();
-        exp_lkp[l].delete();
-        exp_learn[l].delete();
-      end
-      for (int l = 0; l < NUM_PORTS; l++) begin
-        if (exp_rec[l].size() != 0)
-          fail($sformatf("lane %0d: %0d records missing", l, exp_rec[l].size()));
-        exp_rec[l].delete();
-      end
+      drain();
     end
+
+    configure(0);
+    test_mode_switch();
+    drain();
 
     $display("decisions %0d (full %0d), lookups %0d, learns %0d, records %0d, errors %0d",
              checked_dec, checked_full, checked_lkp, checked_learn, checked_rec, errors);
+    $display("mode changes within a frame %0d", checked_switch);
     if (errors != 0 || checked_full == 0) begin
       $error("FAIL");
     end else begin
