@@ -24,7 +24,7 @@ TESTS         += $(DV_PTP_TESTS)
 
 # Tests that fail on the current design, each listed in the known issues of the
 # README. They run and report, but do not fail the suite.
-TESTS_KNOWN_FAIL ?= line_rate_65
+TESTS_KNOWN_FAIL ?=
 
 # Warnings left on but not fatal, each with its reason
 #   WIDTHTRUNC, WIDTHEXPAND  the testbench packs int fields into narrow ports

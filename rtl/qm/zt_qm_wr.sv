@@ -73,6 +73,8 @@ module zt_qm_wr
   logic                                   cur_ok_r;
   logic      [    CELL_W-1:0]             nxt_r;
   logic                                   nxt_ok_r;
+  logic      [    CELL_W-1:0]             wcell_r;
+  logic      [   NCELL_W-1:0]             held_r;
 
   logic                                   in_frame_r;
   logic                                   busy_r;
@@ -144,20 +146,16 @@ module zt_qm_wr
     o_bank_data      = st_data_r[0];
   end
 
-  assign o_link_req  = link_busy_r;
-  assign o_link_addr = link_addr_r;
-  assign o_link_data = link_data_r;
+  assign o_link_req        = link_busy_r;
+  assign o_link_addr       = link_addr_r;
+  assign o_link_data       = link_data_r;
 
-  always_comb begin
-    o_alloc_req = 1'b0;
-    if (!cur_ok_r) begin
-      o_alloc_req = !busy_r;
-    end else if (!nxt_ok_r) begin
-      o_alloc_req = !busy_r || (cells_r < NCELL_W'(PREALLOC_CELLS)) ||
-                    (dec_r && keep_r && (cells_r < dnmax_r));
-    end
-  end
-
+  // A spare taken by the frame is replaced at once, in mid-frame, so the
+  // refills of ports in lock step spread over the whole frame instead of
+  // piling up in the gap. Cells of an undecided frame are held in the pool
+  // count meanwhile, so the port never owns more than its two spares outside
+  // the charges.
+  assign o_alloc_req       = !nxt_ok_r;
   assign o_alloc_pair      = !cur_ok_r && !nxt_ok_r;
 
   assign o_sof_req         = sof_pend_r;
@@ -205,6 +203,8 @@ module zt_qm_wr
       cur_ok_r    <= 1'b1;
       nxt_r       <= CELL_W'(PREALLOC_CELLS * PORT + 1);
       nxt_ok_r    <= 1'b1;
+      wcell_r     <= '0;
+      held_r      <= '0;
       in_frame_r  <= 1'b0;
       busy_r      <= 1'b0;
       id_r        <= '0;
@@ -250,6 +250,9 @@ module zt_qm_wr
       logic                            cur_ok;
       logic  [ CELL_W-1:0]             nxt;
       logic                            nxt_ok;
+      logic  [ CELL_W-1:0]             wcell;
+      logic  [NCELL_W-1:0]             held;
+      logic                            room;
       logic                            busy;
       logic  [  LEN_W-1:0]             len;
       logic  [ WORD_W-1:0]             asm;
@@ -275,6 +278,9 @@ module zt_qm_wr
       cur_ok     = cur_ok_r;
       nxt        = nxt_r;
       nxt_ok     = nxt_ok_r;
+      wcell      = wcell_r;
+      held       = held_r;
+      room       = 1'b0;
       busy       = busy_r;
       len        = len_r;
       asm        = asm_r;
@@ -345,15 +351,20 @@ module zt_qm_wr
       end
 
       // Link into the current cell
-      if (!link_busy_r && link_need_r && nxt_ok_r && busy_r) begin
+      if (!link_busy_r && link_need_r && cur_ok_r && busy_r) begin
         link_busy_r <= 1'b1;
-        link_addr_r <= cur_r;
-        link_data_r <= nxt_r;
+        link_addr_r <= wcell_r;
+        link_data_r <= cur_r;
         link_need = 1'b0;
       end
 
       // Decision for the frame being stored
       if (note_cur) begin
+        if (i_note.keep) begin
+          rel.valid  = 1'b1;
+          rel.unhold = rel.unhold + (NCELL_W + 1)'(held);
+          held       = '0;
+        end
         dec_r   <= 1'b1;
         keep_r  <= i_note.keep;
         mask_r  <= i_note.mask;
@@ -367,6 +378,13 @@ module zt_qm_wr
         if (cur_ok) begin
           busy = 1'b1;
           id_r <= cur;
+          wcell     = cur;
+          cur       = nxt;
+          cur_ok    = nxt_ok;
+          nxt_ok    = 1'b0;
+          held      = NCELL_W'(1);
+          rel.valid = 1'b1;
+          rel.hold  = rel.hold + (NCELL_W + 1)'(1);
           len       = '0;
           asm       = '0;
           asm_cnt   = '0;
@@ -378,9 +396,9 @@ module zt_qm_wr
           keep      = 1'b0;
           dec_r <= 1'b0;
           keep_r <= 1'b0;
-          fid_r <= '{valid: 1'b1, id: cur};
+          fid_r <= '{valid: 1'b1, id: wcell};
           sof_pend_r <= 1'b1;
-          sof_id_r <= cur;
+          sof_id_r <= wcell;
           sof_data_r <= '{
               in_port: PORT_W'(PORT),
               rc_sec: i_stamp.rc.sec[1:0],
@@ -396,11 +414,22 @@ module zt_qm_wr
       // Bytes
       if (beat_v && busy) begin
         if ((asm_cnt == '0) && (widx[1:0] == 2'd0) && (widx != '0)) begin
-          if (nxt_ok && !link_need && !(dec && !keep)) begin
+          // Undecided frames stop at the pre-allocated cells, kept ones at
+          // their charge
+          room = dec ? (keep && (cells < (note_cur ? i_note.nmax : dnmax_r))) :
+                       (cells < NCELL_W'(PREALLOC_CELLS));
+          if (cur_ok && !link_need && room) begin
+            wcell     = cur;
             cur       = nxt;
+            cur_ok    = nxt_ok;
             nxt_ok    = 1'b0;
             cells     = cells + NCELL_W'(1);
             link_need = 1'b1;
+            if (!dec) begin
+              held      = held + NCELL_W'(1);
+              rel.valid = 1'b1;
+              rel.hold  = rel.hold + (NCELL_W + 1)'(1);
+            end
           end else begin
             enter_fail = 1'b1;
           end
@@ -415,7 +444,7 @@ module zt_qm_wr
           len                = len + (i_beat.hi_valid ? LEN_W'(2) : LEN_W'(1));
           if ((asm_cnt >= 5'd16) || i_beat.eof) begin
             st_data[st_cnt] = asm;
-            st_cell[st_cnt] = cur;
+            st_cell[st_cnt] = wcell;
             st_widx[st_cnt] = widx;
             st_cnt          = st_cnt + 2'd1;
             widx            = widx + WIDX_W'(1);
@@ -443,9 +472,6 @@ module zt_qm_wr
         end_words_r <= words;
         end_left_r  <= st_cnt;
         words     = '0;
-        cur       = nxt;
-        cur_ok    = nxt_ok;
-        nxt_ok    = 1'b0;
         link_need = 1'b0;
         if (dec && keep) begin
           rel.valid  = 1'b1;
@@ -453,16 +479,17 @@ module zt_qm_wr
           rel.tc     = note_cur ? i_note.tc : tc_r;
           rel.excess = (note_cur ? i_note.nmax : dnmax_r) - cells;
         end else if (dec) begin
-          job.valid = 1'b1;
-          job.head  = id_r;
-          job.cells = cells;
+          job.valid  = 1'b1;
+          job.head   = id_r;
+          job.cells  = cells;
+          rel.valid  = 1'b1;
+          rel.unhold = rel.unhold + (NCELL_W + 1)'(held);
         end else begin
           old_v_r     <= 1'b1;
           old_id_r    <= id_r;
           old_cells_r <= cells;
-          rel.valid = 1'b1;
-          rel.hold  = rel.hold + (NCELL_W + 1)'(cells);
         end
+        held = '0;
       end else begin
         if (granted_end) begin
           end_words_r <= end_words_r + WIDX_W'(1);
@@ -498,6 +525,8 @@ module zt_qm_wr
       cur_ok_r    <= cur_ok;
       nxt_r       <= nxt;
       nxt_ok_r    <= nxt_ok;
+      wcell_r     <= wcell;
+      held_r      <= held;
       busy_r      <= busy;
       len_r       <= len;
       asm_r       <= asm;
