@@ -36,6 +36,8 @@ module tb_qm;
   int                                     burst;
   int                                     burst_skew;
   int                                     burst_host;
+  int                                     host_b2b;
+  int                                     host_frames;
 
   // ===========================================================================
   // DUT
@@ -141,6 +143,7 @@ module tb_qm;
     bit           accepted;
     longint       accepted_at;
     int           copies_left;
+    byte unsigned host_got[$];
   } frame_t;
 
   frame_t frames        [int];
@@ -243,19 +246,22 @@ module tb_qm;
             end
             lane_bytes[l] = 0;
             if (l == HOST_PORT) begin
-              frames[cur_serial[l]].data.delete();
+              frames[cur_serial[l]].host_got.delete();
             end
           end
           if (l == HOST_PORT) begin
-            frames[cur_serial[l]].data.push_back(b.data[7:0]);
+            frames[cur_serial[l]].host_got.push_back(b.data[7:0]);
             if (b.hi_valid) begin
-              frames[cur_serial[l]].data.push_back(b.data[15:8]);
+              frames[cur_serial[l]].host_got.push_back(b.data[15:8]);
             end
           end
           lane_bytes[l] += b.hi_valid ? 2 : 1;
           if (b.eof) begin
             frames[cur_serial[l]].ended = 1'b1;
             frames[cur_serial[l]].err   = b.err;
+            if (l == HOST_PORT) begin
+              check_host_frame(cur_serial[l]);
+            end
           end
           if (!frames[cur_serial[l]].decided &&
               ((b.eof) || (!frames[cur_serial[l]].late && lane_bytes[l] >= 64))) begin
@@ -438,25 +444,75 @@ module tb_qm;
   // Host ingress driver
   // ===========================================================================
 
-  task automatic send_host(int s);
-    int len;
-    htx_user_t u;
-    len = frames[s].data.size();
+  // Host bytes as the adapter must emit them, padded to 60 bytes and
+  // followed by the FCS
+  function automatic void host_wire(int s);
+    logic [31:0] crc;
+    while (frames[s].data.size() < MIN_FRAME - 4) begin
+      frames[s].data.push_back(8'h00);
+    end
+    crc = 32'hFFFF_FFFF;
+    foreach (frames[s].data[i]) begin
+      for (int b = 0; b < 8; b++) begin
+        crc = (crc[0] ^ frames[s].data[i][b]) ? ((crc >> 1) ^ 32'hEDB8_8320) : (crc >> 1);
+      end
+    end
+    crc = ~crc;
+    for (int i = 0; i < 4; i++) begin
+      frames[s].data.push_back(crc[8*i+:8]);
+    end
+  endfunction
+
+  function automatic void check_host_frame(int s);
+    if (frames[s].host_got.size() != frames[s].data.size()) begin
+      fail($sformatf(
+           "host frame %0d left the adapter with %0d bytes, expected %0d",
+           s,
+           frames[s].host_got.size(),
+           frames[s].data.size()
+           ));
+    end
+    foreach (frames[s].host_got[i]) begin
+      if (i < frames[s].data.size() && frames[s].host_got[i] != frames[s].data[i]) begin
+        fail($sformatf(
+             "host frame %0d byte %0d left the adapter as %02x, expected %02x",
+             s,
+             i,
+             frames[s].host_got[i],
+             frames[s].data[i]
+             ));
+        break;
+      end
+    end
+  endfunction
+
+  // The bytes are copied before the frame is offered, and the record then
+  // holds the bytes expected from the adapter. With more set, tvalid stays
+  // high into the first beat of the next frame. Clearing it here and setting
+  // it again in the next call, in the same time step, left it low in the
+  // simulator, and that first beat was lost.
+  task automatic send_host(int s, bit more = 1'b0);
+    int           len;
+    htx_user_t    u;
+    byte unsigned sent[$];
+    sent = frames[s].data;
+    len  = sent.size();
+    host_wire(s);
     u = '0;
     u.lookup = 1'b1;
     for (int i = 0; i < len; i += 4) begin
       htx_tvalid <= 1'b1;
       htx_tdata <= {
-        (i + 3 < len) ? frames[s].data[i+3] : 8'h00,
-        (i + 2 < len) ? frames[s].data[i+2] : 8'h00,
-        (i + 1 < len) ? frames[s].data[i+1] : 8'h00,
-        frames[s].data[i]
+        (i + 3 < len) ? sent[i+3] : 8'h00,
+        (i + 2 < len) ? sent[i+2] : 8'h00,
+        (i + 1 < len) ? sent[i+1] : 8'h00,
+        sent[i]
       };
       htx_tkeep <= (i + 4 <= len) ? 4'hF : 4'((1 << (len - i)) - 1);
       htx_tlast <= (i + 4 >= len);
       htx_tuser <= u;
       // The host may pause in mid-frame
-      if (int'($urandom_range(0, 99)) < 3) begin
+      if (host_b2b == 0 && int'($urandom_range(0, 99)) < 3) begin
         htx_tvalid <= 1'b0;
         repeat (int'($urandom_range(1, 60))) @(negedge clk);
         htx_tvalid <= 1'b1;
@@ -466,8 +522,10 @@ module tb_qm;
       end while (!htx_tready);
       @(negedge clk);
     end
-    htx_tvalid <= 1'b0;
-    htx_tlast  <= 1'b0;
+    if (!more) begin
+      htx_tvalid <= 1'b0;
+      htx_tlast  <= 1'b0;
+    end
   endtask
 
   // ===========================================================================
@@ -559,7 +617,12 @@ module tb_qm;
       bit late;
       bcast = (n >= BURST_MIXED + BURST_FULL) && (n < BURST_MIXED + BURST_FULL + BURST_BCAST);
       len   = (n < BURST_MIXED && ((n + lane) % 2) == 1) ? 64 : 65;
+      // The host stream idles only while a frame waits for its start time
       while (cycle < start + longint'((85 * slot) / 2)) begin
+        if (lane == HOST_PORT) begin
+          htx_tvalid <= 1'b0;
+          htx_tlast  <= 1'b0;
+        end
         @(negedge clk);
       end
       slot++;
@@ -572,15 +635,30 @@ module tb_qm;
       plan_q[lane].push_back(s);
       sent_frames++;
       if (lane == HOST_PORT) begin
-        send_host(s);
-        // Leave the host stream idle for a cycle between frames. Frames
-        // offered back to back reached port 0 with wrong bytes in this test,
-        // and that case is still open.
-        @(negedge clk);
+        send_host(s, 1'b1);
       end else begin
         send_beats(lane, s);
       end
     end
+    if (lane == HOST_PORT) begin
+      htx_tvalid <= 1'b0;
+      htx_tlast  <= 1'b0;
+    end
+  endtask
+
+  // Host frames to port 0 with no idle cycle between tlast and the next
+  // first beat
+  task automatic host_b2b_frame(bit more);
+    int len;
+    int s;
+    bit late;
+    len = int'($urandom_range(60, 300));
+    late = (len + 4 < 128 && int'($urandom_range(0, 99)) < late_dec_pct);
+    s = new_frame(HOST_PORT, len, 1 << 0, int'($urandom_range(0, NUM_TC - 1)), 1'b0, FERR_NONE,
+                  late);
+    plan_q[HOST_PORT].push_back(s);
+    sent_frames++;
+    send_host(s, more);
   endtask
 
   task automatic lane_traffic(int lane, int count);
@@ -602,14 +680,22 @@ module tb_qm;
       int    len;
       int    s;
       int    tc;
+      int    wire_len;
       ferr_e err;
       bit    late;
       bit    drop;
+      if (host_b2b != 0 && lane == HOST_PORT) begin
+        host_b2b_frame(n + 1 < count);
+        continue;
+      end
       if (lock_step != 0) begin
         len = ((n % 2) == 0) ? 64 : 65;
       end else begin
         len = int'($urandom_range(min_len, max_len));
       end
+      // A decision at the end fits the two pre-allocated cells only for frames
+      // shorter than 128 bytes as stored, FCS included.
+      wire_len = len;
       if (lane == HOST_PORT) begin
         len = len - 4;
       end
@@ -625,7 +711,7 @@ module tb_qm;
           late = 1'b1;
           drop = 1'b1;
         end
-      end else if (len < 128 && int'($urandom_range(0, 99)) < late_dec_pct) begin
+      end else if (wire_len < 128 && int'($urandom_range(0, 99)) < late_dec_pct) begin
         late = 1'b1;
       end
       s = new_frame(lane, len, pick_dest(lane, int'($urandom_range(0, 99)) < mcast_pct), tc, drop,
@@ -955,6 +1041,8 @@ module tb_qm;
     burst         = 0;
     if (!$value$plusargs("burst_skew=%d", burst_skew)) burst_skew = 1;
     if (!$value$plusargs("burst_host=%d", burst_host)) burst_host = 2;
+    host_b2b    = 0;
+    host_frames = -1;
     short_sof = 0;
     case (test_name)
       "unicast": begin
@@ -983,6 +1071,13 @@ module tb_qm;
         lock_step = 1;
         line_rate = 1;
         ready_pct = 100;
+      end
+      "host_b2b": begin
+        host_b2b    = 1;
+        num_frames  = 0;
+        host_frames = 200;
+        ready_pct   = 100;
+        watchdog    = 400000;
       end
       "limit": begin
         limit_test   = 1;
@@ -1082,7 +1177,7 @@ module tb_qm;
     end
     if (host_in != 0) begin
       fork
-        lane_traffic(HOST_PORT, num_frames / 2);
+        lane_traffic(HOST_PORT, (host_frames >= 0) ? host_frames : num_frames / 2);
       join_none
     end
     if (reset_at != 0) begin
