@@ -599,6 +599,25 @@ Any other configuration write and traffic         Takes effect from the next fra
                                                   port, order with the frame in flight free
 ================================================  ==================================================
 
+7.10 Unit register windows
+--------------------------
+
+The registers of the gate engines, the peer-delay engines, the servo, the
+two-step table and the stream filters sit in windows of 4 KiB each, listed in
+the following table. An access to a window takes wait states and completes
+within 34 cycles. Offsets within each window are given in the unit's own
+section.
+
+======  ===============  ==========================  ============
+Window  Base             Unit                        Section
+======  ===============  ==========================  ============
+GCL     0x2000           Gate control lists          8
+PDLY    0x3000           Peer delay and rate ratio   10
+SERVO   0x4000           Servo                       11
+TS      0x5000           Two-step table              9
+PSF     0x6000           Stream filters and meters   12
+======  ===============  ==========================  ============
+
 8 Gate control
 ==============
 
@@ -616,3 +635,23 @@ below bind the gate engines when they are built.
   seen the change request. A request whose base time is nearer is treated as a
   base time already past. A frame that started under the old list therefore
   always ends before a window of the new list opens.
+
+9 Two-step table
+================
+
+(two-step table)
+
+10 Peer delay and rate ratio
+============================
+
+(peer delay)
+
+11 Servo
+========
+
+(servo)
+
+12 Stream filters and meters
+============================
+
+(stream filters)

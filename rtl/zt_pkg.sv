@@ -250,7 +250,23 @@ package zt_pkg;
     logic [7:0]            tag;
     ptp_info_t             ptp;
     ts_key_t               key;
+    logic                  ts_hit;
+    logic [CORR_W-1:0]     ts_corr;
   } dec_t;
+
+  // Ingress two-step lookup of a Delay_Resp, issued once its key has arrived
+  //   valid is held until the response, which lasts one cycle
+  typedef struct packed {
+    logic              valid;
+    logic [PORT_W-1:0] port;
+    ts_key_t           key;
+  } ts_lkp_req_t;
+
+  typedef struct packed {
+    logic              valid;
+    logic              hit;
+    logic [CORR_W-1:0] corr;
+  } ts_lkp_rsp_t;
 
   // PTP message record for zt_servo and zt_pdly
   typedef struct packed {
@@ -299,9 +315,10 @@ package zt_pkg;
 
   // Grant of one source to an egress port at a frame boundary
   typedef struct packed {
-    logic            valid;
-    logic            local_src;
-    logic [TC_W-1:0] tc;
+    logic             valid;
+    logic             local_src;
+    logic [TC_W-1:0]  tc;
+    logic [LEN_W-1:0] max_sdu;
   } eg_grant_t;
 
   // Egress word from the buffer reader or the local frame formatter
@@ -383,6 +400,20 @@ package zt_pkg;
     logic signed [31:0] slew;
   } servo_adj_t;
 
+  // Request for one Delay_Req from the formatter of the port toward the
+  // grandmaster, one cycle
+  typedef struct packed {
+    logic        valid;
+    logic [15:0] seq_id;
+  } dreq_cmd_t;
+
+  // Egress SFD time of that Delay_Req
+  typedef struct packed {
+    logic        valid;
+    logic [15:0] seq_id;
+    stamp_t      tod;
+  } dreq_sent_t;
+
   // ===========================================================================
   // Configuration from zt_csr
   // ===========================================================================
@@ -414,6 +445,9 @@ package zt_pkg;
     gen_act_e          signaling;
     gen_act_e          management;
     logic [EPS_W-1:0]  eps;
+    logic              rr_auto;
+    logic [PORT_W-1:0] gm_port;
+    logic [63:0]       clock_id;
   } tc_cfg_t;
 
   typedef struct packed {
@@ -470,6 +504,35 @@ package zt_pkg;
   } tbl_rsp_t;
 
   // ===========================================================================
+  // Unit register windows from zt_csr
+  // ===========================================================================
+
+  // One access, valid for one cycle, answered by ready within 32 cycles
+  typedef struct packed {
+    logic        valid;
+    logic        write;
+    logic [11:0] addr;
+    logic [31:0] wdata;
+    logic [3:0]  strb;
+  } reg_req_t;
+
+  typedef struct packed {
+    logic        ready;
+    logic        err;
+    logic [31:0] rdata;
+  } reg_rsp_t;
+
+  typedef enum logic [2:0] {
+    WIN_GCL   = 3'd0,
+    WIN_PDLY  = 3'd1,
+    WIN_SERVO = 3'd2,
+    WIN_TS    = 3'd3,
+    WIN_PSF   = 3'd4
+  } reg_win_e;
+
+  localparam int NUM_WIN = 5;
+
+  // ===========================================================================
   // Statistics events, one-cycle pulses counted by zt_csr
   // ===========================================================================
 
@@ -490,13 +553,36 @@ package zt_pkg;
     logic ptp_uncorrected;
     logic ptp_discarded;
     logic ts_miss;
+    logic drop_sgate;
+    logic drop_meter;
+    logic drop_sdu;
+    logic gb_hold;
+    logic tx_overrun;
+    logic pdly_exchange;
+    logic pdly_discard;
   } port_evt_t;
+
+  // Per-class transmit and drop events of one egress port
+  typedef struct packed {
+    logic [NUM_TC-1:0] tx_frame;
+    logic [NUM_TC-1:0] drop;
+  } class_evt_t;
+
+  // Frame lengths for the byte counters, valid at the end of a frame
+  typedef struct packed {
+    logic             rx_valid;
+    logic [LEN_W-1:0] rx_len;
+    logic             tx_valid;
+    logic [LEN_W-1:0] tx_len;
+  } len_evt_t;
 
   typedef struct packed {
     logic learn_refused;
     logic learn_new;
     logic age_removed;
     logic ts_set_full;
+    logic ts_aged;
+    logic rr_update;
   } glob_evt_t;
 
   // ===========================================================================
