@@ -378,8 +378,11 @@ Management
 ==========================  ============================  =============================
 
 In one-step mode every corrected event message, and a Sync whatever its
-twoStepFlag, carries its correction in its own correctionField. Follow_Up and
-Delay_Resp are forwarded unchanged when the two-step table has no entry for them.
+twoStepFlag, carries its correction in its own correctionField. In two-step mode
+a Sync with twoStepFlag set and a Delay_Req leave their correction in the
+two-step table instead (section 9). Every Follow_Up and Delay_Resp is looked up
+in that table in either mode. A hit is added to its correctionField. A miss is
+dropped in two-step mode and forwarded unchanged in one-step mode.
 
 6.3 Editing
 -----------
@@ -639,7 +642,244 @@ below bind the gate engines when they are built.
 9 Two-step table
 ================
 
-(two-step table)
+9.1 Organization
+----------------
+
+The two-step table holds the corrections of two-step event messages until the
+Follow_Up or Delay_Resp that carries them leaves. It has 256 entries in 64 sets
+of four ways. A set is one word of a single-port RAM, read or written whole in
+one cycle, and the table is never searched. The valid bit of every entry is
+held in flops. Each entry holds the fields in the following table.
+
+==========  =====  ==============================================================
+Field       Bits   Content
+==========  =====  ==============================================================
+IS_DREQ     1      1 for a Delay_Req, 0 for a Sync
+DOMAIN      8      domainNumber
+PORT_ID     80     sourcePortIdentity of the event, the requester's for a Delay_Req
+SEQ_ID      16     sequenceId
+PORT        4      Egress port on which the event left
+VALUE       64     Correction in units of 2^-16 ns
+EPOCH       8      Age epoch at the insert
+==========  =====  ==============================================================
+
+VALUE is the correction that the one-step path would have written into the
+event's own correctionField (section 5.3): the residence time scaled by RR, plus
+the ingress port's LINK_DELAY for a Sync in peer-to-peer mode.
+
+9.2 Hash
+--------
+
+The set of a key is found from the 114-bit vector
+
+    V = {5'b0, IS_DREQ, DOMAIN[7:0], PORT_ID[79:0], SEQ_ID[15:0], PORT[3:0]}
+
+as the exclusive OR of its nineteen 6-bit slices,
+
+    SET = V[5:0] ^ V[11:6] ^ V[17:12] ^ ... ^ V[113:108].
+
+PORT_ID[79:16] is the clockIdentity, most significant octet first, and
+PORT_ID[15:0] the portNumber. Consecutive sequenceIds of one source on one port
+therefore fall into different sets.
+
+9.3 Insert
+----------
+
+An insert is requested by the egress lane of the port on which the event
+leaves, 8 cycles after the MAC commits to the frame, when its VALUE is known.
+The events that insert are given in the following table. The mode is the one
+sampled at the event's decision (PTP byte 32).
+
+=====================================  ===========  ===========================
+Event                                  TC mode      Entries
+=====================================  ===========  ===========================
+Sync with twoStepFlag set              Two-step     One on every egress port
+Delay_Req                              E2E two-step One, on port GM_PORT only
+Any other frame, or one-step mode      Any          None
+=====================================  ===========  ===========================
+
+An insert writes the lowest free way of its set, with EPOCH set to the current
+epoch (section 9.5). It does not check for an entry with the same key. If all
+four ways are valid the insert is refused, the table is left unchanged and
+TS_SET_FULL counts it. An insert is made whether or not the event later leaves
+with a bad FCS.
+
+9.4 Lookup
+----------
+
+A lookup reads the set of its key and port and hits on a valid way whose key
+and PORT match. The lowest matching way is taken and removed. A lookup finds
+only entries whose insert was granted before it.
+
+Each copy of a Follow_Up is looked up by the lane of its own egress port, with
+PORT equal to that port, when the lane takes the first word of the copy. The
+copy's first beat is held until the answer. A Delay_Resp is looked up once per
+frame by its ingress lane, with PORT equal to its ingress port, when
+requestingPortIdentity has arrived (PTP byte 54). Its decision waits for the
+answer, and the hit and VALUE travel in the frame descriptor to every copy. The
+host lane looks up with PORT 8, which never holds an entry. A Delay_Resp whose
+frame ends before PTP byte 54 or with an error at that point is not looked up
+and counts as a miss. An entry found by a Delay_Resp that is later dropped, or
+that ends with a bad FCS, is still removed.
+
+The outcome at each egress copy is given in the following table.
+
+==========  ==============================================================
+Result      Outcome
+==========  ==============================================================
+Hit         VALUE is added to correctionField, in either mode. The IPv4
+            UDP checksum is zeroed and the IPv6 compensation bytes are
+            rewritten as for an event message (section 6.3)
+Miss        Two-step mode: the copy is dropped and TS_MISS counts it. The
+            copy never reaches the MAC and its words are drained from the
+            buffer reader
+Miss        One-step mode: the copy is forwarded unchanged
+==========  ==============================================================
+
+The mode is the one sampled at the Follow_Up's or Delay_Resp's own decision. A
+hit on a message over IPv6 without room for the compensation bytes is
+forwarded unchanged and its entry removed.
+
+9.5 Aging
+---------
+
+An epoch counter of 8 bits advances once every AGE_TICK × 2,048 cycles while
+AGE_EN is set. The age of an entry is the current epoch minus its EPOCH,
+modulo 256. A sweep reads one set at a time in increasing set order and removes
+the lowest valid way whose age is above AGE_LIMIT. A set with more than one such
+way is read again before the sweep moves on. Each removal is counted by
+TS_AGED. A pass over all sets takes at most 256 sweep steps of at most 27
+cycles each, so an entry is removed at most 6,912 cycles after its age passes
+AGE_LIMIT. With AGE_EN clear the
+epoch and the sweep stop, and no entry ages.
+
+9.6 Arbitration and throughput
+------------------------------
+
+Every table operation takes one RAM cycle: an insert is a write, and a lookup,
+a sweep step and a register read are each a read followed by an update of the
+valid flops. The table accepts one operation per cycle, in grant order. The
+requesters are the eight lane inserts, the eight lane lookups, the nine ingress
+lookups, the register command and the sweep. They share one round-robin
+arbiter of 27 positions. Every requester holds at most one request, so each
+request is granted within 26 cycles after it is first presented. A lookup is
+answered 3 cycles after its grant and a register command completes 3 cycles
+after its grant.
+
+A lane presents its Follow_Up lookup one cycle after it takes the copy's first
+word, and the copy's first beat can be formed in the cycle after the answer.
+The start of a Follow_Up copy is therefore delayed by at most 31 cycles past the
+time its first word was taken. At line rate the first word is taken while the
+preceding frame is still sent, and with minimum-size Sync and Follow_Up pairs
+on all eight ports no Follow_Up start is delayed and no insert is lost. An
+insert waits at most 26 cycles, and a lane commits to frames at least 40 cycles
+apart, so a lane never holds two inserts. The decision of a Delay_Resp is
+delayed by at most 31 cycles.
+
+9.7 Concurrent requests
+-----------------------
+
+The outcome where requests meet on one set or entry is given in the following
+table.
+
+================================================  ==================================================
+Requests                                          Outcome
+================================================  ==================================================
+Insert and lookup of the same key requested in    Served in grant order. A lookup granted before
+one cycle                                         the insert misses, one granted after it hits
+Insert into a set while the sweep or a lookup     Both take effect. The removal frees a way only
+removes a way of that set                         after the insert has chosen its way
+Two inserts of the same key                       Both are stored. Lookups take the lower way first
+Register read of an entry while an insert         Served in grant order. The read returns the entry
+writes it                                         as before or after the insert, never a mixture
+Register clear of an entry and a lookup of it     Served in grant order. The later one finds the
+                                                  entry gone
+Sweep and lookup of one expired entry             Served in grant order. Whichever is first removes
+                                                  it, the other misses or skips it
+Write of TS_CTRL while the sweep runs             The sweep uses the new AGE_LIMIT from its next step
+================================================  ==================================================
+
+9.8 Registers
+-------------
+
+The registers of the TS window (base 0x5000) are listed in the following
+table. A write of TS_CMD runs an indirect read of one entry and completes when
+its result is in TS_ENTRY to TS_VALUE_HI, within 30 cycles. An access to any
+other offset completes with an error. The table raises no interrupt, so the TS
+bit of IRQ_STATUS is always 0.
+
+======  ==============  ======  ==========  ====================================================
+Offset  Name            Access  Reset       Fields
+======  ==============  ======  ==========  ====================================================
+0x000   TS_CTRL         RW      0x00001001  0 AGE_EN, 14:8 AGE_LIMIT (epochs)
+0x004   TS_AGE_TICK     RW      0x00000200  15:0 epoch length in units of 2,048 cycles,
+                                            0 acts as 1
+0x008   TS_OCCUPANCY    RO      0           8:0 valid entries
+0x00C   TS_EPOCH        RO      0           7:0 current epoch
+0x010   TS_CMD          RW      0           7:2 set, 1:0 way, 8 CLEAR (remove the entry
+                                            after it is read)
+0x014   TS_ENTRY        RO      0           0 VALID, 1 IS_DREQ, 7:4 PORT, 15:8 DOMAIN,
+                                            23:16 AGE
+0x018   TS_SEQ_ID       RO      0           15:0 SEQ_ID
+0x01C   TS_PORT_ID0     RO      0           PORT_ID[31:0]
+0x020   TS_PORT_ID1     RO      0           PORT_ID[63:32]
+0x024   TS_PORT_ID2     RO      0           15:0 PORT_ID[79:64]
+0x028   TS_VALUE_LO     RO      0           VALUE[31:0]
+0x02C   TS_VALUE_HI     RO      0           VALUE[63:32]
+======  ==============  ======  ==========  ====================================================
+
+The fields of an entry whose VALID reads 0 are those it last held. A CLEAR of
+an invalid entry has no effect. Refused inserts are counted by the TS_SET_FULL
+global counter (section 7.8) and removals by aging by the TS_AGED global
+counter.
+
+9.9 queueMaxSDU truncation
+--------------------------
+
+Each grant carries the queueMaxSDU of the granted class as MAX_SDU, in bytes
+with the FCS, and 0 means no limit. A frame longer than a non-zero MAX_SDU is
+cut: exactly MAX_SDU bytes are sent, the last four of them an inverted FCS over
+the bytes before them, and TX_TRUNC and TX_BAD_FCS count it. The rest of its
+words are drained from the reader. A truncated event message whose
+correctionField does not end before the FCS is sent uncorrected. MAX_SDU must
+be 0 or at least 64.
+
+9.10 Local frames
+-----------------
+
+The peer-delay engines send their own PTP frames through the local word and
+descriptor path of each lane. The lane reads only the descriptor fields in the
+following table, taken with the first word. Every other field must be 0.
+
+==================  ===============================================================
+Field               Value for a local frame
+==================  ===============================================================
+in_port             The lane's own port
+ts_req, tag         1 and a tag to return the egress time through the timestamp
+                    FIFO, else 0
+ptp.is_ptp          1
+ptp.enc             ENC_L2
+ptp.ptp_off         14
+ptp.msg_type        Message type of the frame
+ptp.msg_len         messageLength
+ptp.corr_en         1 to add the turnaround, otherwise 0
+rc_sec, rc_ns,      For corr_en, the RC stamp (seconds bits 1:0, ns, 2^-16 ns) and
+rc_sub, rr_acc      the RR_ACC value of the Pdelay_Req's ingress
+==================  ===============================================================
+
+With corr_en set the lane adds (RC_egress - rc) + (RR_ACC_egress - rr_acc) to
+the correctionField of the frame bytes, as for a residence time (section 5.3).
+A local frame must not set add_link, ts_insert or ts_lookup.
+
+The MAC's SFD stamp of every local frame is given on ``o_local_stamp[p]``
+(ToD and RC), valid for one cycle, 4 to 8 cycles after the frame's commit.
+
+9.11 Per-class transmit events
+------------------------------
+
+``o_class_evt[p].tx_frame`` has one bit set, that of the granted class, in the
+cycle after the last beat of each frame leaves the lane, dropped copies
+excepted. The drop bits are 0.
 
 10 Peer delay and rate ratio
 ============================
