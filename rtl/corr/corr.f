@@ -1,5 +1,7 @@
 rtl/corr/zt_corr_pkg.sv
 rtl/corr/zt_corr_crc.sv
 rtl/corr/zt_corr_calc.sv
+rtl/corr/zt_corr_rr.sv
+rtl/corr/zt_corr_ts.sv
 rtl/corr/zt_corr_lane.sv
 rtl/corr/zt_corr.sv

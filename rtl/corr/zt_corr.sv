@@ -11,7 +11,7 @@ module zt_corr
 
   input  timebus_t                      i_timebus,
   input  port_cfg_t  [NUM_BPORTS-1:0]   i_port_cfg,
-  // Rate ratio comes through the time bus
+  // Only the port toward the grandmaster is read, the mode travels with frames
   /* verilator lint_off UNUSEDSIGNAL */
   input  tc_cfg_t                       i_tc_cfg,
   /* verilator lint_on UNUSEDSIGNAL */
@@ -34,15 +34,19 @@ module zt_corr
   input  tx_commit_t [NUM_PORTS-1:0]    i_tx_commit,
   input  tx_stamp_t  [NUM_PORTS-1:0]    i_tx_stamp,
   output host_ts_t   [NUM_PORTS-1:0]    o_host_ts,
+  output tx_stamp_t  [NUM_PORTS-1:0]    o_local_stamp,
 
-  // Two-step table access
-  // Only the select is decoded
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  tbl_req_t                      i_tbl_req,
-  /* verilator lint_on UNUSEDSIGNAL */
-  output tbl_rsp_t                      o_tbl_rsp,
+  // Delay_Resp lookups of the parser lanes
+  input  ts_lkp_req_t [NUM_BPORTS-1:0]  i_ts_lkp_req,
+  output ts_lkp_rsp_t [NUM_BPORTS-1:0]  o_ts_lkp_rsp,
+
+  // Register window
+  input  reg_req_t                      i_reg_req,
+  output reg_rsp_t                      o_reg_rsp,
+  output logic                          o_irq,
 
   output port_evt_t  [NUM_PORTS-1:0]    o_evt,
+  output class_evt_t [NUM_PORTS-1:0]    o_class_evt,
   output glob_evt_t                     o_glob_evt
 );
 
@@ -70,6 +74,11 @@ module zt_corr
   // Lanes
   // ===========================================================================
 
+  ts_ins_t     [NUM_PORTS-1:0] ins;
+  logic        [NUM_PORTS-1:0] ins_gnt;
+  ts_lkp_req_t [NUM_PORTS-1:0] lane_lkp;
+  ts_lkp_rsp_t [NUM_PORTS-1:0] lane_rsp;
+
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_lane
     zt_corr_lane #(
       .PORT(p)
@@ -79,6 +88,7 @@ module zt_corr
       .i_timebus     (i_timebus),
       .i_rr_step     (rr_step_r),
       .i_port_cfg    (i_port_cfg),
+      .i_gm_port     (i_tc_cfg.gm_port),
       .i_grant       (i_grant[p]),
       .o_sel_req     (o_sel_req[p]),
       .i_eg_word     (i_eg_word[p]),
@@ -92,7 +102,13 @@ module zt_corr
       .i_tx_commit   (i_tx_commit[p]),
       .i_tx_stamp    (i_tx_stamp[p]),
       .o_host_ts     (o_host_ts[p]),
-      .o_evt         (o_evt[p])
+      .o_local_stamp (o_local_stamp[p]),
+      .o_ins         (ins[p]),
+      .i_ins_gnt     (ins_gnt[p]),
+      .o_lkp         (lane_lkp[p]),
+      .i_lkp_rsp     (lane_rsp[p]),
+      .o_evt         (o_evt[p]),
+      .o_class_evt   (o_class_evt[p])
     );
   end
 
@@ -100,38 +116,19 @@ module zt_corr
   // Two-step table
   // ===========================================================================
 
-  // The table is not built yet. Its requests are answered at once with an
-  // error.
-  logic tbl_done_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      tbl_done_r <= 1'b0;
-    end else begin
-      tbl_done_r <= i_tbl_req.valid && (i_tbl_req.sel == TBL_TS) && !tbl_done_r;
-    end
-  end
-
-  always_comb begin
-    o_tbl_rsp       = '0;
-    o_tbl_rsp.done  = tbl_done_r;
-    o_tbl_rsp.err   = tbl_done_r;
-    o_glob_evt      = '0;
-  end
-
-  // ===========================================================================
-  // Assertions
-  // ===========================================================================
-
-`ifndef SYNTHESIS
-  a_tbl_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) tbl_done_r |=> !tbl_done_r)
-  else $error("table answer longer than one cycle");
-
-  a_tbl_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    tbl_done_r |-> i_tbl_req.valid && i_tbl_req.sel == TBL_TS)
-  else $error("table request dropped before its answer");
-`endif
+  zt_corr_ts u_ts (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_ins      (ins),
+    .o_ins_gnt  (ins_gnt),
+    .i_lane_lkp (lane_lkp),
+    .o_lane_rsp (lane_rsp),
+    .i_in_lkp   (i_ts_lkp_req),
+    .o_in_rsp   (o_ts_lkp_rsp),
+    .i_reg_req  (i_reg_req),
+    .o_reg_rsp  (o_reg_rsp),
+    .o_irq      (o_irq),
+    .o_glob_evt (o_glob_evt)
+  );
 
 endmodule

@@ -14,12 +14,10 @@ module zt_corr_lane
   input  timebus_t                    i_timebus,
   input  logic signed [RR_STEP_W-1:0] i_rr_step,
   input  port_cfg_t [NUM_BPORTS-1:0]  i_port_cfg,
+  input  logic [PORT_W-1:0]           i_gm_port,
 
   // Selection
-  // Class of the grant is not needed here
-  /* verilator lint_off UNUSEDSIGNAL */
   input  eg_grant_t                   i_grant,
-  /* verilator lint_on UNUSEDSIGNAL */
   output logic                        o_sel_req,
 
   // Frame sources
@@ -37,21 +35,36 @@ module zt_corr_lane
   input  tx_stamp_t                   i_tx_stamp,
 
   output host_ts_t                    o_host_ts,
-  output port_evt_t                   o_evt
+  output tx_stamp_t                   o_local_stamp,
+
+  // Two-step table
+  output ts_ins_t                     o_ins,
+  input  logic                        i_ins_gnt,
+  output ts_lkp_req_t                 o_lkp,
+  input  ts_lkp_rsp_t                 i_lkp_rsp,
+
+  output port_evt_t                   o_evt,
+  output class_evt_t                  o_class_evt
 );
 
   // ===========================================================================
   // Frame summary
   // ===========================================================================
 
-  // Two-step fields stay in the descriptor
+  // Time of day and parse details stay in the descriptor
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic slot_desc_t summary(input desc_t d);
+  function automatic slot_desc_t summary(input desc_t d, input logic local_src,
+                                         input logic [TC_W-1:0] tc, input logic gm_lane);
     /* verilator lint_on UNUSEDSIGNAL */
     slot_desc_t s;
+    logic       edit_ok;
     logic       edit;
-    edit = d.ptp.corr_en && (d.ptp.enc != ENC_NONE) &&
-           ((d.ptp.enc != ENC_IPV6) || d.ptp.comp_ok);
+    logic       follow;
+    logic       dresp;
+    edit_ok = (d.ptp.enc != ENC_NONE) && ((d.ptp.enc != ENC_IPV6) || d.ptp.comp_ok);
+    follow  = d.ptp.ts_lookup && (d.ptp.msg_type == PTP_FOLLOW_UP);
+    dresp   = d.ptp.ts_lookup && (d.ptp.msg_type == PTP_DELAY_RESP);
+    edit    = edit_ok && (dresp ? d.ts_hit : (d.ptp.corr_en && !follow));
     s.in_port   = d.in_port;
     s.ts_req    = d.ts_req;
     s.tag       = d.tag;
@@ -60,7 +73,7 @@ module zt_corr_lane
     s.rc_sub    = d.rc_sub;
     s.rr_acc    = d.rr_acc;
     s.add_link  = d.ptp.add_link;
-    s.event_msg = d.ptp.is_ptp && !d.ptp.msg_type[3];
+    s.event_msg = d.ptp.is_ptp && !d.ptp.msg_type[3] && !d.ptp.ts_insert;
     s.corr      = edit;
     s.cks_zero  = edit && (d.ptp.enc == ENC_IPV4);
     s.comp_edit = edit && (d.ptp.enc == ENC_IPV6);
@@ -68,6 +81,17 @@ module zt_corr_lane
     s.corr_pos  = POS_W'(d.ptp.ptp_off) + POS_W'(8);
     s.cks_pos   = POS_W'(d.ptp.ptp_off) - POS_W'(2);
     s.comp_pos  = POS_W'(d.ptp.ptp_off) + POS_W'(d.ptp.msg_len);
+    s.tc        = tc;
+    s.local_src = local_src;
+    s.edit_ok   = edit_ok;
+    s.edit_v4   = edit_ok && (d.ptp.enc == ENC_IPV4);
+    s.edit_v6   = edit_ok && (d.ptp.enc == ENC_IPV6);
+    s.two_step  = d.ptp.mode.two_step;
+    s.ts_insert = d.ptp.ts_insert && ((d.ptp.msg_type != PTP_DELAY_REQ) || gm_lane);
+    s.fu_lookup = follow;
+    s.ts_add    = d.ptp.ts_lookup;
+    s.ts_value  = d.ts_corr;
+    s.key       = d.key;
     return s;
   endfunction
 
@@ -94,6 +118,14 @@ module zt_corr_lane
   logic                   sel_req_r;
   logic                   in_busy_r;
   logic                   in_src_r;
+  logic [TC_W-1:0]        in_tc_r;
+  logic [LEN_W-1:0]       in_max_sdu_r;
+  logic                   in_drain_r;
+  logic                   in_over;
+  logic                   in_ts_drop;
+  logic                   push_eof;
+  logic [4:0]             push_nbytes;
+  logic [POS_W-1:0]       in_end;
   logic                   in_slot_r;
   logic [WIDX_W-1:0]      in_widx_r;
   logic [LA_PTR_W-1:0]    la_count_r;
@@ -111,7 +143,7 @@ module zt_corr_lane
   assign o_eg_ready    = in_busy_r && !in_src_r && in_space;
   assign o_local_ready = in_busy_r && in_src_r && in_space;
   assign in_take       = in_busy_r && in_space && in_word.valid;
-  assign in_push       = in_take && !in_word.skip;
+  assign in_push       = in_take && !in_word.skip && !in_drain_r;
   assign in_widx       = in_word.sof ? '0 : in_widx_r;
   assign o_sel_req     = sel_req_r;
 
@@ -129,6 +161,22 @@ module zt_corr_lane
   logic       [SLOTS-1:0]        len_known_r;
   logic       [SLOTS-1:0]        bad_r;
   logic       [SLOTS-1:0]        abort_r;
+  logic       [SLOTS-1:0]        wait_r;
+  logic       [SLOTS-1:0]        trunc_r;
+
+  // Follow_Up lookup, sent as soon as the first word of the copy is offered.
+  // An answer that comes before that word is taken waits in ans_r, a later
+  // one goes to the slot, where the copy waits for it.
+  ts_lkp_req_t                   lkp_r;
+  logic                          lkp_slot_r;
+  logic                          lkp_pushed_r;
+  ts_lkp_rsp_t                   ans_r;
+  logic                          ans_hit;
+  logic       [CORR_W-1:0]       ans_corr;
+  logic                          ans_here;
+  logic                          lkp_fire;
+  logic                          sof_follow;
+  slot_desc_t                    in_slot_desc;
 
   // Field bytes taken from the arriving word
   // Only positions are read
@@ -158,7 +206,36 @@ module zt_corr_lane
     end
   end
 
-  assign in_summary = summary(in_desc);
+  assign in_summary = summary(in_desc, in_src_r, in_tc_r, i_gm_port == PORT_W'(PORT));
+
+  assign lkp_fire   = in_busy_r && in_word.valid && in_word.sof && !in_word.skip &&
+                      in_summary.fu_lookup && !lkp_r.valid && !ans_r.valid;
+  assign sof_follow = in_push && in_word.sof && in_summary.fu_lookup;
+  assign ans_here   = i_lkp_rsp.valid || ans_r.valid;
+  assign ans_hit    = i_lkp_rsp.valid ? i_lkp_rsp.hit : ans_r.hit;
+  assign ans_corr   = i_lkp_rsp.valid ? i_lkp_rsp.corr : ans_r.corr;
+
+  always_comb begin
+    in_slot_desc = in_summary;
+    if (in_summary.fu_lookup && ans_here && ans_hit) begin
+      in_slot_desc.corr      = in_summary.edit_ok;
+      in_slot_desc.cks_zero  = in_summary.edit_v4;
+      in_slot_desc.comp_edit = in_summary.edit_v6;
+      in_slot_desc.ts_value  = ans_corr;
+    end
+  end
+
+  // A Delay_Resp that missed at ingress is dropped here in two-step mode
+  assign in_ts_drop = in_desc.ptp.ts_lookup && (in_desc.ptp.msg_type == PTP_DELAY_RESP) &&
+                      !in_desc.ts_hit && in_desc.ptp.mode.two_step;
+
+  // Truncation at queueMaxSDU, the last byte sent is byte MAX_SDU - 1
+  assign in_end      = word_base + POS_W'(in_word.nbytes);
+  assign in_over     = (in_max_sdu_r != '0) &&
+                       ((in_end > POS_W'(in_max_sdu_r)) ||
+                        ((in_end == POS_W'(in_max_sdu_r)) && !in_word.eof));
+  assign push_eof    = in_word.eof || in_over;
+  assign push_nbytes = in_over ? 5'(POS_W'(in_max_sdu_r) - word_base) : in_word.nbytes;
 
   // ===========================================================================
   // Look-ahead
@@ -177,8 +254,8 @@ module zt_corr_lane
     if (in_push) begin
       la_r[la_wr_r].data   <= in_word.data;
       la_r[la_wr_r].sof    <= in_word.sof;
-      la_r[la_wr_r].eof    <= in_word.eof;
-      la_r[la_wr_r].nbytes <= in_word.nbytes;
+      la_r[la_wr_r].eof    <= push_eof;
+      la_r[la_wr_r].nbytes <= push_nbytes;
       la_r[la_wr_r].slot   <= in_slot_r;
       la_r[la_wr_r].widx   <= in_widx;
     end
@@ -267,7 +344,7 @@ module zt_corr_lane
     fcs_safe     = len_known_r[head.slot] ||
                    (in_busy_r && in_slot_r == head.slot &&
                     (byte_pos + POS_W'(5) <= {1'b0, in_widx_r, 4'd0}));
-    can_form     = head_valid && !head_abort && fields_ready && fcs_safe;
+    can_form     = head_valid && !head_abort && !wait_r[head.slot] && fields_ready && fcs_safe;
     discard      = head_valid && head_abort;
   end
 
@@ -311,6 +388,8 @@ module zt_corr_lane
       form_nxt.bad       = bad_r[head.slot];
       form_nxt.corr      = head_desc.corr;
       form_nxt.event_msg = head_desc.event_msg;
+      form_nxt.trunc     = trunc_r[head.slot];
+      form_nxt.tc        = head_desc.tc;
     end
   end
 
@@ -412,7 +491,7 @@ module zt_corr_lane
     end else if (in_take && (in_word.skip || in_word.eof)) begin
       in_busy_nxt = 1'b0;
     end
-    if (in_push && in_word.eof) begin
+    if (in_push && push_eof) begin
       in_slot_nxt = !in_slot_r;
     end
     if (free) begin
@@ -428,6 +507,9 @@ module zt_corr_lane
       sel_req_r    <= 1'b0;
       in_busy_r    <= 1'b0;
       in_src_r     <= 1'b0;
+      in_tc_r      <= '0;
+      in_max_sdu_r <= '0;
+      in_drain_r   <= 1'b0;
       in_slot_r    <= 1'b0;
       in_widx_r    <= '0;
       slot_valid_r <= '0;
@@ -441,7 +523,14 @@ module zt_corr_lane
       in_slot_r    <= in_slot_nxt;
       slot_valid_r <= slot_valid_nxt;
       if (i_grant.valid) begin
-        in_src_r <= i_grant.local_src;
+        in_src_r     <= i_grant.local_src;
+        in_tc_r      <= i_grant.tc;
+        in_max_sdu_r <= i_grant.max_sdu;
+      end
+      if (in_take && in_word.eof) begin
+        in_drain_r <= 1'b0;
+      end else if (in_push && in_over) begin
+        in_drain_r <= 1'b1;
       end
       if (in_push) begin
         in_widx_r <= in_widx + 1'b1;
@@ -470,13 +559,32 @@ module zt_corr_lane
       len_known_r <= '0;
       bad_r       <= '0;
       abort_r     <= '0;
+      wait_r      <= '0;
+      trunc_r     <= '0;
     end else begin
+      // Follow_Up answer
+      if (i_lkp_rsp.valid && lkp_pushed_r) begin
+        wait_r[lkp_slot_r] <= 1'b0;
+        if (i_lkp_rsp.hit) begin
+          slot_r[lkp_slot_r].corr      <= slot_r[lkp_slot_r].edit_ok;
+          slot_r[lkp_slot_r].cks_zero  <= slot_r[lkp_slot_r].edit_v4;
+          slot_r[lkp_slot_r].comp_edit <= slot_r[lkp_slot_r].edit_v6;
+          slot_r[lkp_slot_r].ts_value  <= i_lkp_rsp.corr;
+        end else if (slot_r[lkp_slot_r].two_step) begin
+          abort_r[lkp_slot_r] <= 1'b1;
+        end
+      end
+
       if (in_push) begin
         if (in_word.sof) begin
-          slot_r[in_slot_r]      <= in_summary;
+          slot_r[in_slot_r]      <= in_slot_desc;
           len_known_r[in_slot_r] <= 1'b0;
           bad_r[in_slot_r]       <= 1'b0;
-          abort_r[in_slot_r]     <= 1'b0;
+          abort_r[in_slot_r]     <= in_ts_drop ||
+                                    (sof_follow && ans_here && !ans_hit &&
+                                     in_summary.two_step);
+          wait_r[in_slot_r]      <= sof_follow && !ans_here;
+          trunc_r[in_slot_r]     <= 1'b0;
         end
         for (int k = 0; k < 8; k++) begin
           if (corr_hit[k]) begin
@@ -490,10 +598,23 @@ module zt_corr_lane
         end
         corr_got_r[in_slot_r] <= (in_word.sof ? 8'd0 : corr_got_r[in_slot_r]) | corr_hit;
         comp_got_r[in_slot_r] <= (in_word.sof ? 2'd0 : comp_got_r[in_slot_r]) | comp_hit;
-        if (in_word.eof) begin
-          fcs_pos_r[in_slot_r]   <= word_base + POS_W'(in_word.nbytes) - POS_W'(4);
+        if (push_eof) begin
+          fcs_pos_r[in_slot_r]   <= word_base + POS_W'(push_nbytes) - POS_W'(4);
           len_known_r[in_slot_r] <= 1'b1;
-          bad_r[in_slot_r]       <= (in_word.err != FERR_NONE);
+          bad_r[in_slot_r]       <= (in_word.err != FERR_NONE) || in_over;
+          trunc_r[in_slot_r]     <= in_over;
+        end
+
+        // Edits that would reach the FCS of a truncated frame are left out. No
+        // byte of them can have been formed yet, because a byte waits until
+        // four more bytes have arrived.
+        if (in_over && (slot_r[in_slot_r].corr_pos + POS_W'(12) > POS_W'(in_max_sdu_r))) begin
+          slot_r[in_slot_r].corr      <= 1'b0;
+          slot_r[in_slot_r].cks_zero  <= 1'b0;
+          slot_r[in_slot_r].comp_edit <= 1'b0;
+        end
+        if (in_over && (slot_r[in_slot_r].comp_pos + POS_W'(6) > POS_W'(in_max_sdu_r))) begin
+          slot_r[in_slot_r].comp_edit <= 1'b0;
         end
       end
       if (underrun) begin
@@ -577,7 +698,7 @@ module zt_corr_lane
       comp_new_valid_r <= 1'b0;
     end else begin
       if (total_valid && &corr_got_r[calc_slot_r] && !new_valid_r) begin
-        new_corr_r  <= old_corr_r[calc_slot_r] + total;
+        new_corr_r  <= old_corr_r[calc_slot_r] + (calc_desc.ts_add ? calc_desc.ts_value : total);
         new_valid_r <= 1'b1;
         ones_v_r[0] <= 1'b1;
       end
@@ -608,28 +729,110 @@ module zt_corr_lane
   end
 
   // ===========================================================================
+  // Two-step requests
+  // ===========================================================================
+
+  ts_ins_t     ins_r;
+  logic        ins_want_r;
+  ts_key_t     ins_key_r;
+  logic        ts_miss;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lkp_r        <= '0;
+      lkp_slot_r   <= 1'b0;
+      lkp_pushed_r <= 1'b0;
+      ans_r        <= '0;
+    end else begin
+      if (lkp_fire) begin
+        lkp_r.valid <= 1'b1;
+        lkp_r.port  <= PORT_W'(PORT);
+        lkp_r.key   <= in_summary.key;
+        lkp_slot_r  <= in_slot_r;
+      end else if (i_lkp_rsp.valid) begin
+        lkp_r.valid <= 1'b0;
+      end
+
+      if (sof_follow) begin
+        ans_r.valid  <= 1'b0;
+        lkp_pushed_r <= !ans_here;
+      end else if (i_lkp_rsp.valid) begin
+        lkp_pushed_r <= 1'b0;
+        if (!lkp_pushed_r) begin
+          ans_r <= i_lkp_rsp;
+        end
+      end
+    end
+  end
+
+  assign o_lkp   = lkp_r;
+  assign ts_miss = (i_lkp_rsp.valid && lkp_pushed_r && !i_lkp_rsp.hit &&
+                    slot_r[lkp_slot_r].two_step) ||
+                   (sof_follow && ans_here && !ans_hit && in_summary.two_step) ||
+                   (in_push && in_word.sof && in_ts_drop);
+
+  // Insert once per commit, as soon as the correction is known. The key is
+  // taken at the commit, so a slot reused after an underrun cannot lend its
+  // key to the value of the frame before.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ins_r      <= '0;
+      ins_want_r <= 1'b0;
+      ins_key_r  <= '0;
+    end else begin
+      if (i_ins_gnt) begin
+        ins_r.valid <= 1'b0;
+      end
+      if (i_tx_commit.valid) begin
+        ins_want_r <= slot_r[beat_slot_r].ts_insert;
+        ins_key_r  <= slot_r[beat_slot_r].key;
+      end else if (ins_want_r && total_valid) begin
+        ins_want_r  <= 1'b0;
+        ins_r.valid <= 1'b1;
+        ins_r.port  <= PORT_W'(PORT);
+        ins_r.key   <= ins_key_r;
+        ins_r.value <= total;
+      end
+    end
+  end
+
+  assign o_ins = ins_r;
+
+  // ===========================================================================
   // Host stamps and events
   // ===========================================================================
 
   logic       ts_pending_r;
+  logic       local_pending_r;
   logic [7:0] ts_tag_r;
   host_ts_t   host_ts_r;
+  tx_stamp_t  local_stamp_r;
   port_evt_t  evt_r;
   port_evt_t  evt_nxt;
+  class_evt_t class_evt_r;
+  class_evt_t class_evt_nxt;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ts_pending_r <= 1'b0;
-      ts_tag_r     <= '0;
-      host_ts_r    <= '0;
+      ts_pending_r    <= 1'b0;
+      local_pending_r <= 1'b0;
+      ts_tag_r        <= '0;
+      host_ts_r       <= '0;
+      local_stamp_r   <= '0;
     end else begin
-      host_ts_r.valid <= 1'b0;
+      host_ts_r.valid     <= 1'b0;
+      local_stamp_r.valid <= 1'b0;
       if (i_tx_commit.valid) begin
-        ts_pending_r <= slot_r[beat_slot_r].ts_req;
-        ts_tag_r     <= slot_r[beat_slot_r].tag;
+        ts_pending_r    <= slot_r[beat_slot_r].ts_req;
+        local_pending_r <= slot_r[beat_slot_r].local_src;
+        ts_tag_r        <= slot_r[beat_slot_r].tag;
       end else if (i_tx_stamp.valid) begin
-        ts_pending_r    <= 1'b0;
-        host_ts_r.valid <= ts_pending_r;
+        ts_pending_r        <= 1'b0;
+        local_pending_r     <= 1'b0;
+        local_stamp_r.valid <= local_pending_r;
+        local_stamp_r.rc    <= i_tx_stamp.rc;
+        local_stamp_r.tod   <= i_tx_stamp.tod;
+        host_ts_r.valid     <= ts_pending_r;
         host_ts_r.port  <= PORT_W'(PORT);
         host_ts_r.tag   <= ts_tag_r;
         host_ts_r.sec   <= i_tx_stamp.tod.sec;
@@ -638,31 +841,40 @@ module zt_corr_lane
     end
   end
 
-  assign o_host_ts = host_ts_r;
+  assign o_host_ts     = host_ts_r;
+  assign o_local_stamp = local_stamp_r;
 
   always_comb begin
-    evt_nxt = '0;
+    evt_nxt       = '0;
+    class_evt_nxt = '0;
     if (beat_take && form_r.eof) begin
-      evt_nxt.tx_bad_fcs      = form_r.bad;
-      evt_nxt.ptp_corrected   = form_r.corr;
-      evt_nxt.ptp_uncorrected = form_r.event_msg && !form_r.corr;
+      evt_nxt.tx_bad_fcs                = form_r.bad;
+      evt_nxt.tx_trunc                  = form_r.trunc;
+      evt_nxt.ptp_corrected             = form_r.corr && form_r.event_msg;
+      evt_nxt.ptp_uncorrected           = form_r.event_msg && !form_r.corr;
+      class_evt_nxt.tx_frame[form_r.tc] = 1'b1;
     end
     if (underrun) begin
-      evt_nxt.tx_bad_fcs      = 1'b1;
-      evt_nxt.tx_underrun     = 1'b1;
-      evt_nxt.ptp_uncorrected = slot_r[beat_slot_r].event_msg;
+      evt_nxt.tx_bad_fcs                              = 1'b1;
+      evt_nxt.tx_underrun                             = 1'b1;
+      evt_nxt.ptp_uncorrected                         = slot_r[beat_slot_r].event_msg;
+      class_evt_nxt.tx_frame[slot_r[beat_slot_r].tc] = 1'b1;
     end
+    evt_nxt.ts_miss = ts_miss;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      evt_r <= '0;
+      evt_r       <= '0;
+      class_evt_r <= '0;
     end else begin
-      evt_r <= evt_nxt;
+      evt_r       <= evt_nxt;
+      class_evt_r <= class_evt_nxt;
     end
   end
 
-  assign o_evt = evt_r;
+  assign o_evt       = evt_r;
+  assign o_class_evt = class_evt_r;
 
   // ===========================================================================
   // Assertions
@@ -704,9 +916,42 @@ module zt_corr_lane
     in_push && in_word.sof |-> !slot_valid_r[in_slot_r])
   else $error("frame started into a busy slot");
 
+  // One Follow_Up waits at a time, and an insert is granted before the next commit
+  a_one_lookup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sof_follow |-> lkp_fire || lkp_r.valid || ans_r.valid)
+  else $error("Follow_Up taken without its lookup");
+
+  a_lkp_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sof_follow |-> lkp_fire || lkp_slot_r == in_slot_r)
+  else $error("Follow_Up answer meant for another slot");
+
+  a_lkp_answer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lkp_rsp.valid |-> lkp_r.valid)
+  else $error("two-step answer without a lookup");
+
+  a_ins_before_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_tx_commit.valid |-> !ins_r.valid && !ins_want_r)
+  else $error("insert still waiting at the next commit");
+
+  a_wait_unformed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    form_load |-> !wait_r[head.slot])
+  else $error("beat formed while its lookup is waiting");
+
+  a_trunc_length :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    in_push && push_eof && in_max_sdu_r != '0 |->
+      word_base + POS_W'(push_nbytes) <= POS_W'(in_max_sdu_r))
+  else $error("frame longer than its queueMaxSDU left the intake");
+
+  // A truncated frame may end before its correctionField arrives, and it is
+  // then sent unedited, so only frames still to be edited are checked
   a_calc_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !new_valid_r && total_valid |-> slot_valid_r[calc_slot_r])
+    !new_valid_r && total_valid && slot_r[calc_slot_r].corr |-> slot_valid_r[calc_slot_r])
   else $error("correction slot freed early");
 
   // The total is ready by the time the first correctionField beat could be

@@ -17,6 +17,18 @@ package zt_corr_pkg;
   localparam int POS_W = 12;
   localparam int RR_STEP_W = 16;
 
+  // Two-step table, 64 sets of four ways
+  localparam int TS_SETS = 64;
+  localparam int TS_SET_W = 6;
+  localparam int TS_WAYS = 4;
+  localparam int TS_WAY_W = 2;
+  localparam int TS_EPOCH_W = 8;
+  localparam int TS_LIMIT_W = 7;
+  localparam int TS_HASH_W = 114;
+  localparam int TS_REQS = 2 * NUM_PORTS + NUM_BPORTS + 2;
+  localparam int TS_REQ_W = 5;
+  localparam int TS_PRESCALE_W = 11;
+
   // ===========================================================================
   // Records
   // ===========================================================================
@@ -39,6 +51,17 @@ package zt_corr_pkg;
     logic [POS_W-1:0]    corr_pos;
     logic [POS_W-1:0]    cks_pos;
     logic [POS_W-1:0]    comp_pos;
+    logic [TC_W-1:0]     tc;
+    logic                local_src;
+    logic                edit_ok;
+    logic                edit_v4;
+    logic                edit_v6;
+    logic                two_step;
+    logic                ts_insert;
+    logic                fu_lookup;
+    logic                ts_add;
+    logic [CORR_W-1:0]   ts_value;
+    ts_key_t             key;
   } slot_desc_t;
 
   // Look-ahead entry
@@ -65,6 +88,50 @@ package zt_corr_pkg;
     logic        bad;
     logic        corr;
     logic        event_msg;
+    logic        trunc;
+    logic [TC_W-1:0] tc;
   } form_beat_t;
+
+  // Two-step table entry, one way of a set
+  typedef struct packed {
+    ts_key_t               key;
+    logic [PORT_W-1:0]     port;
+    logic [CORR_W-1:0]     value;
+    logic [TS_EPOCH_W-1:0] epoch;
+  } ts_entry_t;
+
+  localparam int TS_ENTRY_W = $bits(ts_entry_t);
+
+  // Insert from a lane, held until granted
+  typedef struct packed {
+    logic              valid;
+    logic [PORT_W-1:0] port;
+    ts_key_t           key;
+    logic [CORR_W-1:0] value;
+  } ts_ins_t;
+
+  typedef enum logic [1:0] {
+    TS_OP_INSERT = 2'd0,
+    TS_OP_LOOKUP = 2'd1,
+    TS_OP_CMD    = 2'd2,
+    TS_OP_SWEEP  = 2'd3
+  } ts_op_e;
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+
+  // Set of a key, the exclusive OR of the 6-bit slices of key and port
+  function automatic logic [TS_SET_W-1:0] ts_hash(input ts_key_t key,
+                                                  input logic [PORT_W-1:0] port);
+    logic [TS_HASH_W-1:0] v;
+    logic [TS_SET_W-1:0]  h;
+    v = TS_HASH_W'({key, port});
+    h = '0;
+    for (int i = 0; i < TS_HASH_W / TS_SET_W; i++) begin
+      h = h ^ v[TS_SET_W*i+:TS_SET_W];
+    end
+    return h;
+  endfunction
 
 endpackage
