@@ -18,6 +18,8 @@ module zt_parse
     output learn_req_t [NUM_BPORTS-1:0] o_learn,
     output dec_t       [NUM_BPORTS-1:0] o_dec,
     input  logic       [NUM_BPORTS-1:0] i_dec_ready,
+    output ts_lkp_req_t [NUM_BPORTS-1:0] o_ts_lkp_req,
+    input  ts_lkp_rsp_t [NUM_BPORTS-1:0] i_ts_lkp_rsp,
     output ptp_rec_t   [ NUM_PORTS-1:0] o_ptp_rec,
     output port_evt_t  [NUM_BPORTS-1:0] o_evt
 );
@@ -48,6 +50,8 @@ module zt_parse
         .o_learn    (o_learn[l]),
         .o_dec      (o_dec[l]),
         .i_dec_ready(i_dec_ready[l]),
+        .o_ts_lkp_req(o_ts_lkp_req[l]),
+        .i_ts_lkp_rsp(i_ts_lkp_rsp[l]),
         .o_ptp_rec  (lane_rec[l]),
         .o_evt      (o_evt[l])
     );

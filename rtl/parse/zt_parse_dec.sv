@@ -14,6 +14,7 @@ module zt_parse_dec
     input  logic                       i_pre_valid,
     input  pre_dec_t                   i_pre,
     input  lkp_rsp_t                   i_lkp_rsp,
+    input  ts_lkp_rsp_t                i_ts_lkp_rsp,
     output logic                       o_pend_wait,
     output dec_t                       o_dec,
     input  logic                       i_dec_ready,
@@ -49,7 +50,7 @@ module zt_parse_dec
   logic     pend_load;
 
   assign src         = pend_valid_r ? pend_r : i_pre;
-  assign src_ready   = (pend_valid_r || i_pre_valid) && !src.lk_wait;
+  assign src_ready   = (pend_valid_r || i_pre_valid) && !src.lk_wait && !src.ts_wait;
   assign out_free    = !dec_valid_r || i_dec_ready;
   assign form        = src_ready && out_free;
   assign pend_load   = pend_valid_r ? (form && i_pre_valid) : (i_pre_valid && !form);
@@ -137,6 +138,8 @@ module zt_parse_dec
     dec_nxt.tag      = src.tag;
     dec_nxt.ptp      = src.ptp;
     dec_nxt.key      = src.key;
+    dec_nxt.ts_hit   = src.ts_hit;
+    dec_nxt.ts_corr  = src.ts_corr;
   end
 
   // ===========================================================================
@@ -172,9 +175,16 @@ module zt_parse_dec
   always_ff @(posedge i_clk) begin
     if (pend_load) begin
       pend_r <= i_pre;
-    end else if (o_pend_wait && i_lkp_rsp.valid) begin
-      pend_r.lk      <= i_lkp_rsp;
-      pend_r.lk_wait <= 1'b0;
+    end else begin
+      if (o_pend_wait && i_lkp_rsp.valid) begin
+        pend_r.lk      <= i_lkp_rsp;
+        pend_r.lk_wait <= 1'b0;
+      end
+      if (i_ts_lkp_rsp.valid) begin
+        pend_r.ts_wait <= 1'b0;
+        pend_r.ts_hit  <= i_ts_lkp_rsp.hit;
+        pend_r.ts_corr <= i_ts_lkp_rsp.corr;
+      end
     end
 
     if (form) begin
@@ -205,6 +215,11 @@ module zt_parse_dec
     o_dec.valid && !i_dec_ready |=> o_dec.valid && $stable(
       o_dec
   ));
+
+  // A two-step answer always finds its decision waiting in the pending slot
+  a_ts_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_ts_lkp_rsp.valid |-> pend_valid_r && pend_r.ts_wait && !pend_load);
 
   // A waiting decision never meets a second answer
   a_wait_single :

@@ -21,6 +21,8 @@ module zt_parse_lane
     output learn_req_t                  o_learn,
     output dec_t                        o_dec,
     input  logic                        i_dec_ready,
+    output ts_lkp_req_t                 o_ts_lkp_req,
+    input  ts_lkp_rsp_t                 i_ts_lkp_rsp,
     output ptp_rec_t                    o_ptp_rec,
     output port_evt_t                   o_evt
 );
@@ -558,10 +560,46 @@ module zt_parse_lane
   );
 
   // ===========================================================================
+  // Two-step lookup of a Delay_Resp
+  // ===========================================================================
+
+  // Issued once requestingPortIdentity is in, so its decision waits in the
+  // pending slot for the answer
+  logic        key_done_r;
+  logic        ts_fire;
+  ts_lkp_req_t ts_req_r;
+  pre_dec_t    pre;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      key_done_r <= 1'b0;
+    end else if (first) begin
+      key_done_r <= 1'b0;
+    end else if (in_ptp && rel_cur == PB_REQ_HI) begin
+      key_done_r <= 1'b1;
+    end
+  end
+
+  assign ts_fire = trig_r && ts_lookup && is_dresp && key_done_r && !(ended_r && err_r != FERR_NONE);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ts_req_r <= '0;
+    end else if (ts_fire) begin
+      ts_req_r.valid <= 1'b1;
+      ts_req_r.port  <= IN_PORT;
+      ts_req_r.key   <= pre.key;
+    end else if (i_ts_lkp_rsp.valid) begin
+      ts_req_r.valid <= 1'b0;
+    end
+  end
+
+  assign o_ts_lkp_req = ts_req_r;
+
+  // ===========================================================================
   // Decision record
   // ===========================================================================
 
-  pre_dec_t pre;
   logic     ptp_class;
 
   assign ptp_class = is_ptp_r && supported_r;
@@ -621,6 +659,7 @@ module zt_parse_lane
       pre.key.port_id = is_dresp ? req_port_r : src_port_r;
       pre.key.seq_id  = seq_r;
     end
+    pre.ts_wait = ts_fire;
   end
 
   zt_parse_dec #(
@@ -632,6 +671,7 @@ module zt_parse_lane
       .i_pre_valid(trig_r),
       .i_pre      (pre),
       .i_lkp_rsp  (i_lkp_rsp),
+      .i_ts_lkp_rsp(i_ts_lkp_rsp),
       .o_pend_wait(pend_wait),
       .o_dec      (o_dec),
       .i_dec_ready(i_dec_ready),
@@ -720,6 +760,13 @@ module zt_parse_lane
   a_rsp_in_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_lkp_req.valid |-> ##[1:16] i_lkp_rsp.valid);
+
+  // One Delay_Resp lookup at a time, held until its answer
+  a_ts_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ts_fire |-> !ts_req_r.valid);
+
+  a_ts_answer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ts_lkp_rsp.valid |-> ts_req_r.valid);
 
   a_no_direct_lookup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lkp_req.valid |-> !direct);

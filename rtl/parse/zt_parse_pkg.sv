@@ -79,6 +79,9 @@ package zt_parse_pkg;
     lkp_rsp_t             lk;
     ptp_info_t            ptp;
     ts_key_t              key;
+    logic                 ts_wait;
+    logic                 ts_hit;
+    logic [CORR_W-1:0]    ts_corr;
   } pre_dec_t;
 
 endpackage
