@@ -377,7 +377,9 @@ module zt_qm_adm
         ts_req: s3_r.ts_req,
         tag: s3_r.tag,
         ptp: s3_r.ptp,
-        key: s3_r.key
+        key: s3_r.key,
+        ts_hit: s3_r.ts_hit,
+        ts_corr: s3_r.ts_corr
     };
     o_note = '0;
     for (int p = 0; p < NUM_BPORTS; p++) begin

@@ -74,6 +74,8 @@ package zt_qm_pkg;
     logic [7:0]      tag;
     ptp_info_t       ptp;
     ts_key_t         key;
+    logic            ts_hit;
+    logic [CORR_W-1:0] ts_corr;
   } desc_dec_t;
 
   localparam int SOF_W = $bits(desc_sof_t);

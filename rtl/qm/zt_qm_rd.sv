@@ -373,8 +373,8 @@ module zt_qm_rd
             tod_ns: i_sof_q.tod_ns,
             ptp: i_dec_q.ptp,
             key: i_dec_q.key,
-            ts_hit: 1'b0,
-            ts_corr: '0
+            ts_hit: i_dec_q.ts_hit,
+            ts_corr: i_dec_q.ts_corr
         };
       end
 
