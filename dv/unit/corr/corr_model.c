@@ -128,22 +128,27 @@ static int64_t sext48(uint64_t x) {
   return (x & 0x800000000000ULL) ? (int64_t)(x | 0xFFFF000000000000ULL) : (int64_t)x;
 }
 
-int model_expect(const svOpenArrayHandle in, const svOpenArrayHandle out, int len, int enc,
-                 int l3, int ptp_off, int msg_len, int corr, int add_link, int link_delay,
-                 int bad, int in_sec, int in_ns, int in_sub, long long in_rr, int eg_sec,
-                 int eg_ns, int eg_sub, long long eg_rr) {
+// Value the lane adds for an event message
+long long model_add(int add_link, int link_delay, int in_sec, int in_ns, int in_sub,
+                    long long in_rr, int eg_sec, int eg_ns, int eg_sub, long long eg_rr) {
+  int64_t add = residence(in_sec, in_ns, in_sub, eg_sec, eg_ns, eg_sub);
+  add += sext48((uint64_t)eg_rr - (uint64_t)in_rr);
+  if (add_link) {
+    add += (int64_t)(uint32_t)link_delay;
+  }
+  return add;
+}
+
+// Frame with add put into correctionField, checksums kept valid, FCS redone
+int model_expect_value(const svOpenArrayHandle in, const svOpenArrayHandle out, int len, int enc,
+                       int l3, int ptp_off, int msg_len, int corr, long long add, int bad) {
   const uint8_t *src = bytes_of(in);
   uint8_t *f = bytes_of(out);
   memcpy(f, src, (size_t)len);
 
   if (corr) {
-    int64_t add = residence(in_sec, in_ns, in_sub, eg_sec, eg_ns, eg_sub);
     uint64_t old = 0;
     uint64_t val;
-    add += sext48((uint64_t)eg_rr - (uint64_t)in_rr);
-    if (add_link) {
-      add += (int64_t)(uint32_t)link_delay;
-    }
     for (int i = 0; i < 8; i++) {
       old = (old << 8) | f[ptp_off + 8 + i];
     }
@@ -174,6 +179,20 @@ int model_expect(const svOpenArrayHandle in, const svOpenArrayHandle out, int le
   }
   put_fcs(f, len, bad);
   return 0;
+}
+
+int model_expect(const svOpenArrayHandle in, const svOpenArrayHandle out, int len, int enc,
+                 int l3, int ptp_off, int msg_len, int corr, int add_link, int link_delay,
+                 int bad, int in_sec, int in_ns, int in_sub, long long in_rr, int eg_sec,
+                 int eg_ns, int eg_sub, long long eg_rr) {
+  long long add = model_add(add_link, link_delay, in_sec, in_ns, in_sub, in_rr, eg_sec, eg_ns,
+                            eg_sub, eg_rr);
+  return model_expect_value(in, out, len, enc, l3, ptp_off, msg_len, corr, add, bad);
+}
+
+// Frame cut to max_sdu bytes, the last four an inverted FCS
+void model_truncate(const svOpenArrayHandle frame, int max_sdu) {
+  put_fcs(bytes_of(frame), max_sdu, 1);
 }
 
 // -----------------------------------------------------------------------------

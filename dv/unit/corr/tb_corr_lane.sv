@@ -28,6 +28,17 @@ module tb_corr_lane;
                                            input int in_sub, input longint in_rr,
                                            input int eg_sec, input int eg_ns,
                                            input int eg_sub, input longint eg_rr);
+  import "DPI-C" function longint model_add(input int add_link, input int link_delay,
+                                            input int in_sec, input int in_ns, input int in_sub,
+                                            input longint in_rr, input int eg_sec,
+                                            input int eg_ns, input int eg_sub,
+                                            input longint eg_rr);
+  import "DPI-C" function int model_expect_value(input byte unsigned in_frame[],
+                                                 inout byte unsigned out_frame[], input int len,
+                                                 input int enc, input int l3, input int ptp_off,
+                                                 input int msg_len, input int corr,
+                                                 input longint add, input int bad);
+  import "DPI-C" function void model_truncate(inout byte unsigned frame[], input int max_sdu);
   import "DPI-C" function int model_compare(input byte unsigned exp_frame[],
                                             input byte unsigned got_frame[], input int len,
                                             input int comp_pos);
@@ -97,6 +108,8 @@ module tb_corr_lane;
   logic                       sel_req;
   eg_word_t                   eg_word;
   desc_t                      eg_desc;
+  eg_word_t                   local_word;
+  desc_t                      local_desc;
   logic                       eg_ready;
   logic                       local_ready;
   tx_beat_t                   tx_beat;
@@ -105,6 +118,14 @@ module tb_corr_lane;
   tx_stamp_t                  tx_stamp;
   host_ts_t                   host_ts;
   port_evt_t                  evt;
+  tx_stamp_t                  local_stamp;
+  ts_ins_t                    ins;
+  logic                       ins_gnt;
+  ts_lkp_req_t                lkp;
+  ts_lkp_rsp_t                lkp_rsp;
+  class_evt_t                 class_evt;
+  logic [PORT_W-1:0]          gm_port = 0;
+
 
   zt_corr_lane #(
     .PORT (0)
@@ -114,20 +135,27 @@ module tb_corr_lane;
     .i_timebus     (timebus),
     .i_rr_step     (RR_STEP_W'(RR_STEP)),
     .i_port_cfg    (port_cfg),
+    .i_gm_port     (gm_port),
     .i_grant       (grant),
     .o_sel_req     (sel_req),
     .i_eg_word     (eg_word),
     .i_eg_desc     (eg_desc),
     .o_eg_ready    (eg_ready),
-    .i_local_word  ('0),
-    .i_local_desc  ('0),
+    .i_local_word  (local_word),
+    .i_local_desc  (local_desc),
     .o_local_ready (local_ready),
     .o_tx_beat     (tx_beat),
     .i_tx_ready    (tx_ready),
     .i_tx_commit   (tx_commit),
     .i_tx_stamp    (tx_stamp),
     .o_host_ts     (host_ts),
-    .o_evt         (evt)
+    .o_local_stamp (local_stamp),
+    .o_ins         (ins),
+    .i_ins_gnt     (ins_gnt),
+    .o_lkp         (lkp),
+    .i_lkp_rsp     (lkp_rsp),
+    .o_evt         (evt),
+    .o_class_evt   (class_evt)
   );
 
   // ===========================================================================
@@ -161,6 +189,17 @@ module tb_corr_lane;
     int           in_sub;
     longint       in_rr;
     longint       residence;
+    int           tc;
+    int           max_sdu;
+    bit           local_src;
+    bit           two_step;
+    bit           ts_insert;
+    bit           ins_expected;
+    int           lookup;
+    bit           ts_hit;
+    longint       ts_value;
+    bit           dropped;
+    ts_key_t      key;
   endclass
 
   int errors = 0;
@@ -187,6 +226,8 @@ module tb_corr_lane;
     f.may_underrun = 0;
     f.in_port = 1 + $urandom_range(6);
     f.tag = $urandom_range(255);
+    f.tc = $urandom_range(7);
+    f.key = {1'($urandom), 8'($urandom), {$urandom, $urandom, $urandom}, 16'($urandom)};
     for (int i = 0; i < MAX_LEN; i++) begin
       f.data[i] = 8'($urandom);
     end
@@ -288,6 +329,12 @@ module tb_corr_lane;
     d.ptp.comp_ok      = f.comp_ok;
     d.ptp.corr_en      = f.corr_en;
     d.ptp.add_link     = f.add_link;
+    d.ptp.ts_insert    = f.ts_insert;
+    d.ptp.ts_lookup    = (f.lookup != 0);
+    d.ptp.mode.two_step = f.two_step;
+    d.key              = (f.ts_insert || f.lookup != 0) ? f.key : '0;
+    d.ts_hit           = (f.lookup == 2) && f.ts_hit;
+    d.ts_corr          = (f.lookup == 2 && f.ts_hit) ? f.ts_value : '0;
     return d;
   endfunction
 
@@ -305,7 +352,7 @@ module tb_corr_lane;
     int w;
     int gap;
     while (!sel_req) @(posedge clk);
-    grant <= '{valid: 1'b1, local_src: 1'b0, tc: 3'd7};
+    grant <= '{valid: 1'b1, local_src: f.local_src, tc: 3'(f.tc), max_sdu: 11'(f.max_sdu)};
     @(posedge clk);
     grant <= '0;
     repeat (src_delay >= 0 ? src_delay : $urandom_range(2)) @(posedge clk);
@@ -318,45 +365,67 @@ module tb_corr_lane;
       return;
     end
     stamp_ingress(f, f.residence);
-    sent_q.push_back(f);
-    if (f.ts_req) begin
-      exp_host_ts.push_back(f.tag);
+    if (f.lookup == 1) begin
+      lkp_plan_q.push_back(f);
+    end
+    if (f.dropped) begin
+      exp_ts_miss++;
+    end else begin
+      sent_q.push_back(f);
+      exp_class[f.tc]++;
+      if (f.ts_req) begin
+        exp_host_ts.push_back(f.tag);
+      end
     end
     words = (f.len + 15) / 16;
     w = 0;
     forever begin
-      eg_word.valid  <= 1'b1;
-      eg_word.sof    <= (w == 0);
-      eg_word.eof    <= (w == words - 1);
-      eg_word.skip   <= 1'b0;
-      eg_word.nbytes <= (w == words - 1) ? 5'(f.len - 16 * w) : 5'd16;
-      eg_word.err    <= (w == words - 1) ? f.err : FERR_NONE;
+      eg_word_t word;
+      word.valid  = 1'b1;
+      word.sof    = (w == 0);
+      word.eof    = (w == words - 1);
+      word.skip   = 1'b0;
+      word.nbytes = (w == words - 1) ? 5'(f.len - 16 * w) : 5'd16;
+      word.err    = (w == words - 1) ? f.err : FERR_NONE;
       for (int b = 0; b < 16; b++) begin
-        eg_word.data[8*b +: 8] <= (16 * w + b < f.len) ? f.data[16 * w + b] : 8'h00;
+        word.data[8*b +: 8] = (16 * w + b < f.len) ? f.data[16 * w + b] : 8'h00;
       end
-      eg_desc <= (w == 0) ? desc_of(f) : '0;
-      do @(posedge clk); while (!(eg_word.valid && eg_ready));
+      if (f.local_src) begin
+        local_word <= word;
+        local_desc <= (w == 0) ? desc_of(f) : '0;
+        do @(posedge clk); while (!(local_word.valid && local_ready));
+      end else begin
+        eg_word <= word;
+        eg_desc <= (w == 0) ? desc_of(f) : '0;
+        do @(posedge clk); while (!(eg_word.valid && eg_ready));
+      end
       w++;
       if (w == words) begin
         break;
       end
       if (w == f.stall_word) begin
-        eg_word.valid <= 1'b0;
+        eg_word.valid    <= 1'b0;
+        local_word.valid <= 1'b0;
         repeat (f.stall_cycles) @(posedge clk);
       end else if (f.gap_max > 0 && (f.gap_min > 1 || $urandom_range(3) == 0)) begin
         gap = $urandom_range(f.gap_max, f.gap_min);
-        eg_word.valid <= 1'b0;
+        eg_word.valid    <= 1'b0;
+        local_word.valid <= 1'b0;
         repeat (gap) @(posedge clk);
       end
     end
-    eg_word <= '0;
-    eg_desc <= '0;
+    eg_word    <= '0;
+    eg_desc    <= '0;
+    local_word <= '0;
+    local_desc <= '0;
   endtask
 
   initial begin
-    grant   = '0;
-    eg_word = '0;
-    eg_desc = '0;
+    grant      = '0;
+    eg_word    = '0;
+    eg_desc    = '0;
+    local_word = '0;
+    local_desc = '0;
     forever begin
       @(posedge clk);
       if (rst_n && src_q.size() != 0) begin
@@ -426,6 +495,7 @@ module tb_corr_lane;
             sfd_hi     = 1'($urandom_range(1));
             tx_commit  <= '{valid: 1'b1, cycles: 3'(sfd_cycles), sfd_hi: sfd_hi};
             commit_count++;
+            cur_local  = (sent_q.size() != 0) && sent_q[0].local_src;
             mac_state  <= MAC_PRE;
             pre_left   = 0;
             sfd_left   = sfd_cycles + 3;
@@ -484,6 +554,67 @@ module tb_corr_lane;
   end
 
   // ===========================================================================
+  // Two-step table stand-in
+  // ===========================================================================
+
+  typedef struct {
+    ts_key_t key;
+    longint  value;
+  } ins_rec_t;
+
+  tb_frame  lkp_plan_q[$];
+  tb_frame  lkp_frame;
+  ins_rec_t ins_got_q[$];
+  int       ins_wait = 0;
+  int       lkp_left = -1;
+  int       lkp_max = 26;
+
+  // Inserts are granted after up to 20 cycles, lookups answered after 3 to
+  // lkp_max + 3 cycles, as the table may
+  assign ins_gnt = ins.valid && (ins_wait == 0);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ins_wait <= 0;
+    end else if (!ins.valid) begin
+      ins_wait <= $urandom_range(20);
+    end else if (!ins_gnt) begin
+      ins_wait <= ins_wait - 1;
+    end
+    if (rst_n && ins_gnt) begin
+      ins_got_q.push_back('{key: ins.key, value: longint'(ins.value)});
+      if (ins.port != PORT_W'(0)) begin
+        $error("insert for port %0d", ins.port);
+        errors++;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    lkp_rsp <= '0;
+    if (!rst_n) begin
+      lkp_left <= -1;
+    end else if (lkp.valid && lkp_left < 0 && !lkp_rsp.valid) begin
+      if (lkp_plan_q.size() == 0) begin
+        $error("Follow_Up lookup not expected");
+        errors++;
+      end else begin
+        lkp_frame = lkp_plan_q.pop_front();
+        if (lkp.key != lkp_frame.key || lkp.port != PORT_W'(0)) begin
+          $error("Follow_Up lookup with a wrong key or port");
+          errors++;
+        end
+        lkp_left <= 2 + $urandom_range(lkp_max);
+      end
+    end else if (lkp_left > 0) begin
+      lkp_left <= lkp_left - 1;
+    end else if (lkp_left == 0) begin
+      lkp_rsp  <= '{valid: 1'b1, hit: lkp_frame.ts_hit, corr: lkp_frame.ts_value};
+      lkp_left <= -1;
+    end
+  end
+
+  // ===========================================================================
   // Checks
   // ===========================================================================
 
@@ -497,11 +628,23 @@ module tb_corr_lane;
   int got_underrun = 0;
   int exp_host_ts[$];
   int host_ts_seen = 0;
+  int exp_trunc = 0;
+  int got_trunc = 0;
+  int exp_ts_miss = 0;
+  int got_ts_miss = 0;
+  int exp_local = 0;
+  int got_local = 0;
+  int exp_class[NUM_TC];
+  int got_class[NUM_TC];
+  bit cur_local = 0;
 
   task automatic check_frame();
     tb_frame      f;
     frame_bytes_t expect_bytes;
     int           mismatch;
+    int           exp_len;
+    bit           trunc;
+    bit           comp_cut;
     bit           corr;
     bit           bad;
     bit           event_msg;
@@ -513,8 +656,39 @@ module tb_corr_lane;
     f = sent_q.pop_front();
     frames_checked++;
     corr = f.corr_en && f.comp_ok;
-    bad = (f.err != FERR_NONE);
-    event_msg = f.is_ptp && f.msg_type < 8;
+    if (f.lookup != 0) begin
+      corr = f.ts_hit && f.is_ptp && f.comp_ok;
+    end
+    trunc = (f.max_sdu != 0) && (f.len > f.max_sdu);
+    exp_len = trunc ? f.max_sdu : f.len;
+    if (trunc && (f.ptp_off + 20 > f.max_sdu)) begin
+      corr = 1'b0;
+    end
+    comp_cut = trunc && corr && f.enc == 2 && (f.ptp_off + f.msg_len + 6 > f.max_sdu);
+    bad = (f.err != FERR_NONE) || trunc;
+    event_msg = f.is_ptp && f.msg_type < 8 && !f.ts_insert;
+    if (f.ins_expected) begin
+      if (ins_got_q.size() == 0) begin
+        $error("frame %0d: no insert", frames_checked);
+        errors++;
+      end else begin
+        ins_rec_t rec;
+        longint   want;
+        rec = ins_got_q.pop_front();
+        want = model_add(int'(f.add_link), int'(port_cfg[f.in_port].link_delay), f.in_sec,
+                         f.in_ns, f.in_sub, f.in_rr, int'(mac_rc.sec[1:0]), int'(mac_rc.ns),
+                         int'(mac_rc.sub), longint'(mac_rr));
+        if (rec.key != f.key || rec.value != want) begin
+          $error("frame %0d: insert value %0d, expected %0d", frames_checked, rec.value, want);
+          errors++;
+        end
+      end
+    end
+    if (cur_local != f.local_src) begin
+      $error("frame %0d: local stamp flag wrong", frames_checked);
+      errors++;
+    end
+    exp_local += f.local_src;
     if ((f.stall_word >= 0 && !f.may_underrun) || (f.may_underrun && got_err)) begin
       if (!got_err) begin
         $error("frame %0d: underrun expected", frames_checked);
@@ -532,32 +706,45 @@ module tb_corr_lane;
       $error("frame %0d: unexpected tx_er", frames_checked);
       errors++;
     end
-    if (got_len != f.len) begin
-      $error("frame %0d: length %0d, expected %0d", frames_checked, got_len, f.len);
+    if (got_len != exp_len) begin
+      $error("frame %0d: length %0d, expected %0d", frames_checked, got_len, exp_len);
       errors++;
       return;
     end
-    void'(model_expect(f.data, expect_bytes, f.len, f.enc, f.l3, f.ptp_off, f.msg_len,
-                       int'(corr), int'(f.add_link), int'(port_cfg[f.in_port].link_delay),
-                       int'(bad), f.in_sec, f.in_ns, f.in_sub, f.in_rr, int'(mac_rc.sec[1:0]),
-                       int'(mac_rc.ns), int'(mac_rc.sub), longint'(mac_rr)));
-    mismatch = model_compare(expect_bytes, got, f.len,
-                             (corr && f.enc == 2) ? f.ptp_off + f.msg_len : -1);
+    if (f.lookup != 0) begin
+      void'(model_expect_value(f.data, expect_bytes, f.len, f.enc, f.l3, f.ptp_off, f.msg_len,
+                               int'(corr), f.ts_value, int'(bad)));
+    end else begin
+      void'(model_expect(f.data, expect_bytes, f.len, f.enc, f.l3, f.ptp_off, f.msg_len,
+                         int'(corr), int'(f.add_link), int'(port_cfg[f.in_port].link_delay),
+                         int'(bad), f.in_sec, f.in_ns, f.in_sub, f.in_rr, int'(mac_rc.sec[1:0]),
+                         int'(mac_rc.ns), int'(mac_rc.sub), longint'(mac_rr)));
+    end
+    if (comp_cut) begin
+      expect_bytes[f.ptp_off + f.msg_len]     = f.data[f.ptp_off + f.msg_len];
+      expect_bytes[f.ptp_off + f.msg_len + 1] = f.data[f.ptp_off + f.msg_len + 1];
+    end
+    if (trunc) begin
+      model_truncate(expect_bytes, f.max_sdu);
+    end
+    mismatch = model_compare(expect_bytes, got, exp_len,
+                             (corr && f.enc == 2 && !comp_cut) ? f.ptp_off + f.msg_len : -1);
     if (mismatch >= 0) begin
       $error("frame %0d enc %0d: byte %0d is %02x, expected %02x", frames_checked, f.enc,
              mismatch, got[mismatch], expect_bytes[mismatch]);
       errors++;
     end
-    if (model_fcs_good(got, f.len) == int'(bad)) begin
+    if (model_fcs_good(got, exp_len) == int'(bad)) begin
       $error("frame %0d: FCS state wrong", frames_checked);
       errors++;
     end
-    if (f.enc == 2 && f.is_ptp && model_udp6_good(got, f.l3) == 0) begin
+    if (f.enc == 2 && f.is_ptp && !trunc && model_udp6_good(got, f.l3) == 0) begin
       $error("frame %0d: IPv6 UDP checksum broken", frames_checked);
       errors++;
     end
     exp_bad_fcs += bad;
-    exp_corrected += corr;
+    exp_trunc += trunc;
+    exp_corrected += corr && event_msg;
     exp_uncorrected += event_msg && !corr;
   endtask
 
@@ -567,6 +754,22 @@ module tb_corr_lane;
       got_uncorrected += evt.ptp_uncorrected;
       got_bad_fcs     += evt.tx_bad_fcs;
       got_underrun    += evt.tx_underrun;
+      got_trunc       += evt.tx_trunc;
+      got_ts_miss     += evt.ts_miss;
+      for (int c = 0; c < NUM_TC; c++) begin
+        got_class[c] += class_evt.tx_frame[c];
+      end
+      if (class_evt.drop != '0) begin
+        $error("class drop event from the lane");
+        errors++;
+      end
+      if (local_stamp.valid) begin
+        got_local++;
+        if (local_stamp.rc != mac_rc || local_stamp.tod != mac_tod) begin
+          $error("local stamp differs from the MAC stamp");
+          errors++;
+        end
+      end
       if (host_ts.valid) begin
         host_ts_seen++;
         if (exp_host_ts.size() == 0) begin
@@ -613,10 +816,24 @@ module tb_corr_lane;
 
   task automatic check_counts(string name);
     if (got_corrected != exp_corrected || got_uncorrected != exp_uncorrected ||
-        got_bad_fcs != exp_bad_fcs || got_underrun != exp_underrun) begin
+        got_bad_fcs != exp_bad_fcs || got_underrun != exp_underrun ||
+        got_trunc != exp_trunc || got_ts_miss != exp_ts_miss || got_local != exp_local) begin
       $error("%s: counters corrected %0d/%0d uncorrected %0d/%0d bad_fcs %0d/%0d underrun %0d/%0d",
              name, got_corrected, exp_corrected, got_uncorrected, exp_uncorrected, got_bad_fcs,
              exp_bad_fcs, got_underrun, exp_underrun);
+      $error("%s: counters trunc %0d/%0d ts_miss %0d/%0d local stamps %0d/%0d", name, got_trunc,
+             exp_trunc, got_ts_miss, exp_ts_miss, got_local, exp_local);
+      errors++;
+    end
+    for (int c = 0; c < NUM_TC; c++) begin
+      if (got_class[c] != exp_class[c]) begin
+        $error("%s: class %0d sent %0d frames, expected %0d", name, c, got_class[c], exp_class[c]);
+        errors++;
+      end
+    end
+    if (ins_got_q.size() != 0 || lkp_plan_q.size() != 0) begin
+      $error("%s: %0d inserts and %0d lookups left over", name, ins_got_q.size(),
+             lkp_plan_q.size());
       errors++;
     end
     if (exp_host_ts.size() != 0) begin
@@ -750,6 +967,118 @@ module tb_corr_lane;
     end
     wait_idle();
     check_counts("random");
+
+    // Two-step events, Follow_Up and Delay_Resp, port 0 toward the grandmaster
+    // in the first half and port 3 in the second
+    for (int half = 0; half < 2; half++) begin
+      wait_idle();
+      gm_port = (half == 0) ? 4'd0 : 4'd3;
+      for (int i = 0; i < 150; i++) begin
+        int kind;
+        int msg;
+        kind = $urandom_range(4);
+        msg = (kind == 1) ? 1 : (kind == 2) ? 8 : (kind == 3) ? 9 : 0;
+        fr = build($urandom_range(2), 1'($urandom_range(1)), msg, 1'($urandom_range(3) != 0),
+                   (kind == 3) ? 54 : 44,
+                   $urandom_range(3) == 0 ? $urandom_range(200) : $urandom_range(8));
+        fr.two_step = 1'($urandom_range(1));
+        if (kind <= 1) begin
+          fr.two_step     = 1'b1;
+          fr.ts_insert    = 1'b1;
+          fr.corr_en      = 1'b0;
+          fr.add_link     = (kind == 0) && fr.add_link;
+          fr.ins_expected = (kind == 0) || (gm_port == 4'd0);
+        end else if (kind <= 3) begin
+          fr.lookup   = kind - 1;
+          fr.ts_hit   = ($urandom_range(3) != 0);
+          fr.ts_value = {$urandom_range(255), $urandom};
+          fr.dropped  = !fr.ts_hit && fr.two_step;
+        end
+        fr.ts_req = ($urandom_range(7) == 0);
+        if ($urandom_range(15) == 0) begin
+          fr.err = FERR_FCS;
+        end
+        queue_frame(fr, longint'($urandom_range(2_000_000)));
+        ifg_extra = $urandom_range(3) == 0 ? $urandom_range(20) : 0;
+      end
+      wait_idle();
+      check_counts(half == 0 ? "two-step, grandmaster here" : "two-step, grandmaster away");
+    end
+    gm_port = '0;
+
+    // Truncation at queueMaxSDU, around and past the frame length
+    for (int i = 0; i < 120; i++) begin
+      int enc;
+      enc = $urandom_range(3);
+      fr = build(enc, 1'($urandom_range(1)), $urandom_range(1) ? 0 : 8, 1'b1, 44,
+                 $urandom_range(1) ? $urandom_range(400) : $urandom_range(40));
+      case ($urandom_range(3))
+        0: fr.max_sdu = fr.len;
+        1: fr.max_sdu = fr.len - 1;
+        default: fr.max_sdu = 64 + $urandom_range(fr.len - 64);
+      endcase
+      if (fr.max_sdu < 64) begin
+        fr.max_sdu = 64;
+      end
+      if (fr.msg_type == 8 && $urandom_range(1) == 1) begin
+        fr.lookup   = 1;
+        fr.ts_hit   = 1'b1;
+        fr.ts_value = {$urandom_range(255), $urandom};
+      end
+      fr.gap_max = $urandom_range(1) ? 0 : 3;
+      queue_frame(fr, longint'($urandom_range(1_000_000)));
+    end
+    wait_idle();
+    check_counts("truncation");
+
+    // Local Pdelay_Resp frames with their turnaround, between buffer frames
+    for (int i = 0; i < 40; i++) begin
+      fr = build(0, 0, 3, 1'b0, 54, 0);
+      fr.local_src = 1'b1;
+      fr.in_port   = 0;
+      fr.add_link  = 1'b0;
+      fr.ts_req    = ($urandom_range(3) == 0);
+      queue_frame(fr, longint'($urandom_range(5_000_000)));
+      if ($urandom_range(1)) begin
+        queue_frame(build($urandom_range(3), 0, 0, 1'b1, 44, $urandom_range(60)), 64'd3_000);
+      end
+    end
+    wait_idle();
+    check_counts("local");
+
+    // Minimum-size two-step Sync and Follow_Up pairs back to back, answered
+    // within the wait the table gives when eight lanes insert and look up at
+    // once, with the sweep and a register command also waiting
+    lkp_max = 17;
+    count_starved = 1'b1;
+    starve_base = commit_count + 1;
+    starved = 0;
+    src_delay = 4;
+    for (int i = 0; i < 24; i++) begin
+      fr = build(0, 0, 0, 0, 44, 0);
+      fr.two_step     = 1'b1;
+      fr.ts_insert    = 1'b1;
+      fr.corr_en      = 1'b0;
+      fr.add_link     = 1'b0;
+      fr.ins_expected = 1'b1;
+      queue_frame(fr, 64'(1000 + i));
+      fr = build(0, 0, 8, 0, 44, 0);
+      fr.two_step = 1'b1;
+      fr.lookup   = 1;
+      fr.ts_hit   = 1'b1;
+      fr.ts_value = {$urandom_range(255), $urandom};
+      queue_frame(fr, 64'd0);
+    end
+    wait_idle();
+    count_starved = 1'b0;
+    src_delay = -1;
+    lkp_max = 26;
+    $display("Sync and Follow_Up pairs: %0d starved cycles", starved);
+    if (starved != 0) begin
+      $error("Sync and Follow_Up pairs: MAC waited %0d cycles for a frame", starved);
+      errors++;
+    end
+    check_counts("pairs");
 
     if (errors == 0) begin
       $display("PASS: %0d frames", frames_checked);
