@@ -342,7 +342,7 @@ module zt_corr_ts
 
   always_ff @(posedge i_clk) begin
     if (s2_lookup) begin
-      rsp_corr_r  <= way_entry[pick_way].value;
+      rsp_corr_r  <= (|match) ? way_entry[pick_way].value : '0;
       rsp_index_r <= s2_index_r;
     end
   end
