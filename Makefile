@@ -32,7 +32,7 @@ lint-slang:
 
 # Unit testbenches of the hardest units, each in its own build folder
 UNIT_BUILD   := build/unit
-UNIT_TESTS   := mac parse fdb csr corr qm
+UNIT_TESTS   := mac parse fdb csr corr ts qm
 
 .PHONY: unit-test $(addprefix unit-,$(UNIT_TESTS))
 unit-mac:
@@ -50,6 +50,9 @@ unit-csr:
 unit-corr:
 	$(MAKE) --no-print-directory -C dv/unit/corr seeds SEEDS="1 2" BUILD=$(CURDIR)/$(UNIT_BUILD)/corr > /dev/null
 	@echo "PASS unit corr"
+unit-ts:
+	dv/unit/ts/run.sh $(CURDIR)/$(UNIT_BUILD)/ts 1 2 > /dev/null
+	@echo "PASS unit ts"
 unit-qm:
 	dv/unit/qm/run.sh $(CURDIR)/$(UNIT_BUILD)/qm > /dev/null
 	@echo "PASS unit qm"
