@@ -38,6 +38,8 @@ module tb_parse;
   logic       [    LANES-1:0] dec_ready;
   ptp_rec_t   [NUM_PORTS-1:0] ptp_rec;
   port_evt_t  [    LANES-1:0] evt;
+  ts_lkp_req_t [   LANES-1:0] ts_req;
+  ts_lkp_rsp_t [   LANES-1:0] ts_rsp;
 
   zt_parse u_dut (
       .i_clk      (clk),
@@ -53,6 +55,8 @@ module tb_parse;
       .o_learn    (learn),
       .o_dec      (dec),
       .i_dec_ready(dec_ready),
+      .o_ts_lkp_req(ts_req),
+      .i_ts_lkp_rsp(ts_rsp),
       .o_ptp_rec  (ptp_rec),
       .o_evt      (evt)
   );
@@ -64,6 +68,7 @@ module tb_parse;
   frame_id_t id_drv   [LANES];
   lkp_rsp_t  rsp_drv  [LANES];
   logic      ready_drv[LANES];
+  ts_lkp_rsp_t ts_drv [LANES];
 
   for (genvar l = 0; l < LANES; l++) begin : g_drv
     assign rx_beat[l]   = beat_drv[l];
@@ -71,6 +76,7 @@ module tb_parse;
     assign frame_id[l]  = id_drv[l];
     assign lkp_rsp[l]   = rsp_drv[l];
     assign dec_ready[l] = ready_drv[l];
+    assign ts_rsp[l]    = ts_drv[l];
   end
 
   initial clk = 1'b0;
@@ -137,6 +143,8 @@ module tb_parse;
     if (g.key.port_id != e.key.port_id)
       s = {s, $sformatf(" key.port_id %h/%h", g.key.port_id, e.key.port_id)};
     if (g.key.seq_id != e.key.seq_id) s = {s, " key.seq_id"};
+    if (g.ts_hit != e.ts_hit || g.ts_corr != e.ts_corr)
+      s = {s, $sformatf(" ts %0d:%h/%0d:%h", g.ts_hit, g.ts_corr, e.ts_hit, e.ts_corr)};
     return s;
   endfunction
 
@@ -148,6 +156,7 @@ module tb_parse;
     dec_t        d;
     bit          full;
     bit          lkp_late;
+    bit          ts_late;
     bit          count_disc;
     int unsigned dp_cycle;
   } exp_dec_t;
@@ -578,6 +587,12 @@ module tb_parse;
     e.d.ptp.ts_lookup = lkup;
     e.d.ptp.mode = f.mode;
     e.full = !(ended && f.err != FERR_NONE);
+
+    // Two-step lookup of a Delay_Resp with its whole key, answered by the
+    // stand-in below from the key alone
+    e.ts_late = lkup && f.msg_type == 4'h9 && e.full && len >= f.ptp_off + 54;
+    e.d.ts_hit = e.ts_late && ts_hit_of(e.d.key);
+    e.d.ts_corr = e.d.ts_hit ? ts_value_of(e.d.key) : '0;
     e.lkp_late = lkp && ended && len < 64;
     e.count_disc = e.d.drop == DROP_PTP_DISC && cnt;
   endfunction
@@ -690,6 +705,41 @@ module tb_parse;
   int rsp_delay[LANES];
   lkp_req_t rsp_req[LANES];
 
+  // Two-step table stand-in, answering 3 to 29 cycles after the request
+  function automatic bit ts_hit_of(ts_key_t k);
+    return k.seq_id[0] ^ k.port_id[3];
+  endfunction
+
+  function automatic logic [CORR_W-1:0] ts_value_of(ts_key_t k);
+    return {k.seq_id, k.port_id[47:0]};
+  endfunction
+
+  int          ts_delay[LANES];
+  ts_key_t     ts_key[LANES];
+  int          checked_ts = 0;
+
+  always @(negedge clk) begin
+    for (int l = 0; l < LANES; l++) begin
+      ts_drv[l] <= '0;
+      if (!rst_n) begin
+        ts_delay[l] = 0;
+      end else if (ts_delay[l] > 0) begin
+        ts_delay[l]--;
+        if (ts_delay[l] == 0) begin
+          ts_drv[l] <= '{valid: 1'b1, hit: ts_hit_of(ts_key[l]),
+                         corr: ts_hit_of(ts_key[l]) ? ts_value_of(ts_key[l]) : '0};
+        end
+      end else if (ts_req[l].valid && !ts_drv[l].valid) begin
+        checked_ts++;
+        if (ts_req[l].port != PORT_W'(l)) begin
+          fail($sformatf("lane %0d: two-step lookup for port %0d", l, ts_req[l].port));
+        end
+        ts_key[l]   = ts_req[l].key;
+        ts_delay[l] = 2 + $urandom_range(0, 26);
+      end
+    end
+  end
+
   always @(negedge clk) begin
     for (int l = 0; l < LANES; l++) begin
       rsp_drv[l] <= '0;
@@ -786,6 +836,12 @@ module tb_parse;
             if (cycle < e.dp_cycle + DEC_LAT) begin
               fail($sformatf("lane %0d: decision at %0d before its point %0d", l, cycle, e.dp_cycle
                    ));
+            end else if (e.ts_late) begin
+              if (cycle < e.dp_cycle + DEC_LAT + 3 ||
+                  (cycle > e.dp_cycle + DEC_LAT + 32 && !stalled_between(l, e.dp_cycle, cycle))) begin
+                fail($sformatf("lane %0d: Delay_Resp decision at %0d, point %0d", l, cycle,
+                               e.dp_cycle));
+              end
             end else if (cycle != e.dp_cycle + DEC_LAT && !e.lkp_late && !stalled_between(
                     l, e.dp_cycle, cycle
                 )) begin
@@ -973,6 +1029,7 @@ module tb_parse;
       stamp_drv[l] = '0;
       id_drv[l] = '0;
       rsp_drv[l] = '0;
+      ts_drv[l] = '0;
       ready_drv[l] = 1'b1;
     end
     host_user = '0;
@@ -997,8 +1054,8 @@ module tb_parse;
     test_mode_switch();
     drain();
 
-    $display("decisions %0d (full %0d), lookups %0d, learns %0d, records %0d, errors %0d",
-             checked_dec, checked_full, checked_lkp, checked_learn, checked_rec, errors);
+    $display("decisions %0d (full %0d), lookups %0d, two-step lookups %0d, learns %0d, records %0d, errors %0d",
+             checked_dec, checked_full, checked_lkp, checked_ts, checked_learn, checked_rec, errors);
     $display("mode changes within a frame %0d", checked_switch);
     if (errors != 0 || checked_full == 0) begin
       $error("FAIL");
