@@ -690,19 +690,22 @@ leaves, 8 cycles after the MAC commits to the frame, when its VALUE is known.
 The events that insert are given in the following table. The mode is the one
 sampled at the event's decision (PTP byte 32).
 
-=====================================  ===========  ===========================
-Event                                  TC mode      Entries
-=====================================  ===========  ===========================
-Sync with twoStepFlag set              Two-step     One on every egress port
-Delay_Req                              E2E two-step One, on port GM_PORT only
-Any other frame, or one-step mode      Any          None
-=====================================  ===========  ===========================
+=================================  ==============  ===========================
+Event                              TC mode         Entries
+=================================  ==============  ===========================
+Sync with twoStepFlag set          Two-step        One on every egress port
+Delay_Req                          E2E, two-step   One, on port GM_PORT only
+Any other frame                    Any             None
+Any frame                          One-step        None
+=================================  ==============  ===========================
 
 An insert writes the lowest free way of its set, with EPOCH set to the current
 epoch (section 9.5). It does not check for an entry with the same key. If all
 four ways are valid the insert is refused, the table is left unchanged and
 TS_SET_FULL counts it. An insert is made whether or not the event later leaves
-with a bad FCS.
+with a bad FCS. A copy whose correction goes into the table leaves with its
+correctionField unchanged and is counted neither as PTP_CORRECTED nor as
+PTP_UNCORRECTED.
 
 9.4 Lookup
 ----------
@@ -712,15 +715,18 @@ and PORT match. The lowest matching way is taken and removed. A lookup finds
 only entries whose insert was granted before it.
 
 Each copy of a Follow_Up is looked up by the lane of its own egress port, with
-PORT equal to that port, when the lane takes the first word of the copy. The
-copy's first beat is held until the answer. A Delay_Resp is looked up once per
-frame by its ingress lane, with PORT equal to its ingress port, when
-requestingPortIdentity has arrived (PTP byte 54). Its decision waits for the
-answer, and the hit and VALUE travel in the frame descriptor to every copy. The
-host lane looks up with PORT 8, which never holds an entry. A Delay_Resp whose
+PORT equal to that port, as soon as the buffer reader offers the first word of
+the copy. The copy's first beat is held until the answer.
+
+A Delay_Resp is looked up once per frame by its ingress lane, with PORT equal
+to its ingress port, when requestingPortIdentity has arrived (PTP byte 54). Its
+decision waits for the answer, and the hit and VALUE travel in the frame
+descriptor to every copy. The host lane looks up with PORT 8, which never holds
+an entry. A Delay_Resp whose
 frame ends before PTP byte 54 or with an error at that point is not looked up
 and counts as a miss. An entry found by a Delay_Resp that is later dropped, or
-that ends with a bad FCS, is still removed.
+that ends with a bad FCS, is still removed. A miss carries a VALUE of 0 in the
+descriptor.
 
 The outcome at each egress copy is given in the following table.
 
@@ -738,7 +744,8 @@ Miss        One-step mode: the copy is forwarded unchanged
 
 The mode is the one sampled at the Follow_Up's or Delay_Resp's own decision. A
 hit on a message over IPv6 without room for the compensation bytes is
-forwarded unchanged and its entry removed.
+forwarded unchanged and its entry removed. Follow_Up and Delay_Resp are general
+messages, so a corrected copy is not counted as PTP_CORRECTED.
 
 9.5 Aging
 ---------
@@ -748,10 +755,9 @@ AGE_EN is set. The age of an entry is the current epoch minus its EPOCH,
 modulo 256. A sweep reads one set at a time in increasing set order and removes
 the lowest valid way whose age is above AGE_LIMIT. A set with more than one such
 way is read again before the sweep moves on. Each removal is counted by
-TS_AGED. A pass over all sets takes at most 256 sweep steps of at most 27
-cycles each, so an entry is removed at most 6,912 cycles after its age passes
-AGE_LIMIT. With AGE_EN clear the
-epoch and the sweep stop, and no entry ages.
+TS_AGED. A pass over all sets takes at most 256 sweep steps of at most 29
+cycles each, so an entry is removed at most 7,424 cycles after its age passes
+AGE_LIMIT. With AGE_EN clear the epoch and the sweep stop, and no entry ages.
 
 9.6 Arbitration and throughput
 ------------------------------
@@ -766,15 +772,18 @@ request is granted within 26 cycles after it is first presented. A lookup is
 answered 3 cycles after its grant and a register command completes 3 cycles
 after its grant.
 
-A lane presents its Follow_Up lookup one cycle after it takes the copy's first
-word, and the copy's first beat can be formed in the cycle after the answer.
-The start of a Follow_Up copy is therefore delayed by at most 31 cycles past the
-time its first word was taken. At line rate the first word is taken while the
-preceding frame is still sent, and with minimum-size Sync and Follow_Up pairs
-on all eight ports no Follow_Up start is delayed and no insert is lost. An
-insert waits at most 26 cycles, and a lane commits to frames at least 40 cycles
-apart, so a lane never holds two inserts. The decision of a Delay_Resp is
-delayed by at most 31 cycles.
+A lane presents its Follow_Up lookup one cycle after the first word of the copy
+is offered, and the copy's first beat can be formed in the cycle after the
+answer. The start of a Follow_Up copy is therefore delayed by at most 31 cycles
+past the offer of its first word. At line rate that word is offered while the
+preceding frame is still being sent. When only the lanes, the sweep and a
+register command compete, a lookup is answered within 20 cycles, and
+minimum-size two-step Sync and Follow_Up pairs sent back to back then start
+every Follow_Up without delay (measured by make unit-corr). The table unit test
+sends such pairs on all eight lanes at line rate and found no insert lost and a
+worst grant wait of 7 cycles (make unit-ts). A lane commits to frames at least
+42 cycles apart and its insert is granted within 26 cycles, so a lane never
+holds two inserts. The decision of a Delay_Resp is delayed by at most 31 cycles.
 
 9.7 Concurrent requests
 -----------------------
@@ -787,8 +796,9 @@ Requests                                          Outcome
 ================================================  ==================================================
 Insert and lookup of the same key requested in    Served in grant order. A lookup granted before
 one cycle                                         the insert misses, one granted after it hits
-Insert into a set while the sweep or a lookup     Both take effect. The removal frees a way only
-removes a way of that set                         after the insert has chosen its way
+Insert granted in the cycle after a lookup,       Both take effect. The insert does not use the
+command or sweep step that removes a way of the   way being removed, and is refused if no other
+same set                                          way is free
 Two inserts of the same key                       Both are stored. Lookups take the lower way first
 Register read of an entry while an insert         Served in grant order. The read returns the entry
 writes it                                         as before or after the insert, never a mixture
@@ -828,23 +838,34 @@ Offset  Name            Access  Reset       Fields
 0x02C   TS_VALUE_HI     RO      0           VALUE[63:32]
 ======  ==============  ======  ==========  ====================================================
 
-The fields of an entry whose VALID reads 0 are those it last held. A CLEAR of
+The other fields of an entry whose VALID reads 0 are undefined. A CLEAR of
 an invalid entry has no effect. Refused inserts are counted by the TS_SET_FULL
 global counter (section 7.8) and removals by aging by the TS_AGED global
 counter.
 
-9.9 queueMaxSDU truncation
---------------------------
+9.9 Reset
+---------
+
+A core reset clears every VALID bit, the epoch and the occupancy, sets the
+registers to their reset values and drops every request in flight. The RAM
+itself is not cleared. The table takes requests and register accesses from the
+first cycle after reset.
+
+9.10 queueMaxSDU truncation
+---------------------------
 
 Each grant carries the queueMaxSDU of the granted class as MAX_SDU, in bytes
 with the FCS, and 0 means no limit. A frame longer than a non-zero MAX_SDU is
 cut: exactly MAX_SDU bytes are sent, the last four of them an inverted FCS over
 the bytes before them, and TX_TRUNC and TX_BAD_FCS count it. The rest of its
-words are drained from the reader. A truncated event message whose
-correctionField does not end before the FCS is sent uncorrected. MAX_SDU must
-be 0 or at least 64.
+words are drained from the reader. A truncated frame is still edited where the
+edit lies in front of the FCS. Its correctionField is edited only if it ends at
+least four bytes before MAX_SDU (correctionField offset + 12 <= MAX_SDU), and
+its IPv6 compensation bytes only if they end at least four bytes before
+MAX_SDU. A byte in front of the FCS that is not edited keeps its received
+value. MAX_SDU must be 0 or at least 64.
 
-9.10 Local frames
+9.11 Local frames
 -----------------
 
 The peer-delay engines send their own PTP frames through the local word and
@@ -871,10 +892,11 @@ With corr_en set the lane adds (RC_egress - rc) + (RR_ACC_egress - rr_acc) to
 the correctionField of the frame bytes, as for a residence time (section 5.3).
 A local frame must not set add_link, ts_insert or ts_lookup.
 
-The MAC's SFD stamp of every local frame is given on ``o_local_stamp[p]``
-(ToD and RC), valid for one cycle, 4 to 8 cycles after the frame's commit.
+The MAC's SFD stamp of every local frame (ToD and RC) is given by the egress
+editor on its ``o_local_stamp[p]``, valid for one cycle, in the cycle after the
+MAC reports it.
 
-9.11 Per-class transmit events
+9.12 Per-class transmit events
 ------------------------------
 
 ``o_class_evt[p].tx_frame`` has one bit set, that of the granted class, in the
