@@ -7,8 +7,8 @@
 // Macro models leave the BIST port and the read delay pin unmodeled
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sram/*"
 
-// Sizes of the stream filters, gate lists and two-step table are shared with
-// units that are not built yet
+// Sizes of the stream filters and gate lists are shared with units that are
+// not built yet
 lint_off -rule UNUSEDPARAM -file "*rtl/zt_pkg.sv" -match "*CELL_BYTES*"
 lint_off -rule UNUSEDPARAM -file "*rtl/zt_pkg.sv" -match "*CELL_WORDS*"
 lint_off -rule UNUSEDPARAM -file "*rtl/zt_pkg.sv" -match "*NUM_STREAMS*"
@@ -16,7 +16,6 @@ lint_off -rule UNUSEDPARAM -file "*rtl/zt_pkg.sv" -match "*NUM_SGATES*"
 lint_off -rule UNUSEDPARAM -file "*rtl/zt_pkg.sv" -match "*SGCL_DEPTH*"
 lint_off -rule UNUSEDPARAM -file "*rtl/zt_pkg.sv" -match "*GCL_DEPTH*"
 lint_off -rule UNUSEDPARAM -file "*rtl/zt_pkg.sv" -match "*GCL_IDX_W*"
-lint_off -rule UNUSEDPARAM -file "*rtl/zt_pkg.sv" -match "*TS_ENTRIES*"
 
 // PTP message records and the local frame handshake feed the peer-delay
 // engines and the servo, which are not built yet

@@ -95,22 +95,6 @@ module zt_corr_lane
     return s;
   endfunction
 
-  function automatic logic [15:0] ones_add(input logic [15:0] a, input logic [15:0] b);
-    logic [16:0] sum;
-    sum = {1'b0, a} + {1'b0, b};
-    return sum[15:0] + {15'd0, sum[16]};
-  endfunction
-
-  function automatic logic [17:0] word_sum(input logic [63:0] x);
-    return {2'd0, x[63:48]} + {2'd0, x[47:32]} + {2'd0, x[31:16]} + {2'd0, x[15:0]};
-  endfunction
-
-  function automatic logic [15:0] fold(input logic [17:0] x);
-    logic [16:0] sum;
-    sum = {1'b0, x[15:0]} + {15'd0, x[17:16]};
-    return sum[15:0] + {15'd0, sum[16]};
-  endfunction
-
   // ===========================================================================
   // Selection and intake
   // ===========================================================================
@@ -164,17 +148,12 @@ module zt_corr_lane
   logic       [SLOTS-1:0]        wait_r;
   logic       [SLOTS-1:0]        trunc_r;
 
-  // Follow_Up lookup, sent as soon as the first word of the copy is offered.
-  // An answer that comes before that word is taken waits in ans_r, a later
-  // one goes to the slot, where the copy waits for it.
-  ts_lkp_req_t                   lkp_r;
-  logic                          lkp_slot_r;
-  logic                          lkp_pushed_r;
-  ts_lkp_rsp_t                   ans_r;
+  // Follow_Up lookup, sent as soon as the first word of the copy is offered
+  logic                          lkp_slot;
+  logic                          lkp_late;
   logic                          ans_hit;
   logic       [CORR_W-1:0]       ans_corr;
   logic                          ans_here;
-  logic                          lkp_fire;
   logic                          sof_follow;
   slot_desc_t                    in_slot_desc;
 
@@ -208,12 +187,26 @@ module zt_corr_lane
 
   assign in_summary = summary(in_desc, in_src_r, in_tc_r, i_gm_port == PORT_W'(PORT));
 
-  assign lkp_fire   = in_busy_r && in_word.valid && in_word.sof && !in_word.skip &&
-                      in_summary.fu_lookup && !lkp_r.valid && !ans_r.valid;
   assign sof_follow = in_push && in_word.sof && in_summary.fu_lookup;
-  assign ans_here   = i_lkp_rsp.valid || ans_r.valid;
-  assign ans_hit    = i_lkp_rsp.valid ? i_lkp_rsp.hit : ans_r.hit;
-  assign ans_corr   = i_lkp_rsp.valid ? i_lkp_rsp.corr : ans_r.corr;
+
+  zt_corr_lkp #(
+    .PORT (PORT)
+  ) u_lkp (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_offer    (in_busy_r && in_word.valid && in_word.sof && !in_word.skip &&
+                 in_summary.fu_lookup),
+    .i_take     (sof_follow),
+    .i_key      (in_summary.key),
+    .i_slot     (in_slot_r),
+    .o_lkp      (o_lkp),
+    .i_lkp_rsp  (i_lkp_rsp),
+    .o_ans_here (ans_here),
+    .o_ans_hit  (ans_hit),
+    .o_ans_corr (ans_corr),
+    .o_late     (lkp_late),
+    .o_slot     (lkp_slot)
+  );
 
   always_comb begin
     in_slot_desc = in_summary;
@@ -289,10 +282,10 @@ module zt_corr_lane
 
   // Edit results, owned by the frame last committed
   logic                   calc_slot_r;
-  logic [63:0]            new_corr_r;
-  logic                   new_valid_r;
-  logic [15:0]            comp_new_r;
-  logic                   comp_new_valid_r;
+  logic [63:0]            new_corr;
+  logic                   new_valid;
+  logic [15:0]            comp_new;
+  logic                   comp_new_valid;
 
   always_comb begin
     head       = la_r[la_rd_r];
@@ -322,13 +315,13 @@ module zt_corr_lane
 
       form_byte[j] = head.data[16*beat_pos_r+8*j +: 8];
       if (in_corr[j]) begin
-        form_byte[j] = new_corr_r[8*(7-at_corr[2:0])+:8];
+        form_byte[j] = new_corr[8*(7-at_corr[2:0])+:8];
       end
       if (head_desc.cks_zero && (at_cks < POS_W'(2))) begin
         form_byte[j] = 8'd0;
       end
       if (in_comp[j]) begin
-        form_byte[j] = comp_new_r[8*(1-at_comp[0])+:8];
+        form_byte[j] = comp_new[8*(1-at_comp[0])+:8];
       end
     end
     if (!hi_valid) begin
@@ -339,8 +332,8 @@ module zt_corr_lane
 
     // A beat leaves only with its edits known. Without the end of frame in
     // hand, a byte may leave only if four more bytes are known to follow.
-    fields_ready = (!(|in_corr) || (new_valid_r && calc_slot_r == head.slot)) &&
-                   (!(|in_comp) || (comp_new_valid_r && calc_slot_r == head.slot));
+    fields_ready = (!(|in_corr) || (new_valid && calc_slot_r == head.slot)) &&
+                   (!(|in_comp) || (comp_new_valid && calc_slot_r == head.slot));
     fcs_safe     = len_known_r[head.slot] ||
                    (in_busy_r && in_slot_r == head.slot &&
                     (byte_pos + POS_W'(5) <= {1'b0, in_widx_r, 4'd0}));
@@ -563,15 +556,15 @@ module zt_corr_lane
       trunc_r     <= '0;
     end else begin
       // Follow_Up answer
-      if (i_lkp_rsp.valid && lkp_pushed_r) begin
-        wait_r[lkp_slot_r] <= 1'b0;
+      if (lkp_late) begin
+        wait_r[lkp_slot] <= 1'b0;
         if (i_lkp_rsp.hit) begin
-          slot_r[lkp_slot_r].corr      <= slot_r[lkp_slot_r].edit_ok;
-          slot_r[lkp_slot_r].cks_zero  <= slot_r[lkp_slot_r].edit_v4;
-          slot_r[lkp_slot_r].comp_edit <= slot_r[lkp_slot_r].edit_v6;
-          slot_r[lkp_slot_r].ts_value  <= i_lkp_rsp.corr;
-        end else if (slot_r[lkp_slot_r].two_step) begin
-          abort_r[lkp_slot_r] <= 1'b1;
+          slot_r[lkp_slot].corr      <= slot_r[lkp_slot].edit_ok;
+          slot_r[lkp_slot].cks_zero  <= slot_r[lkp_slot].edit_v4;
+          slot_r[lkp_slot].comp_edit <= slot_r[lkp_slot].edit_v6;
+          slot_r[lkp_slot].ts_value  <= i_lkp_rsp.corr;
+        end else if (slot_r[lkp_slot].two_step) begin
+          abort_r[lkp_slot] <= 1'b1;
         end
       end
 
@@ -637,7 +630,6 @@ module zt_corr_lane
   logic [NS_W-1:0]    egress_ns;
   logic [SUB_W-1:0]   egress_sub;
   logic               total_valid;
-  logic [CORR_W-1:0]  total;
 
   assign calc_desc = slot_r[calc_slot_r];
 
@@ -648,233 +640,91 @@ module zt_corr_lane
     end
   end
 
-  zt_corr_calc u_calc (
-    .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
-    .i_start        (i_tx_commit.valid),
-    .i_cycles       (i_tx_commit.cycles),
-    .i_sfd_hi       (i_tx_commit.sfd_hi),
-    .i_timebus      (i_timebus),
-    .i_rr_step      (i_rr_step),
-    .i_tx_phy_lat   (i_port_cfg[PORT].tx_phy_lat),
-    .i_rc_sec       (calc_desc.rc_sec),
-    .i_rc_ns        (calc_desc.rc_ns),
-    .i_rc_sub       (calc_desc.rc_sub),
-    .i_rr_acc       (calc_desc.rr_acc),
-    .i_link_delay   (link_delay),
-    .o_egress_valid (egress_valid),
-    .o_egress_sec   (egress_sec),
-    .o_egress_ns    (egress_ns),
-    .o_egress_sub   (egress_sub),
-    .o_total_valid  (total_valid),
-    .o_total        (total)
-  );
-
-  // New correctionField, then the IPv6 compensation in one's complement
-  logic [3:0]  ones_v_r;
-  logic [17:0] old_sum_r;
-  logic [17:0] new_sum_r;
-  logic [15:0] old_fold_r;
-  logic [15:0] new_fold_r;
-  logic [15:0] comp_delta_r;
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      calc_slot_r      <= 1'b0;
-      new_corr_r       <= '0;
-      new_valid_r      <= 1'b0;
-      ones_v_r         <= '0;
-      old_sum_r        <= '0;
-      new_sum_r        <= '0;
-      old_fold_r       <= '0;
-      new_fold_r       <= '0;
-      comp_delta_r     <= '0;
-      comp_new_r       <= '0;
-      comp_new_valid_r <= 1'b0;
+      calc_slot_r <= 1'b0;
     end else if (i_tx_commit.valid) begin
-      calc_slot_r      <= beat_slot_r;
-      new_valid_r      <= 1'b0;
-      ones_v_r         <= '0;
-      comp_new_valid_r <= 1'b0;
-    end else begin
-      if (total_valid && &corr_got_r[calc_slot_r] && !new_valid_r) begin
-        new_corr_r  <= old_corr_r[calc_slot_r] + (calc_desc.ts_add ? calc_desc.ts_value : total);
-        new_valid_r <= 1'b1;
-        ones_v_r[0] <= 1'b1;
-      end
-      if (ones_v_r[0]) begin
-        old_sum_r   <= word_sum(old_corr_r[calc_slot_r]);
-        new_sum_r   <= word_sum(new_corr_r);
-        ones_v_r[0] <= 1'b0;
-        ones_v_r[1] <= 1'b1;
-      end
-      if (ones_v_r[1]) begin
-        old_fold_r  <= fold(old_sum_r);
-        new_fold_r  <= fold(new_sum_r);
-        ones_v_r[1] <= 1'b0;
-        ones_v_r[2] <= 1'b1;
-      end
-      if (ones_v_r[2]) begin
-        comp_delta_r <= ones_add(old_fold_r, ~new_fold_r);
-        ones_v_r[2]  <= 1'b0;
-        ones_v_r[3]  <= 1'b1;
-      end
-      if (ones_v_r[3] && &comp_got_r[calc_slot_r] && !comp_new_valid_r) begin
-        comp_new_valid_r <= 1'b1;
-        comp_new_r       <= ones_add(comp_old_r[calc_slot_r],
-                                     calc_desc.comp_odd ? {comp_delta_r[7:0], comp_delta_r[15:8]} :
-                                                          comp_delta_r);
-      end
+      calc_slot_r <= beat_slot_r;
     end
   end
+
+  zt_corr_field #(
+    .PORT (PORT)
+  ) u_field (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_timebus        (i_timebus),
+    .i_rr_step        (i_rr_step),
+    .i_tx_phy_lat     (i_port_cfg[PORT].tx_phy_lat),
+    .i_tx_commit      (i_tx_commit),
+    .i_ts_insert      (slot_r[beat_slot_r].ts_insert),
+    .i_key            (slot_r[beat_slot_r].key),
+    .i_rc_sec         (calc_desc.rc_sec),
+    .i_rc_ns          (calc_desc.rc_ns),
+    .i_rc_sub         (calc_desc.rc_sub),
+    .i_rr_acc         (calc_desc.rr_acc),
+    .i_link_delay     (link_delay),
+    .i_ts_add         (calc_desc.ts_add),
+    .i_ts_value       (calc_desc.ts_value),
+    .i_comp_odd       (calc_desc.comp_odd),
+    .i_old_corr       (old_corr_r[calc_slot_r]),
+    .i_old_corr_got   (&corr_got_r[calc_slot_r]),
+    .i_comp_old       (comp_old_r[calc_slot_r]),
+    .i_comp_old_got   (&comp_got_r[calc_slot_r]),
+    .o_egress_valid   (egress_valid),
+    .o_egress_sec     (egress_sec),
+    .o_egress_ns      (egress_ns),
+    .o_egress_sub     (egress_sub),
+    .o_total_valid    (total_valid),
+    .o_new_corr       (new_corr),
+    .o_new_valid      (new_valid),
+    .o_comp_new       (comp_new),
+    .o_comp_new_valid (comp_new_valid),
+    .o_ins            (o_ins),
+    .i_ins_gnt        (i_ins_gnt)
+  );
 
   // ===========================================================================
   // Two-step requests
   // ===========================================================================
 
-  ts_ins_t     ins_r;
-  logic        ins_want_r;
-  ts_key_t     ins_key_r;
   logic        ts_miss;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      lkp_r        <= '0;
-      lkp_slot_r   <= 1'b0;
-      lkp_pushed_r <= 1'b0;
-      ans_r        <= '0;
-    end else begin
-      if (lkp_fire) begin
-        lkp_r.valid <= 1'b1;
-        lkp_r.port  <= PORT_W'(PORT);
-        lkp_r.key   <= in_summary.key;
-        lkp_slot_r  <= in_slot_r;
-      end else if (i_lkp_rsp.valid) begin
-        lkp_r.valid <= 1'b0;
-      end
-
-      if (sof_follow) begin
-        ans_r.valid  <= 1'b0;
-        lkp_pushed_r <= !ans_here;
-      end else if (i_lkp_rsp.valid) begin
-        lkp_pushed_r <= 1'b0;
-        if (!lkp_pushed_r) begin
-          ans_r <= i_lkp_rsp;
-        end
-      end
-    end
-  end
-
-  assign o_lkp   = lkp_r;
-  assign ts_miss = (i_lkp_rsp.valid && lkp_pushed_r && !i_lkp_rsp.hit &&
-                    slot_r[lkp_slot_r].two_step) ||
+  assign ts_miss = (lkp_late && !i_lkp_rsp.hit &&
+                    slot_r[lkp_slot].two_step) ||
                    (sof_follow && ans_here && !ans_hit && in_summary.two_step) ||
                    (in_push && in_word.sof && in_ts_drop);
 
-  // Insert once per commit, as soon as the correction is known. The key is
-  // taken at the commit, so a slot reused after an underrun cannot lend its
-  // key to the value of the frame before.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ins_r      <= '0;
-      ins_want_r <= 1'b0;
-      ins_key_r  <= '0;
-    end else begin
-      if (i_ins_gnt) begin
-        ins_r.valid <= 1'b0;
-      end
-      if (i_tx_commit.valid) begin
-        ins_want_r <= slot_r[beat_slot_r].ts_insert;
-        ins_key_r  <= slot_r[beat_slot_r].key;
-      end else if (ins_want_r && total_valid) begin
-        ins_want_r  <= 1'b0;
-        ins_r.valid <= 1'b1;
-        ins_r.port  <= PORT_W'(PORT);
-        ins_r.key   <= ins_key_r;
-        ins_r.value <= total;
-      end
-    end
-  end
-
-  assign o_ins = ins_r;
 
   // ===========================================================================
   // Host stamps and events
   // ===========================================================================
 
-  logic       ts_pending_r;
-  logic       local_pending_r;
-  logic [7:0] ts_tag_r;
-  host_ts_t   host_ts_r;
-  tx_stamp_t  local_stamp_r;
-  port_evt_t  evt_r;
-  port_evt_t  evt_nxt;
-  class_evt_t class_evt_r;
-  class_evt_t class_evt_nxt;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ts_pending_r    <= 1'b0;
-      local_pending_r <= 1'b0;
-      ts_tag_r        <= '0;
-      host_ts_r       <= '0;
-      local_stamp_r   <= '0;
-    end else begin
-      host_ts_r.valid     <= 1'b0;
-      local_stamp_r.valid <= 1'b0;
-      if (i_tx_commit.valid) begin
-        ts_pending_r    <= slot_r[beat_slot_r].ts_req;
-        local_pending_r <= slot_r[beat_slot_r].local_src;
-        ts_tag_r        <= slot_r[beat_slot_r].tag;
-      end else if (i_tx_stamp.valid) begin
-        ts_pending_r        <= 1'b0;
-        local_pending_r     <= 1'b0;
-        local_stamp_r.valid <= local_pending_r;
-        local_stamp_r.rc    <= i_tx_stamp.rc;
-        local_stamp_r.tod   <= i_tx_stamp.tod;
-        host_ts_r.valid     <= ts_pending_r;
-        host_ts_r.port  <= PORT_W'(PORT);
-        host_ts_r.tag   <= ts_tag_r;
-        host_ts_r.sec   <= i_tx_stamp.tod.sec;
-        host_ts_r.ns    <= i_tx_stamp.tod.ns;
-      end
-    end
-  end
-
-  assign o_host_ts     = host_ts_r;
-  assign o_local_stamp = local_stamp_r;
-
-  always_comb begin
-    evt_nxt       = '0;
-    class_evt_nxt = '0;
-    if (beat_take && form_r.eof) begin
-      evt_nxt.tx_bad_fcs                = form_r.bad;
-      evt_nxt.tx_trunc                  = form_r.trunc;
-      evt_nxt.ptp_corrected             = form_r.corr && form_r.event_msg;
-      evt_nxt.ptp_uncorrected           = form_r.event_msg && !form_r.corr;
-      class_evt_nxt.tx_frame[form_r.tc] = 1'b1;
-    end
-    if (underrun) begin
-      evt_nxt.tx_bad_fcs                              = 1'b1;
-      evt_nxt.tx_underrun                             = 1'b1;
-      evt_nxt.ptp_uncorrected                         = slot_r[beat_slot_r].event_msg;
-      class_evt_nxt.tx_frame[slot_r[beat_slot_r].tc] = 1'b1;
-    end
-    evt_nxt.ts_miss = ts_miss;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      evt_r       <= '0;
-      class_evt_r <= '0;
-    end else begin
-      evt_r       <= evt_nxt;
-      class_evt_r <= class_evt_nxt;
-    end
-  end
-
-  assign o_evt       = evt_r;
-  assign o_class_evt = class_evt_r;
+  zt_corr_evt #(
+    .PORT (PORT)
+  ) u_evt (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_commit         (i_tx_commit.valid),
+    .i_tx_stamp       (i_tx_stamp),
+    .i_ts_req         (slot_r[beat_slot_r].ts_req),
+    .i_tag            (slot_r[beat_slot_r].tag),
+    .i_local_src      (slot_r[beat_slot_r].local_src),
+    .i_frame_end      (beat_take && form_r.eof),
+    .i_bad            (form_r.bad),
+    .i_trunc          (form_r.trunc),
+    .i_corr           (form_r.corr),
+    .i_event_msg      (form_r.event_msg),
+    .i_tc             (form_r.tc),
+    .i_underrun       (underrun),
+    .i_underrun_event (slot_r[beat_slot_r].event_msg),
+    .i_underrun_tc    (slot_r[beat_slot_r].tc),
+    .i_ts_miss        (ts_miss),
+    .o_host_ts        (o_host_ts),
+    .o_local_stamp    (o_local_stamp),
+    .o_evt            (o_evt),
+    .o_class_evt      (o_class_evt)
+  );
 
   // ===========================================================================
   // Assertions
@@ -916,26 +766,7 @@ module zt_corr_lane
     in_push && in_word.sof |-> !slot_valid_r[in_slot_r])
   else $error("frame started into a busy slot");
 
-  // One Follow_Up waits at a time, and an insert is granted before the next commit
-  a_one_lookup :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    sof_follow |-> lkp_fire || lkp_r.valid || ans_r.valid)
-  else $error("Follow_Up taken without its lookup");
-
-  a_lkp_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    sof_follow |-> lkp_fire || lkp_slot_r == in_slot_r)
-  else $error("Follow_Up answer meant for another slot");
-
-  a_lkp_answer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lkp_rsp.valid |-> lkp_r.valid)
-  else $error("two-step answer without a lookup");
-
-  a_ins_before_commit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_tx_commit.valid |-> !ins_r.valid && !ins_want_r)
-  else $error("insert still waiting at the next commit");
-
+  // Beats wait for their lookup
   a_wait_unformed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     form_load |-> !wait_r[head.slot])
@@ -951,7 +782,7 @@ module zt_corr_lane
   // then sent unedited, so only frames still to be edited are checked
   a_calc_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !new_valid_r && total_valid && slot_r[calc_slot_r].corr |-> slot_valid_r[calc_slot_r])
+    !new_valid && total_valid && slot_r[calc_slot_r].corr |-> slot_valid_r[calc_slot_r])
   else $error("correction slot freed early");
 
   // The total is ready by the time the first correctionField beat could be
@@ -967,7 +798,7 @@ module zt_corr_lane
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     head_valid && !head_abort && (|in_corr) && calc_slot_r == head.slot &&
       (!form_r.valid || beat_take) |->
-      total_valid && (new_valid_r || !corr_got_past_r))
+      total_valid && (new_valid || !corr_got_past_r))
   else $error("correctionField reached the form stage before its new value");
 
   // Egress stamp against the MAC, to one unit of 2^-16 ns

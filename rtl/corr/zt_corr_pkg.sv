@@ -18,9 +18,9 @@ package zt_corr_pkg;
   localparam int RR_STEP_W = 16;
 
   // Two-step table, 64 sets of four ways
-  localparam int TS_SETS = 64;
-  localparam int TS_SET_W = 6;
   localparam int TS_WAYS = 4;
+  localparam int TS_SETS = TS_ENTRIES / TS_WAYS;
+  localparam int TS_SET_W = 6;
   localparam int TS_WAY_W = 2;
   localparam int TS_EPOCH_W = 8;
   localparam int TS_LIMIT_W = 7;

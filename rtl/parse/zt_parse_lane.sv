@@ -580,7 +580,8 @@ module zt_parse_lane
     end
   end
 
-  assign ts_fire = trig_r && ts_lookup && is_dresp && key_done_r && !(ended_r && err_r != FERR_NONE);
+  assign ts_fire = trig_r && ts_lookup && is_dresp && key_done_r &&
+                   !(ended_r && err_r != FERR_NONE);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
