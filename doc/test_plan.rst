@@ -65,9 +65,9 @@ tc_rollover      3.9 M        A seconds rollover during residence (release run)
 3 Unit tests
 ============
 
-The buffer, the MAC, the parser, the forwarding table, the egress editor and
-the register block have unit testbenches in ``dv/unit``, with expected values
-from their own models.
+The buffer, the MAC, the parser, the forwarding table, the egress editor, the
+two-step table and the register block have unit testbenches in ``dv/unit``,
+with expected values from their own models.
 
 4 Pending tests
 ===============
