@@ -25,11 +25,15 @@ $(BUILD)/cov/Vtb_corr_lane: $(RTL) $(TB) $(MODEL)
 	mkdir -p $(BUILD)/cov
 	verilator $(VFLAGS) --coverage-line --Mdir $(BUILD)/cov $(RTL) $(TB) $(MODEL)
 
+$(BUILD)/top/Vtb_corr: $(RTL) $(CURDIR)/tb_corr.sv $(MODEL)
+	mkdir -p $(BUILD)/top
+	verilator $(subst tb_corr_lane,tb_corr,$(VFLAGS)) --Mdir $(BUILD)/top $(RTL) $(CURDIR)/tb_corr.sv $(MODEL)
+
 run: $(BUILD)/sim/Vtb_corr_lane
 	$< +seed=$(SEED)
 
-seeds: $(BUILD)/sim/Vtb_corr_lane
-	set -e; for s in $(SEEDS); do $< +seed=$$s; done
+seeds: $(BUILD)/sim/Vtb_corr_lane $(BUILD)/top/Vtb_corr
+	set -e; for s in $(SEEDS); do $< +seed=$$s; $(BUILD)/top/Vtb_corr +seed=$$s; done
 
 coverage: $(BUILD)/cov/Vtb_corr_lane
 	cd $(BUILD)/cov && ./Vtb_corr_lane +seed=$(SEED) && \
