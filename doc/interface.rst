@@ -777,14 +777,13 @@ is offered, and the copy's first beat can be formed in the cycle after the
 answer. The start of a Follow_Up copy is therefore delayed by at most 31 cycles
 past the offer of its first word. At line rate that word is offered while the
 preceding frame is still being sent. When only the lanes, the sweep and a
-register command compete, a lookup is answered within 20 cycles, and
-minimum-size two-step Sync and Follow_Up pairs sent back to back then start
-every Follow_Up without delay. Such pairs on all eight ports in lock step
-started every Follow_Up without delay and lost no insert (make unit-corr). The
-table unit test found a worst grant wait of 7 cycles for them (make unit-ts).
-A lane commits to frames at least
-42 cycles apart and its insert is granted within 26 cycles, so a lane never
-holds two inserts. The decision of a Delay_Resp is delayed by at most 31 cycles.
+register command compete, a lookup is answered within 20 cycles, which is
+early enough for a minimum-size Follow_Up sent right after its Sync. Such
+pairs on all eight ports in lock step started every Follow_Up without delay and
+lost no insert (make unit-corr). The table unit test found a worst grant wait
+of 7 cycles for them (make unit-ts). A lane commits to frames at least 42
+cycles apart and its insert is granted within 26 cycles, so a lane never holds
+two inserts. The decision of a Delay_Resp is delayed by at most 31 cycles.
 
 9.7 Concurrent requests
 -----------------------
