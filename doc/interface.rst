@@ -806,7 +806,10 @@ Register clear of an entry and a lookup of it     Served in grant order. The lat
                                                   entry gone
 Sweep and lookup of one expired entry             Served in grant order. Whichever is first removes
                                                   it, the other misses or skips it
-Write of TS_CTRL while the sweep runs             The sweep uses the new AGE_LIMIT from its next step
+Write of TS_CTRL while the sweep runs             A sweep step compares ages with AGE_LIMIT as it is
+                                                  two cycles after the step's grant
+Change of GM_PORT while a Delay_Req is in the     Each lane uses GM_PORT as it is when the lane
+egress lanes                                      takes the first word of its copy
 ================================================  ==================================================
 
 9.8 Registers
@@ -814,8 +817,9 @@ Write of TS_CTRL while the sweep runs             The sweep uses the new AGE_LIM
 
 The registers of the TS window (base 0x5000) are listed in the following
 table. A write of TS_CMD runs an indirect read of one entry and completes when
-its result is in TS_ENTRY to TS_VALUE_HI, within 30 cycles. An access to any
-other offset completes with an error. The table raises no interrupt, so the TS
+its result is in TS_ENTRY to TS_VALUE_HI, within 30 cycles. A write to a
+read-only register has no effect. An access to any other offset completes with
+an error. The table raises no interrupt, so the TS
 bit of IRQ_STATUS is always 0.
 
 ======  ==============  ======  ==========  ====================================================
