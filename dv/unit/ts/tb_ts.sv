@@ -491,6 +491,8 @@ module tb_ts;
   int      seq_base;
   int      base_miss;
   int      base_refused;
+  int      epoch_start;
+  longint  cycle_start;
 
   initial begin
     int          seed;
@@ -678,7 +680,8 @@ module tb_ts;
     check_state("reset");
 
     // Aging: entries inserted with aging off pass a limit of 3 epochs of
-    // 2,048 cycles once aging runs, and later entries stay until their turn
+    // 2,048 cycles once aging runs, and later entries, with epochs of 4,096
+    // cycles, stay until their turn
     for (int i = 0; i < 30; i++) begin
       automatic int lane = $urandom_range(NUM_PORTS - 1);
       queue_insert(lane, new_key(lane, -1), {$urandom, $urandom});
@@ -686,8 +689,21 @@ module tb_ts;
     check_state("before aging");
     got_aged = 0;
     reg_write(TS_AGE_TICK, 32'd1);
+    reg_read(TS_EPOCH, data);
+    epoch_start = int'(data[7:0]);
     reg_write(TS_CTRL, 32'h0000_0301);
+    cycle_start = cycle;
     repeat (16_000) @(posedge clk);
+    reg_read(TS_EPOCH, data);
+    begin
+      automatic int ticks = int'((cycle - cycle_start) / 2048);
+      automatic int moved = int'(data[7:0]) - epoch_start;
+      checked++;
+      if (moved < ticks - 1 || moved > ticks + 1) begin
+        $error("aging: epoch moved by %0d in %0d cycles", moved, cycle - cycle_start);
+        errors++;
+      end
+    end
     begin
       automatic int n = ts_age_all();
       if (got_aged != n) begin
@@ -695,6 +711,7 @@ module tb_ts;
         errors++;
       end
     end
+    reg_write(TS_AGE_TICK, 32'd2);
     for (int i = 0; i < 20; i++) begin
       automatic int lane = $urandom_range(NUM_PORTS - 1);
       k = new_key(lane, -1);
@@ -704,7 +721,7 @@ module tb_ts;
     end
     check_state("aged once");
     got_aged = 0;
-    repeat (20_000) @(posedge clk);
+    repeat (30_000) @(posedge clk);
     begin
       automatic int n = ts_age_all();
       if (got_aged != n) begin
