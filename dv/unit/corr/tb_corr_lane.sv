@@ -569,8 +569,8 @@ module tb_corr_lane;
   int       lkp_left = -1;
   int       lkp_max = 26;
 
-  // Inserts are granted after up to 20 cycles, lookups answered after 3 to
-  // lkp_max + 3 cycles, as the table may
+  // Inserts are granted after up to 20 cycles, and a lookup is answered 4 to
+  // lkp_max + 4 cycles after it is sent, as the table may
   assign ins_gnt = ins.valid && (ins_wait == 0);
 
   always @(posedge clk) begin
@@ -604,7 +604,7 @@ module tb_corr_lane;
           $error("Follow_Up lookup with a wrong key or port");
           errors++;
         end
-        lkp_left <= 2 + $urandom_range(lkp_max);
+        lkp_left <= 1 + $urandom_range(lkp_max);
       end
     end else if (lkp_left > 0) begin
       lkp_left <= lkp_left - 1;
@@ -1045,6 +1045,24 @@ module tb_corr_lane;
     end
     wait_idle();
     check_counts("local");
+
+    // Follow_Up lookups answered before the copy's first word can be taken,
+    // behind long frames that fill the look-ahead
+    lkp_max = 0;
+    src_delay = 0;
+    for (int i = 0; i < 30; i++) begin
+      queue_frame(build(3, 0, 0, 0, 0, 100 + $urandom_range(300)), 64'd0);
+      fr = build($urandom_range(2), 1'($urandom_range(1)), 8, 1'b1, 44, $urandom_range(8));
+      fr.two_step = 1'($urandom_range(1));
+      fr.lookup   = 1;
+      fr.ts_hit   = ($urandom_range(3) != 0);
+      fr.ts_value = {$urandom_range(255), $urandom};
+      fr.dropped  = !fr.ts_hit && fr.two_step;
+      queue_frame(fr, 64'd0);
+    end
+    wait_idle();
+    src_delay = -1;
+    check_counts("early answers");
 
     // Minimum-size two-step Sync and Follow_Up pairs back to back, answered
     // within the wait the table gives when eight lanes insert and look up at
