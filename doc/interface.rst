@@ -644,7 +644,285 @@ below bind the gate engines when they are built.
 10 Peer delay and rate ratio
 ============================
 
-(peer delay)
+10.1 Design
+-----------
+
+The peer-delay unit (``zt_pdly``) holds eight port engines, a local frame
+formatter per port, the cumulative rate-ratio estimator and one shared
+sequential arithmetic unit. Each engine answers Pdelay_Req messages received on
+its port and, when its initiator is enabled, measures the mean link delay and
+the neighbor rate ratio toward its peer. The formatter of the port toward the
+grandmaster also sends the servo's Delay_Req messages. Message formats follow
+IEEE 1588-2008, sections 13.3, 13.6, 13.9, 13.10 and 13.11, and the peer-delay
+mechanism follows IEEE 1588-2008, section 11.4, and IEEE 802.1AS-2011, section
+11.2.
+
+The engines answer and initiate only in peer-to-peer mode (TC_MODE.P2P set). In
+end-to-end mode the switch forwards Pdelay messages like other event messages,
+and the engines neither answer nor initiate. Every peer-delay stamp is taken
+from the residence counter (RC). Delay_Req stamps are taken from the ToD.
+
+Local frames leave through the port's PTP class (PTP_TC) ahead of the queues of
+that class, and the egress editor regenerates their FCS. A port sends one local
+frame at a time: the formatter offers the next frame only after the egress SFD
+stamp of the previous one has returned, or 2,048 cycles after its last byte was
+taken, whichever is first.
+
+10.2 Ports
+----------
+
+The ports of ``zt_pdly`` are listed in the following table.
+
+=================  =====  ==========================  =========================================
+Signal             Dir    Type                        Description
+=================  =====  ==========================  =========================================
+i_clk              in     logic                       Core clock
+i_rst_n            in     logic                       Core reset, synchronous, active low
+i_timebus          in     timebus_t                   RC, RR_ACC and addend
+i_port_cfg         in     port_cfg_t [9]              LINK_DELAY and PTP_TC of each port
+i_tc_cfg           in     tc_cfg_t                    TC mode, RR_EPS, rr_auto, gm_port, clock_id
+i_ptp_rec          in     ptp_rec_t [8]               PTP message records of the MAC ports
+o_local_head       out    qhead_t [8]                 Local frame waiting, with its length
+o_local_word       out    eg_word_t [8]               Local frame words
+o_local_desc       out    desc_t [8]                  Local frame descriptor
+i_local_ready      in     logic [8]                   Word taken when valid and ready
+i_local_stamp      in     tx_stamp_t [8]              Egress SFD stamp of each local frame
+i_dreq             in     dreq_cmd_t                  Send one Delay_Req
+o_dreq_sent        out    dreq_sent_t                 Egress ToD of that Delay_Req
+o_link_delay       out    logic [8][32]               Link delay per port, units of 2^-16 ns
+o_eps              out    logic [32]                  Rate ratio offset for the time base
+i_reg_req          in     reg_req_t                   PDLY window access
+o_reg_rsp          out    reg_rsp_t                   PDLY window answer
+o_irq              out    logic                       Interrupt, level
+o_evt              out    port_evt_t [8]              pdly_exchange and pdly_discard only
+o_glob_evt         out    glob_evt_t                  rr_update only
+=================  =====  ==========================  =========================================
+
+10.3 Local frames
+-----------------
+
+Every local frame is an untagged L2 frame with EtherType 0x88F7 and source
+address SRC_MAC. Pdelay messages go to 01-80-C2-00-00-0E and Delay_Req to
+01-1B-19-00-00-00. The PTP header has transportSpecific 0 and versionPTP 2, and
+its sourcePortIdentity is clock_id with portNumber p + 1 for port p (offset 34,
+10 bytes). The fields that differ between the frames are given in the following
+table, with offsets in frame bytes from the first destination address byte.
+Multi-byte fields are sent most significant byte first. Bytes not listed are
+zero, including the four FCS bytes that the egress editor replaces.
+
+==================  ======  =============  =============  =============  =============
+Field               Offset  Pdelay_Req     Pdelay_Resp    Resp_FU        Delay_Req
+==================  ======  =============  =============  =============  =============
+messageType         14      0x2            0x3            0xA            0x1
+messageLength       16      54             54             54             44
+domainNumber        18      DOMAIN         Request's      Request's      DOMAIN
+flagField           20      0              0x0200 in      0              0
+                                           two-step
+correctionField     22      0              Table below    Table below    0
+sequenceId          44      Own counter    Request's      Request's      Command's
+controlField        46      5              5              5              1
+logMessageInterval  47      LOG_INTERVAL   0x7F           0x7F           0x7F
+Timestamp           48      0              t2 or 0        t3             0
+requestingPortId    58      0              Request's      Request's      None
+                                           source         source
+Frame length        \-      72             72             72             64
+==================  ======  =============  =============  =============  =============
+
+The timestamp is 6 bytes of seconds and 4 bytes of nanoseconds. A Delay_Req is
+padded with two zero bytes (58 and 59) before its FCS.
+
+The responder's correctionField values depend on TC_MODE.TWO_STEP, sampled when
+the Pdelay_Req record arrives, as the following table shows. t2 is the RC
+ingress stamp of the Pdelay_Req and t3 the RC egress stamp of the Pdelay_Resp,
+and sub(t) is the fraction of a nanosecond of a stamp in units of 2^-16 ns.
+
+===========  ================================  ===============================
+Mode         Pdelay_Resp                       Pdelay_Resp_Follow_Up
+===========  ================================  ===============================
+One-step     correctionField of the request,   Not sent
+             plus the turnaround added by the
+             egress editor; timestamp 0
+Two-step     correctionField -sub(t2);         correctionField of the request
+             timestamp t2 (seconds and whole   plus sub(t3); timestamp t3
+             nanoseconds); twoStepFlag set
+===========  ================================  ===============================
+
+In one-step mode the descriptor of the Pdelay_Resp asks the egress editor for a
+correction with the request's ingress stamps (rc_sec, rc_ns, rc_sub and
+rr_acc) as the ingress side, so the editor adds (RC_egress - RC_ingress) +
+(RR_ACC_egress - RR_ACC_ingress) by the arithmetic of section 5.3. This
+Pdelay_Resp is counted as PTP_CORRECTED. The other local frames ask for no
+correction and are not counted as PTP messages.
+
+10.4 Responder
+--------------
+
+A Pdelay_Req record on port p, with P2P set and RESP_EN of the port set, is
+answered with one Pdelay_Resp and, in two-step mode, one Pdelay_Resp_Follow_Up.
+The Follow_Up is sent once the stamp t3 of its Pdelay_Resp has returned, and
+before any other local frame of the port.
+
+10.5 Initiator
+--------------
+
+An enabled initiator (INIT_EN and P2P set) sends its first Pdelay_Req within a
+few cycles and then one every PD_INTERVAL cycles. The sequenceId is 0 in the
+first request after reset and increments with every request. An exchange is open from the request until it completes or is
+discarded. Responses are matched to the open exchange by sequenceId and by
+requestingPortIdentity equal to the port's own sourcePortIdentity, and a
+Follow_Up also by sourcePortIdentity equal to that of the Pdelay_Resp. A
+Pdelay_Resp with twoStepFlag clear completes the exchange. A Pdelay_Resp with
+twoStepFlag set waits for its Follow_Up.
+
+The following events discard the open exchange. Each discard is counted once on
+the port (pdly_discard) and sets the port's IRQ_STATUS bit. Records whose
+requestingPortIdentity is not the port's own are ignored, and so are responses
+while no exchange is open.
+
+- No completion within PD_TIMEOUT cycles of the request.
+- A response with the own requestingPortIdentity and another sequenceId.
+- A second Pdelay_Resp for the exchange (duplicate), or a Follow_Up before its
+  Pdelay_Resp, or a Follow_Up from another sourcePortIdentity.
+- The next request becoming due while the exchange is still open.
+- The request's egress stamp not returning (section 10.1).
+
+Each completed exchange is counted (pdly_exchange). Its results are computed in
+units of 2^-16 ns, where t1 and t4 are the RC egress stamp of the request and
+the RC ingress stamp of the response, t2 and t3 the response's timestamps, and
+c1 and c2 the correctionFields of the Pdelay_Resp and Follow_Up.
+
+    turnaround = (t3 - t2) + c1 + c2        (two-step)
+    turnaround = c1                         (one-step)
+    D = floor(((t4 - t1) × (1 + NRR × 2^-41) - turnaround) / 2)
+
+The product with NRR is rounded to the nearest unit. The first exchange after
+INIT_EN is set loads MLD with D and sets MLD_VALID. Each later exchange updates
+
+    MLD = MLD + floor((D - MLD) / 2^SHIFT)
+
+The neighbor rate ratio is measured over NRR_N completed two-step exchanges.
+With r = t3 + c2 (the responder's time of the response) and the same values
+N exchanges earlier marked with 0,
+
+    NRR = round(((r - r0) - (t4 - t40)) × 2^41 / (t4 - t40))
+
+which is RR - 1 of the responder toward this port in units of 2^-41. NRR stays
+0 until the first window ends. One-step exchanges give no t3 and leave the
+window unchanged. A window longer than 2^27 cycles (2.1 s), or a ratio with
+magnitude of 2^-10 or more, gives no result, and a new window starts at that
+exchange.
+
+o_link_delay[p] is MLD, limited to 0 and above, while MLD_VALID is set, and the
+port's LINK_DELAY register otherwise. Clearing INIT_EN closes the open exchange
+without counting it and clears MLD_VALID and NRR_VALID.
+
+10.6 Delay_Req
+--------------
+
+A command on ``i_dreq`` makes the formatter of port GM_PORT (tc_cfg_t.gm_port)
+send one Delay_Req with the command's sequenceId. Its egress ToD stamp is
+returned on ``o_dreq_sent`` with the same sequenceId in the cycle after the
+stamp arrives. A command is ignored when gm_port is not a MAC port.
+
+10.7 Rate ratio
+---------------
+
+The estimator measures the rate of the grandmaster's time against the core
+clock from Syncs received on port GM_PORT with domainNumber RR_DOMAIN. The
+grandmaster time of a Sync is its originTimestamp plus its correctionField, or
+for a Sync with twoStepFlag set the preciseOriginTimestamp plus the
+correctionFields of the Sync and of the Follow_Up with the same sequenceId and
+sourcePortIdentity. The local time of a Sync is the core cycle count at its
+ingress stamp, in units of 16 ns, found from the RC elapsed between the stamp
+and the record with the addend removed. Every RR_WINDOW Syncs the ratio of the
+grandmaster interval g to the core interval c gives
+
+    e = round((g - c) × 2^41 / c)
+
+which is counted (rr_update). The offset of the RC against the core clock,
+a = (addend - 16 ns) / 16 ns in units of 2^-41, is then removed as
+
+    EPS = (e - a) - round((e - a) × a × 2^-41)
+
+The first-order part follows a change of the addend in the next cycle, and the
+product within 400 cycles. EPS_MEAS holds the result, and
+``o_eps`` is EPS_MEAS when tc_cfg_t.rr_auto and RR_VALID are set, and RR_EPS
+otherwise. A window longer than 2^27 cycles or a ratio with magnitude of 2^-10
+or more gives no result and starts a new window. A Sync whose Follow_Up has
+not arrived before the next Sync is left out.
+
+The estimate's error is set by the ingress stamps, each within ±4 ns, so the
+error of e is within 8 ns / (RR_WINDOW × Sync interval). The correction budget
+asks for an EPS error below 1e-8, which gives ±0.01 ns at a residence of 1 ms,
+and a window of at least 0.8 s meets it. The reset RR_WINDOW of 128 Syncs is
+1 s at 128 Syncs per second. The arithmetic adds less than 1e-11.
+
+One sequential unit divides and multiplies for every engine and for the
+estimator, one operation at a time in 35 cycles, taken in round-robin order.
+Every request is served within 315 cycles.
+
+10.8 Registers
+--------------
+
+The registers of the PDLY window are listed in the following table. Port p has
+its registers at 0x100 + 0x20 p. Offsets not listed answer with an error.
+
+======  ============  ======  ==========  ==============================================
+Offset  Name          Access  Reset       Fields
+======  ============  ======  ==========  ==============================================
+0x000   PDLY_CTRL     RW      0x00000000  7:0 DOMAIN (of Pdelay_Req and Delay_Req),
+                                          15:8 RR_DOMAIN
+0x004   SRC_MAC_LO    RW      0x00000000  MAC address bytes 2 to 5 (byte 5 in bits 7:0)
+0x008   SRC_MAC_HI    RW      0x00000000  15:0 MAC address bytes 0 and 1 (byte 0 in 15:8)
+0x00C   RR_WINDOW     RW      0x00000080  15:0 Syncs per estimate, 0 is taken as 1
+0x010   EPS_MEAS      RO      0x00000000  Measured EPS, signed, units of 2^-41
+0x014   RR_STATUS     RO      0x00000000  0 RR_VALID, 31:16 estimates made (wrapping)
+0x018   IRQ_STATUS    W1C     0x00000000  7:0 DISCARD of port p, 8 RR_REJECT
+0x01C   IRQ_ENABLE    RW      0x00000000  Same bits; o_irq is the OR of enabled bits
++0x00   PD_CTRL       RW      0x00080401  0 RESP_EN, 1 INIT_EN, 11:8 SHIFT,
+                                          23:16 NRR_N (0 is taken as 1),
+                                          31:24 LOG_INTERVAL
++0x04   PD_INTERVAL   RW      0x03B9ACA0  Cycles between requests, at least 4,096
++0x08   PD_TIMEOUT    RW      0x00098968  Cycles from a request to its completion
++0x0C   PD_MLD        RO      0x00000000  Filtered meanLinkDelay, signed, 2^-16 ns
++0x10   PD_NRR        RO      0x00000000  Neighbor rate ratio - 1, signed, 2^-41
++0x14   PD_STATUS     RO      0xFFFF0000  0 MLD_VALID, 1 NRR_VALID, 2 OPEN,
+                                          31:16 sequenceId of the last request
++0x18   PD_DELAY      RO      0x00000000  D of the last exchange, signed, 2^-16 ns
+======  ============  ======  ==========  ==============================================
+
+RR_REJECT is set when a window ends without an estimate. Every access is
+answered in the cycle after its request.
+
+10.9 Concurrent requests
+------------------------
+
+The outcome of requests that meet is given in the following table.
+
+================================================  ==================================================
+Requests                                          Outcome
+================================================  ==================================================
+A Pdelay_Req while the previous response waits    The new request replaces the waiting response,
+to leave (not yet offered)                        and the older request is left unanswered
+A Pdelay_Req while the previous response is       The offered frame leaves unchanged, and the new
+offered or leaving                                response follows it
+Two Pdelay_Req back to back                       Both are answered, unless the first answer is
+                                                  still waiting behind another local frame, which
+                                                  the later one then replaces
+A Delay_Req command while a Pdelay frame is       The Pdelay frame leaves first. The Delay_Req
+offered on the same port                          waits and then goes before any Pdelay_Req
+Two Delay_Req commands before the first leaves    The later sequenceId is sent, once
+A Follow_Up, Pdelay_Resp, Delay_Req and           Sent in that order of priority
+Pdelay_Req all waiting
+A write of PD_INTERVAL while an exchange is open  The exchange is unaffected. The next request is
+                                                  due when the cycles since the last request reach
+                                                  the new PD_INTERVAL, or in the next cycle if they
+                                                  already have
+A write of PD_TIMEOUT while an exchange is open   The open exchange is timed against the new value
+A request due while the previous exchange's       The request waits until that arithmetic is done
+arithmetic is still running
+Software and measured RR at once                  rr_auto selects, section 10.7
+================================================  ==================================================
 
 11 Servo
 ========

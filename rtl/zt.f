@@ -12,4 +12,5 @@ rtl/common/zt_cdc_fifo.sv
 -f rtl/corr/corr.f
 -f rtl/tod/tod.f
 -f rtl/csr/csr.f
+-f rtl/pdly/pdly.f
 rtl/zt_top.sv
