@@ -32,7 +32,7 @@ lint-slang:
 
 # Unit testbenches of the hardest units, each in its own build folder
 UNIT_BUILD   := build/unit
-UNIT_TESTS   := mac parse fdb csr corr qm
+UNIT_TESTS   := mac parse fdb csr corr qm pdly
 
 .PHONY: unit-test $(addprefix unit-,$(UNIT_TESTS))
 unit-mac:
@@ -53,6 +53,9 @@ unit-corr:
 unit-qm:
 	dv/unit/qm/run.sh $(CURDIR)/$(UNIT_BUILD)/qm > /dev/null
 	@echo "PASS unit qm"
+unit-pdly:
+	dv/unit/pdly/run.sh 1 $(CURDIR)/$(UNIT_BUILD)/pdly > /dev/null
+	@echo "PASS unit pdly"
 
 unit-test: $(addprefix unit-,$(UNIT_TESTS))
 
