@@ -662,8 +662,8 @@ end-to-end mode the switch forwards Pdelay messages like other event messages,
 and the engines neither answer nor initiate. Every peer-delay stamp is taken
 from the residence counter (RC). Delay_Req stamps are taken from the ToD.
 
-Local frames leave through the port's PTP class (PTP_TC) ahead of the queues of
-that class, and the egress editor regenerates their FCS. A port sends one local
+Local frames are granted by the transmission selection in the port's PTP class
+(PTP_TC), and the egress editor regenerates their FCS. A port sends one local
 frame at a time: the formatter offers the next frame only after the egress SFD
 stamp of the previous one has returned, or 2,048 cycles after its last byte was
 taken, whichever is first.
@@ -750,8 +750,9 @@ Two-step     correctionField -sub(t2);         correctionField of the request
 In one-step mode the descriptor of the Pdelay_Resp asks the egress editor for a
 correction with the request's ingress stamps (rc_sec, rc_ns, rc_sub and
 rr_acc) as the ingress side, so the editor adds (RC_egress - RC_ingress) +
-(RR_ACC_egress - RR_ACC_ingress) by the arithmetic of section 5.3. This
-Pdelay_Resp is counted as PTP_CORRECTED. The other local frames ask for no
+(RR_ACC_egress - RR_ACC_ingress) by the arithmetic of section 5.3. The
+turnaround is therefore scaled by RR like a residence time. This Pdelay_Resp is
+counted as PTP_CORRECTED. The other local frames ask for no
 correction and are not counted as PTP messages.
 
 10.4 Responder
@@ -767,8 +768,8 @@ before any other local frame of the port.
 
 An enabled initiator (INIT_EN and P2P set) sends its first Pdelay_Req within a
 few cycles and then one every PD_INTERVAL cycles. The sequenceId is 0 in the
-first request after reset and increments with every request. An exchange is open from the request until it completes or is
-discarded. Responses are matched to the open exchange by sequenceId and by
+first request after reset and increments with every request. An exchange is
+open from the request until it completes or is discarded. Responses are matched to the open exchange by sequenceId and by
 requestingPortIdentity equal to the port's own sourcePortIdentity, and a
 Follow_Up also by sourcePortIdentity equal to that of the Pdelay_Resp. A
 Pdelay_Resp with twoStepFlag clear completes the exchange. A Pdelay_Resp with
@@ -812,9 +813,19 @@ window unchanged. A window longer than 2^27 cycles (2.1 s), or a ratio with
 magnitude of 2^-10 or more, gives no result, and a new window starts at that
 exchange.
 
+The error of D is set by the two receive stamps t2 and t4, each within ±4 ns,
+and is within ±4 ns with a mean of zero. The arithmetic adds less than
+2^-14 ns, and the filter adds a bias of at most 2^SHIFT units of 2^-16 ns. The
+error of NRR is within (e3 + e4) / (t4 - t40), where e3 and e4 are the stamp
+errors of t3 and t4, so 8 ns over a window of NRR_N × PD_INTERVAL cycles.
+Applied to a round trip of 20 µs an NRR error of 1e-5 moves D by 0.1 ns.
+
 o_link_delay[p] is MLD, limited to 0 and above, while MLD_VALID is set, and the
 port's LINK_DELAY register otherwise. Clearing INIT_EN closes the open exchange
 without counting it and clears MLD_VALID and NRR_VALID.
+
+A local frame that is never taken stays offered, and the engine's exchanges
+then end by time-out.
 
 10.6 Delay_Req
 --------------
@@ -832,9 +843,10 @@ clock from Syncs received on port GM_PORT with domainNumber RR_DOMAIN. The
 grandmaster time of a Sync is its originTimestamp plus its correctionField, or
 for a Sync with twoStepFlag set the preciseOriginTimestamp plus the
 correctionFields of the Sync and of the Follow_Up with the same sequenceId and
-sourcePortIdentity. The local time of a Sync is the core cycle count at its
-ingress stamp, in units of 16 ns, found from the RC elapsed between the stamp
-and the record with the addend removed. Every RR_WINDOW Syncs the ratio of the
+sourcePortIdentity. Syncs are used in either TC mode. The local time of a Sync
+is the core cycle count at its ingress stamp, in units of 16 ns. It is found
+from the cycle count at the record, less the RC elapsed since the stamp scaled
+by 16 ns over the addend. Every RR_WINDOW Syncs the ratio of the
 grandmaster interval g to the core interval c gives
 
     e = round((g - c) × 2^41 / c)
@@ -859,7 +871,7 @@ and a window of at least 0.8 s meets it. The reset RR_WINDOW of 128 Syncs is
 
 One sequential unit divides and multiplies for every engine and for the
 estimator, one operation at a time in 35 cycles, taken in round-robin order.
-Every request is served within 315 cycles.
+Every request is answered within 350 cycles.
 
 10.8 Registers
 --------------

@@ -65,9 +65,21 @@ tc_rollover      3.9 M        A seconds rollover during residence (release run)
 3 Unit tests
 ============
 
-The buffer, the MAC, the parser, the forwarding table, the egress editor and
-the register block have unit testbenches in ``dv/unit``, with expected values
-from their own models.
+The buffer, the MAC, the parser, the forwarding table, the egress editor, the
+register block and the peer-delay unit have unit testbenches in ``dv/unit``,
+with expected values from their own models.
+
+The peer-delay testbench (``make unit-pdly``, about 1.1 million cycles) answers
+the unit's Pdelay_Req frames from an ideal link peer with a set link delay and a
+rate offset of ±100 ppm, in one-step and two-step form, and with lost, late,
+duplicated and mismatched answers. The same peer sends Pdelay_Req messages to
+the responder and computes the link delay from the answers. An ideal
+grandmaster sends Syncs, with and without Follow_Up, across rate and addend
+steps. The servo's Delay_Req, the register window and a reset in the middle of
+an exchange are also covered. The rate ratio is checked with exact stamps over
+windows of 12,000 cycles, which is far shorter than the 0.8 s the correction
+budget needs, so its bound from stamp quantization is given by the calculation
+in the interface specification and not by a run.
 
 4 Pending tests
 ===============

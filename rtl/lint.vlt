@@ -22,3 +22,7 @@ lint_off -rule UNUSEDPARAM -file "*rtl/zt_pkg.sv" -match "*TS_ENTRIES*"
 // engines and the servo, which are not built yet
 lint_off -rule UNUSEDSIGNAL -file "*rtl/zt_top.sv" -match "*ptp_rec*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/zt_top.sv" -match "*local_ready*"
+
+// The peer-delay unit is not instantiated in the top level yet, so its
+// package constants are unused in a lint of the top
+lint_off -rule UNUSEDPARAM -file "*rtl/pdly/zt_pdly_pkg.sv"

@@ -12,6 +12,7 @@ BUILD=${2:-$ROOT/build/unit/pdly}
 PHASE=${3:-all}
 
 mkdir -p "$BUILD"
+BUILD=$(cd "$BUILD" && pwd)
 cd "$ROOT"
 
 verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \

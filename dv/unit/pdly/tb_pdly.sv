@@ -192,6 +192,17 @@ module tb_pdly;
     reg_lock.put(1);
   endtask
 
+  task automatic reg_probe(input logic [11:0] addr, input bit write, output bit err);
+    reg_lock.get(1);
+    @(negedge clk);
+    reg_req = '{valid: 1'b1, write: write, addr: addr, wdata: '1, strb: 4'hF};
+    @(negedge clk);
+    reg_req = '0;
+    while (!reg_rsp.ready) @(negedge clk);
+    err = reg_rsp.err;
+    reg_lock.put(1);
+  endtask
+
   // ===========================================================================
   // Records into the unit
   // ===========================================================================
@@ -268,14 +279,16 @@ module tb_pdly;
             drop_stamp[gp]--;
             lost = 1;
           end else begin
+            // A transmit latency with a fraction of a nanosecond moves the
+            // stamp off the cycle grid
+            cur.t                 = real'(cycle) * CYCLE_NS +
+                                    real'($urandom_range(0, 65535)) / SUB;
             local_stamp[gp].valid = 1'b1;
-            local_stamp[gp].rc    = '{sec: timebus.rc.sec, ns: timebus.rc.ns,
-                                      sub: timebus.rc.frac[31:16]};
-            local_stamp[gp].tod   = '{sec: timebus.tod.sec, ns: timebus.tod.ns,
-                                      sub: timebus.tod.frac[31:16]};
+            local_stamp[gp].rc    = rc_at(cur.t);
+            local_stamp[gp].tod   = local_stamp[gp].rc;
+            local_stamp[gp].tod.sec = local_stamp[gp].rc.sec + 100;
             cur.rc  = local_stamp[gp].rc;
             cur.tod = local_stamp[gp].tod;
-            cur.t   = real'(cycle) * CYCLE_NS;
             stamped = 1;
           end
         end else if (stamp_n > 0) begin

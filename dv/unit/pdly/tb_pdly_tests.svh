@@ -403,6 +403,16 @@
       fail($sformatf("interval write: %0d exchanges, %0d discards", n_exchange[2] - exch0,
                      n_discard[2] - disc0));
     end
+    // A request due while the exchange is still open ends it
+    reg_write(port_reg(2, P_TIMEOUT), 20000);
+    next_frame(2, INTERVAL + 2000, f, got);
+    exch0 = n_exchange[2];
+    disc0 = n_discard[2];
+    peer_answer(peer, 2, f.t, f.rc, 16'(field(f, 44, 2)), F_DROP_RESP, 20000, x);
+    next_frame(2, INTERVAL + 2000, f, got);
+    wait_cycles(20);
+    checks++;
+    if (n_discard[2] - disc0 != 1 || n_exchange[2] != exch0) fail("due request did not end the exchange");
     reg_write(port_reg(2, P_CTRL), 32'h0008_0401);
     wait_cycles(4000);
     sent_q[2].delete();
@@ -506,7 +516,7 @@
   // Syncs on port p every interval cycles, checking every estimate that
   // covers one grandmaster rate
   task automatic rr_run(input int p, input int syncs, input int interval, input int window,
-                        input int two_step_pct);
+                        input int two_step_pct, input bit new_rate);
     int     updates0;
     int     seen;
     int     clean;
@@ -522,7 +532,7 @@
       if (n_rr_update - updates0 != seen) begin
         seen = n_rr_update - updates0;
         // The estimate made by this update covers window Syncs of one rate
-        if (clean > window + 1) begin
+        if (!new_rate || clean > window + 1) begin
           check_near("cumulative rate ratio", signed32(eps), eps_expected(), rr_tol);
           reg_read(R_EPS_MEAS, value);
           checks++;
@@ -545,19 +555,19 @@
     if (eps != 32'h0000_1234) fail("software RR_EPS not used before the first estimate");
 
     gm_set_ppm(100.0);
-    rr_run(6, 30, 1500, 8, 0);
+    rr_run(6, 30, 1500, 8, 0, 1'b1);
 
     // Frequency step of the grandmaster
     gm_set_ppm(-100.0);
-    rr_run(6, 40, 1500, 8, 50);
+    rr_run(6, 40, 1500, 8, 50, 1'b1);
 
     // Addend step: the output follows before the next estimate
     addend_nf = longint'((16.0 * (1.0 + 50.0e-6)) * (2.0 ** 32));
     wait_cycles(400);
     check_near("rate ratio after an addend step", signed32(eps), eps_expected(), rr_tol);
-    rr_run(6, 30, 1500, 8, 50);
+    rr_run(6, 30, 1500, 8, 50, 1'b0);
     gm_set_ppm(37.5);
-    rr_run(6, 30, 1500, 8, 100);
+    rr_run(6, 30, 1500, 8, 100, 1'b1);
     addend_nf = 64'd16 << 32;
     wait_cycles(400);
     check_near("rate ratio after the addend returns", signed32(eps), eps_expected(), rr_tol);
@@ -566,6 +576,15 @@
     checks++;
     if (!value[0] || value[31:16] != 16'(n_rr_update)) fail("RR_STATUS");
 
+    // A grandmaster step gives no estimate and raises RR_REJECT
+    reg_write(R_IRQ_STATUS, 32'h1FF);
+    gm_base_ns = gm_base_ns + 2.0e6;
+    rr_run(6, 20, 1500, 8, 0, 1'b1);
+    reg_read(R_IRQ_STATUS, value);
+    checks++;
+    if (!value[8]) fail("rate window across a grandmaster step not rejected");
+    reg_write(R_IRQ_STATUS, 32'h1FF);
+
     // Software override
     tc_cfg.rr_auto = 1'b0;
     wait_cycles(3);
@@ -573,6 +592,23 @@
     if (eps != 32'h0000_1234) fail("RR_EPS override");
     tc_cfg.rr_auto = 1'b1;
     $display("rate ratio: %0d estimates", n_rr_update);
+  endtask
+
+  task automatic test_registers();
+    bit err;
+    $display("register window addresses");
+    reg_probe(12'h020, 1'b0, err);
+    checks++;
+    if (!err) fail("read of an unlisted offset answered without an error");
+    reg_probe(12'h11C, 1'b1, err);
+    checks++;
+    if (!err) fail("write of an unlisted port offset answered without an error");
+    reg_probe(12'h006, 1'b0, err);
+    checks++;
+    if (!err) fail("unaligned read answered without an error");
+    reg_probe(port_reg(7, P_DELAY), 1'b0, err);
+    checks++;
+    if (err) fail("read of PD_DELAY of port 7 answered with an error");
   endtask
 
   // ===========================================================================
@@ -636,4 +672,5 @@
     if (phase == "all" || phase == "dreq") test_dreq();
     if (phase == "all" || phase == "rr") test_rate_ratio();
     if (phase == "all" || phase == "reset") test_reset();
+    if (phase == "all" || phase == "regs") test_registers();
   endtask
