@@ -867,7 +867,10 @@ The estimate's error is set by the ingress stamps, each within ±4 ns, so the
 error of e is within 8 ns / (RR_WINDOW × Sync interval). The correction budget
 asks for an EPS error below 1e-8, which gives ±0.01 ns at a residence of 1 ms,
 and a window of at least 0.8 s meets it. The reset RR_WINDOW of 128 Syncs is
-1 s at 128 Syncs per second. The arithmetic adds less than 1e-11.
+1 s at 128 Syncs per second. The arithmetic adds less than 1e-11. An addend
+change between the stamp of a Sync and its record, about 40 cycles apart, moves
+that Sync's local time by the elapsed time times the relative change, below
+0.13 ns for a change of 2e-4, which is 1.3e-10 of a 1 s window.
 
 One sequential unit divides and multiplies for every engine and for the
 estimator, one operation at a time in 35 cycles, taken in round-robin order.

@@ -108,7 +108,7 @@ module zt_pdly
     assign dreq.seq_id = i_dreq.seq_id;
 
     zt_pdly_port #(
-      .PORT(p)
+        .PORT(p)
     ) u_port (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -131,7 +131,7 @@ module zt_pdly
     );
 
     zt_pdly_fmt #(
-      .PORT(p)
+        .PORT(p)
     ) u_fmt (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),

@@ -174,7 +174,11 @@ module zt_pdly_arith
 
     a_req_stable :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r != S_IDLE && owner_r == CLIENT_W'(c) |-> $stable(i_req[c].a) && $stable(i_req[c].b))
+      state_r != S_IDLE && owner_r == CLIENT_W'(c) |-> $stable(
+        i_req[c].a
+    ) && $stable(
+        i_req[c].b
+    ))
     else $error("arithmetic operands of client %0d changed", c);
   end
 

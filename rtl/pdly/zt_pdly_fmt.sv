@@ -352,17 +352,26 @@ module zt_pdly_fmt
 `ifndef SYNTHESIS
   a_word_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_word.valid && !i_ready |=> o_word.valid && $stable(o_word.data) && $stable(o_word.sof))
+    o_word.valid && !i_ready |=> o_word.valid && $stable(
+      o_word.data
+  ) && $stable(
+      o_word.sof
+  ))
   else $error("local word changed while waiting");
 
   a_head_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_head.valid && !take |=> o_head.valid && $stable(o_head.len))
+    o_head.valid && !take |=> o_head.valid && $stable(
+      o_head.len
+  ))
   else $error("local head withdrawn before its frame started");
 
   a_desc_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    state_r == F_SEND && $past(state_r == F_SEND) |-> $stable(o_desc))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == F_SEND && $past(
+      state_r == F_SEND
+  ) |-> $stable(
+      o_desc
+  ))
   else $error("local descriptor changed while the frame leaves");
 
   a_fu_slot :

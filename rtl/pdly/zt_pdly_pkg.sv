@@ -10,29 +10,29 @@ package zt_pdly_pkg;
   // Sizes
   // ===========================================================================
 
-  localparam int NUM_CLIENTS  = NUM_PORTS + 1;
-  localparam int RR_CLIENT    = NUM_PORTS;
-  localparam int ARG_A_W      = 50;
-  localparam int ARG_B_W      = 49;
-  localparam int ACC_W        = 81;
-  localparam int VALUE_W      = 40;
-  localparam int RATIO_W      = 32;
-  localparam int LIN_W        = 64;
-  localparam int RC_LIN_W     = 48;
-  localparam int STEPS        = 32;
-  localparam int STEP_W       = 6;
-  localparam int WINDOW_W     = 27;
-  localparam int STAMP_WAIT   = 2048;
+  localparam int NUM_CLIENTS = NUM_PORTS + 1;
+  localparam int RR_CLIENT = NUM_PORTS;
+  localparam int ARG_A_W = 50;
+  localparam int ARG_B_W = 49;
+  localparam int ACC_W = 81;
+  localparam int VALUE_W = 40;
+  localparam int RATIO_W = 32;
+  localparam int LIN_W = 64;
+  localparam int RC_LIN_W = 48;
+  localparam int STEPS = 32;
+  localparam int STEP_W = 6;
+  localparam int WINDOW_W = 27;
+  localparam int STAMP_WAIT = 2048;
   localparam int STAMP_WAIT_W = 12;
-  localparam int IMAGE_BYTES  = 80;
-  localparam int PDLY_LEN     = 72;
-  localparam int DREQ_LEN     = 64;
-  localparam int PTP_OFF      = 14;
+  localparam int IMAGE_BYTES = 80;
+  localparam int PDLY_LEN = 72;
+  localparam int DREQ_LEN = 64;
+  localparam int PTP_OFF = 14;
 
   // Shift that puts a ratio in units of 2^-41
-  localparam int RATIO_SHIFT  = 41;
+  localparam int RATIO_SHIFT = 41;
   // Dividend headroom, ratios of 2^-10 or more are refused
-  localparam int DIV_HEAD     = 10;
+  localparam int DIV_HEAD = 10;
 
   localparam logic [47:0] PDLY_DA = 48'h0180_C200_000E;
   localparam logic [47:0] DREQ_DA = 48'h011B_1900_0000;

@@ -245,6 +245,7 @@ module zt_pdly_port
   logic signed [31:0]        mld_r;
   logic                      mld_valid_r;
   logic signed [31:0]        nrr_r;
+  logic signed [31:0]        nrr_used_r;
   logic                      nrr_valid_r;
 
   logic                      win_valid_r;
@@ -307,7 +308,7 @@ module zt_pdly_port
       o_arith.b  = div_b_r;
     end else begin
       o_arith.op = OP_MUL;
-      o_arith.a  = ARG_A_W'(nrr_r);
+      o_arith.a  = ARG_A_W'(nrr_used_r);
       o_arith.b  = ARG_B_W'(rtt_r);
     end
   end
@@ -323,6 +324,7 @@ module zt_pdly_port
       mld_r        <= '0;
       mld_valid_r  <= 1'b0;
       nrr_r        <= '0;
+      nrr_used_r   <= '0;
       nrr_valid_r  <= 1'b0;
       win_valid_r  <= 1'b0;
       win_count_r  <= '0;
@@ -348,6 +350,7 @@ module zt_pdly_port
           turn_r      <= two_step_r ? signed'((turn_ns << SUB_W) + c1_r + c2_r) : signed'(c1_r);
           resp_time_r <= (t3_ns << SUB_W) + c2_r;
           t4_lin_r    <= rc_lin(t4_r);
+          nrr_used_r  <= nrr_r;
           calc_r      <= C_MUL;
         end
 

@@ -31,27 +31,27 @@ module zt_pdly_regs
   localparam int IRQ_W = NUM_PORTS + 1;
 
   // Offsets
-  localparam logic [11:0] A_CTRL        = 12'h000;
-  localparam logic [11:0] A_SRC_MAC_LO  = 12'h004;
-  localparam logic [11:0] A_SRC_MAC_HI  = 12'h008;
-  localparam logic [11:0] A_RR_WINDOW   = 12'h00C;
-  localparam logic [11:0] A_EPS_MEAS    = 12'h010;
-  localparam logic [11:0] A_RR_STATUS   = 12'h014;
-  localparam logic [11:0] A_IRQ_STATUS  = 12'h018;
-  localparam logic [11:0] A_IRQ_ENABLE  = 12'h01C;
+  localparam logic [11:0] A_CTRL = 12'h000;
+  localparam logic [11:0] A_SRC_MAC_LO = 12'h004;
+  localparam logic [11:0] A_SRC_MAC_HI = 12'h008;
+  localparam logic [11:0] A_RR_WINDOW = 12'h00C;
+  localparam logic [11:0] A_EPS_MEAS = 12'h010;
+  localparam logic [11:0] A_RR_STATUS = 12'h014;
+  localparam logic [11:0] A_IRQ_STATUS = 12'h018;
+  localparam logic [11:0] A_IRQ_ENABLE = 12'h01C;
 
-  localparam logic [4:0] P_CTRL     = 5'h00;
+  localparam logic [4:0] P_CTRL = 5'h00;
   localparam logic [4:0] P_INTERVAL = 5'h04;
-  localparam logic [4:0] P_TIMEOUT  = 5'h08;
-  localparam logic [4:0] P_MLD      = 5'h0C;
-  localparam logic [4:0] P_NRR      = 5'h10;
-  localparam logic [4:0] P_STATUS   = 5'h14;
-  localparam logic [4:0] P_DELAY    = 5'h18;
+  localparam logic [4:0] P_TIMEOUT = 5'h08;
+  localparam logic [4:0] P_MLD = 5'h0C;
+  localparam logic [4:0] P_NRR = 5'h10;
+  localparam logic [4:0] P_STATUS = 5'h14;
+  localparam logic [4:0] P_DELAY = 5'h18;
 
-  localparam logic [31:0] CTRL_RESET     = 32'h0008_0401;
-  localparam logic [31:0] CTRL_MASK      = 32'hFFFF_0F03;
+  localparam logic [31:0] CTRL_RESET = 32'h0008_0401;
+  localparam logic [31:0] CTRL_MASK = 32'hFFFF_0F03;
   localparam logic [31:0] INTERVAL_RESET = 32'd62_500_000;
-  localparam logic [31:0] TIMEOUT_RESET  = 32'd625_000;
+  localparam logic [31:0] TIMEOUT_RESET = 32'd625_000;
 
   function automatic logic [31:0] merge(input logic [31:0] old, input logic [31:0] data,
                                         input logic [3:0] strb);
