@@ -649,7 +649,250 @@ below bind the gate engines when they are built.
 11 Servo
 ========
 
-(servo)
+The servo (``zt_servo``) slaves the ToD to the grandmaster seen through the port
+GM_PORT. It pairs each Sync with its Follow_Up, computes the offset of the ToD
+from the master time, and drives a PI loop whose integral term sets the
+frequency addend and whose proportional term sets the ToD slew. The ToD is
+therefore corrected in phase and frequency and never stepped by the servo. The
+RC follows the addend alone, so a phase correction while a Sync is resident does
+not change its residence time.
+
+The path delay comes from the peer-delay engine of GM_PORT (LINK_DELAY, peer to
+peer) or from the servo's own Delay_Req exchanges (end to end). In end-to-end
+mode a Delay_Req is sent every DREQ_N paired Syncs, so the loop runs one way
+between two-way exchanges with the last filtered delay.
+
+11.1 Ports
+----------
+
+The ports of ``zt_servo`` are listed in the following table. All are on
+``i_clk``.
+
+=============  =====  ====================  ===================================================
+Signal         Dir    Type                  Description
+=============  =====  ====================  ===================================================
+i_clk          in     logic                 Core clock
+i_rst_n        in     logic                 Core reset, synchronous, active low
+i_timebus      in     timebus_t             ToD, RC and the set pulse ``tod_set``
+i_tc_cfg       in     tc_cfg_t              ``gm_port`` and ``clock_id`` are used
+i_ptp_rec      in     ptp_rec_t [8]         PTP message records of the MAC ports
+i_link_delay   in     [8][31:0]             meanLinkDelay per port, 2^-16 ns, unsigned
+o_dreq         out    dreq_cmd_t            Delay_Req request to the GM_PORT formatter
+i_dreq_sent    in     dreq_sent_t           Egress SFD ToD of that Delay_Req
+o_servo        out    servo_adj_t           Addend and slew, ``valid`` one cycle per update
+o_servo_en     out    logic                 CTRL.EN, selects the servo's addend in the time base
+i_reg_req      in     reg_req_t             SERVO register window access
+o_reg_rsp      out    reg_rsp_t             Response, one cycle after the access
+o_irq          out    logic                 Interrupt, level, active high
+=============  =====  ====================  ===================================================
+
+The time base takes ``o_servo`` while ``o_servo_en`` is high. When CTRL.EN is
+cleared the time base returns to its own ADDEND and SLEW registers.
+
+11.2 Measurements
+-----------------
+
+Only records of port GM_PORT whose domainNumber equals CTRL.DOMAIN are used.
+Times are handled as signed integers in units of 2^-16 ns. A PTP timestamp is
+written (s, n) for its 48-bit seconds and 32-bit nanoseconds, and a stamp
+(s, n, u) adds its 16-bit sub-nanoseconds. The difference of a stamp X and a
+timestamp Y, less a correction C, is
+
+    diff(X, Y, C) = ((X.s - Y.s) × 10^9 + X.n - Y.n) × 2^16 + X.u - C
+
+and is called far when X.s - Y.s lies outside -4 to 3. A far difference is never
+used for the delay, and a far offset always stops the loop (section 11.4).
+
+A one-step Sync (twoStepFlag, bit 9 of flags, clear) is paired at once. A
+two-step Sync is held until a Follow_Up with the same sequenceId and
+sourcePortIdentity arrives. With t2 the Sync's ``stamp.tod``, t1 the Sync's
+originTimestamp or the Follow_Up's preciseOriginTimestamp, and Cs and Cf the
+correctionFields of the Sync and the Follow_Up (Cf = 0 for a one-step Sync),
+each paired Sync gives
+
+    ms = diff(t2, t1, Cs + Cf)
+
+A Delay_Req exchange gives, with t3 the ToD stamp of ``i_dreq_sent`` and t4 and
+Cr the receiveTimestamp and correctionField of the matching Delay_Resp,
+
+    q = diff(t3, t4, -Cr)
+
+The slew moves the ToD against the master between t2 and t3. The servo measures
+that phase through the ToD less RC, which the slew alone changes. With
+M = 10^9 × 2^16,
+
+    phi(T, R) = ((T.n × 2^16 + T.u) - (R.n × 2^16 + R.u)) mod M
+
+is taken at t2 from the Sync record (``stamp.tod``, ``stamp.rc``) and at t3 from
+``i_timebus`` in the cycle that ``i_dreq_sent`` is taken (the upper 16 bits of
+``frac`` serve as sub-nanoseconds). Their difference dphi = phi3 - phi2 is
+brought into -M/2 to M/2 - 1 by adding or subtracting M. The Sync used for the
+exchange is the last paired Sync before the Delay_Resp (ms and phi2 are its
+values). The raw and filtered path delays are
+
+    raw = (ms - q + dphi) >>> 1
+    D   = raw                            first exchange after enable
+    D   = D + ((raw - D) >>> F)          every later exchange
+
+where ``>>>`` is an arithmetic shift (rounding toward minus infinity) and F is
+CTRL.DELAY_FILT. In peer-to-peer mode D is LINK_DELAY of GM_PORT, sampled when
+the offset is computed. The offset of the ToD from the master is
+
+    theta = ms - D
+
+11.3 Loop
+---------
+
+Every paired Sync with a valid delay that passes the limit check updates the
+loop. KP and KI are unsigned with 24 fraction bits. ADJ is the signed integral
+term in units of 2^-32 ns per cycle, and the products are rounded half up:
+
+    p     = (theta × KP + 2^23) >>> 24
+    i     = (theta × KI + 2^23) >>> 24
+    SLEW  = min(max(-p, -SLEW_MAX), SLEW_MAX)
+    ADJ   = min(max(ADJ - i, -ADDEND_RANGE), ADDEND_RANGE)
+    addend = 16 ns + ADJ × 2^-32 ns
+
+The integral term is the clamped state itself, so it never winds up. The update
+leaves on ``o_servo`` at most 24 cycles after the record that completed the
+pair, and the time base applies the slew every cycle until the next update. A
+gain G per Sync interval of N cycles is written as G × 2^40 / N. The reset
+values KP = 0x00180D44 and KI = 0x000A4ED4 are 0.7 and 0.3 at 128 Syncs per
+second (N = 488,281.25). They place the closed-loop poles at a radius of 0.55
+per interval, so a 100 ppm and 10 us error settles to within ±50 ns in about 12
+intervals.
+
+When CTRL.EN rises the loop state is cleared (no Sync held, no exchange in
+flight, no delay, lock count 0, STOPPED and TIMED_OUT clear) and an update with
+ADJ and a slew of zero is sent at once. ADJ keeps its value, so software can
+seed the frequency.
+
+11.4 Lock, limit and time-out
+-----------------------------
+
+Every loop update with abs(theta) ≤ LOCK_BOUND × 2^16 counts one, and any other
+update clears the count. STATUS.LOCKED is set when the count reaches LOCK_COUNT
+(0 acts as 1), and cleared by an update beyond the bound, a stop, a time-out, a
+ToD set or step, or CTRL.EN low.
+
+A paired Sync whose ms is far, or whose abs(theta) exceeds
+OFFSET_LIMIT × 2^16, stops the loop. STATUS.STOPPED is set and an update with
+the last ADJ and a slew of zero is sent. The check uses D = 0 in end-to-end mode
+before the first exchange. While stopped, offsets and delay exchanges go on but
+the loop is not updated. Software sets the ToD and writes CMD.REARM, and the
+next paired Sync updates the loop again if it passes the check.
+
+When SYNC_TIMEOUT is not zero and that many cycles pass without a paired Sync,
+STATUS.TIMED_OUT is set and an update with the last ADJ and a slew of zero is
+sent. The next paired Sync clears TIMED_OUT and updates the loop as usual.
+
+11.5 Delay requests
+-------------------
+
+In end-to-end mode the first paired Sync after enable, and then every DREQ_N-th
+paired Sync (0 acts as 1), asserts ``o_dreq`` for one cycle with a sequenceId
+that starts at 0 after reset and rises by one for each request. The request
+replaces any exchange still in flight. The ``i_dreq_sent`` with that sequenceId
+gives t3. The exchange completes with the first Delay_Resp whose sequenceId
+matches, whose requestingPortIdentity is ``clock_id`` with port number
+GM_PORT + 1, and which arrives after t3. A Delay_Resp that arrives before t3 is
+ignored and the exchange waits. No request is made in peer-to-peer mode.
+
+11.6 Set and step of the ToD
+----------------------------
+
+A ``tod_set`` pulse on the time bus while CTRL.EN is high discards the Sync
+held for its Follow_Up, the exchange in flight, the last ms and every
+computation in progress. Records and ``i_dreq_sent`` that arrive in the 2,048
+cycles after the pulse are ignored, because their stamps can predate the set.
+An update with the last ADJ and a slew of zero is sent, LOCKED and the lock
+count are cleared, and the delay request count restarts, so the next paired Sync
+requests a Delay_Req. ADJ, D, STOPPED and TIMED_OUT are kept.
+
+11.7 Concurrent events
+----------------------
+
+The outcome where events meet is given in the following table. Records of port
+GM_PORT arrive at least 40 cycles apart, longer than every computation, so an
+offset always uses the delay of every Delay_Resp received before its pairing
+record.
+
+===============================================  ===================================================
+Events                                           Outcome
+===============================================  ===================================================
+A Follow_Up and a Delay_Resp in one cycle        Cannot occur, both come from GM_PORT. They are
+                                                 computed in separate pipelines.
+A record and ``i_dreq_sent`` in one cycle        Both are taken
+A second Sync before the Follow_Up               The second Sync replaces the first, whose
+                                                 Follow_Up then matches nothing and is ignored
+A Sync whose Follow_Up never comes               Replaced by the next Sync. The time-out counts on.
+A Follow_Up with a matching sequenceId but       Ignored, the Sync stays held
+another sourcePortIdentity
+ADJUST write while the loop runs                 ADJ takes the written value unclamped, an update
+                                                 with it and the current slew is sent, and the next
+                                                 loop update starts from it
+ADJUST write and a loop update in one cycle      The written value is kept, the update's slew is
+                                                 sent
+``tod_set`` and a loop update in one cycle       The update is discarded (section 11.6)
+CMD.REARM and a Sync beyond the limit            STOPPED stays set
+A paired Sync and the time-out in one cycle      The Sync is taken, no time-out
+A W1C clear and a new event of one IRQ bit       The bit stays set
+===============================================  ===================================================
+
+11.8 Registers
+--------------
+
+The registers of the SERVO window are listed in the following table. Widths not
+given are 32 bits. OFFSET_LO and DELAY_LO latch the upper word of their value
+for the following read of OFFSET_HI and DELAY_HI. Reserved bits read as zero,
+and an access to an unlisted offset completes with ``err`` and no effect.
+
+======  ============  ======  ==========  ====================================================
+Offset  Name          Access  Reset       Fields
+======  ============  ======  ==========  ====================================================
+0x000   CTRL          RW      0x00000408  0 EN, 1 P2P (delay from LINK_DELAY),
+                                          4:2 DELAY_FILT, 15:8 DREQ_N, 23:16 DOMAIN
+0x004   CMD           WO      0           0 REARM (clears STOPPED)
+0x008   STATUS        RO      0           0 LOCKED, 1 STOPPED, 2 TIMED_OUT, 3 DELAY_VALID
+0x00C   IRQ_STATUS    W1C     0           0 LOCK, 1 UNLOCK, 2 STOP, 3 TIMEOUT
+0x010   IRQ_ENABLE    RW      0           Same bits, o_irq is the OR of enabled status bits
+0x014   KP            RW      0x00180D44  Proportional gain, 24 fraction bits
+0x018   KI            RW      0x000A4ED4  Integral gain, 24 fraction bits
+0x01C   SLEW_MAX      RW      0x10000000  30:0 slew clamp, 2^-32 ns per cycle
+0x020   ADDEND_RANGE  RW      0x02000000  30:0 ADJ clamp, 2^-32 ns per cycle
+0x024   LOCK_BOUND    RW      50          Lock bound, ns
+0x028   LOCK_COUNT    RW      8           15:0 updates within the bound for LOCKED
+0x02C   OFFSET_LIMIT  RW      1000000     Offset that stops the loop, ns
+0x030   SYNC_TIMEOUT  RW      1953125     Cycles without a paired Sync, 0 disables
+0x034   ADJUST        RW      0           Signed ADJ, 2^-32 ns per cycle, a write loads it
+0x040   OFFSET_LO     RO      0           Bits 31:0 of the last theta, 2^-16 ns
+0x044   OFFSET_HI     RO      0           Bits 63:32 of the last theta
+0x048   DELAY_LO      RO      0           Bits 31:0 of D, 2^-16 ns
+0x04C   DELAY_HI      RO      0           Bits 63:32 of D
+0x050   SLEW          RO      0           Signed slew last sent
+0x054   SYNC_COUNT    RO      0           Paired Syncs, wrapping
+======  ============  ======  ==========  ====================================================
+
+OFFSET and DELAY hold theta and D saturated to 64 bits. The last theta is the
+one of the last paired Sync, including one that did not update the loop. The
+interrupt bits are set as follows: LOCK when LOCKED rises, UNLOCK when LOCKED
+falls for any reason but CTRL.EN low, STOP when STOPPED rises, and TIMEOUT when
+TIMED_OUT rises.
+
+11.9 Reference model
+--------------------
+
+The loop is checked against a double-precision model that takes the same
+records, stamps and phases, follows sections 11.2 to 11.6 and computes raw, D,
+p and i without rounding (the shifts become exact divisions by powers of two).
+At every loop update the design must match it within these bounds:
+
+- theta within 2^-8 ns;
+- SLEW within 1 + KP / 2^16 units of 2^-32 ns per cycle;
+- ADJ within n × (1 + KI / 2^16) units of 2^-32 ns per cycle, where n counts
+  the loop updates since CTRL.EN rose or ADJUST was last written.
+
+In peer-to-peer mode theta matches exactly.
 
 12 Stream filters and meters
 ============================
