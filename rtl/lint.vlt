@@ -22,3 +22,6 @@ lint_off -rule UNUSEDPARAM -file "*rtl/zt_pkg.sv" -match "*TS_ENTRIES*"
 // engines and the servo, which are not built yet
 lint_off -rule UNUSEDSIGNAL -file "*rtl/zt_top.sv" -match "*ptp_rec*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/zt_top.sv" -match "*local_ready*"
+
+// The servo package is read before zt_top instantiates the servo
+lint_off -rule UNUSEDPARAM -file "*rtl/servo/zt_servo_pkg.sv"

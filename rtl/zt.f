@@ -11,5 +11,6 @@ rtl/common/zt_cdc_fifo.sv
 -f rtl/gcl/gcl.f
 -f rtl/corr/corr.f
 -f rtl/tod/tod.f
+-f rtl/servo/servo.f
 -f rtl/csr/csr.f
 rtl/zt_top.sv
