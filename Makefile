@@ -26,13 +26,20 @@ lint-verilator:
 lint-slang:
 	slang --quiet --top $(TOP) -f $(RTL_F) -f $(SRAM_F)
 
+# One unit on its own, for example make lint-unit UNIT=servo
+.PHONY: lint-unit
+lint-unit:
+	verilator --lint-only -Wall --top-module zt_$(UNIT) rtl/lint.vlt rtl/unit.vlt rtl/zt_pkg.sv \
+	  -f rtl/$(UNIT)/$(UNIT).f
+	slang --quiet --top zt_$(UNIT) rtl/zt_pkg.sv -f rtl/$(UNIT)/$(UNIT).f
+
 # =============================================================================
 # Test
 # =============================================================================
 
 # Unit testbenches of the hardest units, each in its own build folder
 UNIT_BUILD   := build/unit
-UNIT_TESTS   := mac parse fdb csr corr qm
+UNIT_TESTS   := mac parse fdb csr corr qm servo
 
 .PHONY: unit-test $(addprefix unit-,$(UNIT_TESTS))
 unit-mac:
@@ -53,6 +60,9 @@ unit-corr:
 unit-qm:
 	dv/unit/qm/run.sh $(CURDIR)/$(UNIT_BUILD)/qm > /dev/null
 	@echo "PASS unit qm"
+unit-servo:
+	dv/unit/servo/run.sh $(CURDIR)/$(UNIT_BUILD)/servo ci > /dev/null
+	@echo "PASS unit servo"
 
 unit-test: $(addprefix unit-,$(UNIT_TESTS))
 
@@ -63,8 +73,13 @@ test: unit-test sim-test
 test-verilator: dv-test
 
 # Long runs kept out of the per-change checks
-.PHONY: release-test
-release-test: $(addprefix sim-run-,$(DV_PTP_RELEASE))
+.PHONY: release-test unit-servo-release
+release-test: $(addprefix sim-run-,$(DV_PTP_RELEASE)) unit-servo-release
+
+# Servo lock at the full 128 Syncs per second
+unit-servo-release:
+	dv/unit/servo/run.sh $(CURDIR)/$(UNIT_BUILD)/servo_release release > /dev/null
+	@echo "PASS unit servo release"
 
 clean:
 	rm -rf build
