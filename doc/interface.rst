@@ -754,8 +754,8 @@ term in units of 2^-32 ns per cycle, and the products are rounded half up:
     addend = 16 ns + ADJ × 2^-32 ns
 
 The integral term is the clamped state itself, so it never winds up. The update
-leaves on ``o_servo`` at most 24 cycles after the record that completed the
-pair, and the time base applies the slew every cycle until the next update. A
+leaves on ``o_servo`` within 32 cycles of the record that completed the pair,
+and the time base applies the slew every cycle until the next update. A
 gain G per Sync interval of N cycles is written as G × 2^40 / N. The reset
 values KP = 0x00180D44 and KI = 0x000A4ED4 are 0.7 and 0.3 at 128 Syncs per
 second (N = 488,281.25). They place the closed-loop poles at a radius of 0.55
@@ -831,8 +831,8 @@ another sourcePortIdentity
 ADJUST write while the loop runs                 ADJ takes the written value unclamped, an update
                                                  with it and the current slew is sent, and the next
                                                  loop update starts from it
-ADJUST write and a loop update in one cycle      The written value is kept, the update's slew is
-                                                 sent
+ADJUST write while a loop update is computed,    The written value is kept, and the update sets
+or in the cycle of its result                    only the slew
 ``tod_set`` and a loop update in one cycle       The update is discarded (section 11.6)
 CMD.REARM and a Sync beyond the limit            STOPPED stays set
 A paired Sync and the time-out in one cycle      The Sync is taken, no time-out
@@ -874,7 +874,11 @@ Offset  Name          Access  Reset       Fields
 ======  ============  ======  ==========  ====================================================
 
 OFFSET and DELAY hold theta and D saturated to 64 bits. The last theta is the
-one of the last paired Sync, including one that did not update the loop. The
+one of the last paired Sync, including one that did not update the loop. In
+peer-to-peer mode DELAY holds the LINK_DELAY used by that Sync. An access is
+answered in the cycle after ``i_reg_req.valid``. A core reset returns every
+register to its reset value and clears all loop state, and an access in the
+first cycle after reset is answered as usual. The
 interrupt bits are set as follows: LOCK when LOCKED rises, UNLOCK when LOCKED
 falls for any reason but CTRL.EN low, STOP when STOPPED rises, and TIMEOUT when
 TIMED_OUT rises.
@@ -889,8 +893,8 @@ At every loop update the design must match it within these bounds:
 
 - theta within 2^-8 ns;
 - SLEW within 1 + KP / 2^16 units of 2^-32 ns per cycle;
-- ADJ within n × (1 + KI / 2^16) units of 2^-32 ns per cycle, where n counts
-  the loop updates since CTRL.EN rose or ADJUST was last written.
+- ADJ within (n + 1) × (1 + KI / 2^16) units of 2^-32 ns per cycle, where n
+  counts the loop updates since CTRL.EN rose or ADJUST was last written.
 
 In peer-to-peer mode theta matches exactly.
 
