@@ -69,6 +69,42 @@ The buffer, the MAC, the parser, the forwarding table, the egress editor and
 the register block have unit testbenches in ``dv/unit``, with expected values
 from their own models.
 
+The servo testbench (``dv/unit/servo``) closes the loop through the time base
+(``zt_tod``). An ideal grandmaster runs at a set frequency offset from the core
+clock, sends one-step or two-step Syncs through a path of fixed delay with
+random transparent-clock corrections, and answers Delay_Req. Receive stamps get
+a uniform error within ±4 ns. Records of other ports and other domains, and
+Delay_Resp to other requesters, are mixed in. Every update on ``o_servo`` is
+compared with the double-precision model (``servo_model.c``) within the bounds
+of the interface specification, section 11.9, and the true offset of the ToD
+from the grandmaster is checked against ±50 ns from the 40th Sync interval on.
+
+``make unit-servo`` runs the cases below with the Sync interval scaled to 1/8
+(61,035 cycles, gains scaled to the same loop and SLEW_MAX widened to
+0x7FFFFFFF). ``make unit-servo-release`` runs the four lock cases at 128 Syncs
+per second with the reset gains and clamps, 23.4 million cycles each.
+
+=================  ==========================================================
+Case               Stimulus
+=================  ==========================================================
+regs               Reset values, reserved bits, unknown offsets, ADJUST while
+                   disabled
+lock_p2p.pos/neg   Peer to peer, +100 ppm and +10 us, -100 ppm and -10 us
+                   (two-step)
+lock_e2e.pos/neg   End to end, Delay_Req every 4 or 8 Syncs, ±100 ppm, ±10 us
+lock_e2e.disturb   Lost Follow_Ups, repeated Syncs, Follow_Ups of another
+                   source, Delay_Req every Sync, no delay filter
+limit.e2e          2 ms phase error stops the loop, software sets the ToD, clears
+                   the interrupt and rearms, then the loop locks
+loss.p2p           Syncs stop after lock, time-out and unlock interrupts, slew
+                   0, then Syncs return and the loop relocks
+set.e2e            A ToD step of -800 ns while locked, then relock
+clamps.p2p         SLEW_MAX and ADDEND_RANGE below the acquisition values, an
+                   ADJUST write while the loop runs
+reset.e2e          Core reset in mid-traffic, a register read in the first
+                   cycle after it, relock
+=================  ==========================================================
+
 4 Pending tests
 ===============
 

@@ -436,6 +436,7 @@ module tb_servo;
   real    worst_slew = 0;
   real    worst_adj = 0;
   longint last_true_check = 0;
+  longint last_bad = 0;
 
 
   function automatic real true_offset_ns();
@@ -572,13 +573,14 @@ module tb_servo;
       if (servo.valid && model_en) check_update();
 
       // True offset of the ToD from the grandmaster
-      if (check_from >= 0 && cyc >= check_from && cyc - last_true_check >= 16) begin
-        logic signed [127:0] offset;
-        real                 offset_ns;
+      if (model_en && sync_on && cyc - last_true_check >= 16) begin
+        real offset_ns;
         last_true_check = cyc;
-        offset    = signed'(tod_units(timebus.tod)) - signed'(gm_at(cyc));
-        offset_ns = real'(longint'(offset >>> 16)) / 65536.0;
-        if (absr(offset_ns) > max_offset_ns) max_offset_ns = absr(offset_ns);
+        offset_ns = absr(true_offset_ns());
+        if (offset_ns > 50.0) last_bad = cyc;
+        if (check_from >= 0 && cyc >= check_from && offset_ns > max_offset_ns) begin
+          max_offset_ns = offset_ns;
+        end
       end
     end
   end
@@ -735,6 +737,8 @@ module tb_servo;
       errors++;
     end else begin
       $display("INFO %s: worst offset %0.2f ns in the checked window", what, max_offset_ns);
+      $display("INFO %s: within 50 ns for good %0.1f Sync intervals after the start", what,
+               real'(last_bad - (check_from - 40 * longint'(interval))) / real'(interval));
     end
   endtask
 
@@ -815,8 +819,9 @@ module tb_servo;
     enable_loop();
     wait_cycles(40 * longint'(interval));
     expect_reg(R_STATUS, 32'h1, 32'h1, "STATUS.LOCKED before the step");
-    // Step midway between two Syncs so no record is in flight
-    while (((cyc - next_sync) % longint'(interval)) != -longint'(interval) / 2) @(posedge clk);
+    // Step 500 cycles before a Sync is sent, so its record falls in the guard
+    // window after the set and must be ignored
+    while (cyc != next_sync - 500) @(posedge clk);
     step_tod(-800);
     wait_cycles(20);
     if (set_seen < 0) begin
@@ -848,6 +853,47 @@ module tb_servo;
     end
     expect_reg(R_ADJUST, 32'hFFFF_FFFF, 32'hFFFF_F448, "ADJUST");
     wait_cycles(20 * longint'(interval));
+  endtask
+
+  // Core reset in mid-traffic, an access in the first cycle after it, relock
+  task automatic run_reset();
+    logic [31:0] rdata;
+    start_grandmaster();
+    enable_loop();
+    wait_cycles(12 * longint'(interval) + longint'(interval) / 3);
+    @(posedge clk);
+    #2;
+    rst_n    = 1'b0;
+    model_en = 0;
+    sm_reset();
+    repeat (3) @(posedge clk);
+    #2;
+    rst_n         = 1'b1;
+    reg_req.valid = 1'b1;
+    reg_req.write = 1'b0;
+    reg_req.addr  = R_CTRL;
+    reg_req.strb  = 4'hF;
+    @(posedge clk);
+    #2;
+    reg_req = '0;
+    if (!reg_rsp.ready || reg_rsp.err || reg_rsp.rdata != CTRL_RESET) begin
+      $display("ERROR: first access after reset: ready %0d err %0d rdata 0x%08h", reg_rsp.ready,
+               reg_rsp.err, reg_rsp.rdata);
+      errors++;
+    end
+    if (servo_en || dut.adj_r != 0 || dut.locked_r) begin
+      $display("ERROR: servo state not cleared by reset");
+      errors++;
+    end
+    program_loop();
+    set_tod(longint'(phase_ns * 65536.0));
+    wait_cycles(10);
+    enable_loop();
+    check_from    = enable_cycle + 40 * longint'(interval);
+    max_offset_ns = 0.0;
+    wait_cycles(44 * longint'(interval));
+    check_lock_target("after reset");
+    expect_reg(R_STATUS, 32'h1, 32'h1, "STATUS.LOCKED after reset");
   endtask
 
   // Register reset values, W1C, unknown offsets
@@ -947,6 +993,7 @@ module tb_servo;
       "loss":    run_sync_loss();
       "set":     run_set_during_lock();
       "clamps":  run_clamps();
+      "reset":   run_reset();
       default:   run_lock();
     endcase
 
