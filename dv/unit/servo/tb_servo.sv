@@ -758,35 +758,46 @@ module tb_servo;
     expect_irq(0, 1'b1, "LOCK");
   endtask
 
-  // Offset beyond the limit stops the loop, software sets the time and rearms
-  task automatic run_limit();
-    logic [31:0] rdata;
-    phase_ns = 2.0e6;
-    start_grandmaster();
-    enable_loop();
-    wait_cycles(4 * longint'(interval));
-    expect_reg(R_STATUS, 32'h2, 32'h2, "STATUS.STOPPED");
-    expect_irq(2, 1'b1, "STOP");
+  // A far ToD and then one beyond the limit stop the loop, and software sets
+  // the time and rearms each time
+  task automatic expect_stop(string what);
+    expect_reg(R_STATUS, 32'h2, 32'h2, {"STATUS.STOPPED, ", what});
+    expect_irq(2, 1'b1, {"STOP, ", what});
     if (!irq) begin
-      $display("ERROR: o_irq low with STOP pending");
+      $display("ERROR: o_irq low with STOP pending (%s)", what);
       errors++;
     end
     if (dut.slew_r != 0) begin
-      $display("ERROR: slew %0d while stopped", dut.slew_r);
+      $display("ERROR: slew %0d while stopped (%s)", dut.slew_r, what);
       errors++;
     end
-    wait_cycles(longint'(interval) / 2);
-    set_tod(longint'(3000.0 * 65536.0));
-    wait_cycles(3000);
     reg_write(R_IRQ_STATUS, 32'h4);
-    expect_irq(2, 1'b0, "STOP cleared");
+    expect_irq(2, 1'b0, {"STOP cleared, ", what});
+  endtask
+
+  task automatic rearm_at(real offset_ns);
+    set_tod(longint'(offset_ns * 65536.0));
+    wait_cycles(3000);
     sm_rearm();
     reg_write(R_CMD, 32'h1);
     expect_reg(R_STATUS, 32'h2, 32'h0, "STATUS.STOPPED after rearm");
+  endtask
+
+  task automatic run_limit();
+    phase_ns = -5.0e9;
+    start_grandmaster();
+    enable_loop();
+    wait_cycles(3 * longint'(interval));
+    expect_stop("ToD 5 s behind");
+    rearm_at(2.0e6);
+    wait_cycles(3 * longint'(interval));
+    expect_stop("ToD 2 ms ahead");
+    rearm_at(-3000.0);
     check_from    = cyc + 40 * longint'(interval);
     max_offset_ns = 0.0;
     wait_cycles(44 * longint'(interval));
     check_lock_target("limit then rearm");
+    expect_reg(R_STATUS, 32'h3, 32'h1, "STATUS.LOCKED after rearm");
   endtask
 
   // Sync loss holds the addend, then the loop relocks
