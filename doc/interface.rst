@@ -759,8 +759,7 @@ and the time base applies the slew every cycle until the next update. A
 gain G per Sync interval of N cycles is written as G × 2^40 / N. The reset
 values KP = 0x00180D44 and KI = 0x000A4ED4 are 0.7 and 0.3 at 128 Syncs per
 second (N = 488,281.25). They place the closed-loop poles at a radius of 0.55
-per interval, so a 100 ppm and 10 us error settles to within ±50 ns in about 12
-intervals.
+per interval when the update follows its Sync closely.
 
 When CTRL.EN rises the loop state is cleared (no Sync held, no exchange in
 flight, no delay, lock count 0, STOPPED and TIMED_OUT clear) and an update with
@@ -776,8 +775,8 @@ update clears the count. STATUS.LOCKED is set when the count reaches LOCK_COUNT
 ToD set or step, or CTRL.EN low.
 
 A paired Sync whose ms is far, or whose abs(theta) exceeds
-OFFSET_LIMIT × 2^16, stops the loop. STATUS.STOPPED is set and an update with
-the last ADJ and a slew of zero is sent. The check uses D = 0 in end-to-end mode
+OFFSET_LIMIT × 2^16, stops the loop. STATUS.STOPPED is set and, if it was
+clear, an update with the last ADJ and a slew of zero is sent. The check uses D = 0 in end-to-end mode
 before the first exchange. While stopped, offsets and delay exchanges go on but
 the loop is not updated. Software sets the ToD and writes CMD.REARM, and the
 next paired Sync updates the loop again if it passes the check.
@@ -873,7 +872,9 @@ Offset  Name          Access  Reset       Fields
 0x054   SYNC_COUNT    RO      0           Paired Syncs, wrapping
 ======  ============  ======  ==========  ====================================================
 
-OFFSET and DELAY hold theta and D saturated to 64 bits. The last theta is the
+DELAY_VALID is high in peer-to-peer mode, and in end-to-end mode from the first
+completed exchange after enable. OFFSET and DELAY hold theta and D saturated to
+64 bits. The last theta is the
 one of the last paired Sync, including one that did not update the loop. In
 peer-to-peer mode DELAY holds the LINK_DELAY used by that Sync. An access is
 answered in the cycle after ``i_reg_req.valid``. A core reset returns every
