@@ -437,6 +437,7 @@ module tb_servo;
   real    worst_adj = 0;
   longint last_true_check = 0;
   longint last_bad = 0;
+  longint check_start = 0;
 
 
   function automatic real true_offset_ns();
@@ -730,6 +731,14 @@ module tb_servo;
     end
   endtask
 
+  // Check the true offset from this many Sync intervals after now
+  task automatic begin_check(int intervals);
+    check_start   = cyc;
+    last_bad      = cyc;
+    check_from    = cyc + longint'(intervals) * longint'(interval);
+    max_offset_ns = 0.0;
+  endtask
+
   task automatic check_lock_target(string what);
     if (max_offset_ns > 50.0) begin
       $display("ERROR: %s offset %0.2f ns in the checked window, target 50 ns", what,
@@ -738,7 +747,7 @@ module tb_servo;
     end else begin
       $display("INFO %s: worst offset %0.2f ns in the checked window", what, max_offset_ns);
       $display("INFO %s: within 50 ns for good %0.1f Sync intervals after the start", what,
-               real'(last_bad - (check_from - 40 * longint'(interval))) / real'(interval));
+               real'(last_bad - check_start) / real'(interval));
     end
   endtask
 
@@ -750,8 +759,7 @@ module tb_servo;
   task automatic run_lock();
     start_grandmaster();
     enable_loop();
-    check_from    = enable_cycle + 40 * longint'(interval);
-    max_offset_ns = 0.0;
+    begin_check(40);
     wait_cycles(48 * longint'(interval));
     check_lock_target(test_name);
     expect_reg(R_STATUS, 32'h1, 32'h1, "STATUS.LOCKED");
@@ -793,8 +801,7 @@ module tb_servo;
     wait_cycles(3 * longint'(interval));
     expect_stop("ToD 2 ms ahead");
     rearm_at(-3000.0);
-    check_from    = cyc + 40 * longint'(interval);
-    max_offset_ns = 0.0;
+    begin_check(40);
     wait_cycles(44 * longint'(interval));
     check_lock_target("limit then rearm");
     expect_reg(R_STATUS, 32'h3, 32'h1, "STATUS.LOCKED after rearm");
@@ -817,8 +824,7 @@ module tb_servo;
     end
     next_sync = cyc + 100;
     sync_on = 1'b1;
-    check_from    = cyc + 30 * longint'(interval);
-    max_offset_ns = 0.0;
+    begin_check(30);
     wait_cycles(34 * longint'(interval));
     expect_reg(R_STATUS, 32'h5, 32'h1, "STATUS.LOCKED after Syncs return");
     check_lock_target("after Sync loss");
@@ -841,8 +847,7 @@ module tb_servo;
     end
     expect_reg(R_STATUS, 32'h1, 32'h0, "STATUS.LOCKED after the step");
     expect_irq(1, 1'b1, "UNLOCK");
-    check_from    = cyc + 30 * longint'(interval);
-    max_offset_ns = 0.0;
+    begin_check(30);
     wait_cycles(34 * longint'(interval));
     check_lock_target("after a ToD step");
     expect_reg(R_STATUS, 32'h1, 32'h1, "STATUS.LOCKED after the step");
@@ -900,8 +905,7 @@ module tb_servo;
     set_tod(longint'(phase_ns * 65536.0));
     wait_cycles(10);
     enable_loop();
-    check_from    = enable_cycle + 40 * longint'(interval);
-    max_offset_ns = 0.0;
+    begin_check(40);
     wait_cycles(44 * longint'(interval));
     check_lock_target("after reset");
     expect_reg(R_STATUS, 32'h1, 32'h1, "STATUS.LOCKED after reset");
