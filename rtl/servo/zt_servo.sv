@@ -660,7 +660,8 @@ module zt_servo
 
   a_slew_clamped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_servo.valid |-> (o_servo.slew <= 32'(cfg.slew_max)) && (o_servo.slew >= -32'(cfg.slew_max)))
+    o_servo.valid |-> (o_servo.slew <= signed'({1'b0, cfg.slew_max}))
+                   && (o_servo.slew >= -signed'({1'b0, cfg.slew_max})))
   else $error("slew beyond its clamp");
 
   a_addend_positive :

@@ -78,27 +78,23 @@ module zt_servo_delay
   // Stage 2: phase into half a second either side
   // ===========================================================================
 
-  localparam logic signed [PHASE_W+1:0] MOD = (PHASE_W + 2)'(PHASE_MOD);
-  localparam logic signed [PHASE_W+1:0] HALF_MOD = MOD >>> 1;
+  // Both phases are already reduced to one second, so one turn either way is
+  // enough.
+  localparam logic signed [PHASE_W:0] MOD = (PHASE_W + 1)'(PHASE_MOD);
+  localparam logic signed [PHASE_W:0] HALF_MOD = MOD >>> 1;
 
   logic                         d2_valid_r;
   logic signed [DIFF_W-1:0]     d2_sum_r;
-  logic signed [PHASE_W+1:0]    d2_phase_r;
-  logic signed [PHASE_W+1:0]    phase_wide;
-  logic signed [PHASE_W+1:0]    phase_wrapped;
+  logic signed [PHASE_W:0]      d2_phase_r;
+  logic signed [PHASE_W:0]      phase_wrapped;
 
   always_comb begin
-    phase_wide = (PHASE_W + 2)'(d1_phase_r);
-    if (phase_wide >= MOD + HALF_MOD) begin
-      phase_wrapped = phase_wide - (MOD <<< 1);
-    end else if (phase_wide >= HALF_MOD) begin
-      phase_wrapped = phase_wide - MOD;
-    end else if (phase_wide < -MOD - HALF_MOD) begin
-      phase_wrapped = phase_wide + (MOD <<< 1);
-    end else if (phase_wide < -HALF_MOD) begin
-      phase_wrapped = phase_wide + MOD;
+    if (d1_phase_r >= HALF_MOD) begin
+      phase_wrapped = d1_phase_r - MOD;
+    end else if (d1_phase_r < -HALF_MOD) begin
+      phase_wrapped = d1_phase_r + MOD;
     end else begin
-      phase_wrapped = phase_wide;
+      phase_wrapped = d1_phase_r;
     end
   end
 

@@ -62,7 +62,7 @@ module zt_servo_diff
       s1_dns_r   <= signed'(DNS_W'(i_stamp.ns)) - signed'({1'b0, i_ts[31:0]});
       s1_sub_r   <= i_stamp.sub;
       s1_corr_r  <= (CORR_W + 2)'(i_corr_a) + (CORR_W + 2)'(i_corr_b);
-      s1_phase_r <= i_phase;
+      s1_phase_r <= (i_phase < 0) ? i_phase + PHASE_W'(PHASE_MOD) : i_phase;
     end
   end
 

@@ -58,6 +58,7 @@ static struct {
   int      delay_valid;
   double   delay;
   double   last_theta;
+  int      paired_count;
   update_t queue[MAX_UPD];
   int      head, tail;
 } m;
@@ -172,6 +173,7 @@ void sm_advance(long long cycle) {
 
 static void paired(long long cycle, double ms, int far, int64_t phase) {
   sm_advance(cycle);
+  m.paired_count++;
   m.last_paired = cycle;
   m.timed_out = 0;
   m.ms_valid = !far;
@@ -330,6 +332,10 @@ int sm_locked(void) { return m.locked; }
 int sm_stopped(void) { return m.stopped; }
 int sm_timed_out(void) { return m.timed_out; }
 double sm_delay(void) { return m.delay; }
+double sm_last_theta(void) { return m.last_theta; }
+double sm_slew(void) { return m.slew; }
+double sm_adj(void) { return m.adj; }
+int sm_paired_count(void) { return m.paired_count; }
 
 #ifdef __cplusplus
 }

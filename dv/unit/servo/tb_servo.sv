@@ -85,6 +85,11 @@ module tb_servo;
     output int updates
   );
   import "DPI-C" function int sm_locked();
+  import "DPI-C" function real sm_delay();
+  import "DPI-C" function real sm_last_theta();
+  import "DPI-C" function real sm_slew();
+  import "DPI-C" function real sm_adj();
+  import "DPI-C" function int sm_paired_count();
   import "DPI-C" function int sm_stopped();
   import "DPI-C" function int sm_timed_out();
 
@@ -181,6 +186,9 @@ module tb_servo;
   bit     verbose;
   bit     noise;
   bit     disturb;
+  bit     align;
+  int     tx_latency;
+  int     wraps_seen = 0;
 
   function automatic real absr(real x);
     return x < 0.0 ? -x : x;
@@ -365,7 +373,7 @@ module tb_servo;
     sched_t       s;
     sched_t       r;
 
-    c_tx      = c_req + 50 + $urandom_range(0, 400);
+    c_tx      = c_req + 50 + longint'(tx_latency) + $urandom_range(0, 400);
     residence = longint'($urandom_range(0, 1 << 20)) << 8;
     t4_units  = (gm_at(c_tx + path_cycles) >> 16) + 128'(residence);
     split_units(t4_units, body_sec, body_ns, rest);
@@ -570,6 +578,17 @@ module tb_servo;
         send_delay_req(cyc, dreq.seq_id);
       end
 
+      if (verbose && dut.u_delay.d1_valid_r) begin
+        $display("PHASE %0d ms %0d q %0d d1 %0d", cyc, dut.u_delay.ms_phase_r,
+                 dut.u_delay.i_q_phase, dut.u_delay.d1_phase_r);
+      end
+
+      // Exchanges whose ToD less RC crossed a second boundary
+      if (dut.u_delay.d1_valid_r && (dut.u_delay.d1_phase_r >= dut.u_delay.HALF_MOD ||
+                                     dut.u_delay.d1_phase_r < -dut.u_delay.HALF_MOD)) begin
+        wraps_seen++;
+      end
+
       // Updates against the model
       if (servo.valid && model_en) check_update();
 
@@ -682,7 +701,15 @@ module tb_servo;
     real          rate;
     rate    = 1.0 + ppm * 1.0e-6;
     gm_inc  = 128'(longint'(16.0 * 4294967296.0 * rate));
-    gm_base = (128'(64'd1_798_000_000) * 128'(NS_PER_SEC)) << 32;
+    // A second boundary falls 250 ns after the 20th Sync leaves
+    gm_base = (128'(64'd1_798_000_001) * 128'(NS_PER_SEC) << 32)
+            - gm_inc * 128'(1000 + 20 * longint'(interval)) - (128'(250) << 32);
+    // Or the grandmaster starts at the sub-second phase of the RC, so the ToD
+    // less RC passes through zero while the loop slews
+    if (align) begin
+      gm_base = ((128'(64'd1_798_000_000) * 128'(NS_PER_SEC) + 128'(timebus.rc.ns)) << 32)
+              + 128'(timebus.rc.frac) + gm_inc * 128'(cyc);
+    end
     gm_base = gm_base - gm_inc * 128'(cyc);
     link_delay = '0;
     link_delay[GM] = 32'((gm_inc * 128'(path_cycles)) >> 16);
@@ -755,6 +782,44 @@ module tb_servo;
   // Scenarios
   // ===========================================================================
 
+  // Read-only registers against the model, midway between two Syncs
+  task automatic check_readback();
+    logic [31:0] low;
+    logic [31:0] high;
+    real         value;
+    while (cyc != next_sync - longint'(interval) / 2) @(posedge clk);
+    reg_read(R_OFFSET_LO, low);
+    reg_read(R_OFFSET_HI, high);
+    value = real'(longint'({high, low}));
+    if (absr(value - sm_last_theta()) > 256.0) begin
+      $display("ERROR: OFFSET %0.1f expected %0.1f", value, sm_last_theta());
+      errors++;
+    end
+    reg_read(R_DELAY_LO, low);
+    reg_read(R_DELAY_HI, high);
+    value = real'(longint'({high, low}));
+    if (absr(value - (p2p ? real'(link_delay[GM]) : sm_delay())) > 256.0) begin
+      $display("ERROR: DELAY %0.1f expected %0.1f", value,
+               p2p ? real'(link_delay[GM]) : sm_delay());
+      errors++;
+    end
+    reg_read(R_SLEW, low);
+    if (absr(real'(int'(low)) - sm_slew()) > 1.0 + kp / 65536.0) begin
+      $display("ERROR: SLEW %0d expected %0.1f", int'(low), sm_slew());
+      errors++;
+    end
+    reg_read(R_ADJUST, low);
+    if (absr(real'(int'(low)) - sm_adj()) > real'(loop_updates + 1) * (1.0 + ki / 65536.0)) begin
+      $display("ERROR: ADJUST %0d expected %0.1f", int'(low), sm_adj());
+      errors++;
+    end
+    reg_read(R_SYNC_COUNT, low);
+    if (int'(low) != sm_paired_count()) begin
+      $display("ERROR: SYNC_COUNT %0d expected %0d", low, sm_paired_count());
+      errors++;
+    end
+  endtask
+
   // Lock from the set frequency and phase error and hold the target
   task automatic run_lock();
     start_grandmaster();
@@ -764,6 +829,7 @@ module tb_servo;
     check_lock_target(test_name);
     expect_reg(R_STATUS, 32'h1, 32'h1, "STATUS.LOCKED");
     expect_irq(0, 1'b1, "LOCK");
+    check_readback();
   endtask
 
   // A far ToD and then one beyond the limit stop the loop, and software sets
@@ -797,6 +863,9 @@ module tb_servo;
     enable_loop();
     wait_cycles(3 * longint'(interval));
     expect_stop("ToD 5 s behind");
+    rearm_at(1.5e9);
+    wait_cycles(3 * longint'(interval));
+    expect_stop("ToD 1.5 s ahead");
     rearm_at(2.0e6);
     wait_cycles(3 * longint'(interval));
     expect_stop("ToD 2 ms ahead");
@@ -966,6 +1035,8 @@ module tb_servo;
     verbose  = $test$plusargs("verbose");
     noise    = !$test$plusargs("exact");
     disturb  = $test$plusargs("disturb");
+    align    = $test$plusargs("align");
+    if (!$value$plusargs("tx_latency=%d", tx_latency)) tx_latency = 0;
     p2p      = $test$plusargs("p2p");
     fu_delay = 2000;
     void'($urandom(seed));
@@ -1024,8 +1095,13 @@ module tb_servo;
         errors++;
       end
     end
+    if (align && wraps_seen == 0) begin
+      $display("ERROR: no exchange crossed the zero of ToD less RC");
+      errors++;
+    end
     $display("INFO %s: %0d updates, %0d loop updates, worst theta %0.1f, slew %0.2f, adj %0.2f",
              test_name, updates_seen, loop_updates, worst_theta, worst_slew, worst_adj);
+    $display("INFO %s: %0d exchanges across the zero of ToD less RC", test_name, wraps_seen);
     if (errors == 0 && (test_name == "regs" || loop_updates > 0)) begin
       $display("PASS %s", test_name);
     end else begin
