@@ -858,14 +858,18 @@ module tb_servo;
   endtask
 
   task automatic run_limit();
+    real near_offsets[5] = '{1.5e9, -0.99e9, -2.5e9, -3.9e9, -4.5e9};
     phase_ns = -5.0e9;
     start_grandmaster();
     enable_loop();
     wait_cycles(3 * longint'(interval));
     expect_stop("ToD 5 s behind");
-    rearm_at(1.5e9);
-    wait_cycles(3 * longint'(interval));
-    expect_stop("ToD 1.5 s ahead");
+    // Near seconds differences of either sign, all beyond the limit
+    foreach (near_offsets[k]) begin
+      rearm_at(near_offsets[k]);
+      wait_cycles(3 * longint'(interval));
+      expect_stop($sformatf("ToD %0.2f s off", near_offsets[k] * 1.0e-9));
+    end
     rearm_at(2.0e6);
     wait_cycles(3 * longint'(interval));
     expect_stop("ToD 2 ms ahead");
