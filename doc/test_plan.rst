@@ -94,16 +94,27 @@ lock_p2p.pos/neg   Peer to peer, +100 ppm and +10 us, -100 ppm and -10 us
 lock_e2e.pos/neg   End to end, Delay_Req every 4 or 8 Syncs, ±100 ppm, ±10 us
 lock_e2e.disturb   Lost Follow_Ups, repeated Syncs, Follow_Ups of another
                    source, Delay_Req every Sync, no delay filter
-limit.e2e          2 ms phase error stops the loop, software sets the ToD, clears
-                   the interrupt and rearms, then the loop locks
+lock_e2e.wrap_*    ToD less RC crosses zero inside an exchange, in each
+                   direction
+lock_p2p.gains     Other gains (0.4 and 0.1 per interval) from 30 ppm and 2 us
+limit.e2e          A ToD 5 s behind (far), then 1.5 s ahead, 0.99 to 4.5 s
+                   behind and 2 ms ahead each stop the loop. Software sets the
+                   ToD, clears the interrupt and rearms each time, and the loop
+                   then locks
 loss.p2p           Syncs stop after lock, time-out and unlock interrupts, slew
                    0, then Syncs return and the loop relocks
-set.e2e            A ToD step of -800 ns while locked, then relock
-clamps.p2p         SLEW_MAX and ADDEND_RANGE below the acquisition values, an
-                   ADJUST write while the loop runs
+set.e2e            A ToD step of -800 ns while locked, placed so that a Sync
+                   record falls in the guard window after it, then relock
+clamps.p2p/neg     SLEW_MAX and ADDEND_RANGE below the acquisition values, in
+                   both directions, an ADJUST write while the loop runs
 reset.e2e          Core reset in mid-traffic, a register read in the first
                    cycle after it, relock
 =================  ==========================================================
+
+Every lock case ends by reading OFFSET, DELAY, SLEW, ADJUST and SYNC_COUNT
+against the model. Under ``make unit-servo`` every line of the servo RTL is
+reached except the one that marks an ADJUST write made while a loop update is
+computed, which no case times.
 
 4 Pending tests
 ===============
