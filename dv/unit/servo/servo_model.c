@@ -40,7 +40,7 @@ static double   link_delay;
 
 static struct {
   int      en;
-  double   adj, slew;
+  double   adj, slew, prev_slew;
   int      updates;
   int      locked, stopped, timed_out, lock_run;
   int64_t  set_cycle, last_paired;
@@ -142,6 +142,24 @@ void sm_adjust(double value) {
   push(UPD_WRITE);
 }
 
+// ADJUST written while the last loop update is computed: the write goes out
+// first with the old slew, and the update then keeps the written value
+void sm_adjust_in_flight(double value) {
+  if (m.tail == m.head) return;
+  update_t loop = m.queue[(m.tail - 1) % MAX_UPD];
+  m.tail--;
+  double slew = m.slew;
+  m.adj = value;
+  m.updates = 0;
+  m.slew = m.prev_slew;
+  push(UPD_WRITE);
+  m.slew = slew;
+  loop.adj = value;
+  loop.updates = 0;
+  m.queue[m.tail % MAX_UPD] = loop;
+  m.tail++;
+}
+
 void sm_rearm(void) { m.stopped = 0; }
 
 void sm_tod_set(long long cycle) {
@@ -226,6 +244,7 @@ static void paired(long long cycle, double ms, int far, int64_t phase) {
     m.lock_run = 0;
   }
 
+  m.prev_slew = m.slew;
   m.slew = clamp(-theta * cfg.kp / 16777216.0, cfg.slew_max);
   m.adj = clamp(m.adj - theta * cfg.ki / 16777216.0, cfg.adj_range);
   m.updates++;

@@ -30,6 +30,7 @@ module tb_servo;
   import "DPI-C" function void sm_enable(longint cycle);
   import "DPI-C" function void sm_adjust(real value);
   import "DPI-C" function void sm_rearm();
+  import "DPI-C" function void sm_adjust_in_flight(real value);
   import "DPI-C" function void sm_tod_set(longint cycle);
   import "DPI-C" function void sm_set_link_delay(real amount);
   import "DPI-C" function void sm_sync(
@@ -941,6 +942,17 @@ module tb_servo;
       errors++;
     end
     expect_reg(R_ADJUST, 32'hFFFF_FFFF, 32'hFFFF_F448, "ADJUST");
+    wait_cycles(3 * longint'(interval));
+
+    // A write while a loop update is computed keeps the written value
+    @(posedge dut.pi_busy);
+    sm_adjust_in_flight(1000.0);
+    reg_write(R_ADJUST, 32'd1000);
+    wait_cycles(40);
+    if (dut.adj_r != 1000) begin
+      $display("ERROR: ADJUST written during an update not kept, adj %0d", dut.adj_r);
+      errors++;
+    end
     wait_cycles(20 * longint'(interval));
   endtask
 
