@@ -106,15 +106,16 @@ loss.p2p           Syncs stop after lock, time-out and unlock interrupts, slew
 set.e2e            A ToD step of -800 ns while locked, placed so that a Sync
                    record falls in the guard window after it, then relock
 clamps.p2p/neg     SLEW_MAX and ADDEND_RANGE below the acquisition values, in
-                   both directions, an ADJUST write while the loop runs
+                   both directions, an ADJUST write while the loop runs and
+                   one while a loop update is computed
 reset.e2e          Core reset in mid-traffic, a register read in the first
                    cycle after it, relock
 =================  ==========================================================
 
 Every lock case ends by reading OFFSET, DELAY, SLEW, ADJUST and SYNC_COUNT
-against the model. Under ``make unit-servo`` every line of the servo RTL is
-reached except the one that marks an ADJUST write made while a loop update is
-computed, which no case times.
+against the model. The line coverage of ``make unit-servo`` (Verilator, merged
+over the cases) reaches every line of the servo RTL. The one point not reached
+is the saturation of the time-out counter, which takes 2^32 cycles.
 
 4 Pending tests
 ===============
