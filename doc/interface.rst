@@ -740,6 +740,8 @@ the offset is computed. The offset of the ToD from the master is
 
     theta = ms - D
 
+so theta is positive when the ToD is ahead of the master.
+
 11.3 Loop
 ---------
 
@@ -774,9 +776,9 @@ update clears the count. STATUS.LOCKED is set when the count reaches LOCK_COUNT
 (0 acts as 1), and cleared by an update beyond the bound, a stop, a time-out, a
 ToD set or step, or CTRL.EN low.
 
-A paired Sync whose ms is far, or whose abs(theta) exceeds
-OFFSET_LIMIT × 2^16, stops the loop. STATUS.STOPPED is set and, if it was
-clear, an update with the last ADJ and a slew of zero is sent. The check uses D = 0 in end-to-end mode
+A paired Sync whose ms is far, or whose abs(theta) exceeds OFFSET_LIMIT × 2^16,
+stops the loop. STATUS.STOPPED is set and, if it was clear, an update with the
+last ADJ and a slew of zero is sent. The check uses D = 0 in end-to-end mode
 before the first exchange. While stopped, offsets and delay exchanges go on but
 the loop is not updated. Software sets the ToD and writes CMD.REARM, and the
 next paired Sync updates the loop again if it passes the check.
@@ -874,15 +876,15 @@ Offset  Name          Access  Reset       Fields
 
 DELAY_VALID is high in peer-to-peer mode, and in end-to-end mode from the first
 completed exchange after enable. OFFSET and DELAY hold theta and D saturated to
-64 bits. The last theta is the
-one of the last paired Sync, including one that did not update the loop. In
-peer-to-peer mode DELAY holds the LINK_DELAY used by that Sync. An access is
-answered in the cycle after ``i_reg_req.valid``. A core reset returns every
-register to its reset value and clears all loop state, and an access in the
-first cycle after reset is answered as usual. The
-interrupt bits are set as follows: LOCK when LOCKED rises, UNLOCK when LOCKED
-falls for any reason but CTRL.EN low, STOP when STOPPED rises, and TIMEOUT when
-TIMED_OUT rises.
+64 bits. OFFSET is the theta of the last paired Sync, including one that did not
+update the loop. In peer-to-peer mode DELAY holds the LINK_DELAY used by that
+Sync. The interrupt bits are set as follows: LOCK when LOCKED rises, UNLOCK
+when LOCKED falls for any reason but CTRL.EN low, STOP when STOPPED rises, and
+TIMEOUT when TIMED_OUT rises.
+
+An access is answered in the cycle after ``i_reg_req.valid``. A core reset
+returns every register to its reset value and clears all loop state, and an
+access in the first cycle after reset is answered as usual.
 
 11.9 Reference model
 --------------------
@@ -890,7 +892,10 @@ TIMED_OUT rises.
 The loop is checked against a double-precision model that takes the same
 records, stamps and phases, follows sections 11.2 to 11.6 and computes raw, D,
 p and i without rounding (the shifts become exact divisions by powers of two).
-At every loop update the design must match it within these bounds:
+It is given the cycle of every record, of every ``i_dreq_sent`` and of every
+``tod_set`` pulse, for the guard window and the time-out. Every update on
+``o_servo`` must come in the model's order, a hold update with a slew of zero,
+and at every loop update the design must match it within these bounds:
 
 - theta within 2^-8 ns;
 - SLEW within 1 + KP / 2^16 units of 2^-32 ns per cycle;
