@@ -146,10 +146,10 @@ module zt_servo
   logic signed [PHASE_W-1:0] pend_phase_r;
   logic                     fu_match;
   logic                     ms_go;
-  stamp_t                   ms_stamp;
-  logic signed [CORR_W:0]   ms_corr_a;
-  logic signed [CORR_W:0]   ms_corr_b;
-  logic signed [PHASE_W-1:0] ms_phase_in;
+  stamp_t                   diff_stamp;
+  logic signed [CORR_W:0]   diff_corr_a;
+  logic signed [CORR_W:0]   diff_corr_b;
+  logic signed [PHASE_W-1:0] diff_phase_in;
 
   assign is_sync       = rec_valid_r && (rec_r.msg_type == PTP_SYNC);
   assign is_follow_up  = rec_valid_r && (rec_r.msg_type == PTP_FOLLOW_UP);
@@ -159,17 +159,24 @@ module zt_servo
                        && (rec_r.src_port_id == pend_src_r);
   assign ms_go         = (is_sync && !two_step) || fu_match;
 
+  // One difference pipeline serves both kinds, because one record comes per
+  // cycle and a record is either a pairing or a Delay_Resp.
   always_comb begin
-    if (is_sync) begin
-      ms_stamp    = rec_r.stamp.tod;
-      ms_corr_a   = (CORR_W + 1)'(signed'(rec_r.corr));
-      ms_corr_b   = '0;
-      ms_phase_in = rec_phase_r;
+    if (is_delay_resp) begin
+      diff_stamp = t3_r;
+      diff_corr_a = -(CORR_W + 1)'(signed'(rec_r.corr));
+      diff_corr_b = '0;
+      diff_phase_in = t3_phase_r;
+    end else if (is_sync) begin
+      diff_stamp = rec_r.stamp.tod;
+      diff_corr_a = (CORR_W + 1)'(signed'(rec_r.corr));
+      diff_corr_b = '0;
+      diff_phase_in = rec_phase_r;
     end else begin
-      ms_stamp    = pend_t2_r;
-      ms_corr_a   = (CORR_W + 1)'(signed'(pend_corr_r));
-      ms_corr_b   = (CORR_W + 1)'(signed'(rec_r.corr));
-      ms_phase_in = pend_phase_r;
+      diff_stamp = pend_t2_r;
+      diff_corr_a = (CORR_W + 1)'(signed'(pend_corr_r));
+      diff_corr_b = (CORR_W + 1)'(signed'(rec_r.corr));
+      diff_phase_in = pend_phase_r;
     end
   end
 
@@ -287,45 +294,33 @@ module zt_servo
   // Differences
   // ===========================================================================
 
-  logic                     ms_far;
-  logic signed [DIFF_W-1:0] ms;
-  logic signed [PHASE_W-1:0] ms_phase;
+  logic                     diff_valid;
+  logic                     diff_is_q;
+  logic                     diff_far;
+  logic signed [DIFF_W-1:0] diff;
+  logic signed [PHASE_W-1:0] diff_phase;
   logic                     q_valid;
-  logic                     q_far;
-  logic signed [DIFF_W-1:0] q;
-  logic signed [PHASE_W-1:0] q_phase;
 
-  zt_servo_diff u_ms_diff (
+  zt_servo_diff u_diff (
     .i_clk    (i_clk),
     .i_rst_n  (i_rst_n),
     .i_kill   (flush),
-    .i_valid  (ms_go),
-    .i_stamp  (ms_stamp),
+    .i_valid  (ms_go || resp_match),
+    .i_tag    (resp_match),
+    .i_stamp  (diff_stamp),
     .i_ts     (rec_r.body_ts),
-    .i_corr_a (ms_corr_a),
-    .i_corr_b (ms_corr_b),
-    .i_phase  (ms_phase_in),
-    .o_valid  (ms_out_valid),
-    .o_far    (ms_far),
-    .o_diff   (ms),
-    .o_phase  (ms_phase)
+    .i_corr_a (diff_corr_a),
+    .i_corr_b (diff_corr_b),
+    .i_phase  (diff_phase_in),
+    .o_valid  (diff_valid),
+    .o_tag    (diff_is_q),
+    .o_far    (diff_far),
+    .o_diff   (diff),
+    .o_phase  (diff_phase)
   );
 
-  zt_servo_diff u_q_diff (
-    .i_clk    (i_clk),
-    .i_rst_n  (i_rst_n),
-    .i_kill   (flush),
-    .i_valid  (resp_match),
-    .i_stamp  (t3_r),
-    .i_ts     (rec_r.body_ts),
-    .i_corr_a (-(CORR_W + 1)'(signed'(rec_r.corr))),
-    .i_corr_b ('0),
-    .i_phase  (t3_phase_r),
-    .o_valid  (q_valid),
-    .o_far    (q_far),
-    .o_diff   (q),
-    .o_phase  (q_phase)
-  );
+  assign ms_out_valid = diff_valid && !diff_is_q;
+  assign q_valid      = diff_valid && diff_is_q;
 
   // ===========================================================================
   // Path delay
@@ -341,13 +336,13 @@ module zt_servo
     .i_clear    (!cfg.en),
     .i_filt     (cfg.filt),
     .i_ms_valid (ms_out_valid),
-    .i_ms_far   (ms_far),
-    .i_ms       (ms),
-    .i_ms_phase (ms_phase),
+    .i_ms_far   (diff_far),
+    .i_ms       (diff),
+    .i_ms_phase (diff_phase),
     .i_q_valid  (q_valid),
-    .i_q_far    (q_far),
-    .i_q        (q),
-    .i_q_phase  (q_phase),
+    .i_q_far    (diff_far),
+    .i_q        (diff),
+    .i_q_phase  (diff_phase),
     .o_valid    (delay_valid),
     .o_delay    (delay)
   );
@@ -400,9 +395,9 @@ module zt_servo
       o2_abs_r   <= '0;
     end else begin
       if (ms_out_valid) begin
-        o1_far_r   <= ms_far;
+        o1_far_r   <= diff_far;
         o1_ready_r <= cfg.p2p || delay_valid;
-        o1_theta_r <= ms - delay_used;
+        o1_theta_r <= diff - delay_used;
         o1_delay_r <= delay_used;
       end
       if (o1_valid_r) begin
@@ -644,6 +639,10 @@ module zt_servo
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     loop_start |-> o2_theta_r == DIFF_W'(THETA_W'(o2_theta_r)))
   else $error("offset wider than the loop multiplier");
+
+  a_one_difference :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(ms_go && resp_match))
+  else $error("pairing and Delay_Resp in one cycle");
 
   a_dreq_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dreq.valid |=> !o_dreq.valid)

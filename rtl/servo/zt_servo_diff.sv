@@ -11,6 +11,7 @@ module zt_servo_diff
   input  logic                            i_kill,
 
   input  logic                            i_valid,
+  input  logic                            i_tag,
   input  stamp_t                          i_stamp,
   input  logic [79:0]                     i_ts,
   input  logic signed [CORR_W:0]          i_corr_a,
@@ -18,6 +19,7 @@ module zt_servo_diff
   input  logic signed [PHASE_W-1:0]       i_phase,
 
   output logic                            o_valid,
+  output logic                            o_tag,
   output logic                            o_far,
   output logic signed [DIFF_W-1:0]        o_diff,
   output logic signed [PHASE_W-1:0]       o_phase
@@ -36,6 +38,7 @@ module zt_servo_diff
   // ===========================================================================
 
   logic                         s1_valid_r;
+  logic                         s1_tag_r;
   logic signed [DSEC_W-1:0]     s1_dsec_r;
   logic signed [DNS_W-1:0]      s1_dns_r;
   logic [SUB_W-1:0]             s1_sub_r;
@@ -52,12 +55,14 @@ module zt_servo_diff
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      s1_tag_r   <= 1'b0;
       s1_dsec_r  <= '0;
       s1_dns_r   <= '0;
       s1_sub_r   <= '0;
       s1_corr_r  <= '0;
       s1_phase_r <= '0;
     end else if (i_valid) begin
+      s1_tag_r   <= i_tag;
       s1_dsec_r  <= signed'({1'b0, i_stamp.sec}) - signed'({1'b0, i_ts[79:32]});
       s1_dns_r   <= signed'(DNS_W'(i_stamp.ns)) - signed'({1'b0, i_ts[31:0]});
       s1_sub_r   <= i_stamp.sub;
@@ -73,6 +78,7 @@ module zt_servo_diff
   // Only -4 to 3 seconds are converted, from a table, and anything else is
   // flagged far instead.
   logic                         s2_valid_r;
+  logic                         s2_tag_r;
   logic                         s2_far_r;
   logic signed [TNS_W-1:0]      s2_ns_r;
   logic [SUB_W-1:0]             s2_sub_r;
@@ -105,12 +111,14 @@ module zt_servo_diff
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      s2_tag_r   <= 1'b0;
       s2_far_r   <= 1'b0;
       s2_ns_r    <= '0;
       s2_sub_r   <= '0;
       s2_corr_r  <= '0;
       s2_phase_r <= '0;
     end else if (s1_valid_r) begin
+      s2_tag_r   <= s1_tag_r;
       s2_far_r   <= !near;
       s2_ns_r    <= sec_ns + TNS_W'(s1_dns_r);
       s2_sub_r   <= s1_sub_r;
@@ -124,6 +132,7 @@ module zt_servo_diff
   // ===========================================================================
 
   logic                         s3_valid_r;
+  logic                         s3_tag_r;
   logic                         s3_far_r;
   logic signed [DIFF_W-1:0]     s3_diff_r;
   logic signed [PHASE_W-1:0]    s3_phase_r;
@@ -141,10 +150,12 @@ module zt_servo_diff
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      s3_tag_r   <= 1'b0;
       s3_far_r   <= 1'b0;
       s3_diff_r  <= '0;
       s3_phase_r <= '0;
     end else if (s2_valid_r) begin
+      s3_tag_r   <= s2_tag_r;
       s3_far_r   <= s2_far_r;
       s3_diff_r  <= scaled - DIFF_W'(s2_corr_r);
       s3_phase_r <= s2_phase_r;
@@ -152,6 +163,7 @@ module zt_servo_diff
   end
 
   assign o_valid = s3_valid_r;
+  assign o_tag   = s3_tag_r;
   assign o_far   = s3_far_r;
   assign o_diff  = s3_diff_r;
   assign o_phase = s3_phase_r;
