@@ -821,8 +821,8 @@ record.
 ===============================================  ===================================================
 Events                                           Outcome
 ===============================================  ===================================================
-A Follow_Up and a Delay_Resp in one cycle        Cannot occur, both come from GM_PORT. They are
-                                                 computed in separate pipelines.
+A Follow_Up and a Delay_Resp in one cycle        Cannot occur, both come from GM_PORT, which
+                                                 gives one record per cycle
 A record and ``i_dreq_sent`` in one cycle        Both are taken
 A second Sync before the Follow_Up               The second Sync replaces the first, whose
                                                  Follow_Up then matches nothing and is ignored
