@@ -159,27 +159,6 @@ module zt_servo
                        && (rec_r.src_port_id == pend_src_r);
   assign ms_go         = (is_sync && !two_step) || fu_match;
 
-  // One difference pipeline serves both kinds, because one record comes per
-  // cycle and a record is either a pairing or a Delay_Resp.
-  always_comb begin
-    if (is_delay_resp) begin
-      diff_stamp = t3_r;
-      diff_corr_a = -(CORR_W + 1)'(signed'(rec_r.corr));
-      diff_corr_b = '0;
-      diff_phase_in = t3_phase_r;
-    end else if (is_sync) begin
-      diff_stamp = rec_r.stamp.tod;
-      diff_corr_a = (CORR_W + 1)'(signed'(rec_r.corr));
-      diff_corr_b = '0;
-      diff_phase_in = rec_phase_r;
-    end else begin
-      diff_stamp = pend_t2_r;
-      diff_corr_a = (CORR_W + 1)'(signed'(pend_corr_r));
-      diff_corr_b = (CORR_W + 1)'(signed'(rec_r.corr));
-      diff_phase_in = pend_phase_r;
-    end
-  end
-
   // A second Sync replaces the one held for its Follow_Up.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || flush) begin
@@ -300,6 +279,27 @@ module zt_servo
   logic signed [DIFF_W-1:0] diff;
   logic signed [PHASE_W-1:0] diff_phase;
   logic                     q_valid;
+
+  // One difference pipeline serves both kinds, because one record comes per
+  // cycle and a record is either a pairing or a Delay_Resp.
+  always_comb begin
+    if (is_delay_resp) begin
+      diff_stamp    = t3_r;
+      diff_corr_a   = -(CORR_W + 1)'(signed'(rec_r.corr));
+      diff_corr_b   = '0;
+      diff_phase_in = t3_phase_r;
+    end else if (is_sync) begin
+      diff_stamp    = rec_r.stamp.tod;
+      diff_corr_a   = (CORR_W + 1)'(signed'(rec_r.corr));
+      diff_corr_b   = '0;
+      diff_phase_in = rec_phase_r;
+    end else begin
+      diff_stamp    = pend_t2_r;
+      diff_corr_a   = (CORR_W + 1)'(signed'(pend_corr_r));
+      diff_corr_b   = (CORR_W + 1)'(signed'(rec_r.corr));
+      diff_phase_in = pend_phase_r;
+    end
+  end
 
   zt_servo_diff u_diff (
     .i_clk    (i_clk),
