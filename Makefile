@@ -26,13 +26,20 @@ lint-verilator:
 lint-slang:
 	slang --quiet --top $(TOP) -f $(RTL_F) -f $(SRAM_F)
 
+# One unit on its own, for example make lint-unit UNIT=servo
+.PHONY: lint-unit
+lint-unit:
+	verilator --lint-only -Wall --top-module zt_$(UNIT) rtl/lint.vlt rtl/unit.vlt rtl/zt_pkg.sv \
+	  -f rtl/$(UNIT)/$(UNIT).f
+	slang --quiet --top zt_$(UNIT) rtl/zt_pkg.sv -f rtl/$(UNIT)/$(UNIT).f
+
 # =============================================================================
 # Test
 # =============================================================================
 
 # Unit testbenches of the hardest units, each in its own build folder
 UNIT_BUILD   := build/unit
-UNIT_TESTS   := mac parse fdb csr corr ts qm pdly
+UNIT_TESTS   := mac parse fdb csr corr ts qm pdly servo
 
 .PHONY: unit-test $(addprefix unit-,$(UNIT_TESTS))
 unit-mac:
@@ -59,6 +66,9 @@ unit-qm:
 unit-pdly:
 	dv/unit/pdly/run.sh 1 $(CURDIR)/$(UNIT_BUILD)/pdly > /dev/null
 	@echo "PASS unit pdly"
+unit-servo:
+	dv/unit/servo/run.sh $(CURDIR)/$(UNIT_BUILD)/servo ci > /dev/null
+	@echo "PASS unit servo"
 
 unit-test: $(addprefix unit-,$(UNIT_TESTS))
 
@@ -69,8 +79,13 @@ test: unit-test sim-test
 test-verilator: dv-test
 
 # Long runs kept out of the per-change checks
-.PHONY: release-test
-release-test: $(addprefix sim-run-,$(DV_PTP_RELEASE))
+.PHONY: release-test unit-servo-release
+release-test: $(addprefix sim-run-,$(DV_PTP_RELEASE)) unit-servo-release
+
+# Servo lock at the full 128 Syncs per second
+unit-servo-release:
+	dv/unit/servo/run.sh $(CURDIR)/$(UNIT_BUILD)/servo_release release > /dev/null
+	@echo "PASS unit servo release"
 
 clean:
 	rm -rf build

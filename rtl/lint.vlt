@@ -25,3 +25,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/zt_top.sv" -match "*local_ready*"
 // The peer-delay unit is not instantiated in the top level yet, so its
 // package constants are unused in a lint of the top
 lint_off -rule UNUSEDPARAM -file "*rtl/pdly/zt_pdly_pkg.sv"
+// The servo package is read before zt_top instantiates the servo
+lint_off -rule UNUSEDPARAM -file "*rtl/servo/zt_servo_pkg.sv"

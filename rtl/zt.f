@@ -11,6 +11,7 @@ rtl/common/zt_cdc_fifo.sv
 -f rtl/gcl/gcl.f
 -f rtl/corr/corr.f
 -f rtl/tod/tod.f
+-f rtl/servo/servo.f
 -f rtl/csr/csr.f
 -f rtl/pdly/pdly.f
 rtl/zt_top.sv
