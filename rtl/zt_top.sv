@@ -106,6 +106,23 @@ module zt_top
 
   rx_stamp_t  [1:0]                     capture;
   servo_adj_t                           servo_adj;
+  logic                                 servo_en;
+  tod_cfg_t                             tod_cfg_used;
+  logic       [EPS_W-1:0]               rr_eps;
+  dreq_cmd_t                            dreq;
+  dreq_sent_t                           dreq_sent;
+  logic       [NUM_PORTS-1:0][31:0]     link_delay;
+  port_cfg_t  [NUM_BPORTS-1:0]          eg_port_cfg;
+
+  ts_lkp_req_t [NUM_BPORTS-1:0]         ts_lkp_req;
+  ts_lkp_rsp_t [NUM_BPORTS-1:0]         ts_lkp_rsp;
+  qhead_t     [NUM_PORTS-1:0]           local_head;
+  tx_stamp_t  [NUM_PORTS-1:0]           local_stamp;
+  class_evt_t [NUM_PORTS-1:0]           corr_class_evt;
+
+  reg_req_t   [NUM_WIN-1:0]             reg_req;
+  reg_rsp_t   [NUM_WIN-1:0]             reg_rsp;
+  logic       [NUM_WIN-1:0]             unit_irq;
 
   tbl_req_t                             tbl_req;
   tbl_rsp_t                             fdb_tbl_rsp;
@@ -116,9 +133,11 @@ module zt_top
   port_evt_t  [NUM_BPORTS-1:0]          parse_evt;
   port_evt_t  [NUM_BPORTS-1:0]          qm_evt;
   port_evt_t  [NUM_BPORTS-1:0]          corr_evt;
+  port_evt_t  [NUM_BPORTS-1:0]          pdly_evt;
   port_evt_t  [NUM_BPORTS-1:0]          port_evt;
   glob_evt_t                            fdb_evt;
   glob_evt_t                            corr_glob_evt;
+  glob_evt_t                            pdly_glob_evt;
   glob_evt_t                            glob_evt;
 
   // Buffer free list filled and forwarding table cleared
@@ -175,6 +194,8 @@ module zt_top
     .o_learn        (learn_req),
     .o_dec          (lane_dec),
     .i_dec_ready    (lane_dec_ready),
+    .o_ts_lkp_req   (ts_lkp_req),
+    .i_ts_lkp_rsp   (ts_lkp_rsp),
     .o_ptp_rec      (ptp_rec),
     .o_evt          (parse_evt)
   );
@@ -240,9 +261,11 @@ module zt_top
   // Transmission selection
   // ===========================================================================
 
-  assign local_req   = '0;
-  assign local_word  = '0;
-  assign local_desc  = '0;
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      local_req[p] = local_head[p].valid;
+    end
+  end
 
   zt_gcl u_gcl (
     .i_clk          (i_clk),
@@ -264,7 +287,7 @@ module zt_top
     .i_clk          (i_clk),
     .i_rst_n        (i_rst_n),
     .i_timebus      (timebus),
-    .i_port_cfg     (port_cfg),
+    .i_port_cfg     (eg_port_cfg),
     .i_tc_cfg       (tc_cfg),
     .i_grant        (grant),
     .o_sel_req      (sel_req),
@@ -279,10 +302,68 @@ module zt_top
     .i_tx_commit    (tx_commit),
     .i_tx_stamp     (tx_stamp),
     .o_host_ts      (host_ts),
-    .i_tbl_req      (tbl_req),
-    .o_tbl_rsp      (corr_tbl_rsp),
+    .o_local_stamp  (local_stamp),
+    .i_ts_lkp_req   (ts_lkp_req),
+    .o_ts_lkp_rsp   (ts_lkp_rsp),
+    .i_reg_req      (reg_req[WIN_TS]),
+    .o_reg_rsp      (reg_rsp[WIN_TS]),
+    .o_irq          (unit_irq[WIN_TS]),
     .o_evt          (corr_evt[NUM_PORTS-1:0]),
+    .o_class_evt    (corr_class_evt),
     .o_glob_evt     (corr_glob_evt)
+  );
+
+  // Peer-to-peer Syncs take the link delay that the peer-delay engines measure
+  always_comb begin
+    eg_port_cfg = port_cfg;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      eg_port_cfg[p].link_delay = link_delay[p];
+    end
+  end
+
+  // ===========================================================================
+  // Peer delay, rate ratio and servo
+  // ===========================================================================
+
+  zt_pdly u_pdly (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_timebus      (timebus),
+    .i_port_cfg     (port_cfg),
+    .i_tc_cfg       (tc_cfg),
+    .i_ptp_rec      (ptp_rec),
+    .o_local_head   (local_head),
+    .o_local_word   (local_word),
+    .o_local_desc   (local_desc),
+    .i_local_ready  (local_ready),
+    .i_local_stamp  (local_stamp),
+    .i_dreq         (dreq),
+    .o_dreq_sent    (dreq_sent),
+    .o_link_delay   (link_delay),
+    .o_eps          (rr_eps),
+    .i_reg_req      (reg_req[WIN_PDLY]),
+    .o_reg_rsp      (reg_rsp[WIN_PDLY]),
+    .o_irq          (unit_irq[WIN_PDLY]),
+    .o_evt          (pdly_evt[NUM_PORTS-1:0]),
+    .o_glob_evt     (pdly_glob_evt)
+  );
+
+  assign pdly_evt[HOST_PORT] = '0;
+
+  zt_servo u_servo (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_timebus      (timebus),
+    .i_tc_cfg       (tc_cfg),
+    .i_ptp_rec      (ptp_rec),
+    .i_link_delay   (link_delay),
+    .o_dreq         (dreq),
+    .i_dreq_sent    (dreq_sent),
+    .o_servo        (servo_adj),
+    .o_servo_en     (servo_en),
+    .i_reg_req      (reg_req[WIN_SERVO]),
+    .o_reg_rsp      (reg_rsp[WIN_SERVO]),
+    .o_irq          (unit_irq[WIN_SERVO])
   );
 
   assign corr_evt[HOST_PORT] = '0;
@@ -291,14 +372,18 @@ module zt_top
   // Time base
   // ===========================================================================
 
-  assign servo_adj = '0;
+  // The servo's own enable hands the addend and slew to it
+  always_comb begin
+    tod_cfg_used          = tod_cfg;
+    tod_cfg_used.servo_en = servo_en;
+  end
 
   zt_tod u_tod (
     .i_clk          (i_clk),
     .i_rst_n        (i_rst_n),
-    .i_cfg          (tod_cfg),
+    .i_cfg          (tod_cfg_used),
     .i_cmd          (tod_cmd),
-    .i_eps          (tc_cfg.eps),
+    .i_eps          (rr_eps),
     .i_servo        (servo_adj),
     .i_capture      (i_capture),
     .o_capture      (capture),
@@ -312,10 +397,17 @@ module zt_top
 
   always_comb begin
     for (int p = 0; p < NUM_BPORTS; p++) begin
-      port_evt[p] = mac_evt[p] | parse_evt[p] | qm_evt[p] | corr_evt[p];
+      port_evt[p] = mac_evt[p] | parse_evt[p] | qm_evt[p] | corr_evt[p] | pdly_evt[p];
     end
-    glob_evt = fdb_evt | corr_glob_evt;
+    glob_evt = fdb_evt | corr_glob_evt | pdly_glob_evt;
   end
+
+  assign corr_tbl_rsp        = '0;
+  assign reg_req             = '0;
+  assign unit_irq[WIN_GCL]   = 1'b0;
+  assign unit_irq[WIN_PSF]   = 1'b0;
+  assign reg_rsp[WIN_GCL]    = '0;
+  assign reg_rsp[WIN_PSF]    = '0;
 
   zt_csr u_csr (
     .i_clk          (i_clk),
