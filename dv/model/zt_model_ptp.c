@@ -10,6 +10,7 @@
 
 #include "zt_model.h"
 #include "zt_model_ptp.h"
+#include "zt_model_ts.h"
 
 /* ----------------------------------------------------------------------------
  * Byte helpers
@@ -482,6 +483,10 @@ static ptp_rate_segment_t ptp_segments[RATE_SEGMENTS];
 static int                ptp_segment_count;
 static int                ptp_pcap_handle = -1;
 
+/* Grandmaster time per simulation time, when the grandmaster's clock is not
+ * the simulation's own */
+static double             ptp_gm_scale = 1.0;
+
 /* Run statistics over corrected frames */
 static long   ptp_stat_count;
 static double ptp_stat_sum;
@@ -565,12 +570,13 @@ void zt_model_ptp_reset(int64_t time_fs)
     memset(ptp_states, 0, sizeof(ptp_states));
     ptp_segment_count = 0;
     ptp_segment_push(time_fs);
+    zt_model_ts_reset(time_fs);
 }
 
 void zt_model_ptp_reg_write(uint32_t addr, uint32_t data, uint32_t strb, int64_t time_fs)
 {
-    (void)data;
     (void)strb;
+    zt_model_ts_reg_write(addr, data, time_fs);
     if (addr == REG_RR_EPS || addr == REG_ADDEND_NS || addr == REG_ADDEND_FRAC)
         ptp_segment_push(time_fs);
 }
@@ -634,6 +640,7 @@ void zt_model_ptp_ingress(zt_model_frame_t *f)
     default:
         break;
     }
+    zt_model_ts_ingress(f, &info, state->action, mode);
 }
 
 static int ptp_same_frame(const uint8_t *expected, const uint8_t *obs, int len,
@@ -699,12 +706,24 @@ int zt_model_ptp_check(const zt_model_frame_t *f, int port, const uint8_t *obs, 
 
     zt_ptp_parse_c(f->data, f->len, &info);
     int64_t residence_fs = sfd_fs - f->sfd_fs;
-    int64_t residence_ps = (int64_t)llround((double)residence_fs / 1000.0);
+    int64_t residence_ps = (int64_t)llround((double)residence_fs * ptp_gm_scale / 1000.0);
     int action = ptp_predict(f->data, f->len, f->bad_fcs, state->mode, state->link_delay,
                          residence_ps, expected, &added_units, &added_ns);
 
     if (!ptp_same_frame(expected, obs, len, &info))
         return state->action == ZT_PTP_ACT_CORRECT ? ZT_CHECK_OTHER : ZT_CHECK_UNHANDLED;
+
+    /* Two-step table: inserts when an event leaves, lookups of Follow_Up and Delay_Resp */
+    if (state->action == ZT_PTP_ACT_TWO_STEP) {
+        int ld_units = (state->mode & ZT_PTP_MODE_P2P) && info.msg_type == ZT_PTP_SYNC ? state->link_delay : 0;
+        int tx_lat   = (int)(ptp_port_reg(port, PR_TX_PHY_LAT) & 0xFFFF);
+        double counters = ptp_syntonized_correction_ns(f->sfd_fs, sfd_fs, state->rx_lat_ns, tx_lat,
+                                                       state->rx_lat_ns, tx_lat) + (double)ld_units / 65536.0;
+        zt_model_ts_event_left(f, &info, port, sfd_fs, (double)residence_ps / 1000.0 + (double)ld_units / 65536.0,
+                               counters, zt_ptp_residence_units_c(residence_ps) + ld_units);
+    }
+    if (zt_model_ts_owns(f, &info))
+        return zt_model_ts_check(f, &info, port, obs, len, sfd_fs, tx_er, ptp_pcap_handle, msg, msg_len);
 
     int64_t in_corr   = info.correction;
     int64_t seen_corr = ptp_get64(obs + info.ptp_offset + 8);
@@ -789,6 +808,17 @@ int zt_ptp_pcap_open(const char *path)
         zt_pcap_close(ptp_pcap_handle);
     ptp_pcap_handle = zt_pcap_open(path);
     return ptp_pcap_handle >= 0;
+}
+
+void zt_ptp_gm_ppm(double ppm)
+{
+    ptp_gm_scale = 1.0 + ppm * 1.0e-6;
+}
+
+/* Open capture for frames checked outside this file, -1 when none */
+int zt_ptp_pcap_handle(void)
+{
+    return ptp_pcap_handle;
 }
 
 void zt_ptp_pcap_close(void)

@@ -92,6 +92,8 @@ void      zt_ptp_restamp(unsigned char *frame, int len, int da_index, int sequen
                          int source_port, long long correction, int bad_fcs);
 int       zt_ptp_pcap_open(const char *path);
 void      zt_ptp_pcap_close(void);
+int       zt_ptp_pcap_handle(void);
+void      zt_ptp_gm_ppm(double ppm);
 void      zt_ptp_stats_clear(void);
 void      zt_ptp_stats(int *count, int *failures, double *max_ns, double *mean_ns,
                        double *stamp_ns, double *residence_max_ns);
