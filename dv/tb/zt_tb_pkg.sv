@@ -60,6 +60,10 @@ package zt_tb_pkg;
   localparam int REG_TC_MODE      = 'h0020;
   localparam int REG_GEN_ACTION   = 'h0024;
   localparam int REG_RR_EPS       = 'h0028;
+  localparam int REG_CLOCK_ID_LO  = 'h002C;
+  localparam int REG_CLOCK_ID_HI  = 'h0030;
+  localparam int TC_RR_AUTO       = 'h4;
+  localparam int TC_GM_PORT_SHIFT = 8;
   localparam int REG_TOD_NS       = 'h0100;
   localparam int REG_FDB_CMD      = 'h0200;
   localparam int REG_FDB_MAC_LO   = 'h0204;
@@ -352,8 +356,14 @@ package zt_tb_pkg;
   // closer than this may leave in either order.
   localparam realtime ORDER_SLACK_PS = 64 * CYCLE_PS;
 
+  // Frames the switch makes itself (peer delay, Delay_Req) carry this source
+  // address and are checked by the tests, not by the model
+  bit [47:0] local_src_mac;
+  bit        local_src_valid;
+
   class zt_scoreboard;
     zt_sb_entry  queue[EG_PORTS][8][$];
+    int unsigned local_frames  [EG_PORTS];
     int unsigned seen_frames   [EG_PORTS];
     int unsigned seen_bad_fcs  [EG_PORTS];
     int unsigned seen_tx_er    [EG_PORTS];
@@ -429,6 +439,11 @@ package zt_tb_pkg;
         seen_bad_fcs[p]++;
       if (f.tx_er)
         tb_error($sformatf("port %0d: frame sent with tx_er (underrun), %0d bytes", p, f.data.size()));
+      if (local_src_valid && f.data.size() >= 12 &&
+          {f.data[6], f.data[7], f.data[8], f.data[9], f.data[10], f.data[11]} == local_src_mac) begin
+        local_frames[p]++;
+        return;
+      end
 
       for (int c = 0; c < 8 && hit_class < 0; c++) begin
         for (int i = 0; i < queue[p][c].size(); i++) begin
@@ -569,8 +584,12 @@ package zt_tb_pkg;
     rx_reset_at_ps[port]      = at_ps;
   endfunction
 
+  // The two-switch chain has no frame model, so its scoreboard is off
+  bit                      sb_enabled = 1'b1;
+
   function automatic void tx_publish(zt_tx_frame f);
-    sb.observe(f);
+    if (sb_enabled)
+      sb.observe(f);
     if (tx_mbx_en[f.port])
       void'(tx_mbx[f.port].try_put(f));
     foreach (listeners[i])
