@@ -1,0 +1,983 @@
+// =============================================================================
+// zt_tb_tests_servo.svh : peer delay, rate ratio and servo tests
+// =============================================================================
+
+  import zt_tb_peer_pkg::*;
+
+  // ===========================================================================
+  // Model imports
+  // ===========================================================================
+
+  import "DPI-C" function void zt_servo_model_config(input real kp, input real ki, input real slew_max,
+                                                     input real addend_range, input real lock_bound_ns,
+                                                     input int lock_count, input real offset_limit_ns,
+                                                     input int delay_filt);
+  import "DPI-C" function void zt_servo_model_enable();
+  import "DPI-C" function void zt_servo_model_adjust(input real adj);
+  import "DPI-C" function int zt_servo_model_update(input real theta_units, output real slew, output real adj,
+                                                    output int locked, output int stopped, output int updates);
+  import "DPI-C" function void zt_servo_model_rearm();
+  import "DPI-C" function void zt_servo_loop_start(input real offset_ns, input real gm_ppm);
+  import "DPI-C" function real zt_servo_loop_theta();
+  import "DPI-C" function void zt_servo_loop_advance(input real cycles);
+  import "DPI-C" function real zt_pdly_filter(input int first, input real mld_units, input real delay_units,
+                                              input int shift);
+  import "DPI-C" function void zt_ptp_gm_ppm(input real ppm);
+  import "DPI-C" function void zt_local_pcap(input byte unsigned frame[PTP_BYTES], input int len,
+                                             input longint time_ps, input int port, input int msg_type,
+                                             input int sequence_id, input int corrected,
+                                             input longint expected, input longint seen, input int fcs);
+
+  // ===========================================================================
+  // Settings
+  // ===========================================================================
+
+  localparam int  PD_CTRL          = 'h3000;
+  localparam int  PD_SRC_MAC_LO    = 'h3004;
+  localparam int  PD_SRC_MAC_HI    = 'h3008;
+  localparam int  PD_RR_WINDOW     = 'h300C;
+  localparam int  PD_EPS_MEAS      = 'h3010;
+  localparam int  PD_RR_STATUS     = 'h3014;
+  localparam int  PD_IRQ_STATUS    = 'h3018;
+  localparam int  PD_PORT          = 'h3100;
+  localparam int  PD_PORT_STRIDE   = 'h20;
+  localparam int  PDP_CTRL         = 'h00;
+  localparam int  PDP_INTERVAL     = 'h04;
+  localparam int  PDP_TIMEOUT      = 'h08;
+  localparam int  PDP_MLD          = 'h0C;
+  localparam int  PDP_NRR          = 'h10;
+  localparam int  PDP_STATUS       = 'h14;
+  localparam int  PDP_DELAY        = 'h18;
+
+  localparam int  SV_CTRL          = 'h4000;
+  localparam int  SV_CMD           = 'h4004;
+  localparam int  SV_STATUS        = 'h4008;
+  localparam int  SV_IRQ_STATUS    = 'h400C;
+  localparam int  SV_KP            = 'h4014;
+  localparam int  SV_KI            = 'h4018;
+  localparam int  SV_SLEW_MAX      = 'h401C;
+  localparam int  SV_ADDEND_RANGE  = 'h4020;
+  localparam int  SV_LOCK_BOUND    = 'h4024;
+  localparam int  SV_LOCK_COUNT    = 'h4028;
+  localparam int  SV_OFFSET_LIMIT  = 'h402C;
+  localparam int  SV_SYNC_TIMEOUT  = 'h4030;
+  localparam int  SV_ADJUST        = 'h4034;
+  localparam int  SV_OFFSET_LO     = 'h4040;
+  localparam int  SV_DELAY_LO      = 'h4048;
+  localparam int  SV_SLEW          = 'h4050;
+  localparam int  SV_SYNC_COUNT    = 'h4054;
+
+  localparam int  SV_LOCKED        = 'h1;
+  localparam int  SV_STOPPED       = 'h2;
+  localparam int  SV_TIMED_OUT     = 'h4;
+  localparam int  SV_DELAY_VALID   = 'h8;
+
+  localparam bit [47:0] SV_SRC_MAC = 48'h025A_5400_5C00;
+  localparam bit [63:0] SV_CLOCK   = 64'h025A_54FF_FE00_5C00;
+
+  // Bounds the testbench holds results to where the specification gives a
+  // mechanism but no figure: a single delay from stamps within +-4 ns, and a
+  // measured offset against the clock offset found from ToD snapshots
+  localparam real PD_DELAY_LIMIT_NS = 2.5;
+  localparam real SV_THETA_LIMIT_NS = 8.0;
+  localparam real SV_TRACK_LIMIT_NS = 3.0;
+  localparam real SV_LOCK_NS        = 50.0;
+  localparam real SV_UPDATE_CYCLES  = 96.0;
+
+  // ===========================================================================
+  // Configuration and access
+  // ===========================================================================
+
+  function automatic int pd_port(int p, int offset);
+    return PD_PORT + PD_PORT_STRIDE * p + offset;
+  endfunction
+
+  // Own frames of the switch: source address, clockIdentity, and the
+  // scoreboard told to leave them to the tests
+  task automatic sv_identity(input int gm_port, input bit rr_auto);
+    apb_write(PD_SRC_MAC_LO, SV_SRC_MAC[31:0]);
+    apb_write(PD_SRC_MAC_HI, SV_SRC_MAC[47:32]);
+    apb_write(REG_CLOCK_ID_LO, SV_CLOCK[31:0]);
+    apb_write(REG_CLOCK_ID_HI, SV_CLOCK[63:32]);
+    local_src_mac   = SV_SRC_MAC;
+    local_src_valid = 1'b1;
+    tb_gm_port(gm_port, rr_auto);
+  endtask
+
+  task automatic sv_read64(input int lo_addr, output longint value);
+    int lo, hi;
+    apb_read(lo_addr, lo);
+    apb_read(lo_addr + 4, hi);
+    value = {hi, lo};
+  endtask
+
+  // RC as a line through one snapshot, which truncates to whole ns
+  realtime rc_ref_ps;
+  real     rc_ref_ns;
+  real     rc_rate;
+
+  task automatic sv_rc_reference(input real ppm);
+    int ns, sec;
+    apb_read(PTP_REG_RC_NS, ns);
+    rc_ref_ps = $realtime - 2 * CYCLE_PS;
+    apb_read(PTP_REG_RC_SEC_LO, sec);
+    rc_ref_ns = real'(sec) * 1.0e9 + real'(ns & 'h3FFF_FFFF) + 0.5;
+    rc_rate = 1.0 + ppm * 1.0e-6;
+  endtask
+
+  function automatic real sv_rc_at(realtime t_ps);
+    return rc_ref_ns + (t_ps - rc_ref_ps) / 1000.0 * rc_rate;
+  endfunction
+
+  // Local frame to the capture, with the model's expected correction
+  function automatic void sv_pcap(zt_tx_frame f, input bit corrected, input longint expected);
+    byte unsigned buffer[PTP_BYTES];
+    zt_ptp_msg    msg = ptp_parse(f.data);
+    foreach (f.data[i])
+      buffer[i] = f.data[i];
+    zt_local_pcap(buffer, f.data.size(), longint'(f.sfd_ps), f.port, msg.msg_type, msg.sequence_id, corrected,
+                  corrected ? expected : msg.correction, msg.correction, fcs_ok(f.data) ? 1 : 2);
+  endfunction
+
+  // Fields every local Pdelay frame shares (formats table of the peer-delay section)
+  function automatic void pd_check_format(zt_tx_frame f, input int port, input int msg_type,
+                                          input zt_rx_frame request);
+    zt_ptp_msg req = ptp_parse(request.data);
+    zt_ptp_msg msg = ptp_parse(f.data);
+    string     what = "";
+    if (f.data.size() != 72)
+      what = $sformatf("%s length %0d;", what, f.data.size());
+    if (!fcs_ok(f.data))
+      what = {what, " bad FCS;"};
+    if ({f.data[0], f.data[1], f.data[2], f.data[3], f.data[4], f.data[5]} != 48'h0180_C200_000E)
+      what = {what, " destination;"};
+    if ({f.data[6], f.data[7], f.data[8], f.data[9], f.data[10], f.data[11]} != SV_SRC_MAC)
+      what = {what, " source address;"};
+    if (msg.msg_type != msg_type || {f.data[16], f.data[17]} != 16'd54)
+      what = $sformatf("%s type %0d length field %0d;", what, msg.msg_type, {f.data[16], f.data[17]});
+    if (peer_get_identity(f.data, 14 + PTP_SOURCE) != {SV_CLOCK, 16'(port + 1)})
+      what = {what, " sourcePortIdentity;"};
+    if (peer_get_identity(f.data, 14 + PTP_REQUESTING) != peer_get_identity(request.data, req.offset + PTP_SOURCE))
+      what = {what, " requestingPortIdentity;"};
+    if (msg.sequence_id != req.sequence_id)
+      what = {what, " sequenceId;"};
+    if (f.data[14 + PTP_CONTROL] != 8'd5 || f.data[14 + PTP_LOG_INTERVAL] != 8'h7F)
+      what = {what, " control or logMessageInterval;"};
+    if (what != "")
+      tb_error($sformatf("port %0d local type %0d seq %0d:%s", port, msg_type, msg.sequence_id, what));
+  endfunction
+
+  // ===========================================================================
+  // pdly_resp
+  // ===========================================================================
+
+  // Ideal initiators on two ports. In one-step mode the switch's Pdelay_Resp
+  // carries the turnaround, in two-step mode t2 and t3 on the RC.
+  task automatic test_pdly_resp();
+    longint unsigned start = cycle;
+    int        ports [2] = '{2, 5};
+    int        answers = 0;
+    real       worst_turn = 0.0, worst_t2 = 0.0, worst_t3 = 0.0, sum_turn = 0.0;
+    zt_tb_peer peers [2];
+
+    tb_budget(400000);
+    ptp_pcap("pdly_resp");
+    ts_setup(MODE_P2P, 100.0);
+    sv_identity(0, 1'b0);
+    sv_rc_reference(100.0);
+    foreach (ports[i]) begin
+      peers[i] = new(ports[i], 0.0, 300.0e3, 1'b0);
+      add_tx_listener(peers[i]);
+    end
+
+    for (int round = 0; round < 2; round++) begin
+      tb_tc_mode(round ? (MODE_P2P | MODE_TWO_STEP) : MODE_P2P);
+      for (int k = 0; k < 24; k++)
+        foreach (ports[i]) begin
+          zt_rx_frame req;
+          zt_tx_frame resp, follow;
+          zt_ptp_msg  req_msg;
+          int         seq = 100 * round + k;
+
+          // Load on the port's egress in a higher class for some exchanges
+          if (k % 3 == 2)
+            ptp_burst((ports[i] + 1) % NUM_PORTS, ports[i], 2);
+          peers[i].answers.delete();
+          peers[i].send_request(seq, req);
+          req_msg = ptp_parse(req.data);
+          tb_wait_cycles(k % 3 == 2 ? 2600 : 600);
+          if (peers[i].answers.size() != (round ? 2 : 1)) begin
+            tb_error($sformatf("port %0d %s: %0d answers to Pdelay_Req %0d", ports[i],
+                               round ? "two-step" : "one-step", peers[i].answers.size(), seq));
+            continue;
+          end
+          resp = peers[i].answers[0];
+          pd_check_format(resp, ports[i], MSG_PDELAY_RESP, req);
+          answers++;
+
+          if (!round) begin
+            // Turnaround on grandmaster time, RC times RR
+            zt_ptp_msg msg = ptp_parse(resp.data);
+            real       turn_ns = real'(msg.correction - req_msg.correction) / 65536.0;
+            real       expect_ns = (resp.sfd_ps - req.sfd_ps) / 1000.0;
+            real       error_ns = turn_ns - expect_ns;
+            sv_pcap(resp, 1'b1, req_msg.correction + longint'(expect_ns * 65536.0));
+            sum_turn += error_ns;
+            if (error_ns < 0.0) error_ns = -error_ns;
+            if (error_ns > worst_turn) worst_turn = error_ns;
+            if (error_ns > 4.1)
+              tb_error($sformatf("port %0d one-step seq %0d: turnaround %0.3f ns, wire gives %0.3f ns", ports[i], seq,
+                                 turn_ns, expect_ns));
+            if (resp.data[14 + PTP_FLAGS] != 0 || peer_get_ns(resp.data, 14 + PTP_TIMESTAMP) != 0.0)
+              tb_error($sformatf("port %0d one-step seq %0d: flags or timestamp not zero", ports[i], seq));
+          end else begin
+            // t2 and t3 on the RC, their fractions in the corrections
+            zt_ptp_msg msg, fu_msg;
+            real       t2_ns, t3_ns, e2, e3, eturn;
+            follow = peers[i].answers[1];
+            pd_check_format(follow, ports[i], MSG_PDELAY_RESP_FU, req);
+            msg = ptp_parse(resp.data);
+            fu_msg = ptp_parse(follow.data);
+            t2_ns = peer_get_ns(resp.data, 14 + PTP_TIMESTAMP) - real'(msg.correction) / 65536.0;
+            t3_ns = peer_get_ns(follow.data, 14 + PTP_TIMESTAMP) +
+                    real'(fu_msg.correction - req_msg.correction) / 65536.0;
+            e2 = t2_ns - sv_rc_at(req.sfd_ps);
+            e3 = t3_ns - sv_rc_at(resp.sfd_ps);
+            eturn = (t3_ns - t2_ns) - (resp.sfd_ps - req.sfd_ps) / 1000.0 * rc_rate;
+            sv_pcap(resp, 1'b1, -longint'((sv_rc_at(req.sfd_ps) - $floor(sv_rc_at(req.sfd_ps))) * 65536.0));
+            sv_pcap(follow, 1'b1, req_msg.correction +
+                    longint'((sv_rc_at(resp.sfd_ps) - $floor(sv_rc_at(resp.sfd_ps))) * 65536.0));
+            if (resp.data[14 + PTP_FLAGS] != 8'h02)
+              tb_error($sformatf("port %0d two-step seq %0d: twoStepFlag clear", ports[i], seq));
+            if (e2 < 0.0) e2 = -e2;
+            if (e3 < 0.0) e3 = -e3;
+            if (eturn < 0.0) eturn = -eturn;
+            if (e2 > worst_t2) worst_t2 = e2;
+            if (e3 > worst_t3) worst_t3 = e3;
+            if (eturn > worst_turn) worst_turn = eturn;
+            if (e2 > 4.0 + 1.1 || e3 > 1.1 || eturn > 4.1)
+              tb_error($sformatf("port %0d two-step seq %0d: t2 off by %0.3f ns, t3 by %0.3f ns, t3 - t2 by %0.3f ns",
+                                 ports[i], seq, e2, e3, eturn));
+          end
+        end
+    end
+
+    // Not answered with RESP_EN clear
+    apb_write(pd_port(ports[0], PDP_CTRL), 'h0004_0800);
+    begin
+      zt_rx_frame req;
+      peers[0].answers.delete();
+      peers[0].send_request(500, req);
+      tb_wait_cycles(2000);
+      if (peers[0].answers.size() != 0)
+        tb_error($sformatf("port %0d answered a Pdelay_Req with RESP_EN clear", ports[0]));
+    end
+
+    $display("MEASURE pdly_resp_answers %0d", answers);
+    $display("MEASURE pdly_resp_turnaround_err_max_ns %0.3f", worst_turn);
+    $display("MEASURE pdly_resp_turnaround_err_mean_ns %0.3f", sum_turn / 48.0);
+    $display("MEASURE pdly_resp_t2_err_max_ns %0.3f", worst_t2);
+    $display("MEASURE pdly_resp_t3_err_max_ns %0.3f", worst_t3);
+    if (answers != 96)
+      tb_error($sformatf("%0d exchanges answered, 96 requested", answers));
+    tb_drain(20000);
+    tb_check_counters();
+    ptp_pcap_done();
+    ptp_cycles("pdly_resp", start);
+  endtask
+
+  // ===========================================================================
+  // pdly_init
+  // ===========================================================================
+
+  // meanLinkDelay and the neighbor rate ratio of one port against the model
+  task automatic pd_check_results(input string label, input int port, zt_tb_peer peer, input int shift,
+                                  input int nrr_n, input real window_ns, input real rc_ppm);
+    int     status, mld, delay, nrr;
+    real    model_mld = 0.0;
+    real    expect_nrr = ((1.0 + peer.ppm * 1.0e-6) / (1.0 + rc_ppm * 1.0e-6) - 1.0) * 2199023255552.0;
+    real    nrr_limit = 8.0 / window_ns * 2199023255552.0 + 2.0;
+    real    delay_err, mld_err;
+    foreach (peer.expect_delay_ns[i])
+      model_mld = zt_pdly_filter(i == 0, model_mld, peer.expect_delay_ns[i] * 65536.0, shift);
+    apb_read(pd_port(port, PDP_STATUS), status);
+    apb_read(pd_port(port, PDP_MLD), mld);
+    apb_read(pd_port(port, PDP_DELAY), delay);
+    apb_read(pd_port(port, PDP_NRR), nrr);
+    delay_err = real'(delay) / 65536.0 - peer.expect_delay_ns[$];
+    mld_err = (real'(mld) - model_mld) / 65536.0;
+    $display("MEASURE %s_port%0d_delay_err_ns %0.3f", label, port, delay_err);
+    $display("MEASURE %s_port%0d_mld_err_ns %0.3f (MLD %0.3f ns, link %0.1f ns)", label, port, mld_err,
+             real'(mld) / 65536.0, peer.link_ps / 1000.0);
+    $display("MEASURE %s_port%0d_nrr_err %0.1f units of 2^-41, bound %0.1f", label, port, real'(nrr) - expect_nrr,
+             nrr_limit);
+    if (!status[0])
+      tb_error($sformatf("%s port %0d: MLD_VALID clear after %0d exchanges", label, port, peer.expect_delay_ns.size()));
+    if (delay_err > PD_DELAY_LIMIT_NS || delay_err < -PD_DELAY_LIMIT_NS)
+      tb_error($sformatf("%s port %0d: DELAY %0.3f ns, model %0.3f ns", label, port, real'(delay) / 65536.0,
+                         peer.expect_delay_ns[$]));
+    if (mld_err > PD_DELAY_LIMIT_NS || mld_err < -PD_DELAY_LIMIT_NS)
+      tb_error($sformatf("%s port %0d: MLD %0.3f ns, model %0.3f ns", label, port, real'(mld) / 65536.0,
+                         model_mld / 65536.0));
+    if (peer.two_step && nrr_n > 0) begin
+      if (!status[1])
+        tb_error($sformatf("%s port %0d: NRR_VALID clear", label, port));
+      if (real'(nrr) - expect_nrr > nrr_limit || expect_nrr - real'(nrr) > nrr_limit)
+        tb_error($sformatf("%s port %0d: NRR %0d, model %0.1f", label, port, nrr, expect_nrr));
+    end
+  endtask
+
+  task automatic pd_wait_exchanges(zt_tb_peer peer, input int count, input int max_cycles);
+    int waited = 0;
+    while (peer.expect_delay_ns.size() < count && waited < max_cycles) begin
+      tb_wait_cycles(256);
+      waited += 256;
+    end
+    if (peer.expect_delay_ns.size() < count)
+      tb_error($sformatf("port %0d: %0d exchanges in %0d cycles, %0d expected", peer.port,
+                         peer.expect_delay_ns.size(), max_cycles, count));
+  endtask
+
+  // Stop new requests and let the open exchange finish
+  task automatic pd_quiet(input int port);
+    apb_write(pd_port(port, PDP_INTERVAL), 32'h7FFF_FFFF);
+    tb_wait_cycles(1500);
+  endtask
+
+  task automatic test_pdly_init();
+    longint unsigned start = cycle;
+    int        interval = 8192;
+    int        shift = 2;
+    int        nrr_n = 4;
+    int        ports [2] = '{3, 6};
+    real       ppms [2] = '{100.0, -100.0};
+    zt_tb_peer peers [2];
+    int        faults [6] = '{FAULT_LOSE, FAULT_DUPLICATE, FAULT_SEQUENCE, FAULT_FU_FIRST, FAULT_FU_SOURCE,
+                              FAULT_OTHER_PORT};
+
+    tb_budget(1200000);
+    ptp_pcap("pdly_init");
+    ts_setup(MODE_P2P, 30.0);
+    sv_identity(0, 1'b0);
+
+    foreach (ports[i]) begin
+      peers[i] = new(ports[i], ppms[i], (400.0 + 170.0 * i) * 1000.0, i == 0);
+      peers[i].check_requests = 1'b1;
+      add_tx_listener(peers[i]);
+    end
+    fork
+      peers[0].serve();
+      peers[1].serve();
+    join_none
+    foreach (ports[i]) begin
+      apb_write(pd_port(ports[i], PDP_INTERVAL), interval);
+      apb_write(pd_port(ports[i], PDP_TIMEOUT), 4000);
+      apb_write(pd_port(ports[i], PDP_CTRL), (nrr_n << 16) | (shift << 8) | 'h3);
+    end
+
+    // Good exchanges, then the results against the model
+    pd_wait_exchanges(peers[0], 24, 400000);
+    pd_wait_exchanges(peers[1], 24, 400000);
+    foreach (ports[i])
+      pd_quiet(ports[i]);
+    foreach (ports[i])
+      pd_check_results("pdly_init", ports[i], peers[i], shift, nrr_n, real'(nrr_n * interval) * 16.0, 30.0);
+
+    // Faults on the two-step port: each exchange discarded and counted, the
+    // last good values kept
+    apb_write(PD_IRQ_STATUS, 'h1FF);
+    apb_write(pd_port(ports[0], PDP_INTERVAL), interval);
+    foreach (faults[j]) begin
+      int mld_before, mld_after, nrr_before, nrr_after, irq;
+      int done = peers[0].expect_delay_ns.size();
+      apb_read(pd_port(ports[0], PDP_MLD), mld_before);
+      apb_read(pd_port(ports[0], PDP_NRR), nrr_before);
+      wait (peers[0].requests.size() == 0);
+      peers[0].fault = faults[j];
+      tb_wait_cycles(interval + 2000);
+      apb_read(PD_IRQ_STATUS, irq);
+      apb_read(pd_port(ports[0], PDP_MLD), mld_after);
+      apb_read(pd_port(ports[0], PDP_NRR), nrr_after);
+      $display("MEASURE pdly_init_fault%0d_irq 0x%0h", faults[j], irq);
+      if (!irq[ports[0]])
+        tb_error($sformatf("fault %0d: no DISCARD bit for port %0d in IRQ_STATUS (0x%0h)", faults[j], ports[0], irq));
+      apb_write(PD_IRQ_STATUS, 1 << ports[0]);
+      if (peers[0].expect_delay_ns.size() == done && (mld_after != mld_before || nrr_after != nrr_before))
+        tb_error($sformatf("fault %0d: MLD %0d -> %0d, NRR %0d -> %0d without a good exchange", faults[j],
+                           mld_before, mld_after, nrr_before, nrr_after));
+      tb_wait_cycles(2 * interval);
+    end
+    pd_quiet(ports[0]);
+    pd_check_results("pdly_init_after_faults", ports[0], peers[0], shift, 0, 1.0, 30.0);
+
+    disable fork;
+    peers[0].port = -1;
+    peers[1].port = -1;
+    $display("MEASURE pdly_init_exchanges %0d %0d", peers[0].expect_delay_ns.size(), peers[1].expect_delay_ns.size());
+    tb_drain(20000);
+    ptp_pcap_done();
+    ptp_cycles("pdly_init", start);
+  endtask
+
+  // ===========================================================================
+  // rr_track
+  // ===========================================================================
+
+  // Expected EPS of the estimator from the known rates, as the rate-ratio
+  // section computes it
+  function automatic real rr_expect(real gm_ppm, longint addend);
+    real e = gm_ppm * 1.0e-6 * 2199023255552.0;
+    real a = (real'(addend) / 4294967296.0 - 16.0) / 16.0 * 2199023255552.0;
+    return (e - a) - (e - a) * a / 2199023255552.0;
+  endfunction
+
+  task automatic rr_check(input string label, input real gm_ppm, input longint addend, input real window_ns);
+    int  eps, status;
+    real expect_eps = rr_expect(gm_ppm, addend);
+    real limit = 8.0 / window_ns * 2199023255552.0 + 2.0;
+    apb_read(PD_EPS_MEAS, eps);
+    apb_read(PD_RR_STATUS, status);
+    $display("MEASURE %s_eps %0d model %0.1f error %0.1f bound %0.1f estimates %0d", label, eps, expect_eps,
+             real'(eps) - expect_eps, limit, status[31:16]);
+    if (!status[0])
+      tb_error($sformatf("%s: RR_VALID clear", label));
+    if (real'(eps) - expect_eps > limit || expect_eps - real'(eps) > limit)
+      tb_error($sformatf("%s: EPS_MEAS %0d, model %0.1f, bound %0.1f", label, eps, expect_eps, limit));
+  endtask
+
+  task automatic rr_syncs(zt_tb_rate_gm gm, input int count, input int interval);
+    for (int k = 0; k < count; k++) begin
+      zt_rx_frame f;
+      realtime    next_ps = $realtime + interval * CYCLE_PS;
+      gm.send_sync(f);
+      while ($realtime < next_ps)
+        @(posedge clk);
+    end
+  endtask
+
+  task automatic test_rr_track();
+    longint unsigned start = cycle;
+    int           interval = 2048;
+    int           window = 32;
+    real          window_ns = real'(window * interval) * 16.0;
+    zt_tb_rate_gm gm;
+    longint       addend;
+    int           count;
+
+    tb_budget(1200000);
+    ptp_pcap("rr_track");
+    ts_setup(0, 0.0);
+    sv_identity(0, 1'b1);
+    apb_write(PD_RR_WINDOW, window);
+    gm = new(0, 0, "l2", 100.0, 5.0e12);
+
+    // +100 ppm, addend nominal
+    rr_syncs(gm, 3 * window + 2, interval);
+    rr_check("rr_track_plus100", 100.0, 64'd16 << 32, window_ns);
+
+    // Addend moved: the offset a comes off within 400 cycles
+    addend = longint'(16.0 * (1.0 + 20.0e-6) * 4294967296.0);
+    apb_write(PTP_REG_ADDEND_FR, int'(addend[31:0]));
+    tb_wait_cycles(500);
+    rr_check("rr_track_addend", 100.0, addend, window_ns);
+
+    // Residence corrected with the measured ratio while RR_EPS stays 0: the
+    // model is told the grandmaster's rate and the ratio it implies
+    zt_ptp_gm_ppm(100.0);
+    zt_model_apb_write(REG_RR_EPS, int'(rr_expect(100.0, addend)), 'hF, to_fs($realtime));
+    ptp_burst(6, 5, 12);
+    for (int k = 0; k < 16; k++) begin
+      zt_rx_frame f;
+      ptp_send(4, 5, PTP_ENCAPS[k % 6], "sync", 0, 40, 1'b0, 0, 0, f);
+    end
+    tb_drain(60000);
+    ptp_results("rr_track_corrections", 16, 1'b0, count);
+    zt_model_apb_write(REG_RR_EPS, 0, 'hF, to_fs($realtime));
+    zt_ptp_gm_ppm(0.0);
+
+    // Frequency step to -100 ppm, tracked after one whole window
+    gm.step_rate(-100.0);
+    rr_syncs(gm, 2 * window + 2, interval);
+    rr_check("rr_track_minus100", -100.0, addend, window_ns);
+
+    tb_drain(20000);
+    tb_check_counters();
+    ptp_pcap_done();
+    ptp_cycles("rr_track", start);
+  endtask
+
+  // ===========================================================================
+  // p2p_sync
+  // ===========================================================================
+
+  // Syncs enter on a port whose delay the switch measured itself. The model
+  // adds LINK_DELAY, which is set to the measured MLD, and MLD is held to the
+  // true link apart.
+  task automatic test_p2p_sync();
+    longint unsigned start = cycle;
+    int        port = 2;
+    int        mld, count;
+    real       mld_err;
+    zt_tb_peer peer;
+
+    tb_budget(600000);
+    ptp_pcap("p2p_sync");
+    ts_setup(MODE_P2P, -100.0);
+    sv_identity(0, 1'b0);
+    peer = new(port, 0.0, 731.25e3, 1'b1);
+    add_tx_listener(peer);
+    fork
+      peer.serve();
+    join_none
+    apb_write(pd_port(port, PDP_INTERVAL), 8192);
+    apb_write(pd_port(port, PDP_TIMEOUT), 4000);
+    apb_write(pd_port(port, PDP_CTRL), (4 << 16) | (1 << 8) | 'h3);
+    pd_wait_exchanges(peer, 12, 200000);
+    pd_quiet(port);
+    pd_check_results("p2p_sync", port, peer, 1, 4, 4.0 * 8192 * 16.0, -100.0);
+    apb_read(pd_port(port, PDP_MLD), mld);
+    mld_err = real'(mld) / 65536.0 - peer.link_ps / 1000.0;
+    apb_write(port_reg(port, PR_LINK_DELAY), mld);
+
+    foreach (PTP_ENCAPS[i]) begin
+      zt_rx_frame f;
+      ptp_burst(4, (i + 5) % NUM_PORTS, 2);
+      for (int k = 0; k < 6; k++) begin
+        ptp_send(port, (i + 5) % NUM_PORTS, PTP_ENCAPS[i], "sync", MODE_P2P, 30, 1'b0, 0, 0, f);
+        ts_pair(port, (i + 6) % NUM_PORTS, PTP_ENCAPS[(i + k) % 6], 30);
+      end
+    end
+    tb_tc_mode(MODE_P2P | MODE_TWO_STEP);
+    foreach (PTP_ENCAPS[i])
+      ts_pair(port, (i + 3) % NUM_PORTS, PTP_ENCAPS[i], 30);
+    tb_drain(60000);
+
+    ptp_results("p2p_sync_one_step", 36, 1'b1, count);
+    ts_results("p2p_sync_two_step", 6, 1'b0, count);
+    $display("MEASURE p2p_sync_mld_err_ns %0.3f", mld_err);
+    if (mld_err > PD_DELAY_LIMIT_NS || mld_err < -PD_DELAY_LIMIT_NS)
+      tb_error($sformatf("MLD %0.3f ns on a link of %0.3f ns", real'(mld) / 65536.0, peer.link_ps / 1000.0));
+    disable fork;
+    peer.port = -1;
+    tb_check_counters();
+    ptp_pcap_done();
+    ptp_cycles("p2p_sync", start);
+  endtask
+
+  // ===========================================================================
+  // Servo loop
+  // ===========================================================================
+
+  class sv_result;
+    int  syncs;
+    int  lock_index = -1;
+    real theta_err_max;
+    real track_err_max;
+    real slew_err_max;
+    real adj_err_max;
+    real offset_last;
+    real offset_max_after_lock;
+    bit  locked;
+  endclass
+
+  // Clock offset of the ToD from the grandmaster at a snapshot
+  task automatic sv_offset(zt_tb_rate_gm gm, output realtime at_ps, output real offset_ns);
+    realtime ref_ps;
+    real     ref_ns;
+    ptp_tod_reference(ref_ps, ref_ns);
+    at_ps = ref_ps;
+    offset_ns = ref_ns + 0.5 - gm.gm_time(ref_ps) / 1000.0;
+  endtask
+
+  task automatic sv_config(input int interval, input bit p2p, input int dreq_n, input int slew_max,
+                           input int offset_limit, input int timeout);
+    longint kp = longint'(0.7 * 1099511627776.0 / real'(interval) + 0.5);
+    longint ki = longint'(0.3 * 1099511627776.0 / real'(interval) + 0.5);
+    apb_write(SV_KP, int'(kp));
+    apb_write(SV_KI, int'(ki));
+    apb_write(SV_SLEW_MAX, slew_max);
+    apb_write(SV_ADDEND_RANGE, 'h0200_0000);
+    apb_write(SV_LOCK_BOUND, 50);
+    apb_write(SV_LOCK_COUNT, 4);
+    apb_write(SV_OFFSET_LIMIT, offset_limit);
+    apb_write(SV_SYNC_TIMEOUT, timeout);
+    apb_write(SV_ADJUST, 0);
+    zt_servo_model_config(real'(kp), real'(ki), real'(slew_max), real'('h0200_0000), 50.0, 4,
+                          real'(offset_limit), 2);
+    zt_servo_model_adjust(0.0);
+    apb_write(SV_CTRL, (dreq_n << 8) | (2 << 2) | (p2p << 1) | 1);
+    zt_servo_model_enable();
+  endtask
+
+  // ToD set to the grandmaster's time plus an offset
+  task automatic sv_set_tod(zt_tb_rate_gm gm, input real offset_ns);
+    realtime at_ps = $realtime + 4 * CYCLE_PS;
+    real     t_ns = gm.gm_time(at_ps) / 1000.0 + offset_ns;
+    longint  seconds = longint'($floor(t_ns / 1.0e9));
+    apb_write(PTP_REG_SET_SEC_HI, int'(seconds >> 32));
+    apb_write(PTP_REG_SET_SEC_LO, int'(seconds));
+    apb_write(PTP_REG_SET_NS, int'(t_ns - real'(seconds) * 1.0e9));
+    apb_write(PTP_REG_TIME_CMD, PTP_TIME_SET);
+    tb_wait_cycles(12);
+  endtask
+
+  // One paired Sync per interval. Each update is held to the model's loop
+  // arithmetic from the design's theta, theta to the clock offset from ToD
+  // snapshots, and the ToD's path between Syncs to the model's ADJ and SLEW.
+  task automatic sv_run(zt_tb_rate_gm gm, input string label, input int interval, input int syncs,
+                        input real link_ns, input bit p2p, sv_result r);
+    int     count_before, count_after, status;
+    longint theta_units, delay_units;
+    int     slew_reg, adj_reg;
+    real    slew_model, adj_model, predicted_ns;
+    int     locked, stopped, updates;
+    bit     have_prediction = 1'b0;
+    real    kp_units, ki_units;
+    real    track_slack = 0.0;
+    realtime t2_prev_ps;
+    int     prev_adj, prev_slew;
+
+    // The model's loop starts from the design's ADJ, whose rounding count
+    // restarts here
+    apb_read(SV_ADJUST, adj_reg);
+    apb_read(SV_SLEW, slew_reg);
+    zt_servo_model_adjust(real'(adj_reg));
+    apb_read(SV_SYNC_COUNT, count_before);
+    kp_units = 0.7 * 1099511627776.0 / real'(interval) / 65536.0;
+    ki_units = 0.3 * 1099511627776.0 / real'(interval) / 65536.0;
+    for (int k = 0; k < syncs; k++) begin
+      realtime ref_ps, slot_ps = $realtime + interval * CYCLE_PS;
+      real     offset_ref, offset_t2, err;
+      zt_rx_frame f;
+
+      sv_offset(gm, ref_ps, offset_ref);
+      gm.send_sync(f);
+
+      // Offset at the Sync's ingress, drifting at the rates now in force
+      offset_t2 = offset_ref + (f.sfd_ps - ref_ps) / CYCLE_PS *
+                  (real'(adj_reg + slew_reg) / 4294967296.0 - 16.0e-6 * gm.ppm);
+      if (have_prediction) begin
+        zt_servo_loop_advance((f.sfd_ps - t2_prev_ps) / CYCLE_PS);
+        err = zt_servo_loop_theta() / 65536.0 - offset_t2;
+        if (err < 0.0) err = -err;
+        if (err > r.track_err_max) r.track_err_max = err;
+        if (err > track_slack)
+          tb_error($sformatf("%s Sync %0d: ToD offset %0.3f ns, the model's ADJ and SLEW give %0.3f ns", label, k,
+                             offset_t2, zt_servo_loop_theta() / 65536.0));
+      end
+      if (offset_t2 > SV_LOCK_NS || offset_t2 < -SV_LOCK_NS)
+        r.lock_index = -1;
+      else if (r.lock_index < 0)
+        r.lock_index = k;
+
+      tb_wait_cycles(400);
+      prev_adj = adj_reg;
+      prev_slew = slew_reg;
+      apb_read(SV_SYNC_COUNT, count_after);
+      apb_read(SV_STATUS, status);
+      sv_read64(SV_OFFSET_LO, theta_units);
+      sv_read64(SV_DELAY_LO, delay_units);
+      apb_read(SV_SLEW, slew_reg);
+      apb_read(SV_ADJUST, adj_reg);
+      if (count_after != count_before + k + 1) begin
+        tb_error($sformatf("%s Sync %0d: SYNC_COUNT %0d, %0d paired Syncs sent", label, k, count_after - count_before,
+                           k + 1));
+        break;
+      end
+
+      // theta against the clock offset, with the path the servo assumed
+      err = real'(theta_units) / 65536.0 - (offset_t2 + link_ns - real'(delay_units) / 65536.0);
+      if (err < 0.0) err = -err;
+      if (err > r.theta_err_max) r.theta_err_max = err;
+      if (err > SV_THETA_LIMIT_NS)
+        tb_error($sformatf("%s Sync %0d: OFFSET %0.3f ns, clock offset %0.3f ns, delay %0.3f ns", label, k,
+                           real'(theta_units) / 65536.0, offset_t2, real'(delay_units) / 65536.0));
+      if (status & SV_DELAY_VALID) begin
+        err = real'(delay_units) / 65536.0 - link_ns;
+        if ((err > SV_THETA_LIMIT_NS / 2.0 || err < -SV_THETA_LIMIT_NS / 2.0) && k > 4)
+          tb_error($sformatf("%s Sync %0d: DELAY %0.3f ns on a path of %0.3f ns", label, k,
+                             real'(delay_units) / 65536.0, link_ns));
+      end
+
+      // Loop arithmetic from the same theta
+      void'(zt_servo_model_update(real'(theta_units), slew_model, adj_model, locked, stopped, updates));
+      err = real'(slew_reg) - slew_model;
+      if (err < 0.0) err = -err;
+      if (err > r.slew_err_max) r.slew_err_max = err;
+      if (err > 1.0 + kp_units)
+        tb_error($sformatf("%s Sync %0d: SLEW %0d, model %0.1f", label, k, slew_reg, slew_model));
+      err = real'(adj_reg) - adj_model;
+      if (err < 0.0) err = -err;
+      if (err > r.adj_err_max) r.adj_err_max = err;
+      if (err > real'(updates) * (1.0 + ki_units))
+        tb_error($sformatf("%s Sync %0d: ADJ %0d, model %0.1f after %0d updates", label, k, adj_reg, adj_model,
+                           updates));
+      if (updates >= 8 && ((status & SV_LOCKED) != 0) != (locked != 0))
+        tb_error($sformatf("%s Sync %0d: LOCKED %0d, model %0d", label, k, (status & SV_LOCKED) != 0, locked));
+
+      // Path to the next Sync: the old rates until the update leaves, about
+      // SV_UPDATE_CYCLES after the Sync's stamp, and the model's new ones after
+      begin
+        real change = real'(prev_adj + prev_slew) - (adj_model + slew_model);
+        if (change < 0.0) change = -change;
+        zt_servo_loop_start(offset_t2 + SV_UPDATE_CYCLES * (real'(prev_adj + prev_slew) - adj_model - slew_model) /
+                            4294967296.0, gm.ppm);
+        track_slack = SV_TRACK_LIMIT_NS + 48.0 * change / 4294967296.0;
+        t2_prev_ps = f.sfd_ps;
+      end
+      have_prediction = 1'b1;
+      r.offset_last = offset_t2;
+      r.syncs = k + 1;
+
+      while ($realtime < slot_ps)
+        @(posedge clk);
+    end
+    r.locked = (status & SV_LOCKED) != 0;
+    $display("MEASURE %s_syncs %0d", label, r.syncs);
+    $display("MEASURE %s_lock_interval %0d", label, r.lock_index);
+    $display("MEASURE %s_theta_err_max_ns %0.3f", label, r.theta_err_max);
+    $display("MEASURE %s_track_err_max_ns %0.3f", label, r.track_err_max);
+    $display("MEASURE %s_slew_err_max %0.2f", label, r.slew_err_max);
+    $display("MEASURE %s_adj_err_max %0.2f", label, r.adj_err_max);
+    $display("MEASURE %s_offset_last_ns %0.3f", label, r.offset_last);
+  endtask
+
+  // Lock from a frequency and a phase error within the Sync budget
+  task automatic sv_lock_case(input string label, input bit p2p, input real gm_ppm, input real phase_ns,
+                              input int interval, input int syncs, input int lock_by);
+    zt_tb_rate_gm gm;
+    sv_result     r = new();
+    real          link_ns = p2p ? 412.5 : 250.0;
+
+    ts_setup(p2p ? MODE_P2P : 0, 0.0);
+    sv_identity(0, 1'b0);
+    gm = new(0, 0, "l2", gm_ppm, 2.0e12 + 7.0e6);
+    gm.link_ps = link_ns * 1000.0;
+    add_tx_listener(gm);
+    fork
+      gm.serve();
+    join_none
+    if (p2p)
+      apb_write(port_reg(0, PR_LINK_DELAY), int'(link_ns * 65536.0));
+    sv_set_tod(gm, phase_ns);
+    sv_config(interval, p2p, 4, 'h7FFF_FFFF, 1000000, 0);
+    sv_run(gm, label, interval, syncs, link_ns, p2p, r);
+    disable fork;
+    gm.port = -1;
+    if (r.lock_index < 0 || r.lock_index > lock_by)
+      tb_error($sformatf("%s: offset within +-50 ns from Sync %0d, required by Sync %0d", label, r.lock_index,
+                         lock_by));
+    if (!r.locked)
+      tb_error($sformatf("%s: STATUS.LOCKED clear at the end", label));
+    apb_write(SV_CTRL, 0);
+  endtask
+
+  task automatic test_servo_lock_short();
+    longint unsigned start = cycle;
+    tb_budget(1500000);
+    ptp_pcap("servo_lock_short");
+    sv_lock_case("servo_short_e2e_plus", 1'b0, 100.0, 2000.0, 8192, 24, 16);
+    sv_lock_case("servo_short_p2p_minus", 1'b1, -100.0, -2000.0, 8192, 24, 16);
+    tb_drain(20000);
+    ptp_pcap_done();
+    ptp_cycles("servo_lock_short", start);
+  endtask
+
+  // 128 Syncs per second: 488,281 cycles per interval, default gains
+  task automatic test_servo_lock();
+    longint unsigned start = cycle;
+    int interval = 488281;
+    tb_budget(90000000);
+    ptp_pcap("servo_lock");
+    sv_lock_case("servo_e2e_plus100_plus10us", 1'b0, 100.0, 10000.0, interval, 40, 40);
+    sv_lock_case("servo_e2e_minus100_minus10us", 1'b0, -100.0, -10000.0, interval, 40, 40);
+    sv_lock_case("servo_p2p_plus100_minus10us", 1'b1, 100.0, -10000.0, interval, 40, 40);
+    sv_lock_case("servo_p2p_minus100_plus10us", 1'b1, -100.0, 10000.0, interval, 40, 40);
+    tb_drain(20000);
+    ptp_pcap_done();
+    ptp_cycles("servo_lock", start);
+  endtask
+
+  // ===========================================================================
+  // servo_phase_resident
+  // ===========================================================================
+
+  // The integral gain is zero, so the addend stays nominal, and a large
+  // proportional gain slews the ToD quickly while Syncs sit behind bursts
+  task automatic test_servo_phase_resident();
+    longint unsigned start = cycle;
+    zt_tb_rate_gm gm;
+    int           count;
+    int           before_ns, after_ns, before_sec, after_sec;
+    real          moved_ns;
+    realtime      t0_ps;
+
+    tb_budget(400000);
+    ptp_pcap("servo_phase_resident");
+    ts_setup(0, 0.0);
+    sv_identity(0, 1'b0);
+    gm = new(0, 0, "l2", 0.0, 4.0e12);
+    add_tx_listener(gm);
+    fork
+      gm.serve();
+    join_none
+    sv_set_tod(gm, 40000.0);
+    apb_write(SV_KP, 'h7FFF_FFFF);
+    apb_write(SV_KI, 0);
+    apb_write(SV_SLEW_MAX, 'h4000_0000);
+    apb_write(SV_OFFSET_LIMIT, 1000000);
+    apb_write(SV_SYNC_TIMEOUT, 0);
+    apb_write(SV_ADJUST, 0);
+    apb_write(SV_CTRL, (1 << 8) | 1);
+
+    apb_read(REG_TOD_NS, before_ns);
+    apb_read(PTP_REG_TOD_SEC_LO, before_sec);
+    t0_ps = $realtime;
+    ptp_burst(1, 7, 40);
+    ptp_burst(2, 7, 40);
+    for (int k = 0; k < 30; k++) begin
+      zt_rx_frame f;
+      ptp_send(3 + k % 4, 7, PTP_ENCAPS[k % 6], k % 3 ? "sync" : "delay_req", 0, 200, 1'b0, 0, 0, f);
+      if (k % 3 == 0)
+        gm.send_sync(f);
+    end
+    for (int k = 0; k < 8; k++) begin
+      zt_rx_frame f;
+      gm.send_sync(f);
+      tb_wait_cycles(4000);
+    end
+    apb_read(REG_TOD_NS, after_ns);
+    apb_read(PTP_REG_TOD_SEC_LO, after_sec);
+    moved_ns = (real'(after_sec) - real'(before_sec)) * 1.0e9 + real'(after_ns) - real'(before_ns) -
+               ($realtime - t0_ps) / 1000.0;
+    $display("MEASURE servo_phase_resident_tod_slewed_ns %0.1f", moved_ns);
+    if (moved_ns > -1000.0)
+      tb_error($sformatf("the servo moved the ToD by %0.1f ns while Syncs were resident, a slew of microseconds expected",
+                         moved_ns));
+    tb_drain(200000);
+    disable fork;
+    gm.port = -1;
+    apb_write(SV_CTRL, 0);
+    ptp_results("servo_phase_resident", 30, 1'b1, count);
+    tb_check_counters();
+    ptp_pcap_done();
+    ptp_cycles("servo_phase_resident", start);
+  endtask
+
+  // ===========================================================================
+  // servo_limits
+  // ===========================================================================
+
+  task automatic sv_expect_status(input string label, input int mask, input int value);
+    int status;
+    apb_read(SV_STATUS, status);
+    if ((status & mask) != value)
+      tb_error($sformatf("%s: STATUS 0x%0h, expected 0x%0h under mask 0x%0h", label, status, value, mask));
+  endtask
+
+  task automatic test_servo_limits();
+    longint unsigned start = cycle;
+    int           interval = 8192;
+    zt_tb_rate_gm gm;
+    sv_result     r = new();
+    int           irq, count_before, count_after, slew;
+
+    tb_budget(1500000);
+    ptp_pcap("servo_limits");
+    ts_setup(0, 0.0);
+    sv_identity(0, 1'b0);
+    gm = new(0, 0, "l2", 50.0, 6.0e12);
+    add_tx_listener(gm);
+    fork
+      gm.serve();
+    join_none
+
+    // Offset limit: 20 us against a limit of 5 us stops the loop
+    sv_set_tod(gm, 20000.0);
+    sv_config(interval, 1'b0, 4, 'h7FFF_FFFF, 5000, 0);
+    apb_write(SV_IRQ_STATUS, 'hF);
+    rr_syncs(gm, 3, interval);
+    sv_expect_status("offset limit", SV_STOPPED, SV_STOPPED);
+    apb_read(SV_IRQ_STATUS, irq);
+    apb_read(SV_SLEW, slew);
+    if (!irq[2])
+      tb_error("no STOP interrupt bit after an offset beyond OFFSET_LIMIT");
+    if (slew != 0)
+      tb_error($sformatf("SLEW %0d after the stop, 0 expected", slew));
+
+    // Software sets the time and rearms; the loop locks
+    sv_set_tod(gm, 300.0);
+    apb_write(SV_CMD, 1);
+    zt_servo_model_rearm();
+    sv_expect_status("rearm", SV_STOPPED, 0);
+    sv_run(gm, "servo_limits_rearm", interval, 20, 0.0, 1'b0, r);
+    if (!r.locked)
+      tb_error("no lock after the rearm");
+
+    // Sync loss: the time-out stops the slew and keeps ADJ
+    apb_write(SV_SYNC_TIMEOUT, 3 * interval);
+    apb_write(SV_IRQ_STATUS, 'hF);
+    tb_wait_cycles(5 * interval);
+    sv_expect_status("sync loss", SV_TIMED_OUT | SV_LOCKED, SV_TIMED_OUT);
+    apb_read(SV_IRQ_STATUS, irq);
+    apb_read(SV_SLEW, slew);
+    if (!irq[3] || !irq[1])
+      tb_error($sformatf("IRQ_STATUS 0x%0h after Sync loss, TIMEOUT and UNLOCK expected", irq));
+    if (slew != 0)
+      tb_error($sformatf("SLEW %0d after the time-out, 0 expected", slew));
+    apb_read(SV_SYNC_COUNT, count_before);
+    rr_syncs(gm, 2, interval);
+    apb_read(SV_SYNC_COUNT, count_after);
+    sv_expect_status("sync back", SV_TIMED_OUT, 0);
+    if (count_after != count_before + 2)
+      tb_error($sformatf("SYNC_COUNT rose by %0d over 2 Syncs after the time-out", count_after - count_before));
+
+    // Software step of the ToD while locked
+    zt_servo_model_enable();
+    r = new();
+    sv_run(gm, "servo_limits_relock", interval, 12, 0.0, 1'b0, r);
+    apb_write(SV_IRQ_STATUS, 'hF);
+    apb_write(PTP_REG_SET_SEC_HI, 0);
+    apb_write(PTP_REG_SET_SEC_LO, 0);
+    apb_write(PTP_REG_SET_NS, 1000);
+    apb_write(PTP_REG_TIME_CMD, PTP_TIME_STEP);
+    tb_wait_cycles(50);
+    sv_expect_status("ToD step", SV_LOCKED, 0);
+    apb_read(SV_IRQ_STATUS, irq);
+    if (!irq[1])
+      tb_error($sformatf("IRQ_STATUS 0x%0h after a ToD step while locked, UNLOCK expected", irq));
+
+    // Records within 2,048 cycles of the step are ignored
+    tb_wait_cycles(2100);
+    zt_servo_model_enable();
+    r = new();
+    sv_run(gm, "servo_limits_after_step", interval, 20, 0.0, 1'b0, r);
+    if (r.lock_index < 0 || r.lock_index > 14)
+      tb_error($sformatf("after the step, offset within +-50 ns from Sync %0d", r.lock_index));
+
+    disable fork;
+    gm.port = -1;
+    apb_write(SV_CTRL, 0);
+    tb_drain(20000);
+    ptp_pcap_done();
+    ptp_cycles("servo_limits", start);
+  endtask
+
+  // ===========================================================================
+  // Dispatch
+  // ===========================================================================
+
+  task automatic run_servo_test(input string name, output bit found);
+    found = 1'b1;
+    case (name)
+      "pdly_resp":            test_pdly_resp();
+      "pdly_init":            test_pdly_init();
+      "rr_track":             test_rr_track();
+      "p2p_sync":             test_p2p_sync();
+      "servo_lock_short":     test_servo_lock_short();
+      "servo_lock":           test_servo_lock();
+      "servo_phase_resident": test_servo_phase_resident();
+      "servo_limits":         test_servo_limits();
+      default:                found = 1'b0;
+    endcase
+  endtask
