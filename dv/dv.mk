@@ -22,6 +22,10 @@ TESTS         := fwd_basic fwd_order line_rate_64 line_rate_65 latency_ct errors
 include dv/ptp.mk
 TESTS         += $(DV_PTP_TESTS)
 
+# Two-step table, peer delay, servo and chain tests
+include dv/ts.mk
+TESTS         += $(DV_TS_TESTS)
+
 # Tests that fail on the current design, each listed in the known issues of the
 # README. They run and report, but do not fail the suite.
 TESTS_KNOWN_FAIL ?=
@@ -75,8 +79,8 @@ dv-build: $(DV_BIN)
 
 # One test by name: make dv-run-fwd_basic. The log holds the SUMMARY line,
 # and a test with a DV_POST_<test> command passes only if that check passes too.
-.PHONY: $(addprefix dv-run-,$(TESTS) $(DV_PTP_RELEASE))
-$(addprefix dv-run-,$(TESTS) $(DV_PTP_RELEASE)): dv-run-%: $(DV_BIN)
+.PHONY: $(addprefix dv-run-,$(TESTS) $(DV_PTP_RELEASE) $(DV_TS_RELEASE))
+$(addprefix dv-run-,$(TESTS) $(DV_PTP_RELEASE) $(DV_TS_RELEASE)): dv-run-%: $(DV_BIN)
 	@rm -f $(DV_BUILD)/$*.result
 	@$(DV_BIN) +TEST=$* +SEED=$(DV_SEED) $(DV_PLUS_$*) > $(DV_BUILD)/$*.log 2>&1; rc=$$?; \
 	  if [ $$rc -eq 0 ] && grep -q "^SUMMARY.* : PASS" $(DV_BUILD)/$*.log \

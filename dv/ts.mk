@@ -1,0 +1,60 @@
+# =============================================================================
+# ts.mk : two-step, peer-delay, servo and chain tests
+# =============================================================================
+
+DV_C           += dv/model/zt_model_ts.c dv/model/zt_model_servo.c
+
+# Per-change tests, each stating its simulated length in the test plan
+DV_TS_TESTS    := ts_accuracy ts_flood_dresp ts_mode_switch ts_cut_key ts_mcast_miss ts_aging \
+                  pdly_resp pdly_init rr_track p2p_sync servo_lock_short servo_phase_resident \
+                  servo_limits
+
+# They need the two-step table, the peer-delay engines and the servo in the
+# top level, and stay known failures until then
+TESTS_KNOWN_FAIL += $(DV_TS_TESTS)
+
+# Release runs, with their own target
+DV_TS_RELEASE  := ts_accuracy_full servo_lock
+
+DV_TS_PCAP     := ts_accuracy ts_flood_dresp ts_mode_switch ts_cut_key ts_mcast_miss ts_aging \
+                  pdly_resp pdly_init p2p_sync servo_lock_short servo_phase_resident servo_limits \
+                  ts_accuracy_full servo_lock
+
+$(foreach t,$(DV_TS_PCAP),$(eval DV_PLUS_$(t) += +PTP_PCAP=$(DV_BUILD)/$(t).pcap))
+$(foreach t,$(DV_TS_PCAP),$(eval DV_POST_$(t) := $(PTP_CHECK) $(DV_BUILD)/$(t).pcap))
+
+# The same under the simulator, expanded once its build folder is known
+$(foreach t,$(DV_TS_PCAP),$(eval SIM_PLUS_$(t) = +PTP_PCAP=$$(SIM_BUILD)/$(t).pcap))
+$(foreach t,$(DV_TS_PCAP),$(eval SIM_POST_$(t) = $$(PTP_CHECK) $$(SIM_BUILD)/$(t).pcap))
+
+# =============================================================================
+# Two-switch chain, its own testbench top
+# =============================================================================
+
+CHAIN_BUILD    ?= build/chain
+CHAIN_TB_F     := dv/tb/tb_chain.f
+CHAIN_BIN      := $(CHAIN_BUILD)/obj/Vtb_chain
+CHAIN_TESTS    := chain_short
+CHAIN_RELEASE  := chain_full
+
+# The build rules of dv.mk follow this file, so the prerequisites are
+# expanded a second time
+.SECONDEXPANSION:
+$(CHAIN_BIN): $$(DV_SOURCES) $$(DV_MODEL_LIB) $(CHAIN_TB_F) $$(shell sed -e '/^\s*[-+\#]/d' $(CHAIN_TB_F))
+	@mkdir -p $(CHAIN_BUILD)
+	$(VERILATOR) $(subst --top-module tb_top,--top-module tb_chain,$(DV_VFLAGS)) --Mdir $(CHAIN_BUILD)/obj \
+	  $(addprefix -f ,$(DV_RTL_F)) -f $(CHAIN_TB_F) > $(CHAIN_BUILD)/build.log 2>&1 || \
+	  (tail -40 $(CHAIN_BUILD)/build.log; exit 1)
+
+.PHONY: dv-chain-build $(addprefix dv-run-,$(CHAIN_TESTS) $(CHAIN_RELEASE))
+dv-chain-build: $(CHAIN_BIN)
+
+$(addprefix dv-run-,$(CHAIN_TESTS) $(CHAIN_RELEASE)): dv-run-%: $(CHAIN_BIN)
+	@$(CHAIN_BIN) +TEST=$* +SEED=$(DV_SEED) > $(CHAIN_BUILD)/$*.log 2>&1; rc=$$?; \
+	  if [ $$rc -eq 0 ] && grep -q "^SUMMARY.* : PASS" $(CHAIN_BUILD)/$*.log; then echo "PASS $*"; \
+	  else echo "FAIL $*"; grep -E "^ERROR|%Error|SUMMARY" $(CHAIN_BUILD)/$*.log | head -20; exit 1; fi
+	@grep -h "^MEASURE" $(CHAIN_BUILD)/$*.log || true
+
+# Release runs of this file: make dv-ts-release
+.PHONY: dv-ts-release
+dv-ts-release: $(addprefix dv-run-,$(DV_TS_RELEASE) $(CHAIN_RELEASE))
