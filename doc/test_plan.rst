@@ -77,12 +77,6 @@ The following tests wait for units that are not built yet.
 ============================  ==============================================
 Test                          Case
 ============================  ==============================================
-ts_flood_dresp                Flooded two-step Delay_Resp with several slaves
-                              and busy egress ports, table occupancy (R2)
-ts_mode_switch                Mode switch between a Sync and its Follow_Up,
-                              in both directions (R3)
-ts_cut_key                    Cut-through Follow_Up and Delay_Resp over IPv4
-                              and IPv6 into idle ports (R4)
 gcl_short_entries             An always-open list of short entries passes
                               1,522-byte frames at line rate (R6)
 gcl_tod_set                   A ToD set while gate lists run (P4)

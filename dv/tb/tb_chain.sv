@@ -568,9 +568,9 @@ module tb_chain;
   endtask
 
   initial begin
-    int interval = 4096;
-    int lock_syncs = 24;
-    int measure_syncs = 24;
+    automatic int interval = 4096;
+    automatic int lock_syncs = 24;
+    automatic int measure_syncs = 24;
 
     tb_pkg_init();
     sb_enabled = 1'b0;

@@ -621,6 +621,19 @@
     tb_wait_cycles(12);
   endtask
 
+  // Path to the next Sync: the old rates until the update leaves, about
+  // SV_UPDATE_CYCLES after the Sync's stamp, and the model's new ones after
+  task automatic continue_track(input real offset_t2, input realtime t2_ps, input int prev_adj, input int prev_slew,
+                                input real slew_model, input real adj_model, input real ppm, output real track_slack,
+                                output realtime t2_prev_ps);
+    real change = real'(prev_adj + prev_slew) - (adj_model + slew_model);
+    if (change < 0.0) change = -change;
+    zt_servo_loop_start(offset_t2 + SV_UPDATE_CYCLES * (real'(prev_adj + prev_slew) - adj_model - slew_model) /
+                        4294967296.0, ppm);
+    track_slack = SV_TRACK_LIMIT_NS + 48.0 * change / 4294967296.0;
+    t2_prev_ps = t2_ps;
+  endtask
+
   // One paired Sync per interval. Each update is held to the model's loop
   // arithmetic from the design's theta, theta to the clock offset from ToD
   // snapshots, and the ToD's path between Syncs to the model's ADJ and SLEW.
@@ -636,6 +649,7 @@
     real    track_slack = 0.0;
     realtime t2_prev_ps;
     int     prev_adj, prev_slew;
+    bit     delay_known = p2p;
 
     // The model's loop starts from the design's ADJ, whose rounding count
     // restarts here
@@ -685,8 +699,9 @@
         break;
       end
 
-      // theta against the clock offset, with the path the servo assumed
-      err = real'(theta_units) / 65536.0 - (offset_t2 + link_ns - real'(delay_units) / 65536.0);
+      // theta against the clock offset, with the path the servo assumed:
+      // end to end, D is 0 until a Delay_Resp came before the pairing record
+      err = real'(theta_units) / 65536.0 - (offset_t2 + link_ns - (delay_known ? real'(delay_units) / 65536.0 : 0.0));
       if (err < 0.0) err = -err;
       if (err > r.theta_err_max) r.theta_err_max = err;
       if (err > SV_THETA_LIMIT_NS)
@@ -699,7 +714,21 @@
                              real'(delay_units) / 65536.0, link_ns));
       end
 
-      // Loop arithmetic from the same theta
+      // Loop arithmetic from the same theta, once the delay is valid
+      if (!delay_known) begin
+        slew_model = real'(prev_slew);
+        adj_model = real'(prev_adj);
+        if (slew_reg != prev_slew || adj_reg != prev_adj)
+          tb_error($sformatf("%s Sync %0d: loop updated before any delay exchange", label, k));
+        delay_known = (status & SV_DELAY_VALID) != 0;
+        continue_track(offset_t2, f.sfd_ps, prev_adj, prev_slew, slew_model, adj_model, gm.ppm, track_slack,
+                       t2_prev_ps);
+        have_prediction = 1'b1;
+        r.syncs = k + 1;
+        while ($realtime < slot_ps)
+          @(posedge clk);
+        continue;
+      end
       void'(zt_servo_model_update(real'(theta_units), slew_model, adj_model, locked, stopped, updates));
       err = real'(slew_reg) - slew_model;
       if (err < 0.0) err = -err;
@@ -715,16 +744,8 @@
       if (updates >= 8 && ((status & SV_LOCKED) != 0) != (locked != 0))
         tb_error($sformatf("%s Sync %0d: LOCKED %0d, model %0d", label, k, (status & SV_LOCKED) != 0, locked));
 
-      // Path to the next Sync: the old rates until the update leaves, about
-      // SV_UPDATE_CYCLES after the Sync's stamp, and the model's new ones after
-      begin
-        real change = real'(prev_adj + prev_slew) - (adj_model + slew_model);
-        if (change < 0.0) change = -change;
-        zt_servo_loop_start(offset_t2 + SV_UPDATE_CYCLES * (real'(prev_adj + prev_slew) - adj_model - slew_model) /
-                            4294967296.0, gm.ppm);
-        track_slack = SV_TRACK_LIMIT_NS + 48.0 * change / 4294967296.0;
-        t2_prev_ps = f.sfd_ps;
-      end
+      continue_track(offset_t2, f.sfd_ps, prev_adj, prev_slew, slew_model, adj_model, gm.ppm, track_slack,
+                     t2_prev_ps);
       have_prediction = 1'b1;
       r.offset_last = offset_t2;
       r.syncs = k + 1;

@@ -246,9 +246,13 @@
       tb_error($sformatf("TS_AGED is %0d, model expects %0d to %0d", value, lo, hi));
   endtask
 
-  task automatic ts_check_occupancy(input string label);
+  // Slack covers frames in flight, whose insert or lookup the model places
+  // at the frame's end or start
+  task automatic ts_check_occupancy(input string label, input int slack = 0);
     int value, lo, hi;
     void'(zt_ts_occupancy(to_fs($realtime), lo, hi));
+    lo = lo > slack ? lo - slack : 0;
+    hi += slack;
     apb_read(TS_REG_OCCUPANCY, value);
     value &= 'h1FF;
     $display("MEASURE %s_occupancy %0d (model %0d to %0d)", label, value, lo, hi);
@@ -292,6 +296,8 @@
   // Sync and Follow_Up pairs from every port, Delay_Req toward the grandmaster
   // port and its Delay_Resp back, with two ports bursting a higher class into
   // one egress port so that residences reach about 1 ms
+  int ts_answered;
+
   task automatic ts_accuracy_phase(input int mode, input real ppm, input int pairs, input int congested);
     int             per_port = (pairs + NUM_PORTS - 1) / NUM_PORTS;
     int             source_a = (congested + 3) % NUM_PORTS;
@@ -328,8 +334,13 @@
       end
     end
     tb_drain(200000);
+
+    // A Delay_Req that left during the drain is answered in this mode
+    wait (master.requests.size() == 0);
+    tb_drain(20000);
     disable fork;
     master.port = -1;
+    ts_answered += master.answered;
   endtask
 
   task automatic test_ts_accuracy(input int pairs);
@@ -341,6 +352,7 @@
     tb_budget(longint'(pairs) * 60 + 200000);
     ptp_pcap("ts_accuracy");
     ts_setup(MODE_TWO_STEP, 100.0);
+    ts_answered = 0;
 
     ts_accuracy_phase(MODE_TWO_STEP, 100.0, (pairs + 3) / 4, 1);
     ts_accuracy_phase(MODE_TWO_STEP | MODE_P2P, 100.0, (pairs + 3) / 4, 4);
@@ -357,6 +369,9 @@
     $display("MEASURE ts_residence_max_us %0.3f", (residence_plus > residence_minus ? residence_plus :
                                                    residence_minus) / 1000.0);
     $display("MEASURE ts_corrected %0d", count_plus + count_minus);
+    if (count_plus + count_minus != ts_pairs_sent + ts_answered)
+      tb_error($sformatf("%0d Follow_Up and Delay_Resp corrected, %0d pairs and %0d Delay_Resp sent",
+                         count_plus + count_minus, ts_pairs_sent, ts_answered));
 
     if (count_plus < pairs / 2 || count_minus < pairs / 2)
       tb_error($sformatf("%0d two-step corrections at +100 ppm and %0d at -100 ppm, %0d required at each",
@@ -415,7 +430,7 @@
                   $urandom_range(20, 60), 0, f);
         end
       tb_wait_cycles(2000);
-      ts_check_occupancy($sformatf("ts_flood_dresp_round%0d", round));
+      ts_check_occupancy($sformatf("ts_flood_dresp_round%0d", round), 4);
       tb_drain(100000);
       ts_check_occupancy($sformatf("ts_flood_dresp_round%0d_end", round));
     end
@@ -460,7 +475,11 @@
     tb_wait_cycles(8);
     tb_tc_mode(mode_after);
     tb_wait_cycles(4);
-    ts_send(src, ts_frame(encap, "follow_up", dst, seq, clock, src + 1), 6, 0, f);
+    f = new();
+    f.port = src;
+    f.data = ts_frame(encap, "follow_up", dst, seq, clock, src + 1);
+    phy_send_wait(f);
+    tb_wait_cycles(8);
     ptp_sequence[src] = (seq + 1) & 'hFFFF;
     if (!resident)
       tb_drain(20000);
@@ -661,8 +680,8 @@
   // ts_mcast_miss
   // ===========================================================================
 
-  // A flooded two-step Sync is refused on one egress port by a zero queue
-  // limit, which is put back before its Follow_Up arrives
+  // A flooded two-step Sync is dropped on one egress port, which takes the
+  // Follow_Up again
   task automatic test_ts_mcast_miss();
     longint unsigned start = cycle;
     int count;
@@ -685,14 +704,21 @@
         bit [63:0]  clock = ts_clock_of(src, 7);
         int         seq = ptp_sequence[src];
 
-        apb_write(REG_QCFG + 4 * q, 0);
+        // Refused by a queue limit below one frame, or not sent with TX_EN clear
+        if (rounds % 2 == 0)
+          apb_write(REG_QCFG + 4 * q, 1 << 16);
+        else
+          apb_write(port_reg(lost, PR_CTRL), 'h1);
         tb_wait_cycles(8);
         f = new();
         f.port = src;
         f.data = ts_frame(PTP_ENCAPS[i], "sync_two_step", -1, seq, clock, src + 1);
         phy_send_wait(f);
         tb_wait_cycles(8);
-        apb_write(REG_QCFG + 4 * q, 2047 << 16);
+        if (rounds % 2 == 0)
+          apb_write(REG_QCFG + 4 * q, 2047 << 16);
+        else
+          apb_write(port_reg(lost, PR_CTRL), 'h3);
         tb_wait_cycles(8);
         ts_send(src, ts_frame(PTP_ENCAPS[i], "follow_up", -1, seq, clock, src + 1), 6, 0, f);
         ptp_sequence[src] = (seq + 1) & 'hFFFF;
