@@ -85,3 +85,60 @@ gcl_late_change               A list change requested shortly before its
 latency_gated                 The latency target in a protected window at full
                               best-effort load
 ============================  ==============================================
+
+5 Two-step table, peer delay and servo tests
+============================================
+
+The tests in the following table are listed in ``dv/ts.mk``. The two-step tests
+predict every Follow_Up and Delay_Resp copy with a model of the table
+(``dv/model/zt_model_ts.c``) that uses the set hash, the lowest free way and the
+aging windows of the specification. The servo tests hold every loop update to a
+double-precision model of the loop (``dv/model/zt_model_servo.c``) and the
+offset to the grandmaster found from ToD snapshots. Cycle counts marked
+measured were taken with the simulator on the design before these units were
+added to the top level. The others are the stimulus length, because those runs
+stop early without the units.
+
+======================  ===============  ==================================================
+Test                    Cycles           Covers
+======================  ===============  ==================================================
+ts_accuracy             288 k measured   Two-step Sync and Follow_Up pairs and Delay_Req
+                                         and Delay_Resp at +100 and -100 ppm, residences to
+                                         1 ms, 2,000 pairs, E2E and P2P
+ts_flood_dresp          47 k measured    Flooded Delay_Req and Delay_Resp with four slaves
+                                         and busy egress ports, table occupancy (R2)
+ts_mode_switch          66 k measured    TC mode written between a Sync and its Follow_Up
+                                         and between a Delay_Req and its Delay_Resp, both
+                                         ways, entries resident; one-step mode with a
+                                         two-step grandmaster (R3)
+ts_cut_key              23 k measured    Cut-through Follow_Up and Delay_Resp over IPv4 and
+                                         IPv6, with and without VLAN, into idle ports (R4)
+ts_mcast_miss           13 k measured    A flooded Follow_Up whose Sync was dropped on one
+                                         port: that copy dropped and counted, six corrected
+ts_aging                37 k measured    Aging out, aging stopped, a full set, entries read
+                                         through TS_CMD
+pdly_resp               131 k measured   Responder in one-step and two-step against an
+                                         ideal initiator, turnaround, t2 and t3
+pdly_init               400 k planned    Initiator against ideal responders at +100 and
+                                         -100 ppm, DELAY, MLD and NRR, lost, duplicated and
+                                         mismatched responses
+rr_track                349 k measured   Rate ratio at +100 ppm, an addend change, a step to
+                                         -100 ppm, RR_AUTO applied to residences
+p2p_sync                213 k measured   P2P Sync correction with the measured link delay
+servo_lock_short        400 k planned    Servo lock at 8,192 cycles per Sync, E2E with a
+                                         Delay_Req every fourth Sync and P2P
+servo_phase_resident    65 k measured    Servo slew while Syncs are resident
+servo_limits            510 k planned    Offset limit and rearm, Sync loss, ToD step while
+                                         locked
+ts_accuracy_full        2.5 M planned    20,000 pairs (release run)
+servo_lock              78 M planned     Lock from +-100 ppm and +-10 us at 128 Syncs per
+                                         second in E2E and P2P, four runs of 40 intervals
+                                         (release run)
+chain_short             790 k planned    Two switches, E2E one-step and P2P two-step, idle
+                                         and loaded, 4,096 cycles per Sync
+chain_full              170 M planned    The same at 128 Syncs per second (release run)
+======================  ===============  ==================================================
+
+The chain tests have their own testbench top (``dv/tb/tb_chain.sv``) and run
+with ``make dv-run-chain_short``. The release runs are started by ``make
+dv-ts-release``.

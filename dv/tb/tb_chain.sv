@@ -377,6 +377,17 @@ module tb_chain;
     endtask
   endclass
 
+  // Bytes delivered to the background ports, for the load figure
+  class zt_chain_count extends zt_tx_listener;
+    longint bytes [8];
+
+    virtual function void observe(zt_tx_frame f);
+      bytes[f.port] += f.data.size() + 20;
+    endfunction
+  endclass
+
+  zt_chain_count delivered;
+
   // ===========================================================================
   // Configuration
   // ===========================================================================
@@ -435,7 +446,8 @@ module tb_chain;
   endtask
 
   // Frames of 1,518 bytes back to back in both directions, in class 0
-  bit background_on;
+  bit      background_on;
+  realtime load_start_ps;
 
   task automatic background(input int port, input int src_index, input int dst_index);
     while (background_on) begin
@@ -475,6 +487,9 @@ module tb_chain;
     for (int s = 0; s < SWITCHES; s++)
       sw_setup(s, mode, interval);
 
+    foreach (delivered.bytes[p])
+      delivered.bytes[p] = 0;
+    load_start_ps = $realtime;
     background_on = load;
     if (load)
       fork
@@ -500,6 +515,10 @@ module tb_chain;
         @(posedge clk[0]);
     end
     background_on = 1'b0;
+    $display("MEASURE %s_link_load_a_to_b %0.3f", label,
+             real'(delivered.bytes[BG_B_PORT]) * 8.0 / (($realtime - load_start_ps) / 1000.0));
+    $display("MEASURE %s_link_load_b_to_a %0.3f", label,
+             real'(delivered.bytes[BG_A_PORT]) * 8.0 / (($realtime - load_start_ps) / 1000.0));
     repeat (2000) @(posedge clk[0]);
 
     worst_ns = 0.0;
@@ -574,6 +593,8 @@ module tb_chain;
 
     tb_pkg_init();
     sb_enabled = 1'b0;
+    delivered = new();
+    add_tx_listener(delivered);
     for (int s = 0; s < SWITCHES; s++)
       apb_lock[s] = new(1);
     psel = '0;
