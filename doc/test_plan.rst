@@ -102,9 +102,10 @@ stop early without the units.
 ======================  ===============  ==================================================
 Test                    Cycles           Covers
 ======================  ===============  ==================================================
-ts_accuracy             288 k measured   Two-step Sync and Follow_Up pairs and Delay_Req
-                                         and Delay_Resp at +100 and -100 ppm, residences to
-                                         1 ms, 2,000 pairs, E2E and P2P
+ts_accuracy             811 k measured   20,000 two-step messages at +100 and -100 ppm,
+                                         17,500 Sync and Follow_Up pairs and 2,500
+                                         Delay_Req and Delay_Resp, residences to 1 ms, E2E
+                                         and P2P
 ts_flood_dresp          47 k measured    Flooded Delay_Req and Delay_Resp with four slaves
                                          and busy egress ports, table occupancy (R2)
 ts_mode_switch          66 k measured    TC mode written between a Sync and its Follow_Up
@@ -130,7 +131,7 @@ servo_lock_short        400 k planned    Servo lock at 8,192 cycles per Sync, E2
 servo_phase_resident    65 k measured    Servo slew while Syncs are resident
 servo_limits            510 k planned    Offset limit and rearm, Sync loss, ToD step while
                                          locked
-ts_accuracy_full        2.5 M planned    20,000 pairs (release run)
+ts_accuracy_full        1.9 M planned    48,000 messages (release run)
 servo_lock              78 M planned     Lock from +-100 ppm and +-10 us at 128 Syncs per
                                          second in E2E and P2P, four runs of 40 intervals
                                          (release run)

@@ -693,11 +693,9 @@
       sv_read64(SV_DELAY_LO, delay_units);
       apb_read(SV_SLEW, slew_reg);
       apb_read(SV_ADJUST, adj_reg);
-      if (count_after != count_before + k + 1) begin
+      if (count_after != count_before + k + 1)
         tb_error($sformatf("%s Sync %0d: SYNC_COUNT %0d, %0d paired Syncs sent", label, k, count_after - count_before,
                            k + 1));
-        break;
-      end
 
       // theta against the clock offset, with the path the servo assumed:
       // end to end, D is 0 until a Delay_Resp came before the pairing record
@@ -805,15 +803,21 @@
   endtask
 
   // 128 Syncs per second: 488,281 cycles per interval, default gains
+  // +SERVO_RUNS=n runs the first n of the four cases
   task automatic test_servo_lock();
     longint unsigned start = cycle;
     int interval = 488281;
+    int runs = 4;
+    void'($value$plusargs("SERVO_RUNS=%d", runs));
     tb_budget(90000000);
     ptp_pcap("servo_lock");
     sv_lock_case("servo_e2e_plus100_plus10us", 1'b0, 100.0, 10000.0, interval, 40, 40);
-    sv_lock_case("servo_e2e_minus100_minus10us", 1'b0, -100.0, -10000.0, interval, 40, 40);
-    sv_lock_case("servo_p2p_plus100_minus10us", 1'b1, 100.0, -10000.0, interval, 40, 40);
-    sv_lock_case("servo_p2p_minus100_plus10us", 1'b1, -100.0, 10000.0, interval, 40, 40);
+    if (runs > 1)
+      sv_lock_case("servo_e2e_minus100_minus10us", 1'b0, -100.0, -10000.0, interval, 40, 40);
+    if (runs > 2)
+      sv_lock_case("servo_p2p_plus100_minus10us", 1'b1, 100.0, -10000.0, interval, 40, 40);
+    if (runs > 3)
+      sv_lock_case("servo_p2p_minus100_plus10us", 1'b1, -100.0, 10000.0, interval, 40, 40);
     tb_drain(20000);
     ptp_pcap_done();
     ptp_cycles("servo_lock", start);

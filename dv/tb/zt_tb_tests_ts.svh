@@ -298,8 +298,8 @@
   // one egress port so that residences reach about 1 ms
   int ts_answered;
 
-  task automatic ts_accuracy_phase(input int mode, input real ppm, input int pairs, input int congested);
-    int             per_port = (pairs + NUM_PORTS - 1) / NUM_PORTS;
+  task automatic ts_accuracy_phase(input int mode, input real ppm, input int messages, input int congested);
+    int             per_port = (messages + NUM_PORTS - 1) / NUM_PORTS;
     int             source_a = (congested + 3) % NUM_PORTS;
     int             source_b = (congested + 5) % NUM_PORTS;
     zt_ts_responder master = new(TS_GM_PORT);
@@ -343,23 +343,23 @@
     ts_answered += master.answered;
   endtask
 
-  task automatic test_ts_accuracy(input int pairs);
+  task automatic test_ts_accuracy(input int messages);
     longint unsigned start = cycle;
     int  count_plus, count_minus, hits, misses;
     real max_plus, mean_plus, max_minus, mean_minus, stamp_ns, residence_plus, residence_minus;
 
-    void'($value$plusargs("TS_PAIRS=%d", pairs));
-    tb_budget(longint'(pairs) * 60 + 200000);
+    void'($value$plusargs("TS_MESSAGES=%d", messages));
+    tb_budget(longint'(messages) * 60 + 200000);
     ptp_pcap("ts_accuracy");
     ts_setup(MODE_TWO_STEP, 100.0);
     ts_answered = 0;
 
-    ts_accuracy_phase(MODE_TWO_STEP, 100.0, (pairs + 3) / 4, 1);
-    ts_accuracy_phase(MODE_TWO_STEP | MODE_P2P, 100.0, (pairs + 3) / 4, 4);
+    ts_accuracy_phase(MODE_TWO_STEP, 100.0, (messages + 3) / 4, 1);
+    ts_accuracy_phase(MODE_TWO_STEP | MODE_P2P, 100.0, (messages + 3) / 4, 4);
     zt_ts_stats(count_plus, max_plus, mean_plus, stamp_ns, residence_plus, hits, misses);
     zt_ts_stats_clear();
-    ts_accuracy_phase(MODE_TWO_STEP, -100.0, (pairs + 3) / 4, 6);
-    ts_accuracy_phase(MODE_TWO_STEP | MODE_P2P, -100.0, (pairs + 3) / 4, 3);
+    ts_accuracy_phase(MODE_TWO_STEP, -100.0, (messages + 3) / 4, 6);
+    ts_accuracy_phase(MODE_TWO_STEP | MODE_P2P, -100.0, (messages + 3) / 4, 3);
     zt_ts_stats(count_minus, max_minus, mean_minus, stamp_ns, residence_minus, hits, misses);
 
     $display("MEASURE ts_err_max_ns_plus100ppm %0.3f", max_plus);
@@ -373,9 +373,9 @@
       tb_error($sformatf("%0d Follow_Up and Delay_Resp corrected, %0d pairs and %0d Delay_Resp sent",
                          count_plus + count_minus, ts_pairs_sent, ts_answered));
 
-    if (count_plus < pairs / 2 || count_minus < pairs / 2)
+    if (count_plus < messages / 2 || count_minus < messages / 2)
       tb_error($sformatf("%0d two-step corrections at +100 ppm and %0d at -100 ppm, %0d required at each",
-                         count_plus, count_minus, pairs / 2));
+                         count_plus, count_minus, messages / 2));
     if (max_plus > PTP_ERR_LIMIT_NS || max_minus > PTP_ERR_LIMIT_NS)
       tb_error("two-step correction error beyond 16 ns");
     if (mean_plus > PTP_MEAN_LIMIT_NS || mean_plus < -PTP_MEAN_LIMIT_NS)
@@ -835,8 +835,8 @@
   task automatic run_ts_test(input string name, output bit found);
     found = 1'b1;
     case (name)
-      "ts_accuracy":      test_ts_accuracy(2000);
-      "ts_accuracy_full": test_ts_accuracy(20000);
+      "ts_accuracy":      test_ts_accuracy(20000);
+      "ts_accuracy_full": test_ts_accuracy(48000);
       "ts_flood_dresp":   test_ts_flood_dresp();
       "ts_mode_switch":   test_ts_mode_switch();
       "ts_cut_key":       test_ts_cut_key();
