@@ -23,8 +23,8 @@ SIM_OPTS_random_init := --two-state=random:$(DV_SEED) --two-state-module zt_top
 $(foreach t,$(DV_PTP_PCAP),$(eval SIM_PLUS_$(t) := +PTP_PCAP=$(SIM_BUILD)/$(t).pcap))
 $(foreach t,$(DV_PTP_PCAP),$(eval SIM_POST_$(t) := $(PTP_CHECK) $(SIM_BUILD)/$(t).pcap))
 
-.PHONY: $(addprefix sim-run-,$(TESTS) $(DV_PTP_RELEASE))
-$(addprefix sim-run-,$(TESTS) $(DV_PTP_RELEASE)): sim-run-%:
+.PHONY: $(addprefix sim-run-,$(TESTS) $(DV_PTP_RELEASE) $(DV_TS_RELEASE))
+$(addprefix sim-run-,$(TESTS) $(DV_PTP_RELEASE) $(DV_TS_RELEASE)): sim-run-%:
 	@mkdir -p $(SIM_BUILD)
 	@rm -f $(SIM_BUILD)/$*.pass
 	@test -e $(SIM_LIBZ) || (echo "FAIL $*: $(SIM_LIBZ) missing"; exit 1)
@@ -35,6 +35,19 @@ $(addprefix sim-run-,$(TESTS) $(DV_PTP_RELEASE)): sim-run-%:
 	@$(if $(SIM_POST_$*),$(SIM_POST_$*) >> $(SIM_BUILD)/$*.log 2>&1 || \
 	  (echo "FAIL $* (capture check)"; tail -20 $(SIM_BUILD)/$*.log; exit 1))
 	@touch $(SIM_BUILD)/$*.pass
+	@echo "PASS $* (simulator)"
+
+# The two-switch chain, from its own top
+SIM_CHAIN_FLAGS := $(addprefix -f ,$(DV_RTL_F)) -f $(CHAIN_TB_F) $(DV_C) --c-include dv/model \
+                   --top tb_chain -sv_lib $(basename $(SIM_LIBZ)) --cache $(SIM_BUILD)/cache_chain
+
+.PHONY: $(addprefix sim-run-,$(CHAIN_TESTS) $(CHAIN_RELEASE))
+$(addprefix sim-run-,$(CHAIN_TESTS) $(CHAIN_RELEASE)): sim-run-%:
+	@mkdir -p $(SIM_BUILD)
+	@$(POPPY) sim $(SIM_CHAIN_FLAGS) --seed $(DV_SEED) +TEST=$* +SEED=$(DV_SEED) > $(SIM_BUILD)/$*.log 2>&1; rc=$$?; \
+	  if [ $$rc -ne 0 ] || ! grep -q "^SUMMARY.* : PASS" $(SIM_BUILD)/$*.log; then \
+	    echo "FAIL $* (simulator, exit $$rc)"; grep -E "ERROR|rror|ssert|SUMMARY" $(SIM_BUILD)/$*.log | head -20; exit 1; fi
+	@grep -h "^MEASURE" $(SIM_BUILD)/$*.log || true
 	@echo "PASS $* (simulator)"
 
 # Every test, then a failure if any test outside the known failures failed
