@@ -64,7 +64,7 @@ test-verilator: dv-test
 
 # Long runs kept out of the per-change checks
 .PHONY: release-test
-release-test: $(addprefix sim-run-,$(DV_PTP_RELEASE))
+release-test: $(addprefix sim-run-,$(DV_PTP_RELEASE) $(DV_TS_RELEASE) $(CHAIN_RELEASE))
 
 clean:
 	rm -rf build
