@@ -141,5 +141,5 @@ chain_full              170 M planned    The same at 128 Syncs per second (relea
 ======================  ===============  ==================================================
 
 The chain tests have their own testbench top (``dv/tb/tb_chain.sv``) and run
-with ``make dv-run-chain_short``. The release runs are started by ``make
-dv-ts-release``.
+with ``make dv-run-chain_short`` or ``make sim-run-chain_short``. The release
+runs are started by ``make dv-ts-release`` and ``make release-test``.
