@@ -23,7 +23,7 @@
 
 #define TS_CYCLE_FS         16000000LL
 #define TS_EPOCH_CYCLES     2048LL
-#define TS_SWEEP_CYCLES     6912LL
+#define TS_SWEEP_CYCLES     7424LL
 #define TS_MARGIN_FS        (64 * TS_CYCLE_FS)
 
 /* A pending insert is forgotten after this long, because its event copy may

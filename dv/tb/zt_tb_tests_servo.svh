@@ -48,6 +48,8 @@
   localparam int  PDP_NRR          = 'h10;
   localparam int  PDP_STATUS       = 'h14;
   localparam int  PDP_DELAY        = 'h18;
+  localparam int  CNT_PDLY_EXCHANGE = 21;
+  localparam int  CNT_PDLY_DISCARD  = 22;
 
   localparam int  SV_CTRL          = 'h4000;
   localparam int  SV_CMD           = 'h4004;
@@ -383,13 +385,24 @@
     foreach (ports[i])
       pd_check_results("pdly_init", ports[i], peers[i], shift, nrr_n, real'(nrr_n * interval) * 16.0, 30.0);
 
+    // Exchanges counted on both ports
+    foreach (ports[i]) begin
+      int value;
+      ptp_counter(ports[i], CNT_PDLY_EXCHANGE, value);
+      $display("MEASURE pdly_init_port%0d_exchanges_counted %0d", ports[i], value);
+      if (value != peers[i].expect_delay_ns.size())
+        tb_error($sformatf("port %0d: PDLY_EXCHANGE %0d, %0d exchanges answered", ports[i], value,
+                           peers[i].expect_delay_ns.size()));
+    end
+
     // Faults on the two-step port: each exchange discarded and counted, the
     // last good values kept
     apb_write(PD_IRQ_STATUS, 'h1FF);
     apb_write(pd_port(ports[0], PDP_INTERVAL), interval);
     foreach (faults[j]) begin
-      int mld_before, mld_after, nrr_before, nrr_after, irq;
+      int mld_before, mld_after, nrr_before, nrr_after, irq, discards_before, discards_after;
       int done = peers[0].expect_delay_ns.size();
+      ptp_counter(ports[0], CNT_PDLY_DISCARD, discards_before);
       apb_read(pd_port(ports[0], PDP_MLD), mld_before);
       apb_read(pd_port(ports[0], PDP_NRR), nrr_before);
       wait (peers[0].requests.size() == 0);
@@ -402,6 +415,10 @@
       if (!irq[ports[0]])
         tb_error($sformatf("fault %0d: no DISCARD bit for port %0d in IRQ_STATUS (0x%0h)", faults[j], ports[0], irq));
       apb_write(PD_IRQ_STATUS, 1 << ports[0]);
+      ptp_counter(ports[0], CNT_PDLY_DISCARD, discards_after);
+      if (discards_after != discards_before + 1)
+        tb_error($sformatf("fault %0d: PDLY_DISCARD of port %0d rose by %0d, one discard expected", faults[j],
+                           ports[0], discards_after - discards_before));
       if (peers[0].expect_delay_ns.size() == done && (mld_after != mld_before || nrr_after != nrr_before))
         tb_error($sformatf("fault %0d: MLD %0d -> %0d, NRR %0d -> %0d without a good exchange", faults[j],
                            mld_before, mld_after, nrr_before, nrr_after));

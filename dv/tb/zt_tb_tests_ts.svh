@@ -785,7 +785,7 @@
     ts_follow_only(0, 1, 1, clock);
     tb_drain(5000);
     ts_sync_only(0, 1, 2, clock);
-    tb_wait_cycles(3 * 2048 + 6912 + 2000);
+    tb_wait_cycles(3 * 2048 + 7424 + 2000);
     ts_check_occupancy("ts_aging_expired");
     ts_follow_only(0, 1, 2, clock);
     tb_drain(5000);
@@ -795,7 +795,7 @@
     ts_sync_only(0, 1, 3, clock);
     tb_drain(5000);
     apb_write(TS_REG_CTRL, 2 << 8);
-    tb_wait_cycles(4 * 2048 + 6912);
+    tb_wait_cycles(4 * 2048 + 7424);
     apb_write(TS_REG_CTRL, (2 << 8) | 1);
     ts_follow_only(0, 1, 3, clock);
     tb_drain(5000);
