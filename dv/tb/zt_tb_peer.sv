@@ -35,7 +35,7 @@ package zt_tb_peer_pkg;
   localparam int FAULT_OTHER_PORT   = 6;
 
   // ===========================================================================
-  // Field helpers
+  // Field access
   // ===========================================================================
 
   function automatic void peer_put_identity(ref bytes_t data, input int offset, input bit [63:0] clock,
