@@ -80,12 +80,12 @@ test-verilator: dv-test
 
 # Long runs kept out of the per-change checks
 .PHONY: release-test unit-servo-release
-release-test: $(addprefix sim-run-,$(DV_PTP_RELEASE)) unit-servo-release
+release-test: $(addprefix sim-run-,$(DV_PTP_RELEASE) $(DV_TS_RELEASE) $(CHAIN_RELEASE)) unit-servo-release
 
 # Servo lock at the full 128 Syncs per second
 unit-servo-release:
 	dv/unit/servo/run.sh $(CURDIR)/$(UNIT_BUILD)/servo_release release > /dev/null
-	@echo "PASS unit servo release"
+	@echo "PASS unit servo release
 
 clean:
 	rm -rf build
