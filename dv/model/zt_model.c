@@ -7,6 +7,7 @@
 #include <string.h>
 #include <zlib.h>
 #include "zt_model.h"
+#include "zt_model_gcl.h"
 
 /* ----------------------------------------------------------------------------
  * Constants
@@ -195,6 +196,8 @@ void zt_model_reset(long long time_fs)
     reset_regs();
     model.now_fs = time_fs;
     zt_model_ptp_reset(time_fs);
+    zt_gcl_model_reset();
+    zt_model_psf_reset();
 }
 
 void zt_model_set_lossy(int port, int class_mask)
@@ -621,6 +624,7 @@ static void decide(zt_model_frame_t *f, int vid, int hints)
 {
     int port = f->in_port;
     int must = 0, may = 0, hit_static = 0;
+    int sh = -1;
 
     for (int p = 0; p < ZT_MODEL_PORTS; p++)
         f->reason[p] = 0;
@@ -643,6 +647,9 @@ static void decide(zt_model_frame_t *f, int vid, int hints)
             int hit = e && age_state(e, lookup_fs) != 2 && (!group || e->is_static);
             f->reason[ZT_MODEL_HOST] = hit ? 2 : 1;
         }
+        fdb_entry_t *s_entry = fdb_find(da, vid);
+        if (s_entry && s_entry->is_static)
+            sh = s_entry->sh;
     }
 
     must &= ~(1 << port);
@@ -668,6 +675,7 @@ static void decide(zt_model_frame_t *f, int vid, int hints)
     zt_model_ptp_ingress(f);
     must = f->must;
     may = f->may;
+    zt_model_psf_decide(f, sh, &must, &may, hints);
     admit(f, &must, &may);
 
     /* receive errors */
@@ -847,6 +855,9 @@ int zt_model_check(int id, int port, const unsigned char *obs, int len, long lon
         len = ZT_MODEL_MAX_BYTES;
 
     int r = zt_model_ptp_check(f, port, obs, len, sfd_fs, tx_er, model.msg, MSG_LEN);
+    if (r != ZT_CHECK_UNHANDLED)
+        return r;
+    r = zt_model_gcl_check(f, port, obs, len, tx_er, model.msg, MSG_LEN);
     if (r != ZT_CHECK_UNHANDLED)
         return r;
 

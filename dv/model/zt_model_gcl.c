@@ -1,0 +1,500 @@
+/* ============================================================================
+ * zt_model_gcl.c : gate windows, guard band, shaper and truncation model
+ * ============================================================================ */
+
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+#include "zt_model.h"
+#include "zt_model_gcl.h"
+
+/* ----------------------------------------------------------------------------
+ * Constants
+ * ---------------------------------------------------------------------------- */
+
+#define PORTS             8
+#define CLASSES           8
+#define LIST_DEPTH        256
+#define MAX_SEGMENTS      64
+#define MAX_TOD_MAPS      64
+#define CHANGE_BOUND_NS   24576LL
+#define BYTE_NS           8LL
+#define FS_PER_NS         1000000LL
+#define CYCLE_NS          16LL
+#define EDGE_TOL_NS       16LL
+#define CREDIT_LINE       (8LL * 65536LL)
+#define CREDIT_FRAME_EXTRA 20LL
+#define MSG_LEN           512
+
+/* ----------------------------------------------------------------------------
+ * State
+ * ---------------------------------------------------------------------------- */
+
+typedef struct {
+    uint8_t  gates;
+    uint32_t interval;
+} gcl_entry_t;
+
+typedef struct {
+    gcl_entry_t entry[LIST_DEPTH];
+    int         len;
+    int64_t     base;
+    int64_t     cycle;
+    int64_t     ext;
+} gcl_list_t;
+
+/* One oper list from its change time until the next one */
+typedef struct {
+    gcl_list_t list;
+    int64_t    start;
+    int64_t    end;          /* INT64_MAX while no change follows */
+    int64_t    next_ext;     /* extension of the list that follows */
+} gcl_segment_t;
+
+typedef struct {
+    int64_t sim_fs;
+    int64_t tod_ns;
+} tod_map_t;
+
+typedef struct {
+    int     enabled;
+    int64_t idle_slope;      /* 2^-16 of the line rate */
+    int     started;
+    double  credit;          /* 2^-16 bit, upper bound of the shaper's credit */
+    int64_t last_ns;         /* ToD of the last update */
+    double  worst;
+} cbs_t;
+
+static struct {
+    gcl_list_t    admin[PORTS];
+    gcl_segment_t seg[PORTS][MAX_SEGMENTS];
+    int           segs[PORTS];
+    tod_map_t     map[MAX_TOD_MAPS];
+    int           maps;
+    int           max_sdu[PORTS][CLASSES];
+    cbs_t         cbs[PORTS][CLASSES];
+    int64_t       checked;
+    int64_t       overruns;
+    int64_t       early;
+    int64_t       worst_start_ns;
+    int64_t       worst_end_ns;
+    char          msg[MSG_LEN];
+} gcl;
+
+/* ----------------------------------------------------------------------------
+ * Arithmetic
+ * ---------------------------------------------------------------------------- */
+
+static int64_t floor_div(int64_t a, int64_t b)
+{
+    int64_t q = a / b;
+    if ((a % b != 0) && ((a < 0) != (b < 0)))
+        q--;
+    return q;
+}
+
+static int64_t mod_pos(int64_t a, int64_t b)
+{
+    int64_t r = a % b;
+    return r < 0 ? r + b : r;
+}
+
+/* ----------------------------------------------------------------------------
+ * Reset and configuration
+ * ---------------------------------------------------------------------------- */
+
+void zt_gcl_model_reset(void)
+{
+    memset(&gcl, 0, sizeof(gcl));
+    gcl.worst_start_ns = INT64_MAX;
+    gcl.worst_end_ns = INT64_MAX;
+}
+
+void zt_gcl_model_entry(int port, int index, int gates, int interval)
+{
+    if (port < 0 || port >= PORTS || index < 0 || index >= LIST_DEPTH)
+        return;
+    gcl.admin[port].entry[index].gates = (uint8_t)gates;
+    gcl.admin[port].entry[index].interval = (uint32_t)interval;
+}
+
+void zt_gcl_model_admin(int port, long long base_ns, long long cycle_ns, long long ext_ns, int len)
+{
+    if (port < 0 || port >= PORTS)
+        return;
+    gcl.admin[port].base = base_ns;
+    gcl.admin[port].cycle = cycle_ns;
+    gcl.admin[port].ext = ext_ns;
+    gcl.admin[port].len = len;
+}
+
+/* Change time of a request taken at ToD t */
+long long zt_gcl_model_change_time(int port, long long t_ns)
+{
+    const gcl_list_t *a = &gcl.admin[port];
+    int64_t bound = t_ns + CHANGE_BOUND_NS + a->ext;
+    if (a->cycle <= 0)
+        return -1;
+    if (a->base >= bound)
+        return a->base;
+    return bound + mod_pos(a->base - bound, a->cycle);
+}
+
+/* The admin list becomes oper at s. The old oper list keeps its entries as
+ * the new admin list, as after the swap in the design. */
+void zt_gcl_model_swap(int port, long long s_ns)
+{
+    gcl_segment_t *seg;
+    gcl_list_t old_oper;
+    int had_oper;
+
+    if (port < 0 || port >= PORTS || gcl.segs[port] == MAX_SEGMENTS)
+        return;
+    had_oper = gcl.segs[port] > 0;
+    if (had_oper) {
+        gcl_segment_t *last = &gcl.seg[port][gcl.segs[port] - 1];
+        last->end = s_ns;
+        last->next_ext = gcl.admin[port].ext;
+        old_oper = last->list;
+    }
+    seg = &gcl.seg[port][gcl.segs[port]++];
+    seg->list = gcl.admin[port];
+    seg->start = s_ns;
+    seg->end = INT64_MAX;
+    seg->next_ext = 0;
+    if (had_oper)
+        gcl.admin[port] = old_oper;
+}
+
+/* Drop a segment that has not started, for example after the change was refused */
+void zt_gcl_model_unswap(int port)
+{
+    if (port < 0 || port >= PORTS || gcl.segs[port] == 0)
+        return;
+    gcl.segs[port]--;
+    if (gcl.segs[port] > 0)
+        gcl.seg[port][gcl.segs[port] - 1].end = INT64_MAX;
+}
+
+void zt_gcl_model_max_sdu(int port, int cls, int bytes)
+{
+    if (port >= 0 && port < PORTS && cls >= 0 && cls < CLASSES)
+        gcl.max_sdu[port][cls] = bytes & 0x7FF;
+}
+
+void zt_gcl_model_cbs(int port, int cls, int enabled, int idle_slope)
+{
+    if (port < 0 || port >= PORTS || cls < 0 || cls >= CLASSES)
+        return;
+    cbs_t *c = &gcl.cbs[port][cls];
+    memset(c, 0, sizeof(*c));
+    c->enabled = enabled;
+    c->idle_slope = idle_slope;
+}
+
+/* ----------------------------------------------------------------------------
+ * ToD against simulation time
+ * ---------------------------------------------------------------------------- */
+
+void zt_gcl_model_tod_map(long long sim_fs, long long tod_ns)
+{
+    if (gcl.maps == MAX_TOD_MAPS) {
+        memmove(gcl.map, gcl.map + 1, sizeof(gcl.map[0]) * (MAX_TOD_MAPS - 1));
+        gcl.maps--;
+    }
+    gcl.map[gcl.maps].sim_fs = sim_fs;
+    gcl.map[gcl.maps].tod_ns = tod_ns;
+    gcl.maps++;
+}
+
+static int64_t tod_of(int64_t sim_fs, int which)
+{
+    int i = which;
+    if (i < 0) {
+        for (i = gcl.maps - 1; i > 0 && gcl.map[i].sim_fs > sim_fs; i--)
+            ;
+    }
+    if (gcl.maps == 0)
+        return sim_fs / FS_PER_NS;
+    return gcl.map[i].tod_ns + floor_div(sim_fs - gcl.map[i].sim_fs, FS_PER_NS);
+}
+
+long long zt_gcl_model_tod(long long sim_fs)
+{
+    return tod_of(sim_fs, -1);
+}
+
+/* ----------------------------------------------------------------------------
+ * Gate states
+ * ---------------------------------------------------------------------------- */
+
+/* Gates of a list at offset o into a cycle, and the offset where they may change */
+static uint8_t list_state(const gcl_list_t *l, int64_t o, int64_t *piece_end)
+{
+    int64_t acc = 0;
+    for (int i = 0; i < l->len; i++) {
+        if (l->entry[i].interval == 0)
+            continue;
+        acc += l->entry[i].interval;
+        if (o < acc) {
+            *piece_end = acc < l->cycle ? acc : l->cycle;
+            return l->entry[i].gates;
+        }
+        if (acc >= l->cycle)
+            break;
+    }
+    *piece_end = l->cycle;
+    return l->len > 0 ? l->entry[l->len - 1].gates : 0xFF;
+}
+
+/* Gates of the last entry that runs before the end of a cycle */
+static uint8_t list_final(const gcl_list_t *l)
+{
+    int64_t end;
+    return list_state(l, l->cycle - 1, &end);
+}
+
+/* Gate states of a port at ToD t, and the ToD at which they may next change */
+static uint8_t gates_at(int port, int64_t t, int64_t *next)
+{
+    int n = gcl.segs[port];
+    const gcl_segment_t *seg = NULL;
+
+    for (int i = n - 1; i >= 0; i--) {
+        if (gcl.seg[port][i].start <= t) {
+            seg = &gcl.seg[port][i];
+            break;
+        }
+    }
+    if (!seg || t >= seg->end) {
+        /* no oper list yet, every gate open */
+        *next = (n > 0 && gcl.seg[port][0].start > t) ? gcl.seg[port][0].start : INT64_MAX;
+        return 0xFF;
+    }
+
+    const gcl_list_t *l = &seg->list;
+    int64_t c = l->base + floor_div(t - l->base, l->cycle) * l->cycle;
+    int64_t piece_end;
+    uint8_t g;
+
+    /* the cycle before the change is stretched or cut */
+    if (seg->end != INT64_MAX) {
+        int64_t last = l->base + floor_div(seg->end - 1 - l->base, l->cycle) * l->cycle;
+        if (seg->end - last <= seg->next_ext && last - l->cycle >= seg->start && t >= last) {
+            *next = seg->end;
+            return list_final(l);
+        }
+    }
+    g = list_state(l, t - c, &piece_end);
+    *next = c + piece_end;
+    if (*next > seg->end)
+        *next = seg->end;
+    return g;
+}
+
+int zt_gcl_model_gates(int port, long long tod_ns, long long *next_ns)
+{
+    int64_t next;
+    int g = gates_at(port, tod_ns, &next);
+    *next_ns = next;
+    return g;
+}
+
+/* Next ToD at or after t at which the gate of a class is open, or closes */
+long long zt_gcl_model_next_edge(int port, int cls, long long tod_ns, int want_open)
+{
+    int64_t t = tod_ns;
+    for (int k = 0; k < 100000; k++) {
+        int64_t next;
+        uint8_t g = gates_at(port, t, &next);
+        if ((((g >> cls) & 1) != 0) == (want_open != 0))
+            return t;
+        if (next == INT64_MAX)
+            return -1;
+        t = next;
+    }
+    return -1;
+}
+
+/* 1 when the gate of a class is open throughout [from, to) */
+static int open_throughout(int port, int cls, int64_t from, int64_t to, int64_t *bad_at)
+{
+    int64_t t = from;
+    while (t < to) {
+        int64_t next;
+        uint8_t g = gates_at(port, t, &next);
+        if (!((g >> cls) & 1)) {
+            *bad_at = t;
+            return 0;
+        }
+        if (next <= t)
+            break;
+        t = next;
+    }
+    return 1;
+}
+
+/* ----------------------------------------------------------------------------
+ * Window check of one transmitted frame
+ *
+ * The transmission runs from the first preamble byte for 8 (L + 8) ns. It
+ * must lie inside one open window of its class. Starts are allowed one core
+ * cycle early, because the ToD reference is taken from an APB snapshot.
+ * ---------------------------------------------------------------------------- */
+
+int zt_gcl_model_check(int port, int cls, long long first_fs, int len, int map_from, int map_to)
+{
+    gcl.msg[0] = 0;
+    if (port < 0 || port >= PORTS || cls < 0 || cls >= CLASSES)
+        return 0;
+    gcl.checked++;
+
+    int ok_any = 0;
+    char text[MSG_LEN] = "";
+    for (int m = map_from; m <= map_to; m++) {
+        int64_t start = tod_of(first_fs, m);
+        int64_t end = start + BYTE_NS * (len + 8);
+        int64_t bad_start = 0, bad_end = 0;
+        int start_ok = open_throughout(port, cls, start + EDGE_TOL_NS, start + EDGE_TOL_NS + 1, &bad_start);
+        int whole_ok = open_throughout(port, cls, start + EDGE_TOL_NS, end, &bad_end);
+        if (start_ok && whole_ok) {
+            int64_t close_at = zt_gcl_model_next_edge(port, cls, end, 0);
+            if (close_at >= 0 && close_at - end < gcl.worst_end_ns)
+                gcl.worst_end_ns = close_at - end;
+            ok_any = 1;
+            break;
+        }
+        if (!start_ok)
+            snprintf(text, MSG_LEN, "port %d class %d: a %d-byte frame starts at ToD %lld.%09lld with the gate closed",
+                     port, cls, len, (long long)(start / 1000000000LL), (long long)(start % 1000000000LL));
+        else
+            snprintf(text, MSG_LEN,
+                     "port %d class %d: a %d-byte frame from ToD %lld.%09lld to %lld.%09lld overruns its window, "
+                     "closed at %lld.%09lld",
+                     port, cls, len, (long long)(start / 1000000000LL), (long long)(start % 1000000000LL),
+                     (long long)(end / 1000000000LL), (long long)(end % 1000000000LL),
+                     (long long)(bad_end / 1000000000LL), (long long)(bad_end % 1000000000LL));
+    }
+    if (ok_any)
+        return 0;
+    gcl.overruns++;
+    snprintf(gcl.msg, MSG_LEN, "%s", text);
+    return 1;
+}
+
+int zt_gcl_model_map_count(void)
+{
+    return gcl.maps;
+}
+
+/* ----------------------------------------------------------------------------
+ * Credit-based shaper, upper bound of the credit
+ *
+ * The bound assumes the class waits whenever it is not sending, so the credit
+ * grows at idleSlope in every open cycle and never resets to zero. A frame of
+ * a shaped class may start only when its credit is at or above zero, so a
+ * start with the bound below zero is a violation.
+ * ---------------------------------------------------------------------------- */
+
+static void cbs_advance(int port, int cls, cbs_t *c, int64_t to_ns)
+{
+    int64_t t = c->last_ns;
+    while (t < to_ns) {
+        int64_t next;
+        uint8_t g = gates_at(port, t, &next);
+        int64_t stop = next < to_ns ? next : to_ns;
+        if (stop <= t)
+            stop = to_ns;
+        if ((g >> cls) & 1)
+            c->credit += (double)(stop - t) / (double)CYCLE_NS * 16.0 * (double)c->idle_slope;
+        t = stop;
+    }
+    c->last_ns = to_ns;
+}
+
+/* Returns the credit bound at the start in units of bytes, negative for a violation */
+double zt_gcl_model_cbs_frame(int port, int cls, long long first_fs, int len)
+{
+    if (port < 0 || port >= PORTS || cls < 0 || cls >= CLASSES)
+        return 0.0;
+    cbs_t *c = &gcl.cbs[port][cls];
+    if (!c->enabled)
+        return 0.0;
+    int64_t start = tod_of(first_fs, -1);
+    int64_t end = start + BYTE_NS * (len + 8);
+    if (!c->started) {
+        c->started = 1;
+        c->credit = 0.0;
+        c->last_ns = start;
+        c->worst = 0.0;
+    }
+    cbs_advance(port, cls, c, start);
+    double at_start = c->credit / (double)CREDIT_LINE;
+    if (at_start < c->worst)
+        c->worst = at_start;
+    c->credit -= (double)(len + CREDIT_FRAME_EXTRA) * (double)CREDIT_LINE;
+    cbs_advance(port, cls, c, end);
+    return at_start;
+}
+
+double zt_gcl_model_cbs_worst(int port, int cls)
+{
+    return gcl.cbs[port][cls].worst;
+}
+
+/* ----------------------------------------------------------------------------
+ * queueMaxSDU truncation of an egress copy
+ * ---------------------------------------------------------------------------- */
+
+int zt_model_gcl_check(const zt_model_frame_t *f, int port, const uint8_t *obs, int len, int tx_er, char *msg,
+                       int msg_len)
+{
+    if (port < 0 || port >= PORTS || f->tc < 0 || f->tc >= CLASSES)
+        return ZT_CHECK_UNHANDLED;
+    int limit = gcl.max_sdu[port][f->tc];
+    if (limit == 0 || f->len <= limit)
+        return ZT_CHECK_UNHANDLED;
+    if (len < 30 || memcmp(obs, f->data, 30) != 0)
+        return ZT_CHECK_OTHER;
+    if (len != limit) {
+        snprintf(msg, (size_t)msg_len, "frame %d of %d bytes to port %d class %d: %d bytes sent, MAX_SDU %d", f->id,
+                 f->len, port, f->tc, len, limit);
+        return ZT_CHECK_MISMATCH;
+    }
+    if (f->is_ptp)
+        return ZT_CHECK_PASS;
+    if (memcmp(obs, f->data, len - 4) != 0) {
+        snprintf(msg, (size_t)msg_len, "frame %d truncated at MAX_SDU %d on port %d: bytes differ from the input",
+                 f->id, limit, port);
+        return ZT_CHECK_MISMATCH;
+    }
+    uint32_t fcs = ~zt_model_crc32_c(obs, len - 4);
+    uint32_t seen = obs[len - 4] | (obs[len - 3] << 8) | (obs[len - 2] << 16) | ((uint32_t)obs[len - 1] << 24);
+    if (seen != fcs) {
+        snprintf(msg, (size_t)msg_len,
+                 "frame %d truncated at MAX_SDU %d on port %d: FCS 0x%08x, expected the inverted CRC 0x%08x", f->id,
+                 limit, port, seen, fcs);
+        return ZT_CHECK_MISMATCH;
+    }
+    if (tx_er) {
+        snprintf(msg, (size_t)msg_len, "frame %d truncated on port %d sent with tx_er", f->id, port);
+        return ZT_CHECK_MISMATCH;
+    }
+    return ZT_CHECK_PASS;
+}
+
+/* ----------------------------------------------------------------------------
+ * Results
+ * ---------------------------------------------------------------------------- */
+
+const char *zt_gcl_model_message(void)
+{
+    return gcl.msg;
+}
+
+void zt_gcl_model_stats(int *checked, int *overruns, long long *worst_end_ns)
+{
+    *checked = (int)gcl.checked;
+    *overruns = (int)gcl.overruns;
+    *worst_end_ns = gcl.worst_end_ns == INT64_MAX ? -1 : gcl.worst_end_ns;
+}
