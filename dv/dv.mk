@@ -22,6 +22,10 @@ TESTS         := fwd_basic fwd_order line_rate_64 line_rate_65 latency_ct errors
 include dv/ptp.mk
 TESTS         += $(DV_PTP_TESTS)
 
+# Time-triggered egress, stream filter, counter and table tests
+include dv/gcl.mk
+TESTS         += $(DV_GCL_TESTS)
+
 # Tests that fail on the current design, each listed in the known issues of the
 # README. They run and report, but do not fail the suite.
 TESTS_KNOWN_FAIL ?=

@@ -340,6 +340,8 @@ module tb_top;
 
   `include "zt_tb_tests_frame.svh"
   `include "zt_tb_tests_ptp.svh"
+  `include "zt_tb_tests_gcl.svh"
+  `include "zt_tb_tests_psf.svh"
 
   // ===========================================================================
   // Main
@@ -370,6 +372,10 @@ module tb_top;
     run_frame_test(test_name, found);
     if (!found)
       run_ptp_test(test_name, found);
+    if (!found)
+      run_gcl_test(test_name, found);
+    if (!found)
+      run_psf_test(test_name, found);
     if (!found)
       tb_error($sformatf("unknown test '%s'", test_name));
     finish_test();
