@@ -62,6 +62,70 @@ pps_capture      14 k         PPS edges and both capture inputs
 tc_rollover      3.9 M        A seconds rollover during residence (release run)
 ===============  ===========  ======================================================
 
+2.1 Time-triggered egress and stream filters
+--------------------------------------------
+
+The tests of the gate engines, the shapers, the stream filters and the counters
+are listed in the following table. A window monitor checks every frame sent on
+a MAC port against the model's open windows of its class: the frame, from its
+first preamble byte for 8 (L + 8) ns, must lie in one window, with one core
+cycle allowed at its start for the ToD reference. The lengths are those planned
+by each test's own schedule, and the runs print the simulated count in their
+SUMMARY line.
+
+==================  ===========  ======================================================
+Test                Cycles       Covers
+==================  ===========  ======================================================
+ptp_trap            30 k         Announce, Signaling and Management over L2, VLAN,
+                                 IPv4 and IPv6, each with the forward, copy, trap and
+                                 drop actions, host IN_PORT, REASON and ToD stamp
+vid0                12 k         Priority-tagged frames looked up and learned under
+                                 the VLAN rule of the model
+sp_order            30 k         Strict priority among eight classes queued behind a
+                                 long frame
+latency_gated       130 k        The latency target for a scheduled class in its
+                                 window at 600% best-effort load, 64 to 1,518 bytes
+gcl_edges           150 k        Random lists on every port and random traffic, every
+                                 frame inside its window, gate edges to first byte
+                                 within one cycle
+gcl_swap_mid_frame  170 k        List swaps whose change time falls inside long
+                                 frames, class 7 opening alone at the swap
+gcl_base_past       80 k         Base times of zero, an hour ago, a few cycles ago and
+                                 nearer than the bound
+gcl_cte             80 k         A change 10 us after an old cycle start, stretched
+                                 with an extension of 15 us and cut with 5 us
+gcl_short_entries   55 k         Eight 5 us entries keep class 0 open, 1,522-byte
+                                 frames back to back (R6)
+gcl_tod_set         130 k        A pending change across a set from zero to the
+                                 present day, a step back by 1 s and a set before the
+                                 base time, BUSY length (P4)
+gcl_late_change     130 k        Changes requested 1 to 24 us before their base time
+                                 under saturation (P6)
+cbs_share           210 k        Shares of two shaped classes at saturation, and the
+                                 credit held while the gate is closed
+qmaxsdu_trunc       12 k         Truncation at queueMaxSDU with an inverted FCS,
+                                 TX_TRUNC and TX_BAD_FCS
+psf_filter          25 k         Gate closed, priority mismatch, red, oversize with a
+                                 block and its clear, per-filter counters
+psf_oversize        20 k         Oversize at the end before and after egress starts,
+                                 and at the decision of an IPv6 Sync with a VLAN tag
+psf_meter           70 k         Four meters at their rates, with and without
+                                 DROP_YELLOW
+psf_ipv             15 k         The internal priority value of a stream gate
+stats               70 k         Every port and global counter after mixed traffic,
+                                 counters not cleared by reads, the filter counters'
+                                 read with CLEAR
+apb_tables          60 k         Every table in mid-traffic, reads in cycles 0 and 1
+                                 of a core reset, o_pready low in reset, tables after
+                                 each receive reset
+==================  ===========  ======================================================
+
+Some checks cannot run from the register map as it stands. The map names no
+port counters for the GB_HOLD, TX_OVERRUN, DROP_SGATE, DROP_METER and DROP_SDU
+events, no byte counters and no per-class counters. Overruns are therefore
+checked by the window monitor alone, drops by the model's destinations, and
+stats fails until the map gives the other counters.
+
 3 Unit tests
 ============
 
@@ -72,7 +136,9 @@ from their own models.
 4 Pending tests
 ===============
 
-The following tests wait for units that are not built yet.
+The following tests wait for units that are not built yet. The tests of
+section 2.1 are written and run, and fail until the gate engines and stream
+filters are in the design.
 
 ============================  ==============================================
 Test                          Case
@@ -83,11 +149,4 @@ ts_mode_switch                Mode switch between a Sync and its Follow_Up,
                               in both directions (R3)
 ts_cut_key                    Cut-through Follow_Up and Delay_Resp over IPv4
                               and IPv6 into idle ports (R4)
-gcl_short_entries             An always-open list of short entries passes
-                              1,522-byte frames at line rate (R6)
-gcl_tod_set                   A ToD set while gate lists run (P4)
-gcl_late_change               A list change requested shortly before its
-                              base time (P6)
-latency_gated                 The latency target in a protected window at full
-                              best-effort load
 ============================  ==============================================
