@@ -196,8 +196,32 @@ void zt_gcl_model_cbs(int port, int cls, int enabled, int idle_slope)
  * ToD against simulation time
  * ---------------------------------------------------------------------------- */
 
+static int64_t tod_of(int64_t sim_fs, int which);
+
+/* A software time set leaves the running oper list in place for every ToD
+ * before its change time too, because the engine recomputes its cycle from
+ * the base time, backward if need be. Earlier lists are gone. */
+static void realign(int64_t old_tod)
+{
+    for (int p = 0; p < PORTS; p++) {
+        int active = -1;
+        for (int i = 0; i < gcl.segs[p]; i++)
+            if (gcl.seg[p][i].start <= old_tod)
+                active = i;
+        if (active < 0)
+            continue;
+        for (int i = 0; i < active; i++) {
+            gcl.seg[p][i].start = INT64_MIN;
+            gcl.seg[p][i].end = INT64_MIN;
+        }
+        gcl.seg[p][active].start = INT64_MIN;
+    }
+}
+
 void zt_gcl_model_tod_map(long long sim_fs, long long tod_ns)
 {
+    if (gcl.maps > 0)
+        realign(tod_of(sim_fs, gcl.maps - 1));
     if (gcl.maps == MAX_TOD_MAPS) {
         memmove(gcl.map, gcl.map + 1, sizeof(gcl.map[0]) * (MAX_TOD_MAPS - 1));
         gcl.maps--;
@@ -261,6 +285,8 @@ static uint8_t gates_at(int port, int64_t t, int64_t *next)
     const gcl_segment_t *seg = NULL;
 
     for (int i = n - 1; i >= 0; i--) {
+        if (gcl.seg[port][i].end == INT64_MIN)
+            continue;
         if (gcl.seg[port][i].start <= t) {
             seg = &gcl.seg[port][i];
             break;
@@ -268,7 +294,14 @@ static uint8_t gates_at(int port, int64_t t, int64_t *next)
     }
     if (!seg || t >= seg->end) {
         /* no oper list yet, every gate open */
-        *next = (n > 0 && gcl.seg[port][0].start > t) ? gcl.seg[port][0].start : INT64_MAX;
+        *next = INT64_MAX;
+        for (int i = 0; i < n; i++)
+            if (gcl.seg[port][i].end != INT64_MIN && gcl.seg[port][i].start > t) {
+                *next = gcl.seg[port][i].start;
+                break;
+            }
+        if (seg && t >= seg->end)
+            *next = INT64_MAX;
         return 0xFF;
     }
 

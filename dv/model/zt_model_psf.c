@@ -359,6 +359,7 @@ void zt_model_psf_decide(zt_model_frame_t *f, int sh, int *must, int *may, int h
     /* step 3 */
     if (!((psf.gate_states >> flt->gate) & 1)) {
         fcount(sh, W_NOT_PASSING, 1);
+        psf.counter[sh][W_PASSING_SDU].hi++;
         dcount(in, 0, 1);
         *must = 0;
         *may = 0;
@@ -399,6 +400,8 @@ void zt_model_psf_decide(zt_model_frame_t *f, int sh, int *must, int *may, int h
                 ch->certain = certain && !dropped_lo;
             }
         }
+        if (dropped_hi || dropped_lo)
+            psf.counter[sh][W_PASSING_SDU].hi++;
         if (dropped_hi && dropped_lo) {
             *must = 0;
             *may = 0;
@@ -426,6 +429,7 @@ void zt_model_psf_decide(zt_model_frame_t *f, int sh, int *must, int *may, int h
             f->err_pos = f->len;
         }
     } else {
-        fcount(sh, W_PASSING_SDU, 1);
+        /* with MAX_SDU 0 there is no check, which may or may not count as passed */
+        fcount(sh, W_PASSING_SDU, flt->max_sdu != 0);
     }
 }

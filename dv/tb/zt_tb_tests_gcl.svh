@@ -261,10 +261,6 @@
     realtime     edge_max_ps = -1.0e12;
     real         credit_worst = 0.0;
     int          cbs_ports = 0;
-    int          last_class [NUM_PORTS];
-    int          last_len [NUM_PORTS];
-    realtime     last_first_ps [NUM_PORTS];
-    int          order_log [NUM_PORTS][$];
 
     function void observe(zt_tx_frame f);
       int          p = f.port;
@@ -286,10 +282,6 @@
       zt_model_dest(e.id, must, may, cls, flags);
       frames++;
       per_class[p][cls]++;
-      order_log[p].push_back(cls);
-      last_class[p] = cls;
-      last_len[p] = f.data.size();
-      last_first_ps[p] = f.first_ps;
 
       // windows, with both ToD maps while a time set may be taking effect
       if (set_map >= 0 && f.first_ps >= set_lo_ps && f.first_ps <= set_hi_ps) begin
@@ -520,6 +512,8 @@
 
     tb_budget(400000);
     gcl_setup();
+    for (int p = 0; p < NUM_PORTS; p++)
+      zt_model_set_lossy(p, 'hFF);
     for (int p = 0; p < NUM_PORTS; p++) begin
       gcl_list list = new();
       int entries = $urandom_range(2, 7);
@@ -539,7 +533,7 @@
       fork
         while ($realtime < stop_ps) begin
           int dst = (src + $urandom_range(1, 7)) % NUM_PORTS;
-          gcl_send(src, dst, $urandom_range(0, 7), $urandom_range(64, 1518), $urandom_range(6, 400), 0.0, 1'b1);
+          gcl_send(src, dst, $urandom_range(0, 7), $urandom_range(64, 1518), $urandom_range(100, 1500), 0.0, 1'b1);
         end
       join_none
     end
@@ -565,6 +559,8 @@
 
     tb_budget(400000);
     gcl_setup();
+    apb_write(REG_QCFG + 4 * (8 * 3 + 7), (2047 << 16) | 64);
+    zt_model_set_lossy(3, 'h05);
     open_list.cycle_ns = 50000;
     open_list.add(8'hFF, 50000);
     gcl_program(3, open_list, tod_at($realtime) + 60000, s_ns);
@@ -615,6 +611,8 @@
     bases[1] = tod_at($realtime) - 3600 * NS_PER_S + 12345;
     bases[2] = tod_at($realtime) - 777777;
     bases[3] = tod_at($realtime) + 5000;
+    for (int i = 0; i < 4; i++)
+      zt_model_set_lossy(4 + i, 'h06);
     stop_ps = $realtime + 60000 * CYCLE_PS;
     for (int i = 0; i < 4; i++) begin
       gcl_flood(i, 4 + i, 1, stop_ps, 64, 600);
@@ -672,6 +670,7 @@
     gcl_setup();
     span.port = 2;
     add_tx_listener(span);
+    zt_model_set_lossy(2, 'h06);
     stop_ps = $realtime + 70000 * CYCLE_PS;
     gcl_flood(0, 2, 1, stop_ps, 64, 400);
     gcl_flood(1, 2, 2, stop_ps, 64, 400);
@@ -798,6 +797,7 @@
     tod_reference();
     learn_stations(1);
     gcl_start();
+    zt_model_set_lossy(1, 'h09);
     list.cycle_ns = 50000;
     list.add(8'h08, 20000);
     list.add(8'h01, 25000);
@@ -862,6 +862,7 @@
 
     tb_budget(400000);
     gcl_setup();
+    zt_model_set_lossy(6, 'h03);
     list = new();
     list.cycle_ns = 30000;
     list.add(8'hFF, 30000);

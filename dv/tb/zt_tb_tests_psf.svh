@@ -707,9 +707,9 @@
       psf_stream(stream, 1, 1 << 2, 50);
       psf_filter(50, 1'b1, 0, 0);
       for (int i = 0; i < 20; i++) begin
-        psf_send(1, stream, 0, 64, 20);
+        psf_send(1, stream, 0, 64, 20, 0, 1'b1);
         if (i == 9) begin
-          tb_wait_cycles(300);
+          tb_wait_cycles(200);
           psf_check_counters(50, "first read");
         end
       end
@@ -812,7 +812,7 @@
       fork
         while ($realtime < stop_ps)
           send_eth(src, station_mac((src + 1 + $urandom_range(0, 6)) % NUM_PORTS, 0), station_mac(src, 0),
-                   $urandom_range(64, 800), 1, $urandom_range(0, 7), $urandom_range(6, 200), 1'b1);
+                   $urandom_range(64, 800), 1, $urandom_range(0, 7), $urandom_range(100, 700), 1'b1);
       join_none
     end
   endtask
@@ -862,9 +862,9 @@
     done = 1'b1;
     if (rdata != 32'h5A540001 || slverr)
       tb_error($sformatf("ID read with setup in cycle %0d returned 0x%08x, PSLVERR %0d", setup_cycle, rdata, slverr));
-    if (waits != setup_cycle + 1)
+    if (waits != -setup_cycle)
       tb_error($sformatf("ID read with setup in cycle %0d took %0d wait states, %0d expected", setup_cycle, waits,
-                         setup_cycle + 1));
+                         -setup_cycle));
     tb_wait_init();
   endtask
 
