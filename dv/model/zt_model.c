@@ -51,7 +51,8 @@
 #define CNT_RX_RESET      5
 #define CNT_DROP_NO_CELL  6
 #define CNT_DROP_DEST     7
-#define NUM_COUNTERS      16
+#define CNT_RX_BYTES      39
+#define NUM_COUNTERS      41
 
 #define GCNT_LEARN_REFUSED 0
 #define GCNT_LEARN_NEW     1
@@ -759,8 +760,14 @@ int zt_model_ingress(int port, const unsigned char *data, int len, long long sfd
         case ZT_ERR_RESET:  idx = CNT_RX_RESET; break;
         default:            break;
         }
-        if (!(hints & ZT_HINT_NO_DELIVERY) || (hints & ZT_HINT_CORE_WINDOW))
+        if (!(hints & ZT_HINT_NO_DELIVERY) || (hints & ZT_HINT_CORE_WINDOW)) {
             count(port, idx, certain_counts);
+            if (idx == CNT_RX_FRAME) {
+                model.counter[port][CNT_RX_BYTES].hi += (uint32_t)len;
+                if (certain_counts)
+                    model.counter[port][CNT_RX_BYTES].lo += (uint32_t)len;
+            }
+        }
     }
 
     classify(f, &vid);

@@ -310,10 +310,13 @@ static uint8_t gates_at(int port, int64_t t, int64_t *next)
     int64_t piece_end;
     uint8_t g;
 
-    /* the cycle before the change is stretched or cut */
-    if (seg->end != INT64_MAX) {
-        int64_t last = l->base + floor_div(seg->end - 1 - l->base, l->cycle) * l->cycle;
-        if (seg->end - last <= seg->next_ext && last - l->cycle >= seg->start && t >= last) {
+    /* No cycle starts in the extension before the change, and the states in
+     * force before the first such start hold until the change. Otherwise the
+     * running cycle is cut at the change. */
+    if (seg->end != INT64_MAX && seg->next_ext > 0) {
+        int64_t from = seg->end - seg->next_ext;
+        int64_t first = l->base - floor_div(l->base - from, l->cycle) * l->cycle;
+        if (first < seg->end && first > seg->start && t >= first) {
             *next = seg->end;
             return list_final(l);
         }

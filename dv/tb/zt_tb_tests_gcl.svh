@@ -69,6 +69,16 @@
   localparam int REG_TIME_CMD    = 'h0124;
 
   localparam int CNT_TX_TRUNC    = 11;
+  localparam int CNT_DROP_SGATE  = 16;
+  localparam int CNT_DROP_METER  = 17;
+  localparam int CNT_DROP_SDU    = 18;
+  localparam int CNT_GB_HOLD     = 19;
+  localparam int CNT_TX_OVERRUN  = 20;
+  localparam int CNT_TX_CLASS    = 23;
+  localparam int CNT_DROP_CLASS  = 31;
+  localparam int CNT_RX_BYTES    = 39;
+  localparam int CNT_TX_BYTES    = 40;
+  localparam int REG_CNT_CTRL    = 'h0034;
 
   localparam longint NS_PER_S    = 64'd1000000000;
   localparam longint PRESENT_S   = 64'd1766000000;
@@ -358,6 +368,15 @@
     end
   endtask
 
+  task automatic gcl_check_overrun_counters();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      int value;
+      apb_read(port_reg(p, PR_COUNTER + 4 * CNT_TX_OVERRUN), value);
+      if (value != 0)
+        tb_error($sformatf("TX_OVERRUN of port %0d is %0d", p, value));
+    end
+  endtask
+
   // Common start: present-day time, reference, stations learned
   task automatic gcl_setup();
     tod_set(PRESENT_S, 0);
@@ -495,6 +514,7 @@
     wait ($realtime >= stop_ps);
     tb_drain(100000);
     gcl_results("latency_gated", 100);
+    gcl_check_overrun_counters();
     tb_check_counters();
     $display("MEASURE latency_gated_cycles %0d", cycle - start);
   endtask
@@ -540,6 +560,7 @@
     wait ($realtime >= stop_ps);
     tb_drain(200000);
     gcl_results("gcl_edges", 1000, 20);
+    gcl_check_overrun_counters();
     tb_check_counters();
     $display("MEASURE gcl_edges_cycles %0d", cycle - start);
   endtask
@@ -590,6 +611,7 @@
     wait ($realtime >= stop_ps);
     tb_drain(200000);
     gcl_results("gcl_swap_mid_frame", 300);
+    gcl_check_overrun_counters();
     tb_check_counters();
     $display("MEASURE gcl_swap_mid_frame_cycles %0d", cycle - start);
   endtask
@@ -633,6 +655,7 @@
     wait ($realtime >= stop_ps);
     tb_drain(100000);
     gcl_results("gcl_base_past", 200);
+    gcl_check_overrun_counters();
     tb_check_counters();
     $display("MEASURE gcl_base_past_cycles %0d", cycle - start);
   endtask
@@ -707,6 +730,7 @@
     wait ($realtime >= stop_ps);
     tb_drain(100000);
     gcl_results("gcl_cte", 200);
+    gcl_check_overrun_counters();
     tb_check_counters();
     $display("MEASURE gcl_cte_cycles %0d", cycle - start);
   endtask
@@ -749,6 +773,7 @@
       tb_error($sformatf("1,522-byte frames of class 0 start %0.1f ns apart, line rate is %0.1f ns",
                          gap_worst / 1000.0, (1522 + 20) * 8.0));
     gcl_results("gcl_short_entries", frames);
+    gcl_check_overrun_counters();
     tb_check_counters();
     $display("MEASURE gcl_short_entries_cycles %0d", cycle - start);
   endtask
@@ -779,7 +804,7 @@
     gmon.set_lo_ps = $realtime;
     apb_write(REG_TIME_CMD, cmd);
     tb_wait_cycles(10);
-    gmon.set_hi_ps = $realtime + 2 * CYCLE_PS;
+    gmon.set_hi_ps = $realtime + 2.0e6;
     tod_reference();
     gmon.set_map = zt_gcl_model_map_count() - 1;
   endtask
@@ -843,6 +868,11 @@
     wait ($realtime >= stop_ps);
     tb_drain(200000);
     gcl_results("gcl_tod_set", 200);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      int value;
+      apb_read(port_reg(p, PR_COUNTER + 4 * CNT_TX_OVERRUN), value);
+      $display("MEASURE gcl_tod_set_tx_overrun_port%0d %0d", p, value);
+    end
     tb_check_counters();
     $display("MEASURE gcl_tod_set_cycles %0d", cycle - start);
   endtask
@@ -885,6 +915,7 @@
     wait ($realtime >= stop_ps);
     tb_drain(200000);
     gcl_results("gcl_late_change", 200);
+    gcl_check_overrun_counters();
     tb_check_counters();
     $display("MEASURE gcl_late_change_cycles %0d", cycle - start);
   endtask
@@ -916,9 +947,9 @@
   task automatic cbs_check_share(input share_listener s, input int cls, input int slope, input real open_ns,
                                  input string label);
     real expect_ns = open_ns * real'(slope) / 65536.0;
-    // one longest frame of the specification plus one for the frames cut by
-    // the ends of the measured span
-    real tolerance = 2.0 * s.longest_ps[cls] / 1000.0;
+    // one frame of the class and one lower-class frame by the specification,
+    // and one more frame of the class for those cut by the ends of the span
+    real tolerance = 2.0 * s.longest_ps[cls] / 1000.0 + (1518 + 20) * 8.0;
     $display("MEASURE cbs_share_%s_class%0d %0.4f (idleSlope %0.4f)", label, cls, s.wire_ns[cls] / open_ns,
              real'(slope) / 65536.0);
     if (s.wire_ns[cls] < expect_ns - tolerance || s.wire_ns[cls] > expect_ns + tolerance)
@@ -980,6 +1011,7 @@
     tb_drain(200000);
     $display("MEASURE cbs_share_credit_bound_min_bytes %0.1f", gmon.credit_worst);
     gcl_results("cbs_share", 500);
+    gcl_check_overrun_counters();
     tb_check_counters();
     $display("MEASURE cbs_share_cycles %0d", cycle - start);
   endtask

@@ -213,6 +213,8 @@
                                                           output int hi);
   import "DPI-C" function void zt_psf_model_clear(input int index);
   import "DPI-C" function int zt_psf_model_blocked(input int index);
+  import "DPI-C" function void zt_psf_model_drops(input int port, output int sgate, output int meter,
+                                                  output int sdu);
 
   localparam int PSF_BASE        = 'h6000;
   localparam int PSF_STATUS      = 'h000;
@@ -337,6 +339,23 @@
       phy_send(f);
   endtask
 
+  // Drops per ingress port against the model's ranges, low bound in the low
+  // half and high bound in the high half
+  task automatic psf_check_drops(input int port);
+    int sgate, meter, sdu, value;
+    int index [3] = '{CNT_DROP_SGATE, CNT_DROP_METER, CNT_DROP_SDU};
+    string names [3] = '{"DROP_SGATE", "DROP_METER", "DROP_SDU"};
+    int ranges [3];
+    zt_psf_model_drops(port, sgate, meter, sdu);
+    ranges = '{sgate, meter, sdu};
+    for (int i = 0; i < 3; i++) begin
+      apb_read(port_reg(port, PR_COUNTER + 4 * index[i]), value);
+      if (value < (ranges[i] & 'hFFFF) || value > ((ranges[i] >> 16) & 'hFFFF))
+        tb_error($sformatf("%s of port %0d is %0d, model %0d to %0d", names[i], port, value, ranges[i] & 'hFFFF,
+                           (ranges[i] >> 16) & 'hFFFF));
+    end
+  endtask
+
   // ===========================================================================
   // psf_filter
   // ===========================================================================
@@ -409,6 +428,8 @@
     psf_send(6, stream_d, 1, 100, 40, 0, 1'b1);
     tb_drain();
     psf_check_counters(13, "block");
+    for (int p = 0; p < NUM_PORTS; p++)
+      psf_check_drops(p);
 
     tb_check_counters();
     $display("MEASURE psf_filter_cycles %0d", cycle - start);
@@ -474,6 +495,8 @@
     if (!value[22])
       tb_error("filter 22 not BLOCKED after an oversize frame at its decision");
     psf_check_counters(22, "at decision");
+    for (int p = 0; p < NUM_PORTS; p++)
+      psf_check_drops(p);
     tb_check_counters();
     $display("MEASURE psf_oversize_cycles %0d", cycle - start);
   endtask
@@ -539,6 +562,8 @@
                            listener.bytes[m], cycles, allowed));
       psf_check_counters(40 + m, $sformatf("meter %0d", 60 + m));
     end
+    for (int p = 0; p < NUM_PORTS; p++)
+      psf_check_drops(p);
     tb_check_counters();
     $display("MEASURE psf_meter_cycles %0d", cycle - start);
   endtask
@@ -588,18 +613,16 @@
   // stats
   // ===========================================================================
 
-  localparam string PORT_COUNTER_NAMES [16] = '{"RX_FRAME", "RX_FCS", "RX_RUNT", "RX_JABBER", "RX_PHY",
-                                                "RX_RESET", "DROP_NO_CELL", "DROP_DEST", "TX_FRAME",
-                                                "TX_BAD_FCS", "TX_UNDERRUN", "TX_TRUNC", "PTP_CORRECTED",
-                                                "PTP_UNCORRECTED", "PTP_DISCARDED", "TS_MISS"};
-
-  // Counts transmitted PTP event messages per egress port by the model's action
+  // Counts transmitted PTP event messages by the model's action, and bytes,
+  // per egress port
   class stats_listener extends zt_tx_listener;
-    int corrected [NUM_PORTS];
-    int mode;
+    int     corrected [NUM_PORTS];
+    longint bytes [NUM_PORTS];
+    int     mode;
     function void observe(zt_tx_frame f);
       if (f.port >= NUM_PORTS)
         return;
+      bytes[f.port] += f.data.size();
       if (ptp_action(f.data, mode) == ACT_CORRECT)
         corrected[f.port]++;
     endfunction
@@ -612,7 +635,7 @@
     stats_listener   listener = new();
     int              truncated [NUM_PORTS];
     int              discarded [NUM_PORTS];
-    int              first [NUM_PORTS][16];
+    int              first [NUM_PORTS][41];
     int              value;
 
     tb_budget(300000);
@@ -673,8 +696,26 @@
     // counters against the model, then a second read that must not clear them
     tb_check_counters();
     for (int p = 0; p < NUM_PORTS; p++) begin
-      for (int i = 0; i < 16; i++)
+      int drops = 0;
+      for (int i = 0; i < 41; i++)
         apb_read(port_reg(p, PR_COUNTER + 4 * i), first[p][i]);
+      check_counter(p, CNT_RX_BYTES, "RX_BYTES");
+      if (longint'(unsigned'(first[p][CNT_TX_BYTES])) != (listener.bytes[p] & 'hFFFF_FFFF))
+        tb_error($sformatf("TX_BYTES of port %0d is %0d, %0d bytes sent", p, first[p][CNT_TX_BYTES],
+                           listener.bytes[p]));
+      for (int c = 0; c < 8; c++) begin
+        if (first[p][CNT_TX_CLASS + c] != gmon.per_class[p][c])
+          tb_error($sformatf("TX_CLASS[%0d] of port %0d is %0d, %0d frames of the class sent", c, p,
+                             first[p][CNT_TX_CLASS + c], gmon.per_class[p][c]));
+        drops += first[p][CNT_DROP_CLASS + c];
+      end
+      if (drops != first[p][CNT_DROP_NO_CELL])
+        tb_error($sformatf("DROP_CLASS of port %0d sums to %0d, DROP_NO_CELL %0d with no copy cut", p, drops,
+                           first[p][CNT_DROP_NO_CELL]));
+      for (int i = CNT_DROP_SGATE; i <= 22; i++)
+        if (first[p][i] != 0)
+          tb_error($sformatf("counter %0d of port %0d is %0d with no gate list, stream drop or peer delay", i, p,
+                             first[p][i]));
       if (first[p][11] != truncated[p])
         tb_error($sformatf("TX_TRUNC of port %0d is %0d, %0d frames truncated", p, first[p][11], truncated[p]));
       if (first[p][12] != listener.corrected[p])
@@ -690,15 +731,24 @@
         tb_error($sformatf("DROP_NO_CELL of port %0d is %0d, %0d copies missing", p, first[p][6], sb.skipped[p]));
     end
     for (int p = 0; p < NUM_PORTS; p++)
-      for (int i = 0; i < 16; i++) begin
+      for (int i = 0; i < 41; i++) begin
         apb_read(port_reg(p, PR_COUNTER + 4 * i), value);
         if (value != first[p][i])
-          tb_error($sformatf("%s of port %0d read %0d then %0d with no traffic", PORT_COUNTER_NAMES[i], p,
-                             first[p][i], value));
+          tb_error($sformatf("counter %0d of port %0d read %0d then %0d with no traffic", i, p, first[p][i], value));
       end
-    apb_read(REG_GCOUNTER + 4 * 3, value);
-    if (value != 0)
-      tb_error($sformatf("TS_SET_FULL is %0d with no two-step traffic", value));
+    for (int i = 0; i < 8; i++) begin
+      apb_read(port_reg(HOST, PR_COUNTER + 4 * (CNT_TX_CLASS + i)), value);
+      if (value != 0)
+        tb_error($sformatf("TX_CLASS[%0d] of the host port reads %0d", i, value));
+    end
+
+    // two-step and rate ratio counters stay at zero without two-step
+    // traffic and with RR_AUTO clear
+    for (int i = 3; i <= 5; i++) begin
+      apb_read(REG_GCOUNTER + 4 * i, value);
+      if (value != 0)
+        tb_error($sformatf("global counter %0d is %0d with no two-step traffic and RR_AUTO clear", i, value));
+    end
 
     // read-and-clear of the filter counters: every event in exactly one read
     begin
@@ -721,9 +771,30 @@
           tb_error($sformatf("filter 50 %s is %0d after a read with CLEAR", PSF_WORDS[w], data[w]));
     end
 
-    // byte and per-class counters are named by the requirements but have no
-    // address in the register map, so they cannot be read
-    tb_error("stats: the register map lists no byte counters and no per-class counters to check");
+    // clear on read: the value once, then zero
+    for (int p = 0; p < NUM_PORTS; p++)
+      psf_check_drops(p);
+    apb_write(REG_CNT_CTRL, 1);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      int again;
+      apb_read(port_reg(p, PR_COUNTER + 4 * CNT_RX_FRAME), value);
+      apb_read(port_reg(p, PR_COUNTER + 4 * CNT_RX_FRAME), again);
+      if (value < first[p][CNT_RX_FRAME] || again != 0)
+        tb_error($sformatf("RX_FRAME of port %0d read %0d then %0d with CLEAR_ON_READ, %0d before", p, value, again,
+                           first[p][CNT_RX_FRAME]));
+      apb_read(port_reg(p, PR_COUNTER + 4 * CNT_TX_BYTES), value);
+      apb_read(port_reg(p, PR_COUNTER + 4 * CNT_TX_BYTES), again);
+      if (again != 0)
+        tb_error($sformatf("TX_BYTES of port %0d read %0d after a read with CLEAR_ON_READ", p, again));
+    end
+    begin
+      int again;
+      apb_read(REG_GCOUNTER + 4 * GCNT_LEARN_NEW, value);
+      apb_read(REG_GCOUNTER + 4 * GCNT_LEARN_NEW, again);
+      if (again != 0)
+        tb_error($sformatf("LEARN_NEW read %0d then %0d with CLEAR_ON_READ", value, again));
+    end
+    apb_write(REG_CNT_CTRL, 0);
     $display("MEASURE stats_cycles %0d", cycle - start);
   endtask
 
