@@ -112,19 +112,19 @@ psf_oversize        20 k         Oversize at the end before and after egress sta
 psf_meter           70 k         Four meters at their rates, with and without
                                  DROP_YELLOW
 psf_ipv             15 k         The internal priority value of a stream gate
-stats               70 k         Every port and global counter after mixed traffic,
-                                 counters not cleared by reads, the filter counters'
-                                 read with CLEAR
+stats               70 k         Every port, byte, class and global counter after
+                                 mixed traffic, reads without and with CLEAR_ON_READ,
+                                 the filter counters' read with CLEAR
 apb_tables          60 k         Every table in mid-traffic, reads in cycles 0 and 1
                                  of a core reset, o_pready low in reset, tables after
                                  each receive reset
 ==================  ===========  ======================================================
 
-Some checks cannot run from the register map as it stands. The map names no
-port counters for the GB_HOLD, TX_OVERRUN, DROP_SGATE, DROP_METER and DROP_SDU
-events, no byte counters and no per-class counters. Overruns are therefore
-checked by the window monitor alone, drops by the model's destinations, and
-stats fails until the map gives the other counters.
+Every gate test also requires TX_OVERRUN to stay zero on every port, except
+gcl_tod_set, where a frame granted before a time set may be sent under the new
+time and counted. That test reports the counts. GB_HOLD is checked only where no
+list runs, because the model does not predict when the guard band holds a head
+frame.
 
 3 Unit tests
 ============
