@@ -80,7 +80,7 @@ ptp_trap            30 k         Announce, Signaling and Management over L2, VLA
                                  IPv4 and IPv6, each with the forward, copy, trap and
                                  drop actions, host IN_PORT, REASON and ToD stamp
 vid0                12 k         Priority-tagged frames looked up and learned under
-                                 the VLAN rule of the model
+                                 the PVID of their port
 sp_order            30 k         Strict priority among eight classes queued behind a
                                  long frame
 latency_gated       130 k        The latency target for a scheduled class in its

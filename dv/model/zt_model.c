@@ -534,6 +534,9 @@ static void classify(zt_model_frame_t *f, int *vid)
         f->vlan = 1;
         *vid = ((d[14] << 8) | d[15]) & 0xFFF;
         f->tc = d[14] >> 5;
+        /* priority-tagged: looked up and learned as untagged */
+        if (*vid == 0)
+            *vid = vlan_reg & 0xFFF;
         off = 16;
     }
 
