@@ -85,7 +85,7 @@ release-test: $(addprefix sim-run-,$(DV_PTP_RELEASE) $(DV_TS_RELEASE) $(CHAIN_RE
 # Servo lock at the full 128 Syncs per second
 unit-servo-release:
 	dv/unit/servo/run.sh $(CURDIR)/$(UNIT_BUILD)/servo_release release > /dev/null
-	@echo "PASS unit servo release
+	@echo "PASS unit servo release"
 
 clean:
 	rm -rf build

@@ -25,6 +25,9 @@ TESTS         += $(DV_PTP_TESTS)
 # Two-step table, peer delay, servo and chain tests
 include dv/ts.mk
 TESTS         += $(DV_TS_TESTS)
+# Time-triggered egress, stream filter, counter and table tests
+include dv/gcl.mk
+TESTS         += $(DV_GCL_TESTS)
 
 # Tests that fail on the current design, each listed in the known issues of the
 # README. They run and report, but do not fail the suite.

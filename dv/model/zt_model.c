@@ -7,6 +7,7 @@
 #include <string.h>
 #include <zlib.h>
 #include "zt_model.h"
+#include "zt_model_gcl.h"
 
 /* ----------------------------------------------------------------------------
  * Constants
@@ -50,7 +51,8 @@
 #define CNT_RX_RESET      5
 #define CNT_DROP_NO_CELL  6
 #define CNT_DROP_DEST     7
-#define NUM_COUNTERS      16
+#define CNT_RX_BYTES      39
+#define NUM_COUNTERS      41
 
 #define GCNT_LEARN_REFUSED 0
 #define GCNT_LEARN_NEW     1
@@ -195,6 +197,8 @@ void zt_model_reset(long long time_fs)
     reset_regs();
     model.now_fs = time_fs;
     zt_model_ptp_reset(time_fs);
+    zt_gcl_model_reset();
+    zt_model_psf_reset();
 }
 
 void zt_model_set_lossy(int port, int class_mask)
@@ -530,6 +534,9 @@ static void classify(zt_model_frame_t *f, int *vid)
         f->vlan = 1;
         *vid = ((d[14] << 8) | d[15]) & 0xFFF;
         f->tc = d[14] >> 5;
+        /* priority-tagged: looked up and learned as untagged */
+        if (*vid == 0)
+            *vid = vlan_reg & 0xFFF;
         off = 16;
     }
 
@@ -621,6 +628,7 @@ static void decide(zt_model_frame_t *f, int vid, int hints)
 {
     int port = f->in_port;
     int must = 0, may = 0, hit_static = 0;
+    int sh = -1;
 
     for (int p = 0; p < ZT_MODEL_PORTS; p++)
         f->reason[p] = 0;
@@ -643,6 +651,9 @@ static void decide(zt_model_frame_t *f, int vid, int hints)
             int hit = e && age_state(e, lookup_fs) != 2 && (!group || e->is_static);
             f->reason[ZT_MODEL_HOST] = hit ? 2 : 1;
         }
+        fdb_entry_t *s_entry = fdb_find(da, vid);
+        if (s_entry && s_entry->is_static)
+            sh = s_entry->sh;
     }
 
     must &= ~(1 << port);
@@ -668,6 +679,7 @@ static void decide(zt_model_frame_t *f, int vid, int hints)
     zt_model_ptp_ingress(f);
     must = f->must;
     may = f->may;
+    zt_model_psf_decide(f, sh, &must, &may, hints);
     admit(f, &must, &may);
 
     /* receive errors */
@@ -751,8 +763,14 @@ int zt_model_ingress(int port, const unsigned char *data, int len, long long sfd
         case ZT_ERR_RESET:  idx = CNT_RX_RESET; break;
         default:            break;
         }
-        if (!(hints & ZT_HINT_NO_DELIVERY) || (hints & ZT_HINT_CORE_WINDOW))
+        if (!(hints & ZT_HINT_NO_DELIVERY) || (hints & ZT_HINT_CORE_WINDOW)) {
             count(port, idx, certain_counts);
+            if (idx == CNT_RX_FRAME) {
+                model.counter[port][CNT_RX_BYTES].hi += (uint32_t)len;
+                if (certain_counts)
+                    model.counter[port][CNT_RX_BYTES].lo += (uint32_t)len;
+            }
+        }
     }
 
     classify(f, &vid);
@@ -847,6 +865,9 @@ int zt_model_check(int id, int port, const unsigned char *obs, int len, long lon
         len = ZT_MODEL_MAX_BYTES;
 
     int r = zt_model_ptp_check(f, port, obs, len, sfd_fs, tx_er, model.msg, MSG_LEN);
+    if (r != ZT_CHECK_UNHANDLED)
+        return r;
+    r = zt_model_gcl_check(f, port, obs, len, tx_er, model.msg, MSG_LEN);
     if (r != ZT_CHECK_UNHANDLED)
         return r;
 

@@ -342,6 +342,8 @@ module tb_top;
   `include "zt_tb_tests_ptp.svh"
   `include "zt_tb_tests_ts.svh"
   `include "zt_tb_tests_servo.svh"
+  `include "zt_tb_tests_gcl.svh"
+  `include "zt_tb_tests_psf.svh"
 
   // ===========================================================================
   // Main
@@ -376,6 +378,10 @@ module tb_top;
       run_ts_test(test_name, found);
     if (!found)
       run_servo_test(test_name, found);
+    if (!found)
+      run_gcl_test(test_name, found);
+    if (!found)
+      run_psf_test(test_name, found);
     if (!found)
       tb_error($sformatf("unknown test '%s'", test_name));
     finish_test();
