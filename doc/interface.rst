@@ -654,4 +654,303 @@ below bind the gate engines when they are built.
 12 Stream filters and meters
 ============================
 
-(stream filters)
+12.1 Design
+-----------
+
+``zt_psf`` applies per-stream filtering and policing (IEEE 802.1Q, sections
+8.6.5.1 stream filters, 8.6.5.2 stream gates and 8.6.5.3 flow meters) to every
+frame that the forwarding table gives a stream handle. It holds 256 stream
+filters indexed by the stream handle, 32 stream gates that share one schedule of
+64 entries, and 256 flow meters. It is placed on the decision path between
+``zt_fdb`` and ``zt_qm`` and changes only the ``drop`` and ``tc`` fields of a
+decision. A frame without a stream handle, or whose decision already carries a
+drop cause, passes unchanged.
+
+The decision passes through ``zt_psf`` without a register, so the unit adds no
+cycle to any frame's latency. Each ingress lane has its own prefetch slot. When
+the lookup response of a lane carries a stream handle, the slot reads that
+filter and then the filter's meter, so that at the decision the outcome is
+formed from flops alone. A decision whose slot does not hold its stream handle
+(for example because software rewrote the filter) is held for the few cycles
+that a refetch takes. A lane whose frames arrive at line rate never waits.
+
+12.2 Ports
+----------
+
+The ports of ``zt_psf`` are listed in the following table.
+
+==============  =====  =================  ===============================================
+Signal          Dir    Type               Description
+==============  =====  =================  ===============================================
+i_clk           in     logic              Core clock
+i_rst_n         in     logic              Core reset, synchronous, active low
+i_timebus       in     timebus_t          ToD for the gate schedule, tod_set
+i_port_cfg      in     port_cfg_t [9]     Port configuration (not used by this unit)
+i_lkp_rsp       in     lkp_rsp_t [9]      Lookup responses of the nine lanes
+i_rx_beat       in     rx_beat_t [9]      Ingress beats as the buffer writers see them
+i_dec           in     dec_t              Decision from the arbiter of ``zt_fdb``
+o_dec_ready     out    logic              Decision taken
+o_dec           out    dec_t              Decision to ``zt_qm``
+i_dec_ready     in     logic              Decision taken by ``zt_qm``
+o_sdu_err       out    logic [9]          End of a frame that exceeded its maximum SDU
+i_reg_req       in     reg_req_t          Register access of the PSF window
+o_reg_rsp       out    reg_rsp_t          Register response
+o_irq           out    logic              Interrupt, level
+o_evt           out    port_evt_t [9]     drop_sgate, drop_meter, drop_sdu per ingress port
+==============  =====  =================  ===============================================
+
+A decision is taken in the cycle in which ``i_dec.valid``, ``i_dec_ready`` and
+``o_dec_ready`` are all high. Every check of this section uses the state of that
+cycle. ``o_dec`` is ``i_dec`` with ``drop`` and ``tc`` possibly changed, and is
+valid only when ``o_dec_ready`` is high.
+
+``o_sdu_err[p]`` is high in the cycle of the last beat of a frame on lane p that
+passed its decision and whose length, FCS included, exceeds the maximum SDU of
+its filter. The buffer then ends the frame with an error, so it is dropped if no
+egress has started it and sent with a bad FCS otherwise.
+
+12.3 Filter checks
+------------------
+
+Each filter holds the fields in the following table.
+
+=================  =====  ==================================================================
+Field              Bits   Meaning
+=================  =====  ==================================================================
+ENABLE             1      Filter in use
+PRIO_ANY           1      Match any class (wildcard)
+PRIO               3      Class to match when PRIO_ANY is clear
+GATE               5      Stream gate, 0 to 31
+MAX_SDU            11     Maximum frame length with FCS, 0 for no check
+METER_EN           1      Apply the flow meter METER
+METER              8      Flow meter, 0 to 255
+BLOCK_OVERSIZE     1      Block the stream after an oversize frame
+=================  =====  ==================================================================
+
+A frame matches its filter when the filter is enabled and PRIO_ANY is set or
+PRIO equals the class of the decision (``dec.tc``). A frame that does not match
+passes unchanged and is not counted. A matching frame is checked in the order of
+the following table, and the first check that fails sets its drop cause. The
+length in the table is the count of bytes received on the lane up to and
+including the beat of the decision cycle.
+
+=====  ===================================================  ==================  ===============
+Step   Check                                                Failing outcome     Event
+=====  ===================================================  ==================  ===============
+1      The stream is not blocked                            DROP_SDU            drop_sdu
+2      MAX_SDU is 0 or the length is at most MAX_SDU        DROP_SDU, may block drop_sdu
+3      Gate GATE is open                                    DROP_SGATE          drop_sgate
+4      With METER_EN, the meter color is not red, and not   DROP_METER          drop_meter
+       yellow with DROP_YELLOW set
+=====  ===================================================  ==================  ===============
+
+A frame that passes every check leaves with its class replaced by the gate's IPV
+when the gate's IPV is enabled. Events are counted on the ingress port
+(``dec.in_port``) in the cycle after the decision.
+
+A frame that passes its decision before its end is counted as it arrives. When
+its length exceeds MAX_SDU (not 0) at its last beat, ``o_sdu_err`` is raised and
+drop_sdu is counted on its ingress port in the cycle after the last beat. In
+both oversize cases, when BLOCK_OVERSIZE is set, the filter's BLOCKED bit is set
+and IRQ_STATUS.BLOCKED with it. A blocked stream stays blocked until software
+clears its BLOCKED bit.
+
+12.4 Stream gates
+-----------------
+
+Each of the 32 gates is open or closed. While SG_CTRL.ENABLE is clear, or until
+the first list change has taken effect, every gate follows SG_ADMIN_STATES.
+Otherwise the gates follow the oper list, whose entries each hold the state of
+every gate (bit g for gate g, 1 open) and an interval in ns.
+
+The oper list starts each cycle at its cycle start with entry 0. Each entry lasts
+its interval, and the list is cut at the end of the cycle time. When the
+intervals add up to less than the cycle time, the last entry lasts until the
+cycle ends. A gate state changes in the cycle after the first cycle whose ToD is at
+or after the scheduled time. Intervals and the cycle time must be less than 10^9 ns, and an
+entry shorter than 48 ns may be stretched to 48 ns.
+
+Software writes the admin list, length, cycle time and base time and then sets
+SG_CTRL.CHANGE. The change takes effect at the swap time, the first cycle start
+of the admin list (base time plus a whole number of cycle times) that is at or
+after both the base time and the ToD at the request plus a horizon of 16,400 ns.
+A base time in the past is therefore allowed. At the swap the admin length,
+cycle time and base time become the oper values, the two list banks change
+roles, CHANGE clears and IRQ_STATUS.SWAP is set. After a swap the admin bank
+holds the list that was oper before it, so software rewrites every entry it
+uses before the next change. Setting CHANGE while a change is pending restarts
+the calculation with the current admin values.
+
+The swap time is computed in at most 100 cycles after the request. The
+calculation takes the remainder of (ToD + horizon − base) by the cycle time with
+a shift and subtract loop, without a divide operator.
+
+When the ToD is set by software (``timebus.tod_set``), the gates hold the states
+they had, and the list is restarted by the same calculation at the first oper
+cycle start at or after the new ToD plus the horizon. When a change is pending,
+its swap time is recomputed instead, and the gates hold until it swaps.
+
+Each gate has an internal priority value, IPV, in register SG_IPV. When its
+enable bit is set, a frame that passes the gate leaves with that class.
+
+12.5 Flow meters
+----------------
+
+Each meter is a pair of token buckets per the MEF 10.3 bandwidth profile, as used
+by IEEE 802.1Q section 8.6.5.3. Its parameters are given in the following table.
+
+=============  =====  =====================================================================
+Field          Bits   Meaning
+=============  =====  =====================================================================
+CIR            16     Committed rate, units of 2^-12 bytes per cycle (about 122 kb/s)
+EIR            16     Excess rate, same units
+CBS            20     Committed burst size, bytes
+EBS            20     Excess burst size, bytes
+CF             1      Coupling flag, committed overflow goes to the excess bucket
+DROP_YELLOW    1      Drop yellow frames
+MARK_RED_EN    1      Mark all frames red after the first red frame
+=============  =====  =====================================================================
+
+Frames carry no color into the switch, so every frame is metered as green
+(color-blind). The buckets C and E are held in units of 2^-12 bytes and may go
+negative. Let CBS' = 4096 CBS and EBS' = 4096 EBS. From each cycle t to the next,
+with L_C and L_E the charges written to the buckets in cycle t (4096 times the
+frame length, or 0):
+
+- s = C − L_C + CIR
+- C(t+1) = min(CBS', s)
+- o = max(0, s − CBS') when CF is set, else 0
+- E(t+1) = min(EBS', E − L_E + EIR + o)
+
+A decision in cycle t colors the frame green when C(t) ≥ 4096 (one byte), else
+yellow when E(t) ≥ 4096, else red. When the meter's MARK_RED bit is set every
+frame is red. A red frame with MARK_RED_EN set sets MARK_RED. The decision takes
+no tokens, because the length of a frame being received is not yet known.
+
+A frame that passes its decision green is charged its length in bytes, FCS
+included, to C, and one that passes yellow to E. Red and dropped frames are not
+charged. The charge is known at T, the later of the cycle of the frame's last
+beat and the cycle of its decision. It is written in cycle T + 4 when no other
+meter operation competes, and never later than T + 40. A decision in the cycle
+of the write does not see the charge, and a decision in the cycle after does.
+Writing a meter sets C to CBS' and E to EBS', seen by decisions from the cycle
+after the write completes.
+
+The buckets are kept in a RAM with the cycle of their last update. They are
+brought up to date by multiplying the elapsed cycles by the rates, which gives
+exactly the result of the per-cycle rule. The elapsed count is kept to 48 bits,
+so a meter idle for longer than 2^48 cycles (52 days) is not refilled correctly.
+
+12.6 Counters
+-------------
+
+Each filter has the six counters of IEEE 802.1Q section 8.6.5.1.1, 32 bits each
+and wrapping, listed in the following table.
+
+=====  =================  ===============================================================
+Word   Name               Counts
+=====  =================  ===============================================================
+0      MATCHING           Frames that matched the filter
+1      PASSING            Matching frames that found the gate open
+2      NOT_PASSING        Matching frames dropped at a closed gate
+3      PASSING_SDU        Matching frames that passed the maximum SDU check at their end
+4      NOT_PASSING_SDU    Frames dropped at step 1 or 2, or ended by o_sdu_err
+5      RED                Frames colored red
+=====  =================  ===============================================================
+
+Counter events are queued and written in order. A read through TBL_CMD returns
+every event queued before the read and, with CLEAR, sets the six counters to 0,
+so every event is counted in exactly one read.
+
+12.7 Registers
+--------------
+
+The registers of the PSF window are listed in the following table. Offsets are
+relative to the window base. An access to an unlisted offset completes with
+``err`` set and has no effect.
+
+======  ================  ======  ==========  ================================================
+Offset  Name              Access  Reset       Fields
+======  ================  ======  ==========  ================================================
+0x000   STATUS            RO      0           0 INIT_DONE, 1 SG_PENDING, 2 SG_RUNNING
+0x004   IRQ_STATUS        W1C     0           0 BLOCKED, 1 SWAP
+0x008   IRQ_ENABLE        RW      0           Same bits. o_irq is the OR of enabled bits
+0x010   TBL_CMD           RW      0           7:0 INDEX, 10:8 TABLE, 12 WRITE, 13 CLEAR
+0x020   TBL_DATA0         RW      0           Table data word 0
+...     ...
+0x034   TBL_DATA5         RW      0           Table data word 5
+0x040   BLOCKED[k]        W1C     0           Bit i is BLOCKED of filter 32k + i, k = 0 to 7
+0x060   MARK_RED[k]       W1C     0           Bit i is MARK_RED of meter 32k + i, k = 0 to 7
+0x080   SG_IPV[k]         RW      0           Gate 8k + j in bits 4j+3:4j, bit 3 EN,
+                                              2:0 class, k = 0 to 3
+0x100   SG_CTRL           RW      0           0 ENABLE, 1 CHANGE (write 1 to request, reads
+                                              1 while pending)
+0x104   SG_ADMIN_STATES   RW      0xFFFFFFFF  Gate states while not running
+0x108   SG_ADMIN_LEN      RW      1           6:0 admin list entries, 1 to 64
+0x10C   SG_ADMIN_CYCLE    RW      1000000     29:0 admin cycle time, ns
+0x110   SG_ADMIN_BASE_NS  RW      0           29:0 admin base time nanoseconds
+0x114   SG_ADMIN_SEC_LO   RW      0           Admin base time seconds 31:0
+0x118   SG_ADMIN_SEC_HI   RW      0           15:0 admin base time seconds 47:32
+0x120   SG_OPER_STATES    RO      0xFFFFFFFF  Current gate states
+0x124   SG_OPER_LEN       RO      0           6:0 oper list entries
+0x128   SG_OPER_CYCLE     RO      0           29:0 oper cycle time, ns
+======  ================  ======  ==========  ================================================
+
+A write of TBL_CMD starts a table command, and the access completes when the
+command is done, within 32 cycles. The tables are given in the following table.
+INDEX bits above the table size are ignored.
+
+=====  ================  ====================================================================
+TABLE  Name              Data words
+=====  ================  ====================================================================
+0      Filter            DATA0: 0 ENABLE, 1 PRIO_ANY, 4:2 PRIO, 9:5 GATE, 10 METER_EN,
+                         18:11 METER, 19 BLOCK_OVERSIZE. DATA1: 10:0 MAX_SDU
+1      Meter             DATA0: 15:0 CIR, 31:16 EIR. DATA1: 19:0 CBS. DATA2: 19:0 EBS.
+                         DATA3: 0 CF, 1 DROP_YELLOW, 2 MARK_RED_EN. A read also returns
+                         DATA4 and DATA5, the whole bytes of C and E (signed), as of the read
+2      Admin gate list   DATA0: gate states. DATA1: 29:0 interval, ns. INDEX 5:0
+3      Oper gate list    As table 2, read only
+4      Counters          DATA0 to DATA5, the counters of filter INDEX (section 12.6).
+                         CLEAR sets them to 0 after the read. WRITE has no effect
+=====  ================  ====================================================================
+
+A write with WRITE set writes DATA0 to DATA5 into the entry, and a read returns it
+in DATA0 to DATA5. A write to table 3 or 4 and a table value above 4 complete
+with ``err`` set.
+
+After reset the unit clears its filter, meter and counter RAMs, one entry per
+cycle, and sets STATUS.INIT_DONE 260 cycles after reset ends. Until then every
+frame passes unchanged and table commands wait.
+
+12.8 Concurrent requests
+------------------------
+
+The outcome where requests meet is given in the following table.
+
+================================================  ==================================================
+Requests                                          Outcome
+================================================  ==================================================
+Software writes a filter while a frame of its     The decision uses the new filter. Slots that hold
+stream is between lookup and decision             the stream are refetched, and the decision waits
+                                                  for the refetch. The maximum SDU checked at the
+                                                  frame's end is the one its decision used
+Software writes a meter while frames are          The write resets both buckets. Charges written
+metered                                           before it are lost, later ones apply
+A charge written in the cycle of another          The decision does not see the charge. It sees it
+frame's decision on the same meter                from the next cycle
+Several charges of one meter, or of several       Every charge is written exactly once, within
+lanes, in one cycle                               T + 40. The order among lanes is free
+A gate list swap or entry change in the cycle    The decision uses SG_OPER_STATES of its own
+of a decision                                     cycle. A change scheduled for time X is seen
+                                                  from the cycle after the first cycle whose ToD
+                                                  is at or after X
+Software clears BLOCKED in the cycle in which     The block wins, and the bit stays set
+an oversize frame sets it
+Software clears MARK_RED in the cycle in which    The mark wins, and the bit stays set
+a red frame sets it
+A counter read and events of that filter          Events queued before the read are in it, later
+                                                  ones after it
+CHANGE written while a change is pending          The calculation restarts with the current admin
+                                                  values
+timebus.tod_set while a swap is being computed    The calculation restarts from the new ToD
+================================================  ==================================================

@@ -8,6 +8,7 @@ rtl/common/zt_cdc_fifo.sv
 -f rtl/parse/parse.f
 -f rtl/fdb/fdb.f
 -f rtl/qm/qm.f
+-f rtl/psf/psf.f
 -f rtl/gcl/gcl.f
 -f rtl/corr/corr.f
 -f rtl/tod/tod.f

@@ -1,0 +1,6 @@
+rtl/psf/zt_psf_pkg.sv
+rtl/psf/zt_psf_meter.sv
+rtl/psf/zt_psf_sgate.sv
+rtl/psf/zt_psf_cnt.sv
+rtl/psf/zt_psf_reg.sv
+rtl/psf/zt_psf.sv

@@ -1,0 +1,671 @@
+// =============================================================================
+// zt_psf.sv : stream filters, gates and meters on the decision path
+// =============================================================================
+
+module zt_psf
+  import zt_pkg::*;
+  import zt_psf_pkg::*;
+(
+    input logic                       i_clk,
+    input logic                       i_rst_n,
+    input timebus_t                   i_timebus,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Kept for the port lengths, which the lane counters do not need
+    input port_cfg_t [NUM_BPORTS-1:0] i_port_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Lookups and ingress beats of the nine lanes
+    input lkp_rsp_t [NUM_BPORTS-1:0] i_lkp_rsp,
+    input rx_beat_t [NUM_BPORTS-1:0] i_rx_beat,
+
+    // Decisions
+    input  dec_t i_dec,
+    output logic o_dec_ready,
+    output dec_t o_dec,
+    input  logic i_dec_ready,
+
+    output logic [NUM_BPORTS-1:0] o_sdu_err,
+
+    // Registers
+    input  reg_req_t i_reg_req,
+    output reg_rsp_t o_reg_rsp,
+    output logic     o_irq,
+
+    output port_evt_t [NUM_BPORTS-1:0] o_evt
+);
+
+  localparam int LANES = NUM_BPORTS;
+
+  // ===========================================================================
+  // Interconnect
+  // ===========================================================================
+
+  logic                                   init_done;
+  logic                                   flt_init_r;
+  logic        [        SH_W-1:0]         flt_init_idx_r;
+  logic                                   meter_init_done;
+  logic                                   sgate_init_done;
+  logic                                   cnt_init_done;
+  logic                                   cnt_full;
+
+  logic                                   sg_enable;
+  logic                                   sg_change;
+  logic        [  NUM_SGATES-1:0]         sg_admin_states;
+  logic        [    SGCL_IDX_W:0]         sg_admin_len;
+  logic        [  INTERVAL_W-1:0]         sg_admin_cycle;
+  logic        [       SEC_W-1:0]         sg_admin_base_sec;
+  logic        [        NS_W-1:0]         sg_admin_base_ns;
+
+  logic        [       LANES-1:0]         target;
+  logic        [       LANES-1:0]         target_en;
+  logic        [       LANES-1:0][METER_W-1:0] target_meter;
+  meter_view_t [       LANES-1:0]         view;
+  charge_t     [       LANES-1:0]         charge;
+
+  tbl_cmd_t                               meter_cmd;
+  tbl_done_t                              meter_done;
+  tbl_cmd_t                               sgate_cmd;
+  logic                                   sgate_cmd_oper;
+  tbl_done_t                              sgate_done;
+  tbl_cmd_t                               cnt_cmd;
+  tbl_done_t                              cnt_done;
+  cnt_evt_t                               dec_cnt;
+  cnt_evt_t    [       LANES-1:0]         end_cnt;
+
+  logic        [  NUM_SGATES-1:0]         gates;
+  logic                                   sg_pending;
+  logic                                   sg_running;
+  logic                                   sg_swap;
+  logic        [    SGCL_IDX_W:0]         sg_oper_len;
+  logic        [  INTERVAL_W-1:0]         sg_oper_cycle;
+
+  // Register state used by the datapath
+  logic        [ NUM_STREAMS-1:0]         blocked_r;
+  logic        [  NUM_METERS-1:0]         mark_red_r;
+  logic        [  NUM_STREAMS-1:0]        blocked_set;
+  logic        [  NUM_METERS-1:0]         mark_red_set;
+  logic        [  NUM_SGATES-1:0][3:0]    ipv_r;
+
+  assign init_done = !flt_init_r && meter_init_done && sgate_init_done && cnt_init_done;
+
+  // ===========================================================================
+  // Lane slots
+  // ===========================================================================
+
+  logic    [LANES-1:0]            slot_ok_r;
+  logic    [LANES-1:0]            slot_req_r;
+  logic    [LANES-1:0][SH_W-1:0]  slot_sh_r;
+  logic    [LANES-1:0][GEN_W-1:0] slot_gen_r;
+  filter_t [LANES-1:0]            slot_flt_r;
+
+  // Filter RAM: init, software, then lane reads
+  logic                    flt_en;
+  logic                    flt_we;
+  logic [SH_W-1:0]         flt_addr;
+  filter_t                 flt_wdata;
+  logic [FILTER_W-1:0]     flt_rdata;
+  logic                    flt_rd_lane_r;
+  logic [LANE_W-1:0]       flt_rd_idx_r;
+  logic [GEN_W-1:0]        flt_rd_gen_r;
+  logic                    flt_rd_cmd_r;
+  logic                    flt_cmd_pend_r;
+  logic                    flt_cmd_write_r;
+  logic [SH_W-1:0]         flt_cmd_index_r;
+  logic [1:0][31:0]        flt_cmd_data_r;
+  logic                    flt_cmd_take;
+  logic [LANES-1:0]        flt_lane_take;
+  logic                    flt_wr_now;
+  filter_t                 flt_cmd_row;
+
+  assign flt_cmd_row.ctl.enable         = flt_cmd_data_r[0][0];
+  assign flt_cmd_row.ctl.prio_any       = flt_cmd_data_r[0][1];
+  assign flt_cmd_row.ctl.prio           = flt_cmd_data_r[0][4:2];
+  assign flt_cmd_row.ctl.gate           = flt_cmd_data_r[0][9:5];
+  assign flt_cmd_row.ctl.meter_en       = flt_cmd_data_r[0][10];
+  assign flt_cmd_row.ctl.meter          = flt_cmd_data_r[0][18:11];
+  assign flt_cmd_row.ctl.block_oversize = flt_cmd_data_r[0][19];
+  assign flt_cmd_row.max_sdu            = flt_cmd_data_r[1][LEN_W-1:0];
+
+  always_comb begin
+    flt_en        = 1'b0;
+    flt_we        = 1'b0;
+    flt_addr      = '0;
+    flt_wdata     = '0;
+    flt_cmd_take  = 1'b0;
+    flt_lane_take = '0;
+    if (flt_init_r) begin
+      flt_en   = 1'b1;
+      flt_we   = 1'b1;
+      flt_addr = flt_init_idx_r;
+    end else if (flt_cmd_pend_r) begin
+      flt_en       = 1'b1;
+      flt_we       = flt_cmd_write_r;
+      flt_addr     = flt_cmd_index_r;
+      flt_wdata    = flt_cmd_row;
+      flt_cmd_take = 1'b1;
+    end else begin
+      for (int l = LANES - 1; l >= 0; l--) begin
+        if (slot_req_r[l]) begin
+          flt_addr         = slot_sh_r[l];
+          flt_lane_take    = '0;
+          flt_lane_take[l] = 1'b1;
+        end
+      end
+      flt_en = (flt_lane_take != '0);
+    end
+  end
+
+  assign flt_wr_now = flt_cmd_take && flt_cmd_write_r;
+
+  zt_ram_sp #(
+      .DEPTH(NUM_STREAMS),
+      .WIDTH(FILTER_W)
+  ) u_filter_ram (
+      .i_clk  (i_clk),
+      .i_en   (flt_en),
+      .i_we   (flt_we),
+      .i_addr (flt_addr),
+      .i_wdata(flt_wdata),
+      .i_wmask('1),
+      .o_rdata(flt_rdata)
+  );
+
+  // Filter read returned to its lane
+  filter_t flt_row;
+  logic    flt_load;
+
+  assign flt_row  = filter_t'(flt_rdata);
+  assign flt_load = flt_rd_lane_r && (slot_gen_r[flt_rd_idx_r] == flt_rd_gen_r) &&
+                    slot_req_r[flt_rd_idx_r] == 1'b0 && !slot_ok_r[flt_rd_idx_r];
+
+  always_comb begin
+    target       = '0;
+    target_en    = '0;
+    target_meter = '0;
+    for (int l = 0; l < LANES; l++) begin
+      if (flt_load && (flt_rd_idx_r == LANE_W'(l))) begin
+        target[l]       = 1'b1;
+        target_en[l]    = flt_row.ctl.meter_en;
+        target_meter[l] = flt_row.ctl.meter;
+      end
+    end
+  end
+
+  // Decision lane
+  logic [LANE_W-1:0] dec_lane;
+  logic              dec_lane_ok;
+  logic              dec_need;
+  logic              dec_hit;
+  logic              dec_stall;
+  logic              dec_take;
+
+  assign dec_lane    = i_dec.in_port;
+  assign dec_lane_ok = (i_dec.in_port < PORT_W'(LANES));
+  assign dec_need    = i_dec.valid && i_dec.sh_valid && (i_dec.drop == DROP_NONE) && dec_lane_ok;
+  assign dec_hit     = slot_ok_r[dec_lane] && (slot_sh_r[dec_lane] == i_dec.sh) &&
+                       (!slot_flt_r[dec_lane].ctl.meter_en || view[dec_lane].loaded);
+  assign dec_stall   = (dec_need && (!dec_hit || !init_done)) || (i_dec.valid && cnt_full);
+  assign o_dec_ready = i_dec_ready && !dec_stall;
+  assign dec_take    = i_dec.valid && o_dec_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flt_init_r     <= 1'b1;
+      flt_init_idx_r <= '0;
+      slot_ok_r      <= '0;
+      slot_req_r     <= '0;
+      slot_sh_r      <= '0;
+      slot_gen_r     <= '0;
+      slot_flt_r     <= '0;
+      flt_rd_lane_r  <= 1'b0;
+      flt_rd_idx_r   <= '0;
+      flt_rd_gen_r   <= '0;
+    end else begin
+      if (flt_init_r) begin
+        flt_init_idx_r <= flt_init_idx_r + SH_W'(1);
+        if (flt_init_idx_r == SH_W'(NUM_STREAMS - 1)) begin
+          flt_init_r <= 1'b0;
+        end
+      end
+
+      flt_rd_lane_r <= (flt_lane_take != '0);
+      flt_rd_idx_r  <= '0;
+      flt_rd_gen_r  <= '0;
+      for (int l = 0; l < LANES; l++) begin
+        if (flt_lane_take[l]) begin
+          flt_rd_idx_r <= LANE_W'(l);
+          flt_rd_gen_r <= slot_gen_r[l];
+        end
+      end
+
+      for (int l = 0; l < LANES; l++) begin
+        if (flt_lane_take[l]) begin
+          slot_req_r[l] <= 1'b0;
+        end
+        if (flt_load && (flt_rd_idx_r == LANE_W'(l))) begin
+          slot_ok_r[l]  <= 1'b1;
+          slot_flt_r[l] <= flt_row;
+        end
+
+        // A rewritten filter is read again by every lane that holds it
+        if (flt_wr_now && (slot_sh_r[l] == flt_cmd_index_r)) begin
+          slot_ok_r[l]  <= 1'b0;
+          slot_req_r[l] <= 1'b1;
+          slot_gen_r[l] <= slot_gen_r[l] + GEN_W'(1);
+        end
+
+        // New stream handle from a lookup, or from a decision that missed
+        if (i_lkp_rsp[l].valid && i_lkp_rsp[l].sh_valid) begin
+          slot_ok_r[l]  <= 1'b0;
+          slot_req_r[l] <= 1'b1;
+          slot_sh_r[l]  <= i_lkp_rsp[l].sh;
+          slot_gen_r[l] <= slot_gen_r[l] + GEN_W'(1);
+        end else if (dec_need && (dec_lane == LANE_W'(l)) && (slot_sh_r[l] != i_dec.sh)) begin
+          slot_ok_r[l]  <= 1'b0;
+          slot_req_r[l] <= 1'b1;
+          slot_sh_r[l]  <= i_dec.sh;
+          slot_gen_r[l] <= slot_gen_r[l] + GEN_W'(1);
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Decision
+  // ===========================================================================
+
+  filter_t          flt;
+  logic             match;
+  logic             is_blocked;
+  logic             oversize;
+  logic [LEN_W-1:0] dec_len;
+  logic             gate_open;
+  logic             red;
+  logic             yellow;
+  logic             meter_drop;
+  drop_e            psf_drop;
+
+  // Lane length tracking
+  logic [LANES-1:0]            in_frame_r;
+  logic [LANES-1:0][LEN_W-1:0] len_r;
+  logic [LANES-1:0]            ended_r;
+  logic [LANES-1:0][LEN_W-1:0] ended_len_r;
+
+  assign flt        = slot_flt_r[dec_lane];
+  assign match      = dec_need && flt.ctl.enable && (flt.ctl.prio_any || (flt.ctl.prio == i_dec.tc));
+  assign is_blocked = blocked_r[i_dec.sh];
+  assign dec_len    = ended_r[dec_lane] ? ended_len_r[dec_lane] : len_r[dec_lane];
+  assign oversize   = (flt.max_sdu != '0) && (dec_len > flt.max_sdu);
+  assign gate_open  = gates[flt.ctl.gate];
+  assign red        = mark_red_r[flt.ctl.meter] ||
+                      (!view[dec_lane].green && !view[dec_lane].yellow);
+  assign yellow     = !view[dec_lane].green && view[dec_lane].yellow;
+  assign meter_drop = flt.ctl.meter_en && (red || (yellow && view[dec_lane].drop_yellow));
+
+  always_comb begin
+    psf_drop = DROP_NONE;
+    if (match) begin
+      if (is_blocked || oversize) begin
+        psf_drop = DROP_SDU;
+      end else if (!gate_open) begin
+        psf_drop = DROP_SGATE;
+      end else if (meter_drop) begin
+        psf_drop = DROP_METER;
+      end
+    end
+  end
+
+  always_comb begin
+    o_dec       = i_dec;
+    o_dec.valid = i_dec.valid && !dec_stall;
+    if (match) begin
+      o_dec.drop = psf_drop;
+      if ((psf_drop == DROP_NONE) && ipv_r[flt.ctl.gate][3]) begin
+        o_dec.tc = ipv_r[flt.ctl.gate][TC_W-1:0];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Lane frames: length, end check and charge
+  // ===========================================================================
+
+  logic [LANES-1:0]               decided_r;
+  logic [LANES-1:0]               arm_r;
+  logic [LANES-1:0][LEN_W-1:0]    arm_max_r;
+  logic [LANES-1:0][SH_W-1:0]     arm_sh_r;
+  logic [LANES-1:0]               arm_block_r;
+  logic [LANES-1:0]               arm_meter_r;
+  logic [LANES-1:0][METER_W-1:0]  arm_meter_idx_r;
+  logic [LANES-1:0]               arm_yellow_r;
+  logic [LANES-1:0]               sdu_err;
+  port_evt_t [LANES-1:0]          evt_r;
+
+  always_comb begin
+    blocked_set  = '0;
+    mark_red_set = '0;
+    sdu_err      = '0;
+    charge       = '0;
+    end_cnt      = '0;
+
+    // Decision outcome
+    dec_cnt = '0;
+    if (dec_take && match) begin
+      dec_cnt.valid       = 1'b1;
+      dec_cnt.sh          = i_dec.sh;
+      dec_cnt.matching    = 1'b1;
+      dec_cnt.passing     = !is_blocked && !oversize && gate_open;
+      dec_cnt.not_passing = !is_blocked && !oversize && !gate_open;
+      dec_cnt.red         = !is_blocked && !oversize && gate_open && flt.ctl.meter_en && red;
+      if (oversize && flt.ctl.block_oversize) begin
+        blocked_set[i_dec.sh] = 1'b1;
+      end
+      if (!is_blocked && !oversize && gate_open && flt.ctl.meter_en && red &&
+          view[dec_lane].mark_red_en) begin
+        mark_red_set[flt.ctl.meter] = 1'b1;
+      end
+    end
+
+    for (int l = 0; l < LANES; l++) begin
+      logic             take_here;
+      logic             pass_here;
+      logic [LEN_W-1:0] end_len;
+      logic [LEN_W-1:0] end_max;
+      logic [SH_W-1:0]  end_sh;
+      logic             end_block;
+      logic             end_over;
+
+      take_here = dec_take && match && (dec_lane == LANE_W'(l));
+      end_max   = '0;
+      end_sh    = '0;
+      end_block = 1'b0;
+      end_over  = 1'b0;
+      pass_here = take_here && (psf_drop == DROP_NONE);
+      end_len   = len_r[l] + (i_rx_beat[l].hi_valid ? LEN_W'(2) : LEN_W'(1));
+
+      if (take_here && (psf_drop == DROP_SDU)) begin
+        end_cnt[l].valid           = 1'b1;
+        end_cnt[l].sh              = i_dec.sh;
+        end_cnt[l].not_passing_sdu = 1'b1;
+      end
+
+      // Decision of a frame that has already ended
+      if (pass_here && ended_r[l]) begin
+        end_cnt[l].valid       = 1'b1;
+        end_cnt[l].sh          = i_dec.sh;
+        end_cnt[l].passing_sdu = 1'b1;
+        if (flt.ctl.meter_en) begin
+          charge[l].valid  = 1'b1;
+          charge[l].meter  = flt.ctl.meter;
+          charge[l].yellow = !view[l].green;
+          charge[l].len    = ended_len_r[l];
+        end
+      end
+
+      // End of a frame decided before it
+      if (i_rx_beat[l].valid && i_rx_beat[l].eof && in_frame_r[l] && !i_rx_beat[l].sof &&
+          (arm_r[l] || (pass_here && !ended_r[l]))) begin
+        end_max   = arm_r[l] ? arm_max_r[l] : flt.max_sdu;
+        end_sh    = arm_r[l] ? arm_sh_r[l] : i_dec.sh;
+        end_block = arm_r[l] ? arm_block_r[l] : flt.ctl.block_oversize;
+        end_over  = (end_max != '0) && (end_len > end_max);
+        end_cnt[l].valid           = 1'b1;
+        end_cnt[l].sh              = end_sh;
+        end_cnt[l].passing_sdu     = !end_over;
+        end_cnt[l].not_passing_sdu = end_over;
+        sdu_err[l]                 = end_over;
+        if (end_over && end_block) begin
+          blocked_set[end_sh] = 1'b1;
+        end
+        if (arm_r[l] ? arm_meter_r[l] : flt.ctl.meter_en) begin
+          charge[l].valid  = 1'b1;
+          charge[l].meter  = arm_r[l] ? arm_meter_idx_r[l] : flt.ctl.meter;
+          charge[l].yellow = arm_r[l] ? arm_yellow_r[l] : !view[l].green;
+          charge[l].len    = end_len;
+        end
+      end
+    end
+  end
+
+  assign o_sdu_err = sdu_err;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_frame_r      <= '0;
+      len_r           <= '0;
+      ended_r         <= '0;
+      ended_len_r     <= '0;
+      decided_r       <= '0;
+      arm_r           <= '0;
+      arm_max_r       <= '0;
+      arm_sh_r        <= '0;
+      arm_block_r     <= '0;
+      arm_meter_r     <= '0;
+      arm_meter_idx_r <= '0;
+      arm_yellow_r    <= '0;
+      evt_r           <= '0;
+    end else begin
+      evt_r <= '0;
+      for (int l = 0; l < LANES; l++) begin
+        logic             take_lane;
+        logic             pass_lane;
+        logic [LEN_W-1:0] bytes;
+        logic [LEN_W:0]   sum;
+
+        take_lane = dec_take && (dec_lane == LANE_W'(l));
+        pass_lane = take_lane && match && (psf_drop == DROP_NONE);
+        bytes     = i_rx_beat[l].hi_valid ? LEN_W'(2) : LEN_W'(1);
+
+        // Decision, for the ended frame if there is one
+        if (take_lane) begin
+          if (ended_r[l]) begin
+            ended_r[l] <= 1'b0;
+          end else begin
+            decided_r[l]       <= 1'b1;
+            arm_r[l]           <= pass_lane && in_frame_r[l];
+            arm_max_r[l]       <= flt.max_sdu;
+            arm_sh_r[l]        <= i_dec.sh;
+            arm_block_r[l]     <= flt.ctl.block_oversize;
+            arm_meter_r[l]     <= flt.ctl.meter_en;
+            arm_meter_idx_r[l] <= flt.ctl.meter;
+            arm_yellow_r[l]    <= !view[l].green;
+          end
+          evt_r[l].drop_sgate <= match && (psf_drop == DROP_SGATE);
+          evt_r[l].drop_meter <= match && (psf_drop == DROP_METER);
+          evt_r[l].drop_sdu   <= match && (psf_drop == DROP_SDU);
+        end
+
+        // Beats
+        if (i_rx_beat[l].valid) begin
+          if (i_rx_beat[l].sof) begin
+            in_frame_r[l] <= !i_rx_beat[l].eof;
+            len_r[l]      <= bytes;
+            arm_r[l]      <= 1'b0;
+            decided_r[l]  <= 1'b0;
+            if (i_rx_beat[l].eof) begin
+              ended_r[l]     <= 1'b1;
+              ended_len_r[l] <= bytes;
+            end
+          end else if (in_frame_r[l]) begin
+            sum = (LEN_W + 1)'(len_r[l]) + (LEN_W + 1)'(bytes);
+            len_r[l] <= sum[LEN_W] ? '1 : sum[LEN_W-1:0];
+            if (i_rx_beat[l].eof) begin
+              in_frame_r[l] <= 1'b0;
+              arm_r[l]      <= 1'b0;
+              if (!decided_r[l] && !(take_lane && !ended_r[l])) begin
+                ended_r[l]     <= 1'b1;
+                ended_len_r[l] <= sum[LEN_W] ? '1 : sum[LEN_W-1:0];
+              end
+              if (sdu_err[l]) begin
+                evt_r[l].drop_sdu <= 1'b1;
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  assign o_evt = evt_r;
+
+  // ===========================================================================
+  // Filter commands
+  // ===========================================================================
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // One command record serves every table, so some fields are not used here
+  tbl_cmd_t  flt_cmd;
+  /* verilator lint_on UNUSEDSIGNAL */
+  tbl_done_t flt_done_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flt_cmd_pend_r <= 1'b0;
+      flt_cmd_write_r <= 1'b0;
+      flt_cmd_index_r <= '0;
+      flt_cmd_data_r  <= '0;
+      flt_rd_cmd_r   <= 1'b0;
+      flt_done_r     <= '0;
+    end else begin
+      flt_rd_cmd_r <= flt_cmd_take && !flt_cmd_write_r;
+      flt_done_r   <= '0;
+      if (flt_cmd.valid) begin
+        flt_cmd_pend_r <= 1'b1;
+        flt_cmd_write_r <= flt_cmd.write;
+        flt_cmd_index_r <= flt_cmd.index;
+        flt_cmd_data_r  <= flt_cmd.data[1:0];
+      end else if (flt_cmd_take) begin
+        flt_cmd_pend_r <= 1'b0;
+        if (flt_cmd_write_r) begin
+          flt_done_r.done <= 1'b1;
+          flt_done_r.data[1:0] <= flt_cmd_data_r;
+        end
+      end
+      if (flt_rd_cmd_r) begin
+        flt_done_r.done    <= 1'b1;
+        flt_done_r.data    <= '0;
+        flt_done_r.data[0] <= {12'd0, flt_row.ctl.block_oversize, flt_row.ctl.meter,
+                               flt_row.ctl.meter_en, flt_row.ctl.gate, flt_row.ctl.prio,
+                               flt_row.ctl.prio_any, flt_row.ctl.enable};
+        flt_done_r.data[1] <= 32'(flt_row.max_sdu);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Units
+  // ===========================================================================
+
+  zt_psf_meter u_meter (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_target      (target),
+      .i_target_en   (target_en),
+      .i_target_meter(target_meter),
+      .o_view        (view),
+      .i_charge      (charge),
+      .i_cmd         (meter_cmd),
+      .o_done        (meter_done),
+      .o_init_done   (meter_init_done)
+  );
+
+  zt_psf_sgate u_sgate (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_timebus       (i_timebus),
+      .i_enable        (sg_enable),
+      .i_change        (sg_change),
+      .i_admin_states  (sg_admin_states),
+      .i_admin_len     (sg_admin_len),
+      .i_admin_cycle   (sg_admin_cycle),
+      .i_admin_base_sec(sg_admin_base_sec),
+      .i_admin_base_ns (sg_admin_base_ns),
+      .i_cmd           (sgate_cmd),
+      .i_cmd_oper      (sgate_cmd_oper),
+      .o_done          (sgate_done),
+      .o_gates         (gates),
+      .o_pending       (sg_pending),
+      .o_running       (sg_running),
+      .o_swap          (sg_swap),
+      .o_oper_len      (sg_oper_len),
+      .o_oper_cycle    (sg_oper_cycle),
+      .o_init_done     (sgate_init_done)
+  );
+
+  zt_psf_cnt u_cnt (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_dec_evt  (dec_cnt),
+      .o_dec_full (cnt_full),
+      .i_end_evt  (end_cnt),
+      .i_cmd      (cnt_cmd),
+      .o_done     (cnt_done),
+      .o_init_done(cnt_init_done)
+  );
+
+  zt_psf_reg u_reg (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_init_done        (init_done),
+      .i_reg_req          (i_reg_req),
+      .o_reg_rsp          (o_reg_rsp),
+      .o_irq              (o_irq),
+      .i_blocked_set      (blocked_set),
+      .o_blocked          (blocked_r),
+      .i_mark_red_set     (mark_red_set),
+      .o_mark_red         (mark_red_r),
+      .o_ipv              (ipv_r),
+      .o_sg_enable        (sg_enable),
+      .o_sg_change        (sg_change),
+      .o_sg_admin_states  (sg_admin_states),
+      .o_sg_admin_len     (sg_admin_len),
+      .o_sg_admin_cycle   (sg_admin_cycle),
+      .o_sg_admin_base_sec(sg_admin_base_sec),
+      .o_sg_admin_base_ns (sg_admin_base_ns),
+      .i_sg_gates         (gates),
+      .i_sg_pending       (sg_pending),
+      .i_sg_running       (sg_running),
+      .i_sg_swap          (sg_swap),
+      .i_sg_oper_len      (sg_oper_len),
+      .i_sg_oper_cycle    (sg_oper_cycle),
+      .o_flt_cmd          (flt_cmd),
+      .i_flt_done         (flt_done_r),
+      .o_meter_cmd        (meter_cmd),
+      .i_meter_done       (meter_done),
+      .o_sgate_cmd        (sgate_cmd),
+      .o_sgate_oper       (sgate_cmd_oper),
+      .i_sgate_done       (sgate_done),
+      .o_cnt_cmd          (cnt_cmd),
+      .i_cnt_done         (cnt_done)
+  );
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_dec_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_dec.valid && !o_dec_ready |=> i_dec.valid);
+
+  a_dec_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_dec.sh_valid |-> (o_dec == i_dec));
+
+  for (genvar l = 0; l < LANES; l++) begin : g_check
+    a_one_ended :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rx_beat[l].valid && i_rx_beat[l].eof && in_frame_r[l] && !decided_r[l] &&
+      !(dec_take && (dec_lane == LANE_W'(l))) |-> !ended_r[l]);
+
+    a_sdu_at_end :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_sdu_err[l] |-> i_rx_beat[l].valid && i_rx_beat[l].eof);
+  end
+
+  a_stall_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    dec_stall && init_done |-> ##[0:32] !dec_stall);
+`endif
+
+endmodule

@@ -1,0 +1,476 @@
+// =============================================================================
+// zt_psf_meter.sv : flow meter buckets, charges and lane copies
+// =============================================================================
+
+module zt_psf_meter
+  import zt_pkg::*;
+  import zt_psf_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Lane slots
+    input  logic        [NUM_BPORTS-1:0]              i_target,
+    input  logic        [NUM_BPORTS-1:0]              i_target_en,
+    input  logic        [NUM_BPORTS-1:0][METER_W-1:0] i_target_meter,
+    output meter_view_t [NUM_BPORTS-1:0]              o_view,
+
+    // Charges of passed frames
+    input charge_t [NUM_BPORTS-1:0] i_charge,
+
+    // Software access to the meter table
+    /* verilator lint_off UNUSEDSIGNAL */
+    // One command record serves every table, so some fields are not used here
+    input  tbl_cmd_t  i_cmd,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output tbl_done_t o_done,
+
+    output logic o_init_done
+);
+
+  localparam int LANES    = NUM_BPORTS;
+  localparam int DEPTH    = 2;
+  localparam int WIDE_W   = REFILL_W + 4;
+  localparam int ONE_BYTE = 1 << FRAC_BITS;
+
+  typedef enum logic [2:0] {
+    OP_NONE   = 3'd0,
+    OP_INIT   = 3'd1,
+    OP_CHARGE = 3'd2,
+    OP_FETCH  = 3'd3,
+    OP_WRITE  = 3'd4,
+    OP_READ   = 3'd5
+  } op_e;
+
+  typedef struct packed {
+    op_e                kind;
+    logic [METER_W-1:0] meter;
+    logic [LANE_W-1:0]  lane;
+    logic [GEN_W-1:0]   gen;
+    logic               yellow;
+    logic [LEN_W-1:0]   len;
+  } op_t;
+
+  // ===========================================================================
+  // Bucket arithmetic
+  // ===========================================================================
+
+  // Refill by elapsed product, the same as that many per-cycle steps
+  function automatic bucket_t refill(input bucket_t b, input logic [BURST_W-1:0] cbs_bytes,
+                                     input logic [BURST_W-1:0] ebs_bytes, input logic cf,
+                                     input logic [REFILL_W-1:0] add_c,
+                                     input logic [REFILL_W-1:0] add_e,
+                                     input logic [LEN_W-1:0] take_c,
+                                     input logic [LEN_W-1:0] take_e);
+    logic signed [WIDE_W-1:0] cbs;
+    logic signed [WIDE_W-1:0] ebs;
+    logic signed [WIDE_W-1:0] sum_c;
+    logic signed [WIDE_W-1:0] sum_e;
+    logic signed [WIDE_W-1:0] over;
+    bucket_t                  result;
+
+    cbs   = WIDE_W'({cbs_bytes, FRAC_BITS'(0)});
+    ebs   = WIDE_W'({ebs_bytes, FRAC_BITS'(0)});
+    sum_c = WIDE_W'(b.c) - WIDE_W'({take_c, FRAC_BITS'(0)}) + WIDE_W'(add_c);
+    over  = (cf && (sum_c > cbs)) ? (sum_c - cbs) : '0;
+    sum_e = WIDE_W'(b.e) - WIDE_W'({take_e, FRAC_BITS'(0)}) + WIDE_W'(add_e) + over;
+
+    result.c = BUCKET_W'((sum_c > cbs) ? cbs : sum_c);
+    result.e = BUCKET_W'((sum_e > ebs) ? ebs : sum_e);
+    return result;
+  endfunction
+
+  // ===========================================================================
+  // Cycle count and init walk
+  // ===========================================================================
+
+  logic [STAMP_W-1:0] cycle_r;
+  logic               init_r;
+  logic [METER_W-1:0] init_idx_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cycle_r <= '0;
+    end else begin
+      cycle_r <= cycle_r + STAMP_W'(1);
+    end
+  end
+
+  // ===========================================================================
+  // Lane copies
+  // ===========================================================================
+
+  logic       [LANES-1:0]              used_r;
+  logic       [LANES-1:0]              want_r;
+  logic       [LANES-1:0]              loaded_r;
+  logic       [LANES-1:0][METER_W-1:0] meter_r;
+  logic       [LANES-1:0][  GEN_W-1:0] gen_r;
+  meter_cfg_t [LANES-1:0]              cfg_r;
+  bucket_t    [LANES-1:0]              bucket_r;
+
+  // ===========================================================================
+  // Pending charges, two per lane
+  // ===========================================================================
+
+  charge_t [LANES-1:0][DEPTH-1:0] pend_r;
+
+  // ===========================================================================
+  // Pipeline: read, elapsed, multiply, write
+  // ===========================================================================
+
+  op_t                           s1_r;
+  op_t                           s2_r;
+  op_t                           s3_r;
+  meter_cfg_t                    s2_cfg_r;
+  bucket_t                       s2_bucket_r;
+  meter_cfg_t                    s3_cfg_r;
+  bucket_t                       s3_bucket_r;
+  logic       [ ELAPSED_W-1:0]   s2_elapsed_r;
+  logic       [  REFILL_W-1:0]   s3_add_c_r;
+  logic       [  REFILL_W-1:0]   s3_add_e_r;
+  logic       [METER_ROW_W-1:0]  ram_rdata;
+
+  logic                          s3_writes;
+  logic                          port_busy;
+
+  assign s3_writes = (s3_r.kind == OP_INIT) || (s3_r.kind == OP_CHARGE) ||
+                     (s3_r.kind == OP_WRITE);
+  assign port_busy = s3_writes;
+
+  // A read of a meter waits while a write of that meter is in flight
+  logic [2:0]              flight_wr;
+  logic [2:0][METER_W-1:0] flight_meter;
+
+  assign flight_wr    = {(s3_r.kind == OP_CHARGE) || (s3_r.kind == OP_WRITE),
+                         (s2_r.kind == OP_CHARGE) || (s2_r.kind == OP_WRITE),
+                         (s1_r.kind == OP_CHARGE) || (s1_r.kind == OP_WRITE)};
+  assign flight_meter = {s3_r.meter, s2_r.meter, s1_r.meter};
+
+  function automatic logic blocked(input logic [METER_W-1:0] meter, input logic [2:0] wr,
+                                   input logic [2:0][METER_W-1:0] in_flight);
+    logic hit;
+    hit = 1'b0;
+    for (int s = 0; s < 3; s++) begin
+      if (wr[s] && (in_flight[s] == meter)) begin
+        hit = 1'b1;
+      end
+    end
+    return hit;
+  endfunction
+
+  // Issue pick
+  op_t                 issue;
+  logic [LANES-1:0]    charge_take;
+  logic [LANES-1:0]    fetch_take;
+  logic                cmd_take;
+  logic                cmd_pend_r;
+  logic                cmd_write_r;
+  logic [METER_W-1:0]  cmd_index_r;
+  logic [3:0][31:0]    cmd_data_r;
+
+  always_comb begin
+    issue       = '0;
+    charge_take = '0;
+    fetch_take  = '0;
+    cmd_take    = 1'b0;
+
+    if (!port_busy) begin
+      if (init_r) begin
+        issue.kind = OP_INIT;
+        issue.meter    = init_idx_r;
+      end else if (cmd_pend_r && !blocked(cmd_index_r, flight_wr, flight_meter)) begin
+        issue.kind = cmd_write_r ? OP_WRITE : OP_READ;
+        issue.meter    = cmd_index_r;
+        cmd_take       = 1'b1;
+      end else begin
+        for (int l = LANES - 1; l >= 0; l--) begin
+          if (pend_r[l][0].valid && !blocked(pend_r[l][0].meter, flight_wr, flight_meter)) begin
+            issue.kind = OP_CHARGE;
+            issue.meter    = pend_r[l][0].meter;
+            issue.lane     = LANE_W'(l);
+            issue.yellow   = pend_r[l][0].yellow;
+            issue.len      = pend_r[l][0].len;
+            charge_take    = '0;
+            charge_take[l] = 1'b1;
+          end
+        end
+        if (charge_take == '0) begin
+          for (int l = LANES - 1; l >= 0; l--) begin
+            if (want_r[l] && !blocked(meter_r[l], flight_wr, flight_meter)) begin
+              issue.kind = OP_FETCH;
+              issue.meter    = meter_r[l];
+              issue.lane     = LANE_W'(l);
+              issue.gen      = gen_r[l];
+              fetch_take     = '0;
+              fetch_take[l]  = 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // RAM
+  meter_row_t wr_row;
+  logic       ram_en;
+  logic       ram_we;
+  logic [METER_W-1:0] ram_addr;
+
+  assign ram_en   = port_busy || (issue.kind != OP_NONE);
+  assign ram_we   = port_busy;
+  assign ram_addr = port_busy ? s3_r.meter : issue.meter;
+
+  zt_ram_sp #(
+      .DEPTH(NUM_METERS),
+      .WIDTH(METER_ROW_W)
+  ) u_ram (
+      .i_clk  (i_clk),
+      .i_en   (ram_en),
+      .i_we   (ram_we),
+      .i_addr (ram_addr),
+      .i_wdata(wr_row),
+      .i_wmask('1),
+      .o_rdata(ram_rdata)
+  );
+
+  // Stage 3 result, valid for the cycle after stage 3
+  bucket_t    s3_now;
+  bucket_t    s3_after;
+  meter_cfg_t s3_cfg;
+
+  always_comb begin
+    s3_cfg = s3_cfg_r;
+    if (s3_r.kind == OP_WRITE) begin
+      s3_cfg.cir         = cmd_data_r[0][RATE_W-1:0];
+      s3_cfg.eir         = cmd_data_r[0][16+:RATE_W];
+      s3_cfg.cbs         = cmd_data_r[1][BURST_W-1:0];
+      s3_cfg.ebs         = cmd_data_r[2][BURST_W-1:0];
+      s3_cfg.cf          = cmd_data_r[3][0];
+      s3_cfg.drop_yellow = cmd_data_r[3][1];
+      s3_cfg.mark_red_en = cmd_data_r[3][2];
+    end
+    s3_now   = refill(s3_bucket_r, s3_cfg_r.cbs, s3_cfg_r.ebs, s3_cfg_r.cf, s3_add_c_r,
+                      s3_add_e_r, '0, '0);
+    s3_after = s3_now;
+    if (s3_r.kind == OP_CHARGE) begin
+      if (s3_r.yellow) begin
+        s3_after.e = s3_now.e - BUCKET_W'({s3_r.len, FRAC_BITS'(0)});
+      end else begin
+        s3_after.c = s3_now.c - BUCKET_W'({s3_r.len, FRAC_BITS'(0)});
+      end
+    end
+
+    wr_row = '0;
+    if (s3_r.kind == OP_WRITE) begin
+      wr_row.cfg      = s3_cfg;
+      wr_row.bucket.c = BUCKET_W'({s3_cfg.cbs, FRAC_BITS'(0)});
+      wr_row.bucket.e = BUCKET_W'({s3_cfg.ebs, FRAC_BITS'(0)});
+      wr_row.stamp    = cycle_r;
+    end else if (s3_r.kind == OP_CHARGE) begin
+      wr_row.cfg    = s3_cfg_r;
+      wr_row.bucket = s3_after;
+      wr_row.stamp  = cycle_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_r         <= '0;
+      s2_r         <= '0;
+      s3_r         <= '0;
+      s2_cfg_r     <= '0;
+      s2_bucket_r  <= '0;
+      s3_cfg_r     <= '0;
+      s3_bucket_r  <= '0;
+      s2_elapsed_r <= '0;
+      s3_add_c_r   <= '0;
+      s3_add_e_r   <= '0;
+      init_r       <= 1'b1;
+      init_idx_r   <= '0;
+    end else begin
+      logic [STAMP_W-1:0] elapsed;
+      meter_row_t         row;
+
+      s1_r <= issue;
+      s2_r <= s1_r;
+      s3_r <= s2_r;
+
+      if (issue.kind == OP_INIT) begin
+        init_idx_r <= init_idx_r + METER_W'(1);
+        if (init_idx_r == METER_W'(NUM_METERS - 1)) begin
+          init_r <= 1'b0;
+        end
+      end
+
+      // A fetch targets the cycle after its stage 3, a charge its stage 3
+      row     = meter_row_t'(ram_rdata);
+      elapsed = cycle_r + ((s1_r.kind == OP_FETCH) ? STAMP_W'(3) : STAMP_W'(2)) - row.stamp;
+      s2_cfg_r     <= (s1_r.kind == OP_NONE) ? '0 : row.cfg;
+      s2_bucket_r  <= (s1_r.kind == OP_NONE) ? '0 : row.bucket;
+      s2_elapsed_r <= (elapsed[STAMP_W-1:ELAPSED_W] != '0) ? '1 : elapsed[ELAPSED_W-1:0];
+
+      s3_cfg_r    <= s2_cfg_r;
+      s3_bucket_r <= s2_bucket_r;
+      s3_add_c_r <= REFILL_W'(s2_elapsed_r) * REFILL_W'(s2_cfg_r.cir);
+      s3_add_e_r <= REFILL_W'(s2_elapsed_r) * REFILL_W'(s2_cfg_r.eir);
+    end
+  end
+
+  // ===========================================================================
+  // Software command
+  // ===========================================================================
+
+  tbl_done_t done_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cmd_pend_r <= 1'b0;
+      cmd_write_r <= 1'b0;
+      cmd_index_r <= '0;
+      cmd_data_r  <= '0;
+      done_r     <= '0;
+    end else begin
+      done_r <= '0;
+      if (i_cmd.valid) begin
+        cmd_pend_r <= 1'b1;
+        cmd_write_r <= i_cmd.write;
+        cmd_index_r <= i_cmd.index;
+        cmd_data_r  <= i_cmd.data[3:0];
+      end else if (cmd_take) begin
+        cmd_pend_r <= 1'b0;
+      end
+      if ((s3_r.kind == OP_READ) || (s3_r.kind == OP_WRITE)) begin
+        done_r.done    <= 1'b1;
+        done_r.data[0] <= {s3_cfg.eir, s3_cfg.cir};
+        done_r.data[1] <= 32'(s3_cfg.cbs);
+        done_r.data[2] <= 32'(s3_cfg.ebs);
+        done_r.data[3] <= {29'd0, s3_cfg.mark_red_en, s3_cfg.drop_yellow, s3_cfg.cf};
+        if (s3_r.kind == OP_READ) begin
+          done_r.data[4] <= 32'(s3_now.c >>> FRAC_BITS);
+          done_r.data[5] <= 32'(s3_now.e >>> FRAC_BITS);
+        end else begin
+          done_r.data[4] <= {12'd0, s3_cfg.cbs};
+          done_r.data[5] <= {12'd0, s3_cfg.ebs};
+        end
+      end
+    end
+  end
+
+  assign o_done      = done_r;
+  assign o_init_done = !init_r;
+
+  // ===========================================================================
+  // Pending charges
+  // ===========================================================================
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pend_r <= '0;
+    end else begin
+      for (int l = 0; l < LANES; l++) begin
+        charge_t [DEPTH-1:0] q;
+        q = pend_r[l];
+        if (charge_take[l]) begin
+          q[0] = q[1];
+          q[1] = '0;
+        end
+        if (i_charge[l].valid) begin
+          if (!q[0].valid) begin
+            q[0] = i_charge[l];
+          end else begin
+            q[1] = i_charge[l];
+          end
+        end
+        pend_r[l] <= q;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Lane copies: load, charge, tick
+  // ===========================================================================
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      used_r   <= '0;
+      want_r   <= '0;
+      loaded_r <= '0;
+      meter_r  <= '0;
+      gen_r    <= '0;
+      cfg_r    <= '0;
+      bucket_r <= '0;
+    end else begin
+      for (int l = 0; l < LANES; l++) begin
+        logic [LEN_W-1:0] take_c;
+        logic [LEN_W-1:0] take_e;
+        logic             hit;
+
+        hit    = used_r[l] && loaded_r[l] && (meter_r[l] == s3_r.meter);
+        take_c = (hit && (s3_r.kind == OP_CHARGE) && !s3_r.yellow) ? s3_r.len : '0;
+        take_e = (hit && (s3_r.kind == OP_CHARGE) && s3_r.yellow) ? s3_r.len : '0;
+        bucket_r[l] <= refill(bucket_r[l], cfg_r[l].cbs, cfg_r[l].ebs, cfg_r[l].cf,
+                              REFILL_W'(cfg_r[l].cir), REFILL_W'(cfg_r[l].eir), take_c, take_e);
+
+        if (fetch_take[l]) begin
+          want_r[l] <= 1'b0;
+        end
+
+        if ((s3_r.kind == OP_FETCH) && (s3_r.lane == LANE_W'(l)) && (s3_r.gen == gen_r[l])) begin
+          loaded_r[l] <= 1'b1;
+          cfg_r[l]    <= s3_cfg_r;
+          bucket_r[l] <= s3_now;
+        end
+
+        // A rewritten meter is fetched again by every lane that holds it
+        if ((s3_r.kind == OP_WRITE) && used_r[l] && (meter_r[l] == s3_r.meter)) begin
+          loaded_r[l] <= 1'b0;
+          want_r[l]   <= 1'b1;
+          gen_r[l]    <= gen_r[l] + GEN_W'(1);
+        end
+
+        if (i_target[l]) begin
+          used_r[l]   <= i_target_en[l];
+          loaded_r[l] <= 1'b0;
+          want_r[l]   <= i_target_en[l];
+          meter_r[l]  <= i_target_meter[l];
+          gen_r[l]    <= gen_r[l] + GEN_W'(1);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      o_view[l].loaded      = loaded_r[l];
+      o_view[l].green       = (bucket_r[l].c >= BUCKET_W'(ONE_BYTE));
+      o_view[l].yellow      = (bucket_r[l].e >= BUCKET_W'(ONE_BYTE));
+      o_view[l].drop_yellow = cfg_r[l].drop_yellow;
+      o_view[l].mark_red_en = cfg_r[l].mark_red_en;
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  for (genvar l = 0; l < LANES; l++) begin : g_check
+    a_charge_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_charge[l].valid |-> !pend_r[l][DEPTH-1].valid);
+
+    a_charge_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pend_r[l][0].valid && !charge_take[l] |-> ##[0:40] charge_take[l]);
+  end
+
+  a_write_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    port_busy |-> (issue.kind == OP_NONE));
+
+  a_cmd_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_cmd.valid |-> !cmd_pend_r);
+`endif
+
+endmodule

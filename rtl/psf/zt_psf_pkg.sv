@@ -1,0 +1,142 @@
+// =============================================================================
+// zt_psf_pkg.sv : stream filter, gate and meter types
+// =============================================================================
+
+package zt_psf_pkg;
+
+  import zt_pkg::*;
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+
+  localparam int NUM_METERS  = 256;
+  localparam int METER_W     = 8;
+  localparam int SGATE_W     = 5;
+  localparam int SGCL_IDX_W  = 6;
+  localparam int LANE_W      = 4;
+  localparam int GEN_W       = 2;
+
+  // Token arithmetic, buckets in 2^-12 bytes
+  localparam int FRAC_BITS   = 12;
+  localparam int RATE_W      = 16;
+  localparam int BURST_W     = 20;
+  localparam int BUCKET_W    = 34;
+  localparam int STAMP_W     = 48;
+  localparam int ELAPSED_W   = 32;
+  localparam int REFILL_W    = ELAPSED_W + RATE_W;
+
+  // Stream gate schedule
+  localparam int INTERVAL_W  = 30;
+  localparam int HORIZON_NS  = 16_400;
+
+  // Counters
+  localparam int CNT_W       = 32;
+
+  // ===========================================================================
+  // Tables
+  // ===========================================================================
+
+  typedef enum logic [2:0] {
+    TBL_FILTER     = 3'd0,
+    TBL_METER      = 3'd1,
+    TBL_SGCL_ADMIN = 3'd2,
+    TBL_SGCL_OPER  = 3'd3,
+    TBL_COUNTERS   = 3'd4
+  } psf_tbl_e;
+
+  typedef struct packed {
+    logic               block_oversize;
+    logic [METER_W-1:0] meter;
+    logic               meter_en;
+    logic [SGATE_W-1:0] gate;
+    logic [TC_W-1:0]    prio;
+    logic               prio_any;
+    logic               enable;
+  } filter_ctl_t;
+
+  typedef struct packed {
+    logic [LEN_W-1:0] max_sdu;
+    filter_ctl_t      ctl;
+  } filter_t;
+
+  localparam int FILTER_W = $bits(filter_t);
+
+  typedef struct packed {
+    logic               mark_red_en;
+    logic               drop_yellow;
+    logic               cf;
+    logic [BURST_W-1:0] ebs;
+    logic [BURST_W-1:0] cbs;
+    logic [RATE_W-1:0]  eir;
+    logic [RATE_W-1:0]  cir;
+  } meter_cfg_t;
+
+  typedef struct packed {
+    logic signed [BUCKET_W-1:0] c;
+    logic signed [BUCKET_W-1:0] e;
+  } bucket_t;
+
+  typedef struct packed {
+    logic [STAMP_W-1:0] stamp;
+    bucket_t            bucket;
+    meter_cfg_t         cfg;
+  } meter_row_t;
+
+  localparam int METER_ROW_W = $bits(meter_row_t);
+
+  typedef struct packed {
+    logic [31:0]             gates;
+    logic [INTERVAL_W-1:0]   interval;
+  } sgcl_entry_t;
+
+  localparam int SGCL_ENTRY_W = $bits(sgcl_entry_t);
+
+  // ===========================================================================
+  // Meter interface per lane
+  // ===========================================================================
+
+  // Charge of one passed frame, green to C, yellow to E
+  typedef struct packed {
+    logic               valid;
+    logic [METER_W-1:0] meter;
+    logic               yellow;
+    logic [LEN_W-1:0]   len;
+  } charge_t;
+
+  // Meter view of one lane slot
+  typedef struct packed {
+    logic       loaded;
+    logic       green;
+    logic       yellow;
+    logic       drop_yellow;
+    logic       mark_red_en;
+  } meter_view_t;
+
+  // Software access to a table row, one at a time
+  typedef struct packed {
+    logic                     valid;
+    logic                     write;
+    logic                     clear;
+    logic [7:0]               index;
+    logic [5:0][31:0]         data;
+  } tbl_cmd_t;
+
+  typedef struct packed {
+    logic             done;
+    logic [5:0][31:0] data;
+  } tbl_done_t;
+
+  // Counter increments of one filter
+  typedef struct packed {
+    logic            valid;
+    logic [SH_W-1:0] sh;
+    logic            matching;
+    logic            passing;
+    logic            not_passing;
+    logic            passing_sdu;
+    logic            not_passing_sdu;
+    logic            red;
+  } cnt_evt_t;
+
+endpackage
