@@ -16,6 +16,7 @@ module zt_qm
 
     // Ingress
     input  rx_beat_t  [ NUM_PORTS-1:0] i_rx_beat,
+    input  logic      [NUM_BPORTS-1:0] i_sdu_err,
     input  rx_stamp_t [ NUM_PORTS-1:0] i_rx_stamp,
     output rx_beat_t                   o_host_beat,
     output rx_stamp_t                  o_host_stamp,
@@ -196,6 +197,7 @@ module zt_qm
         .i_rst_n     (i_rst_n),
         .i_ready     (ready),
         .i_beat      (beat[p]),
+        .i_sdu_err   (i_sdu_err[p]),
         .i_stamp     (stamp[p]),
         .o_frame_id  (o_frame_id[p]),
         .o_bank_req  (bank_req[p]),

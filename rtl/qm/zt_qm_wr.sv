@@ -14,6 +14,7 @@ module zt_qm_wr
 
     // Ingress
     input  rx_beat_t  i_beat,
+    input  logic      i_sdu_err,
     input  rx_stamp_t i_stamp,
     output frame_id_t o_frame_id,
 
@@ -451,9 +452,10 @@ module zt_qm_wr
             asm             = '0;
             asm_cnt         = '0;
           end
+          // A stream filter's maximum SDU ends the frame like a jabber
           if (i_beat.eof) begin
             store_end = 1'b1;
-            store_err = i_beat.err;
+            store_err = ((i_beat.err == FERR_NONE) && i_sdu_err) ? FERR_JABBER : i_beat.err;
           end
         end
       end

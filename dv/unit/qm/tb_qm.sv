@@ -50,6 +50,7 @@ module tb_qm;
   qcfg_t     [  NUM_QUEUES:0]             qcfg;
   port_cfg_t [NUM_BPORTS-1:0]             port_cfg;
   rx_beat_t  [ NUM_PORTS-1:0]             rx_beat;
+  logic      [NUM_BPORTS-1:0]             sdu_err;
   rx_stamp_t [ NUM_PORTS-1:0]             rx_stamp;
   rx_beat_t                               host_beat;
   rx_stamp_t                              host_stamp;
@@ -85,6 +86,7 @@ module tb_qm;
       .i_qcfg      (qcfg),
       .i_port_cfg  (port_cfg),
       .i_rx_beat   (rx_beat),
+      .i_sdu_err   (sdu_err),
       .i_rx_stamp  (rx_stamp),
       .o_host_beat (host_beat),
       .o_host_stamp(host_stamp),
@@ -134,6 +136,7 @@ module tb_qm;
     int           id;
     byte unsigned data[$];
     ferr_e        err;
+    bit           sdu;
     bit           ended;
     bit           decided;
     int           dest;
@@ -258,7 +261,7 @@ module tb_qm;
           lane_bytes[l] += b.hi_valid ? 2 : 1;
           if (b.eof) begin
             frames[cur_serial[l]].ended = 1'b1;
-            frames[cur_serial[l]].err   = b.err;
+            frames[cur_serial[l]].err = ((b.err == FERR_NONE) && sdu_err[l]) ? FERR_JABBER : b.err;
             if (l == HOST_PORT) begin
               check_host_frame(cur_serial[l]);
             end
@@ -407,11 +410,14 @@ module tb_qm;
 
   rx_beat_t  drv_beat [NUM_PORTS];
   rx_stamp_t drv_stamp[NUM_PORTS];
+  bit        drv_sdu  [NUM_PORTS];
 
   always_comb begin
+    sdu_err = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       rx_beat[p]  = drv_beat[p];
       rx_stamp[p] = drv_stamp[p];
+      sdu_err[p]  = drv_sdu[p];
     end
   end
 
@@ -426,7 +432,9 @@ module tb_qm;
       b.eof        = (i + 2 >= len);
       b.hi_valid   = (i + 1 < len);
       b.data       = {(i + 1 < len) ? frames[s].data[i+1] : 8'h00, frames[s].data[i]};
-      b.err        = b.eof ? frames[s].err : FERR_NONE;
+      // Half of the errored frames end through the maximum SDU input instead
+      b.err        = (b.eof && !frames[s].sdu) ? frames[s].err : FERR_NONE;
+      drv_sdu[p]   = b.eof && frames[s].sdu;
       drv_beat[p]  = b;
       drv_stamp[p] = '0;
       if (i == 0) begin
@@ -438,6 +446,7 @@ module tb_qm;
     end
     drv_beat[p]  = '0;
     drv_stamp[p] = '0;
+    drv_sdu[p]   = 1'b0;
   endtask
 
   // ===========================================================================
@@ -716,6 +725,7 @@ module tb_qm;
       end
       s = new_frame(lane, len, pick_dest(lane, int'($urandom_range(0, 99)) < mcast_pct), tc, drop,
                     err, late);
+      frames[s].sdu = (err != FERR_NONE) && (s % 2 == 1);
       plan_q[lane].push_back(s);
       sent_frames++;
       if (lane == HOST_PORT) begin
@@ -844,7 +854,7 @@ module tb_qm;
               break;
             end
           end
-          grant[p] <= '{valid: 1'b1, local_src: 1'b0, tc: TC_W'(tc)};
+          grant[p] <= '{valid: 1'b1, local_src: 1'b0, tc: TC_W'(tc), max_sdu: '0};
           granted_at = cycle;
           first_seen = 1'b0;
           got.delete();
