@@ -32,7 +32,7 @@ lint-slang:
 
 # Unit testbenches of the hardest units, each in its own build folder
 UNIT_BUILD   := build/unit
-UNIT_TESTS   := mac parse fdb csr corr qm
+UNIT_TESTS   := mac parse fdb csr corr qm psf
 
 .PHONY: unit-test $(addprefix unit-,$(UNIT_TESTS))
 unit-mac:
@@ -53,6 +53,9 @@ unit-corr:
 unit-qm:
 	dv/unit/qm/run.sh $(CURDIR)/$(UNIT_BUILD)/qm > /dev/null
 	@echo "PASS unit qm"
+unit-psf:
+	dv/unit/psf/run.sh $(CURDIR)/$(UNIT_BUILD)/psf 1 2 > /dev/null
+	@echo "PASS unit psf"
 
 unit-test: $(addprefix unit-,$(UNIT_TESTS))
 

@@ -701,8 +701,10 @@ o_evt           out    port_evt_t [9]     drop_sgate, drop_meter, drop_sdu per i
 
 A decision is taken in the cycle in which ``i_dec.valid``, ``i_dec_ready`` and
 ``o_dec_ready`` are all high. Every check of this section uses the state of that
-cycle. ``o_dec`` is ``i_dec`` with ``drop`` and ``tc`` possibly changed, and is
-valid only when ``o_dec_ready`` is high.
+cycle. ``o_dec`` is ``i_dec`` with ``drop`` and ``tc`` possibly changed.
+``o_dec.valid`` and ``o_dec_ready`` are held low while the decision waits for
+its slot or while the counter queue is full. A stream handle whose slot is
+loaded is never held.
 
 ``o_sdu_err[p]`` is high in the cycle of the last beat of a frame on lane p that
 passed its decision and whose length, FCS included, exceeds the maximum SDU of
@@ -731,8 +733,9 @@ A frame matches its filter when the filter is enabled and PRIO_ANY is set or
 PRIO equals the class of the decision (``dec.tc``). A frame that does not match
 passes unchanged and is not counted. A matching frame is checked in the order of
 the following table, and the first check that fails sets its drop cause. The
-length in the table is the count of bytes received on the lane up to and
-including the beat of the decision cycle.
+length in the table is the frame's whole length when its last beat came before
+the decision cycle, and otherwise the count of its bytes received before the
+decision cycle.
 
 =====  ===================================================  ==================  ===============
 Step   Check                                                Failing outcome     Event
@@ -771,9 +774,14 @@ or after the scheduled time. Intervals and the cycle time must be less than 10^9
 entry shorter than 48 ns may be stretched to 48 ns.
 
 Software writes the admin list, length, cycle time and base time and then sets
-SG_CTRL.CHANGE. The change takes effect at the swap time, the first cycle start
-of the admin list (base time plus a whole number of cycle times) that is at or
-after both the base time and the ToD at the request plus a horizon of 16,400 ns.
+SG_CTRL.CHANGE with ENABLE set. The change takes effect at the swap time, the
+first cycle start of the admin list (base time plus a whole number of cycle
+times) that is at or after both the base time and the request time plus a
+horizon of 16,400 ns. The request time is the ToD two cycles after the cycle in
+which the write of SG_CTRL is taken. The admin list must not be written while
+the change is pending. A cycle time below 1,000 ns is taken as 1,000 ns, and a
+length of 0 as 1. Clearing ENABLE stops the list at once and drops a pending
+change.
 A base time in the past is therefore allowed. At the swap the admin length,
 cycle time and base time become the oper values, the two list banks change
 roles, CHANGE clears and IRQ_STATUS.SWAP is set. After a swap the admin bank
@@ -787,8 +795,9 @@ a shift and subtract loop, without a divide operator.
 
 When the ToD is set by software (``timebus.tod_set``), the gates hold the states
 they had, and the list is restarted by the same calculation at the first oper
-cycle start at or after the new ToD plus the horizon. When a change is pending,
-its swap time is recomputed instead, and the gates hold until it swaps.
+cycle start at or after the horizon plus the ToD two cycles after ``tod_set``.
+When a change is pending, its swap time is recomputed instead, and the gates
+hold until it swaps.
 
 Each gate has an internal priority value, IPV, in register SG_IPV. When its
 enable bit is set, a frame that passes the gate leaves with that class.
@@ -858,9 +867,10 @@ Word   Name               Counts
 5      RED                Frames colored red
 =====  =================  ===============================================================
 
-Counter events are queued and written in order. A read through TBL_CMD returns
-every event queued before the read and, with CLEAR, sets the six counters to 0,
-so every event is counted in exactly one read.
+Counter events wait in short queues and are added within a few cycles. A read
+through TBL_CMD returns the counts written before it and, with CLEAR, sets the
+six counters to 0 in the same operation, so every event is counted in exactly
+one read. An event still queued at the read is counted after it.
 
 12.7 Registers
 --------------
@@ -914,13 +924,16 @@ TABLE  Name              Data words
                          CLEAR sets them to 0 after the read. WRITE has no effect
 =====  ================  ====================================================================
 
-A write with WRITE set writes DATA0 to DATA5 into the entry, and a read returns it
-in DATA0 to DATA5. A write to table 3 or 4 and a table value above 4 complete
-with ``err`` set.
+A command with WRITE set writes DATA0 to DATA5 into the entry, and a read returns
+it in DATA0 to DATA5. After a meter write, DATA4 and DATA5 hold the reset buckets
+(CBS and EBS). A write to table 3 or 4, a table value above 4, a TBL_CMD write
+with a strobe other than 0xF and any command before INIT_DONE complete with
+``err`` set and have no effect.
 
-After reset the unit clears its filter, meter and counter RAMs, one entry per
-cycle, and sets STATUS.INIT_DONE 260 cycles after reset ends. Until then every
-frame passes unchanged and table commands wait.
+After reset the unit clears its filter, meter, counter and list RAMs, one entry
+per cycle, and sets STATUS.INIT_DONE within 260 cycles after reset ends. Until then a
+decision with a stream handle is held. Direct registers answer from the first
+cycle after reset.
 
 12.8 Concurrent requests
 ------------------------
@@ -930,10 +943,12 @@ The outcome where requests meet is given in the following table.
 ================================================  ==================================================
 Requests                                          Outcome
 ================================================  ==================================================
-Software writes a filter while a frame of its     The decision uses the new filter. Slots that hold
-stream is between lookup and decision             the stream are refetched, and the decision waits
-                                                  for the refetch. The maximum SDU checked at the
-                                                  frame's end is the one its decision used
+Software writes a filter while a frame of its     A decision during the command uses the old or the
+stream is between lookup and decision             new filter, and from the cycle after the access
+                                                  completes the new one. Slots that hold the stream
+                                                  are refetched, and the decision waits for the
+                                                  refetch. The maximum SDU checked at the frame's
+                                                  end is the one its decision used
 Software writes a meter while frames are          The write resets both buckets. Charges written
 metered                                           before it are lost, later ones apply
 A charge written in the cycle of another          The decision does not see the charge. It sees it
@@ -948,8 +963,8 @@ Software clears BLOCKED in the cycle in which     The block wins, and the bit st
 an oversize frame sets it
 Software clears MARK_RED in the cycle in which    The mark wins, and the bit stays set
 a red frame sets it
-A counter read and events of that filter          Events queued before the read are in it, later
-                                                  ones after it
+A counter read and events of that filter          Events written before the read are in it, later
+                                                  ones after it. None is lost or counted twice
 CHANGE written while a change is pending          The calculation restarts with the current admin
                                                   values
 timebus.tod_set while a swap is being computed    The calculation restarts from the new ToD

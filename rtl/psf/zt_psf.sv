@@ -40,51 +40,51 @@ module zt_psf
   // Interconnect
   // ===========================================================================
 
-  logic                                   init_done;
-  logic                                   flt_init_r;
-  logic        [        SH_W-1:0]         flt_init_idx_r;
-  logic                                   meter_init_done;
-  logic                                   sgate_init_done;
-  logic                                   cnt_init_done;
-  logic                                   cnt_full;
+  logic                                       init_done;
+  logic                                       flt_init_r;
+  logic        [       SH_W-1:0]              flt_init_idx_r;
+  logic                                       meter_init_done;
+  logic                                       sgate_init_done;
+  logic                                       cnt_init_done;
+  logic                                       cnt_full;
 
-  logic                                   sg_enable;
-  logic                                   sg_change;
-  logic        [  NUM_SGATES-1:0]         sg_admin_states;
-  logic        [    SGCL_IDX_W:0]         sg_admin_len;
-  logic        [  INTERVAL_W-1:0]         sg_admin_cycle;
-  logic        [       SEC_W-1:0]         sg_admin_base_sec;
-  logic        [        NS_W-1:0]         sg_admin_base_ns;
+  logic                                       sg_enable;
+  logic                                       sg_change;
+  logic        [ NUM_SGATES-1:0]              sg_admin_states;
+  logic        [   SGCL_IDX_W:0]              sg_admin_len;
+  logic        [ INTERVAL_W-1:0]              sg_admin_cycle;
+  logic        [      SEC_W-1:0]              sg_admin_base_sec;
+  logic        [       NS_W-1:0]              sg_admin_base_ns;
 
-  logic        [       LANES-1:0]         target;
-  logic        [       LANES-1:0]         target_en;
-  logic        [       LANES-1:0][METER_W-1:0] target_meter;
-  meter_view_t [       LANES-1:0]         view;
-  charge_t     [       LANES-1:0]         charge;
+  logic        [      LANES-1:0]              target;
+  logic        [      LANES-1:0]              target_en;
+  logic        [      LANES-1:0][METER_W-1:0] target_meter;
+  meter_view_t [      LANES-1:0]              view;
+  charge_t     [      LANES-1:0]              charge;
 
-  tbl_cmd_t                               meter_cmd;
-  tbl_done_t                              meter_done;
-  tbl_cmd_t                               sgate_cmd;
-  logic                                   sgate_cmd_oper;
-  tbl_done_t                              sgate_done;
-  tbl_cmd_t                               cnt_cmd;
-  tbl_done_t                              cnt_done;
-  cnt_evt_t                               dec_cnt;
-  cnt_evt_t    [       LANES-1:0]         end_cnt;
+  tbl_cmd_t                                   meter_cmd;
+  tbl_done_t                                  meter_done;
+  tbl_cmd_t                                   sgate_cmd;
+  logic                                       sgate_cmd_oper;
+  tbl_done_t                                  sgate_done;
+  tbl_cmd_t                                   cnt_cmd;
+  tbl_done_t                                  cnt_done;
+  cnt_evt_t                                   dec_cnt;
+  cnt_evt_t    [      LANES-1:0]              end_cnt;
 
-  logic        [  NUM_SGATES-1:0]         gates;
-  logic                                   sg_pending;
-  logic                                   sg_running;
-  logic                                   sg_swap;
-  logic        [    SGCL_IDX_W:0]         sg_oper_len;
-  logic        [  INTERVAL_W-1:0]         sg_oper_cycle;
+  logic        [ NUM_SGATES-1:0]              gates;
+  logic                                       sg_pending;
+  logic                                       sg_running;
+  logic                                       sg_swap;
+  logic        [   SGCL_IDX_W:0]              sg_oper_len;
+  logic        [ INTERVAL_W-1:0]              sg_oper_cycle;
 
   // Register state used by the datapath
-  logic        [ NUM_STREAMS-1:0]         blocked_r;
-  logic        [  NUM_METERS-1:0]         mark_red_r;
-  logic        [  NUM_STREAMS-1:0]        blocked_set;
-  logic        [  NUM_METERS-1:0]         mark_red_set;
-  logic        [  NUM_SGATES-1:0][3:0]    ipv_r;
+  logic        [NUM_STREAMS-1:0]              blocked_r;
+  logic        [ NUM_METERS-1:0]              mark_red_r;
+  logic        [NUM_STREAMS-1:0]              blocked_set;
+  logic        [ NUM_METERS-1:0]              mark_red_set;
+  logic        [ NUM_SGATES-1:0][        3:0] ipv_r;
 
   assign init_done = !flt_init_r && meter_init_done && sgate_init_done && cnt_init_done;
 
@@ -92,30 +92,30 @@ module zt_psf
   // Lane slots
   // ===========================================================================
 
-  logic    [LANES-1:0]            slot_ok_r;
-  logic    [LANES-1:0]            slot_req_r;
-  logic    [LANES-1:0][SH_W-1:0]  slot_sh_r;
-  logic    [LANES-1:0][GEN_W-1:0] slot_gen_r;
-  filter_t [LANES-1:0]            slot_flt_r;
+  logic    [   LANES-1:0]            slot_ok_r;
+  logic    [   LANES-1:0]            slot_req_r;
+  logic    [   LANES-1:0][ SH_W-1:0] slot_sh_r;
+  logic    [   LANES-1:0][GEN_W-1:0] slot_gen_r;
+  filter_t [   LANES-1:0]            slot_flt_r;
 
   // Filter RAM: init, software, then lane reads
-  logic                    flt_en;
-  logic                    flt_we;
-  logic [SH_W-1:0]         flt_addr;
-  filter_t                 flt_wdata;
-  logic [FILTER_W-1:0]     flt_rdata;
-  logic                    flt_rd_lane_r;
-  logic [LANE_W-1:0]       flt_rd_idx_r;
-  logic [GEN_W-1:0]        flt_rd_gen_r;
-  logic                    flt_rd_cmd_r;
-  logic                    flt_cmd_pend_r;
-  logic                    flt_cmd_write_r;
-  logic [SH_W-1:0]         flt_cmd_index_r;
-  logic [1:0][31:0]        flt_cmd_data_r;
-  logic                    flt_cmd_take;
-  logic [LANES-1:0]        flt_lane_take;
-  logic                    flt_wr_now;
-  filter_t                 flt_cmd_row;
+  logic                              flt_en;
+  logic                              flt_we;
+  logic    [    SH_W-1:0]            flt_addr;
+  filter_t                           flt_wdata;
+  logic    [FILTER_W-1:0]            flt_rdata;
+  logic                              flt_rd_lane_r;
+  logic    [  LANE_W-1:0]            flt_rd_idx_r;
+  logic    [   GEN_W-1:0]            flt_rd_gen_r;
+  logic                              flt_rd_cmd_r;
+  logic                              flt_cmd_pend_r;
+  logic                              flt_cmd_write_r;
+  logic    [    SH_W-1:0]            flt_cmd_index_r;
+  logic    [         1:0][     31:0] flt_cmd_data_r;
+  logic                              flt_cmd_take;
+  logic    [   LANES-1:0]            flt_lane_take;
+  logic                              flt_wr_now;
+  filter_t                           flt_cmd_row;
 
   assign flt_cmd_row.ctl.enable         = flt_cmd_data_r[0][0];
   assign flt_cmd_row.ctl.prio_any       = flt_cmd_data_r[0][1];
@@ -174,7 +174,7 @@ module zt_psf
   filter_t flt_row;
   logic    flt_load;
 
-  assign flt_row  = filter_t'(flt_rdata);
+  assign flt_row = filter_t'(flt_rdata);
   assign flt_load = flt_rd_lane_r && (slot_gen_r[flt_rd_idx_r] == flt_rd_gen_r) &&
                     slot_req_r[flt_rd_idx_r] == 1'b0 && !slot_ok_r[flt_rd_idx_r];
 
@@ -199,14 +199,14 @@ module zt_psf
   logic              dec_stall;
   logic              dec_take;
 
-  assign dec_lane    = i_dec.in_port;
+  assign dec_lane = i_dec.in_port;
   assign dec_lane_ok = (i_dec.in_port < PORT_W'(LANES));
-  assign dec_need    = i_dec.valid && i_dec.sh_valid && (i_dec.drop == DROP_NONE) && dec_lane_ok;
+  assign dec_need = i_dec.valid && i_dec.sh_valid && (i_dec.drop == DROP_NONE) && dec_lane_ok;
   assign dec_hit     = slot_ok_r[dec_lane] && (slot_sh_r[dec_lane] == i_dec.sh) &&
                        (!slot_flt_r[dec_lane].ctl.meter_en || view[dec_lane].loaded);
-  assign dec_stall   = (dec_need && (!dec_hit || !init_done)) || (i_dec.valid && cnt_full);
+  assign dec_stall = (dec_need && (!dec_hit || !init_done)) || (i_dec.valid && cnt_full);
   assign o_dec_ready = i_dec_ready && !dec_stall;
-  assign dec_take    = i_dec.valid && o_dec_ready;
+  assign dec_take = i_dec.valid && o_dec_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -274,32 +274,31 @@ module zt_psf
   // Decision
   // ===========================================================================
 
-  filter_t          flt;
-  logic             match;
-  logic             is_blocked;
-  logic             oversize;
-  logic [LEN_W-1:0] dec_len;
-  logic             gate_open;
-  logic             red;
-  logic             yellow;
-  logic             meter_drop;
-  drop_e            psf_drop;
+  filter_t                        flt;
+  logic                           match;
+  logic                           is_blocked;
+  logic                           oversize;
+  logic    [LEN_W-1:0]            dec_len;
+  logic                           gate_open;
+  logic                           red;
+  logic                           yellow;
+  logic                           meter_drop;
+  drop_e                          psf_drop;
 
   // Lane length tracking
-  logic [LANES-1:0]            in_frame_r;
-  logic [LANES-1:0][LEN_W-1:0] len_r;
-  logic [LANES-1:0]            ended_r;
-  logic [LANES-1:0][LEN_W-1:0] ended_len_r;
+  logic    [LANES-1:0]            in_frame_r;
+  logic    [LANES-1:0][LEN_W-1:0] len_r;
+  logic    [LANES-1:0]            ended_r;
+  logic    [LANES-1:0][LEN_W-1:0] ended_len_r;
 
-  assign flt        = slot_flt_r[dec_lane];
-  assign match      = dec_need && flt.ctl.enable && (flt.ctl.prio_any || (flt.ctl.prio == i_dec.tc));
+  assign flt = slot_flt_r[dec_lane];
+  assign match = dec_need && flt.ctl.enable && (flt.ctl.prio_any || (flt.ctl.prio == i_dec.tc));
   assign is_blocked = blocked_r[i_dec.sh];
-  assign dec_len    = ended_r[dec_lane] ? ended_len_r[dec_lane] : len_r[dec_lane];
-  assign oversize   = (flt.max_sdu != '0) && (dec_len > flt.max_sdu);
-  assign gate_open  = gates[flt.ctl.gate];
-  assign red        = mark_red_r[flt.ctl.meter] ||
-                      (!view[dec_lane].green && !view[dec_lane].yellow);
-  assign yellow     = !view[dec_lane].green && view[dec_lane].yellow;
+  assign dec_len = ended_r[dec_lane] ? ended_len_r[dec_lane] : len_r[dec_lane];
+  assign oversize = (flt.max_sdu != '0) && (dec_len > flt.max_sdu);
+  assign gate_open = gates[flt.ctl.gate];
+  assign red = mark_red_r[flt.ctl.meter] || (!view[dec_lane].green && !view[dec_lane].yellow);
+  assign yellow = !view[dec_lane].green && view[dec_lane].yellow;
   assign meter_drop = flt.ctl.meter_en && (red || (yellow && view[dec_lane].drop_yellow));
 
   always_comb begin
@@ -330,16 +329,16 @@ module zt_psf
   // Lane frames: length, end check and charge
   // ===========================================================================
 
-  logic [LANES-1:0]               decided_r;
-  logic [LANES-1:0]               arm_r;
-  logic [LANES-1:0][LEN_W-1:0]    arm_max_r;
-  logic [LANES-1:0][SH_W-1:0]     arm_sh_r;
-  logic [LANES-1:0]               arm_block_r;
-  logic [LANES-1:0]               arm_meter_r;
-  logic [LANES-1:0][METER_W-1:0]  arm_meter_idx_r;
-  logic [LANES-1:0]               arm_yellow_r;
-  logic [LANES-1:0]               sdu_err;
-  port_evt_t [LANES-1:0]          evt_r;
+  logic      [LANES-1:0]              decided_r;
+  logic      [LANES-1:0]              arm_r;
+  logic      [LANES-1:0][  LEN_W-1:0] arm_max_r;
+  logic      [LANES-1:0][   SH_W-1:0] arm_sh_r;
+  logic      [LANES-1:0]              arm_block_r;
+  logic      [LANES-1:0]              arm_meter_r;
+  logic      [LANES-1:0][METER_W-1:0] arm_meter_idx_r;
+  logic      [LANES-1:0]              arm_yellow_r;
+  logic      [LANES-1:0]              sdu_err;
+  port_evt_t [LANES-1:0]              evt_r;
 
   always_comb begin
     blocked_set  = '0;
@@ -349,7 +348,7 @@ module zt_psf
     end_cnt      = '0;
 
     // Decision outcome
-    dec_cnt = '0;
+    dec_cnt      = '0;
     if (dec_take && match) begin
       dec_cnt.valid       = 1'b1;
       dec_cnt.sh          = i_dec.sh;
@@ -371,7 +370,7 @@ module zt_psf
       logic             pass_here;
       logic [LEN_W-1:0] end_len;
       logic [LEN_W-1:0] end_max;
-      logic [SH_W-1:0]  end_sh;
+      logic [ SH_W-1:0] end_sh;
       logic             end_block;
       logic             end_over;
 
@@ -405,10 +404,10 @@ module zt_psf
       // End of a frame decided before it
       if (i_rx_beat[l].valid && i_rx_beat[l].eof && in_frame_r[l] && !i_rx_beat[l].sof &&
           (arm_r[l] || (pass_here && !ended_r[l]))) begin
-        end_max   = arm_r[l] ? arm_max_r[l] : flt.max_sdu;
-        end_sh    = arm_r[l] ? arm_sh_r[l] : i_dec.sh;
-        end_block = arm_r[l] ? arm_block_r[l] : flt.ctl.block_oversize;
-        end_over  = (end_max != '0) && (end_len > end_max);
+        end_max                    = arm_r[l] ? arm_max_r[l] : flt.max_sdu;
+        end_sh                     = arm_r[l] ? arm_sh_r[l] : i_dec.sh;
+        end_block                  = arm_r[l] ? arm_block_r[l] : flt.ctl.block_oversize;
+        end_over                   = (end_max != '0) && (end_len > end_max);
         end_cnt[l].valid           = 1'b1;
         end_cnt[l].sh              = end_sh;
         end_cnt[l].passing_sdu     = !end_over;
@@ -450,7 +449,7 @@ module zt_psf
         logic             take_lane;
         logic             pass_lane;
         logic [LEN_W-1:0] bytes;
-        logic [LEN_W:0]   sum;
+        logic [  LEN_W:0] sum;
 
         take_lane = dec_take && (dec_lane == LANE_W'(l));
         pass_lane = take_lane && match && (psf_drop == DROP_NONE);
@@ -520,17 +519,17 @@ module zt_psf
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      flt_cmd_pend_r <= 1'b0;
+      flt_cmd_pend_r  <= 1'b0;
       flt_cmd_write_r <= 1'b0;
       flt_cmd_index_r <= '0;
       flt_cmd_data_r  <= '0;
-      flt_rd_cmd_r   <= 1'b0;
-      flt_done_r     <= '0;
+      flt_rd_cmd_r    <= 1'b0;
+      flt_done_r      <= '0;
     end else begin
       flt_rd_cmd_r <= flt_cmd_take && !flt_cmd_write_r;
       flt_done_r   <= '0;
       if (flt_cmd.valid) begin
-        flt_cmd_pend_r <= 1'b1;
+        flt_cmd_pend_r  <= 1'b1;
         flt_cmd_write_r <= flt_cmd.write;
         flt_cmd_index_r <= flt_cmd.index;
         flt_cmd_data_r  <= flt_cmd.data[1:0];
@@ -542,11 +541,18 @@ module zt_psf
         end
       end
       if (flt_rd_cmd_r) begin
-        flt_done_r.done    <= 1'b1;
-        flt_done_r.data    <= '0;
-        flt_done_r.data[0] <= {12'd0, flt_row.ctl.block_oversize, flt_row.ctl.meter,
-                               flt_row.ctl.meter_en, flt_row.ctl.gate, flt_row.ctl.prio,
-                               flt_row.ctl.prio_any, flt_row.ctl.enable};
+        flt_done_r.done <= 1'b1;
+        flt_done_r.data <= '0;
+        flt_done_r.data[0] <= {
+          12'd0,
+          flt_row.ctl.block_oversize,
+          flt_row.ctl.meter,
+          flt_row.ctl.meter_en,
+          flt_row.ctl.gate,
+          flt_row.ctl.prio,
+          flt_row.ctl.prio_any,
+          flt_row.ctl.enable
+        };
         flt_done_r.data[1] <= 32'(flt_row.max_sdu);
       end
     end
@@ -649,8 +655,7 @@ module zt_psf
     i_dec.valid && !o_dec_ready |=> i_dec.valid);
 
   a_dec_pass :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !i_dec.sh_valid |-> (o_dec == i_dec));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_dec.sh_valid |-> (o_dec == i_dec));
 
   for (genvar l = 0; l < LANES; l++) begin : g_check
     a_one_ended :

@@ -17,7 +17,7 @@ module zt_psf_cnt
 
     // One command record serves every table, so some fields are not used here
 
-    input  tbl_cmd_t  i_cmd,
+    input tbl_cmd_t i_cmd,
 
     /* verilator lint_on UNUSEDSIGNAL */
     output tbl_done_t o_done,
@@ -25,12 +25,12 @@ module zt_psf_cnt
     output logic o_init_done
 );
 
-  localparam int LANES   = NUM_BPORTS;
-  localparam int FIFO_D  = 8;
-  localparam int FIFO_A  = $clog2(FIFO_D);
+  localparam int LANES = NUM_BPORTS;
+  localparam int FIFO_D = 8;
+  localparam int FIFO_A = $clog2(FIFO_D);
   localparam int QUEUE_D = 2;
-  localparam int DEC_W   = 4 * CNT_W;
-  localparam int END_W   = 2 * CNT_W;
+  localparam int DEC_W = 4 * CNT_W;
+  localparam int END_W = 2 * CNT_W;
 
   // ===========================================================================
   // Init walk
@@ -117,36 +117,36 @@ module zt_psf_cnt
   // Read, then add and write, one update every two cycles per RAM
   // ===========================================================================
 
-  logic                 cmd_a_r;
-  logic                 cmd_b_r;
-  logic                 cmd_clear_r;
-  logic [SH_W-1:0]      cmd_index_r;
-  logic [5:0][31:0]     result_r;
-  logic                 a_wr_r;
-  logic                 a_cmd_r;
-  logic [SH_W-1:0]      a_sh_r;
-  logic [3:0]           a_inc_r;
-  logic                 b_wr_r;
-  logic                 b_cmd_r;
-  logic [SH_W-1:0]      b_sh_r;
-  logic [1:0]           b_inc_r;
+  logic                   cmd_a_r;
+  logic                   cmd_b_r;
+  logic                   cmd_clear_r;
+  logic [ SH_W-1:0]       cmd_index_r;
+  logic [      5:0][31:0] result_r;
+  logic                   a_wr_r;
+  logic                   a_cmd_r;
+  logic [ SH_W-1:0]       a_sh_r;
+  logic [      3:0]       a_inc_r;
+  logic                   b_wr_r;
+  logic                   b_cmd_r;
+  logic [ SH_W-1:0]       b_sh_r;
+  logic [      1:0]       b_inc_r;
 
-  logic                 a_en;
-  logic                 a_we;
-  logic [SH_W-1:0]      a_addr;
-  logic [DEC_W-1:0]     a_wdata;
-  logic [DEC_W-1:0]     a_rdata;
-  logic                 b_en;
-  logic                 b_we;
-  logic [SH_W-1:0]      b_addr;
-  logic [END_W-1:0]     b_wdata;
-  logic [END_W-1:0]     b_rdata;
-  logic [SH_W-1:0]      a_pick_sh;
-  logic [3:0]           a_pick_inc;
-  logic [SH_W-1:0]      b_pick_sh;
-  logic [1:0]           b_pick_inc;
-  logic                 a_take_cmd;
-  logic                 b_take_cmd;
+  logic                   a_en;
+  logic                   a_we;
+  logic [ SH_W-1:0]       a_addr;
+  logic [DEC_W-1:0]       a_wdata;
+  logic [DEC_W-1:0]       a_rdata;
+  logic                   b_en;
+  logic                   b_we;
+  logic [ SH_W-1:0]       b_addr;
+  logic [END_W-1:0]       b_wdata;
+  logic [END_W-1:0]       b_rdata;
+  logic [ SH_W-1:0]       a_pick_sh;
+  logic [      3:0]       a_pick_inc;
+  logic [ SH_W-1:0]       b_pick_sh;
+  logic [      1:0]       b_pick_inc;
+  logic                   a_take_cmd;
+  logic                   b_take_cmd;
 
   // A counter read and clear goes ahead of the queued events
   always_comb begin
@@ -159,9 +159,13 @@ module zt_psf_cnt
         a_take_cmd = 1'b1;
         a_pick_sh  = cmd_index_r;
       end else if (count_r != '0) begin
-        a_pick_sh  = fifo_r[rd_ptr_r].sh;
-        a_pick_inc = {fifo_r[rd_ptr_r].red, fifo_r[rd_ptr_r].not_passing,
-                      fifo_r[rd_ptr_r].passing, fifo_r[rd_ptr_r].matching};
+        a_pick_sh = fifo_r[rd_ptr_r].sh;
+        a_pick_inc = {
+          fifo_r[rd_ptr_r].red,
+          fifo_r[rd_ptr_r].not_passing,
+          fifo_r[rd_ptr_r].passing,
+          fifo_r[rd_ptr_r].matching
+        };
         dec_pop = 1'b1;
       end
     end
@@ -206,10 +210,12 @@ module zt_psf_cnt
     a_addr  = init_r ? init_idx_r : (a_wr_r ? a_sh_r : a_pick_sh);
     a_wdata = '0;
     if (a_wr_r) begin
-      a_wdata = {bump(a_cnt[3], a_inc_r[3], a_cmd_r && clear),
-                 bump(a_cnt[2], a_inc_r[2], a_cmd_r && clear),
-                 bump(a_cnt[1], a_inc_r[1], a_cmd_r && clear),
-                 bump(a_cnt[0], a_inc_r[0], a_cmd_r && clear)};
+      a_wdata = {
+        bump(a_cnt[3], a_inc_r[3], a_cmd_r && clear),
+        bump(a_cnt[2], a_inc_r[2], a_cmd_r && clear),
+        bump(a_cnt[1], a_inc_r[1], a_cmd_r && clear),
+        bump(a_cnt[0], a_inc_r[0], a_cmd_r && clear)
+      };
     end
 
     b_en    = init_r || b_wr_r || b_take_cmd || (end_pop != '0);
@@ -217,8 +223,9 @@ module zt_psf_cnt
     b_addr  = init_r ? init_idx_r : (b_wr_r ? b_sh_r : b_pick_sh);
     b_wdata = '0;
     if (b_wr_r) begin
-      b_wdata = {bump(b_cnt[1], b_inc_r[1], b_cmd_r && clear),
-                 bump(b_cnt[0], b_inc_r[0], b_cmd_r && clear)};
+      b_wdata = {
+        bump(b_cnt[1], b_inc_r[1], b_cmd_r && clear), bump(b_cnt[0], b_inc_r[0], b_cmd_r && clear)
+      };
     end
   end
 
@@ -300,16 +307,16 @@ module zt_psf_cnt
         cmd_b_r <= 1'b0;
       end
       if (a_wr_r && a_cmd_r) begin
-        result_r[0]    <= a_rdata[0+:CNT_W];
-        result_r[1]    <= a_rdata[CNT_W+:CNT_W];
-        result_r[2]    <= a_rdata[2*CNT_W+:CNT_W];
-        result_r[5]    <= a_rdata[3*CNT_W+:CNT_W];
-        a_got_r          <= 1'b1;
+        result_r[0] <= a_rdata[0+:CNT_W];
+        result_r[1] <= a_rdata[CNT_W+:CNT_W];
+        result_r[2] <= a_rdata[2*CNT_W+:CNT_W];
+        result_r[5] <= a_rdata[3*CNT_W+:CNT_W];
+        a_got_r     <= 1'b1;
       end
       if (b_wr_r && b_cmd_r) begin
         result_r[3] <= b_rdata[0+:CNT_W];
         result_r[4] <= b_rdata[CNT_W+:CNT_W];
-        b_got_r       <= 1'b1;
+        b_got_r     <= 1'b1;
       end
       if (a_got_r && b_got_r) begin
         a_got_r     <= 1'b0;

@@ -28,9 +28,9 @@ module zt_psf_meter
     output logic o_init_done
 );
 
-  localparam int LANES    = NUM_BPORTS;
-  localparam int DEPTH    = 2;
-  localparam int WIDE_W   = REFILL_W + 4;
+  localparam int LANES = NUM_BPORTS;
+  localparam int DEPTH = 2;
+  localparam int WIDE_W = REFILL_W + 4;
   localparam int ONE_BYTE = 1 << FRAC_BITS;
 
   typedef enum logic [2:0] {
@@ -56,12 +56,10 @@ module zt_psf_meter
   // ===========================================================================
 
   // Refill by elapsed product, the same as that many per-cycle steps
-  function automatic bucket_t refill(input bucket_t b, input logic [BURST_W-1:0] cbs_bytes,
-                                     input logic [BURST_W-1:0] ebs_bytes, input logic cf,
-                                     input logic [REFILL_W-1:0] add_c,
-                                     input logic [REFILL_W-1:0] add_e,
-                                     input logic [LEN_W-1:0] take_c,
-                                     input logic [LEN_W-1:0] take_e);
+  function automatic bucket_t refill(
+      input bucket_t b, input logic [BURST_W-1:0] cbs_bytes, input logic [BURST_W-1:0] ebs_bytes,
+      input logic cf, input logic [REFILL_W-1:0] add_c, input logic [REFILL_W-1:0] add_e,
+      input logic [LEN_W-1:0] take_c, input logic [LEN_W-1:0] take_e);
     logic signed [WIDE_W-1:0] cbs;
     logic signed [WIDE_W-1:0] ebs;
     logic signed [WIDE_W-1:0] sum_c;
@@ -69,10 +67,10 @@ module zt_psf_meter
     logic signed [WIDE_W-1:0] over;
     bucket_t                  result;
 
-    cbs   = WIDE_W'({cbs_bytes, FRAC_BITS'(0)});
-    ebs   = WIDE_W'({ebs_bytes, FRAC_BITS'(0)});
+    cbs = WIDE_W'({cbs_bytes, FRAC_BITS'(0)});
+    ebs = WIDE_W'({ebs_bytes, FRAC_BITS'(0)});
     sum_c = WIDE_W'(b.c) - WIDE_W'({take_c, FRAC_BITS'(0)}) + WIDE_W'(add_c);
-    over  = (cf && (sum_c > cbs)) ? (sum_c - cbs) : '0;
+    over = (cf && (sum_c > cbs)) ? (sum_c - cbs) : '0;
     sum_e = WIDE_W'(b.e) - WIDE_W'({take_e, FRAC_BITS'(0)}) + WIDE_W'(add_e) + over;
 
     result.c = BUCKET_W'((sum_c > cbs) ? cbs : sum_c);
@@ -100,50 +98,51 @@ module zt_psf_meter
   // Lane copies
   // ===========================================================================
 
-  logic       [LANES-1:0]              used_r;
-  logic       [LANES-1:0]              want_r;
-  logic       [LANES-1:0]              loaded_r;
-  logic       [LANES-1:0][METER_W-1:0] meter_r;
-  logic       [LANES-1:0][  GEN_W-1:0] gen_r;
-  meter_cfg_t [LANES-1:0]              cfg_r;
-  bucket_t    [LANES-1:0]              bucket_r;
+  logic       [      LANES-1:0]              used_r;
+  logic       [      LANES-1:0]              want_r;
+  logic       [      LANES-1:0]              loaded_r;
+  logic       [      LANES-1:0][METER_W-1:0] meter_r;
+  logic       [      LANES-1:0][  GEN_W-1:0] gen_r;
+  meter_cfg_t [      LANES-1:0]              cfg_r;
+  bucket_t    [      LANES-1:0]              bucket_r;
 
   // ===========================================================================
   // Pending charges, two per lane
   // ===========================================================================
 
-  charge_t [LANES-1:0][DEPTH-1:0] pend_r;
+  charge_t    [      LANES-1:0][  DEPTH-1:0] pend_r;
 
   // ===========================================================================
   // Pipeline: read, elapsed, multiply, write
   // ===========================================================================
 
-  op_t                           s1_r;
-  op_t                           s2_r;
-  op_t                           s3_r;
-  meter_cfg_t                    s2_cfg_r;
-  bucket_t                       s2_bucket_r;
-  meter_cfg_t                    s3_cfg_r;
-  bucket_t                       s3_bucket_r;
-  logic       [ ELAPSED_W-1:0]   s2_elapsed_r;
-  logic       [  REFILL_W-1:0]   s3_add_c_r;
-  logic       [  REFILL_W-1:0]   s3_add_e_r;
-  logic       [METER_ROW_W-1:0]  ram_rdata;
+  op_t                                       s1_r;
+  op_t                                       s2_r;
+  op_t                                       s3_r;
+  meter_cfg_t                                s2_cfg_r;
+  bucket_t                                   s2_bucket_r;
+  meter_cfg_t                                s3_cfg_r;
+  bucket_t                                   s3_bucket_r;
+  logic       [  ELAPSED_W-1:0]              s2_elapsed_r;
+  logic       [   REFILL_W-1:0]              s3_add_c_r;
+  logic       [   REFILL_W-1:0]              s3_add_e_r;
+  logic       [METER_ROW_W-1:0]              ram_rdata;
 
-  logic                          s3_writes;
-  logic                          port_busy;
+  logic                                      s3_writes;
+  logic                                      port_busy;
 
-  assign s3_writes = (s3_r.kind == OP_INIT) || (s3_r.kind == OP_CHARGE) ||
-                     (s3_r.kind == OP_WRITE);
+  assign s3_writes = (s3_r.kind == OP_INIT) || (s3_r.kind == OP_CHARGE) || (s3_r.kind == OP_WRITE);
   assign port_busy = s3_writes;
 
   // A read of a meter waits while a write of that meter is in flight
   logic [2:0]              flight_wr;
   logic [2:0][METER_W-1:0] flight_meter;
 
-  assign flight_wr    = {(s3_r.kind == OP_CHARGE) || (s3_r.kind == OP_WRITE),
-                         (s2_r.kind == OP_CHARGE) || (s2_r.kind == OP_WRITE),
-                         (s1_r.kind == OP_CHARGE) || (s1_r.kind == OP_WRITE)};
+  assign flight_wr = {
+    (s3_r.kind == OP_CHARGE) || (s3_r.kind == OP_WRITE),
+    (s2_r.kind == OP_CHARGE) || (s2_r.kind == OP_WRITE),
+    (s1_r.kind == OP_CHARGE) || (s1_r.kind == OP_WRITE)
+  };
   assign flight_meter = {s3_r.meter, s2_r.meter, s1_r.meter};
 
   function automatic logic blocked(input logic [METER_W-1:0] meter, input logic [2:0] wr,
@@ -159,14 +158,14 @@ module zt_psf_meter
   endfunction
 
   // Issue pick
-  op_t                 issue;
-  logic [LANES-1:0]    charge_take;
-  logic [LANES-1:0]    fetch_take;
-  logic                cmd_take;
-  logic                cmd_pend_r;
-  logic                cmd_write_r;
-  logic [METER_W-1:0]  cmd_index_r;
-  logic [3:0][31:0]    cmd_data_r;
+  op_t                      issue;
+  logic [  LANES-1:0]       charge_take;
+  logic [  LANES-1:0]       fetch_take;
+  logic                     cmd_take;
+  logic                     cmd_pend_r;
+  logic                     cmd_write_r;
+  logic [METER_W-1:0]       cmd_index_r;
+  logic [        3:0][31:0] cmd_data_r;
 
   always_comb begin
     issue       = '0;
@@ -176,16 +175,16 @@ module zt_psf_meter
 
     if (!port_busy) begin
       if (init_r) begin
-        issue.kind = OP_INIT;
-        issue.meter    = init_idx_r;
+        issue.kind  = OP_INIT;
+        issue.meter = init_idx_r;
       end else if (cmd_pend_r && !blocked(cmd_index_r, flight_wr, flight_meter)) begin
-        issue.kind = cmd_write_r ? OP_WRITE : OP_READ;
-        issue.meter    = cmd_index_r;
-        cmd_take       = 1'b1;
+        issue.kind  = cmd_write_r ? OP_WRITE : OP_READ;
+        issue.meter = cmd_index_r;
+        cmd_take    = 1'b1;
       end else begin
         for (int l = LANES - 1; l >= 0; l--) begin
           if (pend_r[l][0].valid && !blocked(pend_r[l][0].meter, flight_wr, flight_meter)) begin
-            issue.kind = OP_CHARGE;
+            issue.kind     = OP_CHARGE;
             issue.meter    = pend_r[l][0].meter;
             issue.lane     = LANE_W'(l);
             issue.yellow   = pend_r[l][0].yellow;
@@ -197,12 +196,12 @@ module zt_psf_meter
         if (charge_take == '0) begin
           for (int l = LANES - 1; l >= 0; l--) begin
             if (want_r[l] && !blocked(meter_r[l], flight_wr, flight_meter)) begin
-              issue.kind = OP_FETCH;
-              issue.meter    = meter_r[l];
-              issue.lane     = LANE_W'(l);
-              issue.gen      = gen_r[l];
-              fetch_take     = '0;
-              fetch_take[l]  = 1'b1;
+              issue.kind    = OP_FETCH;
+              issue.meter   = meter_r[l];
+              issue.lane    = LANE_W'(l);
+              issue.gen     = gen_r[l];
+              fetch_take    = '0;
+              fetch_take[l] = 1'b1;
             end
           end
         end
@@ -211,10 +210,10 @@ module zt_psf_meter
   end
 
   // RAM
-  meter_row_t wr_row;
-  logic       ram_en;
-  logic       ram_we;
-  logic [METER_W-1:0] ram_addr;
+  meter_row_t               wr_row;
+  logic                     ram_en;
+  logic                     ram_we;
+  logic       [METER_W-1:0] ram_addr;
 
   assign ram_en   = port_busy || (issue.kind != OP_NONE);
   assign ram_we   = port_busy;
@@ -249,8 +248,8 @@ module zt_psf_meter
       s3_cfg.drop_yellow = cmd_data_r[3][1];
       s3_cfg.mark_red_en = cmd_data_r[3][2];
     end
-    s3_now   = refill(s3_bucket_r, s3_cfg_r.cbs, s3_cfg_r.ebs, s3_cfg_r.cf, s3_add_c_r,
-                      s3_add_e_r, '0, '0);
+    s3_now = refill(s3_bucket_r, s3_cfg_r.cbs, s3_cfg_r.ebs, s3_cfg_r.cf, s3_add_c_r, s3_add_e_r,
+                    '0, '0);
     s3_after = s3_now;
     if (s3_r.kind == OP_CHARGE) begin
       if (s3_r.yellow) begin
@@ -288,8 +287,8 @@ module zt_psf_meter
       init_r       <= 1'b1;
       init_idx_r   <= '0;
     end else begin
-      logic [STAMP_W-1:0] elapsed;
-      meter_row_t         row;
+      logic       [STAMP_W-1:0] elapsed;
+      meter_row_t               row;
 
       s1_r <= issue;
       s2_r <= s1_r;
@@ -309,10 +308,10 @@ module zt_psf_meter
       s2_bucket_r  <= (s1_r.kind == OP_NONE) ? '0 : row.bucket;
       s2_elapsed_r <= (elapsed[STAMP_W-1:ELAPSED_W] != '0) ? '1 : elapsed[ELAPSED_W-1:0];
 
-      s3_cfg_r    <= s2_cfg_r;
-      s3_bucket_r <= s2_bucket_r;
-      s3_add_c_r <= REFILL_W'(s2_elapsed_r) * REFILL_W'(s2_cfg_r.cir);
-      s3_add_e_r <= REFILL_W'(s2_elapsed_r) * REFILL_W'(s2_cfg_r.eir);
+      s3_cfg_r     <= s2_cfg_r;
+      s3_bucket_r  <= s2_bucket_r;
+      s3_add_c_r   <= REFILL_W'(s2_elapsed_r) * REFILL_W'(s2_cfg_r.cir);
+      s3_add_e_r   <= REFILL_W'(s2_elapsed_r) * REFILL_W'(s2_cfg_r.eir);
     end
   end
 
@@ -324,15 +323,15 @@ module zt_psf_meter
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cmd_pend_r <= 1'b0;
+      cmd_pend_r  <= 1'b0;
       cmd_write_r <= 1'b0;
       cmd_index_r <= '0;
       cmd_data_r  <= '0;
-      done_r     <= '0;
+      done_r      <= '0;
     end else begin
       done_r <= '0;
       if (i_cmd.valid) begin
-        cmd_pend_r <= 1'b1;
+        cmd_pend_r  <= 1'b1;
         cmd_write_r <= i_cmd.write;
         cmd_index_r <= i_cmd.index;
         cmd_data_r  <= i_cmd.data[3:0];
@@ -408,8 +407,16 @@ module zt_psf_meter
         hit    = used_r[l] && loaded_r[l] && (meter_r[l] == s3_r.meter);
         take_c = (hit && (s3_r.kind == OP_CHARGE) && !s3_r.yellow) ? s3_r.len : '0;
         take_e = (hit && (s3_r.kind == OP_CHARGE) && s3_r.yellow) ? s3_r.len : '0;
-        bucket_r[l] <= refill(bucket_r[l], cfg_r[l].cbs, cfg_r[l].ebs, cfg_r[l].cf,
-                              REFILL_W'(cfg_r[l].cir), REFILL_W'(cfg_r[l].eir), take_c, take_e);
+        bucket_r[l] <= refill(
+            bucket_r[l],
+            cfg_r[l].cbs,
+            cfg_r[l].ebs,
+            cfg_r[l].cf,
+            REFILL_W'(cfg_r[l].cir),
+            REFILL_W'(cfg_r[l].eir),
+            take_c,
+            take_e
+        );
 
         if (fetch_take[l]) begin
           want_r[l] <= 1'b0;
@@ -465,12 +472,10 @@ module zt_psf_meter
   end
 
   a_write_port :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    port_busy |-> (issue.kind == OP_NONE));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) port_busy |-> (issue.kind == OP_NONE));
 
   a_cmd_one :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_cmd.valid |-> !cmd_pend_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmd.valid |-> !cmd_pend_r);
 `endif
 
 endmodule

@@ -10,28 +10,28 @@ package zt_psf_pkg;
   // Sizes
   // ===========================================================================
 
-  localparam int NUM_METERS  = 256;
-  localparam int METER_W     = 8;
-  localparam int SGATE_W     = 5;
-  localparam int SGCL_IDX_W  = 6;
-  localparam int LANE_W      = 4;
-  localparam int GEN_W       = 2;
+  localparam int NUM_METERS = 256;
+  localparam int METER_W = 8;
+  localparam int SGATE_W = 5;
+  localparam int SGCL_IDX_W = 6;
+  localparam int LANE_W = 4;
+  localparam int GEN_W = 2;
 
   // Token arithmetic, buckets in 2^-12 bytes
-  localparam int FRAC_BITS   = 12;
-  localparam int RATE_W      = 16;
-  localparam int BURST_W     = 20;
-  localparam int BUCKET_W    = 34;
-  localparam int STAMP_W     = 48;
-  localparam int ELAPSED_W   = 32;
-  localparam int REFILL_W    = ELAPSED_W + RATE_W;
+  localparam int FRAC_BITS = 12;
+  localparam int RATE_W = 16;
+  localparam int BURST_W = 20;
+  localparam int BUCKET_W = 34;
+  localparam int STAMP_W = 48;
+  localparam int ELAPSED_W = 32;
+  localparam int REFILL_W = ELAPSED_W + RATE_W;
 
   // Stream gate schedule
-  localparam int INTERVAL_W  = 30;
-  localparam int HORIZON_NS  = 16_400;
+  localparam int INTERVAL_W = 30;
+  localparam int HORIZON_NS = 16_400;
 
   // Counters
-  localparam int CNT_W       = 32;
+  localparam int CNT_W = 32;
 
   // ===========================================================================
   // Tables
@@ -86,8 +86,8 @@ package zt_psf_pkg;
   localparam int METER_ROW_W = $bits(meter_row_t);
 
   typedef struct packed {
-    logic [31:0]             gates;
-    logic [INTERVAL_W-1:0]   interval;
+    logic [31:0]           gates;
+    logic [INTERVAL_W-1:0] interval;
   } sgcl_entry_t;
 
   localparam int SGCL_ENTRY_W = $bits(sgcl_entry_t);
@@ -106,20 +106,20 @@ package zt_psf_pkg;
 
   // Meter view of one lane slot
   typedef struct packed {
-    logic       loaded;
-    logic       green;
-    logic       yellow;
-    logic       drop_yellow;
-    logic       mark_red_en;
+    logic loaded;
+    logic green;
+    logic yellow;
+    logic drop_yellow;
+    logic mark_red_en;
   } meter_view_t;
 
   // Software access to a table row, one at a time
   typedef struct packed {
-    logic                     valid;
-    logic                     write;
-    logic                     clear;
-    logic [7:0]               index;
-    logic [5:0][31:0]         data;
+    logic             valid;
+    logic             write;
+    logic             clear;
+    logic [7:0]       index;
+    logic [5:0][31:0] data;
   } tbl_cmd_t;
 
   typedef struct packed {

@@ -26,15 +26,15 @@ module zt_psf_reg
     output logic                  o_sg_enable,
     output logic                  o_sg_change,
     output logic [NUM_SGATES-1:0] o_sg_admin_states,
-    output logic [SGCL_IDX_W:0]   o_sg_admin_len,
+    output logic [  SGCL_IDX_W:0] o_sg_admin_len,
     output logic [INTERVAL_W-1:0] o_sg_admin_cycle,
-    output logic [SEC_W-1:0]      o_sg_admin_base_sec,
-    output logic [NS_W-1:0]       o_sg_admin_base_ns,
+    output logic [     SEC_W-1:0] o_sg_admin_base_sec,
+    output logic [      NS_W-1:0] o_sg_admin_base_ns,
     input  logic [NUM_SGATES-1:0] i_sg_gates,
     input  logic                  i_sg_pending,
     input  logic                  i_sg_running,
     input  logic                  i_sg_swap,
-    input  logic [SGCL_IDX_W:0]   i_sg_oper_len,
+    input  logic [  SGCL_IDX_W:0] i_sg_oper_len,
     input  logic [INTERVAL_W-1:0] i_sg_oper_cycle,
 
     // Table commands
@@ -53,27 +53,27 @@ module zt_psf_reg
   // Offsets
   // ===========================================================================
 
-  localparam logic [11:0] A_STATUS     = 12'h000;
+  localparam logic [11:0] A_STATUS = 12'h000;
   localparam logic [11:0] A_IRQ_STATUS = 12'h004;
   localparam logic [11:0] A_IRQ_ENABLE = 12'h008;
-  localparam logic [11:0] A_TBL_CMD    = 12'h010;
-  localparam logic [11:0] A_TBL_DATA   = 12'h020;
-  localparam logic [11:0] A_BLOCKED    = 12'h040;
-  localparam logic [11:0] A_MARK_RED   = 12'h060;
-  localparam logic [11:0] A_SG_IPV     = 12'h080;
-  localparam logic [11:0] A_SG_CTRL    = 12'h100;
-  localparam logic [11:0] A_SG_STATES  = 12'h104;
-  localparam logic [11:0] A_SG_LEN     = 12'h108;
-  localparam logic [11:0] A_SG_CYCLE   = 12'h10C;
+  localparam logic [11:0] A_TBL_CMD = 12'h010;
+  localparam logic [11:0] A_TBL_DATA = 12'h020;
+  localparam logic [11:0] A_BLOCKED = 12'h040;
+  localparam logic [11:0] A_MARK_RED = 12'h060;
+  localparam logic [11:0] A_SG_IPV = 12'h080;
+  localparam logic [11:0] A_SG_CTRL = 12'h100;
+  localparam logic [11:0] A_SG_STATES = 12'h104;
+  localparam logic [11:0] A_SG_LEN = 12'h108;
+  localparam logic [11:0] A_SG_CYCLE = 12'h10C;
   localparam logic [11:0] A_SG_BASE_NS = 12'h110;
-  localparam logic [11:0] A_SG_SEC_LO  = 12'h114;
-  localparam logic [11:0] A_SG_SEC_HI  = 12'h118;
-  localparam logic [11:0] A_SG_OPER    = 12'h120;
-  localparam logic [11:0] A_SG_OLEN    = 12'h124;
-  localparam logic [11:0] A_SG_OCYCLE  = 12'h128;
+  localparam logic [11:0] A_SG_SEC_LO = 12'h114;
+  localparam logic [11:0] A_SG_SEC_HI = 12'h118;
+  localparam logic [11:0] A_SG_OPER = 12'h120;
+  localparam logic [11:0] A_SG_OLEN = 12'h124;
+  localparam logic [11:0] A_SG_OCYCLE = 12'h128;
 
-  localparam int IRQ_W         = 2;
-  localparam int WORDS         = 6;
+  localparam int IRQ_W = 2;
+  localparam int WORDS = 6;
   localparam int DEFAULT_CYCLE = 1_000_000;
 
   function automatic logic [31:0] merge(input logic [31:0] old, input logic [31:0] data,
@@ -97,29 +97,29 @@ module zt_psf_reg
   // Registers
   // ===========================================================================
 
-  logic [     IRQ_W-1:0]        irq_status_r;
-  logic [     IRQ_W-1:0]        irq_enable_r;
-  logic [          31:0]        tbl_cmd_r;
-  logic [     WORDS-1:0][31:0]  data_r;
-  logic [NUM_STREAMS-1:0]       blocked_r;
-  logic [ NUM_METERS-1:0]       mark_red_r;
-  logic [NUM_SGATES-1:0][3:0]   ipv_r;
-  logic                         sg_enable_r;
-  logic [NUM_SGATES-1:0]        sg_states_r;
-  logic [  SGCL_IDX_W:0]        sg_len_r;
-  logic [  INTERVAL_W-1:0]      sg_cycle_r;
-  logic [       NS_W-1:0]       sg_base_ns_r;
-  logic [      SEC_W-1:0]       sg_base_sec_r;
-  logic                         sg_change_r;
+  logic     [      IRQ_W-1:0]       irq_status_r;
+  logic     [      IRQ_W-1:0]       irq_enable_r;
+  logic     [           31:0]       tbl_cmd_r;
+  logic     [      WORDS-1:0][31:0] data_r;
+  logic     [NUM_STREAMS-1:0]       blocked_r;
+  logic     [ NUM_METERS-1:0]       mark_red_r;
+  logic     [ NUM_SGATES-1:0][ 3:0] ipv_r;
+  logic                             sg_enable_r;
+  logic     [ NUM_SGATES-1:0]       sg_states_r;
+  logic     [   SGCL_IDX_W:0]       sg_len_r;
+  logic     [ INTERVAL_W-1:0]       sg_cycle_r;
+  logic     [       NS_W-1:0]       sg_base_ns_r;
+  logic     [      SEC_W-1:0]       sg_base_sec_r;
+  logic                             sg_change_r;
 
-  logic                         busy_r;
-  reg_rsp_t                     rsp_r;
+  logic                             busy_r;
+  reg_rsp_t                         rsp_r;
 
-  logic                         wr;
-  logic [31:0]                  wmask;
-  logic [31:0]                  w1c;
-  logic [NUM_STREAMS-1:0]       blocked_clear;
-  logic [ NUM_METERS-1:0]       mark_red_clear;
+  logic                             wr;
+  logic     [           31:0]       wmask;
+  logic     [           31:0]       w1c;
+  logic     [NUM_STREAMS-1:0]       blocked_clear;
+  logic     [ NUM_METERS-1:0]       mark_red_clear;
 
   assign wr    = i_reg_req.valid && i_reg_req.write;
   assign wmask = strb_mask(i_reg_req.strb);
@@ -158,11 +158,11 @@ module zt_psf_reg
   // Table command
   // ===========================================================================
 
-  logic [2:0] cmd_table;
-  logic       cmd_write;
-  logic       cmd_bad;
-  tbl_cmd_t   cmd;
-  tbl_done_t  done;
+  logic      [2:0] cmd_table;
+  logic            cmd_write;
+  logic            cmd_bad;
+  tbl_cmd_t        cmd;
+  tbl_done_t       done;
 
   assign cmd_table = i_reg_req.wdata[10:8];
   assign cmd_write = i_reg_req.wdata[12];
@@ -180,16 +180,16 @@ module zt_psf_reg
       cmd.valid = 1'b1;
     end
 
-    o_flt_cmd          = cmd;
-    o_flt_cmd.valid    = cmd.valid && (cmd_table == 3'(TBL_FILTER));
-    o_meter_cmd        = cmd;
-    o_meter_cmd.valid  = cmd.valid && (cmd_table == 3'(TBL_METER));
-    o_sgate_cmd        = cmd;
+    o_flt_cmd = cmd;
+    o_flt_cmd.valid = cmd.valid && (cmd_table == 3'(TBL_FILTER));
+    o_meter_cmd = cmd;
+    o_meter_cmd.valid = cmd.valid && (cmd_table == 3'(TBL_METER));
+    o_sgate_cmd = cmd;
     o_sgate_cmd.valid  = cmd.valid && ((cmd_table == 3'(TBL_SGCL_ADMIN)) ||
                                        (cmd_table == 3'(TBL_SGCL_OPER)));
-    o_sgate_oper       = (cmd_table == 3'(TBL_SGCL_OPER));
-    o_cnt_cmd          = cmd;
-    o_cnt_cmd.valid    = cmd.valid && (cmd_table == 3'(TBL_COUNTERS));
+    o_sgate_oper = (cmd_table == 3'(TBL_SGCL_OPER));
+    o_cnt_cmd = cmd;
+    o_cnt_cmd.valid = cmd.valid && (cmd_table == 3'(TBL_COUNTERS));
 
     done = '0;
     if (i_flt_done.done) begin
@@ -229,7 +229,7 @@ module zt_psf_reg
       rsp_r       <= '0;
       sg_change_r <= 1'b0;
 
-      irq_set      = {i_sg_swap, |i_blocked_set};
+      irq_set = {i_sg_swap, |i_blocked_set};
       irq_status_r <= irq_status_r | irq_set;
 
       // Table command in flight
@@ -246,8 +246,8 @@ module zt_psf_reg
         end else if (wr) begin
           case (i_reg_req.addr)
             A_IRQ_STATUS: irq_status_r <= (irq_status_r & ~w1c[IRQ_W-1:0]) | irq_set;
-            A_IRQ_ENABLE: irq_enable_r <= IRQ_W'(merge(32'(irq_enable_r), i_reg_req.wdata,
-                                                       i_reg_req.strb));
+            A_IRQ_ENABLE:
+            irq_enable_r <= IRQ_W'(merge(32'(irq_enable_r), i_reg_req.wdata, i_reg_req.strb));
             A_TBL_CMD: begin
               tbl_cmd_r <= merge(tbl_cmd_r, i_reg_req.wdata, i_reg_req.strb);
               if (cmd.valid) begin
@@ -258,7 +258,7 @@ module zt_psf_reg
               end
             end
             A_SG_CTRL: begin
-              sg_enable_r <= strb_mask(i_reg_req.strb)[0] ? i_reg_req.wdata[0] : sg_enable_r;
+              sg_enable_r <= strb_mask(i_reg_req.strb) [0] ? i_reg_req.wdata[0] : sg_enable_r;
               sg_change_r <= w1c[1];
             end
             A_SG_STATES: sg_states_r <= merge(sg_states_r, i_reg_req.wdata, i_reg_req.strb);
@@ -271,8 +271,9 @@ module zt_psf_reg
             A_SG_SEC_LO:
             sg_base_sec_r[31:0] <= merge(sg_base_sec_r[31:0], i_reg_req.wdata, i_reg_req.strb);
             A_SG_SEC_HI:
-            sg_base_sec_r[SEC_W-1:32] <= (SEC_W - 32)'(merge(32'(sg_base_sec_r[SEC_W-1:32]),
-                                                             i_reg_req.wdata, i_reg_req.strb));
+            sg_base_sec_r[SEC_W-1:32] <= (SEC_W - 32)'(merge(
+                32'(sg_base_sec_r[SEC_W-1:32]), i_reg_req.wdata, i_reg_req.strb
+            ));
             default: begin
               if ((i_reg_req.addr >= A_TBL_DATA) &&
                   (i_reg_req.addr < A_TBL_DATA + 12'(4 * WORDS))) begin
@@ -359,8 +360,7 @@ module zt_psf_reg
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_reg_req.valid |-> !busy_r);
 
   a_cmd_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    busy_r |-> ##[0:31] done.done);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r |-> ##[0:31] done.done);
 `endif
 
 endmodule

@@ -17,10 +17,10 @@ module zt_psf_sgate
     input logic                  i_enable,
     input logic                  i_change,
     input logic [NUM_SGATES-1:0] i_admin_states,
-    input logic [SGCL_IDX_W:0]   i_admin_len,
+    input logic [  SGCL_IDX_W:0] i_admin_len,
     input logic [INTERVAL_W-1:0] i_admin_cycle,
-    input logic [SEC_W-1:0]      i_admin_base_sec,
-    input logic [NS_W-1:0]       i_admin_base_ns,
+    input logic [     SEC_W-1:0] i_admin_base_sec,
+    input logic [      NS_W-1:0] i_admin_base_ns,
 
     // Software access to both lists
     /* verilator lint_off UNUSEDSIGNAL */
@@ -34,15 +34,15 @@ module zt_psf_sgate
     output logic                  o_pending,
     output logic                  o_running,
     output logic                  o_swap,
-    output logic [SGCL_IDX_W:0]   o_oper_len,
+    output logic [  SGCL_IDX_W:0] o_oper_len,
     output logic [INTERVAL_W-1:0] o_oper_cycle,
     output logic                  o_init_done
 );
 
-  localparam int DIFF_W    = 80;
-  localparam int BIT_W     = $clog2(DIFF_W);
+  localparam int DIFF_W = 80;
+  localparam int BIT_W = $clog2(DIFF_W);
   localparam int MIN_CYCLE = 1000;
-  localparam int RAM_A     = SGCL_IDX_W + 1;
+  localparam int RAM_A = SGCL_IDX_W + 1;
 
   typedef struct packed {
     logic [SEC_W-1:0] sec;
@@ -50,12 +50,12 @@ module zt_psf_sgate
   } time_t;
 
   typedef enum logic [2:0] {
-    CALC_IDLE  = 3'd0,
-    CALC_WAIT  = 3'd1,
-    CALC_MUL   = 3'd2,
-    CALC_SUM   = 3'd3,
-    CALC_MOD   = 3'd4,
-    CALC_END   = 3'd5
+    CALC_IDLE = 3'd0,
+    CALC_WAIT = 3'd1,
+    CALC_MUL  = 3'd2,
+    CALC_SUM  = 3'd3,
+    CALC_MOD  = 3'd4,
+    CALC_END  = 3'd5
   } calc_e;
 
   // ===========================================================================
@@ -88,46 +88,46 @@ module zt_psf_sgate
   // Oper values
   // ===========================================================================
 
-  logic                  oper_bank_r;
-  logic [SGCL_IDX_W:0]   oper_len_r;
-  logic [INTERVAL_W-1:0] oper_cycle_r;
-  time_t                 oper_base_r;
-  sgcl_entry_t           oper_first_r;
+  logic                         oper_bank_r;
+  logic        [  SGCL_IDX_W:0] oper_len_r;
+  logic        [INTERVAL_W-1:0] oper_cycle_r;
+  time_t                        oper_base_r;
+  sgcl_entry_t                  oper_first_r;
 
   // Pending change
-  logic                  pend_r;
-  logic                  resync_r;
-  logic                  hold_r;
-  logic [SGCL_IDX_W:0]   pend_len_r;
-  logic [INTERVAL_W-1:0] pend_cycle_r;
-  time_t                 pend_base_r;
-  sgcl_entry_t           pend_first_r;
-  logic                  pend_first_ok_r;
-  time_t                 swap_r;
+  logic                         pend_r;
+  logic                         resync_r;
+  logic                         hold_r;
+  logic        [  SGCL_IDX_W:0] pend_len_r;
+  logic        [INTERVAL_W-1:0] pend_cycle_r;
+  time_t                        pend_base_r;
+  sgcl_entry_t                  pend_first_r;
+  logic                         pend_first_ok_r;
+  time_t                        swap_r;
 
   // Running list
-  logic                  running_r;
-  logic [NUM_SGATES-1:0] gates_r;
-  logic [SGCL_IDX_W-1:0] idx_r;
-  time_t                 end_r;
-  time_t                 cycle_end_r;
-  sgcl_entry_t           next_r;
-  logic                  next_ok_r;
-  logic                  next_req_r;
+  logic                         running_r;
+  logic        [NUM_SGATES-1:0] gates_r;
+  logic        [SGCL_IDX_W-1:0] idx_r;
+  time_t                        end_r;
+  time_t                        cycle_end_r;
+  sgcl_entry_t                  next_r;
+  logic                         next_ok_r;
+  logic                         next_req_r;
 
   // ===========================================================================
   // Swap time calculation
   // ===========================================================================
 
-  calc_e                 calc_r;
-  time_t                 target_r;
-  time_t                 base_r;
-  logic [INTERVAL_W-1:0] cycle_r;
-  logic [DIFF_W-1:0]     diff_r;
-  logic [INTERVAL_W:0]   rem_r;
-  logic [BIT_W-1:0]      bit_r;
-  logic                  restart;
-  logic                  tod_set_r;
+  calc_e                        calc_r;
+  time_t                        target_r;
+  time_t                        base_r;
+  logic        [INTERVAL_W-1:0] cycle_r;
+  logic        [    DIFF_W-1:0] diff_r;
+  logic        [  INTERVAL_W:0] rem_r;
+  logic        [     BIT_W-1:0] bit_r;
+  logic                         restart;
+  logic                         tod_set_r;
 
   assign restart = i_change || tod_set_r;
 
@@ -183,8 +183,7 @@ module zt_psf_sgate
             end
           end
           CALC_END: begin
-            swap_r <= (rem_r == '0) ? target_r :
-                      add_ns(target_r, cycle_r - INTERVAL_W'(rem_r));
+            swap_r <= (rem_r == '0) ? target_r : add_ns(target_r, cycle_r - INTERVAL_W'(rem_r));
             calc_r <= CALC_IDLE;
           end
           default: calc_r <= CALC_IDLE;
@@ -197,26 +196,26 @@ module zt_psf_sgate
   // List RAM, both banks
   // ===========================================================================
 
-  logic                  init_r;
-  logic [RAM_A-1:0]      init_idx_r;
-  logic                  ram_en;
-  logic                  ram_we;
-  logic [RAM_A-1:0]      ram_addr;
-  sgcl_entry_t           ram_wdata;
-  logic [SGCL_ENTRY_W-1:0] ram_rdata;
+  logic                                 init_r;
+  logic        [       RAM_A-1:0]       init_idx_r;
+  logic                                 ram_en;
+  logic                                 ram_we;
+  logic        [       RAM_A-1:0]       ram_addr;
+  sgcl_entry_t                          ram_wdata;
+  logic        [SGCL_ENTRY_W-1:0]       ram_rdata;
 
   // Engine reads first, then software
-  logic                  first_req;
-  logic                  rd_first_r;
-  logic                  rd_next_r;
-  logic                  rd_cmd_r;
-  logic                  cmd_pend_r;
-  logic                  cmd_write_r;
-  logic [SGCL_IDX_W-1:0] cmd_index_r;
-  logic [1:0][31:0]      cmd_data_r;
-  logic                  cmd_oper_r;
-  logic                  cmd_take;
-  logic [SGCL_IDX_W-1:0] next_idx;
+  logic                                 first_req;
+  logic                                 rd_first_r;
+  logic                                 rd_next_r;
+  logic                                 rd_cmd_r;
+  logic                                 cmd_pend_r;
+  logic                                 cmd_write_r;
+  logic        [  SGCL_IDX_W-1:0]       cmd_index_r;
+  logic        [             1:0][31:0] cmd_data_r;
+  logic                                 cmd_oper_r;
+  logic                                 cmd_take;
+  logic        [  SGCL_IDX_W-1:0]       next_idx;
 
   assign first_req = pend_r && !pend_first_ok_r && !rd_first_r && !resync_r;
   assign next_idx  = idx_r + SGCL_IDX_W'(1);
@@ -263,17 +262,17 @@ module zt_psf_sgate
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      init_r     <= 1'b1;
-      init_idx_r <= '0;
-      rd_first_r <= 1'b0;
-      rd_next_r  <= 1'b0;
-      rd_cmd_r   <= 1'b0;
-      cmd_pend_r <= 1'b0;
+      init_r      <= 1'b1;
+      init_idx_r  <= '0;
+      rd_first_r  <= 1'b0;
+      rd_next_r   <= 1'b0;
+      rd_cmd_r    <= 1'b0;
+      cmd_pend_r  <= 1'b0;
       cmd_write_r <= 1'b0;
       cmd_index_r <= '0;
       cmd_data_r  <= '0;
-      cmd_oper_r <= 1'b0;
-      done_r     <= '0;
+      cmd_oper_r  <= 1'b0;
+      done_r      <= '0;
     end else begin
       if (init_r) begin
         init_idx_r <= init_idx_r + RAM_A'(1);
@@ -282,16 +281,16 @@ module zt_psf_sgate
         end
       end
       rd_first_r <= !init_r && first_req;
-      rd_next_r  <= !init_r && !first_req && next_req_r;
-      rd_cmd_r   <= cmd_take && !cmd_write_r;
+      rd_next_r <= !init_r && !first_req && next_req_r;
+      rd_cmd_r <= cmd_take && !cmd_write_r;
 
       done_r <= '0;
       if (i_cmd.valid) begin
-        cmd_pend_r <= 1'b1;
+        cmd_pend_r  <= 1'b1;
         cmd_write_r <= i_cmd.write;
         cmd_index_r <= i_cmd.index[SGCL_IDX_W-1:0];
         cmd_data_r  <= i_cmd.data[1:0];
-        cmd_oper_r <= i_cmd_oper;
+        cmd_oper_r  <= i_cmd_oper;
       end else if (cmd_take) begin
         cmd_pend_r <= 1'b0;
         if (cmd_write_r) begin
@@ -318,11 +317,13 @@ module zt_psf_sgate
   logic        wrap;
   sgcl_entry_t first;
 
-  assign swap_now = pend_r && (calc_r == CALC_IDLE) && !restart && (resync_r || pend_first_ok_r) &&
-                    (now >= swap_r);
-  assign advance  = running_r && !hold_r && !swap_now && (now >= end_r);
-  assign wrap     = (end_r == cycle_end_r);
-  assign first    = resync_r ? oper_first_r : pend_first_r;
+  assign swap_now = pend_r && (calc_r == CALC_IDLE) && !restart && !i_timebus.tod_set &&
+                    (resync_r || pend_first_ok_r) && (now >= swap_r);
+  // The jump of a ToD set must not walk the list before the hold takes over
+  assign advance  = running_r && !hold_r && !i_timebus.tod_set && !tod_set_r && !swap_now &&
+                    (now >= end_r);
+  assign wrap = (end_r == cycle_end_r);
+  assign first = resync_r ? oper_first_r : pend_first_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -350,14 +351,14 @@ module zt_psf_sgate
     end else begin
       // Change request
       if (i_change) begin
-        pend_r          <= 1'b1;
-        resync_r        <= 1'b0;
+        pend_r <= 1'b1;
+        resync_r <= 1'b0;
         pend_len_r      <= (i_admin_len == '0) ? (SGCL_IDX_W + 1)'(1) :
                            (i_admin_len > (SGCL_IDX_W + 1)'(SGCL_DEPTH)) ?
                            (SGCL_IDX_W + 1)'(SGCL_DEPTH) : i_admin_len;
         pend_cycle_r    <= (i_admin_cycle < INTERVAL_W'(MIN_CYCLE)) ? INTERVAL_W'(MIN_CYCLE) :
                            i_admin_cycle;
-        pend_base_r     <= '{sec: i_admin_base_sec, ns: i_admin_base_ns};
+        pend_base_r <= '{sec: i_admin_base_sec, ns: i_admin_base_ns};
         pend_first_ok_r <= 1'b0;
       end else if (tod_set_r) begin
         // Hold the gates until the list restarts on the new time
@@ -374,8 +375,8 @@ module zt_psf_sgate
 
       // Next entry of the running list
       if (rd_next_r) begin
-        next_r     <= sgcl_entry_t'(ram_rdata);
-        next_ok_r  <= 1'b1;
+        next_r    <= sgcl_entry_t'(ram_rdata);
+        next_ok_r <= 1'b1;
       end
       if (!init_r && !first_req && next_req_r) begin
         next_req_r <= 1'b0;
@@ -393,33 +394,36 @@ module zt_psf_sgate
           oper_base_r  <= pend_base_r;
           oper_first_r <= pend_first_r;
         end
-        gates_r     <= first.gates;
-        idx_r       <= '0;
+        gates_r <= first.gates;
+        idx_r <= '0;
         cycle_end_r <= add_ns(swap_r, resync_r ? oper_cycle_r : pend_cycle_r);
-        end_r       <= ((resync_r ? oper_len_r : pend_len_r) == (SGCL_IDX_W + 1)'(1)) ?
-                       add_ns(swap_r, resync_r ? oper_cycle_r : pend_cycle_r) :
-                       earlier(add_ns(swap_r, first.interval),
-                               add_ns(swap_r, resync_r ? oper_cycle_r : pend_cycle_r));
-        next_ok_r   <= 1'b0;
-        next_req_r  <= ((resync_r ? oper_len_r : pend_len_r) != (SGCL_IDX_W + 1)'(1));
+        end_r <= ((resync_r ? oper_len_r : pend_len_r) == (SGCL_IDX_W + 1)'(1)) ? add_ns(
+            swap_r, resync_r ? oper_cycle_r : pend_cycle_r
+        ) : earlier(
+            add_ns(swap_r, first.interval), add_ns(swap_r, resync_r ? oper_cycle_r : pend_cycle_r)
+        );
+        next_ok_r <= 1'b0;
+        next_req_r <= ((resync_r ? oper_len_r : pend_len_r) != (SGCL_IDX_W + 1)'(1));
       end else if (advance) begin
         if (wrap) begin
           // New cycle from entry 0
-          gates_r     <= oper_first_r.gates;
-          idx_r       <= '0;
+          gates_r <= oper_first_r.gates;
+          idx_r <= '0;
           cycle_end_r <= add_ns(cycle_end_r, oper_cycle_r);
-          end_r       <= (oper_len_r == (SGCL_IDX_W + 1)'(1)) ?
-                         add_ns(cycle_end_r, oper_cycle_r) :
-                         earlier(add_ns(cycle_end_r, oper_first_r.interval),
-                                 add_ns(cycle_end_r, oper_cycle_r));
-          next_ok_r   <= 1'b0;
-          next_req_r  <= (oper_len_r != (SGCL_IDX_W + 1)'(1));
+          end_r <= (oper_len_r == (SGCL_IDX_W + 1)'(1)) ? add_ns(
+              cycle_end_r, oper_cycle_r
+          ) : earlier(
+              add_ns(cycle_end_r, oper_first_r.interval), add_ns(cycle_end_r, oper_cycle_r)
+          );
+          next_ok_r <= 1'b0;
+          next_req_r <= (oper_len_r != (SGCL_IDX_W + 1)'(1));
         end else if (next_ok_r) begin
-          gates_r    <= next_r.gates;
-          idx_r      <= next_idx;
-          end_r      <= ((next_idx + SGCL_IDX_W'(1)) == SGCL_IDX_W'(oper_len_r)) ? cycle_end_r :
-                        earlier(add_ns(end_r, next_r.interval), cycle_end_r);
-          next_ok_r  <= 1'b0;
+          gates_r <= next_r.gates;
+          idx_r <= next_idx;
+          end_r <= ((next_idx + SGCL_IDX_W'(1)) == SGCL_IDX_W'(oper_len_r)) ? cycle_end_r : earlier(
+              add_ns(end_r, next_r.interval), cycle_end_r
+          );
+          next_ok_r <= 1'b0;
           next_req_r <= ((next_idx + SGCL_IDX_W'(1)) != SGCL_IDX_W'(oper_len_r));
         end
       end

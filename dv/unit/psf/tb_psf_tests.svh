@@ -1,0 +1,585 @@
+// =============================================================================
+// tb_psf_tests.svh : directed and random tests of the PSF testbench
+// =============================================================================
+
+bit check_counters;
+int used_sh[$];
+
+// Frames of one lane, one after another
+task automatic stream(int lane, int count, int len_lo, int len_hi, int sh, int tc_lo, int tc_hi);
+  for (int i = 0; i < count; i++) begin
+    send(lane, int'($urandom_range(len_lo, len_hi)), 1'b1, sh, int'($urandom_range(tc_lo, tc_hi)));
+  end
+endtask
+
+// Random traffic on the lanes in mask, random handles from the list
+task automatic lane_traffic(int lane, int count, int len_lo, int len_hi);
+  for (int i = 0; i < count; i++) begin
+    int s;
+    int pick;
+    pick = int'($urandom_range(0, used_sh.size()));
+    s = new_frame(
+        lane,
+        int'($urandom_range(
+            len_lo, len_hi
+        )),
+        pick < used_sh.size(),
+        (pick < used_sh.size()) ? used_sh[pick] : 0,
+        int'($urandom_range(
+            0, NUM_TC - 1))
+    );
+    if ($urandom_range(0, 9) == 0) frames[s].pre_drop = DROP_NO_DEST;
+    send_frame(s);
+  end
+endtask
+
+task automatic random_traffic(int lanes_mask, int per_lane, int len_lo, int len_hi);
+  for (int l = 0; l < LANES; l++) begin
+    if (lanes_mask[l]) begin
+      automatic int ll = l;
+      fork
+        lane_traffic(ll, per_lane, len_lo, len_hi);
+      join_none
+    end
+  end
+  #1;
+  while (lane_sum() != 0) @(negedge clk);
+endtask
+
+// Random filters over handles 1 to 24, gates 0 to 7, meters with ample rates
+task automatic random_filters();
+  used_sh.delete();
+  for (int m = 0; m < 8; m++) begin
+    write_meter(m, 16384, 4096, 60000, 20000, 1'b0, 1'b0, 1'b0);
+  end
+  for (int sh = 1; sh <= 24; sh++) begin
+    m_filter_t f;
+    f = flt(
+        $urandom_range(
+            0, 5
+        ) != 0,
+        $urandom_range(
+            0, 1
+        ),
+        $urandom_range(
+            0, 7
+        ),
+        $urandom_range(
+            0, 7
+        ),
+        ($urandom_range(
+            0, 3
+        ) == 0) ? $urandom_range(
+            64, 400
+        ) : 0,
+        $urandom_range(
+            0, 1
+        ),
+        $urandom_range(
+            0, 7
+        ),
+        $urandom_range(
+            0, 3) == 0
+    );
+    write_filter(sh, f);
+    used_sh.push_back(sh);
+  end
+  reg_write(R_SG_STATES, 32'hFFFF_FF00 | 32'($urandom_range(0, 255)));
+  reg_write(R_SG_IPV, {4'hB, 4'h0, 4'h0, 4'hC, 4'h0, 4'h0, 4'h9, 4'h0});
+endtask
+
+// ===========================================================================
+// Directed outcomes
+// ===========================================================================
+
+task automatic test_filters();
+  check_counters = 1;
+  reg_write(R_SG_STATES, 32'hFFFF_FFFD);
+  reg_write(R_SG_IPV, 32'h0000_0E00);
+  write_filter(1, flt(1, 1, 0, 0, 0, 0, 0, 0));
+  write_filter(2, flt(1, 1, 0, 1, 0, 0, 0, 0));
+  write_filter(3, flt(1, 0, 5, 0, 0, 0, 0, 0));
+  write_filter(4, flt(0, 1, 0, 1, 0, 0, 0, 0));
+  write_filter(5, flt(1, 1, 0, 0, 50, 0, 0, 1));
+  write_filter(6, flt(1, 1, 0, 0, 200, 0, 0, 1));
+  write_filter(7, flt(1, 1, 0, 2, 0, 0, 0, 0));
+  write_filter(8, flt(1, 1, 0, 0, 63, 0, 0, 0));
+  write_filter(9, flt(1, 1, 0, 0, 150, 0, 0, 0));
+  used_sh = '{1, 2, 3, 4, 5, 6, 7, 8, 9};
+
+  // Open gate, closed gate, priority match and mismatch, disabled filter
+  send(0, 100, 1, 1, 3);
+  send(0, 100, 1, 2, 3);
+  send(0, 100, 1, 3, 2);
+  send(0, 100, 1, 3, 5);
+  send(0, 100, 1, 4, 3);
+  send(0, 100, 0, 0, 3);
+
+  // IPV of gate 2
+  send(1, 120, 1, 7, 1);
+
+  // Oversize before the decision blocks the stream
+  send(2, 90, 1, 5, 0);
+  send(2, 40, 1, 5, 0);
+
+  // Oversize after the decision, then blocked, then cleared
+  send(3, 300, 1, 6, 0);
+  send(3, 100, 1, 6, 0);
+  reg_write(R_BLOCKED, 32'h0000_0040);
+  send(3, 100, 1, 6, 0);
+
+  // Decision after the end, over and within the maximum SDU
+  send(4, 64, 1, 8, 0);
+  send(4, 64, 1, 9, 0);
+  send(4, 150, 1, 9, 0);
+  send(4, 151, 1, 9, 0);
+
+  // Earlier drop causes pass unchanged
+  begin
+    int s;
+    s = new_frame(5, 100, 1, 2, 0);
+    frames[s].pre_drop = DROP_RX_ERR;
+    send_frame(s);
+  end
+  wait_idle();
+  check_irq_blocked();
+
+  // Random mix with backpressure
+  dec_ready_pct = 70;
+  random_filters();
+  random_traffic(9'h1FF, 12, 64, 400);
+  dec_ready_pct = 100;
+endtask
+
+task automatic check_irq_blocked();
+  logic [31:0] v;
+  reg_read(R_IRQ_STATUS, v);
+  if (!v[0]) fail("IRQ_STATUS.BLOCKED not set after a block");
+  reg_write(R_IRQ_ENABLE, 32'h1);
+  @(negedge clk);
+  if (!irq) fail("o_irq low with BLOCKED enabled");
+  reg_write(R_IRQ_STATUS, 32'h1);
+  @(negedge clk);
+  if (irq) fail("o_irq high after clearing BLOCKED");
+endtask
+
+// ===========================================================================
+// Meters, one lane at a time so that every charge is uncontended
+// ===========================================================================
+
+task automatic test_meters();
+  check_counters = 1;
+  reg_write(R_SG_STATES, 32'hFFFF_FFFF);
+  // 0.5 byte per cycle committed, 0.25 excess, small bursts
+  write_meter(3, 2048, 1024, 1000, 500, 1'b0, 1'b0, 1'b0);
+  write_filter(10, flt(1, 1, 0, 0, 0, 1, 3, 0));
+  used_sh = '{10};
+  stream(0, 40, 100, 300, 10, 0, 7);
+  wait_idle();
+
+  // Coupled, drop yellow
+  write_meter(4, 1024, 512, 600, 1200, 1'b1, 1'b1, 1'b0);
+  write_filter(11, flt(1, 1, 0, 0, 0, 1, 4, 0));
+  used_sh.push_back(11);
+  stream(1, 30, 64, 200, 11, 0, 7);
+  repeat (3000) @(negedge clk);
+  stream(1, 20, 64, 200, 11, 0, 7);
+  wait_idle();
+
+  // Mark all red after the first red frame, then clear
+  write_meter(5, 512, 0, 400, 0, 1'b0, 1'b0, 1'b1);
+  write_filter(12, flt(1, 1, 0, 0, 0, 1, 5, 0));
+  used_sh.push_back(12);
+  stream(2, 12, 100, 200, 12, 0, 7);
+  repeat (4000) @(negedge clk);
+  stream(2, 3, 100, 200, 12, 0, 7);
+  reg_write(R_MARK_RED, 32'h0000_0020);
+  stream(2, 4, 100, 200, 12, 0, 7);
+  wait_idle();
+
+  // Minimum frames decided after their end, at line rate
+  write_meter(6, 3000, 0, 300, 0, 1'b0, 1'b0, 1'b0);
+  write_filter(13, flt(1, 1, 0, 0, 0, 1, 6, 0));
+  used_sh.push_back(13);
+  stream(3, 40, 64, 64, 13, 0, 7);
+  wait_idle();
+
+  // Rate over a long run: passed bytes stay within CIR times time plus CBS
+  check_rate();
+endtask
+
+task automatic check_rate();
+  longint start;
+  longint passed;
+  int     s0;
+  write_meter(7, 1638, 0, 2000, 0, 1'b0, 1'b0, 1'b0);
+  write_filter(14, flt(1, 1, 0, 0, 0, 1, 7, 0));
+  used_sh.push_back(14);
+  start = cycle;
+  s0    = next_serial;
+  stream(4, 200, 100, 100, 14, 0, 0);
+  wait_idle();
+  passed = 0;
+  for (int s = s0; s < next_serial; s++) if (frames[s].passed) passed += frames[s].len;
+  // 1638/4096 bytes per cycle is 0.4 B/cycle, one fifth of the offered rate
+  if (passed > 2000 + (cycle - start) * 1638 / 4096 + 100 ||
+      passed < (cycle - start) * 1638 / 4096 - 400) begin
+    fail($sformatf("meter passed %0d bytes in %0d cycles", passed, cycle - start));
+  end
+  $display("tb_psf: rate %0d bytes in %0d cycles", passed, cycle - start);
+endtask
+
+// ===========================================================================
+// Nine lanes of minimum frames at line rate
+// ===========================================================================
+
+task automatic test_line_rate();
+  int stall_cycles;
+  check_counters = 1;
+  reg_write(R_SG_STATES, 32'hFFFF_FFFF);
+  reg_write(R_SG_IPV, 32'h0000_00A0);
+  used_sh.delete();
+  for (int l = 0; l < LANES; l++) begin
+    write_meter(l, 16384, 0, 60000, 0, 1'b0, 1'b0, 1'b0);
+    write_filter(20 + l, flt(1, 1, 0, l % 2, 0, 1, l, 0));
+    used_sh.push_back(20 + l);
+  end
+  stall_cycles = 0;
+  fork
+    begin
+      for (int l = 0; l < LANES; l++) begin
+        automatic int ll = l;
+        fork
+          stream(ll, 60, 64, 64, 20 + ll, 0, 7);
+        join_none
+      end
+      #1;
+      while (lane_sum() != 0) @(negedge clk);
+    end
+    begin
+      repeat (20) @(negedge clk);
+      while (lane_sum() != 0) begin
+        @(posedge clk);
+        if (dec_in.valid && !dec_in_ready) stall_cycles++;
+      end
+    end
+  join
+  if (stall_cycles != 0) fail($sformatf("line rate: %0d stalled decision cycles", stall_cycles));
+endtask
+
+// ===========================================================================
+// Register access in mid-traffic
+// ===========================================================================
+
+task automatic test_regs();
+  logic [31:0] v;
+  bit          err;
+  check_counters = 1;
+  random_filters();
+  fork
+    random_traffic(9'h1FF, 20, 64, 300);
+    begin
+      for (int i = 0; i < 30; i++) begin
+        int sh;
+        sh = used_sh[$urandom_range(0, used_sh.size()-1)];
+        write_filter(sh, flt(
+                     1,
+                     $urandom_range(
+                         0, 1
+                     ),
+                     $urandom_range(
+                         0, 7
+                     ),
+                     $urandom_range(
+                         0, 7
+                     ),
+                     0,
+                     $urandom_range(
+                         0, 1
+                     ),
+                     $urandom_range(
+                         0, 7
+                     ),
+                     0
+                     ));
+        reg_write(R_SG_STATES, 32'hFFFF_FF00 | 32'($urandom_range(0, 255)));
+        tbl_cmd(4, sh, 0, 0);
+        repeat ($urandom_range(5, 60)) @(negedge clk);
+      end
+    end
+  join
+
+  // Read back a filter
+  write_filter(30, flt(1, 0, 6, 17, 1234, 1, 200, 1));
+  tbl_cmd(0, 30, 0, 0);
+  reg_read(R_TBL_DATA + 0, v);
+  if (v != (32'd1 | (32'd6 << 2) | (32'd17 << 5) | (32'd1 << 10) | (32'd200 << 11) | (32'd1 << 19)))
+    fail($sformatf("filter read back %08x", v));
+  reg_read(R_TBL_DATA + 4, v);
+  if (v != 32'd1234) fail($sformatf("MAX_SDU read back %0d", v));
+
+  // Unlisted offsets and bad commands
+  reg_access(1'b0, 12'h7F0, '0, v, err);
+  if (!err) fail("read of an unlisted offset without an error");
+  reg_access(1'b1, R_TBL_CMD, 32'h0000_1400, v, err);
+  if (!err) fail("write to the counter table without an error");
+  reg_access(1'b1, R_TBL_CMD, 32'h0000_0700, v, err);
+  if (!err) fail("table 7 without an error");
+endtask
+
+// ===========================================================================
+// Stream gate schedule, swap and ToD set
+// ===========================================================================
+
+longint change_tod;
+bit     change_seen;
+
+always @(posedge clk) begin
+  if (change_seen) begin
+    change_tod  <= tod_ns_total;
+    change_seen <= 1'b0;
+  end
+end
+
+task automatic program_list(int len, longint cycle_ns, longint base_ns, bit [31:0] g[64],
+                            longint ivl[64]);
+  for (int i = 0; i < len; i++) begin
+    reg_write(R_TBL_DATA + 0, g[i]);
+    reg_write(R_TBL_DATA + 4, 32'(ivl[i]));
+    tbl_cmd(2, i, 1, 0);
+  end
+  reg_write(R_SG_LEN, 32'(len));
+  reg_write(R_SG_CYCLE, 32'(cycle_ns));
+  reg_write(R_SG_BASE_NS, 32'(base_ns % 1_000_000_000));
+  reg_write(R_SG_SEC_LO, 32'(base_ns / 1_000_000_000));
+  reg_write(R_SG_SEC_HI, 0);
+endtask
+
+// Swap time from the spec: first cycle start at or after both the base and
+// the ToD two cycles after the request plus the horizon
+function automatic longint swap_time(longint base_ns, longint cycle_ns, longint req_tod);
+  longint target;
+  target = req_tod + 16_400;
+  if (base_ns >= target) return base_ns;
+  return base_ns + ((target - base_ns + cycle_ns - 1) / cycle_ns) * cycle_ns;
+endfunction
+
+task automatic request_change(longint base_ns, longint cycle_ns, int len, bit [31:0] g[64],
+                              longint ivl[64]);
+  longint req;
+  @(negedge clk);
+  reg_req       = '0;
+  reg_req.valid = 1'b1;
+  reg_req.write = 1'b1;
+  reg_req.addr  = R_SG_CTRL;
+  reg_req.wdata = 32'h3;
+  reg_req.strb  = 4'hF;
+  @(posedge clk);
+  req = tod_ns_total + 32;
+  @(negedge clk);
+  reg_req = '0;
+  wait (reg_rsp.ready);
+  // The model list takes over from its swap time
+  sg_old          = sg_cur;
+  sg_cur.valid    = 1;
+  sg_cur.swap_at  = swap_time(base_ns, cycle_ns, req);
+  sg_cur.len      = len;
+  sg_cur.cycle_ns = cycle_ns;
+  for (int i = 0; i < 64; i++) begin
+    sg_cur.gates[i] = g[i];
+    sg_cur.ivl[i]   = ivl[i];
+  end
+  if (trace)
+    $display(
+        "tb_psf: %0d change base %0d cycle %0d req %0d swap %0d",
+        cycle,
+        base_ns,
+        cycle_ns,
+        req,
+        sg_cur.swap_at
+    );
+endtask
+
+bit [31:0] gate_prev;
+bit        gate_check_on;
+int        gate_checked;
+
+always @(posedge clk) begin
+  if (rst_n && gate_check_on) begin
+    if (u_dut.gates != sched_gates()) begin
+      fail($sformatf(
+           "gates %08x, expected %08x at ToD %0d", u_dut.gates, sched_gates(), tod_ns_total));
+    end
+    gate_checked++;
+  end
+end
+
+task automatic test_sched();
+  bit [31:0] g[64];
+  longint    ivl[64];
+  longint    base;
+  logic [31:0] v;
+  check_counters = 1;
+  use_sched_gates = 1;
+  sg_cur.valid = 0;
+  sg_old.valid = 0;
+  reg_write(R_SG_STATES, 32'h0000_00FF);
+  write_filter(40, flt(1, 1, 0, 3, 0, 0, 0, 0));
+  write_filter(41, flt(1, 1, 0, 9, 0, 0, 0, 0));
+  used_sh = '{40, 41};
+  gate_check_on = 1;
+
+  // Four entries of 2 us in a 10 us cycle, base in the past
+  for (int i = 0; i < 64; i++) begin
+    g[i]   = 32'h1 << (i + 3);
+    ivl[i] = 2000;
+  end
+  g[1] = 32'h0000_0208;
+  base = tod_ns_total - 1_234_567;
+  program_list(4, 10_000, base, g, ivl);
+  gate_prev = m_gates;
+  request_change(base, 10_000, 4, g, ivl);
+  fork
+    begin
+      stream(0, 40, 64, 600, 40, 0, 7);
+    end
+    begin
+      stream(1, 40, 64, 600, 41, 0, 7);
+    end
+  join
+  reg_read(R_STATUS, v);
+  if (!v[2]) fail("list not running after the swap");
+
+  // A second change with a base time in the future and more entries
+  for (int i = 0; i < 64; i++) begin
+    g[i]   = $urandom;
+    ivl[i] = 300 + 100 * i;
+  end
+  base = tod_ns_total + 50_000;
+  program_list(9, 7_000, base, g, ivl);
+  request_change(base, 7_000, 9, g, ivl);
+  stream(0, 30, 64, 300, 40, 0, 7);
+  wait_idle();
+
+  // A ToD set holds the gates and restarts the list
+  if (trace) $display("tb_psf: %0d tod set test", cycle);
+  test_tod_set(base);
+  if (trace) $display("tb_psf: %0d tod set done", cycle);
+  stream(1, 30, 64, 300, 41, 0, 7);
+  wait_idle();
+  gate_check_on = 0;
+  if (gate_checked < 1000) fail("gate schedule barely checked");
+endtask
+
+task automatic test_tod_set(longint base);
+  longint    new_tod;
+  bit [31:0] hold;
+  gate_check_on = 0;
+  @(negedge clk);
+  new_tod       = tod_ns_total + 64'd3_000_000_123;
+  tod_set_value = new_tod;
+  tod_set_req   = 1'b1;
+  @(posedge clk);
+  @(posedge clk);
+  hold = u_dut.gates;
+  // Restart at the first cycle start after the ToD two cycles after tod_set
+  sg_old.valid = 0;
+  sg_cur.swap_at = swap_time(base, sg_cur.cycle_ns, new_tod + 32);
+  if (trace) $display("tb_psf: %0d tod set to %0d, restart at %0d", cycle, new_tod, sg_cur.swap_at);
+  while (tod_ns_total < sg_cur.swap_at) begin
+    @(posedge clk);
+    if (u_dut.gates != hold)
+      fail($sformatf(
+           "gates %08x changed from %08x while the list restarts (hold %0d run %0d)",
+           u_dut.gates,
+           hold,
+           u_dut.u_sgate.hold_r,
+           u_dut.u_sgate.running_r
+           ));
+  end
+  @(posedge clk);
+  @(posedge clk);
+  gate_check_on = 1;
+endtask
+
+// ===========================================================================
+// Reset in mid-traffic
+// ===========================================================================
+
+task automatic test_reset();
+  logic [31:0] v;
+  bit          err;
+  random_filters();
+  fork
+    random_traffic(9'h1FF, 6, 64, 400);
+    begin
+      repeat (700) @(negedge clk);
+      start_reset(5);
+    end
+  join_any
+  disable fork;
+  for (int l = 0; l < LANES; l++) begin
+    drv_beat[l]  = '0;
+    drv_lkp[l]   = '0;
+    lane_busy[l] = 0;
+  end
+  // A register access in the first cycle after reset
+  reg_access(1'b0, R_STATUS, '0, v, err);
+  if (err || v[0]) fail("STATUS in the first cycle after reset");
+  wait_init();
+  check_counters = 1;
+  random_filters();
+  random_traffic(9'h1FF, 8, 64, 400);
+endtask
+
+// ===========================================================================
+// Dispatch and final checks
+// ===========================================================================
+
+task automatic run_test(string name);
+  case (name)
+    "filters":   test_filters();
+    "meters":    test_meters();
+    "line_rate": test_line_rate();
+    "regs":      test_regs();
+    "sched":     test_sched();
+    "reset":     test_reset();
+    default:     fail($sformatf("unknown test %s", name));
+  endcase
+endtask
+
+task automatic final_checks();
+  logic [31:0] v;
+  for (int l = 0; l < LANES; l++) begin
+    if (seen_sgate[l] != m_evt_sgate[l] || seen_meter[l] != m_evt_meter[l] ||
+        seen_sdu[l] != m_evt_sdu[l]) begin
+      fail($sformatf(
+           "lane %0d events sgate %0d/%0d meter %0d/%0d sdu %0d/%0d",
+           l,
+           seen_sgate[l],
+           m_evt_sgate[l],
+           seen_meter[l],
+           m_evt_meter[l],
+           seen_sdu[l],
+           m_evt_sdu[l]
+           ));
+    end
+  end
+  if (check_counters) begin
+    foreach (used_sh[i]) begin
+      int sh;
+      sh = used_sh[i];
+      tbl_cmd(4, sh, 0, 1);
+      for (int k = 0; k < 6; k++) begin
+        reg_read(R_TBL_DATA + 12'(4 * k), v);
+        if (int'(v) != m_cnt[sh][k]) begin
+          fail($sformatf("filter %0d counter %0d is %0d, expected %0d", sh, k, v, m_cnt[sh][k]));
+        end
+        m_cnt[sh][k] = 0;
+      end
+      tbl_cmd(4, sh, 0, 0);
+      reg_read(R_TBL_DATA + 0, v);
+      if (v != 0) fail($sformatf("filter %0d MATCHING not cleared", sh));
+    end
+  end
+endtask
