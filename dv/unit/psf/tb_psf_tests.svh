@@ -204,6 +204,13 @@ task automatic test_meters();
   stream(3, 40, 64, 64, 13, 0, 7);
   wait_idle();
 
+  // A one-byte committed bucket is green only when exactly full
+  write_meter(2, 4096, 0, 1, 0, 1'b0, 1'b0, 1'b0);
+  write_filter(15, flt(1, 1, 0, 0, 0, 1, 2, 0));
+  used_sh.push_back(15);
+  stream(5, 20, 64, 160, 15, 0, 7);
+  wait_idle();
+
   // Rate over a long run: passed bytes stay within CIR times time plus CBS
   check_rate();
 endtask
