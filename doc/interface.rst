@@ -274,6 +274,8 @@ before egress starts
 The same, after egress has started                      Sent with a bad FCS
 Runt, fewer than 64 bytes including FCS                 Dropped
 No cell for a copy at the decision                      That copy dropped
+Closed stream gate or red meter (section 12)            Dropped at the decision
+Longer than its stream filter's MAX_SDU (section 12)    Dropped, or sent with a bad FCS if started
 Egress underrun                                         Bad FCS and o_tx_er, counted
 ======================================================  ===========================================
 
@@ -751,7 +753,10 @@ A frame that passes every check leaves with its class replaced by the gate's IPV
 when the gate's IPV is enabled. Events are counted on the ingress port
 (``dec.in_port``) in the cycle after the decision.
 
-A frame that passes its decision before its end is counted as it arrives. When
+Each lane keeps the length of at most one frame that has ended and still waits
+for its decision, which holds at line rate because a decision is requested by
+byte 64 of its frame. A frame that passes its decision before its end is counted
+as it arrives. When
 its length exceeds MAX_SDU (not 0) at its last beat, ``o_sdu_err`` is raised and
 drop_sdu is counted on its ingress port in the cycle after the last beat. In
 both oversize cases, when BLOCK_OVERSIZE is set, the filter's BLOCKED bit is set
@@ -935,7 +940,28 @@ per cycle, and sets STATUS.INIT_DONE within 260 cycles after reset ends. Until t
 decision with a stream handle is held. Direct registers answer from the first
 cycle after reset.
 
-12.8 Concurrent requests
+12.8 RAMs
+---------
+
+Every RAM of the unit is single-port. The following table gives each RAM's
+worst-case load in accesses per cycle, with 64-byte frames and a stream handle
+on all nine lanes (one frame per lane every 42 cycles).
+
+==============  =========  ====================================================  =====
+RAM             Size       Accesses per frame                                    Load
+==============  =========  ====================================================  =====
+Filters         256 × 31   One read at the lookup                                0.21
+Meters          256 × 191  One read at the lookup, one read and one write at     0.64
+                           the charge
+Counters, A     256 × 128  One read and one write at the decision                0.43
+Counters, B     256 × 64   One read and one write at the end                     0.43
+Gate lists      128 × 62   One read per list entry, not per frame                0.33
+==============  =========  ====================================================  =====
+
+Software commands take the spare cycles. A meter or counter operation on an
+entry that is being written waits for the write, so no update is lost.
+
+12.9 Concurrent requests
 ------------------------
 
 The outcome where requests meet is given in the following table.

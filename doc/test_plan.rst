@@ -65,9 +65,34 @@ tc_rollover      3.9 M        A seconds rollover during residence (release run)
 3 Unit tests
 ============
 
-The buffer, the MAC, the parser, the forwarding table, the egress editor and
-the register block have unit testbenches in ``dv/unit``, with expected values
-from their own models.
+The buffer, the MAC, the parser, the forwarding table, the egress editor, the
+register block and the stream filters have unit testbenches in ``dv/unit``,
+with expected values from their own models.
+
+The stream filter testbench (``make unit-psf``, seeds 1 and 2) drives the nine
+lanes with beats, lookup responses and decisions, and checks every decision,
+every ``o_sdu_err`` bit, the drop events and the six counters of each filter
+against a model of section 12 of the interface specification. Its tests are
+listed in the following table.
+
+=========  ==================================================================
+Test       Case
+=========  ==================================================================
+filters    Open and closed gate, priority match and mismatch, disabled filter,
+           no stream handle, earlier drop cause, IPV, oversize before and after
+           the decision, blocking and clearing BLOCKED, decisions after the
+           frame's end, then random filters and traffic with backpressure
+meters     Committed and excess buckets per lane at their rates, coupling,
+           drop on yellow, mark all red and its clear, a one-byte bucket,
+           minimum frames at line rate, and the long-run rate
+line_rate  Nine lanes of 64-byte frames at line rate, no decision held
+regs       Filter rewrites, gate state and counter reads during traffic,
+           read-back, and the error response of bad offsets and commands
+sched      Gate list swap with a base time in the past and in the future,
+           gates compared every cycle, and a ToD set with a change pending
+reset      Core reset during traffic, a register access in the first cycle
+           after it, and traffic after INIT_DONE
+=========  ==================================================================
 
 4 Pending tests
 ===============

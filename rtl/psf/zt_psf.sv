@@ -655,7 +655,8 @@ module zt_psf
     i_dec.valid && !o_dec_ready |=> i_dec.valid);
 
   a_dec_pass :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_dec.sh_valid |-> (o_dec == i_dec));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_dec.sh_valid && !dec_stall |-> (o_dec == i_dec));
 
   for (genvar l = 0; l < LANES; l++) begin : g_check
     a_one_ended :

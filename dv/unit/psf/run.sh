@@ -34,6 +34,7 @@ for seed in $SEEDS; do
   for test in $TESTS; do
     log="$OUT/${test}_$seed.log"
     "$OUT/obj/tb_psf" +test="$test" +verilator+seed+"$seed" +verilator+rand+reset+2 \
+      +verilator+coverage+file+"$OUT/coverage_${test}_$seed.dat" \
       > "$log" 2>&1 || true
     if grep -q "^tb_psf: PASS" "$log"; then
       echo "PASS psf $test seed $seed"

@@ -302,6 +302,7 @@ module tb_psf;
   typedef struct {
     int        lane;
     int        len;
+    bit        lkp_none;
     bit        sh_valid;
     int        sh;
     int        tc;
@@ -372,7 +373,7 @@ module tb_psf;
         drv_lkp[frames[s].lane]          = '0;
         drv_lkp[frames[s].lane].valid    = 1'b1;
         drv_lkp[frames[s].lane].hit      = 1'b1;
-        drv_lkp[frames[s].lane].sh_valid = frames[s].sh_valid;
+        drv_lkp[frames[s].lane].sh_valid = frames[s].sh_valid && !frames[s].lkp_none;
         drv_lkp[frames[s].lane].sh       = SH_W'(frames[s].sh);
       end
     end
@@ -750,6 +751,7 @@ module tb_psf;
     frames[s] = '{
         lane: lane,
         len: len,
+        lkp_none: 0,
         sh_valid: sh_valid,
         sh: sh,
         tc: tc,

@@ -46,6 +46,14 @@ task automatic random_traffic(int lanes_mask, int per_lane, int len_lo, int len_
   while (lane_sum() != 0) @(negedge clk);
 endtask
 
+task automatic readback(logic [11:0] addr, logic [31:0] value, logic [31:0] mask);
+  logic [31:0] v;
+  reg_write(addr, value);
+  reg_read(addr, v);
+  if ((v & mask) != (value & mask))
+    fail($sformatf("register %03x read %08x, wrote %08x", addr, v, value));
+endtask
+
 // Random filters over handles 1 to 24, gates 0 to 7, meters with ample rates
 task automatic random_filters();
   used_sh.delete();
@@ -133,6 +141,22 @@ task automatic test_filters();
   send(4, 64, 1, 9, 0);
   send(4, 150, 1, 9, 0);
   send(4, 151, 1, 9, 0);
+
+  // A decision whose handle the lookup did not give is held for a refetch
+  begin
+    int s;
+    s = new_frame(6, 120, 1, 1, 0);
+    frames[s].lkp_none = 1;
+    send_frame(s);
+  end
+
+  // A frame of one beat
+  begin
+    int s;
+    s = new_frame(7, 2, 1, 1, 0);
+    frames[s].pre_drop = DROP_RX_ERR;
+    send_frame(s);
+  end
 
   // Earlier drop causes pass unchanged
   begin
@@ -311,6 +335,7 @@ task automatic test_regs();
                      ));
         reg_write(R_SG_STATES, 32'hFFFF_FF00 | 32'($urandom_range(0, 255)));
         tbl_cmd(4, sh, 0, 0);
+        write_meter($urandom_range(0, 7), 16384, 4096, 60000, 20000, 1'b0, 1'b0, 1'b0);
         repeat ($urandom_range(5, 60)) @(negedge clk);
       end
     end
@@ -325,7 +350,51 @@ task automatic test_regs();
   reg_read(R_TBL_DATA + 4, v);
   if (v != 32'd1234) fail($sformatf("MAX_SDU read back %0d", v));
 
+  // A full meter reads back its burst sizes as buckets
+  repeat (200) @(negedge clk);
+  tbl_cmd(1, 3, 0, 0);
+  reg_read(R_TBL_DATA + 16, v);
+  if (v != 32'd60000) fail($sformatf("meter C bucket read %0d", v));
+  reg_read(R_TBL_DATA + 20, v);
+  if (v != 32'd20000) fail($sformatf("meter E bucket read %0d", v));
+  reg_read(R_TBL_DATA + 0, v);
+  if (v != (32'd16384 | (32'd4096 << 16))) fail($sformatf("meter rates read %08x", v));
+
+  // Read-back of the direct registers
+  readback(R_IRQ_ENABLE, 32'h3, 32'h3);
+  readback(R_SG_CTRL, 32'h0, 32'h1);
+  readback(R_SG_LEN, 32'd17, 32'h7F);
+  readback(R_SG_CYCLE, 32'd123456, 32'h3FFF_FFFF);
+  readback(R_SG_BASE_NS, 32'd999, 32'h3FFF_FFFF);
+  readback(R_SG_SEC_LO, 32'hDEAD_BEEF, 32'hFFFF_FFFF);
+  readback(R_SG_SEC_HI, 32'h0000_1234, 32'h0000_FFFF);
+  readback(R_SG_IPV + 4, 32'h89AB_CDEF, 32'hFFFF_FFFF);
+  for (int k = 0; k < 4; k++) begin
+    for (int j = 0; j < 8; j++) m_ipv[8*k+j] = '0;
+    reg_write(R_SG_IPV + 12'(4 * k), 0);
+  end
+  reg_read(R_SG_STATES, v);
+  reg_read(R_SG_OPER, v);
+  if (v != m_gates) fail($sformatf("SG_OPER_STATES %08x, expected %08x", v, m_gates));
+  reg_read(R_TBL_CMD, v);
+  for (int k = 0; k < 8; k++) begin
+    reg_read(R_BLOCKED + 12'(4 * k), v);
+    for (int j = 0; j < 32; j++) begin
+      if (v[j] != m_blocked[32*k+j]) fail($sformatf("BLOCKED bit %0d", 32 * k + j));
+    end
+    reg_read(R_MARK_RED + 12'(4 * k), v);
+    for (int j = 0; j < 32; j++) begin
+      if (v[j] != m_mark_red[32*k+j]) fail($sformatf("MARK_RED bit %0d", 32 * k + j));
+    end
+  end
+  reg_read(12'h124, v);
+  reg_read(12'h128, v);
+
   // Unlisted offsets and bad commands
+  reg_access(1'b1, 12'h7F0, 32'h1, v, err);
+  if (!err) fail("write of an unlisted offset without an error");
+  reg_access(1'b1, R_IRQ_ENABLE + 12'h2, 32'h1, v, err);
+  if (!err) fail("unaligned write without an error");
   reg_access(1'b0, 12'h7F0, '0, v, err);
   if (!err) fail("read of an unlisted offset without an error");
   reg_access(1'b1, R_TBL_CMD, 32'h0000_1400, v, err);
@@ -428,6 +497,8 @@ task automatic test_sched();
   logic [31:0] v;
   check_counters = 1;
   use_sched_gates = 1;
+  tod_ns_total = 64'd5_999_950_000;
+  @(negedge clk);
   sg_cur.valid = 0;
   sg_old.valid = 0;
   reg_write(R_SG_STATES, 32'h0000_00FF);
@@ -468,11 +539,32 @@ task automatic test_sched();
   stream(0, 30, 64, 300, 40, 0, 7);
   wait_idle();
 
+  // The oper list reads back, the first list while the second is pending
+  begin
+    m_sched_t active;
+    active = (tod_ns_total >= sg_cur.swap_at) ? sg_cur : sg_old;
+    for (int i = 0; i < active.len; i++) begin
+      tbl_cmd(3, i, 0, 0);
+      reg_read(R_TBL_DATA + 0, v);
+      if (v != active.gates[i]) fail($sformatf("oper entry %0d gates %08x", i, v));
+      reg_read(R_TBL_DATA + 4, v);
+      if (v != 32'(active.ivl[i])) fail($sformatf("oper entry %0d interval %0d", i, v));
+    end
+  end
+
   // A ToD set holds the gates and restarts the list
   if (trace) $display("tb_psf: %0d tod set test", cycle);
   test_tod_set(base);
   if (trace) $display("tb_psf: %0d tod set done", cycle);
   stream(1, 30, 64, 300, 41, 0, 7);
+  wait_idle();
+
+  // A list of one entry
+  g[0] = 32'h0000_0002;
+  base = tod_ns_total - 10_000;
+  program_list(1, 3_000, base, g, ivl);
+  request_change(base, 3_000, 1, g, ivl);
+  stream(1, 10, 64, 300, 41, 0, 7);
   wait_idle();
   gate_check_on = 0;
   if (gate_checked < 1000) fail("gate schedule barely checked");
