@@ -10,7 +10,7 @@ module zt_psf
     input logic                       i_rst_n,
     input timebus_t                   i_timebus,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Kept for the port lengths, which the lane counters do not need
+    // The port settings are not needed by the filters
     input port_cfg_t [NUM_BPORTS-1:0] i_port_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
 
