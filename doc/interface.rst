@@ -739,15 +739,15 @@ length in the table is the frame's whole length when its last beat came before
 the decision cycle, and otherwise the count of its bytes received before the
 decision cycle.
 
-=====  ===================================================  ==================  ===============
-Step   Check                                                Failing outcome     Event
-=====  ===================================================  ==================  ===============
-1      The stream is not blocked                            DROP_SDU            drop_sdu
-2      MAX_SDU is 0 or the length is at most MAX_SDU        DROP_SDU, may block drop_sdu
-3      Gate GATE is open                                    DROP_SGATE          drop_sgate
-4      With METER_EN, the meter color is not red, and not   DROP_METER          drop_meter
+=====  ===================================================  ======================  ===========
+Step   Check                                                Failing outcome         Event
+=====  ===================================================  ======================  ===========
+1      The stream is not blocked                            DROP_SDU                drop_sdu
+2      MAX_SDU is 0 or the length is at most MAX_SDU        DROP_SDU, may block     drop_sdu
+3      Gate GATE is open                                    DROP_SGATE              drop_sgate
+4      With METER_EN, the meter color is not red, and not   DROP_METER              drop_meter
        yellow with DROP_YELLOW set
-=====  ===================================================  ==================  ===============
+=====  ===================================================  ======================  ===========
 
 A frame that passes every check leaves with its class replaced by the gate's IPV
 when the gate's IPV is enabled. Events are counted on the ingress port
@@ -981,7 +981,7 @@ A charge written in the cycle of another          The decision does not see the 
 frame's decision on the same meter                from the next cycle
 Several charges of one meter, or of several       Every charge is written exactly once, within
 lanes, in one cycle                               T + 40. The order among lanes is free
-A gate list swap or entry change in the cycle    The decision uses SG_OPER_STATES of its own
+A gate list swap or entry change in the cycle     The decision uses SG_OPER_STATES of its own
 of a decision                                     cycle. A change scheduled for time X is seen
                                                   from the cycle after the first cycle whose ToD
                                                   is at or after X
