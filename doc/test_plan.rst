@@ -80,8 +80,9 @@ Test       Case
 =========  ==================================================================
 filters    Open and closed gate, priority match and mismatch, disabled filter,
            no stream handle, earlier drop cause, IPV, oversize before and after
-           the decision, blocking and clearing BLOCKED, decisions after the
-           frame's end, then random filters and traffic with backpressure
+           the decision, blocking and clearing BLOCKED, a clear in the cycle of
+           a block, decisions after the frame's end, then random filters and
+           traffic with backpressure
 meters     Committed and excess buckets per lane at their rates, coupling,
            drop on yellow, mark all red and its clear, a one-byte bucket,
            minimum frames at line rate, and the long-run rate

@@ -443,9 +443,14 @@ module tb_psf;
   // ===========================================================================
 
   int stall_run;
+  bit blk_now[NUM_STREAMS];
+  bit red_now[256];
 
   always @(posedge clk) begin
     if (rst_n) begin
+      blk_now = '{default: 0};
+      red_now = '{default: 0};
+
       // Decision
       if (dec_in.valid && !dec_in_ready && dec_out_ready) begin
         stall_run++;
@@ -522,8 +527,14 @@ module tb_psf;
           if (r.drop == DROP_METER) m_evt_meter[frames[s].lane]++;
           if (r.drop == DROP_SDU) m_evt_sdu[frames[s].lane]++;
         end
-        if (r.set_block) m_blocked[dec_in.sh] = 1;
-        if (r.set_red) m_mark_red[frames[s].flt.meter] = 1;
+        if (r.set_block) begin
+          m_blocked[dec_in.sh] = 1;
+          blk_now[dec_in.sh]   = 1;
+        end
+        if (r.set_red) begin
+          m_mark_red[frames[s].flt.meter] = 1;
+          red_now[frames[s].flt.meter]    = 1;
+        end
         if (r.pass && frames[s].ended) begin
           m_cnt[dec_in.sh][3]++;
           if (frames[s].flt.meter_en) begin
@@ -554,7 +565,10 @@ module tb_psf;
               if (exp_err) begin
                 m_cnt[frames[s].sh][4]++;
                 m_evt_sdu[l]++;
-                if (f.block) m_blocked[frames[s].sh] = 1;
+                if (f.block) begin
+                  m_blocked[frames[s].sh] = 1;
+                  blk_now[frames[s].sh]   = 1;
+                end
               end else begin
                 m_cnt[frames[s].sh][3]++;
               end
@@ -583,12 +597,15 @@ module tb_psf;
         end
         if (reg_req.addr >= R_BLOCKED && reg_req.addr < R_MARK_RED) begin
           for (int j = 0; j < 32; j++) begin
-            if (reg_req.wdata[j]) m_blocked[((reg_req.addr-R_BLOCKED)>>2)*32+j] = 0;
+            // A block in the same cycle wins over the clear
+            if (reg_req.wdata[j] && !blk_now[((reg_req.addr-R_BLOCKED)>>2)*32+j])
+              m_blocked[((reg_req.addr-R_BLOCKED)>>2)*32+j] = 0;
           end
         end
         if (reg_req.addr >= R_MARK_RED && reg_req.addr < R_SG_IPV) begin
           for (int j = 0; j < 32; j++) begin
-            if (reg_req.wdata[j]) m_mark_red[((reg_req.addr-R_MARK_RED)>>2)*32+j] = 0;
+            if (reg_req.wdata[j] && !red_now[((reg_req.addr-R_MARK_RED)>>2)*32+j])
+              m_mark_red[((reg_req.addr-R_MARK_RED)>>2)*32+j] = 0;
           end
         end
       end

@@ -136,6 +136,17 @@ task automatic test_filters();
   reg_write(R_BLOCKED, 32'h0000_0040);
   send(3, 100, 1, 6, 0);
 
+  // A clear of BLOCKED in the cycle in which an oversize frame blocks the stream
+  write_filter(16, flt(1, 1, 0, 0, 100, 0, 0, 1));
+  used_sh.push_back(16);
+  fork
+    send(3, 150, 1, 16, 0);
+    clear_at_end(3, 16);
+  join
+  send(3, 80, 1, 16, 0);
+  reg_write(R_BLOCKED, 32'h0001_0000);
+  send(3, 80, 1, 16, 0);
+
   // Decision after the end, over and within the maximum SDU
   send(4, 64, 1, 8, 0);
   send(4, 64, 1, 9, 0);
@@ -173,6 +184,29 @@ task automatic test_filters();
   random_filters();
   random_traffic(9'h1FF, 12, 64, 400);
   dec_ready_pct = 100;
+endtask
+
+// Drive a W1C of one BLOCKED bit in the cycle of the lane's next last beat
+task automatic clear_at_end(int lane, int sh);
+  int waited;
+  do begin
+    @(negedge clk);
+    #1;
+  end while (!(drv_beat[lane].valid && drv_beat[lane].eof));
+  reg_req       = '0;
+  reg_req.valid = 1'b1;
+  reg_req.write = 1'b1;
+  reg_req.addr  = R_BLOCKED + 12'(4 * (sh / 32));
+  reg_req.wdata = 32'h1 << (sh % 32);
+  reg_req.strb  = 4'hF;
+  @(negedge clk);
+  reg_req = '0;
+  waited  = 0;
+  while (!reg_rsp.ready && waited < REG_BOUND) begin
+    @(negedge clk);
+    waited++;
+  end
+  if (!m_blocked[sh]) fail("model lost the block that met a clear");
 endtask
 
 task automatic check_irq_blocked();
