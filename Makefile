@@ -39,7 +39,7 @@ lint-unit:
 
 # Unit testbenches of the hardest units, each in its own build folder
 UNIT_BUILD   := build/unit
-UNIT_TESTS   := mac parse fdb csr corr ts qm pdly servo
+UNIT_TESTS   := mac parse fdb csr corr ts qm pdly servo psf
 
 .PHONY: unit-test $(addprefix unit-,$(UNIT_TESTS))
 unit-mac:
@@ -69,6 +69,9 @@ unit-pdly:
 unit-servo:
 	dv/unit/servo/run.sh $(CURDIR)/$(UNIT_BUILD)/servo ci > /dev/null
 	@echo "PASS unit servo"
+unit-psf:
+	dv/unit/psf/run.sh $(CURDIR)/$(UNIT_BUILD)/psf 1 2 > /dev/null
+	@echo "PASS unit psf"
 
 unit-test: $(addprefix unit-,$(UNIT_TESTS))
 
