@@ -83,8 +83,12 @@ module zt_top
   learn_req_t [NUM_BPORTS-1:0]          learn_req;
   dec_t       [NUM_BPORTS-1:0]          lane_dec;
   logic       [NUM_BPORTS-1:0]          lane_dec_ready;
+  dec_t                                 fdb_dec;
+  logic                                 fdb_dec_ready;
   dec_t                                 dec;
   logic                                 dec_ready;
+  logic       [NUM_BPORTS-1:0]          sdu_err;
+  port_evt_t  [NUM_BPORTS-1:0]          psf_evt;
   ptp_rec_t   [NUM_PORTS-1:0]           ptp_rec;
 
   qhead_t     [NUM_PORTS-1:0][NUM_TC-1:0] qhead;
@@ -210,11 +214,29 @@ module zt_top
     .i_learn        (learn_req),
     .i_dec          (lane_dec),
     .o_dec_ready    (lane_dec_ready),
-    .o_dec          (dec),
-    .i_dec_ready    (dec_ready),
+    .o_dec          (fdb_dec),
+    .i_dec_ready    (fdb_dec_ready),
     .i_tbl_req      (tbl_req),
     .o_tbl_rsp      (fdb_tbl_rsp),
     .o_evt          (fdb_evt)
+  );
+
+  zt_psf u_psf (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_timebus      (timebus),
+    .i_port_cfg     (port_cfg),
+    .i_lkp_rsp      (lkp_rsp),
+    .i_rx_beat      (rx_beat),
+    .i_dec          (fdb_dec),
+    .o_dec_ready    (fdb_dec_ready),
+    .o_dec          (dec),
+    .i_dec_ready    (dec_ready),
+    .o_sdu_err      (sdu_err),
+    .i_reg_req      (reg_req[WIN_PSF]),
+    .o_reg_rsp      (reg_rsp[WIN_PSF]),
+    .o_irq          (unit_irq[WIN_PSF]),
+    .o_evt          (psf_evt)
   );
 
   // ===========================================================================
@@ -237,6 +259,7 @@ module zt_top
     .o_frame_id     (frame_id),
     .i_dec          (dec),
     .o_dec_ready    (dec_ready),
+    .i_sdu_err      (sdu_err),
     .o_qhead        (qhead),
     .i_grant        (grant),
     .o_eg_word      (eg_word),
@@ -397,7 +420,8 @@ module zt_top
 
   always_comb begin
     for (int p = 0; p < NUM_BPORTS; p++) begin
-      port_evt[p] = mac_evt[p] | parse_evt[p] | qm_evt[p] | corr_evt[p] | pdly_evt[p];
+      port_evt[p] = mac_evt[p] | parse_evt[p] | qm_evt[p] | corr_evt[p] | pdly_evt[p] |
+                    psf_evt[p];
     end
     glob_evt = fdb_evt | corr_glob_evt | pdly_glob_evt;
   end
@@ -405,9 +429,7 @@ module zt_top
   assign corr_tbl_rsp        = '0;
   assign reg_req             = '0;
   assign unit_irq[WIN_GCL]   = 1'b0;
-  assign unit_irq[WIN_PSF]   = 1'b0;
   assign reg_rsp[WIN_GCL]    = '0;
-  assign reg_rsp[WIN_PSF]    = '0;
 
   zt_csr u_csr (
     .i_clk          (i_clk),
