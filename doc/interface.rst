@@ -163,8 +163,9 @@ samples ``i_rst_n`` high.
 =========================  ==================================================================
 Port                       First accepting cycle
 =========================  ==================================================================
-APB4                       Cycle 0. Every access completes, tables with wait states until
-                           STATUS.INIT_DONE
+APB4                       Cycle 1. o_pready is low during reset and in cycle 0. A transfer
+                           in its setup or access phase in cycle 0 is decoded then and
+                           completes in cycle 1, tables with wait states until INIT_DONE
 Host transmit stream       The first cycle with STATUS.INIT_DONE set; o_htx_tready is low
                            during reset and until then
 Host receive stream        o_hrx_tvalid is low during reset and until INIT_DONE
@@ -400,10 +401,15 @@ the frame arrived with a bad FCS or failed later.
 Registers are 32 bits wide at word-aligned byte addresses. Writes honor
 ``i_pstrb``. A register access completes in the cycle after the setup cycle,
 with no wait state. ``o_pready`` and ``o_pslverr`` are defined only in the access
-phase. An indirect table command takes wait states only on the
-command register and completes within 64 cycles. An access to an address not
-listed below completes with ``o_pslverr`` high, and a write to it has no effect. So does an access
-with ``i_paddr[1:0]`` not zero. Reserved bits read as zero.
+phase. An indirect table command takes wait states only on the command register
+and completes within 64 cycles. An access to a unit window takes wait states
+until the unit answers (section 7.10). An access to an address not listed below
+completes with ``o_pslverr`` high, and a write to it has no effect. So does an
+access with ``i_paddr[1:0]`` not zero. Reserved bits read as zero.
+
+``o_pready`` is low while the block is in reset, so no transfer completes then.
+A transfer whose setup or access phase is under way when the reset ends is
+decoded in the first cycle out of reset and completes in the next (section 3.3).
 
 7.2 Global registers
 --------------------
@@ -416,14 +422,22 @@ Offset  Name          Access  Reset       Fields
 0x0000  ID            RO      0x5A540001  Block identifier
 0x0004  CTRL          RW      0x00000000  0 AGE_EN
 0x0008  STATUS        RO      0x00000000  0 INIT_DONE
-0x000C  IRQ_STATUS    W1C     0x00000000  0 CAP0, 1 CAP1, 2 TSF_NONEMPTY (RO, level)
+0x000C  IRQ_STATUS    W1C     0x00000000  0 CAP0, 1 CAP1, 2 TSF_NONEMPTY (RO, level),
+                                          8 GCL, 9 PDLY, 10 SERVO, 11 TS, 12 PSF (RO, level)
 0x0010  IRQ_ENABLE    RW      0x00000000  Same bits; o_irq is the OR of enabled status bits
 0x0014  AGE_PERIOD    RW      0x3B9ACA00  Cycles between aging steps
-0x0020  TC_MODE       RW      0x00000000  0 P2P, 1 TWO_STEP
+0x0020  TC_MODE       RW      0x00000000  0 P2P, 1 TWO_STEP, 2 RR_AUTO, 11:8 GM_PORT
 0x0024  GEN_ACTION    RW      0x00000000  1:0 ANNOUNCE, 3:2 SIGNALING, 5:4 MANAGEMENT
                                           (0 forward, 1 copy to host, 2 trap to host, 3 drop)
 0x0028  RR_EPS        RW      0x00000000  Signed rate ratio offset, units of 2^-41
+0x002C  CLOCK_ID_LO   RW      0x00000000  clockIdentity bytes 4 to 7 (byte 7 in bits 7:0)
+0x0030  CLOCK_ID_HI   RW      0x00000000  clockIdentity bytes 0 to 3 (byte 0 in bits 31:24)
 ======  ============  ======  ==========  ====================================================
+
+The unit interrupt bits 8 to 12 follow the level that each unit drives and are
+not cleared by a write. RR_AUTO selects the rate ratio measured on port GM_PORT,
+the port toward the grandmaster, in place of RR_EPS (section 10). CLOCK_ID is
+the clockIdentity that the switch puts in the messages that it sends itself.
 
 7.3 Time base registers
 -----------------------
@@ -604,8 +618,7 @@ Any other configuration write and traffic         Takes effect from the next fra
 
 The registers of the gate engines, the peer-delay engines, the servo, the
 two-step table and the stream filters sit in windows of 4 KiB each, listed in
-the following table. An access to a window takes wait states and completes
-within 34 cycles. Offsets within each window are given in the unit's own
+the following table. Offsets within each window are given in the unit's own
 section.
 
 ======  ===============  ==========================  ============
@@ -617,6 +630,23 @@ SERVO   0x4000           Servo                       11
 TS      0x5000           Two-step table              9
 PSF     0x6000           Stream filters and meters   12
 ======  ===============  ==========================  ============
+
+An aligned access to a window is passed to its unit as one request on
+``o_reg_req[w]`` (``reg_req_t``, w as in ``reg_win_e``). The request is valid
+for exactly one cycle, the first cycle of the access phase, and carries the
+byte offset ``i_paddr[11:0]``, the direction, and for a write the data and
+strobes (a read carries zero data and strobes). The unit answers on
+``i_reg_rsp[w]`` with ``ready`` high for exactly one cycle, which may be the
+request cycle itself, together with ``err`` and, for a read, ``rdata``. Only
+one window request is outstanding at a time.
+
+The APB access completes in the cycle after ``ready``, with ``o_pslverr`` equal
+to ``err``. Read data is zero when ``err`` is set. A unit must answer in the
+request cycle or one of the 31 cycles after it. When no ``ready`` has come by
+then, the access completes in the next cycle with ``o_pslverr`` high and zero
+read data, and a late ``ready`` is ignored. An access to a window therefore
+takes from 1 to 32 wait states. Each unit also drives a level interrupt on
+``i_unit_irq[w]``, shown in IRQ_STATUS (section 7.2).
 
 8 Gate control
 ==============

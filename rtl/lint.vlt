@@ -22,3 +22,8 @@ lint_off -rule UNUSEDPARAM -file "*rtl/zt_pkg.sv" -match "*TS_ENTRIES*"
 // engines and the servo, which are not built yet
 lint_off -rule UNUSEDSIGNAL -file "*rtl/zt_top.sv" -match "*ptp_rec*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/zt_top.sv" -match "*local_ready*"
+
+// Gate and correction units still drive the old table responses, which the
+// register block no longer takes now that both answer through windows
+lint_off -rule UNUSEDSIGNAL -file "*rtl/zt_top.sv" -match "*gcl_tbl_rsp*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/zt_top.sv" -match "*corr_tbl_rsp*"

@@ -111,6 +111,9 @@ module zt_top
   tbl_rsp_t                             fdb_tbl_rsp;
   tbl_rsp_t                             gcl_tbl_rsp;
   tbl_rsp_t                             corr_tbl_rsp;
+  reg_req_t   [NUM_WIN-1:0]             reg_req;
+  reg_rsp_t   [NUM_WIN-1:0]             reg_rsp;
+  logic       [NUM_WIN-1:0]             unit_irq;
 
   port_evt_t  [NUM_BPORTS-1:0]          mac_evt;
   port_evt_t  [NUM_BPORTS-1:0]          parse_evt;
@@ -317,6 +320,17 @@ module zt_top
     glob_evt = fdb_evt | corr_glob_evt;
   end
 
+  // Unit windows answer with an error until their units are connected
+  always_comb begin
+    for (int w = 0; w < NUM_WIN; w++) begin
+      reg_rsp[w].ready = reg_req[w].valid;
+      reg_rsp[w].err   = 1'b1;
+      reg_rsp[w].rdata = '0;
+    end
+  end
+
+  assign unit_irq = '0;
+
   zt_csr u_csr (
     .i_clk          (i_clk),
     .i_rst_n        (i_rst_n),
@@ -341,8 +355,9 @@ module zt_top
     .o_tod_cmd      (tod_cmd),
     .o_tbl_req      (tbl_req),
     .i_fdb_tbl_rsp  (fdb_tbl_rsp),
-    .i_gcl_tbl_rsp  (gcl_tbl_rsp),
-    .i_corr_tbl_rsp (corr_tbl_rsp),
+    .o_reg_req      (reg_req),
+    .i_reg_rsp      (reg_rsp),
+    .i_unit_irq     (unit_irq),
     .i_port_evt     (port_evt),
     .i_glob_evt     (glob_evt),
     .i_host_ts      (host_ts),

@@ -28,8 +28,9 @@ module zt_csr
     output tod_cmd_t                   o_tod_cmd,
     output tbl_req_t                   o_tbl_req,
     input  tbl_rsp_t                   i_fdb_tbl_rsp,
-    input  tbl_rsp_t                   i_gcl_tbl_rsp,
-    input  tbl_rsp_t                   i_corr_tbl_rsp,
+    output reg_req_t  [   NUM_WIN-1:0] o_reg_req,
+    input  reg_rsp_t  [   NUM_WIN-1:0] i_reg_rsp,
+    input  logic      [   NUM_WIN-1:0] i_unit_irq,
     input  port_evt_t [NUM_BPORTS-1:0] i_port_evt,
     input  glob_evt_t                  i_glob_evt,
     input  host_ts_t  [ NUM_PORTS-1:0] i_host_ts,
@@ -49,6 +50,8 @@ module zt_csr
   localparam logic [15:0] A_TC_MODE = 16'h0020;
   localparam logic [15:0] A_GEN_ACTION = 16'h0024;
   localparam logic [15:0] A_RR_EPS = 16'h0028;
+  localparam logic [15:0] A_CLOCK_ID_LO = 16'h002C;
+  localparam logic [15:0] A_CLOCK_ID_HI = 16'h0030;
 
   localparam logic [15:0] A_TOD_NS = 16'h0100;
   localparam logic [15:0] A_TOD_SEC_LO = 16'h0104;
@@ -86,6 +89,7 @@ module zt_csr
   localparam logic [15:0] A_GCNT_BASE = 16'h0300;
   localparam logic [15:0] A_QCFG_BASE = 16'h0400;
   localparam logic [3:0] A_PORT_PAGE = 4'h1;
+  localparam logic [3:0] A_WIN_PAGE = 4'h2;
 
   // Port register offsets
   localparam logic [2:0] P_CTRL = 3'd0;
@@ -115,8 +119,19 @@ module zt_csr
   localparam logic [2:0] OP_READ = 3'd4;
 
   localparam int NUM_CNT = $bits(port_evt_t);
+  localparam int CNT_IDX_W = $clog2(NUM_CNT);
   localparam int NUM_GCNT = $bits(glob_evt_t);
+  localparam int GCNT_IDX_W = $clog2(NUM_GCNT);
   localparam int TSF_W = 5;
+
+  // Interrupts
+  localparam int IRQ_W = 8 + NUM_WIN;
+  localparam logic [IRQ_W-1:0] IRQ_MASK = {{NUM_WIN{1'b1}}, 5'b0, 3'b111};
+
+  // Unit windows
+  localparam int WIN_IDX_W = $clog2(NUM_WIN);
+  localparam int WIN_WAIT_W = 5;
+  localparam logic [WIN_WAIT_W-1:0] WIN_LAST_WAIT = '1;
 
   // ===========================================================================
   // Registers
@@ -124,9 +139,12 @@ module zt_csr
 
   logic                                      age_en_r;
   logic     [           1:0]                 irq_cap_r;
-  logic     [           2:0]                 irq_en_r;
+  logic     [     IRQ_W-1:0]                 irq_en_r;
   logic     [          31:0]                 age_period_r;
   tc_mode_t                                  tc_mode_r;
+  logic                                      rr_auto_r;
+  logic     [    PORT_W-1:0]                 gm_port_r;
+  logic     [          63:0]                 clock_id_r;
   logic     [           5:0]                 gen_action_r;
   logic     [          31:0]                 rr_eps_r;
   logic     [     SEC_W-1:0]                 tod_snap_r;
@@ -171,18 +189,26 @@ module zt_csr
   logic                                      rd_cnt_r;
   logic     [    PORT_W-1:0]                 rd_port_r;
   logic                                      rd_gcnt_r;
-  logic     [           1:0]                 rd_gidx_r;
+  logic     [GCNT_IDX_W-1:0]                 rd_gidx_r;
   logic                                      err_r;
   logic                                      irq_r;
+  logic                                      taken_r;
+  reg_req_t [   NUM_WIN-1:0]                 reg_req_r;
+  logic                                      win_sel_r;
+  logic     [ WIN_IDX_W-1:0]                 win_idx_r;
+  logic     [WIN_WAIT_W-1:0]                 win_wait_r;
+  logic                                      win_done_r;
+  logic                                      win_err_r;
+  logic     [          31:0]                 win_rdata_r;
 
   // ===========================================================================
   // APB phases
   // ===========================================================================
 
-  logic                                      setup;
+  logic                                      take;
   logic                                      access;
-  logic                                      rd_setup;
-  logic                                      cmd_setup;
+  logic                                      rd_take;
+  logic                                      cmd_take;
   logic                                      cmd_access;
   logic                                      cmd_start;
   logic                                      wr_done;
@@ -190,50 +216,58 @@ module zt_csr
   logic     [          31:0]                 wbits;
   logic     [          31:0]                 wr_image;
 
-  assign setup = i_psel && !i_penable;
+  // The decode is taken once per transfer, in its setup cycle. A transfer
+  // that was already waiting when reset ended is decoded in the first cycle
+  // out of reset, so PREADY stays low until that decode is done.
+  assign take = i_psel && !taken_r;
   assign access = i_psel && i_penable;
   assign wmask = {{8{i_pstrb[3]}}, {8{i_pstrb[2]}}, {8{i_pstrb[1]}}, {8{i_pstrb[0]}}};
   assign wbits = i_pwdata & wmask;
 
   // Only a write that carries a valid OP in its low byte starts a command.
-  // The decode is taken in the setup cycle, so PREADY, PRDATA and PSLVERR
-  // all leave from flops.
-  assign rd_setup = setup && !i_pwrite;
-  assign cmd_setup = setup && i_pwrite && i_paddr == A_FDB_CMD && i_pstrb[0] &&
-                     i_pwdata[2:0] inside {OP_INSERT, OP_LOOKUP, OP_DELETE, OP_READ};
+  // PREADY, PRDATA and PSLVERR all leave from flops.
+  assign rd_take = take && !i_pwrite;
+  assign cmd_take = take && i_pwrite && i_paddr == A_FDB_CMD && i_pstrb[0] &&
+                    i_pwdata[2:0] inside {OP_INSERT, OP_LOOKUP, OP_DELETE, OP_READ};
   assign cmd_access = access && cmd_sel_r;
   assign cmd_start = cmd_access && !tbl_req_r.valid && !cmd_done_r && i_core_ready;
-  assign o_pready = !cmd_sel_r || cmd_done_r;
+  assign o_pready = taken_r && (!cmd_sel_r || cmd_done_r) && (!win_sel_r || win_done_r);
   assign wr_done = access && i_pwrite && o_pready;
 
   // ===========================================================================
   // Address decode
   // ===========================================================================
 
-  logic               aligned;
-  logic               is_port;
-  logic [ PORT_W-1:0] port_sel;
-  logic               is_port_cfg;
-  logic [        2:0] port_reg;
-  logic               is_port_cnt;
-  logic [        3:0] cnt_idx;
-  logic               is_qcfg;
-  logic [QUEUE_W-1:0] queue_sel;
-  logic               is_gcnt;
-  logic [        1:0] gcnt_idx;
+  logic                  aligned;
+  logic                  is_port;
+  logic [    PORT_W-1:0] port_sel;
+  logic                  is_port_cfg;
+  logic [           2:0] port_reg;
+  logic                  is_port_cnt;
+  logic [ CNT_IDX_W-1:0] cnt_idx;
+  logic                  is_qcfg;
+  logic [   QUEUE_W-1:0] queue_sel;
+  logic                  is_gcnt;
+  logic [GCNT_IDX_W-1:0] gcnt_idx;
+  logic [           3:0] win_page;
+  logic                  is_win;
+  logic [ WIN_IDX_W-1:0] win_idx;
 
   assign aligned = i_paddr[1:0] == 2'b00;
   assign port_sel = i_paddr[11:8];
   assign is_port = aligned && i_paddr[15:12] == A_PORT_PAGE && port_sel <= PORT_W'(HOST_PORT);
   assign port_reg = i_paddr[4:2];
   assign is_port_cfg = is_port && i_paddr[7:5] == 3'b000;
-  assign cnt_idx = i_paddr[5:2];
-  assign is_port_cnt = is_port && i_paddr[7:6] == 2'b01;
+  assign cnt_idx = CNT_IDX_W'(i_paddr[7:2] - 6'h10);
+  assign is_port_cnt = is_port && i_paddr[7:2] >= 6'h10 && i_paddr[7:2] < 6'(16 + NUM_CNT);
   assign queue_sel = i_paddr[8:2];
   assign is_qcfg     = aligned && i_paddr[15:9] == A_QCFG_BASE[15:9] &&
                        queue_sel <= QUEUE_W'(NUM_QUEUES);
-  assign gcnt_idx = i_paddr[3:2];
-  assign is_gcnt = aligned && i_paddr[15:4] == A_GCNT_BASE[15:4];
+  assign gcnt_idx = i_paddr[GCNT_IDX_W+1:2];
+  assign is_gcnt = aligned && i_paddr[15:8] == A_GCNT_BASE[15:8] && i_paddr[7:2] < 6'(NUM_GCNT);
+  assign win_page = i_paddr[15:12];
+  assign is_win = aligned && win_page >= A_WIN_PAGE && win_page < A_WIN_PAGE + 4'(NUM_WIN);
+  assign win_idx = WIN_IDX_W'(win_page - A_WIN_PAGE);
 
   // ===========================================================================
   // Statistics banks
@@ -252,7 +286,7 @@ module zt_csr
       end
     end
 
-    assign cnt_rd_en[p] = rd_setup && is_port_cnt && port_sel == PORT_W'(p);
+    assign cnt_rd_en[p] = rd_take && is_port_cnt && port_sel == PORT_W'(p);
 
     zt_csr_cnt #(
         .NUM_CNT(NUM_CNT),
@@ -279,7 +313,7 @@ module zt_csr
 
   // Pop in the setup cycle that samples the head, so a stamp pushed into an
   // empty FIFO during the transfer is never popped unread
-  assign tsf_pop = rd_setup && i_paddr == A_TSF_NS;
+  assign tsf_pop = rd_take && i_paddr == A_TSF_NS;
 
   zt_csr_tsf #(
       .DEPTH(16),
@@ -298,26 +332,28 @@ module zt_csr
   // Read image
   // ===========================================================================
 
-  logic        mapped;
-  logic [31:0] reg_image;
-  logic [ 2:0] irq_status;
+  logic             mapped;
+  logic [     31:0] reg_image;
+  logic [IRQ_W-1:0] irq_status;
 
-  assign irq_status = {tsf_count != '0, irq_cap_r};
+  assign irq_status = {i_unit_irq, 5'b0, tsf_count != '0, irq_cap_r};
 
   always_comb begin
     mapped    = 1'b1;
     reg_image = '0;
 
     case (i_paddr)
-      A_ID:         reg_image = ID_VALUE;
-      A_CTRL:       reg_image = 32'(age_en_r);
-      A_STATUS:     reg_image = 32'(i_core_ready);
+      A_ID: reg_image = ID_VALUE;
+      A_CTRL: reg_image = 32'(age_en_r);
+      A_STATUS: reg_image = 32'(i_core_ready);
       A_IRQ_STATUS: reg_image = 32'(irq_status);
       A_IRQ_ENABLE: reg_image = 32'(irq_en_r);
       A_AGE_PERIOD: reg_image = age_period_r;
-      A_TC_MODE:    reg_image = 32'({tc_mode_r.two_step, tc_mode_r.p2p});
+      A_TC_MODE: reg_image = {20'b0, gm_port_r, 5'b0, rr_auto_r, tc_mode_r.two_step, tc_mode_r.p2p};
       A_GEN_ACTION: reg_image = 32'(gen_action_r);
-      A_RR_EPS:     reg_image = rr_eps_r;
+      A_RR_EPS: reg_image = rr_eps_r;
+      A_CLOCK_ID_LO: reg_image = clock_id_r[31:0];
+      A_CLOCK_ID_HI: reg_image = clock_id_r[63:32];
 
       A_TOD_NS:      reg_image = 32'(i_timebus.tod.ns);
       A_TOD_SEC_LO:  reg_image = tod_snap_r[31:0];
@@ -371,7 +407,7 @@ module zt_csr
             P_TX_PHY_LAT: reg_image = 32'(tx_lat_r[port_sel]);
             P_LINK_DELAY: reg_image = link_delay_r[port_sel];
           endcase
-        end else if (!is_port_cnt) begin
+        end else if (!is_port_cnt && !is_win) begin
           mapped = 1'b0;
         end
       end
@@ -385,6 +421,7 @@ module zt_csr
   // their bank's read port or from the global counter flops.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      taken_r   <= 1'b0;
       rd_data_r <= '0;
       rd_cnt_r  <= 1'b0;
       rd_port_r <= '0;
@@ -393,32 +430,95 @@ module zt_csr
       err_r     <= 1'b0;
       cmd_sel_r <= 1'b0;
     end else begin
-      rd_data_r <= (rd_setup && !is_port_cnt && !is_gcnt) ? reg_image : '0;
-      rd_cnt_r  <= rd_setup && is_port_cnt;
+      rd_data_r <= (rd_take && !is_port_cnt && !is_gcnt) ? reg_image : '0;
+      rd_cnt_r  <= rd_take && is_port_cnt;
       rd_port_r <= port_sel;
-      rd_gcnt_r <= rd_setup && is_gcnt;
+      rd_gcnt_r <= rd_take && is_gcnt;
       rd_gidx_r <= gcnt_idx;
-      if (setup) begin
+      if (take) begin
+        taken_r   <= 1'b1;
         err_r     <= !mapped;
-        cmd_sel_r <= cmd_setup;
+        cmd_sel_r <= cmd_take;
       end else if (!access || o_pready) begin
+        taken_r   <= 1'b0;
         err_r     <= 1'b0;
         cmd_sel_r <= 1'b0;
       end
     end
   end
 
+  // ===========================================================================
+  // Unit windows
+  // ===========================================================================
+
+  // The request leaves from flops in the first access cycle. A unit that has
+  // not answered after 32 cycles ends the transfer with PSLVERR, and a late
+  // answer is dropped.
+  logic win_ready;
+  logic win_timeout;
+
+  assign win_ready   = i_reg_rsp[win_idx_r].ready;
+  assign win_timeout = win_wait_r == WIN_LAST_WAIT;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reg_req_r   <= '0;
+      win_sel_r   <= 1'b0;
+      win_idx_r   <= '0;
+      win_wait_r  <= '0;
+      win_done_r  <= 1'b0;
+      win_err_r   <= 1'b0;
+      win_rdata_r <= '0;
+    end else begin
+      for (int w = 0; w < NUM_WIN; w++) begin
+        reg_req_r[w].valid <= take && is_win && win_idx == WIN_IDX_W'(w);
+        if (take && is_win) begin
+          reg_req_r[w].write <= i_pwrite;
+          reg_req_r[w].addr  <= i_paddr[11:0];
+          reg_req_r[w].wdata <= i_pwrite ? i_pwdata : '0;
+          reg_req_r[w].strb  <= i_pwrite ? i_pstrb : '0;
+        end
+      end
+
+      if (take) begin
+        win_sel_r  <= is_win;
+        win_idx_r  <= win_idx;
+        win_wait_r <= '0;
+      end else if (win_sel_r && access && o_pready) begin
+        win_sel_r   <= 1'b0;
+        win_done_r  <= 1'b0;
+        win_err_r   <= 1'b0;
+        win_rdata_r <= '0;
+      end else if (win_sel_r && !win_done_r) begin
+        win_wait_r <= win_wait_r + WIN_WAIT_W'(1);
+        if (win_ready) begin
+          win_done_r <= 1'b1;
+          win_err_r <= i_reg_rsp[win_idx_r].err;
+          win_rdata_r <= (reg_req_r[win_idx_r].write || i_reg_rsp[win_idx_r].err) ? '0 :
+                         i_reg_rsp[win_idx_r].rdata;
+        end else if (win_timeout) begin
+          win_done_r <= 1'b1;
+          win_err_r  <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign o_reg_req = reg_req_r;
+
   always_comb begin
     if (rd_cnt_r) begin
       o_prdata = port_count[rd_port_r];
     end else if (rd_gcnt_r) begin
       o_prdata = gcnt_r[rd_gidx_r];
+    end else if (win_sel_r) begin
+      o_prdata = win_rdata_r;
     end else begin
       o_prdata = rd_data_r;
     end
   end
 
-  assign o_pslverr = err_r;
+  assign o_pslverr = win_sel_r ? win_err_r : err_r;
 
   // ===========================================================================
   // Table response
@@ -440,6 +540,9 @@ module zt_csr
       irq_en_r       <= '0;
       age_period_r   <= AGE_RESET;
       tc_mode_r      <= '0;
+      rr_auto_r      <= 1'b0;
+      gm_port_r      <= '0;
+      clock_id_r     <= '0;
       gen_action_r   <= '0;
       rr_eps_r       <= '0;
       tod_snap_r     <= '0;
@@ -492,11 +595,17 @@ module zt_csr
         case (i_paddr)
           A_CTRL:        age_en_r <= wr_image[0];
           A_IRQ_STATUS:  irq_cap_r <= irq_cap_r & ~wbits[1:0];
-          A_IRQ_ENABLE:  irq_en_r <= wr_image[2:0];
+          A_IRQ_ENABLE:  irq_en_r <= wr_image[IRQ_W-1:0] & IRQ_MASK;
           A_AGE_PERIOD:  age_period_r <= wr_image;
-          A_TC_MODE:     tc_mode_r <= '{two_step: wr_image[1], p2p: wr_image[0]};
+          A_TC_MODE: begin
+            tc_mode_r <= '{two_step: wr_image[1], p2p: wr_image[0]};
+            rr_auto_r <= wr_image[2];
+            gm_port_r <= wr_image[11:8];
+          end
           A_GEN_ACTION:  gen_action_r <= wr_image[5:0];
           A_RR_EPS:      rr_eps_r <= wr_image;
+          A_CLOCK_ID_LO: clock_id_r[31:0] <= wr_image;
+          A_CLOCK_ID_HI: clock_id_r[63:32] <= wr_image;
           A_SET_NS:      set_ns_r <= wr_image[NS_W-1:0];
           A_SET_SEC_LO:  set_sec_r[31:0] <= wr_image;
           A_SET_SEC_HI:  set_sec_r[SEC_W-1:32] <= wr_image[SEC_W-33:0];
@@ -542,13 +651,13 @@ module zt_csr
       end
 
       // Snapshots and read side effects, in the setup cycle with the data
-      if (rd_setup && i_paddr == A_TOD_NS) begin
+      if (rd_take && i_paddr == A_TOD_NS) begin
         tod_snap_r <= i_timebus.tod.sec;
       end
-      if (rd_setup && i_paddr == A_RC_NS) begin
+      if (rd_take && i_paddr == A_RC_NS) begin
         rc_snap_r <= i_timebus.rc.sec;
       end
-      if (rd_setup && i_paddr == A_TSF_STATUS) begin
+      if (rd_take && i_paddr == A_TSF_STATUS) begin
         tsf_ovf_r <= 1'b0;
       end
       if (tsf_lost) begin
@@ -639,6 +748,9 @@ module zt_csr
     o_tc_cfg.signaling    = gen_act_e'(gen_action_r[3:2]);
     o_tc_cfg.management   = gen_act_e'(gen_action_r[5:4]);
     o_tc_cfg.eps          = rr_eps_r;
+    o_tc_cfg.rr_auto      = rr_auto_r;
+    o_tc_cfg.gm_port      = gm_port_r;
+    o_tc_cfg.clock_id     = clock_id_r;
 
     o_fdb_cfg.age_en      = age_en_r;
     o_fdb_cfg.age_period  = age_period_r;
@@ -665,7 +777,7 @@ module zt_csr
                            i_timebus.addend, i_timebus.tod_set, i_capture[0].rc,
                            i_capture[1].rc, i_capture[0].tod.sub, i_capture[1].tod.sub,
                            i_capture[0].rr_acc, i_capture[1].rr_acc, tbl_rsp.rdata[126:82],
-                           tsf_head.valid, i_gcl_tbl_rsp, i_corr_tbl_rsp};
+                           tsf_head.valid};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
@@ -687,10 +799,10 @@ module zt_csr
   // APB sequencing
   a_apb_enable_sel :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_penable |-> i_psel);
-  a_apb_setup_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(i_penable) |-> $past(setup));
   a_apb_access_follows :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) setup |=> access);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_psel && !i_penable) |=> access);
+  a_apb_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (access && $past(i_rst_n)) |-> taken_r);
   a_apb_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) access |-> ($stable(
       i_paddr
@@ -727,6 +839,26 @@ module zt_csr
   // Command completion only inside its transfer
   a_cmd_done_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_done_r |-> cmd_access);
+
+  // Window requests one at a time, answered only while outstanding
+  logic [NUM_WIN-1:0] req_valid;
+
+  always_comb begin
+    for (int w = 0; w < NUM_WIN; w++) begin
+      req_valid[w] = reg_req_r[w].valid;
+    end
+  end
+
+  a_win_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(req_valid));
+  for (genvar w = 0; w < NUM_WIN; w++) begin : g_win_check
+    a_win_ready :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_reg_rsp[w].ready |-> (win_sel_r && !win_done_r && win_idx_r == WIN_IDX_W'(w)));
+  end
+  a_win_timeout :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (win_sel_r && !win_done_r && win_timeout) |=> win_done_r);
 
   // Timestamp FIFO bound
   a_tsf_bound :

@@ -91,12 +91,12 @@ module zt_csr_cnt #(
       end
       default: begin
         if (!i_rd_en) begin
-          ram_en                   = 1'b1;
-          ram_we                   = 1'b1;
-          inflight_nxt             = 1'b0;
+          ram_en = 1'b1;
+          ram_we = 1'b1;
+          inflight_nxt = 1'b0;
           written_nxt[flush_idx_r] = 1'b1;
-          flush_idx_nxt            = flush_idx_r + IDX_W'(1);
-          state_nxt                = FL_READ;
+          flush_idx_nxt = (flush_idx_r == IDX_W'(NUM_CNT - 1)) ? '0 : flush_idx_r + IDX_W'(1);
+          state_nxt = FL_READ;
         end
       end
     endcase

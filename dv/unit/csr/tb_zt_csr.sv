@@ -13,6 +13,9 @@ module tb_zt_csr;
 
   localparam int CLK_HALF = 8;
   localparam int WATCHDOG = 400_000;
+  localparam int NUM_CNT = $bits(port_evt_t);
+  localparam int NUM_GCNT = $bits(glob_evt_t);
+  localparam int WIN_ANSWER = 32;
 
   logic                       clk = 1'b0;
   logic                       rst_n = 1'b0;
@@ -39,40 +42,44 @@ module tb_zt_csr;
   port_evt_t [NUM_BPORTS-1:0] port_evt = '0;
   glob_evt_t                  glob_evt = '0;
   host_ts_t  [ NUM_PORTS-1:0] host_ts = '0;
+  reg_req_t  [   NUM_WIN-1:0] reg_req;
+  reg_rsp_t  [   NUM_WIN-1:0] reg_rsp = '0;
+  logic      [   NUM_WIN-1:0] unit_irq = '0;
   logic                       irq;
 
   always #(CLK_HALF) clk = ~clk;
 
   zt_csr u_dut (
-      .i_clk         (clk),
-      .i_rst_n       (rst_n),
-      .i_psel        (psel),
-      .i_penable     (penable),
-      .i_pwrite      (pwrite),
-      .i_paddr       (paddr),
-      .i_pwdata      (pwdata),
-      .i_pstrb       (pstrb),
-      .i_pprot       (3'b000),
-      .o_pready      (pready),
-      .o_prdata      (prdata),
-      .o_pslverr     (pslverr),
-      .i_core_ready  (core_ready),
-      .i_timebus     (timebus),
-      .i_capture     (capture),
-      .o_port_cfg    (port_cfg),
-      .o_tc_cfg      (tc_cfg),
-      .o_fdb_cfg     (fdb_cfg),
-      .o_qcfg        (qcfg),
-      .o_tod_cfg     (tod_cfg),
-      .o_tod_cmd     (tod_cmd),
-      .o_tbl_req     (tbl_req),
-      .i_fdb_tbl_rsp (fdb_rsp),
-      .i_gcl_tbl_rsp ('0),
-      .i_corr_tbl_rsp('0),
-      .i_port_evt    (port_evt),
-      .i_glob_evt    (glob_evt),
-      .i_host_ts     (host_ts),
-      .o_irq         (irq)
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_psel       (psel),
+      .i_penable    (penable),
+      .i_pwrite     (pwrite),
+      .i_paddr      (paddr),
+      .i_pwdata     (pwdata),
+      .i_pstrb      (pstrb),
+      .i_pprot      (3'b000),
+      .o_pready     (pready),
+      .o_prdata     (prdata),
+      .o_pslverr    (pslverr),
+      .i_core_ready (core_ready),
+      .i_timebus    (timebus),
+      .i_capture    (capture),
+      .o_port_cfg   (port_cfg),
+      .o_tc_cfg     (tc_cfg),
+      .o_fdb_cfg    (fdb_cfg),
+      .o_qcfg       (qcfg),
+      .o_tod_cfg    (tod_cfg),
+      .o_tod_cmd    (tod_cmd),
+      .o_tbl_req    (tbl_req),
+      .i_fdb_tbl_rsp(fdb_rsp),
+      .o_reg_req    (reg_req),
+      .i_reg_rsp    (reg_rsp),
+      .i_unit_irq   (unit_irq),
+      .i_port_evt   (port_evt),
+      .i_glob_evt   (glob_evt),
+      .i_host_ts    (host_ts),
+      .o_irq        (irq)
   );
 
   int cycle = 0;
@@ -127,11 +134,13 @@ module tb_zt_csr;
     add_reg(16'h0004, 32'h0000_0000, 32'h0000_0001);
     add_special(16'h0008);
     add_special(16'h000C);
-    add_reg(16'h0010, 32'h0000_0000, 32'h0000_0007);
+    add_reg(16'h0010, 32'h0000_0000, 32'h0000_1F07);
     add_reg(16'h0014, 32'h3B9A_CA00, 32'hFFFF_FFFF);
-    add_reg(16'h0020, 32'h0000_0000, 32'h0000_0003);
+    add_reg(16'h0020, 32'h0000_0000, 32'h0000_0F07);
     add_reg(16'h0024, 32'h0000_0000, 32'h0000_003F);
     add_reg(16'h0028, 32'h0000_0000, 32'hFFFF_FFFF);
+    add_reg(16'h002C, 32'h0000_0000, 32'hFFFF_FFFF);
+    add_reg(16'h0030, 32'h0000_0000, 32'hFFFF_FFFF);
     for (int a = 16'h0100; a <= 16'h0114; a += 4) add_special(16'(a));
     add_reg(16'h0118, 32'h0000_0000, 32'h3FFF_FFFF);
     add_reg(16'h011C, 32'h0000_0000, 32'hFFFF_FFFF);
@@ -148,7 +157,7 @@ module tb_zt_csr;
     add_reg(16'h0208, 32'h0000_0000, 32'h0FFF_FFFF);
     add_reg(16'h020C, 32'h0000_0000, 32'hFF07_01FF);
     add_reg(16'h0210, 32'h0000_0000, 32'h0000_0FFF);
-    for (int i = 0; i < 4; i++) add_special(16'(16'h0300 + 4 * i));
+    for (int i = 0; i < NUM_GCNT; i++) add_special(16'(16'h0300 + 4 * i));
     for (int q = 0; q <= 64; q++) add_reg(16'(16'h0400 + 4 * q), 32'h07FF_0000, 32'h0FFF_0FFF);
     for (int p = 0; p <= 8; p++) begin
       logic [15:0] base;
@@ -161,7 +170,7 @@ module tb_zt_csr;
       add_reg(base + 16'h14, 32'h0000_0000, 32'h0000_FFFF);
       add_reg(base + 16'h18, 32'h0000_0000, 32'h0000_FFFF);
       add_reg(base + 16'h1C, 32'h0000_0000, 32'hFFFF_FFFF);
-      for (int i = 0; i < 16; i++) add_special(base + 16'(16'h40 + 4 * i));
+      for (int i = 0; i < NUM_CNT; i++) add_special(base + 16'(16'h40 + 4 * i));
     end
   endfunction
 
@@ -233,8 +242,8 @@ module tb_zt_csr;
   // Event models
   // ===========================================================================
 
-  int unsigned model_port_cnt [NUM_BPORTS] [16];
-  int unsigned model_glob_cnt [         4];
+  int unsigned model_port_cnt [NUM_BPORTS] [NUM_CNT];
+  int unsigned model_glob_cnt [  NUM_GCNT];
   int          evt_pct = 0;
   bit          evt_all = 1'b0;
 
@@ -249,9 +258,16 @@ module tb_zt_csr;
     glob_evt <= ge;
   end
 
-  // Counter i is field i of the record, rx_frame first
-  function automatic logic [15:0] port_fields(port_evt_t e);
+  // Counter i is field i of the record in declaration order
+  function automatic logic [NUM_CNT-1:0] port_fields(port_evt_t e);
     return {
+      e.pdly_discard,
+      e.pdly_exchange,
+      e.tx_overrun,
+      e.gb_hold,
+      e.drop_sdu,
+      e.drop_meter,
+      e.drop_sgate,
       e.ts_miss,
       e.ptp_discarded,
       e.ptp_uncorrected,
@@ -271,20 +287,23 @@ module tb_zt_csr;
     };
   endfunction
 
+  function automatic logic [NUM_GCNT-1:0] glob_fields(glob_evt_t e);
+    return {e.rr_update, e.ts_aged, e.ts_set_full, e.age_removed, e.learn_new, e.learn_refused};
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       foreach (model_port_cnt[p, i]) model_port_cnt[p][i] = 0;
       foreach (model_glob_cnt[i]) model_glob_cnt[i] = 0;
     end else begin
+      logic [NUM_GCNT-1:0] g;
       for (int p = 0; p < NUM_BPORTS; p++) begin
-        logic [15:0] f;
+        logic [NUM_CNT-1:0] f;
         f = port_fields(port_evt[p]);
-        for (int i = 0; i < 16; i++) model_port_cnt[p][i] += f[i];
+        for (int i = 0; i < NUM_CNT; i++) model_port_cnt[p][i] += f[i];
       end
-      model_glob_cnt[0] += glob_evt.learn_refused;
-      model_glob_cnt[1] += glob_evt.learn_new;
-      model_glob_cnt[2] += glob_evt.age_removed;
-      model_glob_cnt[3] += glob_evt.ts_set_full;
+      g = glob_fields(glob_evt);
+      for (int i = 0; i < NUM_GCNT; i++) model_glob_cnt[i] += g[i];
     end
   end
 
@@ -423,6 +442,78 @@ module tb_zt_csr;
   endfunction
 
   // ===========================================================================
+  // Unit window responders
+  // ===========================================================================
+
+  // Each window holds a small register file. Offsets from 0x800 up answer
+  // with an error, and a silent window never answers.
+  logic     [31:0] win_mem            [NUM_WIN][logic [11:0]];
+  int              win_delay_max = 4;
+  int              win_delay_fix = -1;
+  bit              win_silent = 1'b0;
+  int              win_pend = -1;
+  int              win_left;
+  reg_req_t        win_last;
+  int              win_last_idx;
+  int              win_reqs = 0;
+  int              win_late = 0;
+
+  function automatic bit in_window(logic [15:0] a);
+    return a >= 16'h2000 && a < 16'(16'h2000 + 16'h1000 * NUM_WIN);
+  endfunction
+
+  function automatic logic [31:0] win_value(int w, logic [11:0] offset);
+    return win_mem[w].exists(offset) ? win_mem[w][offset] : {4'(w), 16'hC0DE, offset};
+  endfunction
+
+  always @(negedge clk) begin
+    reg_rsp = '0;
+    if (!rst_n) begin
+      win_pend = -1;
+    end else begin
+      for (int w = 0; w < NUM_WIN; w++) begin
+        if (reg_req[w].valid) begin
+          check(win_pend < 0, "window request while another is outstanding");
+          win_pend     = win_silent ? -1 : w;
+          win_left     = (win_delay_fix >= 0) ? win_delay_fix : $urandom_range(0, win_delay_max);
+          win_last     = reg_req[w];
+          win_last_idx = w;
+          win_reqs++;
+        end
+      end
+      if (win_pend >= 0 && win_left == 0) begin
+        reg_req_t q;
+        q = win_last;
+        reg_rsp[win_pend].ready = 1'b1;
+        reg_rsp[win_pend].err = q.addr >= 12'h800;
+        if (!q.write) begin
+          reg_rsp[win_pend].rdata = win_value(win_pend, q.addr);
+        end else if (q.addr < 12'h800) begin
+          logic [31:0] v;
+          v = win_value(win_pend, q.addr);
+          for (int b = 0; b < 4; b++) if (q.strb[b]) v[8*b+:8] = q.wdata[8*b+:8];
+          win_mem[win_pend][q.addr] = v;
+        end
+        win_pend = -1;
+      end else if (win_pend >= 0) begin
+        win_left--;
+      end
+    end
+  end
+
+  // Requests are valid for exactly one cycle
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int w = 0; w < NUM_WIN; w++) begin
+        if (reg_req[w].valid) begin
+          @(negedge clk);
+          check(!reg_req[w].valid, "window request longer than one cycle");
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // Time command monitor
   // ===========================================================================
 
@@ -448,7 +539,7 @@ module tb_zt_csr;
     rd_check(16'h0200, 32'h0, "FDB_CMD reset");
     rd_check(16'h0124, 32'h0, "TIME_CMD reads zero");
     for (int p = 0; p <= 8; p++) begin
-      for (int i = 0; i < 16; i += 5)
+      for (int i = 0; i < NUM_CNT; i += 5)
       rd_check(16'(16'h1040 + 16'h100 * p + 4 * i), 0, "counter reset");
     end
   endtask
@@ -516,6 +607,9 @@ module tb_zt_csr;
           tc_cfg.management == gen_act_e'(shadow[16'h0024][5:4]),
         "gen action out");
     check(tc_cfg.eps == shadow[16'h0028], "eps out");
+    check(tc_cfg.rr_auto == shadow[16'h0020][2] && tc_cfg.gm_port == shadow[16'h0020][11:8],
+          "rr_auto, gm_port out");
+    check(tc_cfg.clock_id == {shadow[16'h0030], shadow[16'h002C]}, "clock_id out");
     check(tod_cfg.addend.ns == shadow[16'h0128][7:0] && tod_cfg.addend.frac == shadow[16'h012C],
           "addend out");
     check(tod_cfg.slew == shadow[16'h0130] && tod_cfg.pps_width == shadow[16'h0134], "slew, pps");
@@ -536,7 +630,7 @@ module tb_zt_csr;
       a = 16'($urandom);
       if (n < 40) a[1:0] = 2'(1 + n % 3);
       if (n >= 40 && n < 120) a = 16'($urandom_range(0, 16'h1900));
-      if (mapped.exists(a)) continue;
+      if (mapped.exists(a) || in_window(a)) continue;
       apb(1'b1, a, $urandom, 4'hF, d, err);
       check(err == 1'b1, $sformatf("unmapped write %h without pslverr", a));
       apb(1'b0, a, '0, '0, d, err);
@@ -553,14 +647,14 @@ module tb_zt_csr;
       int                 i;
       int unsigned        expect_value;
       p = $urandom_range(0, 8);
-      i = $urandom_range(0, 15);
+      i = $urandom_range(0, NUM_CNT - 1);
       @(negedge clk);
       // Burst of back-to-back reads keeps the flush engine waiting
       if (n % 500 == 0) begin
         evt_all = 1'b1;
         for (int b = 0; b < 200; b++) begin
-          apb_read_at(16'(16'h1040 + 16'h100 * p + 4 * ((i + b) % 16)), data, expect_value, p,
-                      (i + b) % 16);
+          apb_read_at(16'(16'h1040 + 16'h100 * p + 4 * ((i + b) % NUM_CNT)), data, expect_value, p,
+                      (i + b) % NUM_CNT);
           check(data == expect_value, $sformatf(
                 "burst counter p%0d = %0d, expected %0d", p, data, expect_value));
         end
@@ -571,7 +665,7 @@ module tb_zt_csr;
             "counter p%0d i%0d = %0d, expected %0d", p, i, data, expect_value));
       if (n % 7 == 0) begin
         int g;
-        g = $urandom_range(0, 3);
+        g = $urandom_range(0, NUM_GCNT - 1);
         apb_read_at(16'(16'h0300 + 4 * g), data, expect_value, -1, g);
         check(data == expect_value, $sformatf(
               "global counter %0d = %0d, expected %0d", g, data, expect_value));
@@ -580,7 +674,7 @@ module tb_zt_csr;
     evt_pct = 100;
     repeat (3000) @(negedge clk);
     for (int p = 0; p <= 8; p++) begin
-      for (int i = 0; i < 16; i++) begin
+      for (int i = 0; i < NUM_CNT; i++) begin
         logic [31:0] data;
         int unsigned expect_value;
         apb_read_at(16'(16'h1040 + 16'h100 * p + 4 * i), data, expect_value, p, i);
@@ -852,6 +946,139 @@ module tb_zt_csr;
     rd_check(16'h0008, 32'h1, "STATUS.INIT_DONE");
   endtask
 
+  task automatic test_windows();
+    logic [31:0] shadow[NUM_WIN][logic [11:0]];
+    for (int n = 0; n < 600; n++) begin
+      int          w;
+      logic [11:0] offset;
+      logic [31:0] data;
+      logic [31:0] rdata;
+      logic [ 3:0] strb;
+      bit          write;
+      bit          err;
+      int          delay;
+      w = $urandom_range(0, NUM_WIN - 1);
+      offset = (n % 9 == 8) ? 12'(12'h800 + 4 * $urandom_range(0, 511)) :
+          12'(4 * $urandom_range(0, 15));
+      write = $urandom_range(1);
+      data = $urandom;
+      strb = ($urandom_range(3) == 0) ? 4'($urandom) : 4'hF;
+      delay = (n % 13 == 0) ? WIN_ANSWER - 1 : $urandom_range(0, 6);
+      win_delay_fix = delay;
+      apb(write, 16'(16'h2000 + 16'h1000 * w + 16'(offset)), data, strb, rdata, err);
+      check(win_last_idx == w && win_last.addr == offset && win_last.write == write, $sformatf(
+            "window %0d request %h", w, offset));
+      if (write) begin
+        check(win_last.wdata == data && win_last.strb == strb, "window write data");
+      end else begin
+        check(win_last.strb == 4'b0, "window read strobe");
+      end
+      check(last_wait == delay + 1, $sformatf(
+            "window answer after %0d cycles took %0d wait states", delay, last_wait));
+      check(err == (offset >= 12'h800), $sformatf("window %0d error %0d at %h", w, err, offset));
+      if (!write) begin
+        logic [31:0] expect_value;
+        expect_value = (offset >= 12'h800) ? 32'h0 :
+            shadow[w].exists(offset) ? shadow[w][offset] : {4'(w), 16'hC0DE, offset};
+        check(rdata === expect_value, $sformatf(
+              "window %0d read %h = %h, expected %h", w, offset, rdata, expect_value));
+      end else if (offset < 12'h800) begin
+        logic [31:0] v;
+        v = shadow[w].exists(offset) ? shadow[w][offset] : {4'(w), 16'hC0DE, offset};
+        for (int b = 0; b < 4; b++) if (strb[b]) v[8*b+:8] = data[8*b+:8];
+        shadow[w][offset] = v;
+      end
+    end
+
+    // A silent unit times out with PSLVERR, and the next access is normal
+    win_silent = 1'b1;
+    for (int w = 0; w < NUM_WIN; w++) begin
+      logic [31:0] data;
+      bit          err;
+      apb(w % 2 == 0, 16'(16'h2000 + 16'h1000 * w + 16'h10), 32'hFFFF_FFFF, 4'hF, data, err);
+      check(err && last_wait == WIN_ANSWER, $sformatf(
+            "silent window %0d: err %0d after %0d wait states", w, err, last_wait));
+      check(data == 32'h0, "silent window read data");
+    end
+    win_silent    = 1'b0;
+    win_delay_fix = -1;
+    rd_check(16'h0000, 32'h5A54_0001, "register after a window time-out");
+  endtask
+
+  task automatic test_unit_irq();
+    for (int w = 0; w < NUM_WIN; w++) begin
+      unit_irq = NUM_WIN'(1 << w);
+      rd_check(16'h000C, 32'(1 << (8 + w)), "unit irq status");
+      wr(16'h000C, 32'hFFFF_FFFF);
+      rd_check(16'h000C, 32'(1 << (8 + w)), "unit irq is a level");
+      repeat (2) @(negedge clk);
+      check(irq == 1'b0, "unit irq masked");
+      wr(16'h0010, 32'(1 << (8 + w)));
+      repeat (2) @(negedge clk);
+      check(irq == 1'b1, $sformatf("unit irq %0d enabled", w));
+      unit_irq = '0;
+      repeat (2) @(negedge clk);
+      check(irq == 1'b0, $sformatf("unit irq %0d released", w));
+    end
+    wr(16'h0010, 32'h0);
+  endtask
+
+  // An access held in its access phase through reset completes once the
+  // reset ends, and never while it lasts
+  task automatic test_apb_in_reset();
+    logic [31:0] data;
+    int          waited;
+    @(negedge clk);
+    rst_n = 1'b0;
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = 16'h0000;
+    pstrb = '0;
+    @(negedge clk);
+    penable = 1'b1;
+    repeat (6) begin
+      @(negedge clk);
+      check(!pready, "PREADY high during reset");
+    end
+    rst_n  = 1'b1;
+    waited = 0;
+    #1;
+    while (!pready) begin
+      @(negedge clk);
+      #1;
+      waited++;
+    end
+    check(waited == 1 && prdata == 32'h5A54_0001 && !pslverr, $sformatf(
+          "held read after reset: %0d cycles, data %h", waited, prdata));
+    @(posedge clk);
+    #1;
+    psel    = 1'b0;
+    penable = 1'b0;
+    core_ready = 1'b1;
+
+    // Setup phase in cycle 0, the first edge that samples the reset high
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n  = 1'b1;
+    psel   = 1'b1;
+    pwrite = 1'b1;
+    paddr  = 16'h0014;
+    pwdata = 32'h0000_1234;
+    pstrb  = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    #1;
+    check(pready && !pslverr, "write in cycle 0 after reset waited or failed");
+    @(posedge clk);
+    #1;
+    psel    = 1'b0;
+    penable = 1'b0;
+    rd_check(16'h0014, 32'h0000_1234, "write in cycle 0 after reset");
+    wr(16'h0014, 32'h3B9A_CA00);
+  endtask
+
   // ===========================================================================
   // Sequence
   // ===========================================================================
@@ -875,8 +1102,11 @@ module tb_zt_csr;
     test_snapshots();
     test_time_cmd();
     test_fdb();
+    test_windows();
+    test_unit_irq();
     test_tsf();
     test_counters();
+    test_apb_in_reset();
 
     // Reset in mid-traffic clears everything
     evt_pct = 50;
@@ -892,8 +1122,8 @@ module tb_zt_csr;
     rd_check(16'h0180, 32'h0, "TSF after reset");
     rd(16'h0000, data);
 
-    $display("tb_zt_csr: %0d registers, %0d table commands, errors %0d", regs.size(), seen_reqs,
-             errors);
+    $display("tb_zt_csr: %0d registers, %0d table commands, %0d window requests, errors %0d",
+             regs.size(), seen_reqs, win_reqs, errors);
     if (errors != 0) $fatal(1, "FAIL");
     $display("PASS");
     $finish;
