@@ -183,10 +183,11 @@ free list is filled and every forwarding table set has been cleared.
 ------------------
 
 A frame is tagged when its EtherType at bytes 12 and 13 is 0x8100, and its VID
-and PCP come from the tag, VID 0 included. An untagged frame takes the port's PVID, and its
+and PCP come from the first tag. An untagged frame takes the port's PVID, and its
 traffic class is the port's DEF_TC. A tagged frame's traffic class is its PCP.
-Frames are forwarded with their tags unchanged. There is no VLAN membership
-check.
+A priority-tagged frame (VID 0) is looked up and learned with the port's PVID,
+as an untagged frame is, and its traffic class is its PCP. Frames are
+forwarded with their tags unchanged. There is no VLAN membership check.
 
 A PTP message in a supported encapsulation (section 6.1) takes the ingress
 port's PTP_TC as its class, so a Follow_Up stays behind its Sync.

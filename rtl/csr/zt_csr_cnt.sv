@@ -45,6 +45,7 @@ module zt_csr_cnt #(
   logic   [  PRE_W-1:0]            flush_pre_r;
   logic                            flush_written_r;
   logic   [  IDX_W-1:0]            rd_idx_r;
+  logic   [  IDX_W-1:0]            flush_idx_inc;
 
   logic                            ram_en;
   logic                            ram_we;
@@ -61,6 +62,9 @@ module zt_csr_cnt #(
   // engine waits. Its read data is always taken in the cycle after its own
   // read, so the capture step never needs the port.
   assign bank_value = flush_written_r ? ram_rdata : '0;
+
+  // The sweep wraps at the last counter, not at a power of two
+  assign flush_idx_inc = (flush_idx_r == IDX_W'(NUM_CNT - 1)) ? '0 : flush_idx_r + IDX_W'(1);
 
   always_comb begin
     state_nxt     = state_r;
@@ -91,12 +95,12 @@ module zt_csr_cnt #(
       end
       default: begin
         if (!i_rd_en) begin
-          ram_en = 1'b1;
-          ram_we = 1'b1;
-          inflight_nxt = 1'b0;
+          ram_en                   = 1'b1;
+          ram_we                   = 1'b1;
+          inflight_nxt             = 1'b0;
           written_nxt[flush_idx_r] = 1'b1;
-          flush_idx_nxt = (flush_idx_r == IDX_W'(NUM_CNT - 1)) ? '0 : flush_idx_r + IDX_W'(1);
-          state_nxt = FL_READ;
+          flush_idx_nxt            = flush_idx_inc;
+          state_nxt                = FL_READ;
         end
       end
     endcase

@@ -469,10 +469,14 @@ module zt_parse_lane
   logic                 rsp_to_cur;
   logic                 l2_ptp_now;
   logic     [ TC_W-1:0] tc_now;
+  logic     [VID_W-1:0] vid_now;
 
   assign lkp_fire   = live && !first && idx == 7'(LKP_BEAT) && !direct;
   assign l2_ptp_now = is_ptp_r || (seg_cur == SEG_TAG && rel_cur == 5'd1 && word == ET_PTP);
   assign tc_now     = (ntag_r != '0) ? pcp_r : cfg.def_tc;
+
+  // A priority tag (VID 0) keeps its PCP but takes the port's VLAN
+  assign vid_now    = (ntag_r != '0 && vid_r != '0) ? vid_r : cfg.pvid;
   assign rsp_to_cur = i_lkp_rsp.valid && !pend_wait;
 
   always_ff @(posedge i_clk) begin
@@ -501,7 +505,7 @@ module zt_parse_lane
   always_ff @(posedge i_clk) begin
     if (lkp_fire) begin
       lkp_urgent_r <= tc_now == cfg.ptp_tc || l2_ptp_now;
-      lkp_vid_r    <= (ntag_r != '0) ? vid_r : cfg.pvid;
+      lkp_vid_r    <= vid_now;
     end
     if (rsp_to_cur) begin
       lk_r <= i_lkp_rsp;
@@ -669,7 +673,7 @@ module zt_parse_lane
     o_learn       = '0;
     o_learn.valid = learn_r;
     o_learn.sa    = sa_r;
-    o_learn.vid   = (ntag_r != '0) ? vid_r : cfg.pvid;
+    o_learn.vid   = vid_now;
     o_learn.port  = IN_PORT;
   end
 

@@ -82,6 +82,7 @@ module tb_parse;
   int          checked_full;
   int          checked_lkp;
   int          checked_learn;
+  int          checked_prio = 0;
   int          checked_rec;
   int          checked_switch;
 
@@ -225,7 +226,7 @@ module tb_parse;
       lane = l;
       r = $urandom_range(0, 99);
       ntag = (r < 55) ? 0 : (r < 92) ? 1 : (r < 98) ? 2 : 3;
-      vid = 12'($urandom);
+      vid = ($urandom_range(0, 5) == 0) ? 12'd0 : 12'($urandom);
       pcp = 3'($urandom);
       r = $urandom_range(0, 99);
       kind = (r < 20) ? K_RAW : (r < 50) ? K_L2 : (r < 75) ? K_IPV4 : K_IPV6;
@@ -460,8 +461,10 @@ module tb_parse;
     ended = ((len - 1) / 2) == ((dp - 1) / 2);
 
     // Lookup
-    vid_eff = (f.ntag >= 1) ? f.vid : cfg.pvid;
+    // A priority-tagged frame is classified to the PVID and keeps its PCP
+    vid_eff = (f.ntag >= 1 && f.vid != 12'd0) ? f.vid : cfg.pvid;
     lkp = !direct && beats >= 9;
+    if (f.ntag >= 1 && f.vid == 12'd0 && lkp) checked_prio++;
     lr = '0;
     lr.valid = 1'b1;
     lr.da = f.da;
@@ -923,7 +926,7 @@ module tb_parse;
   task automatic test_mode_switch();
     bit [3:0] kinds[4] = '{4'h0, 4'h0, 4'h1, 4'h8};
     for (int m = 0; m < 4; m++) begin
-      for (int from = 0; from < 4; from++) begin
+      for (int from = 0; from < 4; from ++) begin
         for (int to = 0; to < 4; to++) begin
           for (int at = 8; at <= 36; at++) begin
             frame_c   f = new();
@@ -999,8 +1002,9 @@ module tb_parse;
 
     $display("decisions %0d (full %0d), lookups %0d, learns %0d, records %0d, errors %0d",
              checked_dec, checked_full, checked_lkp, checked_learn, checked_rec, errors);
-    $display("mode changes within a frame %0d", checked_switch);
-    if (errors != 0 || checked_full == 0) begin
+    $display("mode changes within a frame %0d, priority-tagged lookups %0d", checked_switch,
+             checked_prio);
+    if (errors != 0 || checked_full == 0 || checked_prio == 0) begin
       $error("FAIL");
     end else begin
       $display("PASS");
