@@ -17,13 +17,16 @@ TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 HEADER = "# Deliberate test faults, each applied to a copy of the tree only\nid\tunit\tfile\tline\tkind\told\tnew\ttest\twaiver\n"
 
 # Unit tests, run in a copy of the tree with {out} as the build folder, and
-# the files each test covers (the edit lane test leaves the port wrapper out)
+# the files each test covers (the edit lane test leaves the port wrapper out).
+# The time base has no unit testbench, so its rows run two top-level tests.
 TESTS = {
     "mac":   ("dv/unit/mac/run.sh {out}", "*.sv"),
     "parse": ("dv/unit/parse/run.sh {out}", "*.sv"),
     "fdb":   ("dv/unit/fdb/run.sh 1 {out}", "*.sv"),
     "csr":   ("dv/unit/csr/run.sh 1 {out}", "*.sv"),
     "corr":  ("make -C dv/unit/corr seeds BUILD={out}", "zt_corr_*.sv"),
+    "qm":    ("dv/unit/qm/run.sh {out}", "*.sv"),
+    "tod": ("make -f dv/dv.mk DV_BUILD={out} DV_JOBS=2 dv-run-tc_freq_step dv-run-tc_tod_step dv-run-pps_capture", "*.sv"),
 }
 
 # Fault operators, the first that applies wins
