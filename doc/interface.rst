@@ -135,6 +135,13 @@ runs on ``i_rx_clk[p]`` with ``i_rx_rst_n[p]``. APB4, both host streams and all
 transmit outputs are synchronous to ``i_clk``. Every reset is synchronous and
 active low, and must be held for at least 4 cycles of its own clock.
 
+Each reset input passes a two-flop synchronizer and then one register per copy
+before it reaches the logic of its domain. The core reset has one copy for each
+unit instance, and each receive reset one copy for the receive front end and
+one for the write side of its clock crossing. Assertion and release therefore
+both reach the logic at the third edge after the edge that samples the change
+at the input. This reset latency is 3 cycles of the domain's own clock.
+
 3.2 Reset of one domain
 -----------------------
 
@@ -149,7 +156,8 @@ i_rx_rst_n[p] alone    A frame in flight on port p is ended towards the core wit
                        and SFD have been received. Every other port is unaffected.
 i_rst_n alone          All queues, tables, counters and registers return to their reset
                        values. Frames in the buffer are lost. Transmit outputs go idle in the
-                       cycle after reset is sampled. Receive ports stop writing into the core
+                       cycle after the reset reaches the core, 3 cycles after i_rst_n is
+                       sampled low. Receive ports stop writing into the core
                        and resume with the first frame whose SFD arrives after INIT_DONE.
 =====================  ========================================================================
 
@@ -157,24 +165,29 @@ i_rst_n alone          All queues, tables, counters and registers return to thei
 ---------------------------
 
 The following table gives the first cycle in which each port accepts a transfer
-after ``i_rst_n`` rises. Cycle 0 is the first rising edge of ``i_clk`` that
-samples ``i_rst_n`` high.
+after a reset. For ``i_rst_n``, cycle 0 is the first rising edge of ``i_clk``
+that samples ``i_rst_n`` high, and the core logic leaves reset in cycle 3. For
+``i_rx_rst_n[p]``, cycles are counted the same way on ``i_rx_clk[p]``.
 
 =========================  ==================================================================
 Port                       First accepting cycle
 =========================  ==================================================================
-APB4                       Cycle 1. o_pready is low during reset and in cycle 0. A transfer
-                           in its setup or access phase in cycle 0 is decoded then and
-                           completes in cycle 1, tables with wait states until INIT_DONE
-Host transmit stream       The first cycle with STATUS.INIT_DONE set; o_htx_tready is low
-                           during reset and until then
-Host receive stream        o_hrx_tvalid is low during reset and until INIT_DONE
-Receive port p             A frame whose SFD is received after INIT_DONE is set, with
-                           i_rx_rst_n[p] high
+APB4                       Cycle 4 after i_rst_n. o_pready is low during reset and through
+                           cycle 3. A transfer in its setup or access phase in cycle 3 is
+                           decoded then and completes in cycle 4, so a transfer set up in
+                           cycle 0 takes 3 wait states. Table commands wait for INIT_DONE
+Host transmit stream       The first cycle with STATUS.INIT_DONE set. o_htx_tready is low
+                           from cycle 3 after i_rst_n is sampled low until then
+Host receive stream        o_hrx_tvalid is low from cycle 3 after i_rst_n is sampled low
+                           until INIT_DONE
+Receive port p             Cycle 3 after i_rx_rst_n[p]. A frame is received when at least
+                           two preamble bytes and its SFD are sampled in cycle 3 or later,
+                           and its SFD arrives after INIT_DONE is set
 =========================  ==================================================================
 
-INIT_DONE is set within 1,100 cycles of the end of a core reset, when the buffer's
-free list is filled and every forwarding table set has been cleared.
+INIT_DONE is set within 1,100 cycles of cycle 0 of a core reset, when the
+buffer's free list is filled and every forwarding table set has been cleared.
+A receive reset leaves the core domain and APB4 unaffected.
 
 4 Frame forwarding
 ==================

@@ -124,6 +124,30 @@ module zt_top
   glob_evt_t                            corr_glob_evt;
   glob_evt_t                            glob_evt;
 
+  // ===========================================================================
+  // Core reset tree
+  // ===========================================================================
+
+  // One registered copy per unit instance, MACs first
+  localparam int RST_PARSE = NUM_PORTS;
+  localparam int RST_FDB = NUM_PORTS + 1;
+  localparam int RST_QM = NUM_PORTS + 2;
+  localparam int RST_GCL = NUM_PORTS + 3;
+  localparam int RST_CORR = NUM_PORTS + 4;
+  localparam int RST_TOD = NUM_PORTS + 5;
+  localparam int RST_CSR = NUM_PORTS + 6;
+  localparam int RST_COPIES = NUM_PORTS + 7;
+
+  logic [RST_COPIES-1:0] rst_n;
+
+  zt_rst_sync #(
+    .COPIES (RST_COPIES)
+  ) u_rst (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .o_rst_n (rst_n)
+  );
+
   // Buffer free list filled and forwarding table cleared
   assign core_ready = qm_ready & fdb_ready;
 
@@ -136,7 +160,7 @@ module zt_top
       .PORT (p)
     ) u_mac (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (rst_n[p]),
       .i_rx_clk     (i_rx_clk[p]),
       .i_rx_rst_n   (i_rx_rst_n[p]),
       .i_rx_data    (i_rx_data[p]),
@@ -166,7 +190,7 @@ module zt_top
 
   zt_parse u_parse (
     .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
+    .i_rst_n        (rst_n[RST_PARSE]),
     .i_port_cfg     (port_cfg),
     .i_tc_cfg       (tc_cfg),
     .i_rx_beat      (rx_beat),
@@ -184,7 +208,7 @@ module zt_top
 
   zt_fdb u_fdb (
     .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
+    .i_rst_n        (rst_n[RST_FDB]),
     .i_cfg          (fdb_cfg),
     .o_ready        (fdb_ready),
     .i_lkp_req      (lkp_req),
@@ -205,7 +229,7 @@ module zt_top
 
   zt_qm u_qm (
     .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
+    .i_rst_n        (rst_n[RST_QM]),
     .o_ready        (qm_ready),
     .i_core_ready   (core_ready),
     .i_timebus      (timebus),
@@ -249,7 +273,7 @@ module zt_top
 
   zt_gcl u_gcl (
     .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
+    .i_rst_n        (rst_n[RST_GCL]),
     .i_timebus      (timebus),
     .i_qhead        (qhead),
     .i_local_req    (local_req),
@@ -265,7 +289,7 @@ module zt_top
 
   zt_corr u_corr (
     .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
+    .i_rst_n        (rst_n[RST_CORR]),
     .i_timebus      (timebus),
     .i_port_cfg     (port_cfg),
     .i_tc_cfg       (tc_cfg),
@@ -298,7 +322,7 @@ module zt_top
 
   zt_tod u_tod (
     .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
+    .i_rst_n        (rst_n[RST_TOD]),
     .i_cfg          (tod_cfg),
     .i_cmd          (tod_cmd),
     .i_eps          (tc_cfg.eps),
@@ -333,7 +357,7 @@ module zt_top
 
   zt_csr u_csr (
     .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
+    .i_rst_n        (rst_n[RST_CSR]),
     .i_psel         (i_psel),
     .i_penable      (i_penable),
     .i_pwrite       (i_pwrite),

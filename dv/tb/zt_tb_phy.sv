@@ -61,7 +61,8 @@ module zt_tb_phy
 
   task automatic classify_core(zt_rx_frame f, realtime sfd_sample_ps, output int hints);
     hints = f.hints;
-    if (sfd_sample_ps <= core_reset_end_ps + CYCLE_PS || sfd_sample_ps < init_lo_ps - 8 * CYCLE_PS)
+    if (sfd_sample_ps <= core_reset_end_ps + (1 + RST_LATENCY) * CYCLE_PS ||
+        sfd_sample_ps < init_lo_ps - 8 * CYCLE_PS)
       hints |= HINT_NO_DELIVERY;
     else if (sfd_sample_ps <= init_hi_ps + 8 * CYCLE_PS)
       hints |= HINT_CORE_WINDOW;
@@ -220,14 +221,14 @@ module zt_tb_phy
       while ($realtime < rx_reset_at_ps[PORT])
         @(posedge o_rx_clk);
       o_rx_rst_n <= 1'b0;
-      rx_reset_lo_ps[PORT] = next_rise_ps;
+      rx_reset_lo_ps[PORT] = next_rise_ps + RST_LATENCY * period_ps;
       @(posedge o_rx_clk);
       while ($realtime < rx_reset_release_ps[PORT])
         @(posedge o_rx_clk);
       o_rx_rst_n <= 1'b1;
-      rx_reset_hi_ps[PORT] = $realtime;
+      rx_reset_hi_ps[PORT] = $realtime + RST_LATENCY * period_ps;
       rx_reset_at_ps[PORT] = 0.0;
-      rx_reset_done_ps[PORT] = next_rise_ps;
+      rx_reset_done_ps[PORT] = next_rise_ps + RST_LATENCY * period_ps;
     end
   end
 
@@ -256,7 +257,7 @@ module zt_tb_phy
           sb.truncated[PORT]++;
           in_frame = 1'b0;
         end
-        if (reset_edges >= 3 && i_tx_en != 2'b00)
+        if (reset_edges >= 3 + RST_LATENCY && i_tx_en != 2'b00)
           tb_error($sformatf("port %0d: o_tx_en active during core reset", PORT));
         had_frame = 1'b0;
         idle_bytes = 0;

@@ -196,6 +196,9 @@ package zt_tb_pkg;
   // Core and receive reset state
   // ===========================================================================
 
+  // Edges from a reset input to the logic behind it, in every domain
+  localparam int RST_LATENCY = 3;
+
   // Core state as the testbench sees it: pending from reset until a STATUS
   // poll returns INIT_DONE
   bit      core_pending = 1'b1;
@@ -563,8 +566,8 @@ package zt_tb_pkg;
 
   // Plan a receive reset of one port, edges at or after the given times
   function automatic void rx_reset_plan(int port, realtime at_ps, realtime release_ps);
-    rx_reset_lo_ps[port]      = at_ps + CYCLE_PS;
-    rx_reset_hi_ps[port]      = release_ps + CYCLE_PS;
+    rx_reset_lo_ps[port]      = at_ps + (1 + RST_LATENCY) * CYCLE_PS;
+    rx_reset_hi_ps[port]      = release_ps + (1 + RST_LATENCY) * CYCLE_PS;
     rx_reset_release_ps[port] = release_ps;
     rx_reset_at_ps[port]      = at_ps;
   endfunction

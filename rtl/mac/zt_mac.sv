@@ -45,6 +45,24 @@ module zt_mac
   localparam int FIFO_W = $bits(rx_beat_t) + 1;
 
   // ===========================================================================
+  // Receive reset tree
+  // ===========================================================================
+
+  localparam int RX_RST_MAC = 0;
+  localparam int RX_RST_FIFO = 1;
+  localparam int RX_RST_COPIES = 2;
+
+  logic [RX_RST_COPIES-1:0] rx_rst_n;
+
+  zt_rst_sync #(
+      .COPIES(RX_RST_COPIES)
+  ) u_rx_rst (
+      .i_clk  (i_rx_clk),
+      .i_rst_n(i_rx_rst_n),
+      .o_rst_n(rx_rst_n)
+  );
+
+  // ===========================================================================
   // Receive domain
   // ===========================================================================
 
@@ -57,7 +75,7 @@ module zt_mac
 
   zt_mac_rx u_rx (
       .i_rx_clk     (i_rx_clk),
-      .i_rx_rst_n   (i_rx_rst_n),
+      .i_rx_rst_n   (rx_rst_n[RX_RST_MAC]),
       .i_rx_data    (i_rx_data),
       .i_rx_dv      (i_rx_dv),
       .i_rx_er      (i_rx_er),
@@ -85,7 +103,7 @@ module zt_mac
       .DEPTH(FIFO_DEPTH)
   ) u_fifo (
       .i_wr_clk  (i_rx_clk),
-      .i_wr_rst_n(i_rx_rst_n),
+      .i_wr_rst_n(rx_rst_n[RX_RST_FIFO]),
       .i_wr_en   (wr_en),
       .i_wr_data ({wr_sfd_hi, wr_beat}),
       .o_wr_full (wr_full),
@@ -162,7 +180,7 @@ module zt_mac
   // The read side drains one beat per core cycle and the write side makes at
   // most one per receive cycle, so the FIFO never fills.
   a_fifo_room :
-  assert property (@(posedge i_rx_clk) disable iff (!i_rx_rst_n) wr_en |-> !wr_full);
+  assert property (@(posedge i_rx_clk) disable iff (!rx_rst_n[RX_RST_FIFO]) wr_en |-> !wr_full);
 
   a_evt_one_hot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(

@@ -10,6 +10,7 @@ verilator --binary --timing --assert --timescale 1ns/1fs -Wno-fatal -Wno-lint -W
   --top-module tb -Mdir "$out" -o vtb \
   "$root/rtl/zt_pkg.sv" \
   "$root/rtl/common/zt_sync.sv" \
+  "$root/rtl/common/zt_rst_sync.sv" \
   "$root/rtl/common/zt_sync_stamp.sv" \
   "$root/rtl/common/zt_cdc_fifo.sv" \
   $(sed "s|^|$root/|" "$root/rtl/mac/mac.f") \

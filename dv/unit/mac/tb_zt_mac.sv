@@ -57,6 +57,9 @@ module tb;
   logic rst_n;
   logic rx_rst_n;
 
+  // Edges from a reset input to the logic behind it
+  localparam int RX_RST_LATENCY = 3;
+
   // ===========================================================================
   // Random numbers, own generator so every simulator draws the same values
   // ===========================================================================
@@ -708,11 +711,14 @@ module tb;
   // Sequence
   // ===========================================================================
 
+  // Returns so that the next symbol is sampled in the first cycle in which
+  // the port takes its PHY again, RX_RST_LATENCY cycles after the release
   task automatic rx_reset_pulse();
     @(posedge rx_clk);
     rx_rst_n <= 1'b0;
     repeat (5) @(posedge rx_clk);
     rx_rst_n <= 1'b1;
+    repeat (RX_RST_LATENCY) @(posedge rx_clk);
   endtask
 
   task automatic set_max_len(int value);
