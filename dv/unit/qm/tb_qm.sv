@@ -844,7 +844,7 @@ module tb_qm;
               break;
             end
           end
-          grant[p] <= '{valid: 1'b1, local_src: 1'b0, tc: TC_W'(tc)};
+          grant[p] <= '{valid: 1'b1, local_src: 1'b0, tc: TC_W'(tc), max_sdu: LEN_W'(MAX_FRAME)};
           granted_at = cycle;
           first_seen = 1'b0;
           got.delete();
