@@ -32,12 +32,14 @@ export CORNERS             = slow fast
 # Every 1P macro that the RAM wrapper can bind. A block without macros sets
 # SRAM_MACROS empty.
 SRAM_DIR    ?= $(or $(PDK_ROOT),/opt/pdk)/ihp-sg13g2/libs.ref/sg13g2_sram
-SRAM_MACROS ?= RM_IHPSG13_1P_4096x16_c3_bm_bist \
-               RM_IHPSG13_1P_2048x64_c2_bm_bist \
+SRAM_MACROS ?= RM_IHPSG13_1P_2048x64_c2_bm_bist \
                RM_IHPSG13_1P_1024x64_c2_bm_bist \
-               RM_IHPSG13_1P_512x64_c2_bm_bist  \
-               RM_IHPSG13_1P_256x64_c2_bm_bist  \
-               RM_IHPSG13_1P_64x64_c2_bm_bist
+               RM_IHPSG13_1P_1024x32_c2_bm_bist \
+               RM_IHPSG13_1P_1024x16_c2_bm_bist \
+               RM_IHPSG13_1P_1024x8_c2_bm_bist  \
+               RM_IHPSG13_1P_512x32_c2_bm_bist  \
+               RM_IHPSG13_1P_512x16_c2_bm_bist  \
+               RM_IHPSG13_1P_256x64_c2_bm_bist
 
 export ADDITIONAL_LEFS      += $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lef/$(m).lef)
 export ADDITIONAL_GDS       += $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/gds/$(m).gds)

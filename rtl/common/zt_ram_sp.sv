@@ -3,40 +3,32 @@
 // =============================================================================
 
 module zt_ram_sp #(
-  parameter int DEPTH = 256,
-  parameter int WIDTH = 32,
-  parameter int ADDR_W = $clog2(DEPTH)
+    parameter int DEPTH  = 256,
+    parameter int WIDTH  = 32,
+    parameter int ADDR_W = $clog2(DEPTH)
 ) (
-  input  logic              i_clk,
-  input  logic              i_en,
-  input  logic              i_we,
-  input  logic [ADDR_W-1:0] i_addr,
-  input  logic [WIDTH-1:0]  i_wdata,
-  input  logic [WIDTH-1:0]  i_wmask,
-  output logic [WIDTH-1:0]  o_rdata
+    input  logic              i_clk,
+    input  logic              i_en,
+    input  logic              i_we,
+    input  logic [ADDR_W-1:0] i_addr,
+    input  logic [ WIDTH-1:0] i_wdata,
+    input  logic [ WIDTH-1:0] i_wmask,
+    output logic [ WIDTH-1:0] o_rdata
 );
 
   // ===========================================================================
   // Macro selection
   // ===========================================================================
 
-  // Arrays of up to 4,096 bits stay in flops. Larger ones are tiled from the
-  // shallowest 1P macro that covers DEPTH, 64 bits wide, or 16 bits at 4,096.
-  localparam int BITS      = DEPTH * WIDTH;
+  // Arrays of up to 4,096 bits stay in flops. Larger ones are cut into the
+  // macro columns of least area that zt_ram_plan_pkg lists for their shape.
+  localparam int BITS = DEPTH * WIDTH;
   localparam bit USE_FLOPS = (BITS <= 4096);
-  localparam int MACRO_D   = (DEPTH <= 64)   ? 64   :
-                             (DEPTH <= 256)  ? 256  :
-                             (DEPTH <= 512)  ? 512  :
-                             (DEPTH <= 1024) ? 1024 :
-                             (DEPTH <= 2048) ? 2048 : 4096;
-  localparam int MACRO_W   = (MACRO_D == 4096) ? 16 : 64;
-  localparam int MACRO_A   = $clog2(MACRO_D);
-  localparam int TILES     = (WIDTH + MACRO_W - 1) / MACRO_W;
-  localparam int PAD_W     = TILES * MACRO_W;
+  localparam int COLS = zt_ram_plan_pkg::plan_cols(DEPTH, WIDTH);
 
   if (USE_FLOPS) begin : g_flops
 
-    logic [WIDTH-1:0] mem [DEPTH];
+    logic [WIDTH-1:0] mem     [DEPTH];
     logic [WIDTH-1:0] rdata_r;
 
     always_ff @(posedge i_clk) begin
@@ -50,36 +42,32 @@ module zt_ram_sp #(
 
     assign o_rdata = rdata_r;
 
+  end else if (COLS == 0) begin : g_no_plan
+
+    $error("zt_ram_sp: no macro plan for %0d x %0d, rerun rtl/sram/gen_plan.py", DEPTH, WIDTH);
+
   end else begin : g_macro
 
-    logic [PAD_W-1:0]   wdata_pad;
-    logic [PAD_W-1:0]   wmask_pad;
-    // Tile bits above WIDTH are written as zero and never read
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [PAD_W-1:0]   rdata_pad;
-    /* verilator lint_on UNUSEDSIGNAL */
-    logic [MACRO_A-1:0] addr_pad;
+    for (genvar c = 0; c < COLS; c++) begin : g_col
+      localparam zt_ram_plan_pkg::ram_col_t COL = zt_ram_plan_pkg::plan_col(DEPTH, WIDTH, c);
+      localparam int LOW = int'(COL.low);
+      localparam int COL_W = int'(COL.width);
 
-    assign wdata_pad = PAD_W'(i_wdata);
-    assign wmask_pad = PAD_W'(i_wmask);
-    assign addr_pad  = MACRO_A'(i_addr);
-
-    for (genvar t = 0; t < TILES; t++) begin : g_tile
-      zt_sram_macro #(
-        .DEPTH (MACRO_D),
-        .WIDTH (MACRO_W)
-      ) u_macro (
-        .i_clk   (i_clk),
-        .i_en    (i_en),
-        .i_we    (i_we),
-        .i_addr  (addr_pad),
-        .i_wdata (wdata_pad[t*MACRO_W +: MACRO_W]),
-        .i_wmask (wmask_pad[t*MACRO_W +: MACRO_W]),
-        .o_rdata (rdata_pad[t*MACRO_W +: MACRO_W])
+      zt_ram_col #(
+          .DEPTH  (DEPTH),
+          .WIDTH  (COL_W),
+          .MACRO_D(int'(COL.macro_depth)),
+          .MACRO_W(int'(COL.macro_width))
+      ) u_col (
+          .i_clk  (i_clk),
+          .i_en   (i_en),
+          .i_we   (i_we),
+          .i_addr (i_addr),
+          .i_wdata(i_wdata[LOW+:COL_W]),
+          .i_wmask(i_wmask[LOW+:COL_W]),
+          .o_rdata(o_rdata[LOW+:COL_W])
       );
     end
-
-    assign o_rdata = rdata_pad[WIDTH-1:0];
 
   end
 

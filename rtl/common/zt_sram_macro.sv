@@ -36,18 +36,22 @@ module zt_sram_macro #(
       .A_BIST_DIN  ('0), \
       .A_BIST_BM   ('0)
 
-  if (DEPTH == 4096 && WIDTH == 16) begin : g_4096x16
-    RM_IHPSG13_1P_4096x16_c3_bm_bist u_sram (`ZT_SRAM_PORTS);
-  end else if (DEPTH == 2048 && WIDTH == 64) begin : g_2048x64
+  if (DEPTH == 2048 && WIDTH == 64) begin : g_2048x64
     RM_IHPSG13_1P_2048x64_c2_bm_bist u_sram (`ZT_SRAM_PORTS);
   end else if (DEPTH == 1024 && WIDTH == 64) begin : g_1024x64
     RM_IHPSG13_1P_1024x64_c2_bm_bist u_sram (`ZT_SRAM_PORTS);
-  end else if (DEPTH == 512 && WIDTH == 64) begin : g_512x64
-    RM_IHPSG13_1P_512x64_c2_bm_bist u_sram (`ZT_SRAM_PORTS);
+  end else if (DEPTH == 1024 && WIDTH == 32) begin : g_1024x32
+    RM_IHPSG13_1P_1024x32_c2_bm_bist u_sram (`ZT_SRAM_PORTS);
+  end else if (DEPTH == 1024 && WIDTH == 16) begin : g_1024x16
+    RM_IHPSG13_1P_1024x16_c2_bm_bist u_sram (`ZT_SRAM_PORTS);
+  end else if (DEPTH == 1024 && WIDTH == 8) begin : g_1024x8
+    RM_IHPSG13_1P_1024x8_c2_bm_bist u_sram (`ZT_SRAM_PORTS);
+  end else if (DEPTH == 512 && WIDTH == 32) begin : g_512x32
+    RM_IHPSG13_1P_512x32_c2_bm_bist u_sram (`ZT_SRAM_PORTS);
+  end else if (DEPTH == 512 && WIDTH == 16) begin : g_512x16
+    RM_IHPSG13_1P_512x16_c2_bm_bist u_sram (`ZT_SRAM_PORTS);
   end else if (DEPTH == 256 && WIDTH == 64) begin : g_256x64
     RM_IHPSG13_1P_256x64_c2_bm_bist u_sram (`ZT_SRAM_PORTS);
-  end else if (DEPTH == 64 && WIDTH == 64) begin : g_64x64
-    RM_IHPSG13_1P_64x64_c2_bm_bist u_sram (`ZT_SRAM_PORTS);
   end else begin : g_none
     $error("zt_sram_macro: no macro of %0d x %0d", DEPTH, WIDTH);
   end

@@ -1,7 +1,9 @@
 rtl/sram/zt_sram_model.sv
-rtl/sram/RM_IHPSG13_1P_4096x16_c3_bm_bist.sv
 rtl/sram/RM_IHPSG13_1P_2048x64_c2_bm_bist.sv
 rtl/sram/RM_IHPSG13_1P_1024x64_c2_bm_bist.sv
-rtl/sram/RM_IHPSG13_1P_512x64_c2_bm_bist.sv
+rtl/sram/RM_IHPSG13_1P_1024x32_c2_bm_bist.sv
+rtl/sram/RM_IHPSG13_1P_1024x16_c2_bm_bist.sv
+rtl/sram/RM_IHPSG13_1P_1024x8_c2_bm_bist.sv
+rtl/sram/RM_IHPSG13_1P_512x32_c2_bm_bist.sv
+rtl/sram/RM_IHPSG13_1P_512x16_c2_bm_bist.sv
 rtl/sram/RM_IHPSG13_1P_256x64_c2_bm_bist.sv
-rtl/sram/RM_IHPSG13_1P_64x64_c2_bm_bist.sv
