@@ -60,12 +60,31 @@ module zt_sync_stamp (
   end
 
   // ===========================================================================
+  // Start after reset
+  // ===========================================================================
+
+  // The reset values are not samples of the toggle, so a toggle left high
+  // by the other domain would look like an edge. Edges count only once every
+  // rising-edge stage holds a real sample.
+  localparam int PRIME = 3;
+
+  logic [PRIME-1:0] primed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      primed_r <= '0;
+    end else begin
+      primed_r <= {primed_r[PRIME-2:0], 1'b1};
+    end
+  end
+
+  // ===========================================================================
   // Outputs
   // ===========================================================================
 
   // rise_sync_r holds the sample of the previous rising edge, rise_last_r the
   // one before, and fall_last_r the falling edge between those two.
-  assign o_seen = rise_sync_r ^ rise_last_r;
+  assign o_seen = primed_r[PRIME-1] && (rise_sync_r ^ rise_last_r);
   assign o_fell = o_seen & (fall_last_r ^ rise_last_r);
 
   // ===========================================================================
