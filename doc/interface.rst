@@ -446,6 +446,7 @@ Offset  Name          Access  Reset       Fields
 0x0028  RR_EPS        RW      0x00000000  Signed rate ratio offset, units of 2^-41
 0x002C  CLOCK_ID_LO   RW      0x00000000  clockIdentity bytes 4 to 7 (byte 7 in bits 7:0)
 0x0030  CLOCK_ID_HI   RW      0x00000000  clockIdentity bytes 0 to 3 (byte 0 in bits 31:24)
+0x0034  CNT_CTRL      RW      0x00000000  0 CLEAR_ON_READ (sections 7.7 and 7.8)
 ======  ============  ======  ==========  ====================================================
 
 The unit interrupt bits 8 to 12 follow the level that each unit drives and are
@@ -561,12 +562,14 @@ Offset  Name          Access  Reset       Fields
 0x14    RX_PHY_LAT    RW      0           15:0 receive PHY latency, ns
 0x18    TX_PHY_LAT    RW      0           15:0 transmit PHY latency, ns
 0x1C    LINK_DELAY    RW      0           Mean link delay, units of 2^-16 ns
-0x40+4i COUNTER[i]    RO      0           Event counter i, 32 bits, wrapping
+0x40+4i COUNTER[i]    RO      0           Counter i (0 to 40), 32 bits, wrapping
 ======  ============  ======  ==========  ====================================================
 
 The port counters are listed in the following table. Each counts events on the
 port named: receive events on the ingress port, transmit and queue events on the
-egress port.
+egress port. Every counter is 32 bits wide and wraps. The byte counters wrap
+after about 34 s at line rate, so software that needs totals must read them at
+least that often.
 
 =====  ===============  =============================================================
 i      Name             Counts
@@ -587,13 +590,34 @@ i      Name             Counts
 13     PTP_UNCORRECTED  Recognized event messages sent uncorrected (egress)
 14     PTP_DISCARDED    PTP messages discarded by the message table (ingress)
 15     TS_MISS          Follow_Up or Delay_Resp copies dropped on a two-step miss
+16     DROP_SGATE       Frames dropped by a closed stream gate (ingress)
+17     DROP_METER       Frames dropped by a flow meter (ingress)
+18     DROP_SDU         Frames dropped by a stream filter's maximum SDU (ingress)
+19     GB_HOLD          Frames held back by the guard band (egress)
+20     TX_OVERRUN       Frames that ran past the close of their gate window (egress)
+21     PDLY_EXCHANGE    Completed peer-delay exchanges
+22     PDLY_DISCARD     Peer-delay responses discarded
+23+c   TX_CLASS[c]      Frames of class c sent (egress, ports 0 to 7)
+31+c   DROP_CLASS[c]    Copies of class c refused at admission (egress, ports 0 to 7)
+39     RX_BYTES         Bytes of the frames counted by RX_FRAME, FCS included
+40     TX_BYTES         Bytes of the frames counted by TX_FRAME, FCS included
 =====  ===============  =============================================================
+
+The class counters of port 8 read zero. Counter values are kept in a RAM bank
+per port behind small pre-counters, and a read returns the sum of both, so
+every event before the access cycle of the read is in the value returned.
+
+With CNT_CTRL.CLEAR_ON_READ set, a read of a counter returns its value and
+restarts it from zero in the same access cycle. Events of that counter in the
+access cycle are then counted in the new value. With the bit clear, reads leave
+the counters unchanged. A core reset clears every counter.
 
 7.8 Global counters
 -------------------
 
 The global counters are at 0x0300 + 4i: 0 LEARN_REFUSED, 1 LEARN_NEW,
-2 AGE_REMOVED, 3 TS_SET_FULL.
+2 AGE_REMOVED, 3 TS_SET_FULL, 4 TS_AGED, 5 RR_UPDATE. They are 32 bits wide,
+wrap, and follow CNT_CTRL.CLEAR_ON_READ like the port counters.
 
 7.9 Concurrent requests
 -----------------------
@@ -614,8 +638,9 @@ in one cycle                                      the FIFO full are lost and set
 A TSF_NS pop and new stamps in one cycle          Both take effect, and the pop makes room
 Events of one counter from several ports, or      Every event is counted exactly once
 from one port in consecutive cycles
-A counter read and an event of that counter       Order free. The event is counted in this read or
-in the same cycle                                 the next
+A counter read and an event of that counter       The event is counted in the next read. A read
+in its access cycle                               with CLEAR_ON_READ leaves the counter at the
+                                                  events of its access cycle
 An FDB command and the switch's own lookups,      Each table operation is atomic. Lookups go first,
 learns and aging                                  then commands, then learns, then aging
 Lookups of several lanes in one cycle             PTP and scheduled lookups first. Every lookup is

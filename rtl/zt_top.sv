@@ -123,6 +123,8 @@ module zt_top
   glob_evt_t                            fdb_evt;
   glob_evt_t                            corr_glob_evt;
   glob_evt_t                            glob_evt;
+  len_evt_t   [NUM_BPORTS-1:0]          len_evt;
+  class_evt_t [NUM_PORTS-1:0]           class_evt;
 
   // ===========================================================================
   // Core reset tree
@@ -178,11 +180,13 @@ module zt_top
       .o_tx_ready   (tx_ready[p]),
       .o_tx_commit  (tx_commit[p]),
       .o_tx_stamp   (tx_stamp[p]),
-      .o_evt        (mac_evt[p])
+      .o_evt        (mac_evt[p]),
+      .o_len_evt    (len_evt[p])
     );
   end
 
   assign mac_evt[HOST_PORT] = '0;
+  assign len_evt[HOST_PORT] = '0;
 
   // ===========================================================================
   // Ingress classification and forwarding
@@ -260,7 +264,8 @@ module zt_top
     .o_hrx_tkeep    (o_hrx_tkeep),
     .o_hrx_tlast    (o_hrx_tlast),
     .o_hrx_tuser    (o_hrx_tuser),
-    .o_evt          (qm_evt)
+    .o_evt          (qm_evt),
+    .o_class_evt    (class_evt)
   );
 
   // ===========================================================================
@@ -383,6 +388,8 @@ module zt_top
     .i_reg_rsp      (reg_rsp),
     .i_unit_irq     (unit_irq),
     .i_port_evt     (port_evt),
+    .i_len_evt      (len_evt),
+    .i_class_evt    (class_evt),
     .i_glob_evt     (glob_evt),
     .i_host_ts      (host_ts),
     .o_irq          (o_irq)

@@ -20,6 +20,9 @@
 #define ZT_TC_MODE                  0x0020u
 #define ZT_GEN_ACTION               0x0024u
 #define ZT_RR_EPS                   0x0028u
+#define ZT_CLOCK_ID_LO              0x002Cu
+#define ZT_CLOCK_ID_HI              0x0030u
+#define ZT_CNT_CTRL                 0x0034u
 
 #define ZT_ID_VALUE                 0x5A540001u
 
@@ -31,11 +34,21 @@
 #define ZT_IRQ_CAP0                 (1u << 0)
 #define ZT_IRQ_CAP1                 (1u << 1)
 #define ZT_IRQ_TSF_NONEMPTY         (1u << 2)
+#define ZT_IRQ_GCL                  (1u << 8)
+#define ZT_IRQ_PDLY                 (1u << 9)
+#define ZT_IRQ_SERVO                (1u << 10)
+#define ZT_IRQ_TS                   (1u << 11)
+#define ZT_IRQ_PSF                  (1u << 12)
 
 #define ZT_AGE_PERIOD_RESET         0x3B9ACA00u
 
 #define ZT_TC_MODE_P2P              (1u << 0)
 #define ZT_TC_MODE_TWO_STEP         (1u << 1)
+#define ZT_TC_MODE_RR_AUTO          (1u << 2)
+#define ZT_TC_MODE_GM_PORT_SHIFT    8
+#define ZT_TC_MODE_GM_PORT_MASK     (0xFu << 8)
+
+#define ZT_CNT_CTRL_CLEAR_ON_READ   (1u << 0)
 
 /* GEN_ACTION fields and values */
 #define ZT_GEN_ACTION_ANNOUNCE_SHIFT    0
@@ -161,7 +174,9 @@
 #define ZT_GCNT_LEARN_NEW           1
 #define ZT_GCNT_AGE_REMOVED         2
 #define ZT_GCNT_TS_SET_FULL         3
-#define ZT_NUM_GCOUNTERS            4
+#define ZT_GCNT_TS_AGED             4
+#define ZT_GCNT_RR_UPDATE           5
+#define ZT_NUM_GCOUNTERS            6
 
 /* =============================================================================
  * Queue configuration
@@ -238,7 +253,31 @@
 #define ZT_CNT_PTP_UNCORRECTED      13
 #define ZT_CNT_PTP_DISCARDED        14
 #define ZT_CNT_TS_MISS              15
-#define ZT_NUM_PORT_COUNTERS        16
+#define ZT_CNT_DROP_SGATE           16
+#define ZT_CNT_DROP_METER           17
+#define ZT_CNT_DROP_SDU             18
+#define ZT_CNT_GB_HOLD              19
+#define ZT_CNT_TX_OVERRUN           20
+#define ZT_CNT_PDLY_EXCHANGE        21
+#define ZT_CNT_PDLY_DISCARD         22
+#define ZT_CNT_TX_CLASS(tc)         (23 + (tc))
+#define ZT_CNT_DROP_CLASS(tc)       (31 + (tc))
+#define ZT_CNT_RX_BYTES             39
+#define ZT_CNT_TX_BYTES             40
+#define ZT_NUM_PORT_COUNTERS        41
+
+/* =============================================================================
+ * Unit register windows, 4 KiB each
+ * ============================================================================= */
+
+#define ZT_WIN_GCL                  0x2000u
+#define ZT_WIN_PDLY                 0x3000u
+#define ZT_WIN_SERVO                0x4000u
+#define ZT_WIN_TS                   0x5000u
+#define ZT_WIN_PSF                  0x6000u
+#define ZT_WIN_SIZE                 0x1000u
+
+#define ZT_WIN_REG(base, off)       ((base) + (off))
 
 /* =============================================================================
  * Host stream sideband

@@ -5,36 +5,38 @@
 module zt_csr
   import zt_pkg::*;
 (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
-    input  logic                       i_psel,
-    input  logic                       i_penable,
-    input  logic                       i_pwrite,
-    input  logic      [          15:0] i_paddr,
-    input  logic      [          31:0] i_pwdata,
-    input  logic      [           3:0] i_pstrb,
-    input  logic      [           2:0] i_pprot,
-    output logic                       o_pready,
-    output logic      [          31:0] o_prdata,
-    output logic                       o_pslverr,
-    input  logic                       i_core_ready,
-    input  timebus_t                   i_timebus,
-    input  rx_stamp_t [           1:0] i_capture,
-    output port_cfg_t [NUM_BPORTS-1:0] o_port_cfg,
-    output tc_cfg_t                    o_tc_cfg,
-    output fdb_cfg_t                   o_fdb_cfg,
-    output qcfg_t     [  NUM_QUEUES:0] o_qcfg,
-    output tod_cfg_t                   o_tod_cfg,
-    output tod_cmd_t                   o_tod_cmd,
-    output tbl_req_t                   o_tbl_req,
-    input  tbl_rsp_t                   i_fdb_tbl_rsp,
-    output reg_req_t  [   NUM_WIN-1:0] o_reg_req,
-    input  reg_rsp_t  [   NUM_WIN-1:0] i_reg_rsp,
-    input  logic      [   NUM_WIN-1:0] i_unit_irq,
-    input  port_evt_t [NUM_BPORTS-1:0] i_port_evt,
-    input  glob_evt_t                  i_glob_evt,
-    input  host_ts_t  [ NUM_PORTS-1:0] i_host_ts,
-    output logic                       o_irq
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_psel,
+    input  logic                        i_penable,
+    input  logic                        i_pwrite,
+    input  logic       [          15:0] i_paddr,
+    input  logic       [          31:0] i_pwdata,
+    input  logic       [           3:0] i_pstrb,
+    input  logic       [           2:0] i_pprot,
+    output logic                        o_pready,
+    output logic       [          31:0] o_prdata,
+    output logic                        o_pslverr,
+    input  logic                        i_core_ready,
+    input  timebus_t                    i_timebus,
+    input  rx_stamp_t  [           1:0] i_capture,
+    output port_cfg_t  [NUM_BPORTS-1:0] o_port_cfg,
+    output tc_cfg_t                     o_tc_cfg,
+    output fdb_cfg_t                    o_fdb_cfg,
+    output qcfg_t      [  NUM_QUEUES:0] o_qcfg,
+    output tod_cfg_t                    o_tod_cfg,
+    output tod_cmd_t                    o_tod_cmd,
+    output tbl_req_t                    o_tbl_req,
+    input  tbl_rsp_t                    i_fdb_tbl_rsp,
+    output reg_req_t   [   NUM_WIN-1:0] o_reg_req,
+    input  reg_rsp_t   [   NUM_WIN-1:0] i_reg_rsp,
+    input  logic       [   NUM_WIN-1:0] i_unit_irq,
+    input  port_evt_t  [NUM_BPORTS-1:0] i_port_evt,
+    input  len_evt_t   [NUM_BPORTS-1:0] i_len_evt,
+    input  class_evt_t [ NUM_PORTS-1:0] i_class_evt,
+    input  glob_evt_t                   i_glob_evt,
+    input  host_ts_t   [ NUM_PORTS-1:0] i_host_ts,
+    output logic                        o_irq
 );
 
   // ===========================================================================
@@ -52,6 +54,7 @@ module zt_csr
   localparam logic [15:0] A_RR_EPS = 16'h0028;
   localparam logic [15:0] A_CLOCK_ID_LO = 16'h002C;
   localparam logic [15:0] A_CLOCK_ID_HI = 16'h0030;
+  localparam logic [15:0] A_CNT_CTRL = 16'h0034;
 
   localparam logic [15:0] A_TOD_NS = 16'h0100;
   localparam logic [15:0] A_TOD_SEC_LO = 16'h0104;
@@ -118,7 +121,12 @@ module zt_csr
   localparam logic [2:0] OP_DELETE = 3'd3;
   localparam logic [2:0] OP_READ = 3'd4;
 
-  localparam int NUM_CNT = $bits(port_evt_t);
+  // Port counters: events of the port record, transmitted frames and drops
+  // per class, then the two byte counters
+  localparam int NUM_PEVT = $bits(port_evt_t);
+  localparam int NUM_EVT = NUM_PEVT + 2 * NUM_TC;
+  localparam int NUM_WIDE = 2;
+  localparam int NUM_CNT = NUM_EVT + NUM_WIDE;
   localparam int CNT_IDX_W = $clog2(NUM_CNT);
   localparam int NUM_GCNT = $bits(glob_evt_t);
   localparam int GCNT_IDX_W = $clog2(NUM_GCNT);
@@ -145,6 +153,7 @@ module zt_csr
   logic                                      rr_auto_r;
   logic     [    PORT_W-1:0]                 gm_port_r;
   logic     [          63:0]                 clock_id_r;
+  logic                                      clear_on_read_r;
   logic     [           5:0]                 gen_action_r;
   logic     [          31:0]                 rr_eps_r;
   logic     [     SEC_W-1:0]                 tod_snap_r;
@@ -275,29 +284,45 @@ module zt_csr
 
   logic [NUM_BPORTS-1:0][31:0] port_count;
   logic [NUM_BPORTS-1:0]       cnt_rd_en;
+  logic [NUM_BPORTS-1:0]       cnt_clear;
 
   for (genvar p = 0; p < NUM_BPORTS; p++) begin : g_cnt
-    logic [NUM_CNT-1:0] evt;
+    logic       [ NUM_EVT-1:0]            evt;
+    logic       [NUM_WIDE-1:0][LEN_W-1:0] bytes;
+    class_evt_t                           class_evt;
 
     // Counter i is field i of the event record, counted from rx_frame
     always_comb begin
-      for (int i = 0; i < NUM_CNT; i++) begin
-        evt[i] = i_port_evt[p][NUM_CNT-1-i];
+      class_evt = (p < NUM_PORTS) ? i_class_evt[p%NUM_PORTS] : '0;
+      for (int i = 0; i < NUM_PEVT; i++) begin
+        evt[i] = i_port_evt[p][NUM_PEVT-1-i];
       end
+      for (int c = 0; c < NUM_TC; c++) begin
+        evt[NUM_PEVT+c]        = class_evt.tx_frame[c];
+        evt[NUM_PEVT+NUM_TC+c] = class_evt.drop[c];
+      end
+      bytes[0] = i_len_evt[p].rx_valid ? i_len_evt[p].rx_len : '0;
+      bytes[1] = i_len_evt[p].tx_valid ? i_len_evt[p].tx_len : '0;
     end
 
     assign cnt_rd_en[p] = rd_take && is_port_cnt && port_sel == PORT_W'(p);
+    assign cnt_clear[p] = clear_on_read_r && rd_cnt_r && rd_port_r == PORT_W'(p);
 
     zt_csr_cnt #(
-        .NUM_CNT(NUM_CNT),
-        .PRE_W  (8),
-        .CNT_W  (32)
+        .NUM_EVT (NUM_EVT),
+        .NUM_WIDE(NUM_WIDE),
+        .INC_W   (LEN_W),
+        .PRE_W   (8),
+        .WIDE_W  (16),
+        .CNT_W   (32)
     ) u_cnt (
         .i_clk   (i_clk),
         .i_rst_n (i_rst_n),
         .i_evt   (evt),
+        .i_inc   (bytes),
         .i_rd_en (cnt_rd_en[p]),
         .i_rd_idx(cnt_idx),
+        .i_clear (cnt_clear[p]),
         .o_count (port_count[p])
     );
   end
@@ -354,6 +379,7 @@ module zt_csr
       A_RR_EPS: reg_image = rr_eps_r;
       A_CLOCK_ID_LO: reg_image = clock_id_r[31:0];
       A_CLOCK_ID_HI: reg_image = clock_id_r[63:32];
+      A_CNT_CTRL: reg_image = 32'(clear_on_read_r);
 
       A_TOD_NS:      reg_image = 32'(i_timebus.tod.ns);
       A_TOD_SEC_LO:  reg_image = tod_snap_r[31:0];
@@ -535,39 +561,40 @@ module zt_csr
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      age_en_r       <= 1'b0;
-      irq_cap_r      <= '0;
-      irq_en_r       <= '0;
-      age_period_r   <= AGE_RESET;
-      tc_mode_r      <= '0;
-      rr_auto_r      <= 1'b0;
-      gm_port_r      <= '0;
-      clock_id_r     <= '0;
-      gen_action_r   <= '0;
-      rr_eps_r       <= '0;
-      tod_snap_r     <= '0;
-      rc_snap_r      <= '0;
-      set_ns_r       <= '0;
-      set_sec_r      <= '0;
-      addend_ns_r    <= ADDEND_NOMINAL.ns;
-      addend_frac_r  <= ADDEND_NOMINAL.frac;
-      slew_r         <= '0;
-      pps_width_r    <= PPS_RESET;
-      cap_sec_r      <= '0;
-      cap_ns_r       <= '0;
-      tsf_ovf_r      <= 1'b0;
-      fdb_op_r       <= '0;
-      fdb_fail_r     <= 1'b0;
-      fdb_found_r    <= 1'b0;
-      fdb_mac_r      <= '0;
-      fdb_vid_r      <= '0;
-      fdb_mask_r     <= '0;
-      fdb_static_r   <= 1'b0;
-      fdb_valid_r    <= 1'b0;
-      fdb_sh_valid_r <= 1'b0;
-      fdb_sh_r       <= '0;
-      fdb_age_r      <= '0;
-      fdb_index_r    <= '0;
+      age_en_r        <= 1'b0;
+      irq_cap_r       <= '0;
+      irq_en_r        <= '0;
+      age_period_r    <= AGE_RESET;
+      tc_mode_r       <= '0;
+      rr_auto_r       <= 1'b0;
+      gm_port_r       <= '0;
+      clock_id_r      <= '0;
+      clear_on_read_r <= 1'b0;
+      gen_action_r    <= '0;
+      rr_eps_r        <= '0;
+      tod_snap_r      <= '0;
+      rc_snap_r       <= '0;
+      set_ns_r        <= '0;
+      set_sec_r       <= '0;
+      addend_ns_r     <= ADDEND_NOMINAL.ns;
+      addend_frac_r   <= ADDEND_NOMINAL.frac;
+      slew_r          <= '0;
+      pps_width_r     <= PPS_RESET;
+      cap_sec_r       <= '0;
+      cap_ns_r        <= '0;
+      tsf_ovf_r       <= 1'b0;
+      fdb_op_r        <= '0;
+      fdb_fail_r      <= 1'b0;
+      fdb_found_r     <= 1'b0;
+      fdb_mac_r       <= '0;
+      fdb_vid_r       <= '0;
+      fdb_mask_r      <= '0;
+      fdb_static_r    <= 1'b0;
+      fdb_valid_r     <= 1'b0;
+      fdb_sh_valid_r  <= 1'b0;
+      fdb_sh_r        <= '0;
+      fdb_age_r       <= '0;
+      fdb_index_r     <= '0;
       for (int q = 0; q <= NUM_QUEUES; q++) begin
         qcfg_r[q].reserve <= '0;
         qcfg_r[q].limit   <= LIMIT_RESET;
@@ -606,6 +633,7 @@ module zt_csr
           A_RR_EPS:      rr_eps_r <= wr_image;
           A_CLOCK_ID_LO: clock_id_r[31:0] <= wr_image;
           A_CLOCK_ID_HI: clock_id_r[63:32] <= wr_image;
+          A_CNT_CTRL:    clear_on_read_r <= wr_image[0];
           A_SET_NS:      set_ns_r <= wr_image[NS_W-1:0];
           A_SET_SEC_LO:  set_sec_r[31:0] <= wr_image;
           A_SET_SEC_HI:  set_sec_r[SEC_W-1:32] <= wr_image[SEC_W-33:0];
@@ -715,9 +743,13 @@ module zt_csr
         end
       end
 
-      // Global counters
+      // Global counters, restarted by a clearing read in its access cycle
       for (int i = 0; i < NUM_GCNT; i++) begin
-        gcnt_r[i] <= gcnt_r[i] + 32'(i_glob_evt[NUM_GCNT-1-i]);
+        if (clear_on_read_r && rd_gcnt_r && rd_gidx_r == GCNT_IDX_W'(i)) begin
+          gcnt_r[i] <= 32'(i_glob_evt[NUM_GCNT-1-i]);
+        end else begin
+          gcnt_r[i] <= gcnt_r[i] + 32'(i_glob_evt[NUM_GCNT-1-i]);
+        end
       end
 
       irq_r <= (irq_status & irq_en_r) != '0;

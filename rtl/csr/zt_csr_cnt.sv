@@ -3,17 +3,23 @@
 // =============================================================================
 
 module zt_csr_cnt #(
-    parameter int NUM_CNT = 16,
-    parameter int PRE_W   = 8,
-    parameter int CNT_W   = 32,
-    parameter int IDX_W   = $clog2(NUM_CNT)
+    parameter int NUM_EVT  = 16,
+    parameter int NUM_WIDE = 2,
+    parameter int INC_W    = 11,
+    parameter int PRE_W    = 8,
+    parameter int WIDE_W   = 16,
+    parameter int CNT_W    = 32,
+    parameter int NUM_CNT  = NUM_EVT + NUM_WIDE,
+    parameter int IDX_W    = $clog2(NUM_CNT)
 ) (
-    input  logic               i_clk,
-    input  logic               i_rst_n,
-    input  logic [NUM_CNT-1:0] i_evt,
-    input  logic               i_rd_en,
-    input  logic [  IDX_W-1:0] i_rd_idx,
-    output logic [  CNT_W-1:0] o_count
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  logic [ NUM_EVT-1:0]            i_evt,
+    input  logic [NUM_WIDE-1:0][INC_W-1:0] i_inc,
+    input  logic                           i_rd_en,
+    input  logic [   IDX_W-1:0]            i_rd_idx,
+    input  logic                           i_clear,
+    output logic [   CNT_W-1:0]            o_count
 );
 
   // ===========================================================================
@@ -30,29 +36,33 @@ module zt_csr_cnt #(
   // Signals
   // ===========================================================================
 
-  logic   [NUM_CNT-1:0][PRE_W-1:0] pre_r;
-  logic   [NUM_CNT-1:0][PRE_W-1:0] pre_nxt;
-  logic   [NUM_CNT-1:0]            written_r;
-  logic   [NUM_CNT-1:0]            written_nxt;
-  flush_e                          state_r;
-  flush_e                          state_nxt;
-  logic   [  IDX_W-1:0]            flush_idx_r;
-  logic   [  IDX_W-1:0]            flush_idx_nxt;
-  logic   [  CNT_W-1:0]            sum_r;
-  logic   [  CNT_W-1:0]            sum_nxt;
-  logic                            inflight_r;
-  logic                            inflight_nxt;
-  logic   [  PRE_W-1:0]            flush_pre_r;
-  logic                            flush_written_r;
-  logic   [  IDX_W-1:0]            rd_idx_r;
-  logic   [  IDX_W-1:0]            flush_idx_inc;
+  // Pre-counters, event counters first and the wide ones above them, all
+  // zero-extended to WIDE_W for the flush
+  logic   [NUM_CNT-1:0][WIDE_W-1:0] pre_r;
+  logic   [NUM_CNT-1:0][WIDE_W-1:0] pre_nxt;
+  logic   [NUM_CNT-1:0][WIDE_W-1:0] inc;
+  logic   [NUM_CNT-1:0]             written_r;
+  logic   [NUM_CNT-1:0]             written_nxt;
+  flush_e                           state_r;
+  flush_e                           state_nxt;
+  logic   [  IDX_W-1:0]             flush_idx_r;
+  logic   [  IDX_W-1:0]             flush_idx_nxt;
+  logic   [  CNT_W-1:0]             sum_r;
+  logic   [  CNT_W-1:0]             sum_nxt;
+  logic                             inflight_r;
+  logic                             inflight_nxt;
+  logic   [ WIDE_W-1:0]             flush_pre_r;
+  logic                             flush_written_r;
+  logic   [  IDX_W-1:0]             rd_idx_r;
+  logic   [  IDX_W-1:0]             flush_idx_inc;
+  logic                             clear_flush;
 
-  logic                            ram_en;
-  logic                            ram_we;
-  logic   [  IDX_W-1:0]            ram_addr;
-  logic   [  CNT_W-1:0]            ram_rdata;
-  logic   [  CNT_W-1:0]            bank_value;
-  logic   [  CNT_W-1:0]            read_base;
+  logic                             ram_en;
+  logic                             ram_we;
+  logic   [  IDX_W-1:0]             ram_addr;
+  logic   [  CNT_W-1:0]             ram_rdata;
+  logic   [  CNT_W-1:0]             bank_value;
+  logic   [  CNT_W-1:0]             read_base;
 
   // ===========================================================================
   // Flush engine
@@ -77,7 +87,7 @@ module zt_csr_cnt #(
     ram_addr      = flush_idx_r;
 
     for (int i = 0; i < NUM_CNT; i++) begin
-      pre_nxt[i] = pre_r[i] + PRE_W'(i_evt[i]);
+      pre_nxt[i] = pre_r[i] + inc[i];
     end
 
     case (state_r)
@@ -89,7 +99,7 @@ module zt_csr_cnt #(
       end
       FL_CAPTURE: begin
         sum_nxt              = bank_value + CNT_W'(flush_pre_r);
-        pre_nxt[flush_idx_r] = PRE_W'(i_evt[flush_idx_r]);
+        pre_nxt[flush_idx_r] = inc[flush_idx_r];
         inflight_nxt         = 1'b1;
         state_nxt            = FL_WRITE;
       end
@@ -109,7 +119,36 @@ module zt_csr_cnt #(
       ram_en   = 1'b1;
       ram_addr = i_rd_idx;
     end
+
+    // A clearing read restarts its counter from the events of its access
+    // cycle. A flush of that counter then writes zero, or starts from zero.
+    if (i_clear) begin
+      pre_nxt[rd_idx_r] = inc[rd_idx_r];
+      if (!(state_r == FL_WRITE && flush_idx_r == rd_idx_r)) begin
+        written_nxt[rd_idx_r] = 1'b0;
+      end
+    end
+
+    // Event pre-counters keep only PRE_W bits
+    for (int i = 0; i < NUM_EVT; i++) begin
+      pre_nxt[i][WIDE_W-1:PRE_W] = '0;
+    end
   end
+
+  // ===========================================================================
+  // Increments
+  // ===========================================================================
+
+  always_comb begin
+    for (int i = 0; i < NUM_EVT; i++) begin
+      inc[i] = WIDE_W'(i_evt[i]);
+    end
+    for (int i = 0; i < NUM_WIDE; i++) begin
+      inc[NUM_EVT+i] = WIDE_W'(i_inc[i]);
+    end
+  end
+
+  assign clear_flush = i_clear && flush_idx_r == rd_idx_r;
 
   // ===========================================================================
   // Flush operands
@@ -124,7 +163,7 @@ module zt_csr_cnt #(
       flush_written_r <= 1'b0;
     end else if (state_r == FL_READ) begin
       flush_pre_r     <= pre_nxt[flush_idx_r];
-      flush_written_r <= written_r[flush_idx_r];
+      flush_written_r <= written_r[flush_idx_r] && !clear_flush;
     end
   end
 
@@ -140,7 +179,7 @@ module zt_csr_cnt #(
       .i_en   (ram_en),
       .i_we   (ram_we),
       .i_addr (ram_addr),
-      .i_wdata(sum_r),
+      .i_wdata(clear_flush ? '0 : sum_r),
       .i_wmask({CNT_W{1'b1}}),
       .o_rdata(ram_rdata)
   );
@@ -195,12 +234,21 @@ module zt_csr_cnt #(
 
 `ifndef SYNTHESIS
 
-  // Pre-counters never wrap
-  for (genvar i = 0; i < NUM_CNT; i++) begin : g_pre_check
+  // Pre-counters never pass their width
+  for (genvar i = 0; i < NUM_EVT; i++) begin : g_pre_check
     a_pre_no_wrap :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(i_evt[i] && pre_r[i] == {PRE_W{1'b1}}));
+      !(i_evt[i] && pre_r[i] == WIDE_W'((1 << PRE_W) - 1)));
   end
+  for (genvar i = NUM_EVT; i < NUM_CNT; i++) begin : g_wide_check
+    a_wide_no_wrap :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pre_r[i] <= WIDE_W'((1 << WIDE_W) - (1 << INC_W)));
+  end
+
+  // A clear only in the access cycle of a read
+  a_clear_after_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |-> $past(i_rd_en));
 
   // Register reads come at most every other cycle
   a_read_spacing :

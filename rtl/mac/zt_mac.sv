@@ -38,7 +38,8 @@ module zt_mac
     output tx_stamp_t  o_tx_stamp,
 
     // Statistics
-    output port_evt_t o_evt
+    output port_evt_t o_evt,
+    output len_evt_t  o_len_evt
 );
 
   localparam int FIFO_DEPTH = 8;
@@ -121,6 +122,7 @@ module zt_mac
   // ===========================================================================
 
   port_evt_t rx_evt;
+  len_evt_t  rx_len_evt;
 
   zt_mac_rx_core u_rx_core (
       .i_clk        (i_clk),
@@ -136,14 +138,16 @@ module zt_mac
       .i_sfd_toggle (sfd_toggle),
       .o_rx_beat    (o_rx_beat),
       .o_rx_stamp   (o_rx_stamp),
-      .o_evt        (rx_evt)
+      .o_evt        (rx_evt),
+      .o_len_evt    (rx_len_evt)
   );
 
   // ===========================================================================
   // Core domain, transmit
   // ===========================================================================
 
-  logic tx_frame;
+  logic     tx_frame;
+  len_evt_t tx_len_evt;
 
   zt_mac_tx u_tx (
       .i_clk      (i_clk),
@@ -155,6 +159,7 @@ module zt_mac
       .o_tx_commit(o_tx_commit),
       .o_tx_stamp (o_tx_stamp),
       .o_tx_frame (tx_frame),
+      .o_len_evt  (tx_len_evt),
       .o_tx_data  (o_tx_data),
       .o_tx_en    (o_tx_en),
       .o_tx_er    (o_tx_er)
@@ -169,8 +174,14 @@ module zt_mac
     o_evt.tx_frame = tx_frame;
   end
 
+  always_comb begin
+    o_len_evt          = rx_len_evt;
+    o_len_evt.tx_valid = tx_len_evt.tx_valid;
+    o_len_evt.tx_len   = tx_len_evt.tx_len;
+  end
+
   logic unused;
-  assign unused = ^{wr_full, PORT};
+  assign unused = ^{wr_full, PORT, tx_len_evt.rx_valid, tx_len_evt.rx_len};
 
   // ===========================================================================
   // Assertions

@@ -26,7 +26,8 @@ module zt_mac_rx_core
     // Core
     output rx_beat_t  o_rx_beat,
     output rx_stamp_t o_rx_stamp,
-    output port_evt_t o_evt
+    output port_evt_t o_evt,
+    output len_evt_t  o_len_evt
 );
 
   // Mean time from the SFD sampling edge to the reported core cycle, in ns.
@@ -178,16 +179,26 @@ module zt_mac_rx_core
   // Beat delivery
   // ===========================================================================
 
-  logic      pop;
-  logic      deliver;
-  logic      in_frame_r;
-  logic      in_frame_nxt;
-  logic      pass_r;
-  logic      pass_nxt;
-  logic      cut;
-  rx_beat_t  beat_nxt;
-  rx_stamp_t stamp_nxt;
-  port_evt_t evt_nxt;
+  logic                  pop;
+  logic                  deliver;
+  logic                  in_frame_r;
+  logic                  in_frame_nxt;
+  logic                  pass_r;
+  logic                  pass_nxt;
+  logic                  cut;
+  rx_beat_t              beat_nxt;
+  rx_stamp_t             stamp_nxt;
+  port_evt_t             evt_nxt;
+
+  // Frame length with FCS, held at its maximum
+  logic      [LEN_W-1:0] len_r;
+  logic      [LEN_W-1:0] len_nxt;
+  logic      [LEN_W-1:0] len_sum;
+  logic      [      1:0] beat_bytes;
+  len_evt_t              len_evt_nxt;
+
+  assign beat_bytes = i_fifo_beat.hi_valid ? 2'd2 : 2'd1;
+  assign len_sum    = (len_r >= LEN_W'((1 << LEN_W) - 2)) ? '1 : len_r + LEN_W'(beat_bytes);
 
   assign pop        = i_fifo_valid;
   assign o_fifo_pop = pop;
@@ -205,6 +216,8 @@ module zt_mac_rx_core
     beat_nxt     = '0;
     stamp_nxt    = '0;
     evt_nxt      = '0;
+    len_nxt      = len_r;
+    len_evt_nxt  = '0;
 
     if (cut) begin
       beat_nxt.valid    = 1'b1;
@@ -225,6 +238,7 @@ module zt_mac_rx_core
       if (deliver) begin
         beat_nxt       = i_fifo_beat;
         beat_nxt.valid = 1'b1;
+        len_nxt        = i_fifo_beat.sof ? LEN_W'(beat_bytes) : len_sum;
         if (i_fifo_beat.sof) begin
           stamp_nxt.valid  = 1'b1;
           stamp_nxt.rc     = rc_stamp;
@@ -237,6 +251,8 @@ module zt_mac_rx_core
           evt_nxt.rx_runt   = (i_fifo_beat.err == FERR_RUNT);
           evt_nxt.rx_jabber = (i_fifo_beat.err == FERR_JABBER);
           evt_nxt.rx_phy    = (i_fifo_beat.err == FERR_PHY);
+          len_evt_nxt.rx_valid = (i_fifo_beat.err == FERR_NONE);
+          len_evt_nxt.rx_len   = len_nxt;
         end
       end
     end
@@ -249,12 +265,16 @@ module zt_mac_rx_core
       o_rx_beat  <= '0;
       o_rx_stamp <= '0;
       o_evt      <= '0;
+      o_len_evt  <= '0;
+      len_r      <= '0;
     end else begin
       in_frame_r <= in_frame_nxt;
       pass_r     <= pass_nxt;
       o_rx_beat  <= beat_nxt;
       o_rx_stamp <= stamp_nxt;
       o_evt      <= evt_nxt;
+      o_len_evt  <= len_evt_nxt;
+      len_r      <= len_nxt;
     end
   end
 

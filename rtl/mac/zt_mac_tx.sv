@@ -18,6 +18,7 @@ module zt_mac_tx
     output tx_commit_t o_tx_commit,
     output tx_stamp_t  o_tx_stamp,
     output logic       o_tx_frame,
+    output len_evt_t   o_len_evt,
 
     // PHY
     output logic [15:0] o_tx_data,
@@ -72,10 +73,16 @@ module zt_mac_tx
   logic                  consume;
   logic                  last;
 
+  // Length with FCS of the frame being sent, held at its maximum
+  logic      [LEN_W-1:0] len_r;
+  logic      [LEN_W-1:0] len_sum;
+
+  assign len_sum = (len_r >= LEN_W'((1 << LEN_W) - 2)) ? '1 :
+                   len_r + (i_tx_beat.hi_valid ? LEN_W'(2) : LEN_W'(1));
+
   assign consume = (state_r == TX_DATA);
-  assign last    = consume && i_tx_beat.eof;
-  assign commit  = (state_r == TX_IDLE) && i_tx_beat.valid && i_tx_beat.sof
-                   && (gap_r <= GAP_W'(1));
+  assign last = consume && i_tx_beat.eof;
+  assign commit = (state_r == TX_IDLE) && i_tx_beat.valid && i_tx_beat.sof && (gap_r <= GAP_W'(1));
 
   always_comb begin
     state_nxt     = state_r;
@@ -167,6 +174,8 @@ module zt_mac_tx
       o_tx_er     <= '0;
       o_tx_commit <= '0;
       o_tx_frame  <= 1'b0;
+      o_len_evt   <= '0;
+      len_r       <= '0;
     end else begin
       state_r <= state_nxt;
       lane_r <= lane_nxt;
@@ -182,6 +191,13 @@ module zt_mac_tx
                                    : 3'd0;
       o_tx_commit.sfd_hi <= commit && (gap_r != GAP_W'(1));
       o_tx_frame <= last;
+      o_len_evt.tx_valid <= last;
+      o_len_evt.tx_len <= last ? len_sum : '0;
+      if (commit) begin
+        len_r <= '0;
+      end else if (consume) begin
+        len_r <= len_sum;
+      end
     end
   end
 

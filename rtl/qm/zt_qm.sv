@@ -49,7 +49,8 @@ module zt_qm
     output logic                  o_hrx_tlast,
     output logic [HRX_USER_W-1:0] o_hrx_tuser,
 
-    output port_evt_t [NUM_BPORTS-1:0] o_evt
+    output port_evt_t  [NUM_BPORTS-1:0] o_evt,
+    output class_evt_t [ NUM_PORTS-1:0] o_class_evt
 );
 
   // ===========================================================================
@@ -114,6 +115,7 @@ module zt_qm
   logic       [    CELL_W-1:0]              dec_id;
   desc_dec_t                                dec_data;
   logic       [NUM_BPORTS-1:0]              drop_no_cell;
+  logic       [      TC_W-1:0]              drop_tc;
 
   logic       [NUM_BPORTS-1:0]              start_req;
   logic       [NUM_BPORTS-1:0][ CELL_W-1:0] start_id;
@@ -332,6 +334,7 @@ module zt_qm
       .o_dec_id      (dec_id),
       .o_dec_data    (dec_data),
       .o_drop_no_cell(drop_no_cell),
+      .o_drop_tc     (drop_tc),
       .i_rel         (wr_rel),
       .o_rel_gnt     (wr_rel_gnt),
       .i_prog        (prog),
@@ -443,6 +446,15 @@ module zt_qm
     o_evt = '0;
     for (int p = 0; p < NUM_BPORTS; p++) begin
       o_evt[p].drop_no_cell = drop_no_cell[p] || nocell[p];
+    end
+  end
+
+  // Copies refused at admission, by class. Transmitted frames by class are
+  // counted from the egress path outside the buffer.
+  always_comb begin
+    o_class_evt = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      o_class_evt[p].drop[drop_tc] = drop_no_cell[p];
     end
   end
 

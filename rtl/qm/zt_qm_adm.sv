@@ -20,6 +20,7 @@ module zt_qm_adm
     output logic      [    CELL_W-1:0] o_dec_id,
     output desc_dec_t                  o_dec_data,
     output logic      [NUM_BPORTS-1:0] o_drop_no_cell,
+    output logic      [      TC_W-1:0] o_drop_tc,
 
     // Writers
     input  rel_t       [NUM_BPORTS-1:0]             i_rel,
@@ -362,6 +363,7 @@ module zt_qm_adm
   end
 
   assign o_drop_no_cell = drop_r;
+  assign o_drop_tc      = s3_r.tc;
 
   // Stage 3: commit
   logic [NUM_BPORTS-1:0] s3_copy;

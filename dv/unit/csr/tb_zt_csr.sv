@@ -13,39 +13,46 @@ module tb_zt_csr;
 
   localparam int CLK_HALF = 8;
   localparam int WATCHDOG = 400_000;
-  localparam int NUM_CNT = $bits(port_evt_t);
+  localparam int NUM_PEVT = $bits(port_evt_t);
+  localparam int CNT_TX_CLASS = NUM_PEVT;
+  localparam int CNT_DROP_CLASS = NUM_PEVT + NUM_TC;
+  localparam int CNT_RX_BYTES = NUM_PEVT + 2 * NUM_TC;
+  localparam int CNT_TX_BYTES = CNT_RX_BYTES + 1;
+  localparam int NUM_CNT = CNT_TX_BYTES + 1;
   localparam int NUM_GCNT = $bits(glob_evt_t);
   localparam int WIN_ANSWER = 32;
 
-  logic                       clk = 1'b0;
-  logic                       rst_n = 1'b0;
-  logic                       psel = 1'b0;
-  logic                       penable = 1'b0;
-  logic                       pwrite = 1'b0;
-  logic      [          15:0] paddr = '0;
-  logic      [          31:0] pwdata = '0;
-  logic      [           3:0] pstrb = '0;
-  logic                       pready;
-  logic      [          31:0] prdata;
-  logic                       pslverr;
-  logic                       core_ready = 1'b0;
-  timebus_t                   timebus = '0;
-  rx_stamp_t [           1:0] capture = '0;
-  port_cfg_t [NUM_BPORTS-1:0] port_cfg;
-  tc_cfg_t                    tc_cfg;
-  fdb_cfg_t                   fdb_cfg;
-  qcfg_t     [  NUM_QUEUES:0] qcfg;
-  tod_cfg_t                   tod_cfg;
-  tod_cmd_t                   tod_cmd;
-  tbl_req_t                   tbl_req;
-  tbl_rsp_t                   fdb_rsp = '0;
-  port_evt_t [NUM_BPORTS-1:0] port_evt = '0;
-  glob_evt_t                  glob_evt = '0;
-  host_ts_t  [ NUM_PORTS-1:0] host_ts = '0;
-  reg_req_t  [   NUM_WIN-1:0] reg_req;
-  reg_rsp_t  [   NUM_WIN-1:0] reg_rsp = '0;
-  logic      [   NUM_WIN-1:0] unit_irq = '0;
-  logic                       irq;
+  logic                        clk = 1'b0;
+  logic                        rst_n = 1'b0;
+  logic                        psel = 1'b0;
+  logic                        penable = 1'b0;
+  logic                        pwrite = 1'b0;
+  logic       [          15:0] paddr = '0;
+  logic       [          31:0] pwdata = '0;
+  logic       [           3:0] pstrb = '0;
+  logic                        pready;
+  logic       [          31:0] prdata;
+  logic                        pslverr;
+  logic                        core_ready = 1'b0;
+  timebus_t                    timebus = '0;
+  rx_stamp_t  [           1:0] capture = '0;
+  port_cfg_t  [NUM_BPORTS-1:0] port_cfg;
+  tc_cfg_t                     tc_cfg;
+  fdb_cfg_t                    fdb_cfg;
+  qcfg_t      [  NUM_QUEUES:0] qcfg;
+  tod_cfg_t                    tod_cfg;
+  tod_cmd_t                    tod_cmd;
+  tbl_req_t                    tbl_req;
+  tbl_rsp_t                    fdb_rsp = '0;
+  port_evt_t  [NUM_BPORTS-1:0] port_evt = '0;
+  len_evt_t   [NUM_BPORTS-1:0] len_evt = '0;
+  class_evt_t [ NUM_PORTS-1:0] class_evt = '0;
+  glob_evt_t                   glob_evt = '0;
+  host_ts_t   [ NUM_PORTS-1:0] host_ts = '0;
+  reg_req_t   [   NUM_WIN-1:0] reg_req;
+  reg_rsp_t   [   NUM_WIN-1:0] reg_rsp = '0;
+  logic       [   NUM_WIN-1:0] unit_irq = '0;
+  logic                        irq;
 
   always #(CLK_HALF) clk = ~clk;
 
@@ -77,6 +84,8 @@ module tb_zt_csr;
       .i_reg_rsp    (reg_rsp),
       .i_unit_irq   (unit_irq),
       .i_port_evt   (port_evt),
+      .i_len_evt    (len_evt),
+      .i_class_evt  (class_evt),
       .i_glob_evt   (glob_evt),
       .i_host_ts    (host_ts),
       .o_irq        (irq)
@@ -141,6 +150,7 @@ module tb_zt_csr;
     add_reg(16'h0028, 32'h0000_0000, 32'hFFFF_FFFF);
     add_reg(16'h002C, 32'h0000_0000, 32'hFFFF_FFFF);
     add_reg(16'h0030, 32'h0000_0000, 32'hFFFF_FFFF);
+    add_reg(16'h0034, 32'h0000_0000, 32'h0000_0001);
     for (int a = 16'h0100; a <= 16'h0114; a += 4) add_special(16'(a));
     add_reg(16'h0118, 32'h0000_0000, 32'h3FFF_FFFF);
     add_reg(16'h011C, 32'h0000_0000, 32'hFFFF_FFFF);
@@ -246,20 +256,47 @@ module tb_zt_csr;
   int unsigned model_glob_cnt [  NUM_GCNT];
   int          evt_pct = 0;
   bit          evt_all = 1'b0;
+  int          rx_idle        [NUM_BPORTS];
+  int          tx_idle        [NUM_BPORTS];
+  bit          clear_port     [NUM_BPORTS] [NUM_CNT];
+  bit          clear_glob     [  NUM_GCNT];
 
+  // Frame lengths come no faster than line rate, two bytes per cycle
   always @(negedge clk) begin
-    port_evt_t [NUM_BPORTS-1:0] pe;
-    glob_evt_t                  ge;
+    port_evt_t  [NUM_BPORTS-1:0] pe;
+    glob_evt_t                   ge;
+    len_evt_t   [NUM_BPORTS-1:0] le;
+    class_evt_t [ NUM_PORTS-1:0] ce;
     for (int p = 0; p < NUM_BPORTS; p++) begin
       pe[p] = evt_all ? '1 : ($urandom_range(99) < evt_pct) ? port_evt_t'($urandom) : '0;
+      le[p] = '0;
+      if (rx_idle[p] > 0) begin
+        rx_idle[p]--;
+      end else if (evt_all || $urandom_range(99) < evt_pct) begin
+        le[p].rx_valid = 1'b1;
+        le[p].rx_len   = LEN_W'(evt_all ? 2000 : $urandom_range(64, 2000));
+        rx_idle[p]     = int'(le[p].rx_len) / 2;
+      end
+      if (tx_idle[p] > 0) begin
+        tx_idle[p]--;
+      end else if (evt_all || $urandom_range(99) < evt_pct) begin
+        le[p].tx_valid = 1'b1;
+        le[p].tx_len   = LEN_W'(evt_all ? 2000 : $urandom_range(64, 2000));
+        tx_idle[p]     = int'(le[p].tx_len) / 2;
+      end
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      ce[p] = evt_all ? '1 : ($urandom_range(99) < evt_pct) ? class_evt_t'($urandom) : '0;
     end
     ge = evt_all ? '1 : ($urandom_range(99) < evt_pct) ? glob_evt_t'($urandom) : '0;
-    port_evt <= pe;
-    glob_evt <= ge;
+    port_evt  <= pe;
+    len_evt   <= le;
+    class_evt <= ce;
+    glob_evt  <= ge;
   end
 
   // Counter i is field i of the record in declaration order
-  function automatic logic [NUM_CNT-1:0] port_fields(port_evt_t e);
+  function automatic logic [NUM_PEVT-1:0] port_fields(port_evt_t e);
     return {
       e.pdly_discard,
       e.pdly_exchange,
@@ -297,10 +334,30 @@ module tb_zt_csr;
       foreach (model_glob_cnt[i]) model_glob_cnt[i] = 0;
     end else begin
       logic [NUM_GCNT-1:0] g;
+
+      // A clearing read restarts its counter before the events of its
+      // access cycle
+      foreach (clear_port[p, i]) begin
+        if (clear_port[p][i]) model_port_cnt[p][i] = 0;
+        clear_port[p][i] = 1'b0;
+      end
+      foreach (clear_glob[i]) begin
+        if (clear_glob[i]) model_glob_cnt[i] = 0;
+        clear_glob[i] = 1'b0;
+      end
+
       for (int p = 0; p < NUM_BPORTS; p++) begin
-        logic [NUM_CNT-1:0] f;
+        logic [NUM_PEVT-1:0] f;
         f = port_fields(port_evt[p]);
-        for (int i = 0; i < NUM_CNT; i++) model_port_cnt[p][i] += f[i];
+        for (int i = 0; i < NUM_PEVT; i++) model_port_cnt[p][i] += f[i];
+        if (p < NUM_PORTS) begin
+          for (int c = 0; c < NUM_TC; c++) begin
+            model_port_cnt[p][CNT_TX_CLASS+c] += class_evt[p].tx_frame[c];
+            model_port_cnt[p][CNT_DROP_CLASS+c] += class_evt[p].drop[c];
+          end
+        end
+        if (len_evt[p].rx_valid) model_port_cnt[p][CNT_RX_BYTES] += len_evt[p].rx_len;
+        if (len_evt[p].tx_valid) model_port_cnt[p][CNT_TX_BYTES] += len_evt[p].tx_len;
       end
       g = glob_fields(glob_evt);
       for (int i = 0; i < NUM_GCNT; i++) model_glob_cnt[i] += g[i];
@@ -685,6 +742,8 @@ module tb_zt_csr;
     evt_pct = 0;
   endtask
 
+  bit clear_on_read = 1'b0;
+
   // Read with the model value taken in the access cycle
   task automatic apb_read_at(input logic [15:0] addr, output logic [31:0] data,
                              output int unsigned expect_value, input int p, input int i);
@@ -699,6 +758,8 @@ module tb_zt_csr;
     penable = 1'b1;
     #1;
     expect_value = (p < 0) ? model_glob_cnt[i] : model_port_cnt[p][i];
+    if (clear_on_read && p < 0) clear_glob[i] = 1'b1;
+    if (clear_on_read && p >= 0) clear_port[p][i] = 1'b1;
     check(pready == 1'b1, "counter read wait state");
     data = prdata;
     err  = pslverr;
@@ -707,6 +768,45 @@ module tb_zt_csr;
     #1;
     psel    = 1'b0;
     penable = 1'b0;
+  endtask
+
+  // Every counter read twice with clear-on-read, under traffic
+  task automatic test_clear_on_read();
+    int nonzero = 0;
+    wr(16'h0034, 32'h1);
+    clear_on_read = 1'b1;
+    evt_pct = 40;
+    for (int n = 0; n < 4; n++) begin
+      for (int p = 0; p <= 8; p++) begin
+        for (int i = 0; i < NUM_CNT; i++) begin
+          logic [31:0] data;
+          int unsigned expect_value;
+          apb_read_at(16'(16'h1040 + 16'h100 * p + 4 * i), data, expect_value, p, i);
+          check(data == expect_value, $sformatf(
+                "clearing read p%0d i%0d = %0d, expected %0d", p, i, data, expect_value));
+          if (n > 0 && data != 0) nonzero++;
+        end
+      end
+      for (int g = 0; g < NUM_GCNT; g++) begin
+        logic [31:0] data;
+        int unsigned expect_value;
+        apb_read_at(16'(16'h0300 + 4 * g), data, expect_value, -1, g);
+        check(data == expect_value, $sformatf(
+              "clearing read of global %0d = %0d, expected %0d", g, data, expect_value));
+      end
+    end
+    evt_pct = 0;
+    repeat (300) @(negedge clk);
+    for (int i = 0; i < NUM_CNT; i++) begin
+      logic [31:0] data;
+      int unsigned expect_value;
+      apb_read_at(16'(16'h1340 + 4 * i), data, expect_value, 3, i);
+      apb_read_at(16'(16'h1340 + 4 * i), data, expect_value, 3, i);
+      check(data == 0 && expect_value == 0, $sformatf("counter %0d not cleared: %0d", i, data));
+    end
+    check(nonzero > 0, "clearing reads never saw a count");
+    clear_on_read = 1'b0;
+    wr(16'h0034, 32'h0);
   endtask
 
   task automatic test_irq_capture();
@@ -1106,6 +1206,7 @@ module tb_zt_csr;
     test_unit_irq();
     test_tsf();
     test_counters();
+    test_clear_on_read();
     test_apb_in_reset();
 
     // Reset in mid-traffic clears everything

@@ -119,6 +119,9 @@ module tb;
   tx_commit_t        tx_commit;
   tx_stamp_t         tx_stamp;
   port_evt_t         evt;
+  len_evt_t          len_evt;
+  longint            tx_bytes_taken = 0;
+  longint            tx_bytes_counted = 0;
 
   zt_mac #(
       .PORT(3)
@@ -142,7 +145,8 @@ module tb;
       .o_tx_ready  (tx_ready),
       .o_tx_commit (tx_commit),
       .o_tx_stamp  (tx_stamp),
-      .o_evt       (evt)
+      .o_evt       (evt),
+      .o_len_evt   (len_evt)
   );
 
   // ===========================================================================
@@ -462,8 +466,23 @@ module tb;
         if (rx_beat.eof) begin
           mon_active = 1'b0;
           check_rx_frame(rx_beat.err);
+          checks++;
+          if (len_evt.rx_valid != (rx_beat.err == FERR_NONE) ||
+              (len_evt.rx_valid && int'(len_evt.rx_len) != mon_data.size()))
+            fail($sformatf(
+                 "receive length %0d valid %0d for a frame of %0d bytes, error %0d",
+                 len_evt.rx_len,
+                 len_evt.rx_valid,
+                 mon_data.size(),
+                 rx_beat.err
+                 ));
         end
       end
+      if (len_evt.rx_valid && !(rx_beat.valid && rx_beat.eof))
+        fail("receive length apart from eof");
+      if (len_evt.tx_valid != evt.tx_frame) fail("transmit length apart from the frame event");
+      if (len_evt.tx_valid) tx_bytes_counted += len_evt.tx_len;
+      if (tx_beat.valid && tx_ready) tx_bytes_taken += tx_beat.hi_valid ? 2 : 1;
       if (evt.rx_frame) got_evt[0]++;
       if (evt.rx_fcs) got_evt[1]++;
       if (evt.rx_runt) got_evt[2]++;
@@ -1002,6 +1021,9 @@ module tb;
           fail($sformatf("event %s counted %0d, expected %0d", names[i], got_evt[map[i]], want[i]));
       end
     end
+    $display("transmit bytes taken %0d, counted %0d", tx_bytes_taken, tx_bytes_counted);
+    if (tx_bytes_taken != tx_bytes_counted)
+      fail("transmit byte count differs from the beats taken");
     $display("checks %0d  errors %0d  cycles %0d", checks, errors, cycle);
     if (errors == 0 && checks > 100) $display("PASS");
     else $fatal(1, "FAIL");
