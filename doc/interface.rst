@@ -138,9 +138,10 @@ active low, and must be held for at least 4 cycles of its own clock.
 Each reset input passes a two-flop synchronizer and then one register per copy
 before it reaches the logic of its domain. The core reset has one copy for each
 unit instance, and each receive reset one copy for the receive front end and
-one for the write side of its clock crossing. Assertion and release therefore
-both reach the logic at the third edge after the edge that samples the change
-at the input. This reset latency is 3 cycles of the domain's own clock.
+one for the write side of its clock crossing. The input also resets the
+synchronizer and the copies. An assertion therefore reaches the logic at the
+edge after the one that samples it, and a release at the third edge after the
+one that samples it, 3 cycles of the domain's own clock.
 
 3.2 Reset of one domain
 -----------------------
@@ -156,7 +157,7 @@ i_rx_rst_n[p] alone    A frame in flight on port p is ended towards the core wit
                        and SFD have been received. Every other port is unaffected.
 i_rst_n alone          All queues, tables, counters and registers return to their reset
                        values. Frames in the buffer are lost. Transmit outputs go idle in the
-                       cycle after the reset reaches the core, 3 cycles after i_rst_n is
+                       cycle after the reset reaches the core, 1 cycle after i_rst_n is
                        sampled low. Receive ports stop writing into the core
                        and resume with the first frame whose SFD arrives after INIT_DONE.
 =====================  ========================================================================
@@ -177,9 +178,9 @@ APB4                       Cycle 4 after i_rst_n. o_pready is low during reset a
                            decoded then and completes in cycle 4, so a transfer set up in
                            cycle 0 takes 3 wait states. Table commands wait for INIT_DONE
 Host transmit stream       The first cycle with STATUS.INIT_DONE set. o_htx_tready is low
-                           from cycle 3 after i_rst_n is sampled low until then
-Host receive stream        o_hrx_tvalid is low from cycle 3 after i_rst_n is sampled low
-                           until INIT_DONE
+                           from the second cycle after i_rst_n is sampled low until then
+Host receive stream        o_hrx_tvalid is low from the second cycle after i_rst_n is
+                           sampled low until INIT_DONE
 Receive port p             Cycle 3 after i_rx_rst_n[p]. A frame is received when at least
                            two preamble bytes and its SFD are sampled in cycle 3 or later,
                            and its SFD arrives after INIT_DONE is set

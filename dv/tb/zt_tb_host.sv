@@ -109,13 +109,13 @@ module zt_tb_host
     o_hrx_tready = 1'b0;
     forever begin
       @(posedge i_clk);
-      // the reset reaches the core RST_LATENCY edges late, and the edge after
-      // that may still see old outputs
+      // the reset reaches the core RST_ASSERT_LATENCY edges late, and the
+      // edge after that may still see old outputs
       if (!i_rst_n) begin
         reset_edges++;
-        if (i_hrx_tvalid && reset_edges > 1 + RST_LATENCY)
+        if (i_hrx_tvalid && reset_edges > 1 + RST_ASSERT_LATENCY)
           tb_error("o_hrx_tvalid high during core reset");
-        if (i_htx_tready && reset_edges > 1 + RST_LATENCY)
+        if (i_htx_tready && reset_edges > 1 + RST_ASSERT_LATENCY)
           tb_error("o_htx_tready high during core reset");
         in_frame = 1'b0;
         first_tready_ps = -1.0;

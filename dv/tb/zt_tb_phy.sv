@@ -221,7 +221,7 @@ module zt_tb_phy
       while ($realtime < rx_reset_at_ps[PORT])
         @(posedge o_rx_clk);
       o_rx_rst_n <= 1'b0;
-      rx_reset_lo_ps[PORT] = next_rise_ps + RST_LATENCY * period_ps;
+      rx_reset_lo_ps[PORT] = next_rise_ps + RST_ASSERT_LATENCY * period_ps;
       @(posedge o_rx_clk);
       while ($realtime < rx_reset_release_ps[PORT])
         @(posedge o_rx_clk);
@@ -257,7 +257,7 @@ module zt_tb_phy
           sb.truncated[PORT]++;
           in_frame = 1'b0;
         end
-        if (reset_edges >= 3 + RST_LATENCY && i_tx_en != 2'b00)
+        if (reset_edges >= 3 + RST_ASSERT_LATENCY && i_tx_en != 2'b00)
           tb_error($sformatf("port %0d: o_tx_en active during core reset", PORT));
         had_frame = 1'b0;
         idle_bytes = 0;

@@ -196,8 +196,10 @@ package zt_tb_pkg;
   // Core and receive reset state
   // ===========================================================================
 
-  // Edges from a reset input to the logic behind it, in every domain
+  // Edges from a reset input to the logic behind it, in every domain, for
+  // the release and for the assertion
   localparam int RST_LATENCY = 3;
+  localparam int RST_ASSERT_LATENCY = 1;
 
   // Core state as the testbench sees it: pending from reset until a STATUS
   // poll returns INIT_DONE
@@ -566,7 +568,7 @@ package zt_tb_pkg;
 
   // Plan a receive reset of one port, edges at or after the given times
   function automatic void rx_reset_plan(int port, realtime at_ps, realtime release_ps);
-    rx_reset_lo_ps[port]      = at_ps + (1 + RST_LATENCY) * CYCLE_PS;
+    rx_reset_lo_ps[port]      = at_ps + (1 + RST_ASSERT_LATENCY) * CYCLE_PS;
     rx_reset_hi_ps[port]      = release_ps + (1 + RST_LATENCY) * CYCLE_PS;
     rx_reset_release_ps[port] = release_ps;
     rx_reset_at_ps[port]      = at_ps;

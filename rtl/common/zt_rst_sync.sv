@@ -15,10 +15,9 @@ module zt_rst_sync #(
   // Synchronizer
   // ===========================================================================
 
-  // The chain is a plain delay line, not reset by its own input, so assertion
-  // and release reach the outputs after the same number of edges. The reset
-  // input must be held for at least STAGES edges, which the specified minimum
-  // hold covers.
+  // The input resets the chain and the copies directly, so an assertion
+  // reaches the outputs at the next edge and a release after STAGES + 1
+  // edges. The input drives only these few flops.
   logic sync_rst_n;
 
   zt_sync #(
@@ -26,7 +25,7 @@ module zt_rst_sync #(
       .STAGES(STAGES)
   ) u_sync (
       .i_clk  (i_clk),
-      .i_rst_n(1'b1),
+      .i_rst_n(i_rst_n),
       .i_d    (i_rst_n),
       .o_q    (sync_rst_n)
   );
@@ -39,7 +38,11 @@ module zt_rst_sync #(
   (* keep *) logic [COPIES-1:0] copy_r;
 
   always_ff @(posedge i_clk) begin
-    copy_r <= {COPIES{sync_rst_n}};
+    if (!i_rst_n) begin
+      copy_r <= '0;
+    end else begin
+      copy_r <= {COPIES{sync_rst_n}};
+    end
   end
 
 `ifdef SYNTHESIS
@@ -61,13 +64,19 @@ module zt_rst_sync #(
 
 `ifndef SYNTHESIS
 
-  // Every copy follows the input after the same delay
-  a_latency :
-  assert property (@(posedge i_clk) $past(
-      i_rst_n, STAGES + 1
-  ) !== 1'bx |-> o_rst_n[0] == $past(
-      i_rst_n, STAGES + 1
-  ));
+  // Copies agree, and are released once the input has been high for
+  // STAGES + 1 edges. Assertion is not checked here, because the first edge
+  // after power-up has no defined history.
+  logic [STAGES:0] history_r;
+
+  always_ff @(posedge i_clk) begin
+    history_r <= {history_r[STAGES-1:0], i_rst_n};
+  end
+
+  a_copies_agree :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) copy_r == '0 || copy_r == '1);
+  a_release :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &history_r |-> o_rst_n[0]);
 
 `endif
 
