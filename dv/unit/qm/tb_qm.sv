@@ -109,7 +109,8 @@ module tb_qm;
       .o_hrx_tkeep (hrx_tkeep),
       .o_hrx_tlast (hrx_tlast),
       .o_hrx_tuser (hrx_tuser),
-      .o_evt       (evt)
+      .o_evt       (evt),
+      .o_class_evt (class_evt)
   );
 
   initial begin
@@ -319,6 +320,9 @@ module tb_qm;
   // ===========================================================================
 
   int refused[NUM_BPORTS];
+  int refused_class[NUM_PORTS][NUM_TC];
+  int class_drops[NUM_PORTS][NUM_TC];
+  class_evt_t [NUM_PORTS-1:0] class_evt;
 
   always @(posedge clk) begin
     if (rst_n && u_dut.u_adm.s3_v_r) begin
@@ -332,6 +336,7 @@ module tb_qm;
             int q;
             q = qof(p, frames[s].tc);
             refused[p]++;
+            if (p < NUM_PORTS) refused_class[p][frames[s].tc]++;
             if (frames[s].tc == 7 && rsv_queue >= 0) begin
               fail($sformatf("scheduled frame %0d refused on port %0d", s, p));
             end
@@ -396,6 +401,12 @@ module tb_qm;
       for (int p = 0; p < NUM_BPORTS; p++) begin
         if (u_dut.nocell[p]) begin
           nocell_seen++;
+        end
+      end
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        for (int c = 0; c < NUM_TC; c++) begin
+          if (class_evt[p].drop[c]) class_drops[p][c]++;
+          if (class_evt[p].tx_frame[c]) fail("transmit class event from the buffer");
         end
       end
     end
@@ -1210,6 +1221,10 @@ module tb_qm;
         refused[l]        = 0;
         delivered_port[l] = 0;
       end
+      foreach (class_drops[p, c]) begin
+        class_drops[p][c]   = 0;
+        refused_class[p][c] = 0;
+      end
       delivered   = 0;
       skipped     = 0;
       sent_frames = 0;
@@ -1250,6 +1265,14 @@ module tb_qm;
 
     if (cycle >= watchdog) begin
       fail($sformatf("watchdog at cycle %0d with %0d copies pending", cycle, pending()));
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int c = 0; c < NUM_TC; c++) begin
+        if (class_drops[p][c] != refused_class[p][c]) begin
+          fail($sformatf("port %0d class %0d: %0d class drops for %0d refused copies", p, c,
+                         class_drops[p][c], refused_class[p][c]));
+        end
+      end
     end
     for (int p = 0; p < NUM_BPORTS; p++) begin
       if (drops_seen[p] != refused[p] && nocell_seen == 0) begin
