@@ -39,7 +39,6 @@ module zt_ram_col #(
   logic [   ROWS-1:0][MACRO_W-1:0] row_rdata;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [  ROW_W-1:0]              row;
-  logic [  ROW_W-1:0]              read_row_r;
 
   assign wdata_pad = MACRO_W'(i_wdata);
   assign wmask_pad = MACRO_W'(i_wmask);
@@ -75,13 +74,19 @@ module zt_ram_col #(
 
   // The row of the last read picks the output, as the macros hold their data
   // until the next read
-  always_ff @(posedge i_clk) begin
-    if (i_en && !i_we) begin
-      read_row_r <= row;
-    end
-  end
+  if (ROWS > 1) begin : g_select
+    logic [ROW_W-1:0] read_row_r;
 
-  assign o_rdata = row_rdata[read_row_r][WIDTH-1:0];
+    always_ff @(posedge i_clk) begin
+      if (i_en && !i_we) begin
+        read_row_r <= row;
+      end
+    end
+
+    assign o_rdata = row_rdata[read_row_r][WIDTH-1:0];
+  end else begin : g_single
+    assign o_rdata = row_rdata[0][WIDTH-1:0];
+  end
 
   // ===========================================================================
   // Assertions
