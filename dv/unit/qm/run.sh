@@ -10,7 +10,7 @@ ROOT=$(cd "$(dirname "$0")/../../.." && pwd)
 OUT=${1:-$ROOT/build/qm/unit}
 [ $# -gt 0 ] && shift
 SEEDS=${*:-1}
-TESTS="unicast multicast lockstep broadcast burst65 host_b2b errors full reserve limit reset"
+TESTS="unicast multicast lockstep broadcast burst65 host_b2b errors host_long full reserve limit reset"
 
 mkdir -p "$OUT"
 cd "$ROOT"

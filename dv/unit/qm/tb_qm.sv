@@ -38,6 +38,7 @@ module tb_qm;
   int                                     burst_host;
   int                                     host_b2b;
   int                                     host_frames;
+  int                                     host_long_pct;
 
   // ===========================================================================
   // DUT
@@ -457,8 +458,15 @@ module tb_qm;
 
   // Host bytes as the adapter must emit them, padded to 60 bytes and
   // followed by the FCS
+  // A frame over MAX_FRAME - 4 data bytes is cut there, and its FCS is the
+  // CRC register left uninverted, so it is always bad
   function automatic void host_wire(int s);
     logic [31:0] crc;
+    bit          cut;
+    cut = frames[s].data.size() > MAX_FRAME - 4;
+    while (frames[s].data.size() > MAX_FRAME - 4) begin
+      void'(frames[s].data.pop_back());
+    end
     while (frames[s].data.size() < MIN_FRAME - 4) begin
       frames[s].data.push_back(8'h00);
     end
@@ -468,7 +476,7 @@ module tb_qm;
         crc = (crc[0] ^ frames[s].data[i][b]) ? ((crc >> 1) ^ 32'hEDB8_8320) : (crc >> 1);
       end
     end
-    crc = ~crc;
+    if (!cut) crc = ~crc;
     for (int i = 0; i < 4; i++) begin
       frames[s].data.push_back(crc[8*i+:8]);
     end
@@ -695,6 +703,7 @@ module tb_qm;
       ferr_e err;
       bit    late;
       bit    drop;
+      bit    long_host;
       if (host_b2b != 0 && lane == HOST_PORT) begin
         host_b2b_frame(n + 1 < count);
         continue;
@@ -710,10 +719,16 @@ module tb_qm;
       if (lane == HOST_PORT) begin
         len = len - 4;
       end
+      // Frames past the longest are cut by the host adapter and dropped
+      long_host = lane == HOST_PORT && host_long_pct > 0 &&
+          int'($urandom_range(0, 99)) < host_long_pct;
+      if (long_host) begin
+        len = int'($urandom_range(MAX_FRAME - 3, MAX_FRAME + 100));
+      end
       tc   = (be_queue_port >= 0) ? 0 : int'($urandom_range(0, NUM_TC - 1));
       err  = FERR_NONE;
       late = 1'b0;
-      drop = 1'b0;
+      drop = long_host;
       // A decision comes at the end only for frames that end before their
       // decision point, and an error known by then drops the frame.
       if (lane != HOST_PORT && int'($urandom_range(0, 99)) < err_pct) begin
@@ -855,7 +870,12 @@ module tb_qm;
               break;
             end
           end
-          grant[p] <= '{valid: 1'b1, local_src: 1'b0, tc: TC_W'(tc), max_sdu: LEN_W'(MAX_FRAME)};
+          grant[p] <= '{
+              valid: 1'b1,
+              local_src: 1'b0,
+              tc: TC_W'(tc),
+              max_sdu: LEN_W'(MAX_FRAME)
+          };
           granted_at = cycle;
           first_seen = 1'b0;
           got.delete();
@@ -1054,6 +1074,7 @@ module tb_qm;
     if (!$value$plusargs("burst_host=%d", burst_host)) burst_host = 2;
     host_b2b    = 0;
     host_frames = -1;
+    host_long_pct = 0;
     short_sof = 0;
     case (test_name)
       "unicast": begin
@@ -1104,6 +1125,11 @@ module tb_qm;
       "errors": begin
         err_pct   = 30;
         mcast_pct = 30;
+      end
+      "host_long": begin
+        num_frames    = 20;
+        host_frames   = 40;
+        host_long_pct = 30;
       end
       "full": begin
         num_frames   = 60;
@@ -1269,8 +1295,13 @@ module tb_qm;
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int c = 0; c < NUM_TC; c++) begin
         if (class_drops[p][c] != refused_class[p][c]) begin
-          fail($sformatf("port %0d class %0d: %0d class drops for %0d refused copies", p, c,
-                         class_drops[p][c], refused_class[p][c]));
+          fail($sformatf(
+               "port %0d class %0d: %0d class drops for %0d refused copies",
+               p,
+               c,
+               class_drops[p][c],
+               refused_class[p][c]
+               ));
         end
       end
     end
