@@ -135,6 +135,14 @@ runs on ``i_rx_clk[p]`` with ``i_rx_rst_n[p]``. APB4, both host streams and all
 transmit outputs are synchronous to ``i_clk``. Every reset is synchronous and
 active low, and must be held for at least 4 cycles of its own clock.
 
+Each reset input passes a two-flop synchronizer and then one register per copy
+before it reaches the logic of its domain. The core reset has one copy for each
+unit instance, and each receive reset one copy for the receive front end and
+one for the write side of its clock crossing. The input also resets the
+synchronizer and the copies. An assertion therefore reaches the logic at the
+edge after the one that samples it, and a release at the third edge after the
+one that samples it, 3 cycles of the domain's own clock.
+
 3.2 Reset of one domain
 -----------------------
 
@@ -149,7 +157,8 @@ i_rx_rst_n[p] alone    A frame in flight on port p is ended towards the core wit
                        and SFD have been received. Every other port is unaffected.
 i_rst_n alone          All queues, tables, counters and registers return to their reset
                        values. Frames in the buffer are lost. Transmit outputs go idle in the
-                       cycle after reset is sampled. Receive ports stop writing into the core
+                       cycle after the reset reaches the core, 1 cycle after i_rst_n is
+                       sampled low. Receive ports stop writing into the core
                        and resume with the first frame whose SFD arrives after INIT_DONE.
 =====================  ========================================================================
 
@@ -157,23 +166,29 @@ i_rst_n alone          All queues, tables, counters and registers return to thei
 ---------------------------
 
 The following table gives the first cycle in which each port accepts a transfer
-after ``i_rst_n`` rises. Cycle 0 is the first rising edge of ``i_clk`` that
-samples ``i_rst_n`` high.
+after a reset. For ``i_rst_n``, cycle 0 is the first rising edge of ``i_clk``
+that samples ``i_rst_n`` high, and the core logic leaves reset in cycle 3. For
+``i_rx_rst_n[p]``, cycles are counted the same way on ``i_rx_clk[p]``.
 
 =========================  ==================================================================
 Port                       First accepting cycle
 =========================  ==================================================================
-APB4                       Cycle 0. Every access completes, tables with wait states until
-                           STATUS.INIT_DONE
-Host transmit stream       The first cycle with STATUS.INIT_DONE set; o_htx_tready is low
-                           during reset and until then
-Host receive stream        o_hrx_tvalid is low during reset and until INIT_DONE
-Receive port p             A frame whose SFD is received after INIT_DONE is set, with
-                           i_rx_rst_n[p] high
+APB4                       Cycle 4 after i_rst_n. o_pready is low during reset and through
+                           cycle 3. A transfer in its setup or access phase in cycle 3 is
+                           decoded then and completes in cycle 4, so a transfer set up in
+                           cycle 0 takes 3 wait states. Table commands wait for INIT_DONE
+Host transmit stream       The first cycle with STATUS.INIT_DONE set. o_htx_tready is low
+                           from the second cycle after i_rst_n is sampled low until then
+Host receive stream        o_hrx_tvalid is low from the second cycle after i_rst_n is
+                           sampled low until INIT_DONE
+Receive port p             Cycle 3 after i_rx_rst_n[p]. A frame is received when at least
+                           two preamble bytes and its SFD are sampled in cycle 3 or later,
+                           and its SFD arrives after INIT_DONE is set
 =========================  ==================================================================
 
-INIT_DONE is set within 1,100 cycles of the end of a core reset, when the buffer's
-free list is filled and every forwarding table set has been cleared.
+INIT_DONE is set within 1,100 cycles of cycle 0 of a core reset, when the
+buffer's free list is filled and every forwarding table set has been cleared.
+A receive reset leaves the core domain and APB4 unaffected.
 
 4 Frame forwarding
 ==================
@@ -182,10 +197,11 @@ free list is filled and every forwarding table set has been cleared.
 ------------------
 
 A frame is tagged when its EtherType at bytes 12 and 13 is 0x8100, and its VID
-and PCP come from the tag, VID 0 included. An untagged frame takes the port's PVID, and its
+and PCP come from the first tag. An untagged frame takes the port's PVID, and its
 traffic class is the port's DEF_TC. A tagged frame's traffic class is its PCP.
-Frames are forwarded with their tags unchanged. There is no VLAN membership
-check.
+A priority-tagged frame (VID 0) is looked up and learned with the port's PVID,
+as an untagged frame is, and its traffic class is its PCP. Frames are
+forwarded with their tags unchanged. There is no VLAN membership check.
 
 A PTP message in a supported encapsulation (section 6.1) takes the ingress
 port's PTP_TC as its class, so a Follow_Up stays behind its Sync.
@@ -405,10 +421,15 @@ the frame arrived with a bad FCS or failed later.
 Registers are 32 bits wide at word-aligned byte addresses. Writes honor
 ``i_pstrb``. A register access completes in the cycle after the setup cycle,
 with no wait state. ``o_pready`` and ``o_pslverr`` are defined only in the access
-phase. An indirect table command takes wait states only on the
-command register and completes within 64 cycles. An access to an address not
-listed below completes with ``o_pslverr`` high, and a write to it has no effect. So does an access
-with ``i_paddr[1:0]`` not zero. Reserved bits read as zero.
+phase. An indirect table command takes wait states only on the command register
+and completes within 64 cycles. An access to a unit window takes wait states
+until the unit answers (section 7.10). An access to an address not listed below
+completes with ``o_pslverr`` high, and a write to it has no effect. So does an
+access with ``i_paddr[1:0]`` not zero. Reserved bits read as zero.
+
+``o_pready`` is low while the block is in reset, so no transfer completes then.
+A transfer whose setup or access phase is under way when the reset ends is
+decoded in the first cycle out of reset and completes in the next (section 3.3).
 
 7.2 Global registers
 --------------------
@@ -421,14 +442,23 @@ Offset  Name          Access  Reset       Fields
 0x0000  ID            RO      0x5A540001  Block identifier
 0x0004  CTRL          RW      0x00000000  0 AGE_EN
 0x0008  STATUS        RO      0x00000000  0 INIT_DONE
-0x000C  IRQ_STATUS    W1C     0x00000000  0 CAP0, 1 CAP1, 2 TSF_NONEMPTY (RO, level)
+0x000C  IRQ_STATUS    W1C     0x00000000  0 CAP0, 1 CAP1, 2 TSF_NONEMPTY (RO, level),
+                                          8 GCL, 9 PDLY, 10 SERVO, 11 TS, 12 PSF (RO, level)
 0x0010  IRQ_ENABLE    RW      0x00000000  Same bits; o_irq is the OR of enabled status bits
 0x0014  AGE_PERIOD    RW      0x3B9ACA00  Cycles between aging steps
-0x0020  TC_MODE       RW      0x00000000  0 P2P, 1 TWO_STEP
+0x0020  TC_MODE       RW      0x00000000  0 P2P, 1 TWO_STEP, 2 RR_AUTO, 11:8 GM_PORT
 0x0024  GEN_ACTION    RW      0x00000000  1:0 ANNOUNCE, 3:2 SIGNALING, 5:4 MANAGEMENT
                                           (0 forward, 1 copy to host, 2 trap to host, 3 drop)
 0x0028  RR_EPS        RW      0x00000000  Signed rate ratio offset, units of 2^-41
+0x002C  CLOCK_ID_LO   RW      0x00000000  clockIdentity bytes 4 to 7 (byte 7 in bits 7:0)
+0x0030  CLOCK_ID_HI   RW      0x00000000  clockIdentity bytes 0 to 3 (byte 0 in bits 31:24)
+0x0034  CNT_CTRL      RW      0x00000000  0 CLEAR_ON_READ (sections 7.7 and 7.8)
 ======  ============  ======  ==========  ====================================================
+
+The unit interrupt bits 8 to 12 follow the level that each unit drives and are
+not cleared by a write. RR_AUTO selects the rate ratio measured on port GM_PORT,
+the port toward the grandmaster, in place of RR_EPS (section 10). CLOCK_ID is
+the clockIdentity that the switch puts in the messages that it sends itself.
 
 7.3 Time base registers
 -----------------------
@@ -538,12 +568,14 @@ Offset  Name          Access  Reset       Fields
 0x14    RX_PHY_LAT    RW      0           15:0 receive PHY latency, ns
 0x18    TX_PHY_LAT    RW      0           15:0 transmit PHY latency, ns
 0x1C    LINK_DELAY    RW      0           Mean link delay, units of 2^-16 ns
-0x40+4i COUNTER[i]    RO      0           Event counter i, 32 bits, wrapping
+0x40+4i COUNTER[i]    RO      0           Counter i (0 to 40), 32 bits, wrapping
 ======  ============  ======  ==========  ====================================================
 
 The port counters are listed in the following table. Each counts events on the
 port named: receive events on the ingress port, transmit and queue events on the
-egress port.
+egress port. Every counter is 32 bits wide and wraps. The byte counters wrap
+after about 34 s at line rate, so software that needs totals must read them at
+least that often.
 
 =====  ===============  =============================================================
 i      Name             Counts
@@ -564,13 +596,34 @@ i      Name             Counts
 13     PTP_UNCORRECTED  Recognized event messages sent uncorrected (egress)
 14     PTP_DISCARDED    PTP messages discarded by the message table (ingress)
 15     TS_MISS          Follow_Up or Delay_Resp copies dropped on a two-step miss
+16     DROP_SGATE       Frames dropped by a closed stream gate (ingress)
+17     DROP_METER       Frames dropped by a flow meter (ingress)
+18     DROP_SDU         Frames dropped by a stream filter's maximum SDU (ingress)
+19     GB_HOLD          Frames held back by the guard band (egress)
+20     TX_OVERRUN       Frames that ran past the close of their gate window (egress)
+21     PDLY_EXCHANGE    Completed peer-delay exchanges
+22     PDLY_DISCARD     Peer-delay responses discarded
+23+c   TX_CLASS[c]      Frames of class c sent (egress, ports 0 to 7)
+31+c   DROP_CLASS[c]    Copies of class c refused at admission (egress, ports 0 to 7)
+39     RX_BYTES         Bytes of the frames counted by RX_FRAME, FCS included
+40     TX_BYTES         Bytes of the frames counted by TX_FRAME, FCS included
 =====  ===============  =============================================================
+
+The class counters of port 8 read zero. Counter values are kept in a RAM bank
+per port behind small pre-counters, and a read returns the sum of both, so
+every event before the access cycle of the read is in the value returned.
+
+With CNT_CTRL.CLEAR_ON_READ set, a read of a counter returns its value and
+restarts it from zero in the same access cycle. Events of that counter in the
+access cycle are then counted in the new value. With the bit clear, reads leave
+the counters unchanged. A core reset clears every counter.
 
 7.8 Global counters
 -------------------
 
 The global counters are at 0x0300 + 4i: 0 LEARN_REFUSED, 1 LEARN_NEW,
-2 AGE_REMOVED, 3 TS_SET_FULL.
+2 AGE_REMOVED, 3 TS_SET_FULL, 4 TS_AGED, 5 RR_UPDATE. They are 32 bits wide,
+wrap, and follow CNT_CTRL.CLEAR_ON_READ like the port counters.
 
 7.9 Concurrent requests
 -----------------------
@@ -591,8 +644,9 @@ in one cycle                                      the FIFO full are lost and set
 A TSF_NS pop and new stamps in one cycle          Both take effect, and the pop makes room
 Events of one counter from several ports, or      Every event is counted exactly once
 from one port in consecutive cycles
-A counter read and an event of that counter       Order free. The event is counted in this read or
-in the same cycle                                 the next
+A counter read and an event of that counter       The event is counted in the next read. A read
+in its access cycle                               with CLEAR_ON_READ leaves the counter at the
+                                                  events of its access cycle
 An FDB command and the switch's own lookups,      Each table operation is atomic. Lookups go first,
 learns and aging                                  then commands, then learns, then aging
 Lookups of several lanes in one cycle             PTP and scheduled lookups first. Every lookup is
@@ -609,8 +663,7 @@ Any other configuration write and traffic         Takes effect from the next fra
 
 The registers of the gate engines, the peer-delay engines, the servo, the
 two-step table and the stream filters sit in windows of 4 KiB each, listed in
-the following table. An access to a window takes wait states and completes
-within 34 cycles. Offsets within each window are given in the unit's own
+the following table. Offsets within each window are given in the unit's own
 section.
 
 ======  ===============  ==========================  ============
@@ -622,6 +675,23 @@ SERVO   0x4000           Servo                       11
 TS      0x5000           Two-step table              9
 PSF     0x6000           Stream filters and meters   12
 ======  ===============  ==========================  ============
+
+An aligned access to a window is passed to its unit as one request on
+``o_reg_req[w]`` (``reg_req_t``, w as in ``reg_win_e``). The request is valid
+for exactly one cycle, the first cycle of the access phase, and carries the
+byte offset ``i_paddr[11:0]``, the direction, and for a write the data and
+strobes (a read carries zero data and strobes). The unit answers on
+``i_reg_rsp[w]`` with ``ready`` high for exactly one cycle, which may be the
+request cycle itself, together with ``err`` and, for a read, ``rdata``. Only
+one window request is outstanding at a time.
+
+The APB access completes in the cycle after ``ready``, with ``o_pslverr`` equal
+to ``err``. Read data is zero when ``err`` is set. A unit must answer in the
+request cycle or one of the 31 cycles after it. When no ``ready`` has come by
+then, the access completes in the next cycle with ``o_pslverr`` high and zero
+read data, and a late ``ready`` is ignored. An access to a window therefore
+takes from 1 to 32 wait states. Each unit also drives a level interrupt on
+``i_unit_irq[w]``, shown in IRQ_STATUS (section 7.2).
 
 8 Gate control
 ==============

@@ -127,11 +127,13 @@ module zt_top
   reg_req_t   [NUM_WIN-1:0]             reg_req;
   reg_rsp_t   [NUM_WIN-1:0]             reg_rsp;
   logic       [NUM_WIN-1:0]             unit_irq;
+  len_evt_t   [NUM_BPORTS-1:0]          len_evt;
+  class_evt_t [NUM_PORTS-1:0]           qm_class_evt;
+  class_evt_t [NUM_PORTS-1:0]           class_evt;
 
   tbl_req_t                             tbl_req;
   tbl_rsp_t                             fdb_tbl_rsp;
   tbl_rsp_t                             gcl_tbl_rsp;
-  tbl_rsp_t                             corr_tbl_rsp;
 
   port_evt_t  [NUM_BPORTS-1:0]          mac_evt;
   port_evt_t  [NUM_BPORTS-1:0]          parse_evt;
@@ -143,6 +145,33 @@ module zt_top
   glob_evt_t                            corr_glob_evt;
   glob_evt_t                            pdly_glob_evt;
   glob_evt_t                            glob_evt;
+
+  // ===========================================================================
+  // Core reset tree
+  // ===========================================================================
+
+  // One registered copy per unit instance, MACs first
+  localparam int RST_PARSE = NUM_PORTS;
+  localparam int RST_FDB = NUM_PORTS + 1;
+  localparam int RST_PSF = NUM_PORTS + 2;
+  localparam int RST_QM = NUM_PORTS + 3;
+  localparam int RST_GCL = NUM_PORTS + 4;
+  localparam int RST_CORR = NUM_PORTS + 5;
+  localparam int RST_PDLY = NUM_PORTS + 6;
+  localparam int RST_SERVO = NUM_PORTS + 7;
+  localparam int RST_TOD = NUM_PORTS + 8;
+  localparam int RST_CSR = NUM_PORTS + 9;
+  localparam int RST_COPIES = NUM_PORTS + 10;
+
+  logic [RST_COPIES-1:0] rst_n;
+
+  zt_rst_sync #(
+    .COPIES (RST_COPIES)
+  ) u_rst (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .o_rst_n (rst_n)
+  );
 
   // Buffer free list filled and forwarding table cleared
   assign core_ready = qm_ready & fdb_ready;
@@ -156,7 +185,7 @@ module zt_top
       .PORT (p)
     ) u_mac (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (rst_n[p]),
       .i_rx_clk     (i_rx_clk[p]),
       .i_rx_rst_n   (i_rx_rst_n[p]),
       .i_rx_data    (i_rx_data[p]),
@@ -174,11 +203,13 @@ module zt_top
       .o_tx_ready   (tx_ready[p]),
       .o_tx_commit  (tx_commit[p]),
       .o_tx_stamp   (tx_stamp[p]),
-      .o_evt        (mac_evt[p])
+      .o_evt        (mac_evt[p]),
+      .o_len_evt    (len_evt[p])
     );
   end
 
   assign mac_evt[HOST_PORT] = '0;
+  assign len_evt[HOST_PORT] = '0;
 
   // ===========================================================================
   // Ingress classification and forwarding
@@ -186,7 +217,7 @@ module zt_top
 
   zt_parse u_parse (
     .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
+    .i_rst_n        (rst_n[RST_PARSE]),
     .i_port_cfg     (port_cfg),
     .i_tc_cfg       (tc_cfg),
     .i_rx_beat      (rx_beat),
@@ -206,7 +237,7 @@ module zt_top
 
   zt_fdb u_fdb (
     .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
+    .i_rst_n        (rst_n[RST_FDB]),
     .i_cfg          (fdb_cfg),
     .o_ready        (fdb_ready),
     .i_lkp_req      (lkp_req),
@@ -223,7 +254,7 @@ module zt_top
 
   zt_psf u_psf (
     .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
+    .i_rst_n        (rst_n[RST_PSF]),
     .i_timebus      (timebus),
     .i_port_cfg     (port_cfg),
     .i_lkp_rsp      (lkp_rsp),
@@ -245,7 +276,7 @@ module zt_top
 
   zt_qm u_qm (
     .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
+    .i_rst_n        (rst_n[RST_QM]),
     .o_ready        (qm_ready),
     .i_core_ready   (core_ready),
     .i_timebus      (timebus),
@@ -277,7 +308,8 @@ module zt_top
     .o_hrx_tkeep    (o_hrx_tkeep),
     .o_hrx_tlast    (o_hrx_tlast),
     .o_hrx_tuser    (o_hrx_tuser),
-    .o_evt          (qm_evt)
+    .o_evt          (qm_evt),
+    .o_class_evt    (qm_class_evt)
   );
 
   // ===========================================================================
@@ -292,7 +324,7 @@ module zt_top
 
   zt_gcl u_gcl (
     .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
+    .i_rst_n        (rst_n[RST_GCL]),
     .i_timebus      (timebus),
     .i_qhead        (qhead),
     .i_local_req    (local_req),
@@ -308,7 +340,7 @@ module zt_top
 
   zt_corr u_corr (
     .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
+    .i_rst_n        (rst_n[RST_CORR]),
     .i_timebus      (timebus),
     .i_port_cfg     (eg_port_cfg),
     .i_tc_cfg       (tc_cfg),
@@ -350,7 +382,7 @@ module zt_top
 
   zt_pdly u_pdly (
     .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
+    .i_rst_n        (rst_n[RST_PDLY]),
     .i_timebus      (timebus),
     .i_port_cfg     (port_cfg),
     .i_tc_cfg       (tc_cfg),
@@ -375,7 +407,7 @@ module zt_top
 
   zt_servo u_servo (
     .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
+    .i_rst_n        (rst_n[RST_SERVO]),
     .i_timebus      (timebus),
     .i_tc_cfg       (tc_cfg),
     .i_ptp_rec      (ptp_rec),
@@ -403,7 +435,7 @@ module zt_top
 
   zt_tod u_tod (
     .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
+    .i_rst_n        (rst_n[RST_TOD]),
     .i_cfg          (tod_cfg_used),
     .i_cmd          (tod_cmd),
     .i_eps          (rr_eps),
@@ -426,14 +458,18 @@ module zt_top
     glob_evt = fdb_evt | corr_glob_evt | pdly_glob_evt;
   end
 
-  assign corr_tbl_rsp        = '0;
-  assign reg_req             = '0;
-  assign unit_irq[WIN_GCL]   = 1'b0;
-  assign reg_rsp[WIN_GCL]    = '0;
+  assign reg_rsp[WIN_GCL]  = '0;
+  assign unit_irq[WIN_GCL] = 1'b0;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      class_evt[p] = qm_class_evt[p] | corr_class_evt[p];
+    end
+  end
 
   zt_csr u_csr (
     .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
+    .i_rst_n        (rst_n[RST_CSR]),
     .i_psel         (i_psel),
     .i_penable      (i_penable),
     .i_pwrite       (i_pwrite),
@@ -455,9 +491,12 @@ module zt_top
     .o_tod_cmd      (tod_cmd),
     .o_tbl_req      (tbl_req),
     .i_fdb_tbl_rsp  (fdb_tbl_rsp),
-    .i_gcl_tbl_rsp  (gcl_tbl_rsp),
-    .i_corr_tbl_rsp (corr_tbl_rsp),
+    .o_reg_req      (reg_req),
+    .i_reg_rsp      (reg_rsp),
+    .i_unit_irq     (unit_irq),
     .i_port_evt     (port_evt),
+    .i_len_evt      (len_evt),
+    .i_class_evt    (class_evt),
     .i_glob_evt     (glob_evt),
     .i_host_ts      (host_ts),
     .o_irq          (o_irq)

@@ -38,11 +38,30 @@ module zt_mac
     output tx_stamp_t  o_tx_stamp,
 
     // Statistics
-    output port_evt_t o_evt
+    output port_evt_t o_evt,
+    output len_evt_t  o_len_evt
 );
 
   localparam int FIFO_DEPTH = 8;
   localparam int FIFO_W = $bits(rx_beat_t) + 1;
+
+  // ===========================================================================
+  // Receive reset tree
+  // ===========================================================================
+
+  localparam int RX_RST_MAC = 0;
+  localparam int RX_RST_FIFO = 1;
+  localparam int RX_RST_COPIES = 2;
+
+  logic [RX_RST_COPIES-1:0] rx_rst_n;
+
+  zt_rst_sync #(
+      .COPIES(RX_RST_COPIES)
+  ) u_rx_rst (
+      .i_clk  (i_rx_clk),
+      .i_rst_n(i_rx_rst_n),
+      .o_rst_n(rx_rst_n)
+  );
 
   // ===========================================================================
   // Receive domain
@@ -57,7 +76,7 @@ module zt_mac
 
   zt_mac_rx u_rx (
       .i_rx_clk     (i_rx_clk),
-      .i_rx_rst_n   (i_rx_rst_n),
+      .i_rx_rst_n   (rx_rst_n[RX_RST_MAC]),
       .i_rx_data    (i_rx_data),
       .i_rx_dv      (i_rx_dv),
       .i_rx_er      (i_rx_er),
@@ -85,7 +104,7 @@ module zt_mac
       .DEPTH(FIFO_DEPTH)
   ) u_fifo (
       .i_wr_clk  (i_rx_clk),
-      .i_wr_rst_n(i_rx_rst_n),
+      .i_wr_rst_n(rx_rst_n[RX_RST_FIFO]),
       .i_wr_en   (wr_en),
       .i_wr_data ({wr_sfd_hi, wr_beat}),
       .o_wr_full (wr_full),
@@ -103,6 +122,7 @@ module zt_mac
   // ===========================================================================
 
   port_evt_t rx_evt;
+  len_evt_t  rx_len_evt;
 
   zt_mac_rx_core u_rx_core (
       .i_clk        (i_clk),
@@ -118,14 +138,16 @@ module zt_mac
       .i_sfd_toggle (sfd_toggle),
       .o_rx_beat    (o_rx_beat),
       .o_rx_stamp   (o_rx_stamp),
-      .o_evt        (rx_evt)
+      .o_evt        (rx_evt),
+      .o_len_evt    (rx_len_evt)
   );
 
   // ===========================================================================
   // Core domain, transmit
   // ===========================================================================
 
-  logic tx_frame;
+  logic     tx_frame;
+  len_evt_t tx_len_evt;
 
   zt_mac_tx u_tx (
       .i_clk      (i_clk),
@@ -137,6 +159,7 @@ module zt_mac
       .o_tx_commit(o_tx_commit),
       .o_tx_stamp (o_tx_stamp),
       .o_tx_frame (tx_frame),
+      .o_len_evt  (tx_len_evt),
       .o_tx_data  (o_tx_data),
       .o_tx_en    (o_tx_en),
       .o_tx_er    (o_tx_er)
@@ -151,8 +174,14 @@ module zt_mac
     o_evt.tx_frame = tx_frame;
   end
 
+  always_comb begin
+    o_len_evt          = rx_len_evt;
+    o_len_evt.tx_valid = tx_len_evt.tx_valid;
+    o_len_evt.tx_len   = tx_len_evt.tx_len;
+  end
+
   logic unused;
-  assign unused = ^{wr_full, PORT};
+  assign unused = ^{wr_full, PORT, tx_len_evt.rx_valid, tx_len_evt.rx_len};
 
   // ===========================================================================
   // Assertions
@@ -162,7 +191,7 @@ module zt_mac
   // The read side drains one beat per core cycle and the write side makes at
   // most one per receive cycle, so the FIFO never fills.
   a_fifo_room :
-  assert property (@(posedge i_rx_clk) disable iff (!i_rx_rst_n) wr_en |-> !wr_full);
+  assert property (@(posedge i_rx_clk) disable iff (!rx_rst_n[RX_RST_FIFO]) wr_en |-> !wr_full);
 
   a_evt_one_hot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(

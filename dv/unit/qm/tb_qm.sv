@@ -38,6 +38,7 @@ module tb_qm;
   int                                     burst_host;
   int                                     host_b2b;
   int                                     host_frames;
+  int                                     host_long_pct;
 
   // ===========================================================================
   // DUT
@@ -111,7 +112,8 @@ module tb_qm;
       .o_hrx_tkeep (hrx_tkeep),
       .o_hrx_tlast (hrx_tlast),
       .o_hrx_tuser (hrx_tuser),
-      .o_evt       (evt)
+      .o_evt       (evt),
+      .o_class_evt (class_evt)
   );
 
   initial begin
@@ -322,6 +324,9 @@ module tb_qm;
   // ===========================================================================
 
   int refused[NUM_BPORTS];
+  int refused_class[NUM_PORTS][NUM_TC];
+  int class_drops[NUM_PORTS][NUM_TC];
+  class_evt_t [NUM_PORTS-1:0] class_evt;
 
   always @(posedge clk) begin
     if (rst_n && u_dut.u_adm.s3_v_r) begin
@@ -335,6 +340,7 @@ module tb_qm;
             int q;
             q = qof(p, frames[s].tc);
             refused[p]++;
+            if (p < NUM_PORTS) refused_class[p][frames[s].tc]++;
             if (frames[s].tc == 7 && rsv_queue >= 0) begin
               fail($sformatf("scheduled frame %0d refused on port %0d", s, p));
             end
@@ -401,6 +407,12 @@ module tb_qm;
           nocell_seen++;
         end
       end
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        for (int c = 0; c < NUM_TC; c++) begin
+          if (class_evt[p].drop[c]) class_drops[p][c]++;
+          if (class_evt[p].tx_frame[c]) fail("transmit class event from the buffer");
+        end
+      end
     end
   end
 
@@ -455,8 +467,15 @@ module tb_qm;
 
   // Host bytes as the adapter must emit them, padded to 60 bytes and
   // followed by the FCS
+  // A frame over MAX_FRAME - 4 data bytes is cut there, and its FCS is the
+  // CRC register left uninverted, so it is always bad
   function automatic void host_wire(int s);
     logic [31:0] crc;
+    bit          cut;
+    cut = frames[s].data.size() > MAX_FRAME - 4;
+    while (frames[s].data.size() > MAX_FRAME - 4) begin
+      void'(frames[s].data.pop_back());
+    end
     while (frames[s].data.size() < MIN_FRAME - 4) begin
       frames[s].data.push_back(8'h00);
     end
@@ -466,7 +485,7 @@ module tb_qm;
         crc = (crc[0] ^ frames[s].data[i][b]) ? ((crc >> 1) ^ 32'hEDB8_8320) : (crc >> 1);
       end
     end
-    crc = ~crc;
+    if (!cut) crc = ~crc;
     for (int i = 0; i < 4; i++) begin
       frames[s].data.push_back(crc[8*i+:8]);
     end
@@ -693,6 +712,7 @@ module tb_qm;
       ferr_e err;
       bit    late;
       bit    drop;
+      bit    long_host;
       if (host_b2b != 0 && lane == HOST_PORT) begin
         host_b2b_frame(n + 1 < count);
         continue;
@@ -708,10 +728,16 @@ module tb_qm;
       if (lane == HOST_PORT) begin
         len = len - 4;
       end
+      // Frames past the longest are cut by the host adapter and dropped
+      long_host = lane == HOST_PORT && host_long_pct > 0 &&
+          int'($urandom_range(0, 99)) < host_long_pct;
+      if (long_host) begin
+        len = int'($urandom_range(MAX_FRAME - 3, MAX_FRAME + 100));
+      end
       tc   = (be_queue_port >= 0) ? 0 : int'($urandom_range(0, NUM_TC - 1));
       err  = FERR_NONE;
       late = 1'b0;
-      drop = 1'b0;
+      drop = long_host;
       // A decision comes at the end only for frames that end before their
       // decision point, and an error known by then drops the frame.
       if (lane != HOST_PORT && int'($urandom_range(0, 99)) < err_pct) begin
@@ -854,7 +880,12 @@ module tb_qm;
               break;
             end
           end
-          grant[p] <= '{valid: 1'b1, local_src: 1'b0, tc: TC_W'(tc), max_sdu: '0};
+          grant[p] <= '{
+              valid: 1'b1,
+              local_src: 1'b0,
+              tc: TC_W'(tc),
+              max_sdu: LEN_W'(MAX_FRAME)
+          };
           granted_at = cycle;
           first_seen = 1'b0;
           got.delete();
@@ -1053,6 +1084,7 @@ module tb_qm;
     if (!$value$plusargs("burst_host=%d", burst_host)) burst_host = 2;
     host_b2b    = 0;
     host_frames = -1;
+    host_long_pct = 0;
     short_sof = 0;
     case (test_name)
       "unicast": begin
@@ -1103,6 +1135,11 @@ module tb_qm;
       "errors": begin
         err_pct   = 30;
         mcast_pct = 30;
+      end
+      "host_long": begin
+        num_frames    = 20;
+        host_frames   = 40;
+        host_long_pct = 30;
       end
       "full": begin
         num_frames   = 60;
@@ -1220,6 +1257,10 @@ module tb_qm;
         refused[l]        = 0;
         delivered_port[l] = 0;
       end
+      foreach (class_drops[p, c]) begin
+        class_drops[p][c]   = 0;
+        refused_class[p][c] = 0;
+      end
       delivered   = 0;
       skipped     = 0;
       sent_frames = 0;
@@ -1260,6 +1301,19 @@ module tb_qm;
 
     if (cycle >= watchdog) begin
       fail($sformatf("watchdog at cycle %0d with %0d copies pending", cycle, pending()));
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int c = 0; c < NUM_TC; c++) begin
+        if (class_drops[p][c] != refused_class[p][c]) begin
+          fail($sformatf(
+               "port %0d class %0d: %0d class drops for %0d refused copies",
+               p,
+               c,
+               class_drops[p][c],
+               refused_class[p][c]
+               ));
+        end
+      end
     end
     for (int p = 0; p < NUM_BPORTS; p++) begin
       if (drops_seen[p] != refused[p] && nocell_seen == 0) begin
