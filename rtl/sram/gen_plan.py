@@ -29,11 +29,16 @@ SHAPES = {
     "free list": (512, 44, 1),
     "cell links": (2048, 11, 1),
     "start-of-frame descriptors": (2048, 178, 1),
-    "decisions": (2048, 165, 1),
+    "decisions": (2048, 230, 1),
     "cell status": (2048, 14, 1),
     "next-frame links": (2048, 15, 9),
     "egress counts": (2048, 4, 1),
     "host receive buffer": (256, 128, 1),
+    "two-step table": (64, 724, 1),
+    "stream filters": (256, 31, 1),
+    "stream gate lists": (128, 62, 1),
+    "flow meters": (256, 191, 1),
+    "stream counters": (256, 64, 1),
 }
 
 # Only 1P macros with bit mask and BIST port are bound
