@@ -1,160 +1,135 @@
 // =============================================================================
-// zt_gcl.sv : transmission selection per egress port
+// zt_gcl.sv : gate engines and transmission selection
 // =============================================================================
 
 module zt_gcl
   import zt_pkg::*;
+  import zt_gcl_pkg::*;
 (
   input  logic                                     i_clk,
   input  logic                                     i_rst_n,
 
+  // Only the ToD, its set pulse and PTP_TC of the MAC ports are used
   /* verilator lint_off UNUSEDSIGNAL */
-  // Gate timing and the guard band are not built yet, so the time bus and the
-  // head frame lengths are not read.
   input  timebus_t                                 i_timebus,
-  input  qhead_t    [NUM_PORTS-1:0][NUM_TC-1:0]    i_qhead,
+  input  port_cfg_t [NUM_BPORTS-1:0]               i_port_cfg,
   /* verilator lint_on UNUSEDSIGNAL */
 
-  input  logic      [NUM_PORTS-1:0]                i_local_req,
+  // Sources and the egress lanes
+  input  qhead_t    [NUM_PORTS-1:0][NUM_TC-1:0]    i_qhead,
+  input  qhead_t    [NUM_PORTS-1:0]                i_local_head,
   input  logic      [NUM_PORTS-1:0]                i_sel_req,
   output eg_grant_t [NUM_PORTS-1:0]                o_grant,
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The list tables are not built, so only valid and sel are decoded.
-  input  tbl_req_t                                 i_tbl_req,
-  /* verilator lint_on UNUSEDSIGNAL */
-  output tbl_rsp_t                                 o_tbl_rsp
+  // Transmit beats toward the MACs
+  input  tx_beat_t  [NUM_PORTS-1:0]                i_tx_beat,
+  input  logic      [NUM_PORTS-1:0]                i_tx_ready,
+
+  // Register window
+  input  reg_req_t                                 i_reg_req,
+  output reg_rsp_t                                 o_reg_rsp,
+  output logic                                     o_irq,
+
+  output port_evt_t [NUM_PORTS-1:0]                o_evt
 );
 
   // ===========================================================================
-  // Strict priority selection
+  // Time
   // ===========================================================================
 
-  // A grant is followed by two blocked cycles, because zt_corr lowers sel_req
-  // only after it has seen the grant.
-  eg_grant_t [NUM_PORTS-1:0] grant_r;
-  eg_grant_t [NUM_PORTS-1:0] grant_nxt;
-  logic      [NUM_PORTS-1:0] hold_r;
-  logic      [NUM_PORTS-1:0] queue_ready;
-  logic      [NUM_PORTS-1:0][TC_W-1:0] top_tc;
+  gtime_t now;
+  gtime_t limit;
 
-  always_comb begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      queue_ready[p] = 1'b0;
-      top_tc[p]      = '0;
-      for (int tc = 0; tc < NUM_TC; tc++) begin
-        if (i_qhead[p][tc].valid) begin
-          queue_ready[p] = 1'b1;
-          top_tc[p]      = TC_W'(tc);
-        end
-      end
-
-      grant_nxt[p] = '0;
-      if (i_sel_req[p] && !grant_r[p].valid && !hold_r[p]) begin
-        if (i_local_req[p]) begin
-          grant_nxt[p].valid     = 1'b1;
-          grant_nxt[p].local_src = 1'b1;
-        end else if (queue_ready[p]) begin
-          grant_nxt[p].valid = 1'b1;
-          grant_nxt[p].tc    = top_tc[p];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      grant_r <= '0;
-      hold_r  <= '0;
-    end else begin
-      grant_r <= grant_nxt;
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        hold_r[p] <= grant_r[p].valid;
-      end
-    end
-  end
-
-  assign o_grant = grant_r;
+  assign now   = to_gtime(i_timebus.tod);
+  assign limit = time_add(now, IVL_W'(FETCH_AHEAD));
 
   // ===========================================================================
-  // Table bus
+  // Registers
   // ===========================================================================
 
-  // Gate control list tables are not built: every command ends with err.
-  tbl_rsp_t tbl_rsp_r;
-  logic     tbl_hold_r;
-  logic     tbl_take;
+  sched_status_t [NUM_PORTS-1:0] status;
+  logic          [NUM_PORTS-1:0] swap;
+  sched_t        [NUM_PORTS-1:0] admin;
+  logic          [NUM_PORTS-1:0] change;
+  sel_cfg_t      [NUM_PORTS-1:0] sel_cfg;
+  list_req_t                     list_req;
+  logic          [NUM_PORTS-1:0] list_ack;
+  entry_t        [NUM_PORTS-1:0] list_rdata;
 
-  assign tbl_take = i_tbl_req.valid && (i_tbl_req.sel == TBL_GCL) && !tbl_rsp_r.done && !tbl_hold_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      tbl_rsp_r  <= '0;
-      tbl_hold_r <= 1'b0;
-    end else begin
-      tbl_rsp_r.done <= tbl_take;
-      tbl_rsp_r.err  <= tbl_take;
-      tbl_hold_r     <= tbl_rsp_r.done;
-    end
-  end
-
-  assign o_tbl_rsp = tbl_rsp_r;
+  zt_gcl_regs u_regs (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_reg_req    (i_reg_req),
+    .o_reg_rsp    (o_reg_rsp),
+    .o_irq        (o_irq),
+    .i_status     (status),
+    .i_swap       (swap),
+    .o_admin      (admin),
+    .o_change     (change),
+    .o_sel_cfg    (sel_cfg),
+    .o_list_req   (list_req),
+    .i_list_ack   (list_ack),
+    .i_list_rdata (list_rdata)
+  );
 
   // ===========================================================================
-  // Assertions
+  // Port engines
   // ===========================================================================
 
-`ifndef SYNTHESIS
-  logic [NUM_PORTS-1:0]             granted_r;
-  logic [NUM_PORTS-1:0][NUM_TC-1:0] queue_valid_r;
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    list_req_t                          port_list_req;
+    logic [NUM_TC-1:0]                  gates;
+    logic [NUM_TC-1:0][OPEN_W-1:0]      open_left;
+    logic                               busy;
+    logic                               gb_hold;
+    logic                               tx_overrun;
 
-  always_ff @(posedge i_clk) begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      for (int tc = 0; tc < NUM_TC; tc++) begin
-        queue_valid_r[p][tc] <= i_qhead[p][tc].valid;
-      end
+    always_comb begin
+      port_list_req       = list_req;
+      port_list_req.valid = list_req.valid && (list_req.port == 3'(p));
+    end
+
+    zt_gcl_sched u_sched (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_now        (now),
+      .i_limit      (limit),
+      .i_tod_set    (i_timebus.tod_set),
+      .i_admin      (admin[p]),
+      .i_change     (change[p]),
+      .i_list_req   (port_list_req),
+      .o_list_ack   (list_ack[p]),
+      .o_list_rdata (list_rdata[p]),
+      .o_status     (status[p]),
+      .o_swap       (swap[p]),
+      .o_gates      (gates),
+      .o_open_left  (open_left),
+      .o_busy       (busy)
+    );
+
+    zt_gcl_sel u_sel (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_gates      (gates),
+      .i_open_left  (open_left),
+      .i_busy       (busy),
+      .i_cfg        (sel_cfg[p]),
+      .i_ptp_tc     (i_port_cfg[p].ptp_tc),
+      .i_qhead      (i_qhead[p]),
+      .i_local_head (i_local_head[p]),
+      .i_sel_req    (i_sel_req[p]),
+      .o_grant      (o_grant[p]),
+      .i_tx_beat    (i_tx_beat[p]),
+      .i_tx_ready   (i_tx_ready[p]),
+      .o_gb_hold    (gb_hold),
+      .o_tx_overrun (tx_overrun)
+    );
+
+    always_comb begin
+      o_evt[p]            = '0;
+      o_evt[p].gb_hold    = gb_hold;
+      o_evt[p].tx_overrun = tx_overrun;
     end
   end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      granted_r <= '0;
-    end else begin
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        if (grant_r[p].valid) begin
-          granted_r[p] <= 1'b1;
-        end else if (!i_sel_req[p]) begin
-          granted_r[p] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_check
-    // At most one grant per sel_req
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      grant_r[p].valid |-> !granted_r[p]);
-
-    // Only while sel_req was asserted
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      grant_r[p].valid |-> $past(i_sel_req[p]));
-
-    // Only for a ready source, the highest class
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      grant_r[p].valid && grant_r[p].local_src |-> $past(i_local_req[p]));
-
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      grant_r[p].valid && !grant_r[p].local_src |->
-        queue_valid_r[p][grant_r[p].tc] && !$past(i_local_req[p]));
-
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      grant_r[p].valid && !grant_r[p].local_src |->
-        ($past(queue_ready[p]) && $past(top_tc[p]) == grant_r[p].tc));
-  end
-
-  // One answer per table command
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    tbl_rsp_r.done |=> !tbl_rsp_r.done);
-`endif
 
 endmodule

@@ -1,0 +1,6 @@
+rtl/zt_pkg.sv
+rtl/common/zt_ram_sp.sv
+rtl/common/zt_sram_macro.sv
+-f rtl/sram/sram.f
+-f rtl/gcl/gcl.f
+dv/unit/gcl/tb_gcl.sv

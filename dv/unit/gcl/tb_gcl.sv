@@ -1,0 +1,966 @@
+// =============================================================================
+// tb_gcl.sv : unit testbench of the gate engines and guard band
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_gcl;
+  import zt_pkg::*;
+
+  // ===========================================================================
+  // Clock, time and DUT
+  // ===========================================================================
+
+  localparam int     CLK_HALF   = 8;
+  localparam int     WATCHDOG   = 3_000_000;
+  localparam longint NS_SEC     = 64'd1_000_000_000;
+  localparam longint LEAD       = 24_576;
+  localparam longint GB_FIXED   = 1_056;
+  localparam int     BUSY_BOUND = 1_100;
+  localparam int     WIN_SPAN   = 7;
+
+  logic                                   clk = 1'b0;
+  logic                                   rst_n = 1'b0;
+  timebus_t                               timebus;
+  port_cfg_t [NUM_BPORTS-1:0]             port_cfg;
+  qhead_t    [NUM_PORTS-1:0][NUM_TC-1:0]  qhead;
+  qhead_t    [NUM_PORTS-1:0]              local_head;
+  logic      [NUM_PORTS-1:0]              sel_req;
+  eg_grant_t [NUM_PORTS-1:0]              grant;
+  tx_beat_t  [NUM_PORTS-1:0]              tx_beat;
+  logic      [NUM_PORTS-1:0]              tx_ready;
+  reg_req_t                               reg_req;
+  reg_rsp_t                               reg_rsp;
+  logic                                   irq;
+  port_evt_t [NUM_PORTS-1:0]              evt;
+
+  always #(CLK_HALF) clk = ~clk;
+
+  zt_gcl u_dut (
+    .i_clk        (clk),
+    .i_rst_n      (rst_n),
+    .i_timebus    (timebus),
+    .i_port_cfg   (port_cfg),
+    .i_qhead      (qhead),
+    .i_local_head (local_head),
+    .i_sel_req    (sel_req),
+    .o_grant      (grant),
+    .i_tx_beat    (tx_beat),
+    .i_tx_ready   (tx_ready),
+    .i_reg_req    (reg_req),
+    .o_reg_rsp    (reg_rsp),
+    .o_irq        (irq),
+    .o_evt        (evt)
+  );
+
+  // Probes of the present gate states and of the busy flag
+  logic [NUM_PORTS-1:0][NUM_TC-1:0] dut_gates;
+  logic [NUM_PORTS-1:0]             dut_busy;
+  logic [NUM_PORTS-1:0][NUM_TC-1:0] dut_debt;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_probe
+    assign dut_gates[p] = u_dut.g_port[p].gates;
+    assign dut_busy[p]  = u_dut.g_port[p].busy;
+    for (genvar c = 0; c < NUM_TC; c++) begin : g_class
+      assign dut_debt[p][c] = u_dut.g_port[p].u_sel.i_cfg.cbs_en[c] &&
+                              u_dut.g_port[p].u_sel.credit_r[c][31];
+    end
+  end
+
+  // ===========================================================================
+  // Time of day, linear ns
+  // ===========================================================================
+
+  longint tod;
+  logic   set_pulse;
+  bit     time_set_now = 1'b0;
+
+  function automatic void drive_tod();
+    timebus           = '0;
+    timebus.tod.sec   = SEC_W'(tod / NS_SEC);
+    timebus.tod.ns    = NS_W'(tod % NS_SEC);
+    timebus.addend.ns = 8'd16;
+    timebus.tod_set   = set_pulse;
+  endfunction
+
+  // ===========================================================================
+  // Reference model of the schedule
+  // ===========================================================================
+
+  typedef struct {
+    longint   base;
+    longint   cycle;
+    longint   ext;
+    int       len;
+    bit [7:0] gates[256];
+    longint   ivl[256];
+  } list_m;
+
+  list_m  oper_m[NUM_PORTS];
+  bit     oper_ok[NUM_PORTS];
+  list_m  next_m[NUM_PORTS];
+  bit     next_ok[NUM_PORTS];
+  longint swap_at[NUM_PORTS];
+  longint stretch_at[NUM_PORTS];
+  bit     exact = 1'b1;
+
+  function automatic longint pmod(longint a, longint m);
+    longint r;
+    r = a % m;
+    return (r < 0) ? r + m : r;
+  endfunction
+
+  function automatic bit [7:0] list_gates(list_m l, longint t);
+    longint off;
+    longint acc;
+    off = pmod(t - l.base, l.cycle);
+    acc = 0;
+    for (int i = 0; i < l.len; i++) begin
+      if (i == l.len - 1 || off < acc + l.ivl[i]) return l.gates[i];
+      acc += l.ivl[i];
+    end
+    return l.gates[l.len-1];
+  endfunction
+
+  // Next time after t at which the list may change
+  function automatic longint list_next(list_m l, longint t);
+    longint off;
+    longint acc;
+    longint start;
+    off   = pmod(t - l.base, l.cycle);
+    start = t - off;
+    acc   = 0;
+    for (int i = 0; i < l.len - 1; i++) begin
+      acc += l.ivl[i];
+      if (acc >= l.cycle) break;
+      if (acc > off) return start + acc;
+    end
+    return start + l.cycle;
+  endfunction
+
+  function automatic bit [7:0] gate_at(int p, longint t);
+    if (next_ok[p] && t >= swap_at[p]) return list_gates(next_m[p], t);
+    if (!oper_ok[p]) return 8'hFF;
+    if (next_ok[p] && stretch_at[p] >= 0 && t >= stretch_at[p])
+      return list_gates(oper_m[p], stretch_at[p] - 1);
+    return list_gates(oper_m[p], t);
+  endfunction
+
+  function automatic longint edge_after(int p, longint t);
+    longint e;
+    e = t + 64'd1_000_000;
+    if (next_ok[p] && t >= swap_at[p]) return list_next(next_m[p], t);
+    if (oper_ok[p]) begin
+      e = list_next(oper_m[p], t);
+    end
+    if (next_ok[p]) begin
+      if (stretch_at[p] >= 0 && t >= stretch_at[p]) e = swap_at[p];
+      if (stretch_at[p] > t && stretch_at[p] < e) e = stretch_at[p];
+      if (swap_at[p] < e) e = swap_at[p];
+    end
+    return e;
+  endfunction
+
+  // Time from 'from' to the close of gate c, capped
+  function automatic longint open_left(int p, int c, longint now, longint from);
+    longint t;
+    t = now;
+    if (!gate_at(p, t)[c]) return 0;
+    while (t < from + 70_000) begin
+      t = edge_after(p, t);
+      if (!gate_at(p, t)[c]) return (t - from > 65_535) ? 65_535 : t - from;
+    end
+    return 65_535;
+  endfunction
+
+  // Change time and stretch start of a request seen at t
+  function automatic void plan_change(int p, longint t);
+    longint bound;
+    longint first;
+    bound = t + LEAD + next_m[p].ext;
+    if (next_m[p].base >= bound) swap_at[p] = next_m[p].base;
+    else swap_at[p] = bound + pmod(next_m[p].base - bound, next_m[p].cycle);
+    stretch_at[p] = -1;
+    if (oper_ok[p]) begin
+      first = oper_m[p].base +
+              (swap_at[p] - next_m[p].ext - oper_m[p].base + oper_m[p].cycle - 1) /
+              oper_m[p].cycle * oper_m[p].cycle;
+      while (first - oper_m[p].cycle >= swap_at[p] - next_m[p].ext) first -= oper_m[p].cycle;
+      while (first < swap_at[p] - next_m[p].ext) first += oper_m[p].cycle;
+      if (first < swap_at[p]) stretch_at[p] = first;
+    end
+  endfunction
+
+  // ===========================================================================
+  // Errors
+  // ===========================================================================
+
+  int errors = 0;
+
+  function automatic void fail(string msg);
+    errors++;
+    if (errors <= 20) $display("tb_gcl: ERROR at %0t tod %0d: %s", $time, tod, msg);
+  endfunction
+
+  // ===========================================================================
+  // Register access
+  // ===========================================================================
+
+  localparam logic [11:0] R_CTRL     = 12'h00;
+  localparam logic [11:0] R_STATUS   = 12'h04;
+  localparam logic [11:0] R_BASE_NS  = 12'h08;
+  localparam logic [11:0] R_BASE_LO  = 12'h0C;
+  localparam logic [11:0] R_BASE_HI  = 12'h10;
+  localparam logic [11:0] R_CYCLE    = 12'h14;
+  localparam logic [11:0] R_EXT      = 12'h18;
+  localparam logic [11:0] R_LEN      = 12'h1C;
+  localparam logic [11:0] R_OPER_LEN = 12'h34;
+  localparam logic [11:0] R_CHG_NS   = 12'h38;
+  localparam logic [11:0] R_CHG_LO   = 12'h3C;
+  localparam logic [11:0] R_INDEX    = 12'h44;
+  localparam logic [11:0] R_GATES    = 12'h48;
+  localparam logic [11:0] R_IVL      = 12'h4C;
+  localparam logic [11:0] R_CBS_EN   = 12'h50;
+  localparam logic [11:0] R_GATE_NOW = 12'h54;
+  localparam logic [11:0] R_MAX_SDU  = 12'h60;
+  localparam logic [11:0] R_SLOPE    = 12'h80;
+  localparam logic [11:0] R_IRQ      = 12'h800;
+  localparam logic [11:0] R_IRQ_EN   = 12'h804;
+
+  longint ready_tod;
+
+  task automatic reg_access(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
+                            output logic [31:0] rdata, output bit err);
+    int waited;
+    @(negedge clk);
+    #2;
+    reg_req       = '0;
+    reg_req.valid = 1'b1;
+    reg_req.write = write;
+    reg_req.addr  = addr;
+    reg_req.wdata = wdata;
+    reg_req.strb  = 4'hF;
+    @(negedge clk);
+    #2;
+    reg_req = '0;
+    waited  = 0;
+    while (!reg_rsp.ready) begin
+      @(negedge clk);
+      #2;
+      waited++;
+      if (waited > 32) begin
+        fail($sformatf("no answer to register 0x%03h", addr));
+        break;
+      end
+    end
+    ready_tod = tod;
+    rdata     = reg_rsp.rdata;
+    err       = reg_rsp.err;
+  endtask
+
+  task automatic wr(int p, logic [11:0] offset, logic [31:0] data, bit expect_err = 1'b0);
+    logic [31:0] rdata;
+    bit          err;
+    reg_access(1'b1, (p < 0) ? offset : (12'(p) << 8) | offset, data, rdata, err);
+    if (err != expect_err) fail($sformatf("write 0x%03h port %0d err %0d", offset, p, err));
+  endtask
+
+  task automatic rd(int p, logic [11:0] offset, output logic [31:0] data);
+    bit err;
+    reg_access(1'b0, (p < 0) ? offset : (12'(p) << 8) | offset, '0, data, err);
+    if (err) fail($sformatf("read 0x%03h port %0d refused", offset, p));
+  endtask
+
+  // Admin list and change request, the model learns the change time
+  task automatic load_admin(int p, list_m l);
+    logic [31:0] rdata;
+    wr(p, R_BASE_NS, 32'(l.base % NS_SEC));
+    wr(p, R_BASE_LO, 32'(l.base / NS_SEC));
+    wr(p, R_BASE_HI, 32'((l.base / NS_SEC) >> 32));
+    wr(p, R_CYCLE, 32'(l.cycle));
+    wr(p, R_EXT, 32'(l.ext));
+    wr(p, R_LEN, 32'(l.len));
+    wr(p, R_INDEX, 0);
+    for (int i = 0; i < l.len; i++) begin
+      wr(p, R_GATES, 32'(l.gates[i]));
+      wr(p, R_IVL, 32'(l.ivl[i]));
+    end
+    wr(p, R_INDEX, 32'(l.len - 1));
+    rd(p, R_IVL, rdata);
+    if (rdata != 32'(l.ivl[l.len-1])) fail("admin entry read back");
+  endtask
+
+  task automatic request_change(int p, list_m l);
+    logic [31:0] lo;
+    logic [31:0] ns;
+    longint      seen;
+    next_m[p] = l;
+    wr(p, R_CTRL, 1);
+    plan_change(p, ready_tod + 32);
+    next_ok[p] = 1'b1;
+    repeat (130) @(negedge clk);
+    rd(p, R_CHG_NS, ns);
+    rd(p, R_CHG_LO, lo);
+    seen = longint'(lo) * NS_SEC + longint'(ns);
+    if (seen != swap_at[p]) fail($sformatf("change time %0d, model %0d", seen, swap_at[p]));
+  endtask
+
+  // ===========================================================================
+  // Traffic and egress lane model
+  // ===========================================================================
+
+  typedef struct {
+    int  len;
+    bit  known;
+    bit  local_src;
+    int  tc;
+  } frame_t;
+
+  frame_t queue[NUM_PORTS][NUM_TC][$];
+  frame_t local_q[NUM_PORTS][$];
+  int     fill_len[NUM_PORTS][NUM_TC];
+  bit     fill_on[NUM_PORTS][NUM_TC];
+  bit     lane_next[NUM_PORTS];
+  frame_t next_frame[NUM_PORTS];
+  longint next_start[NUM_PORTS];
+  bit     lane_send[NUM_PORTS];
+  frame_t send_frame[NUM_PORTS];
+  int     beats_left[NUM_PORTS];
+  int     beat_tc[NUM_PORTS];
+  longint last_end[NUM_PORTS];
+  longint cycle_no = 0;
+  int     sent[NUM_PORTS][NUM_TC];
+  longint wire_ns[NUM_PORTS][NUM_TC];
+  int     holds[NUM_PORTS];
+  int     overruns[NUM_PORTS];
+  bit     traffic_on = 1'b0;
+
+  function automatic frame_t new_frame(int p, int c);
+    frame_t f;
+    f.len       = (fill_len[p][c] > 0) ? fill_len[p][c] : $urandom_range(64, 1522);
+    f.known     = $urandom_range(0, 1);
+    f.local_src = 1'b0;
+    f.tc        = c;
+    return f;
+  endfunction
+
+  // Decision data of the previous cycles
+  qhead_t [NUM_PORTS-1:0][NUM_TC-1:0] head_prev;
+  qhead_t [NUM_PORTS-1:0]             local_prev;
+  logic   [NUM_PORTS-1:0]             take_prev;
+  logic   [NUM_PORTS-1:0]             busy_prev;
+  logic   [NUM_PORTS-1:0][NUM_TC-1:0] debt_prev;
+  logic   [NUM_PORTS-1:0]             grant_prev;
+  logic   [NUM_PORTS-1:0]             grant_prev2;
+  logic   [NUM_PORTS-1:0][NUM_TC-1:0] max_sdu_set;
+  int     max_sdu[NUM_PORTS][NUM_TC];
+  longint tod_prev;
+  longint tod_prev2;
+  bit     check_prio = 1'b1;
+  bit     check_gates = 1'b1;
+  int     busy_len[NUM_PORTS];
+
+  function automatic int need_of(int p, int c, qhead_t h);
+    int len;
+    len = h.len_known ? int'(h.len) : (max_sdu[p][c] != 0 ? max_sdu[p][c] : MAX_FRAME);
+    return 8 * (len + 8) + int'(GB_FIXED);
+  endfunction
+
+  // Expected grant from the decision cycle
+  function automatic void check_grant(int p);
+    int  top;
+    bit  band;
+    int  need;
+    longint left;
+    top = -1;
+    for (int c = 0; c < NUM_TC; c++) begin
+      qhead_t h;
+      h = (local_prev[p].valid && port_cfg[p].ptp_tc == TC_W'(c)) ? local_prev[p] : head_prev[p][c];
+      if (!h.valid || busy_prev[p] || !gate_at(p, tod_prev)[c]) continue;
+      if (debt_prev[p][c] && !(local_prev[p].valid && port_cfg[p].ptp_tc == TC_W'(c))) continue;
+      need = need_of(p, c, h);
+      left = open_left(p, c, tod_prev, tod_prev2);
+      band = (left >= need);
+      if (band) top = c;
+      else if (exact && left >= need + 32) fail($sformatf("port %0d class %0d held", p, c));
+    end
+    if (grant[p].valid) begin
+      if (!take_prev[p]) fail($sformatf("port %0d grant without request sel %b gp %b", p, sel_req[p], grant_prev[p]));
+      else if (top < 0) fail($sformatf("port %0d grant of class %0d with none ready", p, grant[p].tc));
+      else if (int'(grant[p].tc) > top || (exact && int'(grant[p].tc) != top))
+        fail($sformatf("port %0d granted class %0d, model %0d", p, grant[p].tc, top));
+    end else if (take_prev[p] && top >= 0 && exact && check_prio) begin
+      fail($sformatf("port %0d no grant, model class %0d", p, top));
+    end
+  endfunction
+
+  // One cycle of every lane
+  task automatic lane_cycle();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      // Grant taken by the lane
+      if (grant[p].valid) begin
+        frame_t f;
+        if (grant[p].local_src) begin
+          f = local_q[p].pop_front();
+        end else begin
+          f = queue[p][grant[p].tc].pop_front();
+        end
+        if (grant[p].max_sdu != LEN_W'(max_sdu[p][grant[p].tc]))
+          fail("grant max_sdu");
+        lane_next[p]  = 1'b1;
+        next_frame[p] = f;
+        next_start[p] = cycle_no + $urandom_range(4, 12);
+        if (next_start[p] < last_end[p] + 11) next_start[p] = last_end[p] + 11;
+      end
+
+      // Beats, taken by the MAC at once
+      tx_beat[p]  = '0;
+      tx_ready[p] = 1'b0;
+      if (!lane_send[p] && lane_next[p] && cycle_no >= next_start[p]) begin
+        lane_send[p]  = 1'b1;
+        lane_next[p]  = 1'b0;
+        send_frame[p] = next_frame[p];
+        beats_left[p] = (next_frame[p].len + 1) / 2;
+        tx_beat[p].sof = 1'b1;
+      end
+      if (lane_send[p]) begin
+        tx_beat[p].valid    = 1'b1;
+        tx_ready[p]         = 1'b1;
+        beats_left[p]--;
+        tx_beat[p].eof      = (beats_left[p] == 0);
+        tx_beat[p].hi_valid = !(tx_beat[p].eof && send_frame[p].len % 2 == 1);
+        beat_tc[p] = send_frame[p].tc;
+        if (tx_beat[p].eof) begin
+          lane_send[p] = 1'b0;
+          last_end[p]  = cycle_no;
+          sent[p][send_frame[p].tc]++;
+          wire_ns[p][send_frame[p].tc] += 8 * (send_frame[p].len + 20);
+        end
+      end
+
+      // Request a frame once the one ahead is nearly out
+      sel_req[p] = traffic_on && !lane_next[p] && !grant[p].valid &&
+                   (!lane_send[p] || beats_left[p] <= 20);
+
+      // Queue heads
+      for (int c = 0; c < NUM_TC; c++) begin
+        if (fill_on[p][c] && queue[p][c].size() < 2) queue[p][c].push_back(new_frame(p, c));
+        qhead[p][c] = '0;
+        if (traffic_on && queue[p][c].size() != 0) begin
+          qhead[p][c].valid     = 1'b1;
+          qhead[p][c].len_known = queue[p][c][0].known;
+          qhead[p][c].len       = LEN_W'(queue[p][c][0].len);
+        end
+      end
+      local_head[p] = '0;
+      if (traffic_on && local_q[p].size() != 0) begin
+        local_head[p].valid     = 1'b1;
+        local_head[p].len_known = 1'b1;
+        local_head[p].len       = LEN_W'(local_q[p][0].len);
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Cycle loop
+  // ===========================================================================
+
+  // Inputs for the next edge are driven first, then the outputs that the edge
+  // will sample are checked against the model
+  always @(negedge clk) begin
+    lane_cycle();
+    cycle_no++;
+    if (!time_set_now) begin
+      set_pulse = 1'b0;
+      tod += 16;
+    end
+    time_set_now = 1'b0;
+    drive_tod();
+    #1;
+
+    if (rst_n) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        // Swap in the model
+        if (next_ok[p] && tod >= swap_at[p]) begin
+          oper_m[p]  = next_m[p];
+          oper_ok[p] = 1'b1;
+          next_ok[p] = 1'b0;
+        end
+
+        if (dut_busy[p]) begin
+          busy_len[p]++;
+          if (busy_len[p] > BUSY_BOUND) fail($sformatf("port %0d busy past the bound", p));
+        end else begin
+          busy_len[p] = 0;
+          if (check_gates) begin
+            if (exact && dut_gates[p] != gate_at(p, tod))
+              fail($sformatf("port %0d gates %02h, model %02h", p, dut_gates[p], gate_at(p, tod)));
+            if ((dut_gates[p] & ~gate_at(p, tod)) != '0)
+              fail($sformatf("port %0d gate open early %02h, model %02h", p, dut_gates[p],
+                             gate_at(p, tod)));
+          end
+        end
+
+        if (tx_beat[p].valid && tx_ready[p] && !gate_at(p, tod)[beat_tc[p]])
+          fail($sformatf("port %0d class %0d beat outside its window", p, beat_tc[p]));
+
+        check_grant(p);
+        if (evt[p].tx_overrun) overruns[p]++;
+        if (evt[p].gb_hold) holds[p]++;
+        begin
+          port_evt_t other;
+          other            = evt[p];
+          other.gb_hold    = 1'b0;
+          other.tx_overrun = 1'b0;
+          if (other != '0) fail("event outside gb_hold and tx_overrun");
+        end
+      end
+
+      // Decision data for the next check
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        take_prev[p]  = sel_req[p] && !grant[p].valid && !grant_prev[p];
+        busy_prev[p]  = dut_busy[p];
+        debt_prev[p]  = dut_debt[p];
+        grant_prev[p] = grant[p].valid;
+      end
+      head_prev  = qhead;
+      local_prev = local_head;
+      tod_prev2  = tod_prev;
+      tod_prev   = tod;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        take_prev[p]  = 1'b0;
+        grant_prev[p] = 1'b0;
+        busy_len[p]   = 0;
+      end
+    end
+  end
+
+  // The new time and its pulse are driven together at the next edge
+  task automatic set_time(longint value);
+    @(posedge clk);
+    tod          = value;
+    set_pulse    = 1'b1;
+    time_set_now = 1'b1;
+  endtask
+
+  initial begin
+    int cycles = 0;
+    while (cycles < WATCHDOG) begin
+      @(posedge clk);
+      cycles++;
+    end
+    $display("tb_gcl: FAIL watchdog");
+    $finish;
+  end
+
+  // ===========================================================================
+  // Lists
+  // ===========================================================================
+
+  function automatic list_m make_list(longint base, longint cycle, longint ext, int len);
+    list_m l;
+    l.base  = base;
+    l.cycle = cycle;
+    l.ext   = ext;
+    l.len   = len;
+    for (int i = 0; i < 256; i++) begin
+      l.gates[i] = '0;
+      l.ivl[i]   = 0;
+    end
+    return l;
+  endfunction
+
+  // Random list of len entries between lo and hi ns, class 7 open in every other
+  function automatic list_m random_list(longint base, int len, int lo, int hi);
+    list_m  l;
+    longint sum;
+    l   = make_list(base, 0, 0, len);
+    sum = 0;
+    for (int i = 0; i < len; i++) begin
+      l.gates[i] = 8'($urandom());
+      l.ivl[i]   = $urandom_range(lo, hi);
+      sum += l.ivl[i];
+    end
+    l.cycle = sum + $urandom_range(0, 1) * $urandom_range(1, hi);
+    return l;
+  endfunction
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+
+  task automatic start_traffic(int p, bit [7:0] classes, int len = 0);
+    for (int c = 0; c < NUM_TC; c++) begin
+      fill_on[p][c]  = classes[c];
+      fill_len[p][c] = len;
+    end
+    traffic_on = 1'b1;
+  endtask
+
+  task automatic run_ns(longint ns);
+    repeat (ns / 16) @(negedge clk);
+  endtask
+
+  task automatic expect_no_overrun();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (overruns[p] != 0) fail($sformatf("port %0d reported %0d overruns", p, overruns[p]));
+    end
+  endtask
+
+  // Strict priority with every gate open
+  task automatic test_open();
+    start_traffic(0, 8'hFF);
+    start_traffic(5, 8'h81);
+    run_ns(400_000);
+    for (int c = 0; c < NUM_TC - 1; c++) begin
+      if (sent[0][c] != 0) fail($sformatf("class %0d sent below a saturated class 7", c));
+    end
+    if (sent[0][7] < 20) fail("class 7 starved");
+  endtask
+
+  // A list with long entries, edges and guard band exact
+  task automatic test_basic();
+    list_m l;
+    l = random_list(tod + 200_000, 6, 3_000, 40_000);
+    load_admin(0, l);
+    start_traffic(0, 8'hFF);
+    request_change(0, l);
+    run_ns(700_000);
+    if (oper_ok[0] != 1'b1) fail("no swap");
+    for (int c = 0; c < NUM_TC; c++) begin
+      if (sent[0][c] == 0 && l.gates[0][c] + l.gates[1][c] + l.gates[2][c] > 1)
+        $display("tb_gcl: class %0d sent nothing", c);
+    end
+  endtask
+
+  // Eight entries of 5 us that keep class 0 open pass 1,522-byte frames at line rate
+  task automatic test_short();
+    list_m l;
+    int    first_count;
+    l = make_list(tod + 100_000, 40_000, 0, 8);
+    for (int i = 0; i < 8; i++) begin
+      l.gates[i] = 8'h01 | 8'($urandom());
+      l.ivl[i]   = 5_000;
+    end
+    load_admin(0, l);
+    request_change(0, l);
+    run_ns(100_000);
+    start_traffic(0, 8'h01, 1522);
+    run_ns(40_000);
+    first_count = sent[0][0];
+    run_ns(400_000);
+    if (sent[0][0] - first_count < 31)
+      fail($sformatf("%0d frames of 1,522 bytes in 400 us", sent[0][0] - first_count));
+    if (holds[0] != 0) fail($sformatf("%0d guard-band holds on an open class", holds[0]));
+  endtask
+
+  // Entries shorter than the exact horizon, checks conservative only
+  task automatic test_tiny();
+    list_m l;
+    exact = 1'b0;
+    l = random_list(tod + 100_000, 64, 64, 900);
+    for (int i = 0; i < l.len; i += 4) l.gates[i] = 8'hFF;
+    load_admin(0, l);
+    request_change(0, l);
+    start_traffic(0, 8'hFF);
+    run_ns(600_000);
+  endtask
+
+  // Base time a second in the past, odd cycle time
+  task automatic test_past();
+    list_m l;
+    l = random_list(tod - NS_SEC - 12_345, 5, 4_000, 30_000);
+    l.cycle = l.cycle + 7;
+    load_admin(0, l);
+    start_traffic(0, 8'hFF);
+    request_change(0, l);
+    run_ns(500_000);
+  endtask
+
+  // Base time nearer than the horizon, then a change during traffic
+  task automatic test_late();
+    list_m a;
+    list_m b;
+    a = random_list(tod + 60_000, 4, 5_000, 20_000);
+    load_admin(0, a);
+    request_change(0, a);
+    start_traffic(0, 8'hFF);
+    run_ns(200_000);
+    b = random_list(tod + 5_000, 5, 5_000, 20_000);
+    load_admin(0, b);
+    request_change(0, b);
+    if (swap_at[0] < ready_tod + LEAD) fail("change sooner than the horizon");
+    run_ns(300_000);
+  endtask
+
+  // Cycle-time extension, stretched then cut
+  task automatic test_ext();
+    list_m a;
+    list_m b;
+    a = random_list(tod + 60_000, 4, 5_000, 12_000);
+    a.gates[a.len-1] = 8'hA5;
+    load_admin(0, a);
+    request_change(0, a);
+    start_traffic(0, 8'hFF);
+    run_ns(150_000);
+
+    // Base time just after an oper cycle start, within the extension
+    b = random_list(0, 3, 4_000, 9_000);
+    b.ext  = 3_000;
+    b.base = oper_m[0].base + ((tod + 200_000 - oper_m[0].base) / oper_m[0].cycle) * oper_m[0].cycle + 2_000;
+    load_admin(0, b);
+    request_change(0, b);
+    if (stretch_at[0] < 0) fail("stretch case not set up");
+    run_ns(300_000);
+
+    // Base time well past an oper cycle start, beyond the extension
+    a.base = oper_m[0].base + ((tod + 200_000 - oper_m[0].base) / oper_m[0].cycle) * oper_m[0].cycle +
+             oper_m[0].cycle / 2;
+    a.ext  = 1_000;
+    load_admin(0, a);
+    request_change(0, a);
+    if (stretch_at[0] >= 0) fail("cut case not set up");
+    run_ns(300_000);
+  endtask
+
+  // Time set back by a second, then forward from zero to a present-day time
+  task automatic test_tod();
+    list_m l;
+    l = random_list(tod + 60_000, 5, 4_000, 25_000);
+    load_admin(0, l);
+    load_admin(3, l);
+    request_change(0, l);
+    next_m[3] = l;
+    wr(3, R_CTRL, 1);
+    plan_change(3, ready_tod + 32);
+    next_ok[3] = 1'b1;
+    start_traffic(0, 8'hFF);
+    start_traffic(3, 8'hFF);
+    run_ns(200_000);
+    set_time(tod - NS_SEC);
+    run_ns(200_000);
+    set_time(0);
+    run_ns(100_000);
+    set_time(64'd1_766_000_000 * NS_SEC + 123_456_789);
+    run_ns(200_000);
+  endtask
+
+  // A time set while a change is pending, checked against the rule
+  task automatic test_tod_pending();
+    list_m       a;
+    list_m       b;
+    logic [31:0] lo;
+    logic [31:0] ns;
+    logic [31:0] status;
+    longint      set_tod;
+    longint      seen;
+    a = random_list(tod + 60_000, 4, 5_000, 20_000);
+    load_admin(0, a);
+    request_change(0, a);
+    start_traffic(0, 8'hFF);
+    run_ns(150_000);
+    b = random_list(tod + 2 * NS_SEC, 3, 5_000, 20_000);
+    load_admin(0, b);
+    request_change(0, b);
+    check_gates = 1'b0;
+    set_time(tod + NS_SEC + 500);
+    set_tod = tod;
+    repeat (2) @(negedge clk);
+    while (dut_busy[0]) @(negedge clk);
+    rd(0, R_CHG_NS, ns);
+    rd(0, R_CHG_LO, lo);
+    seen = longint'(lo) * NS_SEC + longint'(ns);
+    if (pmod(seen - b.base, b.cycle) != 0 || seen < b.base || seen < set_tod + LEAD)
+      fail($sformatf("change time %0d after the time set", seen));
+    if (seen > b.base && seen >= tod + LEAD + b.cycle)
+      fail($sformatf("change time %0d is not the first one", seen));
+    swap_at[0] = seen;
+    plan_change(0, seen - LEAD - b.ext);
+    swap_at[0] = seen;
+    check_gates = 1'b1;
+    run_ns(100_000);
+    rd(0, R_STATUS, status);
+    if (status[0] && tod > seen) fail("change still pending after its time");
+  endtask
+
+  // Requests that meet: second change, admin writes while pending
+  task automatic test_requests();
+    list_m       a;
+    logic [31:0] status;
+    a = random_list(tod + 2_000_000, 4, 5_000, 20_000);
+    load_admin(0, a);
+    request_change(0, a);
+    wr(0, R_CTRL, 1, 1'b1);
+    wr(0, R_IVL, 1234, 1'b1);
+    wr(0, R_CYCLE, 1234, 1'b1);
+    rd(0, R_STATUS, status);
+    if (status[0] != 1'b1) fail("pending not shown");
+    wr(1, R_LEN, 0);
+    wr(1, R_CYCLE, 1000);
+    wr(1, R_CTRL, 1, 1'b1);
+    wr(0, 12'h0F0, 0, 1'b1);
+    wr(-1, R_IRQ_EN, 32'hFF);
+    start_traffic(0, 8'hFF);
+    run_ns(2_100_000);
+    if (!irq) fail("no swap interrupt");
+    wr(-1, R_IRQ, 32'h01);
+    if (irq) fail("interrupt not cleared");
+  endtask
+
+  // Shaper share at saturation and credit held while the gate is closed
+  task automatic test_cbs();
+    list_m       l;
+    longint      total;
+    real         share;
+    logic [31:0] held;
+    bit          held_set;
+    wr(0, R_SLOPE + 12'h18, 16_384);
+    wr(0, R_CBS_EN, 32'h40);
+    start_traffic(0, 8'h44);
+    run_ns(1_000_000);
+    total = wire_ns[0][6] + wire_ns[0][2];
+    share = real'(wire_ns[0][6]) / real'(total);
+    $display("tb_gcl: MEASURE cbs_share %0.4f", share);
+    if (share < 0.24 || share > 0.26) fail($sformatf("class 6 share %0.4f", share));
+
+    l = make_list(tod + 100_000, 100_000, 0, 2);
+    l.gates[0] = 8'hBF;
+    l.ivl[0]   = 50_000;
+    l.gates[1] = 8'hFF;
+    l.ivl[1]   = 50_000;
+    load_admin(0, l);
+    request_change(0, l);
+    held_set = 1'b0;
+    repeat (20_000) begin
+      @(negedge clk);
+      if (!dut_gates[0][6]) begin
+        if (held_set && u_dut.g_port[0].u_sel.credit_r[6] != held)
+          fail("credit changed while the gate was closed");
+        held     = u_dut.g_port[0].u_sel.credit_r[6];
+        held_set = 1'b1;
+      end else begin
+        held_set = 1'b0;
+      end
+    end
+  endtask
+
+  // A local frame and a queue frame of the PTP class in one cycle
+  task automatic test_local();
+    frame_t f;
+    port_cfg[0].ptp_tc = 3'd5;
+    f.len       = 68;
+    f.known     = 1'b1;
+    f.local_src = 1'b1;
+    f.tc        = 5;
+    start_traffic(0, 8'h20);
+    repeat (20) begin
+      run_ns(3_000);
+      local_q[0].push_back(f);
+      @(negedge clk);
+    end
+    run_ns(10_000);
+    if (local_q[0].size() != 0) fail("local frames left");
+  endtask
+
+  // Reset in mid-traffic, an access in the first cycle after it
+  task automatic test_reset();
+    list_m       l;
+    logic [31:0] status;
+    l = random_list(tod + 60_000, 4, 5_000, 20_000);
+    load_admin(0, l);
+    request_change(0, l);
+    start_traffic(0, 8'hFF);
+    run_ns(150_000);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (5) begin
+      @(negedge clk);
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (grant[p].valid) fail("grant during reset");
+      end
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      oper_ok[p] = 1'b0;
+      next_ok[p] = 1'b0;
+      lane_next[p] = 1'b0;
+    end
+    rst_n = 1'b1;
+    rd(0, R_STATUS, status);
+    if (status[1:0] != 2'b00) fail("state kept through reset");
+    run_ns(100_000);
+  endtask
+
+  // ===========================================================================
+  // Main
+  // ===========================================================================
+
+  initial begin
+    string test;
+    int    seed;
+    if (!$value$plusargs("test=%s", test)) test = "open";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+
+    tod       = 64'd1_700_000_000 * NS_SEC + 64'd999_000_000;
+    set_pulse = 1'b0;
+    drive_tod();
+    reg_req    = '0;
+    qhead      = '0;
+    local_head = '0;
+    sel_req    = '0;
+    tx_beat    = '0;
+    tx_ready   = '0;
+    port_cfg   = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_cfg[p].ptp_tc = 3'd7;
+      oper_ok[p]   = 1'b0;
+      next_ok[p]   = 1'b0;
+      lane_next[p] = 1'b0;
+      lane_send[p] = 1'b0;
+      last_end[p]  = 0;
+      holds[p]     = 0;
+      overruns[p]  = 0;
+      for (int c = 0; c < NUM_TC; c++) begin
+        fill_on[p][c]  = 1'b0;
+        fill_len[p][c] = 0;
+        max_sdu[p][c]  = 0;
+        sent[p][c]     = 0;
+        wire_ns[p][c]  = 0;
+      end
+    end
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (4) @(negedge clk);
+
+    // queueMaxSDU on a few classes
+    max_sdu[0][3] = 1200;
+    wr(0, R_MAX_SDU + 12'h0C, 1200);
+
+    case (test)
+      "open":         test_open();
+      "basic":        test_basic();
+      "short":        test_short();
+      "tiny":         test_tiny();
+      "past":         test_past();
+      "late":         test_late();
+      "ext":          test_ext();
+      "tod":          test_tod();
+      "tod_pending":  test_tod_pending();
+      "requests":     test_requests();
+      "cbs":          test_cbs();
+      "local":        test_local();
+      "reset":        test_reset();
+      default:        fail({"unknown test ", test});
+    endcase
+    expect_no_overrun();
+
+    for (int c = 0; c < NUM_TC; c++) begin
+      $display("tb_gcl: port 0 class %0d frames %0d", c, sent[0][c]);
+    end
+    if (errors == 0) $display("tb_gcl: PASS %s", test);
+    else $display("tb_gcl: FAIL %s, %0d errors", test, errors);
+    $finish;
+  end
+
+endmodule
