@@ -26,13 +26,21 @@ lint-verilator:
 lint-slang:
 	slang --quiet --top $(TOP) -f $(RTL_F) -f $(SRAM_F)
 
+# The gate engines alone, with the package sizes of other units waived
+GCL_LINT_F := rtl/zt_pkg.sv rtl/common/zt_ram_sp.sv rtl/common/zt_sram_macro.sv -f rtl/gcl/gcl.f
+
+.PHONY: lint-gcl
+lint-gcl:
+	verilator --lint-only -Wall --top-module zt_gcl rtl/lint.vlt rtl/gcl/gcl.vlt $(GCL_LINT_F) -f $(SRAM_F)
+	slang --quiet --top zt_gcl $(GCL_LINT_F) -f $(SRAM_F)
+
 # =============================================================================
 # Test
 # =============================================================================
 
 # Unit testbenches of the hardest units, each in its own build folder
 UNIT_BUILD   := build/unit
-UNIT_TESTS   := mac parse fdb csr corr qm
+UNIT_TESTS   := mac parse fdb csr corr qm gcl
 
 .PHONY: unit-test $(addprefix unit-,$(UNIT_TESTS))
 unit-mac:
@@ -53,6 +61,9 @@ unit-corr:
 unit-qm:
 	dv/unit/qm/run.sh $(CURDIR)/$(UNIT_BUILD)/qm > /dev/null
 	@echo "PASS unit qm"
+unit-gcl:
+	dv/unit/gcl/run.sh $(CURDIR)/$(UNIT_BUILD)/gcl 1 2 > /dev/null
+	@echo "PASS unit gcl"
 
 unit-test: $(addprefix unit-,$(UNIT_TESTS))
 

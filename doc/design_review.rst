@@ -63,7 +63,7 @@ stands in the known issues of the README.
        10 us ahead and a 1,522-byte frame never started.
      - High
      - Close time seen through a horizon of at least one longest frame.
-     - ``gcl_short_entries``, pending (gate lists)
+     - ``gcl_short_entries``, pending, and the gate unit test ``short``
    * - R7
      - With 65-byte frames on nine lanes the link, descriptor and statistics RAMs
        needed more than one access per cycle.
@@ -116,7 +116,7 @@ stands in the known issues of the README.
      - High
      - The time bus signals each software set. Gate engines recompute their
        cycle start from the base time and start no frame until done.
-     - ``gcl_tod_set``, pending (gate lists)
+     - ``gcl_tod_set``, pending, and the gate unit tests ``tod`` and ``tod_pending``
    * - P5
      - A servo frequency update while a Sync was resident applied the new rate
        ratio to the whole residence, 20 ns short.
@@ -130,4 +130,4 @@ stands in the known issues of the README.
      - High
      - The swap waits for the first new-list cycle start at least one horizon
        after the change is seen.
-     - ``gcl_late_change``, pending (gate lists)
+     - ``gcl_late_change``, pending, and the gate unit test ``late``

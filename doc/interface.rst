@@ -232,8 +232,9 @@ least 8,192. Clearing AGE_EN stops a sweep in progress.
 
 Each port has eight queues, one per class, and the host has one queue. Frames
 leave each queue in order. At every frame boundary the port sends from the
-highest non-empty class. Frames of different classes on one port may pass each
-other, frames of one class never do.
+highest non-empty class that its gate, guard band and shaper allow (section 8).
+Frames of different classes on one port may pass each other, frames of one class
+never do.
 
 4.5 Cut-through
 ---------------
@@ -621,20 +622,305 @@ PSF     0x6000           Stream filters and meters   12
 8 Gate control
 ==============
 
-Gate control lists, the guard band and credit-based shaping are not built yet,
-and transmission selection is by strict priority alone (section 4.4). The rules
-below bind the gate engines when they are built.
+8.1 Organization
+----------------
 
-- A software set or step of the ToD is signalled to every port and stream gate
-  engine. Each engine then recomputes its cycle start and current entry from its
-  base time, by the calculation used for a list change, and starts no frame
-  until that is done. Gates therefore follow a new time within a bounded number
-  of cycles, however far the time moved.
-- A list change swaps at the first cycle start of the new list that is at or
-  after its base time and at least one guard-band horizon after the engine has
-  seen the change request. A request whose base time is nearer is treated as a
-  base time already past. A frame that started under the old list therefore
-  always ends before a window of the new list opens.
+Each egress port has its own gate engine with eight class gates. The gates are
+driven by the port's oper control list, and software prepares the next schedule
+in the admin control list. Each list has 256 entries, and an entry holds the
+gate states of the eight classes (bit c for class c, 1 open) and an interval of
+32 bits in ns. The two lists of a port sit in one single-port RAM of 512 words
+of 40 bits. The halves of the RAM change roles at each swap, and software reaches
+the entries only indirectly (section 8.8).
+
+All times of the schedule are ToD values of 48-bit seconds and 30-bit ns
+(section 5.1). The ToD fraction is not used, so a scheduled time T is reached in
+the first core cycle whose ToD seconds and ns are at or after T.
+
+After a core reset every port runs with all gates open and no oper list
+(OPER_VALID clear), which gives strict priority selection (section 4.4). The RAM
+contents are undefined after reset, and software must write every admin entry
+it uses.
+
+8.2 Schedule
+------------
+
+An oper list with base time B, cycle time CT and length N runs in cycles that
+start at B + n CT for every integer n, so the schedule also holds before B
+after a time set. Within a cycle entry 0 starts at the cycle start, and each
+entry ends when its interval has passed. The cycle is cut at B + (n + 1) CT,
+which truncates or drops the entries that do not fit. If the intervals of the N
+entries add up to less than CT, the gate states of entry N - 1 hold until the
+cycle ends. Any other entry with interval 0 is skipped. The gate states of an
+entry apply from its start up to, but not including, its end. A gate edge
+appears in GATE_NOW and at the transmission selection in the first core cycle
+whose ToD is at or after the scheduled time.
+
+Gate timing is exact for entries of at least 64 ns. The engine fetches at most
+one entry per cycle, so a run of shorter entries can leave it behind. It then
+shows every gate closed until it has caught up, and it never shows a gate open
+that the list holds closed.
+
+8.3 List change
+---------------
+
+Software writes the admin list and ADMIN_BASE, ADMIN_CYCLE, ADMIN_CYCLE_EXT and
+ADMIN_LEN, and then sets CTRL.CHANGE. Let T be the ToD two cycles after the
+cycle in which that write is answered (``o_reg_rsp.ready``). The engine computes
+the change time S, the first cycle start of the new list that is at or after
+both the admin base time and the bound T + 24,576 ns + ADMIN_CYCLE_EXT:
+
+- if the admin base time is at or after the bound, S is the base time;
+- otherwise S is the bound plus ((base - bound) mod ADMIN_CYCLE), taken as a
+  non-negative remainder.
+
+A base time already past and a base time nearer than the bound are therefore
+handled the same way. The remainder is found by a loop that shifts in one bit
+of the 78-bit distance per cycle and subtracts the cycle time where it fits,
+after a shift-and-add multiplication of the seconds by 10^9 over 30 cycles. S is
+known at most 115 cycles after T and is shown in CHANGE_NS, CHANGE_LO and
+CHANGE_HI with STATUS.CHANGE_KNOWN. The 24,576 ns of the bound are the fetch
+horizon of 20,480 ns (section 8.5) plus 4,096 ns for the computation, so every
+frame granted under the old list ends before S and the guard band sees the new
+list before it starts.
+
+The oper cycle that runs into S is stretched or cut by the rule of IEEE 802.1Q,
+section 8.6.9 (CycleTimeExtension), with the extension written with the change.
+Let C be the first oper cycle start with S - ADMIN_CYCLE_EXT <= C < S. If there
+is such a C, no oper cycle starts at C or later, and the gate states in force
+just before C hold until S, which stretches the cycle before C. Otherwise the
+oper cycle that is running at S is cut there. The bound on S makes sure the
+engine knows S before it reaches C.
+
+At S the admin values become the oper values, the list written as admin
+becomes the oper list, STATUS.PENDING and STATUS.CHANGE_KNOWN clear and
+IRQ_STATUS.SWAP of the port is set. The former oper list becomes the admin list
+and keeps its entries.
+
+8.4 Time set
+------------
+
+A software SET or STEP of the ToD (TIME_CMD) is signalled to every port by the
+time bus (``tod_set``). From the cycle that shows the new time, the engine
+starts no frame (STATUS.BUSY) and closes every gate. It drops its fetched
+entries, computes the first oper cycle start at or after the new ToD by the
+calculation of section 8.3 with the new ToD as the bound, takes the cycle start
+before it as the present cycle, and walks the list from entry 0 of that cycle,
+one entry per cycle, until it holds the entry in force and the entries up to
+the fetch horizon. If a change is pending, its change time is then computed
+again as in section 8.3, with T the ToD at that moment. BUSY clears when both
+are done. BUSY lasts at most 1,100 cycles for a list of up to 256 entries whose
+intervals are all at least 64 ns. Without an oper list the gates open again
+after 3 cycles.
+
+A frame granted before the set is not stopped. It is sent under the new time
+and may be counted as TX_OVERRUN.
+
+8.5 Guard band
+--------------
+
+A frame of class c is granted only if its transmission ends before gate c
+closes. The transmission counted is the preamble and SFD (8 bytes) and the frame
+with its FCS (L bytes) at 8 ns per byte, started 1,024 ns after the grant. The
+1,024 ns cover the rest of the frame ahead in ``zt_corr``, the inter-frame gap
+before the frame, the read of its first word and the MAC. The gap after the
+frame is not counted. A grant shown on ``o_grant`` in cycle g is given only if
+
+    close(c) - ToD(g - 2) >= 8 (L + 8) + 1,056 ns,
+
+where close(c) is the next time at which gate c closes and gate c is open in
+cycle g - 1. The extra 32 ns cover the two cycles between the ToD compared and
+the grant.
+
+L is the exact length when the head frame is stored whole (``len_known``) and
+the class's queueMaxSDU (MAX_SDU, section 8.8) otherwise, or 2,000 bytes when
+MAX_SDU is 0. The grant carries MAX_SDU of its class in ``max_sdu``, and
+``zt_corr`` ends a frame that grows past it with a bad FCS (TX_TRUNC), so a
+window is never overrun by a frame longer than assumed.
+
+The engine holds up to eight fetched entries, the one in force and those that
+follow it, across cycle starts and across a pending swap. It fetches no entry
+that starts more than 20,480 ns ahead. When gate c stays open through all the
+entries held, close(c) is taken as the end of the last of them. The check is
+exact when that end is always at least 17,120 ns ahead (the longest frame's
+requirement), which holds when every interval is at least 2,446 ns (17,120 ns
+over the seven entries that follow the one in force). With shorter entries the
+check is conservative: a frame may be held although it would have finished, but
+no frame is granted that cannot finish. A list of eight entries of 5 us that
+keeps a class open passes frames of 1,522 bytes at line rate.
+
+8.6 Selection
+-------------
+
+At each frame boundary (``sel_req``) the port grants the highest class that has
+a head frame, an open gate, a clear guard band and, when its shaper is enabled,
+a credit at or above zero. The gate engine adds no cycle: a grant follows the
+``sel_req`` by one cycle as in section 4.4, and two blocked cycles follow each
+grant. No grant is given while STATUS.BUSY is set.
+
+The port's local frame (``i_local_head``, from the peer-delay formatter) belongs
+to the port's PTP class (PTP_TC) and goes ahead of that class's queue. It obeys
+the class's gate and guard band with its own length, but not the shaper, and its
+bytes are charged to the class's credit.
+
+8.7 Credit-based shaping
+------------------------
+
+Classes with CBS_EN set are shaped as IEEE 802.1Q, section 8.6.8.2, provides.
+IDLE_SLOPE is the class's share of the line rate in units of 2^-16 (65,536 is
+the whole line rate). The credit is kept in units of 2^-16 bit and saturates at
+-2^31 and 2^31 - 1. It changes every cycle as follows:
+
+- it falls by 8 x 65,536 per byte of the class's beats that the MAC takes, and
+  by 20 bytes more at the first beat of each frame for the preamble, SFD and
+  gap;
+- while the gate is open it grows by 16 IDLE_SLOPE if the class has a frame
+  waiting, is sending or has a negative credit;
+- while the gate is open a positive credit is set to zero if the class has no
+  frame waiting and is not sending.
+
+While the gate is closed the credit is held. A shaped class that always has
+frames waiting gets IDLE_SLOPE / 65,536 of the wire time over any interval in
+which its gate stays open, to within the wire time of one of its frames and
+one frame of a lower class.
+
+8.8 Registers
+-------------
+
+The gate engines are reached through the GCL register window (0x2000, section
+7.10). The registers of port p (0 to 7) are at 0x100 p and are listed in the
+following table. Times are ToD values with ns in bits 29:0.
+
+=======  ===============  ======  ======  ===============================================
+Offset   Name             Access  Reset   Fields
+=======  ===============  ======  ======  ===============================================
+0x00     CTRL             WO      0       0 CHANGE, requests a list change
+0x04     STATUS           RO      0       0 PENDING, 1 OPER_VALID, 2 BUSY, 3 CHANGE_KNOWN
+0x08     ADMIN_BASE_NS    RW      0       29:0 admin base time, ns
+0x0C     ADMIN_BASE_LO    RW      0       Admin base time, seconds 31:0
+0x10     ADMIN_BASE_HI    RW      0       15:0 admin base time, seconds 47:32
+0x14     ADMIN_CYCLE      RW      0       Admin cycle time, ns
+0x18     ADMIN_CYCLE_EXT  RW      0       Admin cycle-time extension, ns
+0x1C     ADMIN_LEN        RW      0       8:0 admin list length, 1 to 256
+0x20     OPER_BASE_NS     RO      0       Oper base time, ns
+0x24     OPER_BASE_LO     RO      0       Oper base time, seconds 31:0
+0x28     OPER_BASE_HI     RO      0       15:0 oper base time, seconds 47:32
+0x2C     OPER_CYCLE       RO      0       Oper cycle time, ns
+0x30     OPER_CYCLE_EXT   RO      0       Oper cycle-time extension, ns
+0x34     OPER_LEN         RO      0       8:0 oper list length
+0x38     CHANGE_NS        RO      0       Change time S, ns
+0x3C     CHANGE_LO        RO      0       Change time S, seconds 31:0
+0x40     CHANGE_HI        RO      0       15:0 change time S, seconds 47:32
+0x44     LIST_INDEX       RW      0       7:0 INDEX, 8 OPER. A write loads LIST_GATES
+                                          and LIST_INTERVAL from entry INDEX of the
+                                          oper list (OPER set) or the admin list
+0x48     LIST_GATES       RW      0       7:0 gate states, bit c for class c
+0x4C     LIST_INTERVAL    RW      0       Interval, ns. A write stores LIST_GATES and
+                                          this value into admin entry INDEX and adds
+                                          one to INDEX (255 wraps to 0)
+0x50     CBS_EN           RW      0       7:0 shaper enable, bit c for class c
+0x54     GATE_NOW         RO      0xFF    7:0 gate states in force
+0x60+4c  MAX_SDU[c]       RW      0       10:0 queueMaxSDU of class c, bytes with FCS,
+                                          0 no limit
+0x80+4c  IDLE_SLOPE[c]    RW      0       16:0 idleSlope of class c, units of 2^-16 of
+                                          the line rate
+=======  ===============  ======  ======  ===============================================
+
+The common registers are listed in the following table.
+
+=======  ===============  ======  ======  ===============================================
+Offset   Name             Access  Reset   Fields
+=======  ===============  ======  ======  ===============================================
+0x800    IRQ_STATUS       W1C     0       7:0 SWAP, bit p set when port p swapped
+0x804    IRQ_ENABLE       RW      0       7:0, ``o_irq`` is the OR of enabled status bits
+=======  ===============  ======  ======  ===============================================
+
+A write of LIST_INDEX completes in 3 cycles and every other access in 1 cycle
+after the request. An access to any other offset completes with ``err`` and has
+no effect, and so does a write of a read-only register. A write that sets
+CTRL.CHANGE completes with ``err`` and is ignored while PENDING is set, or when
+ADMIN_CYCLE is 0, ADMIN_LEN is 0 or ADMIN_LEN is above 256. Writes of the
+ADMIN registers and of LIST_INTERVAL complete with ``err`` and are ignored while
+PENDING is set. GATE_NOW reads 0 after a reset or a time set until the engine
+has fetched the entry in force.
+
+8.9 Counters
+------------
+
+Each port engine reports two events, counted by ``zt_csr`` in the port's
+counters (section 7.7), as the following table shows.
+
+==========  ==============================================================================
+Event       Counts
+==========  ==============================================================================
+GB_HOLD     Head frames refused by the guard band while their gate was open, their shaper
+            allowed them and the port asked for a frame, once per frame
+TX_OVERRUN  Frames of which the MAC took a beat while their class's gate was closed, once
+            per frame. It stays zero except after a time set (section 8.4)
+==========  ==============================================================================
+
+A frame counts as sending from the cycle in which the MAC takes its first beat
+to the cycle in which it takes its last. A granted frame that ``zt_corr`` skips
+is never sent, and the next grant names the next frame.
+
+8.10 RAM accesses
+-----------------
+
+Each port's list RAM (512 x 40) takes one access per cycle. The engine reads an
+entry once, at most one per cycle, and a register access takes the RAM for one
+cycle and goes first. The worst case is one access per cycle during the walk
+after a time set. Otherwise the engine reads 16 / I entries per cycle for
+entries of I ns, 0.25 for entries of 64 ns and below 0.004 for entries of 5 us,
+and register accesses add at most one every two cycles while software programs
+a list. The walk is slowed by one cycle per register access.
+
+8.11 Concurrent requests
+------------------------
+
+The outcome of requests that meet is given in the following table.
+
+================================================  ==================================================
+Requests                                          Outcome
+================================================  ==================================================
+Admin list or ADMIN register write while a        Refused with ``err``, the admin values and list
+change is pending                                 stay as they were at the request
+A second CHANGE before the first swapped          Refused with ``err``, the first change goes on
+A ToD set or step while a change is pending       The change time is computed again after the
+                                                  oper list is recomputed (section 8.4)
+A ToD set or step while a change time is being    The computation is dropped and done again after
+computed                                          the oper list is recomputed
+A local frame and a queue frame of the PTP        The local frame is granted first
+class ready in one cycle
+A register access and an entry fetch on the       The register access goes first, and the fetch
+list RAM in one cycle                             waits one cycle
+A gate edge and a grant decision in one cycle     The decision uses the gate states after the edge
+A frame in flight at a swap                       Ends before S by the bound on S
+================================================  ==================================================
+
+8.12 Ports
+----------
+
+The ports of ``zt_gcl`` are listed in the following table. Vectors indexed by
+port hold port 0 in the low bits.
+
+==============  ===  ==============================  ================================================
+Port            Dir  Type                            Connection
+==============  ===  ==============================  ================================================
+i_clk           in   logic                           Core clock
+i_rst_n         in   logic                           Core reset
+i_timebus       in   timebus_t                       ``zt_tod``, ToD and ``tod_set``
+i_port_cfg      in   port_cfg_t [NUM_BPORTS]         ``zt_csr``, PTP_TC of each MAC port
+i_qhead         in   qhead_t [NUM_PORTS][NUM_TC]     ``zt_qm``, head frame of each queue
+i_local_head    in   qhead_t [NUM_PORTS]             ``zt_pdly``, local frame of each port
+i_sel_req       in   logic [NUM_PORTS]               ``zt_corr``, frame boundary
+o_grant         out  eg_grant_t [NUM_PORTS]          ``zt_corr``
+i_tx_beat       in   tx_beat_t [NUM_PORTS]           ``zt_corr`` to ``zt_mac``, snooped
+i_tx_ready      in   logic [NUM_PORTS]               ``zt_mac`` to ``zt_corr``, snooped
+i_reg_req       in   reg_req_t                       ``zt_csr``, GCL window
+o_reg_rsp       out  reg_rsp_t                       ``zt_csr``, GCL window
+o_irq           out  logic                           ``zt_csr``, IRQ_STATUS bit 8
+o_evt           out  port_evt_t [NUM_PORTS]          ``zt_csr``, GB_HOLD and TX_OVERRUN only
+==============  ===  ==============================  ================================================
 
 9 Two-step table
 ================

@@ -22,3 +22,8 @@ lint_off -rule UNUSEDPARAM -file "*rtl/zt_pkg.sv" -match "*TS_ENTRIES*"
 // engines and the servo, which are not built yet
 lint_off -rule UNUSEDSIGNAL -file "*rtl/zt_top.sv" -match "*ptp_rec*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/zt_top.sv" -match "*local_ready*"
+
+// The gate control register window and interrupt reach zt_csr once it
+// forwards unit windows
+lint_off -rule UNUSEDSIGNAL -file "*rtl/zt_top.sv" -match "*gcl_reg_rsp*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/zt_top.sv" -match "*gcl_irq*"

@@ -90,7 +90,7 @@ module zt_top
   qhead_t     [NUM_PORTS-1:0][NUM_TC-1:0] qhead;
   eg_grant_t  [NUM_PORTS-1:0]           grant;
   logic       [NUM_PORTS-1:0]           sel_req;
-  logic       [NUM_PORTS-1:0]           local_req;
+  qhead_t     [NUM_PORTS-1:0]           local_head;
   eg_word_t   [NUM_PORTS-1:0]           eg_word;
   desc_t      [NUM_PORTS-1:0]           eg_desc;
   logic       [NUM_PORTS-1:0]           eg_ready;
@@ -110,6 +110,10 @@ module zt_top
   tbl_req_t                             tbl_req;
   tbl_rsp_t                             fdb_tbl_rsp;
   tbl_rsp_t                             gcl_tbl_rsp;
+  reg_req_t                             gcl_reg_req;
+  reg_rsp_t                             gcl_reg_rsp;
+  logic                                 gcl_irq;
+  port_evt_t  [NUM_PORTS-1:0]           gcl_evt;
   tbl_rsp_t                             corr_tbl_rsp;
 
   port_evt_t  [NUM_BPORTS-1:0]          mac_evt;
@@ -240,7 +244,9 @@ module zt_top
   // Transmission selection
   // ===========================================================================
 
-  assign local_req   = '0;
+  assign local_head  = '0;
+  assign gcl_reg_req = '0;
+  assign gcl_tbl_rsp = '0;
   assign local_word  = '0;
   assign local_desc  = '0;
 
@@ -248,12 +254,17 @@ module zt_top
     .i_clk          (i_clk),
     .i_rst_n        (i_rst_n),
     .i_timebus      (timebus),
+    .i_port_cfg     (port_cfg),
     .i_qhead        (qhead),
-    .i_local_req    (local_req),
+    .i_local_head   (local_head),
     .i_sel_req      (sel_req),
     .o_grant        (grant),
-    .i_tbl_req      (tbl_req),
-    .o_tbl_rsp      (gcl_tbl_rsp)
+    .i_tx_beat      (tx_beat),
+    .i_tx_ready     (tx_ready),
+    .i_reg_req      (gcl_reg_req),
+    .o_reg_rsp      (gcl_reg_rsp),
+    .o_irq          (gcl_irq),
+    .o_evt          (gcl_evt)
   );
 
   // ===========================================================================
@@ -313,6 +324,9 @@ module zt_top
   always_comb begin
     for (int p = 0; p < NUM_BPORTS; p++) begin
       port_evt[p] = mac_evt[p] | parse_evt[p] | qm_evt[p] | corr_evt[p];
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_evt[p] = port_evt[p] | gcl_evt[p];
     end
     glob_evt = fdb_evt | corr_glob_evt;
   end

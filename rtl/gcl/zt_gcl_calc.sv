@@ -6,17 +6,17 @@ module zt_gcl_calc
   import zt_pkg::*;
   import zt_gcl_pkg::*;
 (
-  input  logic             i_clk,
-  input  logic             i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
-  input  logic             i_start,
-  input  logic             i_abort,
-  input  gtime_t           i_base,
-  input  logic [IVL_W-1:0] i_cycle,
-  input  gtime_t           i_bound,
+  input logic               i_start,
+  input logic               i_abort,
+  input gtime_t             i_base,
+  input logic   [IVL_W-1:0] i_cycle,
+  input gtime_t             i_bound,
 
-  output logic             o_done,
-  output gtime_t           o_result
+  output logic   o_done,
+  output gtime_t o_result
 );
 
   // ===========================================================================
@@ -35,45 +35,45 @@ module zt_gcl_calc
     CALC_DONE
   } calc_state_e;
 
-  calc_state_e         state_r;
-  calc_state_e         state_nxt;
-  logic                ahead_r;
-  logic                ahead_nxt;
-  logic [SEC_W-1:0]    dist_sec_r;
-  logic [SEC_W-1:0]    dist_sec_nxt;
-  logic [NS_W-1:0]     dist_ns_r;
-  logic [NS_W-1:0]     dist_ns_nxt;
-  logic [DIST_W-1:0]   dist_r;
-  logic [DIST_W-1:0]   dist_nxt;
-  logic [IVL_W:0]      rem_r;
-  logic [IVL_W:0]      rem_nxt;
-  logic [6:0]          step_r;
-  logic [6:0]          step_nxt;
-  logic [IVL_W-1:0]    cycle_r;
-  logic [IVL_W-1:0]    cycle_nxt;
-  gtime_t              bound_r;
-  gtime_t              bound_nxt;
-  gtime_t              result_r;
-  gtime_t              result_nxt;
+  calc_state_e              state_r;
+  calc_state_e              state_nxt;
+  logic                     ahead_r;
+  logic                     ahead_nxt;
+  logic        [ SEC_W-1:0] dist_sec_r;
+  logic        [ SEC_W-1:0] dist_sec_nxt;
+  logic        [  NS_W-1:0] dist_ns_r;
+  logic        [  NS_W-1:0] dist_ns_nxt;
+  logic        [DIST_W-1:0] dist_r;
+  logic        [DIST_W-1:0] dist_nxt;
+  logic        [   IVL_W:0] rem_r;
+  logic        [   IVL_W:0] rem_nxt;
+  logic        [       6:0] step_r;
+  logic        [       6:0] step_nxt;
+  logic        [ IVL_W-1:0] cycle_r;
+  logic        [ IVL_W-1:0] cycle_nxt;
+  gtime_t                   bound_r;
+  gtime_t                   bound_nxt;
+  gtime_t                   result_r;
+  gtime_t                   result_nxt;
 
   // Distance between base and bound as seconds and ns, never negative
-  gtime_t              hi;
-  gtime_t              lo;
-  logic                base_ahead;
-  logic [SEC_W-1:0]    diff_sec;
-  logic [NS_W-1:0]     diff_ns;
-  logic [IVL_W:0]      rem_shift;
-  logic [IVL_W-1:0]    offset;
+  gtime_t                   hi;
+  gtime_t                   lo;
+  logic                     base_ahead;
+  logic        [ SEC_W-1:0] diff_sec;
+  logic        [  NS_W-1:0] diff_ns;
+  logic        [   IVL_W:0] rem_shift;
+  logic        [ IVL_W-1:0] offset;
 
   always_comb begin
     base_ahead = time_ge(i_base, i_bound);
     hi         = base_ahead ? i_base : i_bound;
     lo         = base_ahead ? i_bound : i_base;
     if (hi.ns >= lo.ns) begin
-      diff_sec = hi.sec - lo.sec;
+      diff_sec = SEC_W'(hi.sec - lo.sec);
       diff_ns  = hi.ns - lo.ns;
     end else begin
-      diff_sec = hi.sec - lo.sec - 1'b1;
+      diff_sec = SEC_W'(hi.sec - lo.sec - 1'b1);
       diff_ns  = hi.ns + NS_SEC_K - lo.ns;
     end
   end
@@ -193,16 +193,15 @@ module zt_gcl_calc
 
 `ifndef SYNTHESIS
   // A start is taken only when idle
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_start |-> state_r == CALC_IDLE);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == CALC_IDLE);
 
   // A zero cycle time is never started
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_start |-> i_cycle != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> i_cycle != '0);
 
   // Done within the stated bound unless aborted
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_start |-> ##111 (o_done || $past(i_abort, 1) || state_r == CALC_IDLE));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> ##111 (o_done || $past(
+      i_abort, 1
+  ) || state_r == CALC_IDLE));
 `endif
 
 endmodule

@@ -10,21 +10,21 @@ package zt_gcl_pkg;
   // Sizes and timing
   // ===========================================================================
 
-  localparam int WIN           = 8;
-  localparam int WIN_W         = 4;
-  localparam int LIST_W        = 9;
-  localparam int ENTRY_W       = 40;
-  localparam int IVL_W         = 32;
-  localparam int OPEN_W        = 16;
-  localparam int CREDIT_W      = 32;
-  localparam int SLOPE_W       = 17;
+  localparam int WIN = 8;
+  localparam int WIN_W = 4;
+  localparam int LIST_W = 9;
+  localparam int ENTRY_W = 40;
+  localparam int IVL_W = 32;
+  localparam int OPEN_W = 16;
+  localparam int CREDIT_W = 32;
+  localparam int SLOPE_W = 17;
 
   // Fetch horizon, change lead and guard-band allowances in ns
-  localparam int FETCH_AHEAD   = 20_480;
-  localparam int CHANGE_LEAD   = 24_576;
-  localparam int GB_START      = 1_024;
-  localparam int GB_STALE      = 32;
-  localparam int PREAMBLE_LEN  = 8;
+  localparam int FETCH_AHEAD = 20_480;
+  localparam int CHANGE_LEAD = 24_576;
+  localparam int GB_START = 1_024;
+  localparam int GB_STALE = 32;
+  localparam int PREAMBLE_LEN = 8;
   localparam int WIRE_OVERHEAD = 20;
 
   // Interval of the open list that runs without an oper list
@@ -36,10 +36,11 @@ package zt_gcl_pkg;
   // Types
   // ===========================================================================
 
-  // Schedule time, ToD without the fraction
+  // Schedule time, ToD without the fraction. The seconds carry a sign bit,
+  // because the cycle before a time near zero starts before zero.
   typedef struct packed {
-    logic [SEC_W-1:0] sec;
-    logic [NS_W-1:0]  ns;
+    logic [SEC_W:0]  sec;
+    logic [NS_W-1:0] ns;
   } gtime_t;
 
   typedef struct packed {
@@ -62,12 +63,12 @@ package zt_gcl_pkg;
 
   // List RAM access from the register block
   typedef struct packed {
-    logic              valid;
-    logic              write;
-    logic [2:0]        port;
-    logic              oper;
-    logic [7:0]        index;
-    entry_t            data;
+    logic       valid;
+    logic       write;
+    logic [2:0] port;
+    logic       oper;
+    logic [7:0] index;
+    entry_t     data;
   } list_req_t;
 
   // Per-port state seen by the register block
@@ -96,14 +97,14 @@ package zt_gcl_pkg;
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic gtime_t to_gtime(input tod_t tod);
     gtime_t t;
-    t.sec = tod.sec;
+    t.sec = {1'b0, tod.sec};
     t.ns  = tod.ns;
     return t;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic time_ge(input gtime_t a, input gtime_t b);
-    return {a.sec, a.ns} >= {b.sec, b.ns};
+    return ($signed(a.sec) > $signed(b.sec)) || (a.sec == b.sec && a.ns >= b.ns);
   endfunction
 
   function automatic gtime_t time_min(input gtime_t a, input gtime_t b);
@@ -111,13 +112,13 @@ package zt_gcl_pkg;
   endfunction
 
   // ns plus seconds offset, ns below six seconds
-  function automatic gtime_t time_norm(input logic [SEC_W-1:0] sec, input logic [NS_W+3:0] ns);
-    gtime_t           t;
+  function automatic gtime_t time_norm(input logic [SEC_W:0] sec, input logic [NS_W+3:0] ns);
+    gtime_t            t;
     // The remainder is below one second
     /* verilator lint_off UNUSEDSIGNAL */
-    logic [NS_W+3:0]  rest;
+    logic   [NS_W+3:0] rest;
     /* verilator lint_on UNUSEDSIGNAL */
-    logic [2:0]       whole;
+    logic   [     2:0] whole;
     rest  = ns;
     whole = '0;
     for (int k = 5; k >= 1; k--) begin
@@ -126,7 +127,7 @@ package zt_gcl_pkg;
         rest  = ns - 34'(k) * NS_SEC;
       end
     end
-    t.sec = sec + SEC_W'(whole);
+    t.sec = sec + (SEC_W + 1)'(whole);
     t.ns  = rest[NS_W-1:0];
     return t;
   endfunction
@@ -136,12 +137,12 @@ package zt_gcl_pkg;
   endfunction
 
   function automatic gtime_t time_sub(input gtime_t t, input logic [IVL_W-1:0] x);
-    return time_norm(t.sec - SEC_W'(5), 34'(t.ns) + 5 * NS_SEC - 34'(x));
+    return time_norm(t.sec - (SEC_W + 1)'(5), 34'(t.ns) + 5 * NS_SEC - 34'(x));
   endfunction
 
   // a - b in ns, clamped to zero and to the open-time range
   function automatic logic [OPEN_W-1:0] time_left(input gtime_t a, input gtime_t b);
-    logic [NS_W+1:0] diff;
+    logic [  NS_W+1:0] diff;
     logic [OPEN_W-1:0] left;
     diff = '0;
     if (a.sec == b.sec) begin
@@ -151,7 +152,7 @@ package zt_gcl_pkg;
     end
     if (!time_ge(a, b)) begin
       left = '0;
-    end else if (a.sec > b.sec + 1'b1 || diff > (NS_W + 2)'({OPEN_W{1'b1}})) begin
+    end else if (a.sec != b.sec && a.sec != b.sec + 1'b1 || diff > (NS_W + 2)'({OPEN_W{1'b1}})) begin
       left = '1;
     end else begin
       left = diff[OPEN_W-1:0];

@@ -6,54 +6,54 @@ module zt_gcl_regs
   import zt_pkg::*;
   import zt_gcl_pkg::*;
 (
-  input  logic                               i_clk,
-  input  logic                               i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
-  input  reg_req_t                           i_reg_req,
-  output reg_rsp_t                           o_reg_rsp,
-  output logic                               o_irq,
+  input  reg_req_t i_reg_req,
+  output reg_rsp_t o_reg_rsp,
+  output logic     o_irq,
 
   // Port engines
-  input  sched_status_t [NUM_PORTS-1:0]      i_status,
-  input  logic          [NUM_PORTS-1:0]      i_swap,
-  output sched_t        [NUM_PORTS-1:0]      o_admin,
-  output logic          [NUM_PORTS-1:0]      o_change,
-  output sel_cfg_t      [NUM_PORTS-1:0]      o_sel_cfg,
+  input  sched_status_t [NUM_PORTS-1:0] i_status,
+  input  logic          [NUM_PORTS-1:0] i_swap,
+  output sched_t        [NUM_PORTS-1:0] o_admin,
+  output logic          [NUM_PORTS-1:0] o_change,
+  output sel_cfg_t      [NUM_PORTS-1:0] o_sel_cfg,
 
   // List access
-  output list_req_t                          o_list_req,
-  input  logic          [NUM_PORTS-1:0]      i_list_ack,
-  input  entry_t        [NUM_PORTS-1:0]      i_list_rdata
+  output list_req_t                 o_list_req,
+  input  logic      [NUM_PORTS-1:0] i_list_ack,
+  input  entry_t    [NUM_PORTS-1:0] i_list_rdata
 );
 
   // ===========================================================================
   // Offsets
   // ===========================================================================
 
-  localparam logic [7:0] REG_CTRL       = 8'h00;
-  localparam logic [7:0] REG_STATUS     = 8'h04;
-  localparam logic [7:0] REG_BASE_NS    = 8'h08;
-  localparam logic [7:0] REG_BASE_LO    = 8'h0C;
-  localparam logic [7:0] REG_BASE_HI    = 8'h10;
-  localparam logic [7:0] REG_CYCLE      = 8'h14;
-  localparam logic [7:0] REG_CYCLE_EXT  = 8'h18;
-  localparam logic [7:0] REG_LEN        = 8'h1C;
-  localparam logic [7:0] REG_OPER_NS    = 8'h20;
-  localparam logic [7:0] REG_OPER_LO    = 8'h24;
-  localparam logic [7:0] REG_OPER_HI    = 8'h28;
+  localparam logic [7:0] REG_CTRL = 8'h00;
+  localparam logic [7:0] REG_STATUS = 8'h04;
+  localparam logic [7:0] REG_BASE_NS = 8'h08;
+  localparam logic [7:0] REG_BASE_LO = 8'h0C;
+  localparam logic [7:0] REG_BASE_HI = 8'h10;
+  localparam logic [7:0] REG_CYCLE = 8'h14;
+  localparam logic [7:0] REG_CYCLE_EXT = 8'h18;
+  localparam logic [7:0] REG_LEN = 8'h1C;
+  localparam logic [7:0] REG_OPER_NS = 8'h20;
+  localparam logic [7:0] REG_OPER_LO = 8'h24;
+  localparam logic [7:0] REG_OPER_HI = 8'h28;
   localparam logic [7:0] REG_OPER_CYCLE = 8'h2C;
-  localparam logic [7:0] REG_OPER_EXT   = 8'h30;
-  localparam logic [7:0] REG_OPER_LEN   = 8'h34;
-  localparam logic [7:0] REG_CHANGE_NS  = 8'h38;
-  localparam logic [7:0] REG_CHANGE_LO  = 8'h3C;
-  localparam logic [7:0] REG_CHANGE_HI  = 8'h40;
-  localparam logic [7:0] REG_INDEX      = 8'h44;
-  localparam logic [7:0] REG_GATES      = 8'h48;
-  localparam logic [7:0] REG_INTERVAL   = 8'h4C;
-  localparam logic [7:0] REG_CBS_EN     = 8'h50;
-  localparam logic [7:0] REG_GATE_NOW   = 8'h54;
-  localparam logic [7:0] REG_MAX_SDU    = 8'h60;
-  localparam logic [7:0] REG_SLOPE      = 8'h80;
+  localparam logic [7:0] REG_OPER_EXT = 8'h30;
+  localparam logic [7:0] REG_OPER_LEN = 8'h34;
+  localparam logic [7:0] REG_CHANGE_NS = 8'h38;
+  localparam logic [7:0] REG_CHANGE_LO = 8'h3C;
+  localparam logic [7:0] REG_CHANGE_HI = 8'h40;
+  localparam logic [7:0] REG_INDEX = 8'h44;
+  localparam logic [7:0] REG_GATES = 8'h48;
+  localparam logic [7:0] REG_INTERVAL = 8'h4C;
+  localparam logic [7:0] REG_CBS_EN = 8'h50;
+  localparam logic [7:0] REG_GATE_NOW = 8'h54;
+  localparam logic [7:0] REG_MAX_SDU = 8'h60;
+  localparam logic [7:0] REG_SLOPE = 8'h80;
 
   localparam logic [11:0] REG_IRQ_STATUS = 12'h800;
   localparam logic [11:0] REG_IRQ_ENABLE = 12'h804;
@@ -62,26 +62,26 @@ module zt_gcl_regs
   // Registers
   // ===========================================================================
 
-  sched_t   [NUM_PORTS-1:0]        admin_r;
-  sel_cfg_t [NUM_PORTS-1:0]        cfg_r;
-  logic     [NUM_PORTS-1:0][7:0]   index_r;
-  logic     [NUM_PORTS-1:0]        index_oper_r;
-  entry_t   [NUM_PORTS-1:0]        entry_r;
-  logic     [NUM_PORTS-1:0]        irq_status_r;
-  logic     [NUM_PORTS-1:0]        irq_enable_r;
-  logic     [NUM_PORTS-1:0]        change_r;
-  list_req_t                       list_req_r;
-  logic                            wait_r;
-  logic     [2:0]                  wait_port_r;
-  reg_rsp_t                        rsp_r;
+  sched_t    [NUM_PORTS-1:0]      admin_r;
+  sel_cfg_t  [NUM_PORTS-1:0]      cfg_r;
+  logic      [NUM_PORTS-1:0][7:0] index_r;
+  logic      [NUM_PORTS-1:0]      index_oper_r;
+  entry_t    [NUM_PORTS-1:0]      entry_r;
+  logic      [NUM_PORTS-1:0]      irq_status_r;
+  logic      [NUM_PORTS-1:0]      irq_enable_r;
+  logic      [NUM_PORTS-1:0]      change_r;
+  list_req_t                      list_req_r;
+  logic                           wait_r;
+  logic      [          2:0]      wait_port_r;
+  reg_rsp_t                       rsp_r;
 
-  logic [2:0]  port;
-  logic [7:0]  offset;
-  logic        common;
-  logic        pending;
-  logic        write;
-  logic        read;
-  logic [31:0] wmask;
+  logic      [          2:0]      port;
+  logic      [          7:0]      offset;
+  logic                           common;
+  logic                           pending;
+  logic                           write;
+  logic                           read;
+  logic      [         31:0]      wmask;
 
   assign port    = i_reg_req.addr[10:8];
   assign offset  = i_reg_req.addr[7:0];
@@ -124,30 +124,36 @@ module zt_gcl_regs
       rdata = 32'(cfg_r[port].idle_slope[offset[4:2]]);
     end else begin
       case (offset)
-        REG_CTRL:       rdata = '0;
-        REG_STATUS:     rdata = {28'd0, i_status[port].change_known, i_status[port].busy,
-                                 i_status[port].oper_valid, i_status[port].pending};
-        REG_BASE_NS:    rdata = 32'(admin_r[port].base.ns);
-        REG_BASE_LO:    rdata = admin_r[port].base.sec[31:0];
-        REG_BASE_HI:    rdata = 32'(admin_r[port].base.sec[SEC_W-1:32]);
-        REG_CYCLE:      rdata = admin_r[port].cycle;
-        REG_CYCLE_EXT:  rdata = admin_r[port].ext;
-        REG_LEN:        rdata = 32'(admin_r[port].len);
-        REG_OPER_NS:    rdata = 32'(i_status[port].oper.base.ns);
-        REG_OPER_LO:    rdata = i_status[port].oper.base.sec[31:0];
-        REG_OPER_HI:    rdata = 32'(i_status[port].oper.base.sec[SEC_W-1:32]);
+        REG_CTRL: rdata = '0;
+        REG_STATUS:
+        rdata = {
+          28'd0,
+          i_status[port].change_known,
+          i_status[port].busy,
+          i_status[port].oper_valid,
+          i_status[port].pending
+        };
+        REG_BASE_NS: rdata = 32'(admin_r[port].base.ns);
+        REG_BASE_LO: rdata = admin_r[port].base.sec[31:0];
+        REG_BASE_HI: rdata = 32'(admin_r[port].base.sec[SEC_W-1:32]);
+        REG_CYCLE: rdata = admin_r[port].cycle;
+        REG_CYCLE_EXT: rdata = admin_r[port].ext;
+        REG_LEN: rdata = 32'(admin_r[port].len);
+        REG_OPER_NS: rdata = 32'(i_status[port].oper.base.ns);
+        REG_OPER_LO: rdata = i_status[port].oper.base.sec[31:0];
+        REG_OPER_HI: rdata = 32'(i_status[port].oper.base.sec[SEC_W-1:32]);
         REG_OPER_CYCLE: rdata = i_status[port].oper.cycle;
-        REG_OPER_EXT:   rdata = i_status[port].oper.ext;
-        REG_OPER_LEN:   rdata = 32'(i_status[port].oper.len);
-        REG_CHANGE_NS:  rdata = 32'(i_status[port].change.ns);
-        REG_CHANGE_LO:  rdata = i_status[port].change.sec[31:0];
-        REG_CHANGE_HI:  rdata = 32'(i_status[port].change.sec[SEC_W-1:32]);
-        REG_INDEX:      rdata = {23'd0, index_oper_r[port], index_r[port]};
-        REG_GATES:      rdata = 32'(entry_r[port].gates);
-        REG_INTERVAL:   rdata = entry_r[port].interval;
-        REG_CBS_EN:     rdata = 32'(cfg_r[port].cbs_en);
-        REG_GATE_NOW:   rdata = 32'(i_status[port].gates);
-        default:        known = 1'b0;
+        REG_OPER_EXT: rdata = i_status[port].oper.ext;
+        REG_OPER_LEN: rdata = 32'(i_status[port].oper.len);
+        REG_CHANGE_NS: rdata = 32'(i_status[port].change.ns);
+        REG_CHANGE_LO: rdata = i_status[port].change.sec[31:0];
+        REG_CHANGE_HI: rdata = 32'(i_status[port].change.sec[SEC_W-1:32]);
+        REG_INDEX: rdata = {23'd0, index_oper_r[port], index_r[port]};
+        REG_GATES: rdata = 32'(entry_r[port].gates);
+        REG_INTERVAL: rdata = entry_r[port].interval;
+        REG_CBS_EN: rdata = 32'(cfg_r[port].cbs_en);
+        REG_GATE_NOW: rdata = 32'(i_status[port].gates);
+        default: known = 1'b0;
       endcase
     end
 
@@ -198,10 +204,10 @@ module zt_gcl_regs
       wait_port_r  <= '0;
       rsp_r        <= '0;
     end else begin
-      change_r        <= '0;
-      list_req_r      <= '0;
-      rsp_r           <= '0;
-      irq_status_r    <= irq_status_r | i_swap;
+      change_r     <= '0;
+      list_req_r   <= '0;
+      rsp_r        <= '0;
+      irq_status_r <= irq_status_r | i_swap;
 
       if (wait_r && i_list_ack[wait_port_r]) begin
         entry_r[wait_port_r] <= i_list_rdata[wait_port_r];
@@ -227,10 +233,10 @@ module zt_gcl_regs
         rsp_r.ready <= !list_read;
         if (offset >= REG_MAX_SDU && offset < REG_MAX_SDU + 8'h20) begin
           cfg_r[port].max_sdu[offset[4:2]] <=
-            LEN_W'(merge(32'(cfg_r[port].max_sdu[offset[4:2]]), i_reg_req.wdata, wmask));
+              LEN_W'(merge(32'(cfg_r[port].max_sdu[offset[4:2]]), i_reg_req.wdata, wmask));
         end else if (offset >= REG_SLOPE && offset < REG_SLOPE + 8'h20) begin
           cfg_r[port].idle_slope[offset[4:2]] <=
-            SLOPE_W'(merge(32'(cfg_r[port].idle_slope[offset[4:2]]), i_reg_req.wdata, wmask));
+              SLOPE_W'(merge(32'(cfg_r[port].idle_slope[offset[4:2]]), i_reg_req.wdata, wmask));
         end else begin
           case (offset)
             REG_CTRL: begin
@@ -238,15 +244,15 @@ module zt_gcl_regs
             end
             REG_BASE_NS: begin
               admin_r[port].base.ns <=
-                NS_W'(merge(32'(admin_r[port].base.ns), i_reg_req.wdata, wmask));
+                  NS_W'(merge(32'(admin_r[port].base.ns), i_reg_req.wdata, wmask));
             end
             REG_BASE_LO: begin
               admin_r[port].base.sec[31:0] <=
-                merge(admin_r[port].base.sec[31:0], i_reg_req.wdata, wmask);
+                  merge(admin_r[port].base.sec[31:0], i_reg_req.wdata, wmask);
             end
             REG_BASE_HI: begin
               admin_r[port].base.sec[SEC_W-1:32] <=
-                16'(merge(32'(admin_r[port].base.sec[SEC_W-1:32]), i_reg_req.wdata, wmask));
+                  16'(merge(32'(admin_r[port].base.sec[SEC_W-1:32]), i_reg_req.wdata, wmask));
             end
             REG_CYCLE: begin
               admin_r[port].cycle <= merge(admin_r[port].cycle, i_reg_req.wdata, wmask);
@@ -255,8 +261,7 @@ module zt_gcl_regs
               admin_r[port].ext <= merge(admin_r[port].ext, i_reg_req.wdata, wmask);
             end
             REG_LEN: begin
-              admin_r[port].len <=
-                LIST_W'(merge(32'(admin_r[port].len), i_reg_req.wdata, wmask));
+              admin_r[port].len <= LIST_W'(merge(32'(admin_r[port].len), i_reg_req.wdata, wmask));
             end
             REG_INDEX: begin
               // Only INDEX and OPER are kept
@@ -276,7 +281,7 @@ module zt_gcl_regs
             end
             REG_GATES: begin
               entry_r[port].gates <=
-                NUM_TC'(merge(32'(entry_r[port].gates), i_reg_req.wdata, wmask));
+                  NUM_TC'(merge(32'(entry_r[port].gates), i_reg_req.wdata, wmask));
             end
             REG_INTERVAL: begin
               logic [31:0] value;
@@ -319,15 +324,16 @@ module zt_gcl_regs
 
 `ifndef SYNTHESIS
   // One access at a time, answered once
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_reg_req.valid |-> !wait_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_reg_req.valid |-> !wait_r);
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rsp_r.ready |=> !rsp_r.ready || $past(i_reg_req.valid) || $past(wait_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_r.ready |=> !rsp_r.ready || $past(
+      i_reg_req.valid
+  ) || $past(
+      wait_r
+  ));
 
   // A list read is answered within two cycles
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $rose(wait_r) |-> ##[1:2] !wait_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(wait_r) |-> ##[1:2] !wait_r);
 `endif
 
 endmodule

@@ -6,30 +6,30 @@ module zt_gcl_sched
   import zt_pkg::*;
   import zt_gcl_pkg::*;
 (
-  input  logic                            i_clk,
-  input  logic                            i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
   // Time
-  input  gtime_t                          i_now,
-  input  gtime_t                          i_limit,
-  input  logic                            i_tod_set,
+  input gtime_t i_now,
+  input gtime_t i_limit,
+  input logic   i_tod_set,
 
   // Register block
-  input  sched_t                          i_admin,
-  input  logic                            i_change,
+  input  sched_t        i_admin,
+  input  logic          i_change,
   // The port field is decoded by the caller
   /* verilator lint_off UNUSEDSIGNAL */
-  input  list_req_t                       i_list_req,
+  input  list_req_t     i_list_req,
   /* verilator lint_on UNUSEDSIGNAL */
-  output logic                            o_list_ack,
-  output entry_t                          o_list_rdata,
-  output sched_status_t                   o_status,
-  output logic                            o_swap,
+  output logic          o_list_ack,
+  output entry_t        o_list_rdata,
+  output sched_status_t o_status,
+  output logic          o_swap,
 
   // Selection
-  output logic [NUM_TC-1:0]               o_gates,
-  output logic [NUM_TC-1:0][OPEN_W-1:0]   o_open_left,
-  output logic                            o_busy
+  output logic [NUM_TC-1:0]             o_gates,
+  output logic [NUM_TC-1:0][OPEN_W-1:0] o_open_left,
+  output logic                          o_busy
 );
 
   // ===========================================================================
@@ -80,34 +80,34 @@ module zt_gcl_sched
   logic                fetch_bank_nxt;
   logic                fetch_open_r;
   logic                fetch_open_nxt;
-  logic [IVL_W-1:0]    fetch_cycle_r;
-  logic [IVL_W-1:0]    fetch_cycle_nxt;
-  logic [LIST_W-1:0]   fetch_len_r;
-  logic [LIST_W-1:0]   fetch_len_nxt;
-  logic [7:0]          fetch_idx_r;
-  logic [7:0]          fetch_idx_nxt;
+  logic   [ IVL_W-1:0] fetch_cycle_r;
+  logic   [ IVL_W-1:0] fetch_cycle_nxt;
+  logic   [LIST_W-1:0] fetch_len_r;
+  logic   [LIST_W-1:0] fetch_len_nxt;
+  logic   [       7:0] fetch_idx_r;
+  logic   [       7:0] fetch_idx_nxt;
   gtime_t              fetch_time_r;
   gtime_t              fetch_time_nxt;
   gtime_t              cycle_end_r;
   gtime_t              cycle_end_nxt;
-  logic [NUM_TC-1:0]   last_gates_r;
-  logic [NUM_TC-1:0]   last_gates_nxt;
+  logic   [NUM_TC-1:0] last_gates_r;
+  logic   [NUM_TC-1:0] last_gates_nxt;
 
   // Entry read in flight
   logic                read_valid_r;
   logic                read_valid_nxt;
   logic                read_bank_r;
   logic                read_bank_nxt;
-  logic [7:0]          read_idx_r;
-  logic [7:0]          read_idx_nxt;
+  logic   [       7:0] read_idx_r;
+  logic   [       7:0] read_idx_nxt;
   logic                read_have;
   logic                read_issue;
 
   // Window, slot 0 is the present entry
-  slot_t [WIN-1:0]     slot_r;
-  slot_t [WIN-1:0]     slot_nxt;
-  logic [WIN_W-1:0]    count_r;
-  logic [WIN_W-1:0]    count_nxt;
+  slot_t  [   WIN-1:0] slot_r;
+  slot_t  [   WIN-1:0] slot_nxt;
+  logic   [ WIN_W-1:0] count_r;
+  logic   [ WIN_W-1:0] count_nxt;
 
   // ===========================================================================
   // List RAM
@@ -115,7 +115,7 @@ module zt_gcl_sched
 
   logic                ram_en;
   logic                ram_we;
-  logic [LIST_W-1:0]   ram_addr;
+  logic   [LIST_W-1:0] ram_addr;
   entry_t              ram_wdata;
   entry_t              ram_rdata;
   logic                list_bank;
@@ -137,16 +137,16 @@ module zt_gcl_sched
   end
 
   zt_ram_sp #(
-    .DEPTH (2 * GCL_DEPTH),
-    .WIDTH (ENTRY_W)
+    .DEPTH(2 * GCL_DEPTH),
+    .WIDTH(ENTRY_W)
   ) u_list (
-    .i_clk   (i_clk),
-    .i_en    (ram_en),
-    .i_we    (ram_we),
-    .i_addr  (ram_addr),
-    .i_wdata (ram_wdata),
-    .i_wmask ({ENTRY_W{1'b1}}),
-    .o_rdata (ram_rdata)
+    .i_clk  (i_clk),
+    .i_en   (ram_en),
+    .i_we   (ram_we),
+    .i_addr (ram_addr),
+    .i_wdata(ram_wdata),
+    .i_wmask({ENTRY_W{1'b1}}),
+    .o_rdata(ram_rdata)
   );
 
   always_ff @(posedge i_clk) begin
@@ -163,31 +163,32 @@ module zt_gcl_sched
   // Calculator
   // ===========================================================================
 
-  logic                calc_start;
-  logic                calc_abort;
-  gtime_t              calc_base;
-  logic [IVL_W-1:0]    calc_cycle;
-  logic                calc_done;
-  gtime_t              calc_result;
+  logic               calc_start;
+  logic               calc_abort;
+  gtime_t             calc_base;
+  logic   [IVL_W-1:0] calc_cycle;
+  gtime_t             calc_bound;
+  logic               calc_done;
+  gtime_t             calc_result;
 
   zt_gcl_calc u_calc (
-    .i_clk    (i_clk),
-    .i_rst_n  (i_rst_n),
-    .i_start  (calc_start),
-    .i_abort  (calc_abort),
-    .i_base   (calc_base),
-    .i_cycle  (calc_cycle),
-    .i_bound  (bound_r),
-    .o_done   (calc_done),
-    .o_result (calc_result)
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_start (calc_start),
+    .i_abort (calc_abort),
+    .i_base  (calc_base),
+    .i_cycle (calc_cycle),
+    .i_bound (calc_bound),
+    .o_done  (calc_done),
+    .o_result(calc_result)
   );
 
   // ===========================================================================
   // Gate edge
   // ===========================================================================
 
-  logic                pop;
-  logic [NUM_TC-1:0]   gates;
+  logic              pop;
+  logic [NUM_TC-1:0] gates;
 
   always_comb begin
     pop   = (count_r != '0) && time_ge(i_now, slot_r[0].finish);
@@ -203,29 +204,29 @@ module zt_gcl_sched
   // Fetch step
   // ===========================================================================
 
-  logic                fetch_on;
-  logic                room;
-  logic                at_end;
-  logic                entry_ok;
-  logic                apply;
-  logic                step;
-  entry_t              entry;
-  gtime_t              finish;
-  logic                last;
-  logic                push;
-  slot_t               push_slot;
-  gtime_t              stretch_end;
+  logic   fetch_on;
+  logic   room;
+  logic   at_end;
+  logic   entry_ok;
+  logic   apply;
+  logic   step;
+  entry_t entry;
+  gtime_t finish;
+  logic   last;
+  logic   push;
+  slot_t  push_slot;
+  gtime_t stretch_end;
 
   always_comb begin
-    fetch_on    = (mode_r != MODE_RESTART) && (mode_r != MODE_RECOVER);
-    room        = (count_r < WIN_W'(WIN)) || pop;
-    at_end      = time_ge(fetch_time_r, cycle_end_r);
+    fetch_on = (mode_r != MODE_RESTART) && (mode_r != MODE_RECOVER);
+    room = (count_r < WIN_W'(WIN)) || pop;
+    at_end = time_ge(fetch_time_r, cycle_end_r);
     entry_ok    = fetch_open_r ||
                   (read_valid_r && read_idx_r == fetch_idx_r && read_bank_r == fetch_bank_r);
-    step        = fetch_on && !apply && room && time_ge(i_limit, fetch_time_r);
-    entry       = fetch_open_r ? entry_t'({{NUM_TC{1'b1}}, OPEN_IVL}) : ram_rdata;
-    finish      = time_add(fetch_time_r, entry.interval);
-    last        = (fetch_idx_r == 8'(fetch_len_r - 1'b1)) || time_ge(finish, cycle_end_r);
+    step = fetch_on && !apply && room && time_ge(i_limit, fetch_time_r);
+    entry = fetch_open_r ? entry_t'({{NUM_TC{1'b1}}, OPEN_IVL}) : ram_rdata;
+    finish = time_add(fetch_time_r, entry.interval);
+    last = (fetch_idx_r == 8'(fetch_len_r - 1'b1)) || time_ge(finish, cycle_end_r);
     if (last) begin
       finish = cycle_end_r;
     end
@@ -236,10 +237,17 @@ module zt_gcl_sched
   // Engine
   // ===========================================================================
 
-  gtime_t              restart_start;
+  gtime_t restart_start;
 
-  assign restart_start = time_ge(calc_result, bound_r) && time_ge(bound_r, calc_result) ?
-                         calc_result : time_sub(calc_result, oper_r.cycle);
+  assign calc_bound = (mode_r == MODE_RESTART) ? i_now : bound_r;
+
+  assign restart_start = time_ge(
+      calc_result, bound_r
+  ) && time_ge(
+      bound_r, calc_result
+  ) ? calc_result : time_sub(
+      calc_result, oper_r.cycle
+  );
 
   always_comb begin
     mode_nxt           = mode_r;
@@ -363,11 +371,11 @@ module zt_gcl_sched
         cycle_end_nxt      = time_add(change_r, change_sched_r.cycle);
         change_fetched_nxt = 1'b1;
       end else if (change_known_r && time_ge(stretch_end, change_r)) begin
-        push            = !time_ge(i_now, change_r);
-        push_slot.gates = last_gates_r;
+        push             = !time_ge(i_now, change_r);
+        push_slot.gates  = last_gates_r;
         push_slot.finish = change_r;
-        fetch_time_nxt  = change_r;
-        cycle_end_nxt   = change_r;
+        fetch_time_nxt   = change_r;
+        cycle_end_nxt    = change_r;
       end else begin
         fetch_idx_nxt = '0;
         cycle_end_nxt = time_add(cycle_end_r, fetch_cycle_r);
@@ -418,7 +426,10 @@ module zt_gcl_sched
       fetch_len_nxt      = oper_valid_r ? oper_r.len : LIST_W'(1);
       fetch_idx_nxt      = '0;
       o_swap             = 1'b0;
-    end else if (busy_r && mode_r == MODE_RUN && !change_todo_r && count_r != '0) begin
+    end else if (busy_r && mode_r == MODE_RUN && !change_todo_r && count_r != '0 &&
+                 (count_r == WIN_W'(WIN) || !time_ge(
+            i_limit, fetch_time_r
+        ))) begin
       busy_nxt = 1'b0;
     end
   end
@@ -448,7 +459,7 @@ module zt_gcl_sched
     if (apply) begin
       for (int k = 0; k < WIN; k++) begin
         keep[k] = (WIN_W'(k) < count_nxt) &&
-                  ((k == 0) || !time_ge(slot_nxt[(k+WIN-1)%WIN].finish, change_nxt));
+            ((k == 0) || !time_ge(slot_nxt[(k+WIN-1)%WIN].finish, change_nxt));
         if (k > 0 && !keep[k-1]) begin
           keep[k] = 1'b0;
         end
@@ -479,7 +490,7 @@ module zt_gcl_sched
     end
     read_have      = read_valid_r && !i_list_req.valid && read_bank_r == read_bank_nxt &&
                      read_idx_r == read_idx_nxt;
-    read_issue     = !read_have && !i_list_req.valid && !fetch_open_nxt && !i_tod_set;
+    read_issue = !read_have && !i_list_req.valid && !fetch_open_nxt && !i_tod_set;
     read_valid_nxt = read_have || read_issue;
   end
 
@@ -546,10 +557,10 @@ module zt_gcl_sched
   // Runs are taken one cycle early from three starting slots, because the
   // window may shift in both cycles. The grant picks the run of the slot that
   // is present then.
-  logic [WIN-1:0][OPEN_W-1:0]            left;
-  logic [2:0][NUM_TC-1:0][OPEN_W-1:0]    run;
-  logic [2:0][NUM_TC-1:0][OPEN_W-1:0]    run_r;
-  logic                                  pop_r;
+  logic [WIN-1:0][OPEN_W-1:0]             left;
+  logic [    2:0][NUM_TC-1:0][OPEN_W-1:0] run;
+  logic [    2:0][NUM_TC-1:0][OPEN_W-1:0] run_r;
+  logic                                   pop_r;
 
   always_comb begin
     for (int k = 0; k < WIN; k++) begin
@@ -583,7 +594,9 @@ module zt_gcl_sched
 
   always_comb begin
     for (int c = 0; c < NUM_TC; c++) begin
-      case ({pop_r, pop})
+      case ({
+        pop_r, pop
+      })
         2'b00:   o_open_left[c] = run_r[0][c];
         2'b11:   o_open_left[c] = run_r[2][c];
         default: o_open_left[c] = run_r[1][c];
@@ -591,8 +604,9 @@ module zt_gcl_sched
     end
   end
 
-  assign o_gates = gates;
-  assign o_busy  = busy_r;
+  // The cycle of a time set shows the old window, so it is closed too
+  assign o_gates = i_tod_set ? '0 : gates;
+  assign o_busy  = busy_r || i_tod_set;
 
   always_comb begin
     o_status.pending      = pending_r;
@@ -601,7 +615,7 @@ module zt_gcl_sched
     o_status.change_known = change_known_r;
     o_status.oper         = oper_r;
     o_status.change       = change_r;
-    o_status.gates        = gates;
+    o_status.gates        = o_gates;
   end
 
   // ===========================================================================
@@ -611,8 +625,9 @@ module zt_gcl_sched
 `ifndef SYNTHESIS
   // Slot ends rise through the window
   for (genvar k = 1; k < WIN; k++) begin : g_order
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (WIN_W'(k) < count_r) |-> !time_ge(slot_r[k-1].finish, slot_r[k].finish));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (WIN_W'(k) < count_r) |-> !time_ge(
+        slot_r[k-1].finish, slot_r[k].finish
+    ));
   end
 
   // The window never overflows
@@ -622,8 +637,9 @@ module zt_gcl_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_change |-> !pending_r);
 
   // No change time is set nearer than the horizon
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    apply && !i_tod_set |-> time_ge(change_nxt, i_limit));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) apply && !i_tod_set |-> time_ge(
+      change_nxt, i_limit
+  ));
 `endif
 
 endmodule

@@ -6,30 +6,30 @@ module zt_gcl_sel
   import zt_pkg::*;
   import zt_gcl_pkg::*;
 (
-  input  logic                            i_clk,
-  input  logic                            i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
   // Schedule
-  input  logic [NUM_TC-1:0]               i_gates,
-  input  logic [NUM_TC-1:0][OPEN_W-1:0]   i_open_left,
-  input  logic                            i_busy,
-  input  sel_cfg_t                        i_cfg,
-  input  logic [TC_W-1:0]                 i_ptp_tc,
+  input logic     [NUM_TC-1:0]             i_gates,
+  input logic     [NUM_TC-1:0][OPEN_W-1:0] i_open_left,
+  input logic                              i_busy,
+  input sel_cfg_t                          i_cfg,
+  input logic     [  TC_W-1:0]             i_ptp_tc,
 
   // Sources
-  input  qhead_t    [NUM_TC-1:0]          i_qhead,
-  input  qhead_t                          i_local_head,
+  input qhead_t [NUM_TC-1:0] i_qhead,
+  input qhead_t              i_local_head,
 
   // Handshake with the egress lane
-  input  logic                            i_sel_req,
-  output eg_grant_t                       o_grant,
+  input  logic      i_sel_req,
+  output eg_grant_t o_grant,
 
   // Transmit beats
-  input  tx_beat_t                        i_tx_beat,
-  input  logic                            i_tx_ready,
+  input tx_beat_t i_tx_beat,
+  input logic     i_tx_ready,
 
-  output logic                            o_gb_hold,
-  output logic                            o_tx_overrun
+  output logic o_gb_hold,
+  output logic o_tx_overrun
 );
 
   localparam int NEED_W = OPEN_W;
@@ -40,13 +40,13 @@ module zt_gcl_sel
   // Candidates and guard band
   // ===========================================================================
 
-  qhead_t [NUM_TC-1:0]             cand;
-  logic   [NUM_TC-1:0]             is_local;
-  logic   [NUM_TC-1:0][LEN_W-1:0]  length;
-  logic   [NUM_TC-1:0][NEED_W-1:0] need;
-  logic   [NUM_TC-1:0]             band_ok;
-  logic   [NUM_TC-1:0]             ready;
-  logic   [NUM_TC-1:0]             eligible;
+  qhead_t [NUM_TC-1:0]               cand;
+  logic   [NUM_TC-1:0]               is_local;
+  logic   [NUM_TC-1:0][   LEN_W-1:0] length;
+  logic   [NUM_TC-1:0][  NEED_W-1:0] need;
+  logic   [NUM_TC-1:0]               band_ok;
+  logic   [NUM_TC-1:0]               ready;
+  logic   [NUM_TC-1:0]               eligible;
   logic   [NUM_TC-1:0][CREDIT_W-1:0] credit_r;
 
   always_comb begin
@@ -60,9 +60,8 @@ module zt_gcl_sel
       end else begin
         length[c] = LEN_W'(MAX_FRAME);
       end
-      need[c]     = ((NEED_W'(length[c]) + NEED_W'(PREAMBLE_LEN)) << 3) +
-                    NEED_W'(GB_START + GB_STALE);
-      band_ok[c]  = (i_open_left[c] >= need[c]);
+      need[c] = ((NEED_W'(length[c]) + NEED_W'(PREAMBLE_LEN)) << 3) + NEED_W'(GB_START + GB_STALE);
+      band_ok[c] = (i_open_left[c] >= need[c]);
       ready[c]    = cand[c].valid && i_gates[c] && !i_busy &&
                     (!i_cfg.cbs_en[c] || !credit_r[c][CREDIT_W-1] || is_local[c]);
       eligible[c] = ready[c] && band_ok[c];
@@ -75,17 +74,17 @@ module zt_gcl_sel
 
   // A grant is followed by two blocked cycles, because zt_corr lowers sel_req
   // only after it has seen the grant.
-  eg_grant_t          grant_r;
-  eg_grant_t          grant_nxt;
-  logic               hold_r;
-  logic               take;
-  logic [TC_W-1:0]    top;
-  logic [NUM_TC-1:0]  held;
-  logic [NUM_TC-1:0]  counted_r;
-  logic [NUM_TC-1:0]  counted_nxt;
-  logic [NUM_TC-1:0]  counted_local_r;
-  logic [NUM_TC-1:0]  counted_local_nxt;
-  logic               hold_event;
+  eg_grant_t              grant_r;
+  eg_grant_t              grant_nxt;
+  logic                   hold_r;
+  logic                   take;
+  logic      [  TC_W-1:0] top;
+  logic      [NUM_TC-1:0] held;
+  logic      [NUM_TC-1:0] counted_r;
+  logic      [NUM_TC-1:0] counted_nxt;
+  logic      [NUM_TC-1:0] counted_local_r;
+  logic      [NUM_TC-1:0] counted_local_nxt;
+  logic                   hold_event;
 
   assign take = i_sel_req && !grant_r.valid && !hold_r;
 
@@ -153,14 +152,14 @@ module zt_gcl_sel
 
   // A grant is followed by the first beat of its frame before the next grant,
   // unless zt_corr skips it, so the latest grant names the next frame.
-  logic              beat_take;
-  logic [TC_W-1:0]   next_tc_r;
-  logic              sending_r;
-  logic [TC_W-1:0]   send_tc_r;
-  logic [TC_W-1:0]   beat_tc;
-  logic              beat_frame;
-  logic              overrun_r;
-  logic              overrun;
+  logic            beat_take;
+  logic [TC_W-1:0] next_tc_r;
+  logic            sending_r;
+  logic [TC_W-1:0] send_tc_r;
+  logic [TC_W-1:0] beat_tc;
+  logic            beat_frame;
+  logic            overrun_r;
+  logic            overrun;
 
   assign beat_take  = i_tx_beat.valid && i_tx_ready;
   assign beat_frame = beat_take && (i_tx_beat.sof || sending_r);
@@ -182,12 +181,12 @@ module zt_gcl_sel
       o_tx_overrun <= 1'b0;
     end else begin
       if (grant_r.valid) begin
-        next_tc_r    <= grant_r.tc;
+        next_tc_r <= grant_r.tc;
       end
       if (beat_take && i_tx_beat.sof) begin
-        send_tc_r    <= next_tc_r;
-        sending_r    <= !i_tx_beat.eof;
-        overrun_r    <= overrun;
+        send_tc_r <= next_tc_r;
+        sending_r <= !i_tx_beat.eof;
+        overrun_r <= overrun;
       end else if (beat_take && i_tx_beat.eof) begin
         sending_r <= 1'b0;
       end
@@ -260,8 +259,7 @@ module zt_gcl_sel
   // At most one grant per sel_req, and only while it was asserted
   assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_r.valid |-> !granted_r);
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    grant_r.valid |-> $past(i_sel_req));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_r.valid |-> $past(i_sel_req));
 
   // A grant only for an open gate with room for the frame
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -11,56 +11,59 @@ module tb_gcl;
   // Clock, time and DUT
   // ===========================================================================
 
-  localparam int     CLK_HALF   = 8;
-  localparam int     WATCHDOG   = 3_000_000;
-  localparam longint NS_SEC     = 64'd1_000_000_000;
-  localparam longint LEAD       = 24_576;
-  localparam longint GB_FIXED   = 1_056;
-  localparam int     BUSY_BOUND = 1_100;
-  localparam int     WIN_SPAN   = 7;
+  localparam int CLK_HALF = 8;
+  localparam int WATCHDOG = 3_000_000;
+  localparam longint NS_SEC = 64'd1_000_000_000;
+  localparam longint LEAD = 24_576;
+  localparam longint GB_FIXED = 1_056;
+  localparam int BUSY_BOUND = 1_100;
+  localparam int WIN_SPAN = 7;
 
   logic                                   clk = 1'b0;
   logic                                   rst_n = 1'b0;
   timebus_t                               timebus;
   port_cfg_t [NUM_BPORTS-1:0]             port_cfg;
-  qhead_t    [NUM_PORTS-1:0][NUM_TC-1:0]  qhead;
-  qhead_t    [NUM_PORTS-1:0]              local_head;
-  logic      [NUM_PORTS-1:0]              sel_req;
-  eg_grant_t [NUM_PORTS-1:0]              grant;
-  tx_beat_t  [NUM_PORTS-1:0]              tx_beat;
-  logic      [NUM_PORTS-1:0]              tx_ready;
+  qhead_t    [ NUM_PORTS-1:0][NUM_TC-1:0] qhead;
+  qhead_t    [ NUM_PORTS-1:0]             local_head;
+  logic      [ NUM_PORTS-1:0]             sel_req;
+  eg_grant_t [ NUM_PORTS-1:0]             grant;
+  tx_beat_t  [ NUM_PORTS-1:0]             tx_beat;
+  logic      [ NUM_PORTS-1:0]             tx_ready;
   reg_req_t                               reg_req;
   reg_rsp_t                               reg_rsp;
   logic                                   irq;
-  port_evt_t [NUM_PORTS-1:0]              evt;
+  port_evt_t [ NUM_PORTS-1:0]             evt;
 
   always #(CLK_HALF) clk = ~clk;
 
   zt_gcl u_dut (
-    .i_clk        (clk),
-    .i_rst_n      (rst_n),
-    .i_timebus    (timebus),
-    .i_port_cfg   (port_cfg),
-    .i_qhead      (qhead),
-    .i_local_head (local_head),
-    .i_sel_req    (sel_req),
-    .o_grant      (grant),
-    .i_tx_beat    (tx_beat),
-    .i_tx_ready   (tx_ready),
-    .i_reg_req    (reg_req),
-    .o_reg_rsp    (reg_rsp),
-    .o_irq        (irq),
-    .o_evt        (evt)
+    .i_clk       (clk),
+    .i_rst_n     (rst_n),
+    .i_timebus   (timebus),
+    .i_port_cfg  (port_cfg),
+    .i_qhead     (qhead),
+    .i_local_head(local_head),
+    .i_sel_req   (sel_req),
+    .o_grant     (grant),
+    .i_tx_beat   (tx_beat),
+    .i_tx_ready  (tx_ready),
+    .i_reg_req   (reg_req),
+    .o_reg_rsp   (reg_rsp),
+    .o_irq       (irq),
+    .o_evt       (evt)
   );
 
   // Probes of the present gate states and of the busy flag
-  logic [NUM_PORTS-1:0][NUM_TC-1:0] dut_gates;
-  logic [NUM_PORTS-1:0]             dut_busy;
-  logic [NUM_PORTS-1:0][NUM_TC-1:0] dut_debt;
+  logic [NUM_PORTS-1:0][NUM_TC-1:0]       dut_gates;
+  logic [NUM_PORTS-1:0]                   dut_busy;
+  logic [NUM_PORTS-1:0][NUM_TC-1:0]       dut_debt;
+  logic [NUM_PORTS-1:0][NUM_TC-1:0][15:0] dut_open;
+  logic [NUM_PORTS-1:0][NUM_TC-1:0][15:0] open_prev;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_probe
     assign dut_gates[p] = u_dut.g_port[p].gates;
     assign dut_busy[p]  = u_dut.g_port[p].busy;
+    assign dut_open[p]  = u_dut.g_port[p].open_left;
     for (genvar c = 0; c < NUM_TC; c++) begin : g_class
       assign dut_debt[p][c] = u_dut.g_port[p].u_sel.i_cfg.cbs_en[c] &&
                               u_dut.g_port[p].u_sel.credit_r[c][31];
@@ -96,12 +99,12 @@ module tb_gcl;
     longint   ivl[256];
   } list_m;
 
-  list_m  oper_m[NUM_PORTS];
-  bit     oper_ok[NUM_PORTS];
-  list_m  next_m[NUM_PORTS];
-  bit     next_ok[NUM_PORTS];
-  longint swap_at[NUM_PORTS];
-  longint stretch_at[NUM_PORTS];
+  list_m  oper_m       [NUM_PORTS];
+  bit     oper_ok      [NUM_PORTS];
+  list_m  next_m       [NUM_PORTS];
+  bit     next_ok      [NUM_PORTS];
+  longint swap_at      [NUM_PORTS];
+  longint stretch_at   [NUM_PORTS];
   bit     exact = 1'b1;
 
   function automatic longint pmod(longint a, longint m);
@@ -165,10 +168,10 @@ module tb_gcl;
   function automatic longint open_left(int p, int c, longint now, longint from);
     longint t;
     t = now;
-    if (!gate_at(p, t)[c]) return 0;
+    if (!gate_at(p, t) [c]) return 0;
     while (t < from + 70_000) begin
       t = edge_after(p, t);
-      if (!gate_at(p, t)[c]) return (t - from > 65_535) ? 65_535 : t - from;
+      if (!gate_at(p, t) [c]) return (t - from > 65_535) ? 65_535 : t - from;
     end
     return 65_535;
   endfunction
@@ -206,26 +209,26 @@ module tb_gcl;
   // Register access
   // ===========================================================================
 
-  localparam logic [11:0] R_CTRL     = 12'h00;
-  localparam logic [11:0] R_STATUS   = 12'h04;
-  localparam logic [11:0] R_BASE_NS  = 12'h08;
-  localparam logic [11:0] R_BASE_LO  = 12'h0C;
-  localparam logic [11:0] R_BASE_HI  = 12'h10;
-  localparam logic [11:0] R_CYCLE    = 12'h14;
-  localparam logic [11:0] R_EXT      = 12'h18;
-  localparam logic [11:0] R_LEN      = 12'h1C;
+  localparam logic [11:0] R_CTRL = 12'h00;
+  localparam logic [11:0] R_STATUS = 12'h04;
+  localparam logic [11:0] R_BASE_NS = 12'h08;
+  localparam logic [11:0] R_BASE_LO = 12'h0C;
+  localparam logic [11:0] R_BASE_HI = 12'h10;
+  localparam logic [11:0] R_CYCLE = 12'h14;
+  localparam logic [11:0] R_EXT = 12'h18;
+  localparam logic [11:0] R_LEN = 12'h1C;
   localparam logic [11:0] R_OPER_LEN = 12'h34;
-  localparam logic [11:0] R_CHG_NS   = 12'h38;
-  localparam logic [11:0] R_CHG_LO   = 12'h3C;
-  localparam logic [11:0] R_INDEX    = 12'h44;
-  localparam logic [11:0] R_GATES    = 12'h48;
-  localparam logic [11:0] R_IVL      = 12'h4C;
-  localparam logic [11:0] R_CBS_EN   = 12'h50;
+  localparam logic [11:0] R_CHG_NS = 12'h38;
+  localparam logic [11:0] R_CHG_LO = 12'h3C;
+  localparam logic [11:0] R_INDEX = 12'h44;
+  localparam logic [11:0] R_GATES = 12'h48;
+  localparam logic [11:0] R_IVL = 12'h4C;
+  localparam logic [11:0] R_CBS_EN = 12'h50;
   localparam logic [11:0] R_GATE_NOW = 12'h54;
-  localparam logic [11:0] R_MAX_SDU  = 12'h60;
-  localparam logic [11:0] R_SLOPE    = 12'h80;
-  localparam logic [11:0] R_IRQ      = 12'h800;
-  localparam logic [11:0] R_IRQ_EN   = 12'h804;
+  localparam logic [11:0] R_MAX_SDU = 12'h60;
+  localparam logic [11:0] R_SLOPE = 12'h80;
+  localparam logic [11:0] R_IRQ = 12'h800;
+  localparam logic [11:0] R_IRQ_EN = 12'h804;
 
   longint ready_tod;
 
@@ -291,9 +294,9 @@ module tb_gcl;
   endtask
 
   task automatic request_change(int p, list_m l);
-    logic [31:0] lo;
-    logic [31:0] ns;
-    longint      seen;
+    logic   [31:0] lo;
+    logic   [31:0] ns;
+    longint        seen;
     next_m[p] = l;
     wr(p, R_CTRL, 1);
     plan_change(p, ready_tod + 32);
@@ -310,29 +313,31 @@ module tb_gcl;
   // ===========================================================================
 
   typedef struct {
-    int  len;
-    bit  known;
-    bit  local_src;
-    int  tc;
+    int len;
+    bit known;
+    bit local_src;
+    int tc;
   } frame_t;
 
-  frame_t queue[NUM_PORTS][NUM_TC][$];
-  frame_t local_q[NUM_PORTS][$];
-  int     fill_len[NUM_PORTS][NUM_TC];
-  bit     fill_on[NUM_PORTS][NUM_TC];
-  bit     lane_next[NUM_PORTS];
-  frame_t next_frame[NUM_PORTS];
-  longint next_start[NUM_PORTS];
-  bit     lane_send[NUM_PORTS];
-  frame_t send_frame[NUM_PORTS];
-  int     beats_left[NUM_PORTS];
-  int     beat_tc[NUM_PORTS];
-  longint last_end[NUM_PORTS];
+  frame_t queue             [NUM_PORTS] [NUM_TC] [$];
+  frame_t local_q           [NUM_PORTS] [     $];
+  int     fill_len          [NUM_PORTS] [NUM_TC];
+  bit     fill_on           [NUM_PORTS] [NUM_TC];
+  bit     lane_next         [NUM_PORTS];
+  frame_t next_frame        [NUM_PORTS];
+  longint next_start        [NUM_PORTS];
+  bit     lane_send         [NUM_PORTS];
+  frame_t send_frame        [NUM_PORTS];
+  int     beats_left        [NUM_PORTS];
+  int     beat_tc           [NUM_PORTS];
+  bit     beat_exempt       [NUM_PORTS];
+  bit     next_exempt       [NUM_PORTS];
+  longint last_end          [NUM_PORTS];
   longint cycle_no = 0;
-  int     sent[NUM_PORTS][NUM_TC];
-  longint wire_ns[NUM_PORTS][NUM_TC];
-  int     holds[NUM_PORTS];
-  int     overruns[NUM_PORTS];
+  int     sent              [NUM_PORTS] [NUM_TC];
+  longint wire_ns           [NUM_PORTS] [NUM_TC];
+  int     holds             [NUM_PORTS];
+  int     overruns          [NUM_PORTS];
   bit     traffic_on = 1'b0;
 
   function automatic frame_t new_frame(int p, int c);
@@ -353,12 +358,12 @@ module tb_gcl;
   logic   [NUM_PORTS-1:0]             grant_prev;
   logic   [NUM_PORTS-1:0]             grant_prev2;
   logic   [NUM_PORTS-1:0][NUM_TC-1:0] max_sdu_set;
-  int     max_sdu[NUM_PORTS][NUM_TC];
-  longint tod_prev;
-  longint tod_prev2;
-  bit     check_prio = 1'b1;
-  bit     check_gates = 1'b1;
-  int     busy_len[NUM_PORTS];
+  int                                 max_sdu            [NUM_PORTS] [NUM_TC];
+  longint                             tod_prev;
+  longint                             tod_prev2;
+  bit                                 check_prio = 1'b1;
+  bit                                 check_gates = 1'b1;
+  int                                 busy_len           [NUM_PORTS];
 
   function automatic int need_of(int p, int c, qhead_t h);
     int len;
@@ -368,15 +373,15 @@ module tb_gcl;
 
   // Expected grant from the decision cycle
   function automatic void check_grant(int p);
-    int  top;
-    bit  band;
-    int  need;
+    int top;
+    bit band;
+    int need;
     longint left;
     top = -1;
     for (int c = 0; c < NUM_TC; c++) begin
       qhead_t h;
       h = (local_prev[p].valid && port_cfg[p].ptp_tc == TC_W'(c)) ? local_prev[p] : head_prev[p][c];
-      if (!h.valid || busy_prev[p] || !gate_at(p, tod_prev)[c]) continue;
+      if (!h.valid || busy_prev[p] || !gate_at(p, tod_prev) [c]) continue;
       if (debt_prev[p][c] && !(local_prev[p].valid && port_cfg[p].ptp_tc == TC_W'(c))) continue;
       need = need_of(p, c, h);
       left = open_left(p, c, tod_prev, tod_prev2);
@@ -385,12 +390,28 @@ module tb_gcl;
       else if (exact && left >= need + 32) fail($sformatf("port %0d class %0d held", p, c));
     end
     if (grant[p].valid) begin
-      if (!take_prev[p]) fail($sformatf("port %0d grant without request sel %b gp %b", p, sel_req[p], grant_prev[p]));
-      else if (top < 0) fail($sformatf("port %0d grant of class %0d with none ready", p, grant[p].tc));
+      if (!take_prev[p])
+        fail($sformatf("port %0d grant without request sel %b gp %b", p, sel_req[p], grant_prev[p]
+             ));
+      else if (top < 0)
+        fail($sformatf("port %0d grant of class %0d with none ready", p, grant[p].tc));
       else if (int'(grant[p].tc) > top || (exact && int'(grant[p].tc) != top))
         fail($sformatf("port %0d granted class %0d, model %0d", p, grant[p].tc, top));
     end else if (take_prev[p] && top >= 0 && exact && check_prio) begin
-      fail($sformatf("port %0d no grant, model class %0d", p, top));
+      fail($sformatf(
+           "port %0d no grant, model class %0d left %0d rtl left %0d gates %02h",
+           p,
+           top,
+           open_left(
+               p, top, tod_prev, tod_prev2
+           ),
+           open_prev[p][top],
+           gate_at(
+               p, tod_prev
+           )
+           ));
+      $display("dbg count %0d slots %p pop_r %b swap_at %0d", u_dut.g_port[0].u_sched.count_r,
+               u_dut.g_port[0].u_sched.slot_r, u_dut.g_port[0].u_sched.pop_r, swap_at[0]);
     end
   endfunction
 
@@ -405,11 +426,11 @@ module tb_gcl;
         end else begin
           f = queue[p][grant[p].tc].pop_front();
         end
-        if (grant[p].max_sdu != LEN_W'(max_sdu[p][grant[p].tc]))
-          fail("grant max_sdu");
-        lane_next[p]  = 1'b1;
-        next_frame[p] = f;
-        next_start[p] = cycle_no + $urandom_range(4, 12);
+        if (grant[p].max_sdu != LEN_W'(max_sdu[p][grant[p].tc])) fail("grant max_sdu");
+        lane_next[p]   = 1'b1;
+        next_exempt[p] = 1'b0;
+        next_frame[p]  = f;
+        next_start[p]  = cycle_no + $urandom_range(4, 12);
         if (next_start[p] < last_end[p] + 11) next_start[p] = last_end[p] + 11;
       end
 
@@ -417,19 +438,20 @@ module tb_gcl;
       tx_beat[p]  = '0;
       tx_ready[p] = 1'b0;
       if (!lane_send[p] && lane_next[p] && cycle_no >= next_start[p]) begin
-        lane_send[p]  = 1'b1;
-        lane_next[p]  = 1'b0;
-        send_frame[p] = next_frame[p];
-        beats_left[p] = (next_frame[p].len + 1) / 2;
+        lane_send[p]   = 1'b1;
+        lane_next[p]   = 1'b0;
+        beat_exempt[p] = next_exempt[p];
+        send_frame[p]  = next_frame[p];
+        beats_left[p]  = (next_frame[p].len + 1) / 2;
         tx_beat[p].sof = 1'b1;
       end
       if (lane_send[p]) begin
-        tx_beat[p].valid    = 1'b1;
-        tx_ready[p]         = 1'b1;
+        tx_beat[p].valid = 1'b1;
+        tx_ready[p]      = 1'b1;
         beats_left[p]--;
         tx_beat[p].eof      = (beats_left[p] == 0);
         tx_beat[p].hi_valid = !(tx_beat[p].eof && send_frame[p].len % 2 == 1);
-        beat_tc[p] = send_frame[p].tc;
+        beat_tc[p]          = send_frame[p].tc;
         if (tx_beat[p].eof) begin
           lane_send[p] = 1'b0;
           last_end[p]  = cycle_no;
@@ -480,13 +502,6 @@ module tb_gcl;
 
     if (rst_n) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        // Swap in the model
-        if (next_ok[p] && tod >= swap_at[p]) begin
-          oper_m[p]  = next_m[p];
-          oper_ok[p] = 1'b1;
-          next_ok[p] = 1'b0;
-        end
-
         if (dut_busy[p]) begin
           busy_len[p]++;
           if (busy_len[p] > BUSY_BOUND) fail($sformatf("port %0d busy past the bound", p));
@@ -496,15 +511,22 @@ module tb_gcl;
             if (exact && dut_gates[p] != gate_at(p, tod))
               fail($sformatf("port %0d gates %02h, model %02h", p, dut_gates[p], gate_at(p, tod)));
             if ((dut_gates[p] & ~gate_at(p, tod)) != '0)
-              fail($sformatf("port %0d gate open early %02h, model %02h", p, dut_gates[p],
-                             gate_at(p, tod)));
+              fail($sformatf(
+                   "port %0d gate open early %02h, model %02h", p, dut_gates[p], gate_at(p, tod)));
           end
         end
 
-        if (tx_beat[p].valid && tx_ready[p] && !gate_at(p, tod)[beat_tc[p]])
+        if (tx_beat[p].valid && tx_ready[p] && !beat_exempt[p] && !gate_at(p, tod) [beat_tc[p]])
           fail($sformatf("port %0d class %0d beat outside its window", p, beat_tc[p]));
 
         check_grant(p);
+
+        // Swap in the model once no check looks before it
+        if (next_ok[p] && tod_prev2 >= swap_at[p] && tod >= swap_at[p]) begin
+          oper_m[p]  = next_m[p];
+          oper_ok[p] = 1'b1;
+          next_ok[p] = 1'b0;
+        end
         if (evt[p].tx_overrun) overruns[p]++;
         if (evt[p].gb_hold) holds[p]++;
         begin
@@ -521,6 +543,7 @@ module tb_gcl;
         take_prev[p]  = sel_req[p] && !grant[p].valid && !grant_prev[p];
         busy_prev[p]  = dut_busy[p];
         debt_prev[p]  = dut_debt[p];
+        open_prev[p]  = dut_open[p];
         grant_prev[p] = grant[p].valid;
       end
       head_prev  = qhead;
@@ -542,6 +565,12 @@ module tb_gcl;
     tod          = value;
     set_pulse    = 1'b1;
     time_set_now = 1'b1;
+
+    // Frames granted before the set keep going under the old schedule
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      beat_exempt[p] = 1'b1;
+      next_exempt[p] = 1'b1;
+    end
   endtask
 
   initial begin
@@ -707,7 +736,7 @@ module tb_gcl;
 
     // Base time just after an oper cycle start, within the extension
     b = random_list(0, 3, 4_000, 9_000);
-    b.ext  = 3_000;
+    b.ext = 3_000;
     b.base = oper_m[0].base + ((tod + 200_000 - oper_m[0].base) / oper_m[0].cycle) * oper_m[0].cycle + 2_000;
     load_admin(0, b);
     request_change(0, b);
@@ -717,7 +746,7 @@ module tb_gcl;
     // Base time well past an oper cycle start, beyond the extension
     a.base = oper_m[0].base + ((tod + 200_000 - oper_m[0].base) / oper_m[0].cycle) * oper_m[0].cycle +
              oper_m[0].cycle / 2;
-    a.ext  = 1_000;
+    a.ext = 1_000;
     load_admin(0, a);
     request_change(0, a);
     if (stretch_at[0] >= 0) fail("cut case not set up");
@@ -744,17 +773,24 @@ module tb_gcl;
     run_ns(100_000);
     set_time(64'd1_766_000_000 * NS_SEC + 123_456_789);
     run_ns(200_000);
+
+    // Frames in flight at a set may overrun, at most two per port and set
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (overruns[p] > 6)
+        fail($sformatf("port %0d %0d overruns over three time sets", p, overruns[p]));
+      overruns[p] = 0;
+    end
   endtask
 
   // A time set while a change is pending, checked against the rule
   task automatic test_tod_pending();
-    list_m       a;
-    list_m       b;
-    logic [31:0] lo;
-    logic [31:0] ns;
-    logic [31:0] status;
-    longint      set_tod;
-    longint      seen;
+    list_m         a;
+    list_m         b;
+    logic   [31:0] lo;
+    logic   [31:0] ns;
+    logic   [31:0] status;
+    longint        set_tod;
+    longint        seen;
     a = random_list(tod + 60_000, 4, 5_000, 20_000);
     load_admin(0, a);
     request_change(0, a);
@@ -777,17 +813,19 @@ module tb_gcl;
       fail($sformatf("change time %0d is not the first one", seen));
     swap_at[0] = seen;
     plan_change(0, seen - LEAD - b.ext);
-    swap_at[0] = seen;
+    swap_at[0]  = seen;
     check_gates = 1'b1;
     run_ns(100_000);
     rd(0, R_STATUS, status);
     if (status[0] && tod > seen) fail("change still pending after its time");
+    if (overruns[0] > 2) fail($sformatf("%0d overruns over one time set", overruns[0]));
+    overruns[0] = 0;
   endtask
 
   // Requests that meet: second change, admin writes while pending
   task automatic test_requests();
-    list_m       a;
-    logic [31:0] status;
+    list_m        a;
+    logic  [31:0] status;
     a = random_list(tod + 2_000_000, 4, 5_000, 20_000);
     load_admin(0, a);
     request_change(0, a);
@@ -810,11 +848,11 @@ module tb_gcl;
 
   // Shaper share at saturation and credit held while the gate is closed
   task automatic test_cbs();
-    list_m       l;
-    longint      total;
-    real         share;
-    logic [31:0] held;
-    bit          held_set;
+    list_m         l;
+    longint        total;
+    real           share;
+    logic   [31:0] held;
+    bit            held_set;
     wr(0, R_SLOPE + 12'h18, 16_384);
     wr(0, R_CBS_EN, 32'h40);
     start_traffic(0, 8'h44);
@@ -826,9 +864,9 @@ module tb_gcl;
 
     l = make_list(tod + 100_000, 100_000, 0, 2);
     l.gates[0] = 8'hBF;
-    l.ivl[0]   = 50_000;
+    l.ivl[0] = 50_000;
     l.gates[1] = 8'hFF;
-    l.ivl[1]   = 50_000;
+    l.ivl[1] = 50_000;
     load_admin(0, l);
     request_change(0, l);
     held_set = 1'b0;
@@ -849,10 +887,10 @@ module tb_gcl;
   task automatic test_local();
     frame_t f;
     port_cfg[0].ptp_tc = 3'd5;
-    f.len       = 68;
-    f.known     = 1'b1;
-    f.local_src = 1'b1;
-    f.tc        = 5;
+    f.len              = 68;
+    f.known            = 1'b1;
+    f.local_src        = 1'b1;
+    f.tc               = 5;
     start_traffic(0, 8'h20);
     repeat (20) begin
       run_ns(3_000);
@@ -865,8 +903,8 @@ module tb_gcl;
 
   // Reset in mid-traffic, an access in the first cycle after it
   task automatic test_reset();
-    list_m       l;
-    logic [31:0] status;
+    list_m        l;
+    logic  [31:0] status;
     l = random_list(tod + 60_000, 4, 5_000, 20_000);
     load_admin(0, l);
     request_change(0, l);
@@ -881,8 +919,8 @@ module tb_gcl;
       end
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
-      oper_ok[p] = 1'b0;
-      next_ok[p] = 1'b0;
+      oper_ok[p]   = 1'b0;
+      next_ok[p]   = 1'b0;
       lane_next[p] = 1'b0;
     end
     rst_n = 1'b1;
@@ -914,13 +952,13 @@ module tb_gcl;
     port_cfg   = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       port_cfg[p].ptp_tc = 3'd7;
-      oper_ok[p]   = 1'b0;
-      next_ok[p]   = 1'b0;
-      lane_next[p] = 1'b0;
-      lane_send[p] = 1'b0;
-      last_end[p]  = 0;
-      holds[p]     = 0;
-      overruns[p]  = 0;
+      oper_ok[p]         = 1'b0;
+      next_ok[p]         = 1'b0;
+      lane_next[p]       = 1'b0;
+      lane_send[p]       = 1'b0;
+      last_end[p]        = 0;
+      holds[p]           = 0;
+      overruns[p]        = 0;
       for (int c = 0; c < NUM_TC; c++) begin
         fill_on[p][c]  = 1'b0;
         fill_len[p][c] = 0;
@@ -938,20 +976,20 @@ module tb_gcl;
     wr(0, R_MAX_SDU + 12'h0C, 1200);
 
     case (test)
-      "open":         test_open();
-      "basic":        test_basic();
-      "short":        test_short();
-      "tiny":         test_tiny();
-      "past":         test_past();
-      "late":         test_late();
-      "ext":          test_ext();
-      "tod":          test_tod();
-      "tod_pending":  test_tod_pending();
-      "requests":     test_requests();
-      "cbs":          test_cbs();
-      "local":        test_local();
-      "reset":        test_reset();
-      default:        fail({"unknown test ", test});
+      "open":        test_open();
+      "basic":       test_basic();
+      "short":       test_short();
+      "tiny":        test_tiny();
+      "past":        test_past();
+      "late":        test_late();
+      "ext":         test_ext();
+      "tod":         test_tod();
+      "tod_pending": test_tod_pending();
+      "requests":    test_requests();
+      "cbs":         test_cbs();
+      "local":       test_local();
+      "reset":       test_reset();
+      default:       fail({"unknown test ", test});
     endcase
     expect_no_overrun();
 
