@@ -65,9 +65,38 @@ tc_rollover      3.9 M        A seconds rollover during residence (release run)
 3 Unit tests
 ============
 
-The buffer, the MAC, the parser, the forwarding table, the egress editor and
-the register block have unit testbenches in ``dv/unit``, with expected values
-from their own models.
+The buffer, the MAC, the parser, the forwarding table, the egress editor, the
+register block and the gate engines have unit testbenches in ``dv/unit``, with
+expected values from their own models.
+
+The gate engine testbench (``make unit-gcl``) drives the ToD, the queue heads
+and a model of the egress lane and MAC that takes each grant within the
+guard-band allowance. Its model predicts every class's gate state from the lists
+and the ToD, the change time of each list change, and the grant that strict
+priority and the guard band allow. Every cycle it checks the gate states
+exactly, the granted class, and that every beat of a frame falls inside its
+class's window. Its tests are listed in the following table.
+
+===============  ==============================================================
+Test             Case
+===============  ==============================================================
+open             No list, strict priority over eight saturated classes
+basic            Random list of long entries, edges and guard band exact
+short            Eight entries of 5 us keep class 0 open, 1,522-byte frames at
+                 line rate without a hold (R6)
+tiny             Entries of 64 to 900 ns, checks that the guard band is
+                 conservative and no window is overrun
+past             Base time one second in the past, odd cycle time
+late             Base time nearer than the change bound (P6)
+ext              Cycle-time extension, one change stretched and one cut
+tod              ToD set back by 1 s, to 0 and to a present-day time (P4)
+tod_pending      ToD set while a change is pending
+requests         Second change and admin writes while pending, bad offsets,
+                 the swap interrupt
+cbs              Shaped share of 0.25 at saturation, credit held while closed
+local            Local frames and queue frames of the PTP class together
+reset            Core reset in mid-traffic and a read in the first cycle after
+===============  ==============================================================
 
 4 Pending tests
 ===============
