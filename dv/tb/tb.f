@@ -4,4 +4,5 @@ dv/tb/zt_tb_gm.sv
 dv/tb/zt_tb_phy.sv
 dv/tb/zt_tb_apb.sv
 dv/tb/zt_tb_host.sv
+dv/tb/zt_tb_latency.sv
 dv/tb/tb_top.sv

@@ -101,6 +101,25 @@ module tb_top;
     .o_irq        (irq)
   );
 
+  // Stage latency of the cut-through test, port 0 to port 7 in class 7
+  logic latency_probe_en;
+
+  initial latency_probe_en = $test$plusargs("TEST=latency_ct");
+
+  zt_tb_latency u_latency (
+    .i_clk     (clk),
+    .i_rst_n   (rst_n),
+    .i_enable  (latency_probe_en),
+    .i_rx_dv   (rx_dv[0][0] | rx_dv[0][1]),
+    .i_rx_beat (u_dut.rx_beat[0]),
+    .i_dec     (u_dut.dec),
+    .i_qhead   (u_dut.qhead[7][7]),
+    .i_grant   (u_dut.grant[7]),
+    .i_eg_word (u_dut.eg_word[7]),
+    .i_tx_beat (u_dut.tx_beat[7]),
+    .i_tx_en   (tx_en[7][0] | tx_en[7][1])
+  );
+
   // ===========================================================================
   // PHYs, APB master and host streams
   // ===========================================================================
