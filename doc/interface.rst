@@ -294,7 +294,8 @@ stage probe of the testbench (``zt_tb_latency``) in ``make test`` (latency_ct),
 as the worst of 12 frames of 64 to 1,518 bytes from port 0 to port 7 in class 7,
 with minimum-size best-effort frames in lock step on the other ports. The
 gate engine is in the path with every gate open, and it adds no cycle to the
-grant.
+grant. The plan budgets 2 cycles for enqueue and selection together and 4 for
+the first read and the lane together, which the table splits evenly.
 
 ================================================  ===================================  =======  ========
 Stage                                             Probe points                         Planned  Measured
