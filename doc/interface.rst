@@ -744,7 +744,7 @@ the fetch horizon. If a change is pending, its change time is then computed
 again as in section 8.3, with T the ToD at that moment. BUSY clears when both
 are done. BUSY lasts at most 1,100 cycles for a list of up to 256 entries whose
 intervals are all at least 64 ns. Without an oper list the gates open again
-after 3 cycles.
+within 4 cycles.
 
 A frame granted before the set is not stopped. It is sent under the new time
 and may be counted as TX_OVERRUN.
@@ -852,7 +852,7 @@ Offset   Name             Access  Reset   Fields
                                           this value into admin entry INDEX and adds
                                           one to INDEX (255 wraps to 0)
 0x50     CBS_EN           RW      0       7:0 shaper enable, bit c for class c
-0x54     GATE_NOW         RO      0xFF    7:0 gate states in force
+0x54     GATE_NOW         RO      0       7:0 gate states in force
 0x60+4c  MAX_SDU[c]       RW      0       10:0 queueMaxSDU of class c, bytes with FCS,
                                           0 no limit
 0x80+4c  IDLE_SLOPE[c]    RW      0       16:0 idleSlope of class c, units of 2^-16 of
