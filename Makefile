@@ -32,6 +32,13 @@ lint-unit:
 	verilator --lint-only -Wall --top-module zt_$(UNIT) rtl/lint.vlt rtl/unit.vlt rtl/zt_pkg.sv \
 	  -f rtl/$(UNIT)/$(UNIT).f
 	slang --quiet --top zt_$(UNIT) rtl/zt_pkg.sv -f rtl/$(UNIT)/$(UNIT).f
+# The gate engines alone, with the package sizes of other units waived
+GCL_LINT_F := rtl/zt_pkg.sv rtl/common/zt_ram_sp.sv rtl/common/zt_sram_macro.sv -f rtl/gcl/gcl.f
+
+.PHONY: lint-gcl
+lint-gcl:
+	verilator --lint-only -Wall --top-module zt_gcl rtl/lint.vlt rtl/gcl/gcl.vlt $(GCL_LINT_F) -f $(SRAM_F)
+	slang --quiet --top zt_gcl $(GCL_LINT_F) -f $(SRAM_F)
 
 # =============================================================================
 # Test
@@ -39,7 +46,7 @@ lint-unit:
 
 # Unit testbenches of the hardest units, each in its own build folder
 UNIT_BUILD   := build/unit
-UNIT_TESTS   := mac parse fdb csr corr ts qm pdly servo psf
+UNIT_TESTS   := mac parse fdb csr corr ts qm pdly servo psf gcl
 
 .PHONY: unit-test $(addprefix unit-,$(UNIT_TESTS))
 unit-mac:
@@ -72,6 +79,9 @@ unit-servo:
 unit-psf:
 	dv/unit/psf/run.sh $(CURDIR)/$(UNIT_BUILD)/psf 1 2 > /dev/null
 	@echo "PASS unit psf"
+unit-gcl:
+	dv/unit/gcl/run.sh $(CURDIR)/$(UNIT_BUILD)/gcl 1 2 > /dev/null
+	@echo "PASS unit gcl"
 
 unit-test: $(addprefix unit-,$(UNIT_TESTS))
 

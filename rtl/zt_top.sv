@@ -94,7 +94,6 @@ module zt_top
   qhead_t     [NUM_PORTS-1:0][NUM_TC-1:0] qhead;
   eg_grant_t  [NUM_PORTS-1:0]           grant;
   logic       [NUM_PORTS-1:0]           sel_req;
-  logic       [NUM_PORTS-1:0]           local_req;
   eg_word_t   [NUM_PORTS-1:0]           eg_word;
   desc_t      [NUM_PORTS-1:0]           eg_desc;
   logic       [NUM_PORTS-1:0]           eg_ready;
@@ -133,7 +132,7 @@ module zt_top
 
   tbl_req_t                             tbl_req;
   tbl_rsp_t                             fdb_tbl_rsp;
-  tbl_rsp_t                             gcl_tbl_rsp;
+  port_evt_t  [NUM_PORTS-1:0]           gcl_evt;
 
   port_evt_t  [NUM_BPORTS-1:0]          mac_evt;
   port_evt_t  [NUM_BPORTS-1:0]          parse_evt;
@@ -316,23 +315,24 @@ module zt_top
   // Transmission selection
   // ===========================================================================
 
-  always_comb begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      local_req[p] = local_head[p].valid;
-    end
-  end
 
   zt_gcl u_gcl (
     .i_clk          (i_clk),
     .i_rst_n        (rst_n[RST_GCL]),
     .i_timebus      (timebus),
+    .i_port_cfg     (port_cfg),
     .i_qhead        (qhead),
-    .i_local_req    (local_req),
+    .i_local_head   (local_head),
     .i_sel_req      (sel_req),
     .o_grant        (grant),
-    .i_tbl_req      (tbl_req),
-    .o_tbl_rsp      (gcl_tbl_rsp)
+    .i_tx_beat      (tx_beat),
+    .i_tx_ready     (tx_ready),
+    .i_reg_req      (reg_req[WIN_GCL]),
+    .o_reg_rsp      (reg_rsp[WIN_GCL]),
+    .o_irq          (unit_irq[WIN_GCL]),
+    .o_evt          (gcl_evt)
   );
+
 
   // ===========================================================================
   // Egress editing
@@ -455,11 +455,11 @@ module zt_top
       port_evt[p] = mac_evt[p] | parse_evt[p] | qm_evt[p] | corr_evt[p] | pdly_evt[p] |
                     psf_evt[p];
     end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_evt[p] = port_evt[p] | gcl_evt[p];
+    end
     glob_evt = fdb_evt | corr_glob_evt | pdly_glob_evt;
   end
-
-  assign reg_rsp[WIN_GCL]  = '0;
-  assign unit_irq[WIN_GCL] = 1'b0;
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
