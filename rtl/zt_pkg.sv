@@ -24,8 +24,6 @@ package zt_pkg;
 
   localparam int WORD_BYTES     = 16;
   localparam int WORD_W         = 128;
-  localparam int CELL_BYTES     = 64;
-  localparam int CELL_WORDS     = 4;
   localparam int NUM_CELLS      = 2048;
   localparam int CELL_W         = 11;
   localparam int NUM_BANKS      = 4;
@@ -40,7 +38,6 @@ package zt_pkg;
   localparam int NUM_SGATES     = 32;
   localparam int SGCL_DEPTH     = 64;
   localparam int GCL_DEPTH      = 256;
-  localparam int GCL_IDX_W      = 8;
   localparam int TS_ENTRIES     = 256;
   localparam int VID_W          = 12;
   localparam int MAC_W          = 48;

@@ -32,6 +32,7 @@ package zt_ram_plan_pkg;
       {32'd128, 32'd62}: return 1;
       {32'd256, 32'd191}: return 3;
       {32'd256, 32'd64}: return 1;
+      {32'd512, 32'd40}: return 2;
       default: return 0;
     endcase
   endfunction
@@ -81,6 +82,8 @@ package zt_ram_plan_pkg;
       {32'd256, 32'd191, 32'd1}: return '{low: 16'd64, width: 16'd64, macro_depth: 16'd256, macro_width: 16'd64};
       {32'd256, 32'd191, 32'd2}: return '{low: 16'd128, width: 16'd63, macro_depth: 16'd256, macro_width: 16'd64};
       {32'd256, 32'd64, 32'd0}: return '{low: 16'd0, width: 16'd64, macro_depth: 16'd256, macro_width: 16'd64};
+      {32'd512, 32'd40, 32'd0}: return '{low: 16'd0, width: 16'd32, macro_depth: 16'd512, macro_width: 16'd32};
+      {32'd512, 32'd40, 32'd1}: return '{low: 16'd32, width: 16'd8, macro_depth: 16'd512, macro_width: 16'd8};
       default: return '0;
     endcase
   endfunction

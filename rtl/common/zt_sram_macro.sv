@@ -52,6 +52,16 @@ module zt_sram_macro #(
     RM_IHPSG13_1P_512x16_c2_bm_bist u_sram (`ZT_SRAM_PORTS);
   end else if (DEPTH == 256 && WIDTH == 64) begin : g_256x64
     RM_IHPSG13_1P_256x64_c2_bm_bist u_sram (`ZT_SRAM_PORTS);
+  end else if (DEPTH == 64 && WIDTH == 64) begin : g_64x64
+    RM_IHPSG13_1P_64x64_c2_bm_bist u_sram (`ZT_SRAM_PORTS);
+  end else if (DEPTH == 256 && WIDTH == 8) begin : g_256x8
+    RM_IHPSG13_1P_256x8_c3_bm_bist u_sram (`ZT_SRAM_PORTS);
+  end else if (DEPTH == 256 && WIDTH == 16) begin : g_256x16
+    RM_IHPSG13_1P_256x16_c2_bm_bist u_sram (`ZT_SRAM_PORTS);
+  end else if (DEPTH == 256 && WIDTH == 32) begin : g_256x32
+    RM_IHPSG13_1P_256x32_c2_bm_bist u_sram (`ZT_SRAM_PORTS);
+  end else if (DEPTH == 512 && WIDTH == 8) begin : g_512x8
+    RM_IHPSG13_1P_512x8_c3_bm_bist u_sram (`ZT_SRAM_PORTS);
   end else begin : g_none
     $error("zt_sram_macro: no macro of %0d x %0d", DEPTH, WIDTH);
   end

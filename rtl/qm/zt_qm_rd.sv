@@ -13,7 +13,10 @@ module zt_qm_rd
     input logic i_ready,
 
     // Grant and queue heads of this port
+    /* verilator lint_off UNUSEDSIGNAL */
+    // queueMaxSDU is enforced by the egress editor, not by the reader
     input  eg_grant_t               i_grant,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  head_info_t [NUM_TC-1:0] i_head,
     output logic                    o_pop,
     output logic       [  TC_W-1:0] o_pop_tc,

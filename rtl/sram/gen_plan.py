@@ -39,6 +39,7 @@ SHAPES = {
     "stream gate lists": (128, 62, 1),
     "flow meters": (256, 191, 1),
     "stream counters": (256, 64, 1),
+    "gate control lists": (512, 40, 8),
 }
 
 # Only 1P macros with bit mask and BIST port are bound
