@@ -16,9 +16,10 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 HEADER = "# Deliberate test faults, each applied to a copy of the tree only\nid\tunit\tfile\tline\tkind\told\tnew\ttest\twaiver\n"
 
-# Unit tests, run in a copy of the tree with {out} as the build folder, and
-# the files each test covers (the edit lane test leaves the port wrapper out).
-# The time base has no unit testbench, so its rows run two top-level tests.
+# Unit tests, run in a copy of the tree with {out} as the build folder, the
+# files each test covers (the edit lane test leaves the port wrapper out), and
+# the folder of those files where it is not the unit's own. The time base has
+# no unit testbench, so its rows run three top-level tests.
 TESTS = {
     "mac":   ("dv/unit/mac/run.sh {out}", "*.sv"),
     "parse": ("dv/unit/parse/run.sh {out}", "*.sv"),
@@ -27,7 +28,17 @@ TESTS = {
     "corr":  ("make -C dv/unit/corr seeds BUILD={out}", "zt_corr_*.sv"),
     "qm":    ("dv/unit/qm/run.sh {out}", "*.sv"),
     "tod": ("make -f dv/dv.mk DV_BUILD={out} DV_JOBS=2 dv-run-tc_freq_step dv-run-tc_tod_step dv-run-pps_capture", "*.sv"),
+    "ts":    ("dv/unit/ts/run.sh {out} 1", "zt_corr_ts.sv", "corr"),
+    "pdly":  ("dv/unit/pdly/run.sh 1 {out}", "*.sv"),
+    "servo": ("dv/unit/servo/run.sh {out} ci", "*.sv"),
+    "gcl":   ("dv/unit/gcl/run.sh {out} 1", "*.sv"),
+    "psf":   ("dv/unit/psf/run.sh {out} 1", "*.sv"),
 }
+
+
+def folder(unit):
+    """The RTL folder of a unit's rows."""
+    return TESTS[unit][2] if len(TESTS[unit]) > 2 else unit
 
 # Fault operators, the first that applies wins
 OPERATORS = [
@@ -77,7 +88,7 @@ def mutate(text):
 
 def candidates(unit):
     """Logic lines of a unit that an operator can change, outside assertions."""
-    for path in sorted((ROOT / "rtl" / unit).glob(TESTS[unit][1])):
+    for path in sorted((ROOT / "rtl" / folder(unit)).glob(TESTS[unit][1])):
         checks = False
         for number, text in enumerate(path.read_text().splitlines(), 1):
             stripped = text.strip()
@@ -101,10 +112,10 @@ def builds(unit, rel, number, new):
         path.write_text("\n".join(lines) + "\n")
         rtl = pathlib.Path(copy) / "rtl"
         files = [rtl / "zt_pkg.sv", *sorted((rtl / "common").glob("*.sv"))]
-        for listing in ("sram/sram.f", f"{unit}/{unit}.f"):
+        for listing in ("sram/sram.f", f"{folder(unit)}/{folder(unit)}.f"):
             files += [pathlib.Path(copy) / f for f in (rtl / listing).read_text().split()]
         result = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-                                 "--top-module", f"zt_{unit}", *map(str, files)],
+                                 "--top-module", f"zt_{folder(unit)}", *map(str, files)],
                                 capture_output=True, cwd=copy)
         return result.returncode == 0
 
