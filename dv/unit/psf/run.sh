@@ -14,6 +14,8 @@ TESTS=${PSF_TESTS:-"filters meters line_rate regs sched reset"}
 
 FILES=(
   "$ROOT/rtl/zt_pkg.sv"
+  "$ROOT/rtl/common/zt_ram_plan_pkg.sv"
+  "$ROOT/rtl/common/zt_ram_col.sv"
   "$ROOT/rtl/common/zt_ram_sp.sv"
   "$ROOT/rtl/common/zt_sram_macro.sv"
 )

@@ -14,6 +14,8 @@ ROOT=$(cd "$(dirname "$0")/../../.." && pwd)
 mkdir -p "$BUILD"
 FILES=(
   "$ROOT/rtl/zt_pkg.sv"
+  "$ROOT/rtl/common/zt_ram_plan_pkg.sv"
+  "$ROOT/rtl/common/zt_ram_col.sv"
   "$ROOT/rtl/common/zt_ram_sp.sv"
   "$ROOT/rtl/common/zt_sram_macro.sv"
 )
