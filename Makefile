@@ -58,7 +58,7 @@ unit-test: $(addprefix unit-,$(UNIT_TESTS))
 
 # The top-level suite runs under the simulator. The same testbench builds and
 # runs under Verilator (make test-verilator), which also measures coverage
-test: unit-test sim-test
+test: unit-test sim-test sim-chain-test
 
 test-verilator: dv-test
 
