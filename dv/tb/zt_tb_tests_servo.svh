@@ -405,7 +405,8 @@
       ptp_counter(ports[0], CNT_PDLY_DISCARD, discards_before);
       apb_read(pd_port(ports[0], PDP_MLD), mld_before);
       apb_read(pd_port(ports[0], PDP_NRR), nrr_before);
-      wait (peers[0].requests.size() == 0);
+      while (peers[0].requests.size() != 0)
+        @(posedge clk);
       peers[0].fault = faults[j];
       tb_wait_cycles(interval + 2000);
       apb_read(PD_IRQ_STATUS, irq);

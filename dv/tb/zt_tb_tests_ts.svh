@@ -193,7 +193,8 @@
       zt_rx_frame f;
       zt_ptp_msg  msg;
       int         requester;
-      wait (r.requests.size() != 0 && !r.hold);
+      while (r.requests.size() == 0 || r.hold)
+        @(posedge clk);
       request = r.requests.pop_front();
       msg = ptp_parse(request.data);
       requester = request.data[msg.offset + PTP_OFFSET_SOURCE + 5];
@@ -336,7 +337,10 @@
     tb_drain(200000);
 
     // A Delay_Req that left during the drain is answered in this mode
-    wait (master.requests.size() == 0);
+    // Polled, because a wait on a class member is evaluated before the
+    // handle is set in one of the simulators
+    while (master.requests.size() != 0)
+      @(posedge clk);
     tb_drain(20000);
     disable fork;
     master.port = -1;
