@@ -1055,6 +1055,7 @@
   // ===========================================================================
 
   task automatic run_gcl_test(input string name, output bit found);
+    void'($value$plusargs("ERROR_LIMIT=%d", tb_error_print_limit));
     found = 1'b1;
     case (name)
       "sp_order":           test_sp_order();
