@@ -721,8 +721,10 @@
       if (s_ns != change_at)
         tb_error($sformatf("round %0d: change time %s, base %s", round, tod_text(s_ns), tod_text(change_at)));
       wait_tod(s_ns + 60000);
-      $display("MEASURE gcl_cte_class%0d_frames_before_change_%s %0d", span.cls, round == 0 ? "stretched" : "cut",
-               span.count);
+      if (round == 0)
+        $display("MEASURE gcl_cte_class2_frames_before_change_stretched %0d", span.count);
+      else
+        $display("MEASURE gcl_cte_class1_frames_before_change_cut %0d", span.count);
       if (span.count == 0)
         tb_error($sformatf("round %0d: no frame of class %0d in the 10 us before the change, where its gate is open",
                            round, span.cls));
