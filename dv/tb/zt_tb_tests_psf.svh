@@ -545,7 +545,7 @@
                    $urandom_range(100, 500), 0, 1'b1);
       join_none
     end
-    wait ($realtime >= stop_ps);
+    wait_until(stop_ps);
     tb_drain(100000);
 
     for (int m = 0; m < 4; m++) begin
@@ -950,16 +950,18 @@
     apb_background(stop_ps);
     for (int round = 0; round < 8; round++)
       apb_table_round(round);
-    wait ($realtime >= stop_ps);
+    wait_until(stop_ps);
+    $display("NOTE apb_tables: tables in mid-traffic done");
     tb_drain(60000);
 
     // core resets with an access in cycle 0 and in cycle 1
     for (int setup_cycle = -1; setup_cycle <= 0; setup_cycle++) begin
+      $display("NOTE apb_tables: core reset with an access set up in cycle %0d", setup_cycle);
       stop_ps = $realtime + 3000 * CYCLE_PS;
       apb_background(stop_ps);
       tb_wait_cycles(1500);
       apb_reset_probe(setup_cycle);
-      wait ($realtime >= stop_ps);
+      wait_until(stop_ps);
       tb_drain(60000);
       learn_stations(1);
       apb_table_round(8 + setup_cycle);
@@ -968,6 +970,7 @@
     // each receive reset, with a frame and table accesses right after it
     for (int p = 0; p < NUM_PORTS; p++) begin
       realtime    release_ps = $realtime + 300 * CYCLE_PS;
+      $display("NOTE apb_tables: receive reset of port %0d", p);
       zt_rx_frame next = new();
       stop_ps = $realtime + 1500 * CYCLE_PS;
       apb_background(stop_ps, p);
@@ -979,7 +982,7 @@
       phy_send(next);
       wait (rx_reset_done_ps[p] >= release_ps);
       apb_table_round(10 + p);
-      wait ($realtime >= stop_ps);
+      wait_until(stop_ps);
       tb_drain(60000);
     end
     tb_check_counters();
