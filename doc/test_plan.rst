@@ -69,53 +69,56 @@ The tests of the gate engines, the shapers, the stream filters and the counters
 are listed in the following table. A window monitor checks every frame sent on
 a MAC port against the model's open windows of its class: the frame, from its
 first preamble byte for 8 (L + 8) ns, must lie in one window, with one core
-cycle allowed at its start for the ToD reference. The lengths are those planned
-by each test's own schedule, and the runs print the simulated count in their
-SUMMARY line.
+cycle allowed at its start for the ToD reference. The cycle counts are those
+that the SUMMARY lines reported on the design before the gate engines and
+stream filters were added, from the build of make dv-build and, for
+gcl_swap_mid_frame, gcl_late_change, cbs_share and apb_tables, from make
+sim-run-<test>. Most of these tests fail on that design, and their counts will
+change with the units.
 
 ==================  ===========  ======================================================
 Test                Cycles       Covers
 ==================  ===========  ======================================================
-ptp_trap            30 k         Announce, Signaling and Management over L2, VLAN,
+ptp_trap            6 k          Announce, Signaling and Management over L2, VLAN,
                                  IPv4 and IPv6, each with the forward, copy, trap and
                                  drop actions, host IN_PORT, REASON and ToD stamp
-vid0                12 k         Priority-tagged frames looked up and learned under
+vid0                23 k         Priority-tagged frames looked up and learned under
                                  the PVID of their port
-sp_order            30 k         Strict priority among eight classes queued behind a
+sp_order            22 k         Strict priority among eight classes queued behind a
                                  long frame
-latency_gated       130 k        The latency target for a scheduled class in its
+latency_gated       180 k        The latency target for a scheduled class in its
                                  window at 600% best-effort load, 64 to 1,518 bytes
-gcl_edges           150 k        Random lists on every port and random traffic, every
+gcl_edges           130 k        Random lists on every port and random traffic, every
                                  frame inside its window, gate edges to first byte
                                  within one cycle
-gcl_swap_mid_frame  170 k        List swaps whose change time falls inside long
+gcl_swap_mid_frame  181 k        List swaps whose change time falls inside long
                                  frames, class 7 opening alone at the swap
-gcl_base_past       80 k         Base times of zero, an hour ago, a few cycles ago and
+gcl_base_past       64 k         Base times of zero, an hour ago, a few cycles ago and
                                  nearer than the bound
-gcl_cte             80 k         A change 10 us after an old cycle start, stretched
+gcl_cte             136 k        A change 10 us after an old cycle start, stretched
                                  with an extension of 15 us and cut with 5 us
-gcl_short_entries   55 k         Eight 5 us entries keep class 0 open, 1,522-byte
+gcl_short_entries   51 k         Eight 5 us entries keep class 0 open, 1,522-byte
                                  frames back to back (R6)
-gcl_tod_set         130 k        A pending change across a set from zero to the
+gcl_tod_set         169 k        A pending change across a set from zero to the
                                  present day, a step back by 1 s and a set before the
                                  base time, BUSY length (P4)
-gcl_late_change     130 k        Changes requested 1 to 24 us before their base time
+gcl_late_change     182 k        Changes requested 1 to 24 us before their base time
                                  under saturation (P6)
-cbs_share           210 k        Shares of two shaped classes at saturation, and the
+cbs_share           295 k        Shares of two shaped classes at saturation, and the
                                  credit held while the gate is closed
-qmaxsdu_trunc       12 k         Truncation at queueMaxSDU with an inverted FCS,
+qmaxsdu_trunc       11 k         Truncation at queueMaxSDU with an inverted FCS,
                                  TX_TRUNC and TX_BAD_FCS
-psf_filter          25 k         Gate closed, priority mismatch, red, oversize with a
+psf_filter          13 k         Gate closed, priority mismatch, red, oversize with a
                                  block and its clear, per-filter counters
-psf_oversize        20 k         Oversize at the end before and after egress starts,
+psf_oversize        25 k         Oversize at the end before and after egress starts,
                                  and at the decision of an IPv6 Sync with a VLAN tag
-psf_meter           70 k         Four meters at their rates, with and without
+psf_meter           64 k         Four meters at their rates, with and without
                                  DROP_YELLOW
-psf_ipv             15 k         The internal priority value of a stream gate
-stats               70 k         Every port, byte, class and global counter after
+psf_ipv             9 k          The internal priority value of a stream gate
+stats               18 k         Every port, byte, class and global counter after
                                  mixed traffic, reads without and with CLEAR_ON_READ,
                                  the filter counters' read with CLEAR
-apb_tables          60 k         Every table in mid-traffic, reads in cycles 0 and 1
+apb_tables          59 k         Every table in mid-traffic, reads in cycles 0 and 1
                                  of a core reset, o_pready low in reset, tables after
                                  each receive reset
 ==================  ===========  ======================================================
