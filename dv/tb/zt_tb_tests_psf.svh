@@ -970,8 +970,8 @@
     // each receive reset, with a frame and table accesses right after it
     for (int p = 0; p < NUM_PORTS; p++) begin
       realtime    release_ps = $realtime + 300 * CYCLE_PS;
-      $display("NOTE apb_tables: receive reset of port %0d", p);
       zt_rx_frame next = new();
+      $display("NOTE apb_tables: receive reset of port %0d", p);
       stop_ps = $realtime + 1500 * CYCLE_PS;
       apb_background(stop_ps, p);
       rx_reset_plan(p, $realtime + 100 * CYCLE_PS, release_ps);
