@@ -724,8 +724,7 @@
         tb_error($sformatf("PTP_DISCARDED of port %0d is %0d, %0d discarded", p, first[p][14], discarded[p]));
       if (first[p][15] != 0)
         tb_error($sformatf("TS_MISS of port %0d is %0d, no two-step traffic", p, first[p][15]));
-      if (first[p][6] != sb.skipped[p])
-        tb_error($sformatf("DROP_NO_CELL of port %0d is %0d, %0d copies missing", p, first[p][6], sb.skipped[p]));
+      check_counter(p, CNT_DROP_NO_CELL, "DROP_NO_CELL");
     end
     for (int p = 0; p < NUM_PORTS; p++)
       for (int i = 0; i < 41; i++) begin
