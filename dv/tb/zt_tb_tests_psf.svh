@@ -26,8 +26,7 @@
   // Checks the ingress stamp of every PTP frame that reaches the host and
   // counts host frames by reason
   class trap_listener extends zt_tx_listener;
-    realtime     sfd_of [string];
-    int          in_port_of [string];
+    zt_rx_frame  sent_of [string];
     int          by_reason [16];
     int          stamps;
     longint      worst_ns;
@@ -40,9 +39,7 @@
     endfunction
 
     function void expect_frame(zt_rx_frame f);
-      string k = key(f.data);
-      sfd_of[k] = f.sfd_ps;
-      in_port_of[k] = f.port;
+      sent_of[key(f.data)] = f;
     endfunction
 
     virtual function void observe(zt_tx_frame f);
@@ -56,12 +53,12 @@
       if (reason != RSN_PTP_TRAP && reason != RSN_PTP_COPY)
         return;
       k = key(f.data);
-      if (!sfd_of.exists(k)) begin
+      if (!sent_of.exists(k)) begin
         tb_error($sformatf("host frame with reason %0d matches no sent PTP frame", reason));
         return;
       end
       seen_ns = longint'(f.hrx_user[79:32]) * 64'd1000000000 + longint'(f.hrx_user[31:0]);
-      expect_ns = tod_at(sfd_of[k]);
+      expect_ns = tod_at(sent_of[k].sfd_ps);
       error_ns = seen_ns - expect_ns;
       if (error_ns < 0)
         error_ns = -error_ns;
@@ -70,10 +67,10 @@
       stamps++;
       if (error_ns > TRAP_STAMP_NS)
         tb_error($sformatf("host stamp of a PTP frame from port %0d is %0d.%09d s, SFD at %0d.%09d s",
-                           in_port_of[k], seen_ns / 1000000000, seen_ns % 1000000000,
+                           sent_of[k].port, seen_ns / 1000000000, seen_ns % 1000000000,
                            expect_ns / 1000000000, expect_ns % 1000000000));
-      if (int'(f.hrx_user[87:84]) != in_port_of[k])
-        tb_error($sformatf("host IN_PORT %0d for a PTP frame from port %0d", f.hrx_user[87:84], in_port_of[k]));
+      if (int'(f.hrx_user[87:84]) != sent_of[k].port)
+        tb_error($sformatf("host IN_PORT %0d for a PTP frame from port %0d", f.hrx_user[87:84], sent_of[k].port));
     endfunction
   endclass
 
@@ -548,7 +545,7 @@
                    $urandom_range(100, 500), 0, 1'b1);
       join_none
     end
-    wait ($realtime >= stop_ps);
+    wait_until(stop_ps);
     tb_drain(100000);
 
     for (int m = 0; m < 4; m++) begin
@@ -727,8 +724,7 @@
         tb_error($sformatf("PTP_DISCARDED of port %0d is %0d, %0d discarded", p, first[p][14], discarded[p]));
       if (first[p][15] != 0)
         tb_error($sformatf("TS_MISS of port %0d is %0d, no two-step traffic", p, first[p][15]));
-      if (first[p][6] != sb.skipped[p])
-        tb_error($sformatf("DROP_NO_CELL of port %0d is %0d, %0d copies missing", p, first[p][6], sb.skipped[p]));
+      check_counter(p, CNT_DROP_NO_CELL, "DROP_NO_CELL");
     end
     for (int p = 0; p < NUM_PORTS; p++)
       for (int i = 0; i < 41; i++) begin
@@ -953,16 +949,18 @@
     apb_background(stop_ps);
     for (int round = 0; round < 8; round++)
       apb_table_round(round);
-    wait ($realtime >= stop_ps);
+    wait_until(stop_ps);
+    $display("NOTE apb_tables: tables in mid-traffic done");
     tb_drain(60000);
 
     // core resets with an access in cycle 0 and in cycle 1
     for (int setup_cycle = -1; setup_cycle <= 0; setup_cycle++) begin
+      $display("NOTE apb_tables: core reset with an access set up in cycle %0d", setup_cycle);
       stop_ps = $realtime + 3000 * CYCLE_PS;
       apb_background(stop_ps);
       tb_wait_cycles(1500);
       apb_reset_probe(setup_cycle);
-      wait ($realtime >= stop_ps);
+      wait_until(stop_ps);
       tb_drain(60000);
       learn_stations(1);
       apb_table_round(8 + setup_cycle);
@@ -972,6 +970,7 @@
     for (int p = 0; p < NUM_PORTS; p++) begin
       realtime    release_ps = $realtime + 300 * CYCLE_PS;
       zt_rx_frame next = new();
+      $display("NOTE apb_tables: receive reset of port %0d", p);
       stop_ps = $realtime + 1500 * CYCLE_PS;
       apb_background(stop_ps, p);
       rx_reset_plan(p, $realtime + 100 * CYCLE_PS, release_ps);
@@ -982,7 +981,7 @@
       phy_send(next);
       wait (rx_reset_done_ps[p] >= release_ps);
       apb_table_round(10 + p);
-      wait ($realtime >= stop_ps);
+      wait_until(stop_ps);
       tb_drain(60000);
     end
     tb_check_counters();
