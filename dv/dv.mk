@@ -85,7 +85,8 @@ dv-build: $(DV_BIN)
 .PHONY: $(addprefix dv-run-,$(TESTS) $(DV_PTP_RELEASE) $(DV_TS_RELEASE))
 $(addprefix dv-run-,$(TESTS) $(DV_PTP_RELEASE) $(DV_TS_RELEASE)): dv-run-%: $(DV_BIN)
 	@rm -f $(DV_BUILD)/$*.result
-	@$(DV_BIN) +TEST=$* +SEED=$(DV_SEED) $(DV_PLUS_$*) > $(DV_BUILD)/$*.log 2>&1; rc=$$?; \
+	@$(DV_BIN) +TEST=$* +SEED=$(DV_SEED) $(DV_PLUS_$*) $(if $(DV_COV),+verilator+coverage+file+$(DV_BUILD)/$*.dat) \
+	  > $(DV_BUILD)/$*.log 2>&1; rc=$$?; \
 	  if [ $$rc -eq 0 ] && grep -q "^SUMMARY.* : PASS" $(DV_BUILD)/$*.log \
 	    $(if $(DV_POST_$*),&& $(DV_POST_$*) >> $(DV_BUILD)/$*.log 2>&1); \
 	  then echo PASS > $(DV_BUILD)/$*.result; echo "PASS $*"; \
@@ -111,3 +112,24 @@ dv-test: $(DV_BIN)
 	@grep -h "^MEASURE" $(addprefix $(DV_BUILD)/,$(addsuffix .log,$(TESTS))) 2>/dev/null || true
 	@if [ -s $(DV_BUILD)/failed.txt ]; then echo "failed:"; cat $(DV_BUILD)/failed.txt; exit 1; fi
 	@echo "$(words $(TESTS)) tests run, none failed outside the known issues"
+
+# =============================================================================
+# Coverage
+# =============================================================================
+
+# The whole suite under Verilator with line and branch coverage of the RTL,
+# against the 90% target of both. A measure listed in COV_KNOWN_MISS stands in
+# the known issues of the README and is reported without failing.
+COV_BUILD      ?= build/coverage
+COV_TARGET     ?= 90
+COV_KNOWN_MISS ?=
+
+.PHONY: coverage
+coverage:
+	@rm -f $(COV_BUILD)/*.dat
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) dv-test DV_BUILD=$(COV_BUILD) \
+	  DV_COV="--coverage-line --coverage-user"
+	@ls $(COV_BUILD)/*.dat > /dev/null || (echo "FAIL coverage: no coverage data"; exit 1)
+	verilator_coverage -write-info $(COV_BUILD)/coverage.info $(COV_BUILD)/*.dat
+	python3 dv/scripts/coverage.py $(COV_BUILD)/coverage.info --target $(COV_TARGET) \
+	  --known-miss "$(COV_KNOWN_MISS)"
