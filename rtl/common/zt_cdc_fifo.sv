@@ -31,22 +31,25 @@ module zt_cdc_fifo #(
   // Reset handshake
   // ===========================================================================
 
-  // A side in its own reset raises req and keeps it until the other side
-  // answers with ack. That side sends ack only while it holds its own pointer
-  // at zero, and holds as long as it sees req, so it restarts from zero after
-  // the requester. req depends only on the own reset and the remote ack, and
-  // ack only on the remote req, so the exchange always ends. The flag
-  // synchronizers run through the own reset, so a reset of four cycles or
-  // more has usually been answered by the time it ends.
+  // A side in reset raises req and holds until it sees ack. The other side
+  // holds while it sees req, clears its pointer and returns req as ack, also
+  // while it is in reset itself, so ack low always means req was seen low. A
+  // side reset again soon after an exchange may still see the old ack, so req
+  // rises only once ack has been seen low. A pointer is cleared only while the
+  // other side is known to hold, so a running side never sees it fall to zero.
+  logic wr_pend_r;
   logic wr_req_r;
   logic wr_ack_r;
   logic wr_hold;
+  logic wr_clear;
   logic wr_req_seen;
   logic wr_ack_seen;
 
+  logic rd_pend_r;
   logic rd_req_r;
   logic rd_ack_r;
   logic rd_hold;
+  logic rd_clear;
   logic rd_req_seen;
   logic rd_ack_seen;
 
@@ -70,32 +73,47 @@ module zt_cdc_fifo #(
       .o_q    ({rd_req_seen, rd_ack_seen})
   );
 
+  // Write side exchange. An unknown ack at power-up takes the else branch in
+  // simulation, so req starts high there too.
   always_ff @(posedge i_wr_clk) begin
     if (!i_wr_rst_n) begin
-      wr_req_r <= 1'b1;
-      wr_ack_r <= 1'b0;
-    end else begin
-      if (wr_ack_seen) begin
+      wr_pend_r <= 1'b1;
+      if (wr_ack_seen && !wr_req_r) begin
         wr_req_r <= 1'b0;
+      end else begin
+        wr_req_r <= 1'b1;
       end
-      wr_ack_r <= wr_req_seen;
+    end else if (wr_pend_r && !wr_req_r && !wr_ack_seen) begin
+      wr_req_r <= 1'b1;
+    end else if (wr_req_r && wr_ack_seen) begin
+      wr_req_r  <= 1'b0;
+      wr_pend_r <= 1'b0;
     end
+    wr_ack_r <= wr_req_seen;
   end
 
+  // Read side exchange
   always_ff @(posedge i_rd_clk) begin
     if (!i_rd_rst_n) begin
-      rd_req_r <= 1'b1;
-      rd_ack_r <= 1'b0;
-    end else begin
-      if (rd_ack_seen) begin
+      rd_pend_r <= 1'b1;
+      if (rd_ack_seen && !rd_req_r) begin
         rd_req_r <= 1'b0;
+      end else begin
+        rd_req_r <= 1'b1;
       end
-      rd_ack_r <= rd_req_seen;
+    end else if (rd_pend_r && !rd_req_r && !rd_ack_seen) begin
+      rd_req_r <= 1'b1;
+    end else if (rd_req_r && rd_ack_seen) begin
+      rd_req_r  <= 1'b0;
+      rd_pend_r <= 1'b0;
     end
+    rd_ack_r <= rd_req_seen;
   end
 
-  assign wr_hold   = !i_wr_rst_n || wr_req_r || wr_req_seen;
-  assign rd_hold   = !i_rd_rst_n || rd_req_r || rd_req_seen;
+  assign wr_hold   = !i_wr_rst_n || wr_pend_r || wr_req_seen;
+  assign rd_hold   = !i_rd_rst_n || rd_pend_r || rd_req_seen;
+  assign wr_clear  = wr_req_seen || (wr_req_r && wr_ack_seen);
+  assign rd_clear  = rd_req_seen || (rd_req_r && rd_ack_seen);
   assign o_wr_busy = wr_hold;
   assign o_rd_busy = rd_hold;
 
@@ -128,7 +146,7 @@ module zt_cdc_fifo #(
   assign o_wr_full    = (wr_gray_r == wr_full_gray);
 
   always_ff @(posedge i_wr_clk) begin
-    if (wr_hold) begin
+    if (wr_clear) begin
       wr_bin_r  <= '0;
       wr_gray_r <= '0;
     end else if (wr_push) begin
@@ -163,7 +181,7 @@ module zt_cdc_fifo #(
   assign o_rd_data  = mem_r[rd_bin_r[ADDR_W-1:0]];
 
   always_ff @(posedge i_rd_clk) begin
-    if (rd_hold) begin
+    if (rd_clear) begin
       rd_bin_r  <= '0;
       rd_gray_r <= '0;
     end else if (rd_pop) begin
@@ -199,15 +217,32 @@ module zt_cdc_fifo #(
   a_no_underflow :
   assert property (@(posedge i_rd_clk) disable iff (!i_rd_rst_n) i_rd_en |-> o_rd_valid);
 
+  // The pointer may drop to zero in the last cycle of a hold
   a_wr_gray_step :
-  assert property (@(posedge i_wr_clk) disable iff (wr_hold) $countones(
+  assert property (@(posedge i_wr_clk) disable iff (wr_hold) $past(
+      wr_hold
+  ) || $countones(
       wr_gray_r ^ $past(wr_gray_r)
   ) <= 1);
 
   a_rd_gray_step :
-  assert property (@(posedge i_rd_clk) disable iff (rd_hold) $countones(
+  assert property (@(posedge i_rd_clk) disable iff (rd_hold) $past(
+      rd_hold
+  ) || $countones(
       rd_gray_r ^ $past(rd_gray_r)
   ) <= 1);
+
+  a_wr_clear_in_hold :
+  assert property (@(posedge i_wr_clk) wr_clear |-> wr_hold);
+
+  a_rd_clear_in_hold :
+  assert property (@(posedge i_rd_clk) rd_clear |-> rd_hold);
+
+  a_wr_req_pending :
+  assert property (@(posedge i_wr_clk) disable iff (!i_wr_rst_n) wr_req_r |-> wr_pend_r);
+
+  a_rd_req_pending :
+  assert property (@(posedge i_rd_clk) disable iff (!i_rd_rst_n) rd_req_r |-> rd_pend_r);
 `endif
 
 endmodule
