@@ -10,6 +10,7 @@ SRAM_F       := rtl/sram/sram.f
 include dv/dv.mk
 include dv/mutants/mutants.mk
 include tools/tools.mk
+include dv/formal/formal.mk
 
 .PHONY: all lint lint-verilator lint-slang test test-verilator clean
 all: lint test elab
