@@ -53,6 +53,27 @@ sim-test:
 	echo "all $(words $(TESTS)) tests run, none failed outside the known failures (simulator)"
 
 # =============================================================================
+# Formal harnesses in simulation
+# =============================================================================
+
+FSIM_BUILD   ?= build/formal-sim
+FSIM_SEEDS   ?= 1 2 3
+
+# The proof harnesses run with random resets of either side, one seed a run
+.PHONY: formal-sim
+formal-sim:
+	@mkdir -p $(FSIM_BUILD)
+	@for s in $(FSIM_SEEDS); do \
+	  $(POPPY) sim -f dv/formal/formal.f --top tb_formal --seed $$s +SEED=$$s --cache $(FSIM_BUILD)/cache \
+	    > $(FSIM_BUILD)/seed_$$s.log 2>&1; rc=$$?; \
+	  if [ $$rc -ne 0 ] || ! grep -q "^SUMMARY.* : PASS" $(FSIM_BUILD)/seed_$$s.log; then \
+	    echo "FAIL formal-sim seed $$s (simulator, exit $$rc)"; \
+	    grep -E "rror|ssert|SUMMARY" $(FSIM_BUILD)/seed_$$s.log | head -20; exit 1; fi; \
+	  grep "^SUMMARY" $(FSIM_BUILD)/seed_$$s.log; \
+	done
+	@echo "PASS formal-sim: seeds $(FSIM_SEEDS) (simulator)"
+
+# =============================================================================
 # Elaboration check
 # =============================================================================
 
