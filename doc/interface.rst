@@ -135,6 +135,12 @@ runs on ``i_rx_clk[p]`` with ``i_rx_rst_n[p]``. APB4, both host streams and all
 transmit outputs are synchronous to ``i_clk``. Every reset is synchronous and
 active low, and must be held for at least 4 cycles of its own clock.
 
+At power-up every reset is asserted from the first clock edge, and the core
+reset and each receive reset must overlap. Neither of the two is released before
+the other has been held for 4 cycles of its own clock and 4 more cycles of the
+releasing domain's clock have passed. After power-up any domain can be reset
+alone at any time, also directly after its previous reset.
+
 3.2 Reset of one domain
 -----------------------
 
@@ -152,6 +158,13 @@ i_rst_n alone          All queues, tables, counters and registers return to thei
                        cycle after reset is sampled. Receive ports stop writing into the core
                        and resume with the first frame whose SFD arrives after INIT_DONE.
 =====================  ========================================================================
+
+A reset of either domain of port p empties its receive FIFO. The domain in reset
+requests a restart, and the other domain holds its side empty and answers. Both
+sides accept words again only after this exchange, so no word written before the
+reset is read after it. A domain reset again while the answer to its previous
+restart is still on its way waits for that answer to clear first, which can
+lengthen the restart by one more exchange.
 
 3.3 First cycle after reset
 ---------------------------

@@ -91,3 +91,45 @@ gcl_late_change               A list change requested shortly before its
 latency_gated                 The latency target in a protected window at full
                               best-effort load
 ============================  ==============================================
+
+5 Formal proofs
+===============
+
+The harnesses in ``dv/formal`` are checked by SymbiYosys, and the same files run
+in the simulator with random stimulus. The following table gives each property
+set, its engine and its result.
+
+===========================  ==============  ================  ======  ===============
+Property                     Engine          Bound             Result  Make target
+===========================  ==============  ================  ======  ===============
+Receive FIFO order and       abc bmc3        48 steps          PASS    make formal
+restart (zt_cdc_fifo_fv)
+Round-robin pick             smtbmc          unbounded         PASS    make formal
+(zt_fdb_rr_fv)               k-induction     (induction
+                                             depth 20)
+Both harnesses, random       simulator       200,000 cycles,   PASS    make formal-sim
+resets and clock phases                      seeds 1 to 3
+===========================  ==============  ================  ======  ===============
+
+The FIFO harness drives both sides from their own clocks, each free to tick
+on any step as long as neither clock runs more than twice as fast as the
+other. Every word carries the count of words written since the write side last
+left its hold, and the read side must receive exactly that count, so a lost,
+repeated, reordered or stale word fails. The harness also checks that a word
+is never read while busy or written while full, and that each gray pointer
+changes by at most one bit outside a hold. Resets follow the rules of the
+Zanzibar-TSN interface, section 3.1, and apart from those either side can be
+reset at any step.
+
+One step is one tick of the global clock, and a clock edge needs two steps, so
+48 steps hold at most 24 cycles of either clock. This reaches the power-up
+reset, the first restart and a second reset of either side shortly after it.
+The failures of earlier versions of the exchange lay at steps 39 to 44. A
+longer run is not proven. An unbounded proof by abc pdr did not
+finish within 5 minutes and is not part of the target. The synchronizers are
+modelled as plain flop chains, so metastability is not covered by the proof.
+
+The simulation draws every half period of both clocks between 4.5 and 8 ns,
+resets each side about 1,000 times in a run, mostly within 8 cycles of the end
+of its previous restart, and fails on any assertion, on an unknown handshake
+flop after power-up, or if fewer than 50,000 words pass.
