@@ -142,6 +142,11 @@ one for the write side of its clock crossing. The input also resets the
 synchronizer and the copies. An assertion therefore reaches the logic at the
 edge after the one that samples it, and a release at the third edge after the
 one that samples it, 3 cycles of the domain's own clock.
+At power-up every reset is asserted from the first clock edge, and the core
+reset and each receive reset must overlap. Neither of the two is released before
+the other has been held for 4 cycles of its own clock and 4 more cycles of the
+releasing domain's clock have passed. After power-up any domain can be reset
+alone at any time, also directly after its previous reset.
 
 3.2 Reset of one domain
 -----------------------
@@ -161,6 +166,13 @@ i_rst_n alone          All queues, tables, counters and registers return to thei
                        sampled low. Receive ports stop writing into the core
                        and resume with the first frame whose SFD arrives after INIT_DONE.
 =====================  ========================================================================
+
+A reset of either domain of port p empties its receive FIFO. The domain in reset
+requests a restart, and the other domain holds its side empty and answers. Both
+sides accept words again only after this exchange, so no word written before the
+reset is read after it. A domain reset again while the answer to its previous
+restart is still on its way waits for that answer to clear first, which can
+lengthen the restart by one more exchange.
 
 3.3 First cycle after reset
 ---------------------------
