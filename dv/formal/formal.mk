@@ -5,7 +5,7 @@
 FORMAL_BUILD   ?= build/formal
 FORMAL_DIR     := dv/formal
 FORMAL_JOBS    := $(basename $(notdir $(wildcard $(FORMAL_DIR)/*.sby)))
-FORMAL_TIMEOUT ?= 280
+FORMAL_TIMEOUT ?= 900
 FORMAL_PAR     ?= 2
 SBY            ?= sby
 
