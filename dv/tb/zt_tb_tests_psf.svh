@@ -26,8 +26,7 @@
   // Checks the ingress stamp of every PTP frame that reaches the host and
   // counts host frames by reason
   class trap_listener extends zt_tx_listener;
-    realtime     sfd_of [string];
-    int          in_port_of [string];
+    zt_rx_frame  sent_of [string];
     int          by_reason [16];
     int          stamps;
     longint      worst_ns;
@@ -39,10 +38,10 @@
       return s;
     endfunction
 
+    // Keep the frame itself, because the PHY driver fills in its SFD time
+    // only when the frame goes out.
     function void expect_frame(zt_rx_frame f);
-      string k = key(f.data);
-      sfd_of[k] = f.sfd_ps;
-      in_port_of[k] = f.port;
+      sent_of[key(f.data)] = f;
     endfunction
 
     virtual function void observe(zt_tx_frame f);
@@ -56,12 +55,12 @@
       if (reason != RSN_PTP_TRAP && reason != RSN_PTP_COPY)
         return;
       k = key(f.data);
-      if (!sfd_of.exists(k)) begin
+      if (!sent_of.exists(k)) begin
         tb_error($sformatf("host frame with reason %0d matches no sent PTP frame", reason));
         return;
       end
       seen_ns = longint'(f.hrx_user[79:32]) * 64'd1000000000 + longint'(f.hrx_user[31:0]);
-      expect_ns = tod_at(sfd_of[k]);
+      expect_ns = tod_at(sent_of[k].sfd_ps);
       error_ns = seen_ns - expect_ns;
       if (error_ns < 0)
         error_ns = -error_ns;
@@ -70,10 +69,10 @@
       stamps++;
       if (error_ns > TRAP_STAMP_NS)
         tb_error($sformatf("host stamp of a PTP frame from port %0d is %0d.%09d s, SFD at %0d.%09d s",
-                           in_port_of[k], seen_ns / 1000000000, seen_ns % 1000000000,
+                           sent_of[k].port, seen_ns / 1000000000, seen_ns % 1000000000,
                            expect_ns / 1000000000, expect_ns % 1000000000));
-      if (int'(f.hrx_user[87:84]) != in_port_of[k])
-        tb_error($sformatf("host IN_PORT %0d for a PTP frame from port %0d", f.hrx_user[87:84], in_port_of[k]));
+      if (int'(f.hrx_user[87:84]) != sent_of[k].port)
+        tb_error($sformatf("host IN_PORT %0d for a PTP frame from port %0d", f.hrx_user[87:84], sent_of[k].port));
     endfunction
   endclass
 
