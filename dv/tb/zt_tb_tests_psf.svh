@@ -373,7 +373,7 @@
     psf_stream(stream_a, 1, 1 << 3, 10);
     psf_stream(stream_b, 1, 1 << 3, 11);
     psf_stream(stream_c, 1, 1 << 5, 12);
-    psf_stream(stream_d, 1, 1 << 6, 13);
+    psf_stream(stream_d, 1, 1 << 7, 13);
     psf_filter(10, 1'b1, 0, 2);
     psf_filter(11, 1'b0, 3, 5);
     psf_filter(12, 1'b1, 0, 1, 1'b1, 7);
