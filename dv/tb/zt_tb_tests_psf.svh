@@ -19,6 +19,13 @@
   localparam string TRAP_TYPES  [3] = '{"announce", "signaling", "management"};
   localparam int    TRAP_CODES  [3] = '{'hB, 'hC, 'hD};
 
+  // A wait on $realtime has no operand event to wake it, so the time is polled
+  // on the clock instead.
+  task automatic wait_until_ps(input realtime t_ps);
+    while ($realtime < t_ps)
+      @(posedge clk);
+  endtask
+
   // ===========================================================================
   // ptp_trap
   // ===========================================================================
@@ -547,7 +554,7 @@
                    $urandom_range(100, 500), 0, 1'b1);
       join_none
     end
-    wait ($realtime >= stop_ps);
+    wait_until_ps(stop_ps);
     tb_drain(100000);
 
     for (int m = 0; m < 4; m++) begin
@@ -952,7 +959,7 @@
     apb_background(stop_ps);
     for (int round = 0; round < 8; round++)
       apb_table_round(round);
-    wait ($realtime >= stop_ps);
+    wait_until_ps(stop_ps);
     tb_drain(60000);
 
     // core resets with an access in cycle 0 and in cycle 1
@@ -961,7 +968,7 @@
       apb_background(stop_ps);
       tb_wait_cycles(1500);
       apb_reset_probe(setup_cycle);
-      wait ($realtime >= stop_ps);
+      wait_until_ps(stop_ps);
       tb_drain(60000);
       learn_stations(1);
       apb_table_round(8 + setup_cycle);
@@ -981,7 +988,7 @@
       phy_send(next);
       wait (rx_reset_done_ps[p] >= release_ps);
       apb_table_round(10 + p);
-      wait ($realtime >= stop_ps);
+      wait_until_ps(stop_ps);
       tb_drain(60000);
     end
     tb_check_counters();
