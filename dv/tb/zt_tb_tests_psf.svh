@@ -894,12 +894,17 @@
     end
   endtask
 
+  // o_pready stays low through cycle 3 after a core reset, so a read set up in
+  // cycle 0 takes this many wait states
+  localparam int APB_RESET_WAITS = 3;
+
   // Core reset with an APB read whose setup phase falls in cycle setup_cycle
   // (-1 or 0) after the reset ends, and o_pready watched during the reset
   task automatic apb_reset_probe(input int setup_cycle);
     int      rdata, waits;
     bit      slverr;
     bit      done = 1'b0;
+    bit      read_done = 1'b0;
     int      reset_edges = 0;
 
     core_pending = 1'b1;
@@ -921,12 +926,18 @@
     repeat (6) @(posedge clk);
     if (setup_cycle == -1)
       fork
-        apb_access(1'b0, REG_ID, 0, 0, rdata, slverr, waits);
+        begin
+          apb_access(1'b0, REG_ID, 0, 0, rdata, slverr, waits);
+          read_done = 1'b1;
+        end
       join_none
     @(posedge clk);
     if (setup_cycle == 0)
       fork
-        apb_access(1'b0, REG_ID, 0, 0, rdata, slverr, waits);
+        begin
+          apb_access(1'b0, REG_ID, 0, 0, rdata, slverr, waits);
+          read_done = 1'b1;
+        end
       join_none
     @(posedge clk);
     rst_n <= 1'b1;
@@ -935,13 +946,17 @@
     init_lo_ps = $realtime;
     init_hi_ps = $realtime + 1.0e12;
     zt_model_reset(to_fs($realtime));
-    repeat (4) @(posedge clk);
+    for (int k = 0; k < 2 * APB_RESET_WAITS && !read_done; k++)
+      @(posedge clk);
     done = 1'b1;
+    if (!read_done)
+      tb_error($sformatf("ID read with setup in cycle %0d not complete %0d cycles after reset", setup_cycle,
+                         2 * APB_RESET_WAITS));
     if (rdata != 32'h5A540001 || slverr)
       tb_error($sformatf("ID read with setup in cycle %0d returned 0x%08x, PSLVERR %0d", setup_cycle, rdata, slverr));
-    if (waits != -setup_cycle)
+    if (waits != APB_RESET_WAITS - setup_cycle)
       tb_error($sformatf("ID read with setup in cycle %0d took %0d wait states, %0d expected", setup_cycle, waits,
-                         -setup_cycle));
+                         APB_RESET_WAITS - setup_cycle));
     tb_wait_init();
   endtask
 
@@ -962,7 +977,7 @@
     wait_until_ps(stop_ps);
     tb_drain(60000);
 
-    // core resets with an access in cycle 0 and in cycle 1
+    // core resets with a read set up in cycle -1 and in cycle 0
     for (int setup_cycle = -1; setup_cycle <= 0; setup_cycle++) begin
       stop_ps = $realtime + 3000 * CYCLE_PS;
       apb_background(stop_ps);
