@@ -353,6 +353,7 @@ package zt_tb_pkg;
   class zt_sb_entry;
     int      id;
     bit      must;
+    bit      errored;
     int      in_port;
     realtime decision_ps;
   endclass
@@ -374,6 +375,7 @@ package zt_tb_pkg;
     int unsigned seen_tx_er    [EG_PORTS];
     int unsigned matched       [EG_PORTS];
     int unsigned skipped       [EG_PORTS];
+    int unsigned errored_left  [EG_PORTS];
     int unsigned truncated     [EG_PORTS];
     int unsigned expected_total;
     realtime     last_frame_ps;
@@ -413,6 +415,7 @@ package zt_tb_pkg;
           zt_sb_entry e = new();
           e.id = id;
           e.must = (must >> p) & 1;
+          e.errored = flags != 0;
           e.in_port = in_port;
           e.decision_ps = real'(decision_fs) / 1000.0;
           queue[p][p == HOST ? 0 : tc].push_back(e);
@@ -491,7 +494,7 @@ package zt_tb_pkg;
             tb_error($sformatf("port %0d: frame %0d (class %0d, from port %0d) missing, frame %0d from port %0d left after it",
                                p, e.id, c, e.in_port, m.id, m.in_port));
           else
-            skipped[p]++;
+            count_left(p, e);
           remember(p, e, 1'b0);
         end else begin
           kept.push_back(e);
@@ -533,13 +536,22 @@ package zt_tb_pkg;
                                  queue[p][c][i].in_port));
     endfunction
 
+    // An optional copy of a frame with a receive or SDU error may be dropped
+    // for that error, so only the others count as refused at admission.
+    function void count_left(int p, zt_sb_entry e);
+      if (e.errored)
+        errored_left[p]++;
+      else
+        skipped[p]++;
+    endfunction
+
     // Optional copies still queued never left
     function void close_optional();
       for (int p = 0; p < EG_PORTS; p++)
         for (int c = 0; c < 8; c++)
           for (int i = 0; i < queue[p][c].size(); i++)
             if (!queue[p][c][i].must)
-              skipped[p]++;
+              count_left(p, queue[p][c][i]);
     endfunction
 
     function void flush();
@@ -558,6 +570,7 @@ package zt_tb_pkg;
         seen_tx_er[p]   = 0;
         matched[p]      = 0;
         skipped[p]      = 0;
+        errored_left[p] = 0;
         truncated[p]    = 0;
       end
     endfunction
