@@ -644,9 +644,14 @@
     int              first [NUM_PORTS][41];
     int              value;
 
+    // The monitors start before the stations are learned, because the
+    // counters also count the learning broadcasts.
     tb_budget(300000);
-    gcl_setup();
+    tod_set(PRESENT_S, 0);
+    tod_reference();
+    gcl_start();
     add_tx_listener(listener);
+    learn_stations(1);
     for (int q = 0; q < NUM_PORTS; q++) begin
       ptp_fdb_static(q, 1, 1 << q);
       ptp_fdb_static(q, PTP_VID, 1 << q);
@@ -690,10 +695,10 @@
     apb_write(REG_TC_MODE, 0);
     listener.mode = 0;
 
-    // queueMaxSDU truncation on port 3 class 4
+    // queueMaxSDU truncation on port 3 class 4, from every other port
     gcl_set_max_sdu(3, 4, 200);
     for (int i = 0; i < 5; i++) begin
-      gcl_send(i, 3, 4, 150 + 30 * i, 40);
+      gcl_send(i < 3 ? i : i + 1, 3, 4, 150 + 30 * i, 40);
       if (150 + 30 * i > 200)
         truncated[3]++;
     end
