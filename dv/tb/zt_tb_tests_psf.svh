@@ -19,6 +19,13 @@
   localparam string TRAP_TYPES  [3] = '{"announce", "signaling", "management"};
   localparam int    TRAP_CODES  [3] = '{'hB, 'hC, 'hD};
 
+  // A wait on $realtime has no operand event to wake it, so the time is polled
+  // on the clock instead.
+  task automatic wait_until_ps(input realtime t_ps);
+    while ($realtime < t_ps)
+      @(posedge clk);
+  endtask
+
   // ===========================================================================
   // ptp_trap
   // ===========================================================================
@@ -38,6 +45,8 @@
       return s;
     endfunction
 
+    // Keep the frame itself, because the PHY driver fills in its SFD time
+    // only when the frame goes out.
     function void expect_frame(zt_rx_frame f);
       sent_of[key(f.data)] = f;
     endfunction
@@ -371,7 +380,7 @@
     psf_stream(stream_a, 1, 1 << 3, 10);
     psf_stream(stream_b, 1, 1 << 3, 11);
     psf_stream(stream_c, 1, 1 << 5, 12);
-    psf_stream(stream_d, 1, 1 << 6, 13);
+    psf_stream(stream_d, 1, 1 << 7, 13);
     psf_filter(10, 1'b1, 0, 2);
     psf_filter(11, 1'b0, 3, 5);
     psf_filter(12, 1'b1, 0, 1, 1'b1, 7);
@@ -545,7 +554,7 @@
                    $urandom_range(100, 500), 0, 1'b1);
       join_none
     end
-    wait_until(stop_ps);
+    wait_until_ps(stop_ps);
     tb_drain(100000);
 
     for (int m = 0; m < 4; m++) begin
@@ -635,9 +644,14 @@
     int              first [NUM_PORTS][41];
     int              value;
 
+    // The monitors start before the stations are learned, because the
+    // counters also count the learning broadcasts.
     tb_budget(300000);
-    gcl_setup();
+    tod_set(PRESENT_S, 0);
+    tod_reference();
+    gcl_start();
     add_tx_listener(listener);
+    learn_stations(1);
     for (int q = 0; q < NUM_PORTS; q++) begin
       ptp_fdb_static(q, 1, 1 << q);
       ptp_fdb_static(q, PTP_VID, 1 << q);
@@ -681,10 +695,10 @@
     apb_write(REG_TC_MODE, 0);
     listener.mode = 0;
 
-    // queueMaxSDU truncation on port 3 class 4
+    // queueMaxSDU truncation on port 3 class 4, from every other port
     gcl_set_max_sdu(3, 4, 200);
     for (int i = 0; i < 5; i++) begin
-      gcl_send(i, 3, 4, 150 + 30 * i, 40);
+      gcl_send(i < 3 ? i : i + 1, 3, 4, 150 + 30 * i, 40);
       if (150 + 30 * i > 200)
         truncated[3]++;
     end
@@ -884,12 +898,17 @@
     end
   endtask
 
+  // o_pready stays low through cycle 3 after a core reset, so a read set up in
+  // cycle 0 takes this many wait states
+  localparam int APB_RESET_WAITS = 3;
+
   // Core reset with an APB read whose setup phase falls in cycle setup_cycle
   // (-1 or 0) after the reset ends, and o_pready watched during the reset
   task automatic apb_reset_probe(input int setup_cycle);
     int      rdata, waits;
     bit      slverr;
     bit      done = 1'b0;
+    bit      read_done = 1'b0;
     int      reset_edges = 0;
 
     core_pending = 1'b1;
@@ -911,12 +930,18 @@
     repeat (6) @(posedge clk);
     if (setup_cycle == -1)
       fork
-        apb_access(1'b0, REG_ID, 0, 0, rdata, slverr, waits);
+        begin
+          apb_access(1'b0, REG_ID, 0, 0, rdata, slverr, waits);
+          read_done = 1'b1;
+        end
       join_none
     @(posedge clk);
     if (setup_cycle == 0)
       fork
-        apb_access(1'b0, REG_ID, 0, 0, rdata, slverr, waits);
+        begin
+          apb_access(1'b0, REG_ID, 0, 0, rdata, slverr, waits);
+          read_done = 1'b1;
+        end
       join_none
     @(posedge clk);
     rst_n <= 1'b1;
@@ -925,13 +950,17 @@
     init_lo_ps = $realtime;
     init_hi_ps = $realtime + 1.0e12;
     zt_model_reset(to_fs($realtime));
-    repeat (4) @(posedge clk);
+    for (int k = 0; k < 2 * APB_RESET_WAITS && !read_done; k++)
+      @(posedge clk);
     done = 1'b1;
+    if (!read_done)
+      tb_error($sformatf("ID read with setup in cycle %0d not complete %0d cycles after reset", setup_cycle,
+                         2 * APB_RESET_WAITS));
     if (rdata != 32'h5A540001 || slverr)
       tb_error($sformatf("ID read with setup in cycle %0d returned 0x%08x, PSLVERR %0d", setup_cycle, rdata, slverr));
-    if (waits != -setup_cycle)
+    if (waits != APB_RESET_WAITS - setup_cycle)
       tb_error($sformatf("ID read with setup in cycle %0d took %0d wait states, %0d expected", setup_cycle, waits,
-                         -setup_cycle));
+                         APB_RESET_WAITS - setup_cycle));
     tb_wait_init();
   endtask
 
@@ -949,18 +978,17 @@
     apb_background(stop_ps);
     for (int round = 0; round < 8; round++)
       apb_table_round(round);
-    wait_until(stop_ps);
-    $display("NOTE apb_tables: tables in mid-traffic done");
+    wait_until_ps(stop_ps);
     tb_drain(60000);
 
-    // core resets with an access in cycle 0 and in cycle 1
+    // core resets with a read set up in cycle -1 and in cycle 0
     for (int setup_cycle = -1; setup_cycle <= 0; setup_cycle++) begin
       $display("NOTE apb_tables: core reset with an access set up in cycle %0d", setup_cycle);
       stop_ps = $realtime + 3000 * CYCLE_PS;
       apb_background(stop_ps);
       tb_wait_cycles(1500);
       apb_reset_probe(setup_cycle);
-      wait_until(stop_ps);
+      wait_until_ps(stop_ps);
       tb_drain(60000);
       learn_stations(1);
       apb_table_round(8 + setup_cycle);
@@ -981,7 +1009,7 @@
       phy_send(next);
       wait (rx_reset_done_ps[p] >= release_ps);
       apb_table_round(10 + p);
-      wait_until(stop_ps);
+      wait_until_ps(stop_ps);
       tb_drain(60000);
     end
     tb_check_counters();
