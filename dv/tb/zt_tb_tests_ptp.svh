@@ -665,9 +665,14 @@
     tb_budget(300000);
     ptp_pcap("tc_modes");
     ptp_setup(MODE_TWO_STEP, 100.0);
+    zt_ts_enable(1);
+    zt_ts_lookahead(64'd3000000000000);
+    zt_ts_gm_port(0);
 
-    // Two-step mode. The two-step table is later work, so a two-step Sync and
-    // a Delay_Req leave unchanged, as do Follow_Up and Delay_Resp.
+    // Two-step mode. A two-step Sync and a Delay_Req leave unchanged with
+    // their corrections in the two-step table. Each Follow_Up and Delay_Resp
+    // here carries another sequenceId, so it misses and the model of the
+    // table predicts that its copy is dropped.
     foreach (PTP_ENCAPS[i]) begin
       zt_rx_frame f;
       ptp_send(0, 1, PTP_ENCAPS[i], "sync_two_step", MODE_TWO_STEP, 40, 1'b0, 0, 0, f);
