@@ -141,6 +141,28 @@
                   corrected ? expected : msg.correction, msg.correction, fcs_ok(f.data) ? 1 : 2);
   endfunction
 
+  // Own Pdelay_Req and Delay_Req to the capture. The formats table fixes their
+  // correctionField at 0, so that is the expected value.
+  class sv_request_capture extends zt_tx_listener;
+    int frames;
+
+    virtual function void observe(zt_tx_frame f);
+      byte unsigned buffer[PTP_BYTES];
+      zt_ptp_msg    msg;
+      if (!local_src_valid || f.data.size() < 12 || f.data.size() > PTP_BYTES ||
+          {f.data[6], f.data[7], f.data[8], f.data[9], f.data[10], f.data[11]} != local_src_mac)
+        return;
+      msg = ptp_parse(f.data);
+      if (!msg.found || (msg.msg_type != MSG_PDELAY_REQ && msg.msg_type != MSG_DELAY_REQ))
+        return;
+      foreach (f.data[i])
+        buffer[i] = f.data[i];
+      zt_local_pcap(buffer, f.data.size(), longint'(f.sfd_ps), f.port, msg.msg_type, msg.sequence_id, 0, 0,
+                    msg.correction, fcs_ok(f.data) ? 1 : 2);
+      frames++;
+    endfunction
+  endclass
+
   // Fields every local Pdelay frame shares (formats table of the peer-delay section)
   function automatic void pd_check_format(zt_tx_frame f, input int port, input int msg_type,
                                           input zt_rx_frame request);
@@ -356,11 +378,13 @@
     zt_tb_peer peers [2];
     int        faults [6] = '{FAULT_LOSE, FAULT_DUPLICATE, FAULT_SEQUENCE, FAULT_FU_FIRST, FAULT_FU_SOURCE,
                               FAULT_OTHER_PORT};
+    sv_request_capture capture = new();
 
     tb_budget(1200000);
     ptp_pcap("pdly_init");
     ts_setup(MODE_P2P, 30.0);
     sv_identity(0, 1'b0);
+    add_tx_listener(capture);
 
     foreach (ports[i]) begin
       peers[i] = new(ports[i], ppms[i], (400.0 + 170.0 * i) * 1000.0, i == 0);
@@ -432,6 +456,7 @@
     peers[1].port = -1;
     $display("MEASURE pdly_init_exchanges %0d %0d", peers[0].expect_delay_ns.size(), peers[1].expect_delay_ns.size());
     tb_drain(20000);
+    $display("MEASURE pdly_init_captured_requests %0d", capture.frames);
     ptp_pcap_done();
     ptp_cycles("pdly_init", start);
   endtask
@@ -810,11 +835,14 @@
 
   task automatic test_servo_lock_short();
     longint unsigned start = cycle;
+    sv_request_capture capture = new();
     tb_budget(1500000);
     ptp_pcap("servo_lock_short");
+    add_tx_listener(capture);
     sv_lock_case("servo_short_e2e_plus", 1'b0, 100.0, 2000.0, 8192, 24, 16);
     sv_lock_case("servo_short_p2p_minus", 1'b1, -100.0, -2000.0, 8192, 24, 16);
     tb_drain(20000);
+    $display("MEASURE servo_lock_short_captured_requests %0d", capture.frames);
     ptp_pcap_done();
     ptp_cycles("servo_lock_short", start);
   endtask
