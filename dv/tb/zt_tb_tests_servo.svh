@@ -581,12 +581,16 @@
     mld_err = real'(mld) / 65536.0 - peer.link_ps / 1000.0;
     apb_write(port_reg(port, PR_LINK_DELAY), mld);
 
+    // Destinations leave out the ingress port, which never gets a copy back,
+    // and the burst source
     foreach (PTP_ENCAPS[i]) begin
       zt_rx_frame f;
-      ptp_burst(4, (i + 5) % NUM_PORTS, 2);
+      int         sync_dst [6] = '{5, 6, 7, 0, 1, 3};
+      int         pair_dst [6] = '{6, 7, 0, 1, 3, 5};
+      ptp_burst(4, sync_dst[i], 2);
       for (int k = 0; k < 6; k++) begin
-        ptp_send(port, (i + 5) % NUM_PORTS, PTP_ENCAPS[i], "sync", MODE_P2P, 30, 1'b0, 0, 0, f);
-        ts_pair(port, (i + 6) % NUM_PORTS, PTP_ENCAPS[(i + k) % 6], 30);
+        ptp_send(port, sync_dst[i], PTP_ENCAPS[i], "sync", MODE_P2P, 30, 1'b0, 0, 0, f);
+        ts_pair(port, pair_dst[i], PTP_ENCAPS[(i + k) % 6], 30);
       end
     end
     tb_tc_mode(MODE_P2P | MODE_TWO_STEP);
