@@ -9,9 +9,6 @@ DV_TS_TESTS    := ts_accuracy ts_flood_dresp ts_mode_switch ts_cut_key ts_mcast_
                   pdly_resp pdly_init rr_track p2p_sync servo_lock_short servo_phase_resident \
                   servo_limits
 
-# They need the two-step table, the peer-delay engines and the servo in the
-# top level, and stay known failures until then
-TESTS_KNOWN_FAIL += $(DV_TS_TESTS)
 
 # Release runs, with their own target
 DV_TS_RELEASE  := ts_accuracy_full servo_lock
