@@ -714,7 +714,10 @@
         f.port = src;
         f.data = ts_frame(PTP_ENCAPS[i], "sync_two_step", -1, seq, clock, src + 1);
         phy_send_wait(f);
-        tb_wait_cycles(8);
+
+        // An L2 Sync of 64 bytes reaches its decision only at its last byte,
+        // so the limit stays in force until the decision has passed the buffer
+        tb_wait_cycles(64);
         if (rounds % 2 == 0)
           apb_write(REG_QCFG + 4 * q, 2047 << 16);
         else
