@@ -268,7 +268,10 @@ stored. A frame may start leaving while it is still being received.
 The buffer holds 2,048 cells of 64 bytes. Each queue has a RESERVE and a LIMIT
 in cells (QCFG registers). A queue's cells are charged first to its reserve and
 then to the shared pool, which holds the cells left after every reserve and two
-cells per ingress port. A queue never holds more than LIMIT cells. A class with a
+cells per ingress port. A frame fills at most three cells before its decision,
+the third taken from the shared pool, which is enough for a Delay_Resp over
+IPv6 with a VLAN tag that waits 31 cycles for its lookup. A queue never holds
+more than LIMIT cells. A class with a
 non-zero reserve is a scheduled class. Frames of other queues never take cells
 from a reserve.
 
