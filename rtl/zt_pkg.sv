@@ -30,6 +30,11 @@ package zt_pkg;
   localparam int BANK_W         = 2;
   localparam int PREALLOC_CELLS = 2;
 
+  // Cells a frame may fill before its decision. An IPv6 Delay_Resp with a tag
+  // decides after frame byte 120 and up to 31 cycles of lookup wait, which
+  // takes it into a third cell.
+  localparam int UNDECIDED_CELLS = 3;
+
   localparam int FDB_SETS       = 1024;
   localparam int FDB_SET_W      = 10;
   localparam int FDB_WAYS       = 4;

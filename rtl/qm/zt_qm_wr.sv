@@ -415,10 +415,10 @@ module zt_qm_wr
       // Bytes
       if (beat_v && busy) begin
         if ((asm_cnt == '0) && (widx[1:0] == 2'd0) && (widx != '0)) begin
-          // Undecided frames stop at the pre-allocated cells, kept ones at
-          // their charge
+          // Undecided frames stop at UNDECIDED_CELLS, kept ones at their
+          // charge
           room = dec ? (keep && (cells < (note_cur ? i_note.nmax : dnmax_r))) :
-                       (cells < NCELL_W'(PREALLOC_CELLS));
+                       (cells < NCELL_W'(UNDECIDED_CELLS));
           if (cur_ok && !link_need && room) begin
             wcell     = cur;
             cur       = nxt;
