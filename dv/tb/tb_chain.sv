@@ -46,6 +46,10 @@ module tb_chain;
   localparam int PD_SRC_MAC_HI   = 'h3008;
   localparam int PD_RR_WINDOW    = 'h300C;
   localparam int PD_PORT         = 'h3100;
+  localparam int TOD_SET_NS      = 'h0118;
+  localparam int TOD_SET_SEC_LO  = 'h011C;
+  localparam int TOD_SET_SEC_HI  = 'h0120;
+  localparam int TOD_TIME_CMD    = 'h0124;
 
   // ===========================================================================
   // Clocks and DUT signals
@@ -296,6 +300,19 @@ module tb_chain;
     offset_ns = real'(sec) * 1.0e9 + real'(ns & 'h3FFF_FFFF) + 0.5 - gm.gm_time(at_ps) / 1000.0;
   endtask
 
+  // ToD set to the grandmaster's time plus offset_ns. The servo stops on an
+  // offset beyond OFFSET_LIMIT, so a switch must start within it.
+  task automatic sw_set_tod(input int s, zt_tb_rate_gm gm, input real offset_ns);
+    realtime at_ps = $realtime + 4.0 * CYCLE_PS;
+    real     t_ns = gm.gm_time(at_ps) / 1000.0 + offset_ns;
+    longint  seconds = longint'($floor(t_ns / 1.0e9));
+    sw_write(s, TOD_SET_SEC_HI, int'(seconds >> 32));
+    sw_write(s, TOD_SET_SEC_LO, int'(seconds));
+    sw_write(s, TOD_SET_NS, int'(t_ns - real'(seconds) * 1.0e9));
+    sw_write(s, TOD_TIME_CMD, 1);
+    repeat (12) sw_clock(s);
+  endtask
+
   // ===========================================================================
   // Ideal slave
   // ===========================================================================
@@ -484,6 +501,8 @@ module tb_chain;
       gm.serve();
       gm_peer.serve();
     join_none
+    for (int s = 0; s < SWITCHES; s++)
+      sw_set_tod(s, gm, s ? -1200.0 : 1500.0);
     for (int s = 0; s < SWITCHES; s++)
       sw_setup(s, mode, interval);
 
