@@ -38,20 +38,20 @@ stands in the known issues of the README.
      - High
      - Delay_Req leaves an entry only on the master-facing port. Delay_Resp is
        looked up once at ingress and the result travels in the descriptor.
-     - ``ts_flood_dresp``, pending (two-step table)
+     - ``ts_flood_dresp``
    * - R3
      - One-step mode dropped every Follow_Up, two-step mode counted a Delay_Req
        twice, and a mode switch lost a recorded correction.
      - High
      - Mode table per event, lookups in both modes, drop on miss only in
        two-step mode, mode sampled per frame at the decision.
-     - ``tc_modes`` for the in-line rules, ``ts_mode_switch`` pending
+     - ``tc_modes`` for the in-line rules, ``ts_mode_switch``
    * - R4
      - An IPv4 Delay_Resp or Follow_Up could start leaving before its two-step
        key had arrived.
      - High
      - Decision point at PTP byte 32 for Follow_Up and 54 for Delay_Resp.
-     - ``ts_cut_key``, pending (two-step table)
+     - ``ts_cut_key``
    * - R5
      - An IPv6 Sync with a VLAN tag needed a second cell before its queues were
        known and was dropped under best-effort congestion.
