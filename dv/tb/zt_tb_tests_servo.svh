@@ -683,8 +683,10 @@
   // One paired Sync per interval. Each update is held to the model's loop
   // arithmetic from the design's theta, theta to the clock offset from ToD
   // snapshots, and the ToD's path between Syncs to the model's ADJ and SLEW.
+  // delay_kept: end to end, a delay is still held from exchanges of an earlier
+  // run, because neither a time-out nor a ToD set or step clears D
   task automatic sv_run(zt_tb_rate_gm gm, input string label, input int interval, input int syncs,
-                        input real link_ns, input bit p2p, sv_result r);
+                        input real link_ns, input bit p2p, sv_result r, input bit delay_kept = 1'b0);
     int     count_before, count_after, status;
     longint theta_units, delay_units;
     int     slew_reg, adj_reg;
@@ -695,7 +697,7 @@
     real    track_slack = 0.0;
     realtime t2_prev_ps;
     int     prev_adj, prev_slew;
-    bit     delay_known = p2p;
+    bit     delay_known = p2p || delay_kept;
 
     // The model's loop starts from the design's ADJ, whose rounding count
     // restarts here
@@ -1009,7 +1011,7 @@
     // Software step of the ToD while locked
     zt_servo_model_enable();
     r = new();
-    sv_run(gm, "servo_limits_relock", interval, 12, 0.0, 1'b0, r);
+    sv_run(gm, "servo_limits_relock", interval, 12, 0.0, 1'b0, r, 1'b1);
     apb_write(SV_IRQ_STATUS, 'hF);
     apb_write(PTP_REG_SET_SEC_HI, 0);
     apb_write(PTP_REG_SET_SEC_LO, 0);
@@ -1025,7 +1027,7 @@
     tb_wait_cycles(2100);
     zt_servo_model_enable();
     r = new();
-    sv_run(gm, "servo_limits_after_step", interval, 20, 0.0, 1'b0, r);
+    sv_run(gm, "servo_limits_after_step", interval, 20, 0.0, 1'b0, r, 1'b1);
     if (r.lock_index < 0 || r.lock_index > 14)
       tb_error($sformatf("after the step, offset within +-50 ns from Sync %0d", r.lock_index));
 
