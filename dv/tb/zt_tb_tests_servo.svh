@@ -957,9 +957,11 @@
     zt_tb_rate_gm gm;
     sv_result     r = new();
     int           irq, count_before, count_after, slew;
+    sv_request_capture capture = new();
 
     tb_budget(1500000);
     ptp_pcap("servo_limits");
+    add_tx_listener(capture);
     ts_setup(0, 0.0);
     sv_identity(0, 1'b0);
     gm = new(0, 0, "l2", 50.0, 6.0e12);
@@ -981,12 +983,14 @@
     if (slew != 0)
       tb_error($sformatf("SLEW %0d after the stop, 0 expected", slew));
 
-    // Software sets the time and rearms; the loop locks
+    // Software sets the time and rearms; the loop locks. Records within 2,048
+    // cycles of the set are ignored, so the first Sync waits for them to pass.
     sv_set_tod(gm, 300.0);
+    tb_wait_cycles(2100);
     apb_write(SV_CMD, 1);
     zt_servo_model_rearm();
     sv_expect_status("rearm", SV_STOPPED, 0);
-    sv_run(gm, "servo_limits_rearm", interval, 20, 0.0, 1'b0, r);
+    sv_run(gm, "servo_limits_rearm", interval, 20, 0.0, 1'b0, r, 1'b1);
     if (!r.locked)
       tb_error("no lock after the rearm");
 
