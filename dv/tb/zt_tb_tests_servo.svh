@@ -141,6 +141,28 @@
                   corrected ? expected : msg.correction, msg.correction, fcs_ok(f.data) ? 1 : 2);
   endfunction
 
+  // Own Pdelay_Req and Delay_Req to the capture. The formats table fixes their
+  // correctionField at 0, so that is the expected value.
+  class sv_request_capture extends zt_tx_listener;
+    int frames;
+
+    virtual function void observe(zt_tx_frame f);
+      byte unsigned buffer[PTP_BYTES];
+      zt_ptp_msg    msg;
+      if (!local_src_valid || f.data.size() < 12 || f.data.size() > PTP_BYTES ||
+          {f.data[6], f.data[7], f.data[8], f.data[9], f.data[10], f.data[11]} != local_src_mac)
+        return;
+      msg = ptp_parse(f.data);
+      if (!msg.found || (msg.msg_type != MSG_PDELAY_REQ && msg.msg_type != MSG_DELAY_REQ))
+        return;
+      foreach (f.data[i])
+        buffer[i] = f.data[i];
+      zt_local_pcap(buffer, f.data.size(), longint'(f.sfd_ps), f.port, msg.msg_type, msg.sequence_id, 0, 0,
+                    msg.correction, fcs_ok(f.data) ? 1 : 2);
+      frames++;
+    endfunction
+  endclass
+
   // Fields every local Pdelay frame shares (formats table of the peer-delay section)
   function automatic void pd_check_format(zt_tx_frame f, input int port, input int msg_type,
                                           input zt_rx_frame request);
@@ -356,11 +378,13 @@
     zt_tb_peer peers [2];
     int        faults [6] = '{FAULT_LOSE, FAULT_DUPLICATE, FAULT_SEQUENCE, FAULT_FU_FIRST, FAULT_FU_SOURCE,
                               FAULT_OTHER_PORT};
+    sv_request_capture capture = new();
 
     tb_budget(1200000);
     ptp_pcap("pdly_init");
     ts_setup(MODE_P2P, 30.0);
     sv_identity(0, 1'b0);
+    add_tx_listener(capture);
 
     foreach (ports[i]) begin
       peers[i] = new(ports[i], ppms[i], (400.0 + 170.0 * i) * 1000.0, i == 0);
@@ -433,6 +457,7 @@
     peers[1].port = -1;
     $display("MEASURE pdly_init_exchanges %0d %0d", peers[0].expect_delay_ns.size(), peers[1].expect_delay_ns.size());
     tb_drain(20000);
+    $display("MEASURE pdly_init_captured_requests %0d", capture.frames);
     ptp_pcap_done();
     ptp_cycles("pdly_init", start);
   endtask
@@ -557,12 +582,16 @@
     mld_err = real'(mld) / 65536.0 - peer.link_ps / 1000.0;
     apb_write(port_reg(port, PR_LINK_DELAY), mld);
 
+    // Destinations leave out the ingress port, which never gets a copy back,
+    // and the burst source
     foreach (PTP_ENCAPS[i]) begin
       zt_rx_frame f;
-      ptp_burst(4, (i + 5) % NUM_PORTS, 2);
+      int         sync_dst [6] = '{5, 6, 7, 0, 1, 3};
+      int         pair_dst [6] = '{6, 7, 0, 1, 3, 5};
+      ptp_burst(4, sync_dst[i], 2);
       for (int k = 0; k < 6; k++) begin
-        ptp_send(port, (i + 5) % NUM_PORTS, PTP_ENCAPS[i], "sync", MODE_P2P, 30, 1'b0, 0, 0, f);
-        ts_pair(port, (i + 6) % NUM_PORTS, PTP_ENCAPS[(i + k) % 6], 30);
+        ptp_send(port, sync_dst[i], PTP_ENCAPS[i], "sync", MODE_P2P, 30, 1'b0, 0, 0, f);
+        ts_pair(port, pair_dst[i], PTP_ENCAPS[(i + k) % 6], 30);
       end
     end
     tb_tc_mode(MODE_P2P | MODE_TWO_STEP);
@@ -655,8 +684,10 @@
   // One paired Sync per interval. Each update is held to the model's loop
   // arithmetic from the design's theta, theta to the clock offset from ToD
   // snapshots, and the ToD's path between Syncs to the model's ADJ and SLEW.
+  // delay_kept: end to end, a delay is still held from exchanges of an earlier
+  // run, because neither a time-out nor a ToD set or step clears D
   task automatic sv_run(zt_tb_rate_gm gm, input string label, input int interval, input int syncs,
-                        input real link_ns, input bit p2p, sv_result r);
+                        input real link_ns, input bit p2p, sv_result r, input bit delay_kept = 1'b0);
     int     count_before, count_after, status;
     longint theta_units, delay_units;
     int     slew_reg, adj_reg;
@@ -667,7 +698,7 @@
     real    track_slack = 0.0;
     realtime t2_prev_ps;
     int     prev_adj, prev_slew;
-    bit     delay_known = p2p;
+    bit     delay_known = p2p || delay_kept;
 
     // The model's loop starts from the design's ADJ, whose rounding count
     // restarts here
@@ -811,11 +842,14 @@
 
   task automatic test_servo_lock_short();
     longint unsigned start = cycle;
+    sv_request_capture capture = new();
     tb_budget(1500000);
     ptp_pcap("servo_lock_short");
+    add_tx_listener(capture);
     sv_lock_case("servo_short_e2e_plus", 1'b0, 100.0, 2000.0, 8192, 24, 16);
     sv_lock_case("servo_short_p2p_minus", 1'b1, -100.0, -2000.0, 8192, 24, 16);
     tb_drain(20000);
+    $display("MEASURE servo_lock_short_captured_requests %0d", capture.frames);
     ptp_pcap_done();
     ptp_cycles("servo_lock_short", start);
   endtask
@@ -924,9 +958,11 @@
     zt_tb_rate_gm gm;
     sv_result     r = new();
     int           irq, count_before, count_after, slew;
+    sv_request_capture capture = new();
 
     tb_budget(1500000);
     ptp_pcap("servo_limits");
+    add_tx_listener(capture);
     ts_setup(0, 0.0);
     sv_identity(0, 1'b0);
     gm = new(0, 0, "l2", 50.0, 6.0e12);
@@ -948,12 +984,14 @@
     if (slew != 0)
       tb_error($sformatf("SLEW %0d after the stop, 0 expected", slew));
 
-    // Software sets the time and rearms; the loop locks
+    // Software sets the time and rearms; the loop locks. Records within 2,048
+    // cycles of the set are ignored, so the first Sync waits for them to pass.
     sv_set_tod(gm, 300.0);
+    tb_wait_cycles(2100);
     apb_write(SV_CMD, 1);
     zt_servo_model_rearm();
     sv_expect_status("rearm", SV_STOPPED, 0);
-    sv_run(gm, "servo_limits_rearm", interval, 20, 0.0, 1'b0, r);
+    sv_run(gm, "servo_limits_rearm", interval, 20, 0.0, 1'b0, r, 1'b1);
     if (!r.locked)
       tb_error("no lock after the rearm");
 
@@ -978,7 +1016,7 @@
     // Software step of the ToD while locked
     zt_servo_model_enable();
     r = new();
-    sv_run(gm, "servo_limits_relock", interval, 12, 0.0, 1'b0, r);
+    sv_run(gm, "servo_limits_relock", interval, 12, 0.0, 1'b0, r, 1'b1);
     apb_write(SV_IRQ_STATUS, 'hF);
     apb_write(PTP_REG_SET_SEC_HI, 0);
     apb_write(PTP_REG_SET_SEC_LO, 0);
@@ -994,7 +1032,7 @@
     tb_wait_cycles(2100);
     zt_servo_model_enable();
     r = new();
-    sv_run(gm, "servo_limits_after_step", interval, 20, 0.0, 1'b0, r);
+    sv_run(gm, "servo_limits_after_step", interval, 20, 0.0, 1'b0, r, 1'b1);
     if (r.lock_index < 0 || r.lock_index > 14)
       tb_error($sformatf("after the step, offset within +-50 ns from Sync %0d", r.lock_index));
 
