@@ -231,6 +231,13 @@
     zt_gcl_model_swap(port, s_ns);
   endtask
 
+  // Wait until a simulation time. A wait on an expression of $realtime is never
+  // woken, because the time is not a variable, so the delay is computed.
+  task automatic wait_sim(input realtime t_ps);
+    if (t_ps > $realtime)
+      #(t_ps - $realtime);
+  endtask
+
   // Wait until a ToD has passed
   task automatic wait_tod(input longint t_ns);
     realtime at = sim_of(t_ns);
@@ -511,7 +518,7 @@
     foreach (sizes[i])
       $display("MEASURE latency_gated_ns_%0d %0.1f", sizes[i], worst_size_ps[i] / 1000.0);
     $display("MEASURE latency_gated_ns %0.1f", worst_ps / 1000.0);
-    wait ($realtime >= stop_ps);
+    wait_sim(stop_ps);
     tb_drain(100000);
     gcl_results("latency_gated", 100);
     gcl_check_overrun_counters();
@@ -557,7 +564,7 @@
         end
       join_none
     end
-    wait ($realtime >= stop_ps);
+    wait_sim(stop_ps);
     tb_drain(200000);
     gcl_results("gcl_edges", 1000, 20);
     gcl_check_overrun_counters();
@@ -608,7 +615,7 @@
       gcl_program(3, open_list, tod_at($realtime) + 30000 + 777 * k, s_ns);
       wait_tod(s_ns + 10000);
     end
-    wait ($realtime >= stop_ps);
+    wait_sim(stop_ps);
     tb_drain(200000);
     gcl_results("gcl_swap_mid_frame", 300);
     gcl_check_overrun_counters();
@@ -652,7 +659,7 @@
         tb_error($sformatf("port %0d: change time %s is not a cycle start of base %s", 4 + i, tod_text(s_ns),
                            tod_text(bases[i])));
     end
-    wait ($realtime >= stop_ps);
+    wait_sim(stop_ps);
     tb_drain(100000);
     gcl_results("gcl_base_past", 200);
     gcl_check_overrun_counters();
@@ -727,7 +734,7 @@
         tb_error($sformatf("round %0d: no frame of class %0d in the 10 us before the change, where its gate is open",
                            round, span.cls));
     end
-    wait ($realtime >= stop_ps);
+    wait_sim(stop_ps);
     tb_drain(100000);
     gcl_results("gcl_cte", 200);
     gcl_check_overrun_counters();
@@ -865,7 +872,7 @@
     // a set to a time before the base, where cycles continue backward
     gcl_time_cmd(1, PRESENT_S - 100, 123456);
     gcl_busy_after_set("before_base", 1);
-    wait ($realtime >= stop_ps);
+    wait_sim(stop_ps);
     tb_drain(200000);
     gcl_results("gcl_tod_set", 200);
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -912,7 +919,7 @@
       gcl_program(6, list, tod_at($realtime) + 1000 + 2500 * k, s_ns);
       wait_tod(s_ns + 3 * list.cycle_ns);
     end
-    wait ($realtime >= stop_ps);
+    wait_sim(stop_ps);
     tb_drain(200000);
     gcl_results("gcl_late_change", 200);
     gcl_check_overrun_counters();
@@ -985,7 +992,7 @@
     gcl_flood(5, 6, 0, stop_ps, 1518, 1518);
     share.from_ps = $realtime + 10000 * CYCLE_PS;
     share.to_ps = stop_ps - 10000 * CYCLE_PS;
-    wait ($realtime >= stop_ps);
+    wait_sim(stop_ps);
     cbs_check_share(share, 6, slopes[6], (share.to_ps - share.from_ps) / 1000.0, "free");
     cbs_check_share(share, 5, slopes[5], (share.to_ps - share.from_ps) / 1000.0, "free");
     tb_drain(200000);
@@ -1006,7 +1013,7 @@
     gcl_flood(4, 6, 0, stop_ps, 1518, 1518);
     share.from_ps = sim_of(s_ns + 10 * 100000);
     share.to_ps = sim_of(s_ns + 40 * 100000);
-    wait ($realtime >= stop_ps);
+    wait_sim(stop_ps);
     cbs_check_share(share, 5, slopes[5], 30 * 50000.0, "gated");
     tb_drain(200000);
     $display("MEASURE cbs_share_credit_bound_min_bytes %0.1f", gmon.credit_worst);
