@@ -274,7 +274,7 @@ module tb_top;
   endtask
 
   // Wait for every queued frame to be sent and every expected copy to leave
-  task automatic tb_drain(input int max_cycles = 20000);
+  task automatic tb_drain(input int max_cycles = 20000, input int quiet_cycles = 3000);
     int waited = 0;
     int busy;
     do begin
@@ -290,9 +290,11 @@ module tb_top;
     end
 
     // Optional copies may still sit in a congested queue; wait for the
-    // egress side to fall quiet before they are counted as dropped.
+    // egress side to fall quiet before they are counted as dropped. Under a
+    // gate list a port can stay quiet for most of a cycle, so the caller may
+    // ask for a longer quiet time.
     while (sb.optional_outstanding() != 0 && waited < max_cycles &&
-           $realtime - sb.last_frame_ps < 3000 * CYCLE_PS) begin
+           $realtime - sb.last_frame_ps < quiet_cycles * CYCLE_PS) begin
       repeat (16) @(posedge clk);
       waited += 16;
     end

@@ -873,7 +873,7 @@
     gcl_time_cmd(1, PRESENT_S - 100, 123456);
     gcl_busy_after_set("before_base", 1);
     wait_sim(stop_ps);
-    tb_drain(200000);
+    tb_drain(200000, 2 * int'(list.cycle_ns / 16) + 3000);
     gcl_results("gcl_tod_set", 200);
     for (int p = 0; p < NUM_PORTS; p++) begin
       int value;
