@@ -519,7 +519,7 @@
       $display("MEASURE latency_gated_ns_%0d %0.1f", sizes[i], worst_size_ps[i] / 1000.0);
     $display("MEASURE latency_gated_ns %0.1f", worst_ps / 1000.0);
     wait_sim(stop_ps);
-    tb_drain(100000);
+    tb_drain(200000, 2 * int'(list.cycle_ns / 16) + 3000);
     gcl_results("latency_gated", 100);
     gcl_check_overrun_counters();
     tb_check_counters();
