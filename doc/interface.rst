@@ -887,6 +887,11 @@ the whole line rate). The credit is kept in units of 2^-16 bit and saturates at
 - while the gate is open a positive credit is set to zero if the class has no
   frame waiting and is not sending.
 
+For the shaper a class is sending from the grant of its frame to the last beat
+that the MAC takes. The queue head can be empty between the grant and the first
+beat, and the credit earned while waiting must survive that gap. A grant that
+``zt_corr`` skips ends at the next ``sel_req``.
+
 While the gate is closed the credit is held. A shaped class that always has
 frames waiting gets IDLE_SLOPE / 65,536 of the wire time over any interval in
 which its gate stays open, to within the wire time of one of its frames and

@@ -154,6 +154,7 @@ module zt_gcl_sel
   // unless zt_corr skips it, so the latest grant names the next frame.
   logic            beat_take;
   logic [TC_W-1:0] next_tc_r;
+  logic            next_valid_r;
   logic            sending_r;
   logic [TC_W-1:0] send_tc_r;
   logic [TC_W-1:0] beat_tc;
@@ -175,18 +176,23 @@ module zt_gcl_sel
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       next_tc_r    <= '0;
+      next_valid_r <= 1'b0;
       sending_r    <= 1'b0;
       send_tc_r    <= '0;
       overrun_r    <= 1'b0;
       o_tx_overrun <= 1'b0;
     end else begin
       if (grant_r.valid) begin
-        next_tc_r <= grant_r.tc;
+        next_tc_r    <= grant_r.tc;
+        next_valid_r <= 1'b1;
+      end else if (take) begin
+        next_valid_r <= 1'b0;
       end
       if (beat_take && i_tx_beat.sof) begin
-        send_tc_r <= next_tc_r;
-        sending_r <= !i_tx_beat.eof;
-        overrun_r <= overrun;
+        next_valid_r <= 1'b0;
+        send_tc_r    <= next_tc_r;
+        sending_r    <= !i_tx_beat.eof;
+        overrun_r    <= overrun;
       end else if (beat_take && i_tx_beat.eof) begin
         sending_r <= 1'b0;
       end
@@ -203,6 +209,10 @@ module zt_gcl_sel
 
   localparam int BYTE_CREDIT = 8 * 65_536;
 
+  // A granted frame counts as sending from its grant. Its queue head can fall
+  // invalid before the first beat, which would otherwise clear a positive
+  // credit that the class has earned while waiting. A new request ends a
+  // grant that zt_corr skipped.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       credit_r <= '0;
@@ -211,7 +221,8 @@ module zt_gcl_sel
         logic signed [CREDIT_W+1:0] sum;
         logic                       sending;
         logic                       waiting;
-        sending = (beat_frame && beat_tc == TC_W'(c)) || (sending_r && send_tc_r == TC_W'(c));
+        sending = (beat_frame && beat_tc == TC_W'(c)) || (sending_r && send_tc_r == TC_W'(c)) ||
+                  (next_valid_r && next_tc_r == TC_W'(c));
         waiting = cand[c].valid;
         sum     = (CREDIT_W + 2)'($signed(credit_r[c]));
         if (beat_frame && beat_tc == TC_W'(c)) begin
