@@ -318,17 +318,22 @@
                              credit));
       end
 
-      // gate edge: queued frame, idle port, start close to the opening
+      // gate edge: queued frame, idle port, start close to the opening. Until
+      // a frame is stored whole the guard band assumes its queueMaxSDU, or
+      // 2,000 bytes without one, so the window must fit that length unless
+      // the frame was received, with 1 us to store it, before the opening.
       start_ns = zt_gcl_model_tod(to_fs(f.first_ps));
       begin
         longint closed_at = zt_gcl_model_next_edge(p, cls, start_ns - 2000, 0);
         if (closed_at >= 0 && closed_at < start_ns) begin
-          longint opened_at = zt_gcl_model_next_edge(p, cls, closed_at, 1);
-          longint closes_at = zt_gcl_model_next_edge(p, cls, opened_at, 0);
+          longint  opened_at = zt_gcl_model_next_edge(p, cls, closed_at, 1);
+          longint  closes_at = zt_gcl_model_next_edge(p, cls, opened_at, 0);
           realtime open_ps = sim_of(opened_at);
+          realtime stored_ps = e.decision_ps + real'(f.data.size() - 64) * LANE_PS + 1.0e6;
+          int      assumed = stored_ps < open_ps ? f.data.size() : 2000;
           if (opened_at >= 0 && opened_at <= start_ns && start_ns - opened_at < 600 &&
               e.decision_ps < open_ps - 2.0e6 && last_end_ps[p] < open_ps &&
-              (closes_at < 0 || closes_at - opened_at > gb_ns(f.data.size()) + 2000)) begin
+              (closes_at < 0 || closes_at - opened_at > gb_ns(assumed) + 2000)) begin
             realtime delay = edge_at_or_before(f.first_ps) - edge_at_or_after(open_ps);
             edges++;
             if (delay < edge_min_ps) edge_min_ps = delay;
@@ -554,7 +559,7 @@
     end
     wait_tod(s_ns[0]);
 
-    stop_ps = $realtime + 120000 * CYCLE_PS;
+    stop_ps = $realtime + 180000 * CYCLE_PS;
     for (int p = 0; p < NUM_PORTS; p++) begin
       automatic int src = p;
       fork
@@ -594,7 +599,7 @@
     gcl_program(3, open_list, tod_at($realtime) + 60000, s_ns);
     wait_tod(s_ns);
 
-    stop_ps = $realtime + 110000 * CYCLE_PS;
+    stop_ps = $realtime + 200000 * CYCLE_PS;
     gcl_flood(1, 3, 0, stop_ps, 1400, 1518);
     gcl_flood(2, 3, 2, stop_ps, 1000, 1518);
     tb_wait_cycles(2000);
@@ -905,7 +910,7 @@
     list.add(8'hFF, 30000);
     gcl_program(6, list, tod_at($realtime) + 40000, s_ns);
     wait_tod(s_ns);
-    stop_ps = $realtime + 110000 * CYCLE_PS;
+    stop_ps = $realtime + 150000 * CYCLE_PS;
     gcl_flood(0, 6, 0, stop_ps, 1400, 1518);
     gcl_flood(1, 6, 1, stop_ps, 1200, 1518);
     tb_wait_cycles(1000);
@@ -919,6 +924,12 @@
       gcl_program(6, list, tod_at($realtime) + 1000 + 2500 * k, s_ns);
       wait_tod(s_ns + 3 * list.cycle_ns);
     end
+
+    // all open again, so the rest of the traffic runs at line rate
+    list = new();
+    list.cycle_ns = 30000;
+    list.add(8'hFF, 30000);
+    gcl_program(6, list, tod_at($realtime) + 1000, s_ns);
     wait_sim(stop_ps);
     tb_drain(200000);
     gcl_results("gcl_late_change", 200);
