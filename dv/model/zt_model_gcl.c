@@ -182,7 +182,11 @@ void zt_gcl_model_max_sdu(int port, int cls, int bytes)
         gcl.max_sdu[port][cls] = bytes & 0x7FF;
 }
 
-void zt_gcl_model_cbs(int port, int cls, int enabled, int idle_slope)
+static int64_t tod_of(int64_t sim_fs, int which);
+
+/* The credit is zero when the shaper is enabled, and the bound grows from
+ * then on, because the class may wait before its first frame is seen. */
+void zt_gcl_model_cbs(int port, int cls, int enabled, int idle_slope, long long enable_fs)
 {
     if (port < 0 || port >= PORTS || cls < 0 || cls >= CLASSES)
         return;
@@ -190,13 +194,13 @@ void zt_gcl_model_cbs(int port, int cls, int enabled, int idle_slope)
     memset(c, 0, sizeof(*c));
     c->enabled = enabled;
     c->idle_slope = idle_slope;
+    c->started = enabled;
+    c->last_ns = tod_of(enable_fs, -1);
 }
 
 /* ----------------------------------------------------------------------------
  * ToD against simulation time
  * ---------------------------------------------------------------------------- */
-
-static int64_t tod_of(int64_t sim_fs, int which);
 
 /* A software time set leaves the running oper list in place for every ToD
  * before its change time too, because the engine recomputes its cycle from

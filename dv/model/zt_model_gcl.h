@@ -35,7 +35,7 @@ long long   zt_gcl_model_change_time(int port, long long t_ns);
 void        zt_gcl_model_swap(int port, long long s_ns);
 void        zt_gcl_model_unswap(int port);
 void        zt_gcl_model_max_sdu(int port, int cls, int bytes);
-void        zt_gcl_model_cbs(int port, int cls, int enabled, int idle_slope);
+void        zt_gcl_model_cbs(int port, int cls, int enabled, int idle_slope, long long enable_fs);
 void        zt_gcl_model_tod_map(long long sim_fs, long long tod_ns);
 long long   zt_gcl_model_tod(long long sim_fs);
 int         zt_gcl_model_gates(int port, long long tod_ns, long long *next_ns);

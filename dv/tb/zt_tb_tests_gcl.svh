@@ -15,7 +15,7 @@
   import "DPI-C" function void zt_gcl_model_unswap(input int port);
   import "DPI-C" function void zt_gcl_model_max_sdu(input int port, input int cls, input int bytes);
   import "DPI-C" function void zt_gcl_model_cbs(input int port, input int cls, input int enabled,
-                                                input int idle_slope);
+                                                input int idle_slope, input longint enable_fs);
   import "DPI-C" function void zt_gcl_model_tod_map(input longint sim_fs, input longint tod_ns);
   import "DPI-C" function longint zt_gcl_model_tod(input longint sim_fs);
   import "DPI-C" function int zt_gcl_model_gates(input int port, input longint tod_ns, output longint next_ns);
@@ -251,11 +251,13 @@
     zt_gcl_model_max_sdu(port, cls, bytes);
   endtask
 
+  // The model's credit bound starts before the enable takes effect, which
+  // only loosens it
   task automatic gcl_set_cbs(input int port, input int mask, input int slopes [8]);
-    for (int c = 0; c < 8; c++) begin
+    for (int c = 0; c < 8; c++)
       win_write(gcl_reg(port, GCL_IDLE_SLOPE + 4 * c), slopes[c]);
-      zt_gcl_model_cbs(port, c, mask[c], slopes[c]);
-    end
+    for (int c = 0; c < 8; c++)
+      zt_gcl_model_cbs(port, c, mask[c], slopes[c], to_fs($realtime));
     win_write(gcl_reg(port, GCL_CBS_EN), mask);
   endtask
 
@@ -983,7 +985,7 @@
     gcl_list         list = new();
     longint          s_ns;
 
-    tb_budget(500000);
+    tb_budget(1000000);
     gcl_setup();
     gcl_start('h40);
     apb_write(REG_QCFG + 4 * (8 * 6 + 5), (2047 << 16) | 128);
@@ -1006,7 +1008,9 @@
     wait_sim(stop_ps);
     cbs_check_share(share, 6, slopes[6], (share.to_ps - share.from_ps) / 1000.0, "free");
     cbs_check_share(share, 5, slopes[5], (share.to_ps - share.from_ps) / 1000.0, "free");
-    tb_drain(200000);
+    // A class shaped to 20 % idles for four of its frame times after each
+    // frame, longer than the default quiet time of the drain.
+    tb_drain(300000, 2 * 100000 / 16 + 3000);
 
     // class 5 gated half of every 100 us; its credit is held while closed
     list.cycle_ns = 100000;
@@ -1018,15 +1022,15 @@
     share = new();
     share.port = 6;
     add_tx_listener(share);
-    stop_ps = $realtime + 80000 * CYCLE_PS;
+    share.from_ps = sim_of(s_ns + 10 * 100000);
+    share.to_ps = sim_of(s_ns + 40 * 100000);
+    stop_ps = share.to_ps + 1000 * CYCLE_PS;
     gcl_flood(2, 6, 5, stop_ps, 64, 1518);
     gcl_flood(3, 6, 5, stop_ps, 64, 1518);
     gcl_flood(4, 6, 0, stop_ps, 1518, 1518);
-    share.from_ps = sim_of(s_ns + 10 * 100000);
-    share.to_ps = sim_of(s_ns + 40 * 100000);
     wait_sim(stop_ps);
     cbs_check_share(share, 5, slopes[5], 30 * 50000.0, "gated");
-    tb_drain(200000);
+    tb_drain(300000, 2 * int'(list.cycle_ns / 16) + 3000);
     $display("MEASURE cbs_share_credit_bound_min_bytes %0.1f", gmon.credit_worst);
     gcl_results("cbs_share", 500);
     gcl_check_overrun_counters();
