@@ -83,25 +83,25 @@ vid0                12 k         Priority-tagged frames looked up and learned un
                                  the PVID of their port
 sp_order            30 k         Strict priority among eight classes queued behind a
                                  long frame
-latency_gated       130 k        The latency target for a scheduled class in its
+latency_gated       230 k        The latency target for a scheduled class in its
                                  window at 600% best-effort load, 64 to 1,518 bytes
-gcl_edges           150 k        Random lists on every port and random traffic, every
+gcl_edges           200 k        Random lists on every port and random traffic, every
                                  frame inside its window, gate edges to first byte
                                  within one cycle
-gcl_swap_mid_frame  170 k        List swaps whose change time falls inside long
+gcl_swap_mid_frame  270 k        List swaps whose change time falls inside long
                                  frames, class 7 opening alone at the swap
-gcl_base_past       80 k         Base times of zero, an hour ago, a few cycles ago and
+gcl_base_past       125 k        Base times of zero, an hour ago, a few cycles ago and
                                  nearer than the bound
-gcl_cte             80 k         A change 10 us after an old cycle start, stretched
+gcl_cte             140 k        A change 10 us after an old cycle start, stretched
                                  with an extension of 15 us and cut with 5 us
 gcl_short_entries   55 k         Eight 5 us entries keep class 0 open, 1,522-byte
                                  frames back to back (R6)
-gcl_tod_set         130 k        A pending change across a set from zero to the
+gcl_tod_set         290 k        A pending change across a set from zero to the
                                  present day, a step back by 1 s and a set before the
                                  base time, BUSY length (P4)
-gcl_late_change     130 k        Changes requested 1 to 24 us before their base time
+gcl_late_change     220 k        Changes requested 1 to 24 us before their base time
                                  under saturation (P6)
-cbs_share           210 k        Shares of two shaped classes at saturation, and the
+cbs_share           800 k        Shares of two shaped classes at saturation, and the
                                  credit held while the gate is closed
 qmaxsdu_trunc       12 k         Truncation at queueMaxSDU with an inverted FCS,
                                  TX_TRUNC and TX_BAD_FCS
