@@ -321,9 +321,10 @@
       end
 
       // gate edge: queued frame, idle port, start close to the opening. Until
-      // a frame is stored whole the guard band assumes its queueMaxSDU, or
-      // 2,000 bytes without one, so the window must fit that length unless
-      // the frame was received, with 1 us to store it, before the opening.
+      // a frame is stored whole the guard band assumes 2,000 bytes when no
+      // queueMaxSDU is set, as in the edge test, so the window must fit that
+      // length unless the frame was received, with 1 us to store it, before
+      // the opening.
       start_ns = zt_gcl_model_tod(to_fs(f.first_ps));
       begin
         longint closed_at = zt_gcl_model_next_edge(p, cls, start_ns - 2000, 0);
