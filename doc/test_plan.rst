@@ -96,6 +96,11 @@ gcl_swap_mid_frame  181 k        List swaps whose change time falls inside long
 gcl_base_past       64 k         Base times of zero, an hour ago, a few cycles ago and
                                  nearer than the bound
 gcl_cte             136 k        A change 10 us after an old cycle start, stretched
+latency_gated       230 k        The latency target for a scheduled class in its
+gcl_edges           200 k        Random lists on every port and random traffic, every
+gcl_swap_mid_frame  270 k        List swaps whose change time falls inside long
+gcl_base_past       125 k        Base times of zero, an hour ago, a few cycles ago and
+gcl_cte             140 k        A change 10 us after an old cycle start, stretched
                                  with an extension of 15 us and cut with 5 us
 gcl_short_entries   51 k         Eight 5 us entries keep class 0 open, 1,522-byte
                                  frames back to back (R6)
@@ -105,6 +110,9 @@ gcl_tod_set         169 k        A pending change across a set from zero to the
 gcl_late_change     182 k        Changes requested 1 to 24 us before their base time
                                  under saturation (P6)
 cbs_share           295 k        Shares of two shaped classes at saturation, and the
+gcl_tod_set         290 k        A pending change across a set from zero to the
+gcl_late_change     220 k        Changes requested 1 to 24 us before their base time
+cbs_share           800 k        Shares of two shaped classes at saturation, and the
                                  credit held while the gate is closed
 qmaxsdu_trunc       11 k         Truncation at queueMaxSDU with an inverted FCS,
                                  TX_TRUNC and TX_BAD_FCS

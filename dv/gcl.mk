@@ -8,8 +8,3 @@ DV_GCL_TESTS  := ptp_trap vid0 sp_order latency_gated gcl_edges gcl_swap_mid_fra
 
 DV_C          += dv/model/zt_model_gcl.c dv/model/zt_model_psf.c
 
-# Tests of the gate engines that fail on the integrated design. Each stands in
-# the known issues of the README.
-DV_GCL_PENDING := latency_gated gcl_edges gcl_swap_mid_frame gcl_base_past gcl_cte \
-                  gcl_short_entries gcl_tod_set gcl_late_change cbs_share qmaxsdu_trunc
-TESTS_KNOWN_FAIL += $(DV_GCL_PENDING)

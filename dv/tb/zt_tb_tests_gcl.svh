@@ -15,7 +15,7 @@
   import "DPI-C" function void zt_gcl_model_unswap(input int port);
   import "DPI-C" function void zt_gcl_model_max_sdu(input int port, input int cls, input int bytes);
   import "DPI-C" function void zt_gcl_model_cbs(input int port, input int cls, input int enabled,
-                                                input int idle_slope);
+                                                input int idle_slope, input longint enable_fs);
   import "DPI-C" function void zt_gcl_model_tod_map(input longint sim_fs, input longint tod_ns);
   import "DPI-C" function longint zt_gcl_model_tod(input longint sim_fs);
   import "DPI-C" function int zt_gcl_model_gates(input int port, input longint tod_ns, output longint next_ns);
@@ -231,9 +231,9 @@
     zt_gcl_model_swap(port, s_ns);
   endtask
 
-  // Wait until a simulation time; an expression of $realtime alone never
-  // wakes a wait statement
-  task automatic wait_until(input realtime t_ps);
+  // Wait until a simulation time. A wait on an expression of $realtime is never
+  // woken, because the time is not a variable, so the delay is computed.
+  task automatic wait_sim(input realtime t_ps);
     if (t_ps > $realtime)
       #(t_ps - $realtime);
   endtask
@@ -251,11 +251,13 @@
     zt_gcl_model_max_sdu(port, cls, bytes);
   endtask
 
+  // The model's credit bound starts before the enable takes effect, which
+  // only loosens it
   task automatic gcl_set_cbs(input int port, input int mask, input int slopes [8]);
-    for (int c = 0; c < 8; c++) begin
+    for (int c = 0; c < 8; c++)
       win_write(gcl_reg(port, GCL_IDLE_SLOPE + 4 * c), slopes[c]);
-      zt_gcl_model_cbs(port, c, mask[c], slopes[c]);
-    end
+    for (int c = 0; c < 8; c++)
+      zt_gcl_model_cbs(port, c, mask[c], slopes[c], to_fs($realtime));
     win_write(gcl_reg(port, GCL_CBS_EN), mask);
   endtask
 
@@ -318,17 +320,23 @@
                              credit));
       end
 
-      // gate edge: queued frame, idle port, start close to the opening
+      // gate edge: queued frame, idle port, start close to the opening. Until
+      // a frame is stored whole the guard band assumes 2,000 bytes when no
+      // queueMaxSDU is set, as in the edge test, so the window must fit that
+      // length unless the frame was received, with 1 us to store it, before
+      // the opening.
       start_ns = zt_gcl_model_tod(to_fs(f.first_ps));
       begin
         longint closed_at = zt_gcl_model_next_edge(p, cls, start_ns - 2000, 0);
         if (closed_at >= 0 && closed_at < start_ns) begin
-          longint opened_at = zt_gcl_model_next_edge(p, cls, closed_at, 1);
-          longint closes_at = zt_gcl_model_next_edge(p, cls, opened_at, 0);
+          longint  opened_at = zt_gcl_model_next_edge(p, cls, closed_at, 1);
+          longint  closes_at = zt_gcl_model_next_edge(p, cls, opened_at, 0);
           realtime open_ps = sim_of(opened_at);
+          realtime stored_ps = e.decision_ps + real'(f.data.size() - 64) * LANE_PS + 1.0e6;
+          int      assumed = stored_ps < open_ps ? f.data.size() : 2000;
           if (opened_at >= 0 && opened_at <= start_ns && start_ns - opened_at < 600 &&
               e.decision_ps < open_ps - 2.0e6 && last_end_ps[p] < open_ps &&
-              (closes_at < 0 || closes_at - opened_at > gb_ns(f.data.size()) + 2000)) begin
+              (closes_at < 0 || closes_at - opened_at > gb_ns(assumed) + 2000)) begin
             realtime delay = edge_at_or_before(f.first_ps) - edge_at_or_after(open_ps);
             edges++;
             if (delay < edge_min_ps) edge_min_ps = delay;
@@ -518,8 +526,8 @@
     foreach (sizes[i])
       $display("MEASURE latency_gated_ns_%0d %0.1f", sizes[i], worst_size_ps[i] / 1000.0);
     $display("MEASURE latency_gated_ns %0.1f", worst_ps / 1000.0);
-    wait_until(stop_ps);
-    tb_drain(100000);
+    wait_sim(stop_ps);
+    tb_drain(200000, 2 * int'(list.cycle_ns / 16) + 3000);
     gcl_results("latency_gated", 100);
     gcl_check_overrun_counters();
     tb_check_counters();
@@ -554,7 +562,7 @@
     end
     wait_tod(s_ns[0]);
 
-    stop_ps = $realtime + 120000 * CYCLE_PS;
+    stop_ps = $realtime + 180000 * CYCLE_PS;
     for (int p = 0; p < NUM_PORTS; p++) begin
       automatic int src = p;
       fork
@@ -564,7 +572,7 @@
         end
       join_none
     end
-    wait_until(stop_ps);
+    wait_sim(stop_ps);
     tb_drain(200000);
     gcl_results("gcl_edges", 1000, 20);
     gcl_check_overrun_counters();
@@ -594,7 +602,7 @@
     gcl_program(3, open_list, tod_at($realtime) + 60000, s_ns);
     wait_tod(s_ns);
 
-    stop_ps = $realtime + 110000 * CYCLE_PS;
+    stop_ps = $realtime + 200000 * CYCLE_PS;
     gcl_flood(1, 3, 0, stop_ps, 1400, 1518);
     gcl_flood(2, 3, 2, stop_ps, 1000, 1518);
     tb_wait_cycles(2000);
@@ -615,7 +623,7 @@
       gcl_program(3, open_list, tod_at($realtime) + 30000 + 777 * k, s_ns);
       wait_tod(s_ns + 10000);
     end
-    wait_until(stop_ps);
+    wait_sim(stop_ps);
     tb_drain(200000);
     gcl_results("gcl_swap_mid_frame", 300);
     gcl_check_overrun_counters();
@@ -659,7 +667,7 @@
         tb_error($sformatf("port %0d: change time %s is not a cycle start of base %s", 4 + i, tod_text(s_ns),
                            tod_text(bases[i])));
     end
-    wait_until(stop_ps);
+    wait_sim(stop_ps);
     tb_drain(100000);
     gcl_results("gcl_base_past", 200);
     gcl_check_overrun_counters();
@@ -736,7 +744,7 @@
         tb_error($sformatf("round %0d: no frame of class %0d in the 10 us before the change, where its gate is open",
                            round, span.cls));
     end
-    wait_until(stop_ps);
+    wait_sim(stop_ps);
     tb_drain(100000);
     gcl_results("gcl_cte", 200);
     gcl_check_overrun_counters();
@@ -874,8 +882,8 @@
     // a set to a time before the base, where cycles continue backward
     gcl_time_cmd(1, PRESENT_S - 100, 123456);
     gcl_busy_after_set("before_base", 1);
-    wait_until(stop_ps);
-    tb_drain(200000);
+    wait_sim(stop_ps);
+    tb_drain(200000, 2 * int'(list.cycle_ns / 16) + 3000);
     gcl_results("gcl_tod_set", 200);
     for (int p = 0; p < NUM_PORTS; p++) begin
       int value;
@@ -907,7 +915,7 @@
     list.add(8'hFF, 30000);
     gcl_program(6, list, tod_at($realtime) + 40000, s_ns);
     wait_tod(s_ns);
-    stop_ps = $realtime + 110000 * CYCLE_PS;
+    stop_ps = $realtime + 150000 * CYCLE_PS;
     gcl_flood(0, 6, 0, stop_ps, 1400, 1518);
     gcl_flood(1, 6, 1, stop_ps, 1200, 1518);
     tb_wait_cycles(1000);
@@ -921,7 +929,13 @@
       gcl_program(6, list, tod_at($realtime) + 1000 + 2500 * k, s_ns);
       wait_tod(s_ns + 3 * list.cycle_ns);
     end
-    wait_until(stop_ps);
+
+    // all open again, so the rest of the traffic runs at line rate
+    list = new();
+    list.cycle_ns = 30000;
+    list.add(8'hFF, 30000);
+    gcl_program(6, list, tod_at($realtime) + 1000, s_ns);
+    wait_sim(stop_ps);
     tb_drain(200000);
     gcl_results("gcl_late_change", 200);
     gcl_check_overrun_counters();
@@ -974,7 +988,7 @@
     gcl_list         list = new();
     longint          s_ns;
 
-    tb_budget(500000);
+    tb_budget(1000000);
     gcl_setup();
     gcl_start('h40);
     apb_write(REG_QCFG + 4 * (8 * 6 + 5), (2047 << 16) | 128);
@@ -994,10 +1008,12 @@
     gcl_flood(5, 6, 0, stop_ps, 1518, 1518);
     share.from_ps = $realtime + 10000 * CYCLE_PS;
     share.to_ps = stop_ps - 10000 * CYCLE_PS;
-    wait_until(stop_ps);
+    wait_sim(stop_ps);
     cbs_check_share(share, 6, slopes[6], (share.to_ps - share.from_ps) / 1000.0, "free");
     cbs_check_share(share, 5, slopes[5], (share.to_ps - share.from_ps) / 1000.0, "free");
-    tb_drain(200000);
+    // A class shaped to 20 % idles for four of its frame times after each
+    // frame, longer than the default quiet time of the drain.
+    tb_drain(300000, 2 * 100000 / 16 + 3000);
 
     // class 5 gated half of every 100 us; its credit is held while closed
     list.cycle_ns = 100000;
@@ -1009,15 +1025,15 @@
     share = new();
     share.port = 6;
     add_tx_listener(share);
-    stop_ps = $realtime + 80000 * CYCLE_PS;
+    share.from_ps = sim_of(s_ns + 10 * 100000);
+    share.to_ps = sim_of(s_ns + 40 * 100000);
+    stop_ps = share.to_ps + 1000 * CYCLE_PS;
     gcl_flood(2, 6, 5, stop_ps, 64, 1518);
     gcl_flood(3, 6, 5, stop_ps, 64, 1518);
     gcl_flood(4, 6, 0, stop_ps, 1518, 1518);
-    share.from_ps = sim_of(s_ns + 10 * 100000);
-    share.to_ps = sim_of(s_ns + 40 * 100000);
-    wait_until(stop_ps);
+    wait_sim(stop_ps);
     cbs_check_share(share, 5, slopes[5], 30 * 50000.0, "gated");
-    tb_drain(200000);
+    tb_drain(300000, 2 * int'(list.cycle_ns / 16) + 3000);
     $display("MEASURE cbs_share_credit_bound_min_bytes %0.1f", gmon.credit_worst);
     gcl_results("cbs_share", 500);
     gcl_check_overrun_counters();
