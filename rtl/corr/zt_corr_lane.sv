@@ -801,10 +801,23 @@ module zt_corr_lane
       total_valid && (new_valid || !corr_got_past_r))
   else $error("correctionField reached the form stage before its new value");
 
-  // Egress stamp against the MAC, to one unit of 2^-16 ns
+  // Egress stamp against the MAC, to one unit of 2^-16 ns. An addend change
+  // between the commit and the SFD moves the counter by a few units that the
+  // commit cannot foresee, so only frames that saw one addend are compared.
   logic               mac_stamp_v_r;
   stamp_t             mac_stamp_r;
   logic [47:0]        stamp_gap;
+  addend_t            addend_last_r;
+  logic               addend_moved_r;
+
+  always_ff @(posedge i_clk) begin
+    addend_last_r <= i_timebus.addend;
+    if (!i_rst_n || i_tx_commit.valid) begin
+      addend_moved_r <= 1'b0;
+    end else if (i_timebus.addend != addend_last_r) begin
+      addend_moved_r <= 1'b1;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_tx_commit.valid) begin
@@ -822,7 +835,7 @@ module zt_corr_lane
 
   a_stamp :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    mac_stamp_v_r && egress_valid |->
+    mac_stamp_v_r && egress_valid && !addend_moved_r |->
       (stamp_gap == '0 || stamp_gap == 48'd1 || stamp_gap == '1))
   else
     $error(
