@@ -39,7 +39,12 @@ SRAM_MACROS ?= RM_IHPSG13_1P_2048x64_c2_bm_bist \
                RM_IHPSG13_1P_1024x8_c2_bm_bist  \
                RM_IHPSG13_1P_512x32_c2_bm_bist  \
                RM_IHPSG13_1P_512x16_c2_bm_bist  \
-               RM_IHPSG13_1P_256x64_c2_bm_bist
+               RM_IHPSG13_1P_512x8_c3_bm_bist   \
+               RM_IHPSG13_1P_256x64_c2_bm_bist  \
+               RM_IHPSG13_1P_256x32_c2_bm_bist  \
+               RM_IHPSG13_1P_256x16_c2_bm_bist  \
+               RM_IHPSG13_1P_256x8_c3_bm_bist   \
+               RM_IHPSG13_1P_64x64_c2_bm_bist
 
 export ADDITIONAL_LEFS      += $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lef/$(m).lef)
 export ADDITIONAL_GDS       += $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/gds/$(m).gds)
