@@ -29,9 +29,12 @@ SYNTH_DONT_USE   := sg13g2_lgcp_1 sg13g2_sighold sg13g2_slgcp_1 sg13g2_dfrbp_2
 SYNTH_UNITS      := zt_mac   g_mac*.u_mac/* \
                     zt_parse u_parse/*      \
                     zt_fdb   u_fdb/*        \
+                    zt_psf   u_psf/*        \
                     zt_qm    u_qm/*         \
                     zt_gcl   u_gcl/*        \
                     zt_corr  u_corr/*       \
+                    zt_pdly  u_pdly/*       \
+                    zt_servo u_servo/*      \
                     zt_tod   u_tod/*        \
                     zt_csr   u_csr/*
 
