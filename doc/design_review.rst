@@ -13,8 +13,8 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan, and a second set of cases was later found by reading
 the plan against the requirements. The following table gives each finding that
 held for the plan, its severity, the change made and the test or run that covers
-it. A test marked pending is not written yet. It is listed in the test plan and
-stands in the known issues of the README.
+it. Every test named passes under the simulator in ``make test``, except
+``ts_accuracy``, which stands in the known issues of the README.
 
 .. list-table::
    :header-rows: 1
@@ -31,7 +31,7 @@ stands in the known issues of the README.
      - High
      - Early lookups, urgent requests first at every arbiter, bank rotation by
        ingress port, first-read priority, no start delay.
-     - ``latency_ct``, ``line_rate_64``, ``line_rate_65``
+     - ``latency_ct``, ``latency_gated``, ``line_rate_64``, ``line_rate_65``
    * - R2
      - A flooded two-step Delay_Resp was consumed by the first egress lane, so the
        slave's copy missed and was dropped.
@@ -63,7 +63,7 @@ stands in the known issues of the README.
        10 us ahead and a 1,522-byte frame never started.
      - High
      - Close time seen through a horizon of at least one longest frame.
-     - ``gcl_short_entries``, pending, and the gate unit test ``short``
+     - ``gcl_short_entries``, and the gate unit test ``short``
    * - R7
      - With 65-byte frames on nine lanes the link, descriptor and statistics RAMs
        needed more than one access per cycle.
@@ -89,7 +89,8 @@ stands in the known issues of the README.
      - Medium
      - Dense messages with residences made by queuing, long runs as release
        tests.
-     - ``tc_accuracy`` states its cycle count
+     - ``tc_accuracy`` and ``ts_accuracy`` state their cycle counts, and
+       ``chain_short`` runs the chain at 4,096 cycles per Sync
    * - P1
      - A cut-through unicast frame returned its head cell early, so its id was
        reused and its descriptor overwritten while it was still in flight.
@@ -116,7 +117,7 @@ stands in the known issues of the README.
      - High
      - The time bus signals each software set. Gate engines recompute their
        cycle start from the base time and start no frame until done.
-     - ``gcl_tod_set``, pending, and the gate unit tests ``tod`` and ``tod_pending``
+     - ``gcl_tod_set``, and the gate unit tests ``tod`` and ``tod_pending``
    * - P5
      - A servo frequency update while a Sync was resident applied the new rate
        ratio to the whole residence, 20 ns short.
@@ -130,4 +131,4 @@ stands in the known issues of the README.
      - High
      - The swap waits for the first new-list cycle start at least one horizon
        after the change is seen.
-     - ``gcl_late_change``, pending, and the gate unit test ``late``
+     - ``gcl_late_change``, and the gate unit test ``late``

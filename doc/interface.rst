@@ -611,19 +611,19 @@ traffic.
 Port p (0 to 8, 8 for the host) has the registers in the following table at
 0x1000 + 0x100 p.
 
-======  ============  ======  ==========  ====================================================
-Offset  Name          Access  Reset       Fields
-======  ============  ======  ==========  ====================================================
-0x00    PORT_CTRL     RW      0x7         0 RX_EN, 1 TX_EN, 2 LEARN_EN
-0x04    MAX_LEN       RW      2000        10:0 maximum frame length with FCS, 64 to 2000
-0x08    PORT_VLAN     RW      0x00000001  11:0 PVID, 18:16 DEF_TC
-0x0C    PTP_TC        RW      7           2:0 class of PTP messages from this port
-0x10    FLOOD_MASK    RW      0x0FF       8:0 ports that receive flooded frames
-0x14    RX_PHY_LAT    RW      0           15:0 receive PHY latency, ns
-0x18    TX_PHY_LAT    RW      0           15:0 transmit PHY latency, ns
-0x1C    LINK_DELAY    RW      0           Mean link delay, units of 2^-16 ns
-0x40+4i COUNTER[i]    RO      0           Counter i (0 to 40), 32 bits, wrapping
-======  ============  ======  ==========  ====================================================
+=======  ============  ======  ==========  ====================================================
+Offset   Name          Access  Reset       Fields
+=======  ============  ======  ==========  ====================================================
+0x00     PORT_CTRL     RW      0x7         0 RX_EN, 1 TX_EN, 2 LEARN_EN
+0x04     MAX_LEN       RW      2000        10:0 maximum frame length with FCS, 64 to 2000
+0x08     PORT_VLAN     RW      0x00000001  11:0 PVID, 18:16 DEF_TC
+0x0C     PTP_TC        RW      7           2:0 class of PTP messages from this port
+0x10     FLOOD_MASK    RW      0x0FF       8:0 ports that receive flooded frames
+0x14     RX_PHY_LAT    RW      0           15:0 receive PHY latency, ns
+0x18     TX_PHY_LAT    RW      0           15:0 transmit PHY latency, ns
+0x1C     LINK_DELAY    RW      0           Mean link delay, units of 2^-16 ns
+0x40+4i  COUNTER[i]    RO      0           Counter i (0 to 40), 32 bits, wrapping
+=======  ============  ======  ==========  ====================================================
 
 The port counters are listed in the following table. Each counts events on the
 port named: receive events on the ingress port, transmit and queue events on the

@@ -14,136 +14,140 @@ models with set latencies and receive clocks that drift within ±100 ppm, the ho
 streams through AXI4-Stream drivers and the registers through an APB4 driver. A
 C reference model (``dv/model``) receives every ingress frame with its exact time
 over DPI and predicts the egress ports and bytes, with CRCs from zlib. The PTP
-tests add an ideal grandmaster and an ideal slave, predict every edited byte, and
-write egress PTP frames to pcap files that tshark decodes to check
-correctionField, the FCS and the UDP checksum. Stimulus frames are built with
-scapy (``dv/tests``). Every test checks itself, has a cycle watchdog, and runs
-with assertions on under the simulator and under Verilator.
+tests add an ideal grandmaster, an ideal slave and an ideal peer, predict every
+edited byte, and write egress PTP frames to pcap files that tshark decodes to
+check correctionField, the FCS and the UDP checksum. The two-step tests predict
+every Follow_Up and Delay_Resp copy with a model of the table
+(``dv/model/zt_model_ts.c``), the servo tests hold every loop update to a
+double-precision model of the loop (``dv/model/zt_model_servo.c``), and a window
+monitor checks every frame sent on a MAC port against the permitted windows that
+the gate model (``dv/model/zt_model_gcl.c``) computes from the lists and the ToD.
+Stimulus frames are built with scapy (``dv/tests``). Every test checks itself
+and has a cycle watchdog. The models and tests were written from the interface
+specification without the RTL.
 
 2 Top-level tests
 =================
 
 The top-level tests are listed in the following table with their simulated
-length.
+length, as reported by the simulator runs of ``make test``.
 
-===============  ===========  ======================================================
-Test             Cycles       Covers
-===============  ===========  ======================================================
-fwd_basic        43 k         Unicast, multicast, broadcast, flooding, learning,
-                              aging, a full set
-fwd_order        70 k         Random traffic on all ports and classes, no loss,
-                              duplication or reordering within a class
-line_rate_64     20 k         Lock-step line rate with 64-byte frames on all ports
-                              and the host, broadcast then every port (R1, R7)
-line_rate_65     21 k         The same with 65-byte frames (R1, R7)
-latency_ct       19 k         Cut-through latency to an idle port beside lock-step
-                              best-effort traffic (R1)
-errors           9 k          Bad FCS, runt, jabber and PHY error frames, before and
-                              after egress starts
-reserved_class   118 k        A reserved class under full best-effort overload,
-                              with an IPv6 Sync with a VLAN tag (R5)
-reset_rx         14 k         A receive reset alone in mid-traffic, and an access of
-                              every port in the first cycle after it
-reset_core       17 k         A core reset alone in mid-traffic, likewise
-random_init      5 k          Traffic from a random initial state
-host_pause       4 k          A host frame paused for 100 cycles (P3)
-mcast_reserve    91 k         A multicast frame to a reserved and a congested queue
-                              (P2)
-id_reuse         102 k        Long cut-through frames with a nearly full buffer (P1)
-tc_accuracy      494 k        Correction error over 20,000 event messages at ±100 ppm,
-                              residences to 1 ms, L2, VLAN, IPv4, IPv6, E2E and P2P
-tc_lock_phase    127 k        Correction error with locked clocks (R9)
-tc_freq_step     130 k        Addend and RR_EPS changes while a Sync is resident (P5)
-tc_bad_fcs       12 k         A bad-FCS Sync cut through, corrected with a bad FCS
-tc_tod_step      33 k         A ToD step and a slew while a Sync is resident
-tc_b2b_l2        20 k         Back-to-back untagged L2 one-step Syncs (R8)
-tc_modes         53 k         Two-step, one-step, P2P discards, uncorrected counts
-pps_capture      14 k         PPS edges and both capture inputs
-tc_rollover      3.9 M        A seconds rollover during residence (release run)
-===============  ===========  ======================================================
+====================  ========  ============================================================
+Test                  Cycles    Covers
+====================  ========  ============================================================
+fwd_basic             46 k      Unicast, multicast, broadcast, flooding, learning, aging, a
+                                full set
+fwd_order             69 k      Random traffic on all ports and classes, no loss,
+                                duplication or reordering within a class
+line_rate_64          20 k      Lock-step line rate with 64-byte frames on all ports and the
+                                host, broadcast then every port (R1, R7)
+line_rate_65          21 k      The same with 65-byte frames (R1, R7)
+latency_ct            19 k      Cut-through latency to an idle port beside lock-step best-
+                                effort traffic, with the latency of each stage (R1)
+errors                9 k       Bad FCS, runt, jabber and PHY error frames, before and after
+                                egress starts
+reserved_class        116 k     A reserved class under full best-effort overload, with an
+                                IPv6 Sync with a VLAN tag (R5)
+reset_rx              15 k      A receive reset alone in mid-traffic, and an access of every
+                                port in the first cycle after it
+reset_core            17 k      A core reset alone in mid-traffic, likewise
+random_init           5 k       Traffic from a random initial state
+host_pause            4 k       A host frame paused for 100 cycles (P3)
+mcast_reserve         91 k      A multicast frame to a reserved and a congested queue (P2)
+id_reuse              102 k     Long cut-through frames with a nearly full buffer (P1)
+tc_accuracy           497 k     One-step correction error over 20,000 event messages at ±100
+                                ppm, residences to 1 ms, L2, VLAN, IPv4, IPv6, E2E and P2P
+tc_lock_phase         128 k     Correction error with locked clocks (R9)
+tc_freq_step          132 k     Addend and RR_EPS changes while a Sync is resident (P5)
+tc_bad_fcs            13 k      A bad-FCS Sync cut through, corrected with a bad FCS
+tc_tod_step           34 k      A ToD step and a slew while a Sync is resident
+tc_b2b_l2             21 k      Back-to-back untagged L2 one-step Syncs (R8)
+tc_modes              54 k      Two-step, one-step, P2P discards, uncorrected counts, two-
+                                step drops on a miss
+pps_capture           16 k      PPS edges and both capture inputs
+ts_accuracy           813 k     20,000 two-step messages at +100 and -100 ppm, 17,500 Sync
+                                and Follow_Up pairs and 2,500 Delay_Req and Delay_Resp,
+                                residences to 1 ms (known failure)
+ts_flood_dresp        47 k      Flooded Delay_Req and Delay_Resp with four slaves and busy
+                                egress ports, table occupancy (R2)
+ts_mode_switch        65 k      TC mode written between a Sync and its Follow_Up and between
+                                a Delay_Req and its Delay_Resp, both ways, entries resident,
+                                one-step mode with a two-step grandmaster (R3)
+ts_cut_key            23 k      Cut-through Follow_Up and Delay_Resp over IPv4 and IPv6,
+                                with and without VLAN, into idle ports (R4)
+ts_mcast_miss         14 k      A flooded Follow_Up whose Sync was dropped on one port: that
+                                copy dropped and counted, six corrected
+ts_aging              40 k      Aging out, aging stopped, a full set, entries read through
+                                TS_CMD
+pdly_resp             132 k     Responder in one-step and two-step against an ideal
+                                initiator, turnaround, t2 and t3
+pdly_init             355 k     Initiator against ideal responders at +100 and -100 ppm,
+                                DELAY, MLD and NRR, lost, duplicated and mismatched
+                                responses
+rr_track              349 k     Rate ratio at +100 ppm, an addend change, a step to -100
+                                ppm, RR_AUTO applied to residences
+p2p_sync              104 k     P2P Sync correction with the measured link delay
+servo_lock_short      396 k     Servo lock at 8,192 cycles per Sync, E2E with a Delay_Req
+                                every fourth Sync and P2P, every update held to the double-
+                                precision model
+servo_phase_resident  66 k      Servo slew while Syncs are resident
+servo_limits          514 k     Offset limit and rearm, Sync loss, ToD step while locked
+ptp_trap              6 k       Announce, Signaling and Management over L2, VLAN, IPv4 and
+                                IPv6 with the forward, copy, trap and drop actions, host
+                                IN_PORT, REASON and ToD stamp
+vid0                  4 k       Priority-tagged frames looked up and learned under the PVID
+                                of their port
+sp_order              22 k      Strict priority among eight classes queued behind a long
+                                frame
+latency_gated         230 k     The latency target for a scheduled class in its window at
+                                full best-effort load to the same port, 64 to 1,518 bytes
+gcl_edges             198 k     Random lists on every port and random traffic, every frame
+                                inside its window, gate edges to first byte within one cycle
+gcl_swap_mid_frame    271 k     List swaps whose change time falls inside long frames
+gcl_base_past         124 k     Base times of zero, an hour ago, a few cycles ago and nearer
+                                than the bound
+gcl_cte               136 k     A change 10 us after an old cycle start, stretched with an
+                                extension of 15 us and cut with 5 us
+gcl_short_entries     51 k      Eight 5 us entries keep class 0 open, 1,522-byte frames back
+                                to back (R6)
+gcl_tod_set           287 k     A pending change across a set from zero to the present day,
+                                a step back by 1 s and a set before the base time (P4)
+gcl_late_change       222 k     Changes requested 1 to 24 us before their base time under
+                                saturation (P6)
+cbs_share             800 k     Shares of two shaped classes at saturation, and the credit
+                                held while the gate is closed
+qmaxsdu_trunc         8 k       Truncation at queueMaxSDU with an inverted FCS, TX_TRUNC and
+                                TX_BAD_FCS
+psf_filter            14 k      Gate closed, priority mismatch, red, oversize with a block
+                                and its clear, per-filter counters
+psf_oversize          26 k      Oversize at the end before and after egress starts, and at
+                                the decision of an IPv6 Sync with a VLAN tag
+psf_meter             67 k      Four meters at their rates, with and without DROP_YELLOW
+psf_ipv               9 k       The internal priority value of a stream gate
+stats                 18 k      Every port, byte, class and global counter after mixed
+                                traffic, reads without and with CLEAR_ON_READ
+apb_tables            80 k      Every table in mid-traffic, reads set up in cycles -1 and 0
+                                of a core reset, o_pready low in reset, tables after each
+                                receive reset
+chain_short           798 k     Two switches between the ideal grandmaster and slave, E2E
+                                one-step and P2P two-step, idle and loaded both ways, 4,096
+                                cycles per Sync
+====================  ========  ============================================================
 
-2.1 Time-triggered egress and stream filters
---------------------------------------------
-
-The tests of the gate engines, the shapers, the stream filters and the counters
-are listed in the following table. A window monitor checks every frame sent on
-a MAC port against the model's open windows of its class: the frame, from its
-first preamble byte for 8 (L + 8) ns, must lie in one window, with one core
-cycle allowed at its start for the ToD reference. The cycle counts are those
-that the SUMMARY lines reported on the design before the gate engines and
-stream filters were added, from the build of make dv-build and, for
-gcl_swap_mid_frame, gcl_late_change, cbs_share and apb_tables, from make
-sim-run-<test>. Most of these tests fail on that design, and their counts will
-change with the units.
-
-==================  ===========  ======================================================
-Test                Cycles       Covers
-==================  ===========  ======================================================
-ptp_trap            6 k          Announce, Signaling and Management over L2, VLAN,
-                                 IPv4 and IPv6, each with the forward, copy, trap and
-                                 drop actions, host IN_PORT, REASON and ToD stamp
-vid0                23 k         Priority-tagged frames looked up and learned under
-                                 the PVID of their port
-sp_order            22 k         Strict priority among eight classes queued behind a
-                                 long frame
-latency_gated       180 k        The latency target for a scheduled class in its
-                                 window at 600% best-effort load, 64 to 1,518 bytes
-gcl_edges           130 k        Random lists on every port and random traffic, every
-                                 frame inside its window, gate edges to first byte
-                                 within one cycle
-gcl_swap_mid_frame  181 k        List swaps whose change time falls inside long
-                                 frames, class 7 opening alone at the swap
-gcl_base_past       64 k         Base times of zero, an hour ago, a few cycles ago and
-                                 nearer than the bound
-gcl_cte             136 k        A change 10 us after an old cycle start, stretched
-latency_gated       230 k        The latency target for a scheduled class in its
-gcl_edges           200 k        Random lists on every port and random traffic, every
-gcl_swap_mid_frame  270 k        List swaps whose change time falls inside long
-gcl_base_past       125 k        Base times of zero, an hour ago, a few cycles ago and
-gcl_cte             140 k        A change 10 us after an old cycle start, stretched
-                                 with an extension of 15 us and cut with 5 us
-gcl_short_entries   51 k         Eight 5 us entries keep class 0 open, 1,522-byte
-                                 frames back to back (R6)
-gcl_tod_set         169 k        A pending change across a set from zero to the
-                                 present day, a step back by 1 s and a set before the
-                                 base time, BUSY length (P4)
-gcl_late_change     182 k        Changes requested 1 to 24 us before their base time
-                                 under saturation (P6)
-cbs_share           295 k        Shares of two shaped classes at saturation, and the
-gcl_tod_set         290 k        A pending change across a set from zero to the
-gcl_late_change     220 k        Changes requested 1 to 24 us before their base time
-cbs_share           800 k        Shares of two shaped classes at saturation, and the
-                                 credit held while the gate is closed
-qmaxsdu_trunc       11 k         Truncation at queueMaxSDU with an inverted FCS,
-                                 TX_TRUNC and TX_BAD_FCS
-psf_filter          13 k         Gate closed, priority mismatch, red, oversize with a
-                                 block and its clear, per-filter counters
-psf_oversize        25 k         Oversize at the end before and after egress starts,
-                                 and at the decision of an IPv6 Sync with a VLAN tag
-psf_meter           64 k         Four meters at their rates, with and without
-                                 DROP_YELLOW
-psf_ipv             9 k          The internal priority value of a stream gate
-stats               18 k         Every port, byte, class and global counter after
-                                 mixed traffic, reads without and with CLEAR_ON_READ,
-                                 the filter counters' read with CLEAR
-apb_tables          59 k         Every table in mid-traffic, reads in cycles 0 and 1
-                                 of a core reset, o_pready low in reset, tables after
-                                 each receive reset
-==================  ===========  ======================================================
-
-Every gate test also requires TX_OVERRUN to stay zero on every port, except
-gcl_tod_set, where a frame granted before a time set may be sent under the new
-time and counted. That test reports the counts. GB_HOLD is checked only where no
-list runs, because the model does not predict when the guard band holds a head
-frame.
+``chain_short`` has its own testbench top (``dv/tb/tb_chain.sv``) with two
+``zt_top`` instances. The release runs of ``make release-test`` are
+``tc_rollover`` (a seconds rollover during residence, 3.9 million cycles),
+``ts_accuracy_full`` (48,000 two-step messages), ``servo_lock`` (lock from
+±100 ppm and ±10 us at 128 Syncs per second, four runs of about 20 million
+cycles) and ``chain_full`` (the chain at 128 Syncs per second).
 
 3 Unit tests
 ============
 
-The buffer, the MAC, the parser, the forwarding table, the egress editor, the
-two-step table and the register block have unit testbenches in ``dv/unit``,
-with expected values from their own models.
-register block and the peer-delay unit have unit testbenches in ``dv/unit``,
+The MAC, the parser, the forwarding table, the buffer, the egress editor, the
+two-step table, the register block, the peer-delay unit, the servo, the stream
+filters and the gate engines have unit testbenches in ``dv/unit``, each with
+expected values from its own model, run by ``make unit-<unit>``.
 
 The peer-delay testbench (``make unit-pdly``, about 1.1 million cycles) answers
 the unit's Pdelay_Req frames from an ideal link peer with a set link delay and a
@@ -170,9 +174,12 @@ from the grandmaster is checked against ±50 ns from the 40th Sync interval on.
 ``make unit-servo`` runs the cases below with the Sync interval scaled to 1/8
 (61,035 cycles, gains scaled to the same loop and SLEW_MAX widened to
 0x7FFFFFFF). ``make unit-servo-release`` runs the four lock cases at 128 Syncs
-per second with the reset gains and clamps, 23.4 million cycles each.
+per second with the reset gains and clamps, 23.4 million cycles each. The
+cases are listed in the following table.
 
+=================  ==========================================================
 Case               Stimulus
+=================  ==========================================================
 regs               Reset values, reserved bits, unknown offsets, ADJUST while
                    disabled
 lock_p2p.pos/neg   Peer to peer, +100 ppm and +10 us, -100 ppm and -10 us
@@ -202,8 +209,6 @@ Every lock case ends by reading OFFSET, DELAY, SLEW, ADJUST and SYNC_COUNT
 against the model. The line coverage of ``make unit-servo`` (Verilator, merged
 over the cases) reaches every line of the servo RTL. The one point not reached
 is the saturation of the time-out counter, which takes 2^32 cycles.
-=======
-register block and the stream filters have unit testbenches in ``dv/unit``,
 
 The stream filter testbench (``make unit-psf``, seeds 1 and 2) drives the nine
 lanes with beats, lookup responses and decisions, and checks every decision,
@@ -230,9 +235,6 @@ sched      Gate list swap with a base time in the past and in the future,
 reset      Core reset during traffic, a register access in the first cycle
            after it, and traffic after INIT_DONE
 =========  ==================================================================
-=======
-register block and the gate engines have unit testbenches in ``dv/unit``, with
-expected values from their own models.
 
 The gate engine testbench (``make unit-gcl``) drives the ToD, the queue heads
 and a model of the egress lane and MAC that takes each grant within the
@@ -263,89 +265,7 @@ local            Local frames and queue frames of the PTP class together
 reset            Core reset in mid-traffic and a read in the first cycle after
 ===============  ==============================================================
 
-4 Pending tests
-===============
-
-The following tests wait for units that are not built yet. The tests of
-section 2.1 are written and run, and fail until the gate engines and stream
-filters are in the design.
-
-============================  ==============================================
-Test                          Case
-============================  ==============================================
-gcl_short_entries             An always-open list of short entries passes
-                              1,522-byte frames at line rate (R6)
-gcl_tod_set                   A ToD set while gate lists run (P4)
-gcl_late_change               A list change requested shortly before its
-                              base time (P6)
-latency_gated                 The latency target in a protected window at full
-                              best-effort load
-ts_flood_dresp                Flooded two-step Delay_Resp with several slaves
-                              and busy egress ports, table occupancy (R2)
-ts_mode_switch                Mode switch between a Sync and its Follow_Up,
-                              in both directions (R3)
-ts_cut_key                    Cut-through Follow_Up and Delay_Resp over IPv4
-                              and IPv6 into idle ports (R4)
-============================  ==============================================
-
-5 Two-step table, peer delay and servo tests
-
-The tests in the following table are listed in ``dv/ts.mk``. The two-step tests
-predict every Follow_Up and Delay_Resp copy with a model of the table
-(``dv/model/zt_model_ts.c``) that uses the set hash, the lowest free way and the
-aging windows of the specification. The servo tests hold every loop update to a
-double-precision model of the loop (``dv/model/zt_model_servo.c``) and the
-offset to the grandmaster found from ToD snapshots. Cycle counts marked
-measured were taken with the simulator on the design before these units were
-added to the top level. The others are the stimulus length, because those runs
-stop early without the units.
-
-======================  ===============  ==================================================
-Test                    Cycles           Covers
-======================  ===============  ==================================================
-ts_accuracy             811 k measured   20,000 two-step messages at +100 and -100 ppm,
-                                         17,500 Sync and Follow_Up pairs and 2,500
-                                         Delay_Req and Delay_Resp, residences to 1 ms, E2E
-                                         and P2P
-ts_flood_dresp          47 k measured    Flooded Delay_Req and Delay_Resp with four slaves
-                                         and busy egress ports, table occupancy (R2)
-ts_mode_switch          66 k measured    TC mode written between a Sync and its Follow_Up
-                                         and between a Delay_Req and its Delay_Resp, both
-                                         ways, entries resident; one-step mode with a
-                                         two-step grandmaster (R3)
-ts_cut_key              23 k measured    Cut-through Follow_Up and Delay_Resp over IPv4 and
-                                         IPv6, with and without VLAN, into idle ports (R4)
-ts_mcast_miss           13 k measured    A flooded Follow_Up whose Sync was dropped on one
-                                         port: that copy dropped and counted, six corrected
-ts_aging                37 k measured    Aging out, aging stopped, a full set, entries read
-                                         through TS_CMD
-pdly_resp               131 k measured   Responder in one-step and two-step against an
-                                         ideal initiator, turnaround, t2 and t3
-pdly_init               400 k planned    Initiator against ideal responders at +100 and
-                                         -100 ppm, DELAY, MLD and NRR, lost, duplicated and
-                                         mismatched responses
-rr_track                349 k measured   Rate ratio at +100 ppm, an addend change, a step to
-                                         -100 ppm, RR_AUTO applied to residences
-p2p_sync                213 k measured   P2P Sync correction with the measured link delay
-servo_lock_short        400 k planned    Servo lock at 8,192 cycles per Sync, E2E with a
-                                         Delay_Req every fourth Sync and P2P
-servo_phase_resident    65 k measured    Servo slew while Syncs are resident
-servo_limits            510 k planned    Offset limit and rearm, Sync loss, ToD step while
-                                         locked
-ts_accuracy_full        1.9 M planned    48,000 messages (release run)
-servo_lock              78 M planned     Lock from +-100 ppm and +-10 us at 128 Syncs per
-                                         second in E2E and P2P, four runs of 40 intervals
-                                         (release run)
-chain_short             790 k planned    Two switches, E2E one-step and P2P two-step, idle
-                                         and loaded, 4,096 cycles per Sync
-chain_full              170 M planned    The same at 128 Syncs per second (release run)
-======================  ===============  ==================================================
-
-The chain tests have their own testbench top (``dv/tb/tb_chain.sv``) and run
-with ``make dv-run-chain_short`` or ``make sim-run-chain_short``. The release
-runs are started by ``make dv-ts-release`` and ``make release-test``.
-=======
-5 Formal proofs
+4 Formal proofs
 ===============
 
 The harnesses in ``dv/formal`` are checked by SymbiYosys, and the same files run
