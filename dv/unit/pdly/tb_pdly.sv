@@ -252,6 +252,7 @@ module tb_pdly;
   } frame_t;
 
   frame_t    sent_q[NUM_PORTS][$];
+  int        n_sent[NUM_PORTS];
   int        stall[NUM_PORTS];
   int        drop_stamp[NUM_PORTS];
   int        ready_pct = 70;
@@ -344,6 +345,7 @@ module tb_pdly;
         end
         if (!stamped) cur.t = -1.0;
         sent_q[gp].push_back(cur);
+        n_sent[gp]++;
         ended   = 0;
         stamped = 0;
       end

@@ -314,6 +314,7 @@
   task automatic test_initiator();
     ideal_peer   peer;
     logic [31:0] value;
+    int          sent0;
 
     $display("initiator, two-step peer at +100 ppm, exact stamps");
     peer = new(350.5, 100.0, 1'b1, 0.0);
@@ -337,12 +338,17 @@
     checks++;
     if (link_delay[3] != port_cfg[3].link_delay) fail("software link delay not used");
 
-    // A lost request stamp discards its exchange
+    // A lost request stamp discards its exchange, and the formatter gives up
+    // waiting for it after 2,048 cycles and sends the next request
+    sent0 = n_sent[0];
     drop_stamp[0] = 1;
     wait_cycles(INTERVAL + 2500);
     checks++;
     reg_read(R_IRQ_STATUS, value);
     if (!value[0]) fail("discard did not set IRQ_STATUS");
+    wait_cycles(INTERVAL + 2500);
+    checks++;
+    if (n_sent[0] < sent0 + 2) fail("no request sent after a lost egress stamp");
     reg_write(R_IRQ_ENABLE, 32'h1FF);
     wait_cycles(3);
     checks++;
