@@ -1014,6 +1014,17 @@ module tb_servo;
     reg_write(R_CTRL, 32'hFFFF_FFFE);
     expect_reg(R_CTRL, 32'hFFFF_FFFF, 32'h00FF_FF1E, "CTRL reserved bits");
     reg_write(R_CTRL, CTRL_RESET);
+
+    // Clamps and counts keep their reserved bits at zero
+    reg_write(R_SLEW_MAX, 32'hFFFF_FFFF);
+    expect_reg(R_SLEW_MAX, 32'hFFFF_FFFF, 32'h7FFF_FFFF, "SLEW_MAX reserved bit");
+    reg_write(R_SLEW_MAX, SLEW_MAX_RESET);
+    reg_write(R_ADDEND_RANGE, 32'hFFFF_FFFF);
+    expect_reg(R_ADDEND_RANGE, 32'hFFFF_FFFF, 32'h7FFF_FFFF, "ADDEND_RANGE reserved bit");
+    reg_write(R_ADDEND_RANGE, ADDEND_RANGE_RESET);
+    reg_write(R_LOCK_COUNT, 32'hFFFF_FFFF);
+    expect_reg(R_LOCK_COUNT, 32'hFFFF_FFFF, 32'h0000_FFFF, "LOCK_COUNT reserved bits");
+    reg_write(R_LOCK_COUNT, LOCK_COUNT_RESET);
     reg_access(1'b0, 12'h100, '0, rdata, err);
     if (!err) begin
       $display("ERROR: unknown offset answered without err");
