@@ -10,6 +10,7 @@ SRAM_F       := rtl/sram/sram.f
 include dv/dv.mk
 include dv/mutants/mutants.mk
 include tools/tools.mk
+include dv/formal/formal.mk
 
 .PHONY: all lint lint-verilator lint-slang test test-verilator clean
 all: lint test elab
@@ -26,21 +27,41 @@ lint-verilator:
 lint-slang:
 	slang --quiet --top $(TOP) -f $(RTL_F) -f $(SRAM_F)
 
+# One unit on its own, for example make lint-unit UNIT=servo
+.PHONY: lint-unit
+lint-unit:
+	verilator --lint-only -Wall --top-module zt_$(UNIT) rtl/lint.vlt rtl/unit.vlt rtl/zt_pkg.sv \
+	  -f rtl/$(UNIT)/$(UNIT).f
+	slang --quiet --top zt_$(UNIT) rtl/zt_pkg.sv -f rtl/$(UNIT)/$(UNIT).f
+# The gate engines alone, with the package sizes of other units waived
+GCL_LINT_F := rtl/zt_pkg.sv rtl/common/zt_ram_plan_pkg.sv rtl/common/zt_ram_col.sv rtl/common/zt_ram_sp.sv rtl/common/zt_sram_macro.sv -f rtl/gcl/gcl.f
+
+.PHONY: lint-gcl
+lint-gcl:
+	verilator --lint-only -Wall --top-module zt_gcl rtl/lint.vlt rtl/gcl/gcl.vlt $(GCL_LINT_F) -f $(SRAM_F)
+	slang --quiet --top zt_gcl $(GCL_LINT_F) -f $(SRAM_F)
+
 # =============================================================================
 # Test
 # =============================================================================
 
 # Unit testbenches of the hardest units, each in its own build folder
 UNIT_BUILD   := build/unit
-UNIT_TESTS   := mac parse fdb csr corr qm
+UNIT_TESTS   := mac parse fdb csr corr ts qm pdly servo psf gcl
 
-.PHONY: unit-test $(addprefix unit-,$(UNIT_TESTS))
+.PHONY: unit-test unit-parse-known $(addprefix unit-,$(UNIT_TESTS))
 unit-mac:
 	dv/unit/mac/run.sh $(CURDIR)/$(UNIT_BUILD)/mac > /dev/null
 	@echo "PASS unit mac"
 unit-parse:
 	dv/unit/parse/run.sh $(CURDIR)/$(UNIT_BUILD)/parse 1 2 > /dev/null
 	@echo "PASS unit parse"
+# Seed 4 of the parser test fails as a listed known issue (a decision lost
+# behind a Delay_Resp that waits for its two-step answer); it is reported here
+# without failing the target
+unit-parse-known:
+	@dv/unit/parse/run.sh $(CURDIR)/$(UNIT_BUILD)/parse_known 4 > /dev/null \
+	  && echo "known issue parser seed 4 now passes" || echo "known issue parser seed 4 fails as listed"
 unit-fdb:
 	dv/unit/fdb/run.sh 1 $(UNIT_BUILD)/fdb > /dev/null
 	@echo "PASS unit fdb"
@@ -50,21 +71,41 @@ unit-csr:
 unit-corr:
 	$(MAKE) --no-print-directory -C dv/unit/corr seeds SEEDS="1 2" BUILD=$(CURDIR)/$(UNIT_BUILD)/corr > /dev/null
 	@echo "PASS unit corr"
+unit-ts:
+	dv/unit/ts/run.sh $(CURDIR)/$(UNIT_BUILD)/ts 1 2 > /dev/null
+	@echo "PASS unit ts"
 unit-qm:
 	dv/unit/qm/run.sh $(CURDIR)/$(UNIT_BUILD)/qm > /dev/null
 	@echo "PASS unit qm"
+unit-pdly:
+	dv/unit/pdly/run.sh 1 $(CURDIR)/$(UNIT_BUILD)/pdly > /dev/null
+	@echo "PASS unit pdly"
+unit-servo:
+	dv/unit/servo/run.sh $(CURDIR)/$(UNIT_BUILD)/servo ci > /dev/null
+	@echo "PASS unit servo"
+unit-psf:
+	dv/unit/psf/run.sh $(CURDIR)/$(UNIT_BUILD)/psf 1 2 > /dev/null
+	@echo "PASS unit psf"
+unit-gcl:
+	dv/unit/gcl/run.sh $(CURDIR)/$(UNIT_BUILD)/gcl 1 2 > /dev/null
+	@echo "PASS unit gcl"
 
 unit-test: $(addprefix unit-,$(UNIT_TESTS))
 
 # The top-level suite runs under the simulator. The same testbench builds and
 # runs under Verilator (make test-verilator), which also measures coverage
-test: unit-test sim-test
+test: unit-test sim-test sim-chain-test
 
 test-verilator: dv-test
 
 # Long runs kept out of the per-change checks
-.PHONY: release-test
-release-test: $(addprefix sim-run-,$(DV_PTP_RELEASE))
+.PHONY: release-test unit-servo-release
+release-test: $(addprefix sim-run-,$(DV_PTP_RELEASE) $(DV_TS_RELEASE) $(CHAIN_RELEASE)) unit-servo-release
+
+# Servo lock at the full 128 Syncs per second
+unit-servo-release:
+	dv/unit/servo/run.sh $(CURDIR)/$(UNIT_BUILD)/servo_release release > /dev/null
+	@echo "PASS unit servo release"
 
 clean:
 	rm -rf build

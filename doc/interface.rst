@@ -135,6 +135,19 @@ runs on ``i_rx_clk[p]`` with ``i_rx_rst_n[p]``. APB4, both host streams and all
 transmit outputs are synchronous to ``i_clk``. Every reset is synchronous and
 active low, and must be held for at least 4 cycles of its own clock.
 
+Each reset input passes a two-flop synchronizer and then one register per copy
+before it reaches the logic of its domain. The core reset has one copy for each
+unit instance, and each receive reset one copy for the receive front end and
+one for the write side of its clock crossing. The input also resets the
+synchronizer and the copies. An assertion therefore reaches the logic at the
+edge after the one that samples it, and a release at the third edge after the
+one that samples it, 3 cycles of the domain's own clock.
+At power-up every reset is asserted from the first clock edge, and the core
+reset and each receive reset must overlap. Neither of the two is released before
+the other has been held for 4 cycles of its own clock and 4 more cycles of the
+releasing domain's clock have passed. After power-up any domain can be reset
+alone at any time, also directly after its previous reset.
+
 3.2 Reset of one domain
 -----------------------
 
@@ -149,31 +162,45 @@ i_rx_rst_n[p] alone    A frame in flight on port p is ended towards the core wit
                        and SFD have been received. Every other port is unaffected.
 i_rst_n alone          All queues, tables, counters and registers return to their reset
                        values. Frames in the buffer are lost. Transmit outputs go idle in the
-                       cycle after reset is sampled. Receive ports stop writing into the core
+                       cycle after the reset reaches the core, 1 cycle after i_rst_n is
+                       sampled low. Receive ports stop writing into the core
                        and resume with the first frame whose SFD arrives after INIT_DONE.
 =====================  ========================================================================
+
+A reset of either domain of port p empties its receive FIFO. The domain in reset
+requests a restart, and the other domain holds its side empty and answers. Both
+sides accept words again only after this exchange, so no word written before the
+reset is read after it. A domain reset again while the answer to its previous
+restart is still on its way waits for that answer to clear first, which can
+lengthen the restart by one more exchange.
 
 3.3 First cycle after reset
 ---------------------------
 
 The following table gives the first cycle in which each port accepts a transfer
-after ``i_rst_n`` rises. Cycle 0 is the first rising edge of ``i_clk`` that
-samples ``i_rst_n`` high.
+after a reset. For ``i_rst_n``, cycle 0 is the first rising edge of ``i_clk``
+that samples ``i_rst_n`` high, and the core logic leaves reset in cycle 3. For
+``i_rx_rst_n[p]``, cycles are counted the same way on ``i_rx_clk[p]``.
 
 =========================  ==================================================================
 Port                       First accepting cycle
 =========================  ==================================================================
-APB4                       Cycle 0. Every access completes, tables with wait states until
-                           STATUS.INIT_DONE
-Host transmit stream       The first cycle with STATUS.INIT_DONE set; o_htx_tready is low
-                           during reset and until then
-Host receive stream        o_hrx_tvalid is low during reset and until INIT_DONE
-Receive port p             A frame whose SFD is received after INIT_DONE is set, with
-                           i_rx_rst_n[p] high
+APB4                       Cycle 4 after i_rst_n. o_pready is low during reset and through
+                           cycle 3. A transfer in its setup or access phase in cycle 3 is
+                           decoded then and completes in cycle 4, so a transfer set up in
+                           cycle 0 takes 3 wait states. Table commands wait for INIT_DONE
+Host transmit stream       The first cycle with STATUS.INIT_DONE set. o_htx_tready is low
+                           from the second cycle after i_rst_n is sampled low until then
+Host receive stream        o_hrx_tvalid is low from the second cycle after i_rst_n is
+                           sampled low until INIT_DONE
+Receive port p             Cycle 3 after i_rx_rst_n[p]. A frame is received when at least
+                           two preamble bytes and its SFD are sampled in cycle 3 or later,
+                           and its SFD arrives after INIT_DONE is set
 =========================  ==================================================================
 
-INIT_DONE is set within 1,100 cycles of the end of a core reset, when the buffer's
-free list is filled and every forwarding table set has been cleared.
+INIT_DONE is set within 1,100 cycles of cycle 0 of a core reset, when the
+buffer's free list is filled and every forwarding table set has been cleared.
+A receive reset leaves the core domain and APB4 unaffected.
 
 4 Frame forwarding
 ==================
@@ -182,10 +209,11 @@ free list is filled and every forwarding table set has been cleared.
 ------------------
 
 A frame is tagged when its EtherType at bytes 12 and 13 is 0x8100, and its VID
-and PCP come from the tag, VID 0 included. An untagged frame takes the port's PVID, and its
+and PCP come from the first tag. An untagged frame takes the port's PVID, and its
 traffic class is the port's DEF_TC. A tagged frame's traffic class is its PCP.
-Frames are forwarded with their tags unchanged. There is no VLAN membership
-check.
+A priority-tagged frame (VID 0) is looked up and learned with the port's PVID,
+as an untagged frame is, and its traffic class is its PCP. Frames are
+forwarded with their tags unchanged. There is no VLAN membership check.
 
 A PTP message in a supported encapsulation (section 6.1) takes the ingress
 port's PTP_TC as its class, so a Follow_Up stays behind its Sync.
@@ -232,8 +260,9 @@ least 8,192. Clearing AGE_EN stops a sweep in progress.
 
 Each port has eight queues, one per class, and the host has one queue. Frames
 leave each queue in order. At every frame boundary the port sends from the
-highest non-empty class. Frames of different classes on one port may pass each
-other, frames of one class never do.
+highest non-empty class that its gate, guard band and shaper allow (section 8).
+Frames of different classes on one port may pass each other, frames of one class
+never do.
 
 4.5 Cut-through
 ---------------
@@ -251,7 +280,10 @@ stored. A frame may start leaving while it is still being received.
 The buffer holds 2,048 cells of 64 bytes. Each queue has a RESERVE and a LIMIT
 in cells (QCFG registers). A queue's cells are charged first to its reserve and
 then to the shared pool, which holds the cells left after every reserve and two
-cells per ingress port. A queue never holds more than LIMIT cells. A class with a
+cells per ingress port. A frame fills at most three cells before its decision,
+the third taken from the shared pool, which is enough for a Delay_Resp over
+IPv6 with a VLAN tag that waits 31 cycles for its lookup. A queue never holds
+more than LIMIT cells. A class with a
 non-zero reserve is a scheduled class. Frames of other queues never take cells
 from a reserve.
 
@@ -274,6 +306,8 @@ before egress starts
 The same, after egress has started                      Sent with a bad FCS
 Runt, fewer than 64 bytes including FCS                 Dropped
 No cell for a copy at the decision                      That copy dropped
+Closed stream gate or red meter (section 12)            Dropped at the decision
+Longer than its stream filter's MAX_SDU (section 12)    Dropped, or sent with a bad FCS if started
 Egress underrun                                         Bad FCS and o_tx_er, counted
 ======================================================  ===========================================
 
@@ -281,6 +315,39 @@ A frame is a jabber when it passes the port's MAX_LEN bytes including FCS. It is
 ended there with a jabber error, and the rest of it is ignored. A frame is ended
 in the same way at the first byte received with ``rx_er``, so a PHY error before
 the decision point always drops the frame.
+
+4.8 Latency
+-----------
+
+The target is at most 1.0 us (62 cycles) from the first preamble byte in to the
+first preamble byte out, for a scheduled class with its gate open at full
+best-effort load to the same egress port. The following table gives the planned
+cycles of each stage of the cut-through path and the cycles measured by the
+stage probe of the testbench (``zt_tb_latency``) in ``make test`` (latency_ct),
+as the worst of 12 frames of 64 to 1,518 bytes from port 0 to port 7 in class 7,
+with minimum-size best-effort frames in lock step on the other ports. The
+gate engine is in the path with every gate open, and it adds no cycle to the
+grant. The plan budgets 2 cycles for enqueue and selection together and 4 for
+the first read and the lane together, which the table splits evenly.
+
+================================================  ===================================  =======  ========
+Stage                                             Probe points                         Planned  Measured
+================================================  ===================================  =======  ========
+Preamble and SFD in, receive CDC and alignment    First ``rx_dv`` to first core beat   8        10
+Bytes 0 to 63 in, decision, arbitration           First core beat to decision          37       36
+Enqueue                                           Decision to queue head valid         1        8
+Selection                                         Queue head valid to grant            1        1
+First read with priority at its bank              Grant to first buffer word           2        5
+Lane                                              First buffer word to first beat      2        3
+Transmit pipeline to first preamble byte          First beat to first ``tx_en``        2        1
+Total                                                                                  53       63
+================================================  ===================================  =======  ========
+
+The stage figures are taken at core clock edges, each as its own worst frame,
+so they do not add up exactly to the figure at the pins. At the pins the worst
+frame takes 988.1 ns (61.8 cycles), which meets the target by 11.9 ns. The
+enqueue and the first read take 10 cycles more than planned, and the receive
+path 2, while the arbitration and the transmit pipeline take 2 fewer.
 
 5 Time base and transparent clock
 =================================
@@ -319,6 +386,11 @@ otherwise. While RR_EPS is constant this is the residence time times
 RR = 1 + RR_EPS × 2^-41. A change of RR_EPS or of the addend during residence is
 applied only to the time after the change. A residence of up to 3 s, across
 seconds rollovers, is corrected exactly.
+
+The egress lane computes RC_egress when the MAC commits to the frame, from the
+RC and the fixed number of cycles to the SFD. An addend change in those cycles
+(at most 7) is not foreseen, so RC_egress is then off by at most 7 times the
+change of the addend, 0.012 ns for a change of 100 ppm.
 
 5.4 Host reasons
 ----------------
@@ -378,8 +450,11 @@ Management
 ==========================  ============================  =============================
 
 In one-step mode every corrected event message, and a Sync whatever its
-twoStepFlag, carries its correction in its own correctionField. Follow_Up and
-Delay_Resp are forwarded unchanged when the two-step table has no entry for them.
+twoStepFlag, carries its correction in its own correctionField. In two-step mode
+a Sync with twoStepFlag set and a Delay_Req leave their correction in the
+two-step table instead (section 9). Every Follow_Up and Delay_Resp is looked up
+in that table in either mode. A hit is added to its correctionField. A miss is
+dropped in two-step mode and forwarded unchanged in one-step mode.
 
 6.3 Editing
 -----------
@@ -400,10 +475,15 @@ the frame arrived with a bad FCS or failed later.
 Registers are 32 bits wide at word-aligned byte addresses. Writes honor
 ``i_pstrb``. A register access completes in the cycle after the setup cycle,
 with no wait state. ``o_pready`` and ``o_pslverr`` are defined only in the access
-phase. An indirect table command takes wait states only on the
-command register and completes within 64 cycles. An access to an address not
-listed below completes with ``o_pslverr`` high, and a write to it has no effect. So does an access
-with ``i_paddr[1:0]`` not zero. Reserved bits read as zero.
+phase. An indirect table command takes wait states only on the command register
+and completes within 64 cycles. An access to a unit window takes wait states
+until the unit answers (section 7.10). An access to an address not listed below
+completes with ``o_pslverr`` high, and a write to it has no effect. So does an
+access with ``i_paddr[1:0]`` not zero. Reserved bits read as zero.
+
+``o_pready`` is low while the block is in reset, so no transfer completes then.
+A transfer whose setup or access phase is under way when the reset ends is
+decoded in the first cycle out of reset and completes in the next (section 3.3).
 
 7.2 Global registers
 --------------------
@@ -416,14 +496,23 @@ Offset  Name          Access  Reset       Fields
 0x0000  ID            RO      0x5A540001  Block identifier
 0x0004  CTRL          RW      0x00000000  0 AGE_EN
 0x0008  STATUS        RO      0x00000000  0 INIT_DONE
-0x000C  IRQ_STATUS    W1C     0x00000000  0 CAP0, 1 CAP1, 2 TSF_NONEMPTY (RO, level)
+0x000C  IRQ_STATUS    W1C     0x00000000  0 CAP0, 1 CAP1, 2 TSF_NONEMPTY (RO, level),
+                                          8 GCL, 9 PDLY, 10 SERVO, 11 TS, 12 PSF (RO, level)
 0x0010  IRQ_ENABLE    RW      0x00000000  Same bits; o_irq is the OR of enabled status bits
 0x0014  AGE_PERIOD    RW      0x3B9ACA00  Cycles between aging steps
-0x0020  TC_MODE       RW      0x00000000  0 P2P, 1 TWO_STEP
+0x0020  TC_MODE       RW      0x00000000  0 P2P, 1 TWO_STEP, 2 RR_AUTO, 11:8 GM_PORT
 0x0024  GEN_ACTION    RW      0x00000000  1:0 ANNOUNCE, 3:2 SIGNALING, 5:4 MANAGEMENT
                                           (0 forward, 1 copy to host, 2 trap to host, 3 drop)
 0x0028  RR_EPS        RW      0x00000000  Signed rate ratio offset, units of 2^-41
+0x002C  CLOCK_ID_LO   RW      0x00000000  clockIdentity bytes 4 to 7 (byte 7 in bits 7:0)
+0x0030  CLOCK_ID_HI   RW      0x00000000  clockIdentity bytes 0 to 3 (byte 0 in bits 31:24)
+0x0034  CNT_CTRL      RW      0x00000000  0 CLEAR_ON_READ (sections 7.7 and 7.8)
 ======  ============  ======  ==========  ====================================================
+
+The unit interrupt bits 8 to 12 follow the level that each unit drives and are
+not cleared by a write. RR_AUTO selects the rate ratio measured on port GM_PORT,
+the port toward the grandmaster, in place of RR_EPS (section 10). CLOCK_ID is
+the clockIdentity that the switch puts in the messages that it sends itself.
 
 7.3 Time base registers
 -----------------------
@@ -522,23 +611,25 @@ traffic.
 Port p (0 to 8, 8 for the host) has the registers in the following table at
 0x1000 + 0x100 p.
 
-======  ============  ======  ==========  ====================================================
-Offset  Name          Access  Reset       Fields
-======  ============  ======  ==========  ====================================================
-0x00    PORT_CTRL     RW      0x7         0 RX_EN, 1 TX_EN, 2 LEARN_EN
-0x04    MAX_LEN       RW      2000        10:0 maximum frame length with FCS, 64 to 2000
-0x08    PORT_VLAN     RW      0x00000001  11:0 PVID, 18:16 DEF_TC
-0x0C    PTP_TC        RW      7           2:0 class of PTP messages from this port
-0x10    FLOOD_MASK    RW      0x0FF       8:0 ports that receive flooded frames
-0x14    RX_PHY_LAT    RW      0           15:0 receive PHY latency, ns
-0x18    TX_PHY_LAT    RW      0           15:0 transmit PHY latency, ns
-0x1C    LINK_DELAY    RW      0           Mean link delay, units of 2^-16 ns
-0x40+4i COUNTER[i]    RO      0           Event counter i, 32 bits, wrapping
-======  ============  ======  ==========  ====================================================
+=======  ============  ======  ==========  ====================================================
+Offset   Name          Access  Reset       Fields
+=======  ============  ======  ==========  ====================================================
+0x00     PORT_CTRL     RW      0x7         0 RX_EN, 1 TX_EN, 2 LEARN_EN
+0x04     MAX_LEN       RW      2000        10:0 maximum frame length with FCS, 64 to 2000
+0x08     PORT_VLAN     RW      0x00000001  11:0 PVID, 18:16 DEF_TC
+0x0C     PTP_TC        RW      7           2:0 class of PTP messages from this port
+0x10     FLOOD_MASK    RW      0x0FF       8:0 ports that receive flooded frames
+0x14     RX_PHY_LAT    RW      0           15:0 receive PHY latency, ns
+0x18     TX_PHY_LAT    RW      0           15:0 transmit PHY latency, ns
+0x1C     LINK_DELAY    RW      0           Mean link delay, units of 2^-16 ns
+0x40+4i  COUNTER[i]    RO      0           Counter i (0 to 40), 32 bits, wrapping
+=======  ============  ======  ==========  ====================================================
 
 The port counters are listed in the following table. Each counts events on the
 port named: receive events on the ingress port, transmit and queue events on the
-egress port.
+egress port. Every counter is 32 bits wide and wraps. The byte counters wrap
+after about 34 s at line rate, so software that needs totals must read them at
+least that often.
 
 =====  ===============  =============================================================
 i      Name             Counts
@@ -559,13 +650,34 @@ i      Name             Counts
 13     PTP_UNCORRECTED  Recognized event messages sent uncorrected (egress)
 14     PTP_DISCARDED    PTP messages discarded by the message table (ingress)
 15     TS_MISS          Follow_Up or Delay_Resp copies dropped on a two-step miss
+16     DROP_SGATE       Frames dropped by a closed stream gate (ingress)
+17     DROP_METER       Frames dropped by a flow meter (ingress)
+18     DROP_SDU         Frames dropped by a stream filter's maximum SDU (ingress)
+19     GB_HOLD          Frames held back by the guard band (egress)
+20     TX_OVERRUN       Frames that ran past the close of their gate window (egress)
+21     PDLY_EXCHANGE    Completed peer-delay exchanges
+22     PDLY_DISCARD     Peer-delay responses discarded
+23+c   TX_CLASS[c]      Frames of class c sent (egress, ports 0 to 7)
+31+c   DROP_CLASS[c]    Copies of class c refused at admission (egress, ports 0 to 7)
+39     RX_BYTES         Bytes of the frames counted by RX_FRAME, FCS included
+40     TX_BYTES         Bytes of the frames counted by TX_FRAME, FCS included
 =====  ===============  =============================================================
+
+The class counters of port 8 read zero. Counter values are kept in a RAM bank
+per port behind small pre-counters, and a read returns the sum of both, so
+every event before the access cycle of the read is in the value returned.
+
+With CNT_CTRL.CLEAR_ON_READ set, a read of a counter returns its value and
+restarts it from zero in the same access cycle. Events of that counter in the
+access cycle are then counted in the new value. With the bit clear, reads leave
+the counters unchanged. A core reset clears every counter.
 
 7.8 Global counters
 -------------------
 
 The global counters are at 0x0300 + 4i: 0 LEARN_REFUSED, 1 LEARN_NEW,
-2 AGE_REMOVED, 3 TS_SET_FULL.
+2 AGE_REMOVED, 3 TS_SET_FULL, 4 TS_AGED, 5 RR_UPDATE. They are 32 bits wide,
+wrap, and follow CNT_CTRL.CLEAR_ON_READ like the port counters.
 
 7.9 Concurrent requests
 -----------------------
@@ -586,8 +698,9 @@ in one cycle                                      the FIFO full are lost and set
 A TSF_NS pop and new stamps in one cycle          Both take effect, and the pop makes room
 Events of one counter from several ports, or      Every event is counted exactly once
 from one port in consecutive cycles
-A counter read and an event of that counter       Order free. The event is counted in this read or
-in the same cycle                                 the next
+A counter read and an event of that counter       The event is counted in the next read. A read
+in its access cycle                               with CLEAR_ON_READ leaves the counter at the
+                                                  events of its access cycle
 An FDB command and the switch's own lookups,      Each table operation is atomic. Lookups go first,
 learns and aging                                  then commands, then learns, then aging
 Lookups of several lanes in one cycle             PTP and scheduled lookups first. Every lookup is
@@ -599,20 +712,1512 @@ Any other configuration write and traffic         Takes effect from the next fra
                                                   port, order with the frame in flight free
 ================================================  ==================================================
 
+7.10 Unit register windows
+--------------------------
+
+The registers of the gate engines, the peer-delay engines, the servo, the
+two-step table and the stream filters sit in windows of 4 KiB each, listed in
+the following table. Offsets within each window are given in the unit's own
+section.
+
+======  ===============  ==========================  ============
+Window  Base             Unit                        Section
+======  ===============  ==========================  ============
+GCL     0x2000           Gate control lists          8
+PDLY    0x3000           Peer delay and rate ratio   10
+SERVO   0x4000           Servo                       11
+TS      0x5000           Two-step table              9
+PSF     0x6000           Stream filters and meters   12
+======  ===============  ==========================  ============
+
+An aligned access to a window is passed to its unit as one request on
+``o_reg_req[w]`` (``reg_req_t``, w as in ``reg_win_e``). The request is valid
+for exactly one cycle, the first cycle of the access phase, and carries the
+byte offset ``i_paddr[11:0]``, the direction, and for a write the data and
+strobes (a read carries zero data and strobes). The unit answers on
+``i_reg_rsp[w]`` with ``ready`` high for exactly one cycle, which may be the
+request cycle itself, together with ``err`` and, for a read, ``rdata``. Only
+one window request is outstanding at a time.
+
+The APB access completes in the cycle after ``ready``, with ``o_pslverr`` equal
+to ``err``. Read data is zero when ``err`` is set. A unit must answer in the
+request cycle or one of the 31 cycles after it. When no ``ready`` has come by
+then, the access completes in the next cycle with ``o_pslverr`` high and zero
+read data, and a late ``ready`` is ignored. An access to a window therefore
+takes from 1 to 32 wait states. Each unit also drives a level interrupt on
+``i_unit_irq[w]``, shown in IRQ_STATUS (section 7.2).
+
 8 Gate control
 ==============
 
-Gate control lists, the guard band and credit-based shaping are not built yet,
-and transmission selection is by strict priority alone (section 4.4). The rules
-below bind the gate engines when they are built.
+8.1 Organization
+----------------
 
-- A software set or step of the ToD is signalled to every port and stream gate
-  engine. Each engine then recomputes its cycle start and current entry from its
-  base time, by the calculation used for a list change, and starts no frame
-  until that is done. Gates therefore follow a new time within a bounded number
-  of cycles, however far the time moved.
-- A list change swaps at the first cycle start of the new list that is at or
-  after its base time and at least one guard-band horizon after the engine has
-  seen the change request. A request whose base time is nearer is treated as a
-  base time already past. A frame that started under the old list therefore
-  always ends before a window of the new list opens.
+Each egress port has its own gate engine with eight class gates. The gates are
+driven by the port's oper control list, and software prepares the next schedule
+in the admin control list. Each list has 256 entries, and an entry holds the
+gate states of the eight classes (bit c for class c, 1 open) and an interval of
+32 bits in ns. The two lists of a port sit in one single-port RAM of 512 words
+of 40 bits. The halves of the RAM change roles at each swap, and software reaches
+the entries only indirectly (section 8.8).
+
+All times of the schedule are ToD values of 48-bit seconds and 30-bit ns
+(section 5.1). The ToD fraction is not used, so a scheduled time T is reached in
+the first core cycle whose ToD seconds and ns are at or after T.
+
+After a core reset every port runs with all gates open and no oper list
+(OPER_VALID clear), which gives strict priority selection (section 4.4). The RAM
+contents are undefined after reset, and software must write every admin entry
+it uses.
+
+8.2 Schedule
+------------
+
+An oper list with base time B, cycle time CT and length N runs in cycles that
+start at B + n CT for every integer n, so the schedule also holds before B
+after a time set. Within a cycle entry 0 starts at the cycle start, and each
+entry ends when its interval has passed. The cycle is cut at B + (n + 1) CT,
+which truncates or drops the entries that do not fit. If the intervals of the N
+entries add up to less than CT, the gate states of entry N - 1 hold until the
+cycle ends. Any other entry with interval 0 is skipped. The gate states of an
+entry apply from its start up to, but not including, its end. A gate edge
+appears in GATE_NOW and at the transmission selection in the first core cycle
+whose ToD is at or after the scheduled time.
+
+Gate timing is exact for entries of at least 64 ns. The engine fetches at most
+one entry per cycle, so a run of shorter entries can leave it behind. It then
+shows every gate closed until it has caught up, and it never shows a gate open
+that the list holds closed.
+
+8.3 List change
+---------------
+
+Software writes the admin list and ADMIN_BASE, ADMIN_CYCLE, ADMIN_CYCLE_EXT and
+ADMIN_LEN, and then sets CTRL.CHANGE. Let T be the ToD two cycles after the
+cycle in which that write is answered (``o_reg_rsp.ready``). The engine computes
+the change time S, the first cycle start of the new list that is at or after
+both the admin base time and the bound T + 24,576 ns + ADMIN_CYCLE_EXT:
+
+- if the admin base time is at or after the bound, S is the base time;
+- otherwise S is the bound plus ((base - bound) mod ADMIN_CYCLE), taken as a
+  non-negative remainder.
+
+A base time already past and a base time nearer than the bound are therefore
+handled the same way. The remainder is found by a loop that shifts in one bit
+of the 78-bit distance per cycle and subtracts the cycle time where it fits,
+after a shift-and-add multiplication of the seconds by 10^9 over 30 cycles. S is
+known at most 115 cycles after T and is shown in CHANGE_NS, CHANGE_LO and
+CHANGE_HI with STATUS.CHANGE_KNOWN. The 24,576 ns of the bound are the fetch
+horizon of 20,480 ns (section 8.5) plus 4,096 ns for the computation, so every
+frame granted under the old list ends before S and the guard band sees the new
+list before it starts.
+
+The oper cycle that runs into S is stretched or cut by the rule of IEEE 802.1Q,
+section 8.6.9 (CycleTimeExtension), with the extension written with the change.
+Let C be the first oper cycle start with S - ADMIN_CYCLE_EXT <= C < S. If there
+is such a C, no oper cycle starts at C or later, and the gate states in force
+just before C hold until S, which stretches the cycle before C. Otherwise the
+oper cycle that is running at S is cut there. The bound on S makes sure the
+engine knows S before it reaches C.
+
+At S the admin values become the oper values, the list written as admin
+becomes the oper list, STATUS.PENDING and STATUS.CHANGE_KNOWN clear and
+IRQ_STATUS.SWAP of the port is set. The former oper list becomes the admin list
+and keeps its entries.
+
+8.4 Time set
+------------
+
+A software SET or STEP of the ToD (TIME_CMD) is signalled to every port by the
+time bus (``tod_set``). From the cycle that shows the new time, the engine
+starts no frame (STATUS.BUSY) and closes every gate. It drops its fetched
+entries, computes the first oper cycle start at or after the new ToD by the
+calculation of section 8.3 with the new ToD as the bound, takes the cycle start
+before it as the present cycle, and walks the list from entry 0 of that cycle,
+one entry per cycle, until it holds the entry in force and the entries up to
+the fetch horizon. If a change is pending, its change time is then computed
+again as in section 8.3, with T the ToD at that moment. BUSY clears when both
+are done. BUSY lasts at most 1,100 cycles for a list of up to 256 entries whose
+intervals are all at least 64 ns. Without an oper list the gates open again
+within 4 cycles.
+
+A frame granted before the set is not stopped. It is sent under the new time
+and may be counted as TX_OVERRUN.
+
+8.5 Guard band
+--------------
+
+A frame of class c is granted only if its transmission ends before gate c
+closes. The transmission counted is the preamble and SFD (8 bytes) and the frame
+with its FCS (L bytes) at 8 ns per byte, started 1,024 ns after the grant. The
+1,024 ns cover the rest of the frame ahead in ``zt_corr``, the inter-frame gap
+before the frame, the read of its first word and the MAC. The gap after the
+frame is not counted. A grant shown on ``o_grant`` in cycle g is given only if
+
+    close(c) - ToD(g - 2) >= 8 (L + 8) + 1,056 ns,
+
+where close(c) is the next time at which gate c closes and gate c is open in
+cycle g - 1. The extra 32 ns cover the two cycles between the ToD compared and
+the grant.
+
+L is the exact length when the head frame is stored whole (``len_known``) and
+the class's queueMaxSDU (MAX_SDU, section 8.8) otherwise, or 2,000 bytes when
+MAX_SDU is 0. The grant carries MAX_SDU of its class in ``max_sdu``, and
+``zt_corr`` ends a frame that grows past it with a bad FCS (TX_TRUNC), so a
+window is never overrun by a frame longer than assumed.
+
+The engine holds up to eight fetched entries, the one in force and those that
+follow it, across cycle starts and across a pending swap. It fetches no entry
+that starts more than 20,480 ns ahead. When gate c stays open through all the
+entries held, close(c) is taken as the end of the last of them. The check is
+exact when that end is always at least 17,120 ns ahead (the longest frame's
+requirement), which holds when every interval is at least 2,446 ns (17,120 ns
+over the seven entries that follow the one in force). With shorter entries the
+check is conservative: a frame may be held although it would have finished, but
+no frame is granted that cannot finish. A list of eight entries of 5 us that
+keeps a class open passes frames of 1,522 bytes at line rate.
+
+8.6 Selection
+-------------
+
+At each frame boundary (``sel_req``) the port grants the highest class that has
+a head frame, an open gate, a clear guard band and, when its shaper is enabled,
+a credit at or above zero. The gate engine adds no cycle: a grant follows the
+``sel_req`` by one cycle as in section 4.4, and two blocked cycles follow each
+grant. No grant is given while STATUS.BUSY is set.
+
+The port's local frame (``i_local_head``, from the peer-delay formatter) belongs
+to the port's PTP class (PTP_TC) and goes ahead of that class's queue. It obeys
+the class's gate and guard band with its own length, but not the shaper, and its
+bytes are charged to the class's credit.
+
+8.7 Credit-based shaping
+------------------------
+
+Classes with CBS_EN set are shaped as IEEE 802.1Q, section 8.6.8.2, provides.
+IDLE_SLOPE is the class's share of the line rate in units of 2^-16 (65,536 is
+the whole line rate). The credit is kept in units of 2^-16 bit and saturates at
+-2^31 and 2^31 - 1. It changes every cycle as follows:
+
+- it falls by 8 x 65,536 per byte of the class's beats that the MAC takes, and
+  by 20 bytes more at the first beat of each frame for the preamble, SFD and
+  gap;
+- while the gate is open it grows by 16 IDLE_SLOPE if the class has a frame
+  waiting, is sending or has a negative credit;
+- while the gate is open a positive credit is set to zero if the class has no
+  frame waiting and is not sending.
+
+For the shaper a class is sending from the grant of its frame to the last beat
+that the MAC takes. The queue head can be empty between the grant and the first
+beat, and the credit earned while waiting must survive that gap. A grant that
+``zt_corr`` skips ends at the next ``sel_req``.
+
+While the gate is closed the credit is held. A shaped class that always has
+frames waiting gets IDLE_SLOPE / 65,536 of the wire time over any interval in
+which its gate stays open, to within the wire time of one of its frames and
+one frame of a lower class.
+
+8.8 Registers
+-------------
+
+The gate engines are reached through the GCL register window (0x2000, section
+7.10). The registers of port p (0 to 7) are at 0x100 p and are listed in the
+following table. Times are ToD values with ns in bits 29:0.
+
+=======  ===============  ======  ======  ===============================================
+Offset   Name             Access  Reset   Fields
+=======  ===============  ======  ======  ===============================================
+0x00     CTRL             WO      0       0 CHANGE, requests a list change
+0x04     STATUS           RO      0       0 PENDING, 1 OPER_VALID, 2 BUSY, 3 CHANGE_KNOWN
+0x08     ADMIN_BASE_NS    RW      0       29:0 admin base time, ns
+0x0C     ADMIN_BASE_LO    RW      0       Admin base time, seconds 31:0
+0x10     ADMIN_BASE_HI    RW      0       15:0 admin base time, seconds 47:32
+0x14     ADMIN_CYCLE      RW      0       Admin cycle time, ns
+0x18     ADMIN_CYCLE_EXT  RW      0       Admin cycle-time extension, ns
+0x1C     ADMIN_LEN        RW      0       8:0 admin list length, 1 to 256
+0x20     OPER_BASE_NS     RO      0       Oper base time, ns
+0x24     OPER_BASE_LO     RO      0       Oper base time, seconds 31:0
+0x28     OPER_BASE_HI     RO      0       15:0 oper base time, seconds 47:32
+0x2C     OPER_CYCLE       RO      0       Oper cycle time, ns
+0x30     OPER_CYCLE_EXT   RO      0       Oper cycle-time extension, ns
+0x34     OPER_LEN         RO      0       8:0 oper list length
+0x38     CHANGE_NS        RO      0       Change time S, ns
+0x3C     CHANGE_LO        RO      0       Change time S, seconds 31:0
+0x40     CHANGE_HI        RO      0       15:0 change time S, seconds 47:32
+0x44     LIST_INDEX       RW      0       7:0 INDEX, 8 OPER. A write loads LIST_GATES
+                                          and LIST_INTERVAL from entry INDEX of the
+                                          oper list (OPER set) or the admin list
+0x48     LIST_GATES       RW      0       7:0 gate states, bit c for class c
+0x4C     LIST_INTERVAL    RW      0       Interval, ns. A write stores LIST_GATES and
+                                          this value into admin entry INDEX and adds
+                                          one to INDEX (255 wraps to 0)
+0x50     CBS_EN           RW      0       7:0 shaper enable, bit c for class c
+0x54     GATE_NOW         RO      0       7:0 gate states in force
+0x60+4c  MAX_SDU[c]       RW      0       10:0 queueMaxSDU of class c, bytes with FCS,
+                                          0 no limit
+0x80+4c  IDLE_SLOPE[c]    RW      0       16:0 idleSlope of class c, units of 2^-16 of
+                                          the line rate
+=======  ===============  ======  ======  ===============================================
+
+The common registers are listed in the following table.
+
+=======  ===============  ======  ======  ===============================================
+Offset   Name             Access  Reset   Fields
+=======  ===============  ======  ======  ===============================================
+0x800    IRQ_STATUS       W1C     0       7:0 SWAP, bit p set when port p swapped
+0x804    IRQ_ENABLE       RW      0       7:0, ``o_irq`` is the OR of enabled status bits
+=======  ===============  ======  ======  ===============================================
+
+A write of LIST_INDEX completes in 3 cycles and every other access in 1 cycle
+after the request. An access to any other offset completes with ``err`` and has
+no effect, and so does a write of a read-only register. A write that sets
+CTRL.CHANGE completes with ``err`` and is ignored while PENDING is set, or when
+ADMIN_CYCLE is 0, ADMIN_LEN is 0 or ADMIN_LEN is above 256. Writes of the
+ADMIN registers and of LIST_INTERVAL complete with ``err`` and are ignored while
+PENDING is set. GATE_NOW reads 0 after a reset or a time set until the engine
+has fetched the entry in force.
+
+8.9 Counters
+------------
+
+Each port engine reports two events, counted by ``zt_csr`` in the port's
+counters (section 7.7), as the following table shows.
+
+==========  ==============================================================================
+Event       Counts
+==========  ==============================================================================
+GB_HOLD     Head frames refused by the guard band while their gate was open, their shaper
+            allowed them and the port asked for a frame, once per frame
+TX_OVERRUN  Frames of which the MAC took a beat while their class's gate was closed, once
+            per frame. It stays zero except after a time set (section 8.4)
+==========  ==============================================================================
+
+A frame counts as sending from the cycle in which the MAC takes its first beat
+to the cycle in which it takes its last. A granted frame that ``zt_corr`` skips
+is never sent, and the next grant names the next frame.
+
+8.10 RAM accesses
+-----------------
+
+Each port's list RAM (512 x 40) takes one access per cycle. The engine reads an
+entry once, at most one per cycle, and a register access takes the RAM for one
+cycle and goes first. The worst case is one access per cycle during the walk
+after a time set. Otherwise the engine reads 16 / I entries per cycle for
+entries of I ns, 0.25 for entries of 64 ns and below 0.004 for entries of 5 us,
+and register accesses add at most one every two cycles while software programs
+a list. The walk is slowed by one cycle per register access.
+
+8.11 Concurrent requests
+------------------------
+
+The outcome of requests that meet is given in the following table.
+
+================================================  ==================================================
+Requests                                          Outcome
+================================================  ==================================================
+Admin list or ADMIN register write while a        Refused with ``err``, the admin values and list
+change is pending                                 stay as they were at the request
+A second CHANGE before the first swapped          Refused with ``err``, the first change goes on
+A ToD set or step while a change is pending       The change time is computed again after the
+                                                  oper list is recomputed (section 8.4)
+A ToD set or step while a change time is being    The computation is dropped and done again after
+computed                                          the oper list is recomputed
+A local frame and a queue frame of the PTP        The local frame is granted first
+class ready in one cycle
+A register access and an entry fetch on the       The register access goes first, and the fetch
+list RAM in one cycle                             waits one cycle
+A gate edge and a grant decision in one cycle     The decision uses the gate states after the edge
+A frame in flight at a swap                       Ends before S by the bound on S
+================================================  ==================================================
+
+8.12 Ports
+----------
+
+The ports of ``zt_gcl`` are listed in the following table. Vectors indexed by
+port hold port 0 in the low bits.
+
+==============  ===  ==============================  ================================================
+Port            Dir  Type                            Connection
+==============  ===  ==============================  ================================================
+i_clk           in   logic                           Core clock
+i_rst_n         in   logic                           Core reset
+i_timebus       in   timebus_t                       ``zt_tod``, ToD and ``tod_set``
+i_port_cfg      in   port_cfg_t [NUM_BPORTS]         ``zt_csr``, PTP_TC of each MAC port
+i_qhead         in   qhead_t [NUM_PORTS][NUM_TC]     ``zt_qm``, head frame of each queue
+i_local_head    in   qhead_t [NUM_PORTS]             ``zt_pdly``, local frame of each port
+i_sel_req       in   logic [NUM_PORTS]               ``zt_corr``, frame boundary
+o_grant         out  eg_grant_t [NUM_PORTS]          ``zt_corr``
+i_tx_beat       in   tx_beat_t [NUM_PORTS]           ``zt_corr`` to ``zt_mac``, snooped
+i_tx_ready      in   logic [NUM_PORTS]               ``zt_mac`` to ``zt_corr``, snooped
+i_reg_req       in   reg_req_t                       ``zt_csr``, GCL window
+o_reg_rsp       out  reg_rsp_t                       ``zt_csr``, GCL window
+o_irq           out  logic                           ``zt_csr``, IRQ_STATUS bit 8
+o_evt           out  port_evt_t [NUM_PORTS]          ``zt_csr``, GB_HOLD and TX_OVERRUN only
+==============  ===  ==============================  ================================================
+
+9 Two-step table
+================
+
+9.1 Organization
+----------------
+
+The two-step table holds the corrections of two-step event messages until the
+Follow_Up or Delay_Resp that carries them leaves. It has 256 entries in 64 sets
+of four ways. A set is one word of a single-port RAM, read or written whole in
+one cycle, and the table is never searched. The valid bit of every entry is
+held in flops. Each entry holds the fields in the following table.
+
+==========  =====  ==============================================================
+Field       Bits   Content
+==========  =====  ==============================================================
+IS_DREQ     1      1 for a Delay_Req, 0 for a Sync
+DOMAIN      8      domainNumber
+PORT_ID     80     sourcePortIdentity of the event, the requester's for a Delay_Req
+SEQ_ID      16     sequenceId
+PORT        4      Egress port on which the event left
+VALUE       64     Correction in units of 2^-16 ns
+EPOCH       8      Age epoch at the insert
+==========  =====  ==============================================================
+
+VALUE is the correction that the one-step path would have written into the
+event's own correctionField (section 5.3): the residence time scaled by RR, plus
+the ingress port's LINK_DELAY for a Sync in peer-to-peer mode.
+
+9.2 Hash
+--------
+
+The set of a key is found from the 114-bit vector
+
+    V = {5'b0, IS_DREQ, DOMAIN[7:0], PORT_ID[79:0], SEQ_ID[15:0], PORT[3:0]}
+
+as the exclusive OR of its nineteen 6-bit slices,
+
+    SET = V[5:0] ^ V[11:6] ^ V[17:12] ^ ... ^ V[113:108].
+
+PORT_ID[79:16] is the clockIdentity, most significant octet first, and
+PORT_ID[15:0] the portNumber. Consecutive sequenceIds of one source on one port
+therefore fall into different sets.
+
+9.3 Insert
+----------
+
+An insert is requested by the egress lane of the port on which the event
+leaves, 8 cycles after the MAC commits to the frame, when its VALUE is known.
+The events that insert are given in the following table. The mode is the one
+sampled at the event's decision (PTP byte 32).
+
+=================================  ==============  ===========================
+Event                              TC mode         Entries
+=================================  ==============  ===========================
+Sync with twoStepFlag set          Two-step        One on every egress port
+Delay_Req                          E2E, two-step   One, on port GM_PORT only
+Any other frame                    Any             None
+Any frame                          One-step        None
+=================================  ==============  ===========================
+
+An insert writes the lowest free way of its set, with EPOCH set to the current
+epoch (section 9.5). It does not check for an entry with the same key. If all
+four ways are valid the insert is refused, the table is left unchanged and
+TS_SET_FULL counts it. An insert is made whether or not the event later leaves
+with a bad FCS. A copy whose correction goes into the table leaves with its
+correctionField unchanged and is counted neither as PTP_CORRECTED nor as
+PTP_UNCORRECTED.
+
+9.4 Lookup
+----------
+
+A lookup reads the set of its key and port and hits on a valid way whose key
+and PORT match. The lowest matching way is taken and removed. A lookup finds
+only entries whose insert was granted before it.
+
+Each copy of a Follow_Up is looked up by the lane of its own egress port, with
+PORT equal to that port, as soon as the buffer reader offers the first word of
+the copy. The copy's first beat is held until the answer.
+
+A Delay_Resp is looked up once per frame by its ingress lane, with PORT equal
+to its ingress port, when requestingPortIdentity has arrived (PTP byte 54). Its
+decision waits for the answer, and the hit and VALUE travel in the frame
+descriptor to every copy. The host lane looks up with PORT 8, which never holds
+an entry. A Delay_Resp whose
+frame ends before PTP byte 54 or with an error at that point is not looked up
+and counts as a miss. An entry found by a Delay_Resp that is later dropped, or
+that ends with a bad FCS, is still removed. A miss carries a VALUE of 0 in the
+descriptor.
+
+The outcome at each egress copy is given in the following table.
+
+==========  ==============================================================
+Result      Outcome
+==========  ==============================================================
+Hit         VALUE is added to correctionField, in either mode. The IPv4
+            UDP checksum is zeroed and the IPv6 compensation bytes are
+            rewritten as for an event message (section 6.3)
+Miss        Two-step mode: the copy is dropped and TS_MISS counts it. The
+            copy never reaches the MAC and its words are drained from the
+            buffer reader
+Miss        One-step mode: the copy is forwarded unchanged
+==========  ==============================================================
+
+The mode is the one sampled at the Follow_Up's or Delay_Resp's own decision. A
+hit on a message over IPv6 without room for the compensation bytes is
+forwarded unchanged and its entry removed. Follow_Up and Delay_Resp are general
+messages, so a corrected copy is not counted as PTP_CORRECTED.
+
+9.5 Aging
+---------
+
+An epoch counter of 8 bits advances once every AGE_TICK × 2,048 cycles while
+AGE_EN is set. The age of an entry is the current epoch minus its EPOCH,
+modulo 256. A sweep reads one set at a time in increasing set order and removes
+the lowest valid way whose age is above AGE_LIMIT. A set with more than one such
+way is read again before the sweep moves on. Each removal is counted by
+TS_AGED. A pass over all sets takes at most 256 sweep steps of at most 29
+cycles each, so an entry is removed at most 7,424 cycles after its age passes
+AGE_LIMIT. With AGE_EN clear the epoch and the sweep stop, and no entry ages.
+
+9.6 Arbitration and throughput
+------------------------------
+
+Every table operation takes one RAM cycle: an insert is a write, and a lookup,
+a sweep step and a register read are each a read followed by an update of the
+valid flops. The table accepts one operation per cycle, in grant order. The
+requesters are the eight lane inserts, the eight lane lookups, the nine ingress
+lookups, the register command and the sweep. They share one round-robin
+arbiter of 27 positions. Every requester holds at most one request, so each
+request is granted within 26 cycles after it is first presented. A lookup is
+answered 3 cycles after its grant and a register command completes 3 cycles
+after its grant.
+
+A lane presents its Follow_Up lookup one cycle after the first word of the copy
+is offered, and the copy's first beat can be formed in the cycle after the
+answer. The start of a Follow_Up copy is therefore delayed by at most 31 cycles
+past the offer of its first word. At line rate that word is offered while the
+preceding frame is still being sent. When only the lanes, the sweep and a
+register command compete, a lookup is answered within 20 cycles, which is
+early enough for a minimum-size Follow_Up sent right after its Sync. Such
+pairs on all eight ports in lock step started every Follow_Up without delay and
+lost no insert (make unit-corr). The table unit test found a worst grant wait
+of 7 cycles for them (make unit-ts). A lane commits to frames at least 42
+cycles apart and its insert is granted within 26 cycles, so a lane never holds
+two inserts. The decision of a Delay_Resp is delayed by at most 31 cycles.
+
+9.7 Concurrent requests
+-----------------------
+
+The outcome where requests meet on one set or entry is given in the following
+table.
+
+================================================  ==================================================
+Requests                                          Outcome
+================================================  ==================================================
+Insert and lookup of the same key requested in    Served in grant order. A lookup granted before
+one cycle                                         the insert misses, one granted after it hits
+Insert granted in the cycle after a lookup,       Both take effect. The insert does not use the
+command or sweep step that removes a way of the   way being removed, and is refused if no other
+same set                                          way is free
+Two inserts of the same key                       Both are stored. Lookups take the lower way first
+Register read of an entry while an insert         Served in grant order. The read returns the entry
+writes it                                         as before or after the insert, never a mixture
+Register clear of an entry and a lookup of it     Served in grant order. The later one finds the
+                                                  entry gone
+Sweep and lookup of one expired entry             Served in grant order. Whichever is first removes
+                                                  it, the other misses or skips it
+Write of TS_CTRL while the sweep runs             A sweep step compares ages with AGE_LIMIT as it is
+                                                  two cycles after the step's grant
+Change of GM_PORT while a Delay_Req is in the     Each lane uses GM_PORT as it is when the lane
+egress lanes                                      takes the first word of its copy
+================================================  ==================================================
+
+9.8 Registers
+-------------
+
+The registers of the TS window (base 0x5000) are listed in the following
+table. A write of TS_CMD runs an indirect read of one entry and completes when
+its result is in TS_ENTRY to TS_VALUE_HI, within 30 cycles. A write to a
+read-only register has no effect. An access to any other offset completes with
+an error. The table raises no interrupt, so the TS
+bit of IRQ_STATUS is always 0.
+
+======  ==============  ======  ==========  ====================================================
+Offset  Name            Access  Reset       Fields
+======  ==============  ======  ==========  ====================================================
+0x000   TS_CTRL         RW      0x00001001  0 AGE_EN, 14:8 AGE_LIMIT (epochs)
+0x004   TS_AGE_TICK     RW      0x00000200  15:0 epoch length in units of 2,048 cycles,
+                                            0 acts as 1
+0x008   TS_OCCUPANCY    RO      0           8:0 valid entries
+0x00C   TS_EPOCH        RO      0           7:0 current epoch
+0x010   TS_CMD          RW      0           7:2 set, 1:0 way, 8 CLEAR (remove the entry
+                                            after it is read)
+0x014   TS_ENTRY        RO      0           0 VALID, 1 IS_DREQ, 7:4 PORT, 15:8 DOMAIN,
+                                            23:16 AGE
+0x018   TS_SEQ_ID       RO      0           15:0 SEQ_ID
+0x01C   TS_PORT_ID0     RO      0           PORT_ID[31:0]
+0x020   TS_PORT_ID1     RO      0           PORT_ID[63:32]
+0x024   TS_PORT_ID2     RO      0           15:0 PORT_ID[79:64]
+0x028   TS_VALUE_LO     RO      0           VALUE[31:0]
+0x02C   TS_VALUE_HI     RO      0           VALUE[63:32]
+======  ==============  ======  ==========  ====================================================
+
+The other fields of an entry whose VALID reads 0 are undefined. A CLEAR of
+an invalid entry has no effect. Refused inserts are counted by the TS_SET_FULL
+global counter (section 7.8) and removals by aging by the TS_AGED global
+counter.
+
+9.9 Reset
+---------
+
+A core reset clears every VALID bit, the epoch and the occupancy, sets the
+registers to their reset values and drops every request in flight. The RAM
+itself is not cleared. The table takes requests and register accesses from the
+first cycle after reset.
+
+9.10 queueMaxSDU truncation
+---------------------------
+
+Each grant carries the queueMaxSDU of the granted class as MAX_SDU, in bytes
+with the FCS, and 0 means no limit. A frame longer than a non-zero MAX_SDU is
+cut: exactly MAX_SDU bytes are sent, the last four of them an inverted FCS over
+the bytes before them, and TX_TRUNC and TX_BAD_FCS count it. The rest of its
+words are drained from the reader. A truncated frame is still edited where the
+edit lies in front of the FCS. Its correctionField is edited only if it ends at
+least four bytes before MAX_SDU (correctionField offset + 12 <= MAX_SDU), and
+its IPv6 compensation bytes only if they end at least four bytes before
+MAX_SDU. A byte in front of the FCS that is not edited keeps its received
+value. MAX_SDU must be 0 or at least 64.
+
+9.11 Local frames
+-----------------
+
+The peer-delay engines send their own PTP frames through the local word and
+descriptor path of each lane. The lane reads only the descriptor fields in the
+following table, taken with the first word. Every other field must be 0.
+
+==================  ===============================================================
+Field               Value for a local frame
+==================  ===============================================================
+in_port             The lane's own port
+ts_req, tag         1 and a tag to return the egress time through the timestamp
+                    FIFO, else 0
+ptp.is_ptp          1
+ptp.enc             ENC_L2
+ptp.ptp_off         14
+ptp.msg_type        Message type of the frame
+ptp.msg_len         messageLength
+ptp.corr_en         1 to add the turnaround, otherwise 0
+rc_sec, rc_ns,      For corr_en, the RC stamp (seconds bits 1:0, ns, 2^-16 ns) and
+rc_sub, rr_acc      the RR_ACC value of the Pdelay_Req's ingress
+==================  ===============================================================
+
+With corr_en set the lane adds (RC_egress - rc) + (RR_ACC_egress - rr_acc) to
+the correctionField of the frame bytes, as for a residence time (section 5.3).
+A local frame must not set add_link, ts_insert or ts_lookup.
+
+The MAC's SFD stamp of every local frame (ToD and RC) is given by the egress
+editor on its ``o_local_stamp[p]``, valid for one cycle, in the cycle after the
+MAC reports it.
+
+9.12 Per-class transmit events
+------------------------------
+
+``o_class_evt[p].tx_frame`` has one bit set, that of the granted class, in the
+cycle after the last beat of each frame leaves the lane, dropped copies
+excepted. The drop bits are 0.
+
+10 Peer delay and rate ratio
+============================
+
+10.1 Design
+-----------
+
+The peer-delay unit (``zt_pdly``) holds eight port engines, a local frame
+formatter per port, the cumulative rate-ratio estimator and one shared
+sequential arithmetic unit. Each engine answers Pdelay_Req messages received on
+its port and, when its initiator is enabled, measures the mean link delay and
+the neighbor rate ratio toward its peer. The formatter of the port toward the
+grandmaster also sends the servo's Delay_Req messages. Message formats follow
+IEEE 1588-2008, sections 13.3, 13.6, 13.9, 13.10 and 13.11, and the peer-delay
+mechanism follows IEEE 1588-2008, section 11.4, and IEEE 802.1AS-2011, section
+11.2.
+
+The engines answer and initiate only in peer-to-peer mode (TC_MODE.P2P set). In
+end-to-end mode the switch forwards Pdelay messages like other event messages,
+and the engines neither answer nor initiate. Every peer-delay stamp is taken
+from the residence counter (RC). Delay_Req stamps are taken from the ToD.
+
+Local frames are granted by the transmission selection in the port's PTP class
+(PTP_TC), and the egress editor regenerates their FCS. A port sends one local
+frame at a time: the formatter offers the next frame only after the egress SFD
+stamp of the previous one has returned, or 2,048 cycles after its last byte was
+taken, whichever is first.
+
+10.2 Ports
+----------
+
+The ports of ``zt_pdly`` are listed in the following table.
+
+=================  =====  ==========================  =========================================
+Signal             Dir    Type                        Description
+=================  =====  ==========================  =========================================
+i_clk              in     logic                       Core clock
+i_rst_n            in     logic                       Core reset, synchronous, active low
+i_timebus          in     timebus_t                   RC, RR_ACC and addend
+i_port_cfg         in     port_cfg_t [9]              LINK_DELAY and PTP_TC of each port
+i_tc_cfg           in     tc_cfg_t                    TC mode, RR_EPS, rr_auto, gm_port, clock_id
+i_ptp_rec          in     ptp_rec_t [8]               PTP message records of the MAC ports
+o_local_head       out    qhead_t [8]                 Local frame waiting, with its length
+o_local_word       out    eg_word_t [8]               Local frame words
+o_local_desc       out    desc_t [8]                  Local frame descriptor
+i_local_ready      in     logic [8]                   Word taken when valid and ready
+i_local_stamp      in     tx_stamp_t [8]              Egress SFD stamp of each local frame
+i_dreq             in     dreq_cmd_t                  Send one Delay_Req
+o_dreq_sent        out    dreq_sent_t                 Egress ToD of that Delay_Req
+o_link_delay       out    logic [8][32]               Link delay per port, units of 2^-16 ns
+o_eps              out    logic [32]                  Rate ratio offset for the time base
+i_reg_req          in     reg_req_t                   PDLY window access
+o_reg_rsp          out    reg_rsp_t                   PDLY window answer
+o_irq              out    logic                       Interrupt, level
+o_evt              out    port_evt_t [8]              pdly_exchange and pdly_discard only
+o_glob_evt         out    glob_evt_t                  rr_update only
+=================  =====  ==========================  =========================================
+
+10.3 Local frames
+-----------------
+
+Every local frame is an untagged L2 frame with EtherType 0x88F7 and source
+address SRC_MAC. Pdelay messages go to 01-80-C2-00-00-0E and Delay_Req to
+01-1B-19-00-00-00. The PTP header has transportSpecific 0 and versionPTP 2, and
+its sourcePortIdentity is clock_id with portNumber p + 1 for port p (offset 34,
+10 bytes). The fields that differ between the frames are given in the following
+table, with offsets in frame bytes from the first destination address byte.
+Multi-byte fields are sent most significant byte first. Bytes not listed are
+zero, including the four FCS bytes that the egress editor replaces.
+
+==================  ======  =============  =============  =============  =============
+Field               Offset  Pdelay_Req     Pdelay_Resp    Resp_FU        Delay_Req
+==================  ======  =============  =============  =============  =============
+messageType         14      0x2            0x3            0xA            0x1
+messageLength       16      54             54             54             44
+domainNumber        18      DOMAIN         Request's      Request's      DOMAIN
+flagField           20      0              0x0200 in      0              0
+                                           two-step
+correctionField     22      0              Table below    Table below    0
+sequenceId          44      Own counter    Request's      Request's      Command's
+controlField        46      5              5              5              1
+logMessageInterval  47      LOG_INTERVAL   0x7F           0x7F           0x7F
+Timestamp           48      0              t2 or 0        t3             0
+requestingPortId    58      0              Request's      Request's      None
+                                           source         source
+Frame length        \-      72             72             72             64
+==================  ======  =============  =============  =============  =============
+
+The timestamp is 6 bytes of seconds and 4 bytes of nanoseconds. A Delay_Req is
+padded with two zero bytes (58 and 59) before its FCS.
+
+The responder's correctionField values depend on TC_MODE.TWO_STEP, sampled when
+the Pdelay_Req record arrives, as the following table shows. t2 is the RC
+ingress stamp of the Pdelay_Req and t3 the RC egress stamp of the Pdelay_Resp,
+and sub(t) is the fraction of a nanosecond of a stamp in units of 2^-16 ns.
+
+===========  ================================  ===============================
+Mode         Pdelay_Resp                       Pdelay_Resp_Follow_Up
+===========  ================================  ===============================
+One-step     correctionField of the request,   Not sent
+             plus the turnaround added by the
+             egress editor; timestamp 0
+Two-step     correctionField -sub(t2);         correctionField of the request
+             timestamp t2 (seconds and whole   plus sub(t3); timestamp t3
+             nanoseconds); twoStepFlag set
+===========  ================================  ===============================
+
+In one-step mode the descriptor of the Pdelay_Resp asks the egress editor for a
+correction with the request's ingress stamps (rc_sec, rc_ns, rc_sub and
+rr_acc) as the ingress side, so the editor adds (RC_egress - RC_ingress) +
+(RR_ACC_egress - RR_ACC_ingress) by the arithmetic of section 5.3. The
+turnaround is therefore scaled by RR like a residence time. This Pdelay_Resp is
+counted as PTP_CORRECTED. The other local frames ask for no
+correction and are not counted as PTP messages.
+
+10.4 Responder
+--------------
+
+A Pdelay_Req record on port p, with P2P set and RESP_EN of the port set, is
+answered with one Pdelay_Resp and, in two-step mode, one Pdelay_Resp_Follow_Up.
+The Follow_Up is sent once the stamp t3 of its Pdelay_Resp has returned, and
+before any other local frame of the port.
+
+10.5 Initiator
+--------------
+
+An enabled initiator (INIT_EN and P2P set) sends its first Pdelay_Req within a
+few cycles and then one every PD_INTERVAL cycles. The sequenceId is 0 in the
+first request after reset and increments with every request. An exchange is
+open from the request until it completes or is discarded. Responses are matched to the open exchange by sequenceId and by
+requestingPortIdentity equal to the port's own sourcePortIdentity, and a
+Follow_Up also by sourcePortIdentity equal to that of the Pdelay_Resp. A
+Pdelay_Resp with twoStepFlag clear completes the exchange. A Pdelay_Resp with
+twoStepFlag set waits for its Follow_Up.
+
+The following events discard the open exchange. Each discard is counted once on
+the port (pdly_discard) and sets the port's IRQ_STATUS bit. Records whose
+requestingPortIdentity is not the port's own are ignored, and so are responses
+while no exchange is open.
+
+- No completion within PD_TIMEOUT cycles of the request.
+- A response with the own requestingPortIdentity and another sequenceId.
+- A second Pdelay_Resp for the exchange (duplicate), or a Follow_Up before its
+  Pdelay_Resp, or a Follow_Up from another sourcePortIdentity.
+- The next request becoming due while the exchange is still open.
+- The request's egress stamp not returning (section 10.1).
+
+Each completed exchange is counted (pdly_exchange). Its results are computed in
+units of 2^-16 ns, where t1 and t4 are the RC egress stamp of the request and
+the RC ingress stamp of the response, t2 and t3 the response's timestamps, and
+c1 and c2 the correctionFields of the Pdelay_Resp and Follow_Up.
+
+    turnaround = (t3 - t2) + c1 + c2        (two-step)
+    turnaround = c1                         (one-step)
+    D = floor(((t4 - t1) × (1 + NRR × 2^-41) - turnaround) / 2)
+
+The product with NRR is rounded to the nearest unit. The first exchange after
+INIT_EN is set loads MLD with D and sets MLD_VALID. Each later exchange updates
+
+    MLD = MLD + floor((D - MLD) / 2^SHIFT)
+
+The neighbor rate ratio is measured over NRR_N completed two-step exchanges.
+With r = t3 + c2 (the responder's time of the response) and the same values
+N exchanges earlier marked with 0,
+
+    NRR = round(((r - r0) - (t4 - t40)) × 2^41 / (t4 - t40))
+
+which is RR - 1 of the responder toward this port in units of 2^-41. NRR stays
+0 until the first window ends. One-step exchanges give no t3 and leave the
+window unchanged. A window longer than 2^27 cycles (2.1 s), or a ratio with
+magnitude of 2^-10 or more, gives no result, and a new window starts at that
+exchange.
+
+The error of D is set by the two receive stamps t2 and t4, each within ±4 ns,
+and is within ±4 ns with a mean of zero. The arithmetic adds less than
+2^-14 ns, and the filter adds a bias of at most 2^SHIFT units of 2^-16 ns. The
+error of NRR is within (e3 + e4) / (t4 - t40), where e3 and e4 are the stamp
+errors of t3 and t4, so 8 ns over a window of NRR_N × PD_INTERVAL cycles.
+Applied to a round trip of 20 µs an NRR error of 1e-5 moves D by 0.1 ns.
+
+o_link_delay[p] is MLD, limited to 0 and above, while MLD_VALID is set, and the
+port's LINK_DELAY register otherwise. Clearing INIT_EN closes the open exchange
+without counting it and clears MLD_VALID and NRR_VALID.
+
+A local frame that is never taken stays offered, and the engine's exchanges
+then end by time-out.
+
+10.6 Delay_Req
+--------------
+
+A command on ``i_dreq`` makes the formatter of port GM_PORT (tc_cfg_t.gm_port)
+send one Delay_Req with the command's sequenceId. Its egress ToD stamp is
+returned on ``o_dreq_sent`` with the same sequenceId in the cycle after the
+stamp arrives. A command is ignored when gm_port is not a MAC port.
+
+10.7 Rate ratio
+---------------
+
+The estimator measures the rate of the grandmaster's time against the core
+clock from Syncs received on port GM_PORT with domainNumber RR_DOMAIN. The
+grandmaster time of a Sync is its originTimestamp plus its correctionField, or
+for a Sync with twoStepFlag set the preciseOriginTimestamp plus the
+correctionFields of the Sync and of the Follow_Up with the same sequenceId and
+sourcePortIdentity. Syncs are used in either TC mode. The local time of a Sync
+is the core cycle count at its ingress stamp, in units of 16 ns. It is found
+from the cycle count at the record, less the RC elapsed since the stamp scaled
+by 16 ns over the addend. Every RR_WINDOW Syncs the ratio of the
+grandmaster interval g to the core interval c gives
+
+    e = round((g - c) × 2^41 / c)
+
+which is counted (rr_update). The offset of the RC against the core clock,
+a = (addend - 16 ns) / 16 ns in units of 2^-41, is then removed as
+
+    EPS = (e - a) - round((e - a) × a × 2^-41)
+
+The first-order part follows a change of the addend in the next cycle, and the
+product within 400 cycles. EPS_MEAS holds the result, and
+``o_eps`` is EPS_MEAS when tc_cfg_t.rr_auto and RR_VALID are set, and RR_EPS
+otherwise. A window longer than 2^27 cycles or a ratio with magnitude of 2^-10
+or more gives no result and starts a new window. A Sync whose Follow_Up has
+not arrived before the next Sync is left out.
+
+The estimate's error is set by the ingress stamps, each within ±4 ns, so the
+error of e is within 8 ns / (RR_WINDOW × Sync interval). The correction budget
+asks for an EPS error below 1e-8, which gives ±0.01 ns at a residence of 1 ms,
+and a window of at least 0.8 s meets it. The reset RR_WINDOW of 128 Syncs is
+1 s at 128 Syncs per second. The arithmetic adds less than 1e-11. An addend
+change between the stamp of a Sync and its record, about 40 cycles apart, moves
+that Sync's local time by the elapsed time times the relative change, below
+0.13 ns for a change of 2e-4, which is 1.3e-10 of a 1 s window.
+
+One sequential unit divides and multiplies for every engine and for the
+estimator, one operation at a time in 35 cycles, taken in round-robin order.
+Every request is answered within 350 cycles.
+
+10.8 Registers
+--------------
+
+The registers of the PDLY window are listed in the following table. Port p has
+its registers at 0x100 + 0x20 p. Offsets not listed answer with an error.
+
+======  ============  ======  ==========  ==============================================
+Offset  Name          Access  Reset       Fields
+======  ============  ======  ==========  ==============================================
+0x000   PDLY_CTRL     RW      0x00000000  7:0 DOMAIN (of Pdelay_Req and Delay_Req),
+                                          15:8 RR_DOMAIN
+0x004   SRC_MAC_LO    RW      0x00000000  MAC address bytes 2 to 5 (byte 5 in bits 7:0)
+0x008   SRC_MAC_HI    RW      0x00000000  15:0 MAC address bytes 0 and 1 (byte 0 in 15:8)
+0x00C   RR_WINDOW     RW      0x00000080  15:0 Syncs per estimate, 0 is taken as 1
+0x010   EPS_MEAS      RO      0x00000000  Measured EPS, signed, units of 2^-41
+0x014   RR_STATUS     RO      0x00000000  0 RR_VALID, 31:16 estimates made (wrapping)
+0x018   IRQ_STATUS    W1C     0x00000000  7:0 DISCARD of port p, 8 RR_REJECT
+0x01C   IRQ_ENABLE    RW      0x00000000  Same bits; o_irq is the OR of enabled bits
++0x00   PD_CTRL       RW      0x00080401  0 RESP_EN, 1 INIT_EN, 11:8 SHIFT,
+                                          23:16 NRR_N (0 is taken as 1),
+                                          31:24 LOG_INTERVAL
++0x04   PD_INTERVAL   RW      0x03B9ACA0  Cycles between requests, at least 4,096
++0x08   PD_TIMEOUT    RW      0x00098968  Cycles from a request to its completion
++0x0C   PD_MLD        RO      0x00000000  Filtered meanLinkDelay, signed, 2^-16 ns
++0x10   PD_NRR        RO      0x00000000  Neighbor rate ratio - 1, signed, 2^-41
++0x14   PD_STATUS     RO      0xFFFF0000  0 MLD_VALID, 1 NRR_VALID, 2 OPEN,
+                                          31:16 sequenceId of the last request
++0x18   PD_DELAY      RO      0x00000000  D of the last exchange, signed, 2^-16 ns
+======  ============  ======  ==========  ==============================================
+
+RR_REJECT is set when a window ends without an estimate. Every access is
+answered in the cycle after its request.
+
+10.9 Concurrent requests
+------------------------
+
+The outcome of requests that meet is given in the following table.
+
+================================================  ==================================================
+Requests                                          Outcome
+================================================  ==================================================
+A Pdelay_Req while the previous response waits    The new request replaces the waiting response,
+to leave (not yet offered)                        and the older request is left unanswered
+A Pdelay_Req while the previous response is       The offered frame leaves unchanged, and the new
+offered or leaving                                response follows it
+Two Pdelay_Req back to back                       Both are answered, unless the first answer is
+                                                  still waiting behind another local frame, which
+                                                  the later one then replaces
+A Delay_Req command while a Pdelay frame is       The Pdelay frame leaves first. The Delay_Req
+offered on the same port                          waits and then goes before any Pdelay_Req
+Two Delay_Req commands before the first leaves    The later sequenceId is sent, once
+A Follow_Up, Pdelay_Resp, Delay_Req and           Sent in that order of priority
+Pdelay_Req all waiting
+A write of PD_INTERVAL while an exchange is open  The exchange is unaffected. The next request is
+                                                  due when the cycles since the last request reach
+                                                  the new PD_INTERVAL, or in the next cycle if they
+                                                  already have
+A write of PD_TIMEOUT while an exchange is open   The open exchange is timed against the new value
+A request due while the previous exchange's       The request waits until that arithmetic is done
+arithmetic is still running
+Software and measured RR at once                  rr_auto selects, section 10.7
+================================================  ==================================================
+
+11 Servo
+========
+
+The servo (``zt_servo``) slaves the ToD to the grandmaster seen through the port
+GM_PORT. It pairs each Sync with its Follow_Up, computes the offset of the ToD
+from the master time, and drives a PI loop whose integral term sets the
+frequency addend and whose proportional term sets the ToD slew. The ToD is
+therefore corrected in phase and frequency and never stepped by the servo. The
+RC follows the addend alone, so a phase correction while a Sync is resident does
+not change its residence time.
+
+The path delay comes from the peer-delay engine of GM_PORT (LINK_DELAY, peer to
+peer) or from the servo's own Delay_Req exchanges (end to end). In end-to-end
+mode a Delay_Req is sent every DREQ_N paired Syncs, so the loop runs one way
+between two-way exchanges with the last filtered delay.
+
+11.1 Ports
+----------
+
+The ports of ``zt_servo`` are listed in the following table. All are on
+``i_clk``.
+
+=============  =====  ====================  ===================================================
+Signal         Dir    Type                  Description
+=============  =====  ====================  ===================================================
+i_clk          in     logic                 Core clock
+i_rst_n        in     logic                 Core reset, synchronous, active low
+i_timebus      in     timebus_t             ToD, RC and the set pulse ``tod_set``
+i_tc_cfg       in     tc_cfg_t              ``gm_port`` and ``clock_id`` are used
+i_ptp_rec      in     ptp_rec_t [8]         PTP message records of the MAC ports
+i_link_delay   in     [8][31:0]             meanLinkDelay per port, 2^-16 ns, unsigned
+o_dreq         out    dreq_cmd_t            Delay_Req request to the GM_PORT formatter
+i_dreq_sent    in     dreq_sent_t           Egress SFD ToD of that Delay_Req
+o_servo        out    servo_adj_t           Addend and slew, ``valid`` one cycle per update
+o_servo_en     out    logic                 CTRL.EN, selects the servo's addend in the time base
+i_reg_req      in     reg_req_t             SERVO register window access
+o_reg_rsp      out    reg_rsp_t             Response, one cycle after the access
+o_irq          out    logic                 Interrupt, level, active high
+=============  =====  ====================  ===================================================
+
+The time base takes ``o_servo`` while ``o_servo_en`` is high. When CTRL.EN is
+cleared the time base returns to its own ADDEND and SLEW registers.
+
+11.2 Measurements
+-----------------
+
+Only records of port GM_PORT whose domainNumber equals CTRL.DOMAIN are used.
+Times are handled as signed integers in units of 2^-16 ns. A PTP timestamp is
+written (s, n) for its 48-bit seconds and 32-bit nanoseconds, and a stamp
+(s, n, u) adds its 16-bit sub-nanoseconds. The difference of a stamp X and a
+timestamp Y, less a correction C, is
+
+    diff(X, Y, C) = ((X.s - Y.s) × 10^9 + X.n - Y.n) × 2^16 + X.u - C
+
+and is called far when X.s - Y.s lies outside -4 to 3. A far difference is never
+used for the delay, and a far offset always stops the loop (section 11.4).
+
+A one-step Sync (twoStepFlag, bit 9 of flags, clear) is paired at once. A
+two-step Sync is held until a Follow_Up with the same sequenceId and
+sourcePortIdentity arrives. With t2 the Sync's ``stamp.tod``, t1 the Sync's
+originTimestamp or the Follow_Up's preciseOriginTimestamp, and Cs and Cf the
+correctionFields of the Sync and the Follow_Up (Cf = 0 for a one-step Sync),
+each paired Sync gives
+
+    ms = diff(t2, t1, Cs + Cf)
+
+A Delay_Req exchange gives, with t3 the ToD stamp of ``i_dreq_sent`` and t4 and
+Cr the receiveTimestamp and correctionField of the matching Delay_Resp,
+
+    q = diff(t3, t4, -Cr)
+
+The slew moves the ToD against the master between t2 and t3. The servo measures
+that phase through the ToD less RC, which the slew alone changes. With
+M = 10^9 × 2^16,
+
+    phi(T, R) = ((T.n × 2^16 + T.u) - (R.n × 2^16 + R.u)) mod M
+
+is taken at t2 from the Sync record (``stamp.tod``, ``stamp.rc``) and at t3 from
+``i_timebus`` in the cycle that ``i_dreq_sent`` is taken (the upper 16 bits of
+``frac`` serve as sub-nanoseconds). Their difference dphi = phi3 - phi2 is
+brought into -M/2 to M/2 - 1 by adding or subtracting M. The Sync used for the
+exchange is the last paired Sync before the Delay_Resp (ms and phi2 are its
+values). The raw and filtered path delays are
+
+    raw = (ms - q + dphi) >>> 1
+    D   = raw                            first exchange after enable
+    D   = D + ((raw - D) >>> F)          every later exchange
+
+where ``>>>`` is an arithmetic shift (rounding toward minus infinity) and F is
+CTRL.DELAY_FILT. In peer-to-peer mode D is LINK_DELAY of GM_PORT, sampled when
+the offset is computed. The offset of the ToD from the master is
+
+    theta = ms - D
+
+so theta is positive when the ToD is ahead of the master.
+
+11.3 Loop
+---------
+
+Every paired Sync with a valid delay that passes the limit check updates the
+loop. KP and KI are unsigned with 24 fraction bits. ADJ is the signed integral
+term in units of 2^-32 ns per cycle, and the products are rounded half up:
+
+    p     = (theta × KP + 2^23) >>> 24
+    i     = (theta × KI + 2^23) >>> 24
+    SLEW  = min(max(-p, -SLEW_MAX), SLEW_MAX)
+    ADJ   = min(max(ADJ - i, -ADDEND_RANGE), ADDEND_RANGE)
+    addend = 16 ns + ADJ × 2^-32 ns
+
+The integral term is the clamped state itself, so it never winds up. The update
+leaves on ``o_servo`` within 32 cycles of the record that completed the pair,
+and the time base applies the slew every cycle until the next update. A
+gain G per Sync interval of N cycles is written as G × 2^40 / N. The reset
+values KP = 0x00180D44 and KI = 0x000A4ED4 are 0.7 and 0.3 at 128 Syncs per
+second (N = 488,281.25). They place the closed-loop poles at a radius of 0.55
+per interval when the update follows its Sync closely.
+
+When CTRL.EN rises the loop state is cleared (no Sync held, no exchange in
+flight, no delay, lock count 0, STOPPED and TIMED_OUT clear) and an update with
+ADJ and a slew of zero is sent at once. ADJ keeps its value, so software can
+seed the frequency.
+
+11.4 Lock, limit and time-out
+-----------------------------
+
+Every loop update with abs(theta) ≤ LOCK_BOUND × 2^16 counts one, and any other
+update clears the count. STATUS.LOCKED is set when the count reaches LOCK_COUNT
+(0 acts as 1), and cleared by an update beyond the bound, a stop, a time-out, a
+ToD set or step, or CTRL.EN low.
+
+A paired Sync whose ms is far, or whose abs(theta) exceeds OFFSET_LIMIT × 2^16,
+stops the loop. STATUS.STOPPED is set and, if it was clear, an update with the
+last ADJ and a slew of zero is sent. The check uses D = 0 in end-to-end mode
+before the first exchange. While stopped, offsets and delay exchanges go on but
+the loop is not updated. Software sets the ToD and writes CMD.REARM, and the
+next paired Sync updates the loop again if it passes the check.
+
+When SYNC_TIMEOUT is not zero and that many cycles pass without a paired Sync,
+STATUS.TIMED_OUT is set and an update with the last ADJ and a slew of zero is
+sent. The next paired Sync clears TIMED_OUT and updates the loop as usual.
+
+11.5 Delay requests
+-------------------
+
+In end-to-end mode the first paired Sync after enable, and then every DREQ_N-th
+paired Sync (0 acts as 1), asserts ``o_dreq`` for one cycle with a sequenceId
+that starts at 0 after reset and rises by one for each request. The request
+replaces any exchange still in flight. The ``i_dreq_sent`` with that sequenceId
+gives t3. The exchange completes with the first Delay_Resp whose sequenceId
+matches, whose requestingPortIdentity is ``clock_id`` with port number
+GM_PORT + 1, and which arrives after t3. A Delay_Resp that arrives before t3 is
+ignored and the exchange waits. No request is made in peer-to-peer mode.
+
+11.6 Set and step of the ToD
+----------------------------
+
+A ``tod_set`` pulse on the time bus while CTRL.EN is high discards the Sync
+held for its Follow_Up, the exchange in flight, the last ms and every
+computation in progress. Records and ``i_dreq_sent`` that arrive in the 2,048
+cycles after the pulse are ignored, because their stamps can predate the set.
+An update with the last ADJ and a slew of zero is sent, LOCKED and the lock
+count are cleared, and the delay request count restarts, so the next paired Sync
+requests a Delay_Req. ADJ, D, STOPPED and TIMED_OUT are kept.
+
+11.7 Concurrent events
+----------------------
+
+The outcome where events meet is given in the following table. Records of port
+GM_PORT arrive at least 40 cycles apart, longer than every computation, so an
+offset always uses the delay of every Delay_Resp received before its pairing
+record.
+
+===============================================  ===================================================
+Events                                           Outcome
+===============================================  ===================================================
+A Follow_Up and a Delay_Resp in one cycle        Cannot occur, both come from GM_PORT, which
+                                                 gives one record per cycle
+A record and ``i_dreq_sent`` in one cycle        Both are taken
+A second Sync before the Follow_Up               The second Sync replaces the first, whose
+                                                 Follow_Up then matches nothing and is ignored
+A Sync whose Follow_Up never comes               Replaced by the next Sync. The time-out counts on.
+A Follow_Up with a matching sequenceId but       Ignored, the Sync stays held
+another sourcePortIdentity
+ADJUST write while the loop runs                 ADJ takes the written value unclamped, an update
+                                                 with it and the current slew is sent, and the next
+                                                 loop update starts from it
+ADJUST write while a loop update is computed,    The written value is kept, and the update sets
+or in the cycle of its result                    only the slew
+``tod_set`` and a loop update in one cycle       The update is discarded (section 11.6)
+CMD.REARM and a Sync beyond the limit            STOPPED stays set
+A paired Sync and the time-out in one cycle      The Sync is taken, no time-out
+A W1C clear and a new event of one IRQ bit       The bit stays set
+===============================================  ===================================================
+
+11.8 Registers
+--------------
+
+The registers of the SERVO window are listed in the following table. Widths not
+given are 32 bits. OFFSET_LO and DELAY_LO latch the upper word of their value
+for the following read of OFFSET_HI and DELAY_HI. Reserved bits read as zero,
+and an access to an unlisted offset completes with ``err`` and no effect.
+
+======  ============  ======  ==========  ====================================================
+Offset  Name          Access  Reset       Fields
+======  ============  ======  ==========  ====================================================
+0x000   CTRL          RW      0x00000408  0 EN, 1 P2P (delay from LINK_DELAY),
+                                          4:2 DELAY_FILT, 15:8 DREQ_N, 23:16 DOMAIN
+0x004   CMD           WO      0           0 REARM (clears STOPPED)
+0x008   STATUS        RO      0           0 LOCKED, 1 STOPPED, 2 TIMED_OUT, 3 DELAY_VALID
+0x00C   IRQ_STATUS    W1C     0           0 LOCK, 1 UNLOCK, 2 STOP, 3 TIMEOUT
+0x010   IRQ_ENABLE    RW      0           Same bits, o_irq is the OR of enabled status bits
+0x014   KP            RW      0x00180D44  Proportional gain, 24 fraction bits
+0x018   KI            RW      0x000A4ED4  Integral gain, 24 fraction bits
+0x01C   SLEW_MAX      RW      0x10000000  30:0 slew clamp, 2^-32 ns per cycle
+0x020   ADDEND_RANGE  RW      0x02000000  30:0 ADJ clamp, 2^-32 ns per cycle
+0x024   LOCK_BOUND    RW      50          Lock bound, ns
+0x028   LOCK_COUNT    RW      8           15:0 updates within the bound for LOCKED
+0x02C   OFFSET_LIMIT  RW      1000000     Offset that stops the loop, ns
+0x030   SYNC_TIMEOUT  RW      1953125     Cycles without a paired Sync, 0 disables
+0x034   ADJUST        RW      0           Signed ADJ, 2^-32 ns per cycle, a write loads it
+0x040   OFFSET_LO     RO      0           Bits 31:0 of the last theta, 2^-16 ns
+0x044   OFFSET_HI     RO      0           Bits 63:32 of the last theta
+0x048   DELAY_LO      RO      0           Bits 31:0 of D, 2^-16 ns
+0x04C   DELAY_HI      RO      0           Bits 63:32 of D
+0x050   SLEW          RO      0           Signed slew last sent
+0x054   SYNC_COUNT    RO      0           Paired Syncs, wrapping
+======  ============  ======  ==========  ====================================================
+
+DELAY_VALID is high in peer-to-peer mode, and in end-to-end mode from the first
+completed exchange after enable. OFFSET and DELAY hold theta and D saturated to
+64 bits. OFFSET is the theta of the last paired Sync, including one that did not
+update the loop. In peer-to-peer mode DELAY holds the LINK_DELAY used by that
+Sync. The interrupt bits are set as follows: LOCK when LOCKED rises, UNLOCK
+when LOCKED falls for any reason but CTRL.EN low, STOP when STOPPED rises, and
+TIMEOUT when TIMED_OUT rises.
+
+An access is answered in the cycle after ``i_reg_req.valid``. A core reset
+returns every register to its reset value and clears all loop state, and an
+access in the first cycle after reset is answered as usual.
+
+11.9 Reference model
+--------------------
+
+The loop is checked against a double-precision model that takes the same
+records, stamps and phases, follows sections 11.2 to 11.6 and computes raw, D,
+p and i without rounding (the shifts become exact divisions by powers of two).
+It is given the cycle of every record, of every ``i_dreq_sent`` and of every
+``tod_set`` pulse, for the guard window and the time-out. Every update on
+``o_servo`` must come in the model's order, a hold update with a slew of zero,
+and at every loop update the design must match it within these bounds:
+
+- theta within 2^-8 ns;
+- SLEW within 1 + KP / 2^16 units of 2^-32 ns per cycle;
+- ADJ within (n + 1) × (1 + KI / 2^16) units of 2^-32 ns per cycle, where n
+  counts the loop updates since CTRL.EN rose or ADJUST was last written.
+
+In peer-to-peer mode theta matches exactly.
+
+12 Stream filters and meters
+============================
+
+12.1 Design
+-----------
+
+``zt_psf`` applies per-stream filtering and policing (IEEE 802.1Q, sections
+8.6.5.1 stream filters, 8.6.5.2 stream gates and 8.6.5.3 flow meters) to every
+frame that the forwarding table gives a stream handle. It holds 256 stream
+filters indexed by the stream handle, 32 stream gates that share one schedule of
+64 entries, and 256 flow meters. It is placed on the decision path between
+``zt_fdb`` and ``zt_qm`` and changes only the ``drop`` and ``tc`` fields of a
+decision. A frame without a stream handle, or whose decision already carries a
+drop cause, passes unchanged.
+
+The decision passes through ``zt_psf`` without a register, so the unit adds no
+cycle to any frame's latency. Each ingress lane has its own prefetch slot. When
+the lookup response of a lane carries a stream handle, the slot reads that
+filter and then the filter's meter, so that at the decision the outcome is
+formed from flops alone. A decision whose slot does not hold its stream handle
+(for example because software rewrote the filter) is held for the few cycles
+that a refetch takes. A lane whose frames arrive at line rate never waits.
+
+12.2 Ports
+----------
+
+The ports of ``zt_psf`` are listed in the following table.
+
+==============  =====  =================  ===============================================
+Signal          Dir    Type               Description
+==============  =====  =================  ===============================================
+i_clk           in     logic              Core clock
+i_rst_n         in     logic              Core reset, synchronous, active low
+i_timebus       in     timebus_t          ToD for the gate schedule, tod_set
+i_port_cfg      in     port_cfg_t [9]     Port configuration (not used by this unit)
+i_lkp_rsp       in     lkp_rsp_t [9]      Lookup responses of the nine lanes
+i_rx_beat       in     rx_beat_t [9]      Ingress beats as the buffer writers see them
+i_dec           in     dec_t              Decision from the arbiter of ``zt_fdb``
+o_dec_ready     out    logic              Decision taken
+o_dec           out    dec_t              Decision to ``zt_qm``
+i_dec_ready     in     logic              Decision taken by ``zt_qm``
+o_sdu_err       out    logic [9]          End of a frame that exceeded its maximum SDU
+i_reg_req       in     reg_req_t          Register access of the PSF window
+o_reg_rsp       out    reg_rsp_t          Register response
+o_irq           out    logic              Interrupt, level
+o_evt           out    port_evt_t [9]     drop_sgate, drop_meter, drop_sdu per ingress port
+==============  =====  =================  ===============================================
+
+A decision is taken in the cycle in which ``i_dec.valid``, ``i_dec_ready`` and
+``o_dec_ready`` are all high. Every check of this section uses the state of that
+cycle. ``o_dec`` is ``i_dec`` with ``drop`` and ``tc`` possibly changed.
+``o_dec.valid`` and ``o_dec_ready`` are held low while the decision waits for
+its slot or while the counter queue is full. A stream handle whose slot is
+loaded is never held.
+
+``o_sdu_err[p]`` is high in the cycle of the last beat of a frame on lane p that
+passed its decision and whose length, FCS included, exceeds the maximum SDU of
+its filter. The buffer then ends the frame with an error, so it is dropped if no
+egress has started it and sent with a bad FCS otherwise.
+
+12.3 Filter checks
+------------------
+
+Each filter holds the fields in the following table.
+
+=================  =====  ==================================================================
+Field              Bits   Meaning
+=================  =====  ==================================================================
+ENABLE             1      Filter in use
+PRIO_ANY           1      Match any class (wildcard)
+PRIO               3      Class to match when PRIO_ANY is clear
+GATE               5      Stream gate, 0 to 31
+MAX_SDU            11     Maximum frame length with FCS, 0 for no check
+METER_EN           1      Apply the flow meter METER
+METER              8      Flow meter, 0 to 255
+BLOCK_OVERSIZE     1      Block the stream after an oversize frame
+=================  =====  ==================================================================
+
+A frame matches its filter when the filter is enabled and PRIO_ANY is set or
+PRIO equals the class of the decision (``dec.tc``). A frame that does not match
+passes unchanged and is not counted. A matching frame is checked in the order of
+the following table, and the first check that fails sets its drop cause. The
+length in the table is the frame's whole length when its last beat came before
+the decision cycle, and otherwise the count of its bytes received before the
+decision cycle.
+
+=====  ===================================================  ======================  ===========
+Step   Check                                                Failing outcome         Event
+=====  ===================================================  ======================  ===========
+1      The stream is not blocked                            DROP_SDU                drop_sdu
+2      MAX_SDU is 0 or the length is at most MAX_SDU        DROP_SDU, may block     drop_sdu
+3      Gate GATE is open                                    DROP_SGATE              drop_sgate
+4      With METER_EN, the meter color is not red, and not   DROP_METER              drop_meter
+       yellow with DROP_YELLOW set
+=====  ===================================================  ======================  ===========
+
+A frame that passes every check leaves with its class replaced by the gate's IPV
+when the gate's IPV is enabled. Events are counted on the ingress port
+(``dec.in_port``) in the cycle after the decision.
+
+Each lane keeps the length of at most one frame that has ended and still waits
+for its decision, which holds at line rate because a decision is requested by
+byte 64 of its frame. A frame that passes its decision before its end is counted
+as it arrives. When
+its length exceeds MAX_SDU (not 0) at its last beat, ``o_sdu_err`` is raised and
+drop_sdu is counted on its ingress port in the cycle after the last beat. In
+both oversize cases, when BLOCK_OVERSIZE is set, the filter's BLOCKED bit is set
+and IRQ_STATUS.BLOCKED with it. A blocked stream stays blocked until software
+clears its BLOCKED bit.
+
+12.4 Stream gates
+-----------------
+
+Each of the 32 gates is open or closed. While SG_CTRL.ENABLE is clear, or until
+the first list change has taken effect, every gate follows SG_ADMIN_STATES.
+Otherwise the gates follow the oper list, whose entries each hold the state of
+every gate (bit g for gate g, 1 open) and an interval in ns.
+
+The oper list starts each cycle at its cycle start with entry 0. Each entry lasts
+its interval, and the list is cut at the end of the cycle time. When the
+intervals add up to less than the cycle time, the last entry lasts until the
+cycle ends. A gate state changes in the cycle after the first cycle whose ToD is at
+or after the scheduled time. Intervals and the cycle time must be less than 10^9 ns, and an
+entry shorter than 48 ns may be stretched to 48 ns.
+
+Software writes the admin list, length, cycle time and base time and then sets
+SG_CTRL.CHANGE with ENABLE set. The change takes effect at the swap time, the
+first cycle start of the admin list (base time plus a whole number of cycle
+times) that is at or after both the base time and the request time plus a
+horizon of 16,400 ns. The request time is the ToD two cycles after the cycle in
+which the write of SG_CTRL is taken. The admin list must not be written while
+the change is pending. A cycle time below 1,000 ns is taken as 1,000 ns, and a
+length of 0 as 1. Clearing ENABLE stops the list at once and drops a pending
+change.
+A base time in the past is therefore allowed. At the swap the admin length,
+cycle time and base time become the oper values, the two list banks change
+roles, CHANGE clears and IRQ_STATUS.SWAP is set. After a swap the admin bank
+holds the list that was oper before it, so software rewrites every entry it
+uses before the next change. Setting CHANGE while a change is pending restarts
+the calculation with the current admin values.
+
+The swap time is computed in at most 100 cycles after the request. The
+calculation takes the remainder of (ToD + horizon − base) by the cycle time with
+a shift and subtract loop, without a divide operator.
+
+When the ToD is set by software (``timebus.tod_set``), the gates hold the states
+they had, and the list is restarted by the same calculation at the first oper
+cycle start at or after the horizon plus the ToD two cycles after ``tod_set``.
+When a change is pending, its swap time is recomputed instead, and the gates
+hold until it swaps.
+
+Each gate has an internal priority value, IPV, in register SG_IPV. When its
+enable bit is set, a frame that passes the gate leaves with that class.
+
+12.5 Flow meters
+----------------
+
+Each meter is a pair of token buckets per the MEF 10.3 bandwidth profile, as used
+by IEEE 802.1Q section 8.6.5.3. Its parameters are given in the following table.
+
+=============  =====  =====================================================================
+Field          Bits   Meaning
+=============  =====  =====================================================================
+CIR            16     Committed rate, units of 2^-12 bytes per cycle (about 122 kb/s)
+EIR            16     Excess rate, same units
+CBS            20     Committed burst size, bytes
+EBS            20     Excess burst size, bytes
+CF             1      Coupling flag, committed overflow goes to the excess bucket
+DROP_YELLOW    1      Drop yellow frames
+MARK_RED_EN    1      Mark all frames red after the first red frame
+=============  =====  =====================================================================
+
+Frames carry no color into the switch, so every frame is metered as green
+(color-blind). The buckets C and E are held in units of 2^-12 bytes and may go
+negative. Let CBS' = 4096 CBS and EBS' = 4096 EBS. From each cycle t to the next,
+with L_C and L_E the charges written to the buckets in cycle t (4096 times the
+frame length, or 0):
+
+- s = C − L_C + CIR
+- C(t+1) = min(CBS', s)
+- o = max(0, s − CBS') when CF is set, else 0
+- E(t+1) = min(EBS', E − L_E + EIR + o)
+
+A decision in cycle t colors the frame green when C(t) ≥ 4096 (one byte), else
+yellow when E(t) ≥ 4096, else red. When the meter's MARK_RED bit is set every
+frame is red. A red frame with MARK_RED_EN set sets MARK_RED. The decision takes
+no tokens, because the length of a frame being received is not yet known.
+
+A frame that passes its decision green is charged its length in bytes, FCS
+included, to C, and one that passes yellow to E. Red and dropped frames are not
+charged. The charge is known at T, the later of the cycle of the frame's last
+beat and the cycle of its decision. It is written in cycle T + 4 when no other
+meter operation competes, and never later than T + 40. A decision in the cycle
+of the write does not see the charge, and a decision in the cycle after does.
+Writing a meter sets C to CBS' and E to EBS', seen by decisions from the cycle
+after the write completes.
+
+The buckets are kept in a RAM with the cycle of their last update. They are
+brought up to date by multiplying the elapsed cycles by the rates, which gives
+exactly the result of the per-cycle rule. The elapsed count is kept to 48 bits,
+so a meter idle for longer than 2^48 cycles (52 days) is not refilled correctly.
+
+12.6 Counters
+-------------
+
+Each filter has the six counters of IEEE 802.1Q section 8.6.5.1.1, 32 bits each
+and wrapping, listed in the following table.
+
+=====  =================  ===============================================================
+Word   Name               Counts
+=====  =================  ===============================================================
+0      MATCHING           Frames that matched the filter
+1      PASSING            Matching frames that found the gate open
+2      NOT_PASSING        Matching frames dropped at a closed gate
+3      PASSING_SDU        Matching frames that passed the maximum SDU check at their end
+4      NOT_PASSING_SDU    Frames dropped at step 1 or 2, or ended by o_sdu_err
+5      RED                Frames colored red
+=====  =================  ===============================================================
+
+Counter events wait in short queues and are added within a few cycles. A read
+through TBL_CMD returns the counts written before it and, with CLEAR, sets the
+six counters to 0 in the same operation, so every event is counted in exactly
+one read. An event still queued at the read is counted after it.
+
+12.7 Registers
+--------------
+
+The registers of the PSF window are listed in the following table. Offsets are
+relative to the window base. An access to an unlisted offset completes with
+``err`` set and has no effect.
+
+======  ================  ======  ==========  ================================================
+Offset  Name              Access  Reset       Fields
+======  ================  ======  ==========  ================================================
+0x000   STATUS            RO      0           0 INIT_DONE, 1 SG_PENDING, 2 SG_RUNNING
+0x004   IRQ_STATUS        W1C     0           0 BLOCKED, 1 SWAP
+0x008   IRQ_ENABLE        RW      0           Same bits. o_irq is the OR of enabled bits
+0x010   TBL_CMD           RW      0           7:0 INDEX, 10:8 TABLE, 12 WRITE, 13 CLEAR
+0x020   TBL_DATA0         RW      0           Table data word 0
+...     ...
+0x034   TBL_DATA5         RW      0           Table data word 5
+0x040   BLOCKED[k]        W1C     0           Bit i is BLOCKED of filter 32k + i, k = 0 to 7
+0x060   MARK_RED[k]       W1C     0           Bit i is MARK_RED of meter 32k + i, k = 0 to 7
+0x080   SG_IPV[k]         RW      0           Gate 8k + j in bits 4j+3:4j, bit 3 EN,
+                                              2:0 class, k = 0 to 3
+0x100   SG_CTRL           RW      0           0 ENABLE, 1 CHANGE (write 1 to request, reads
+                                              1 while pending)
+0x104   SG_ADMIN_STATES   RW      0xFFFFFFFF  Gate states while not running
+0x108   SG_ADMIN_LEN      RW      1           6:0 admin list entries, 1 to 64
+0x10C   SG_ADMIN_CYCLE    RW      1000000     29:0 admin cycle time, ns
+0x110   SG_ADMIN_BASE_NS  RW      0           29:0 admin base time nanoseconds
+0x114   SG_ADMIN_SEC_LO   RW      0           Admin base time seconds 31:0
+0x118   SG_ADMIN_SEC_HI   RW      0           15:0 admin base time seconds 47:32
+0x120   SG_OPER_STATES    RO      0xFFFFFFFF  Current gate states
+0x124   SG_OPER_LEN       RO      0           6:0 oper list entries
+0x128   SG_OPER_CYCLE     RO      0           29:0 oper cycle time, ns
+======  ================  ======  ==========  ================================================
+
+A write of TBL_CMD starts a table command, and the access completes when the
+command is done, within 32 cycles. The tables are given in the following table.
+INDEX bits above the table size are ignored.
+
+=====  ================  ====================================================================
+TABLE  Name              Data words
+=====  ================  ====================================================================
+0      Filter            DATA0: 0 ENABLE, 1 PRIO_ANY, 4:2 PRIO, 9:5 GATE, 10 METER_EN,
+                         18:11 METER, 19 BLOCK_OVERSIZE. DATA1: 10:0 MAX_SDU
+1      Meter             DATA0: 15:0 CIR, 31:16 EIR. DATA1: 19:0 CBS. DATA2: 19:0 EBS.
+                         DATA3: 0 CF, 1 DROP_YELLOW, 2 MARK_RED_EN. A read also returns
+                         DATA4 and DATA5, the whole bytes of C and E (signed), as of the read
+2      Admin gate list   DATA0: gate states. DATA1: 29:0 interval, ns. INDEX 5:0
+3      Oper gate list    As table 2, read only
+4      Counters          DATA0 to DATA5, the counters of filter INDEX (section 12.6).
+                         CLEAR sets them to 0 after the read. WRITE has no effect
+=====  ================  ====================================================================
+
+A command with WRITE set writes DATA0 to DATA5 into the entry, and a read returns
+it in DATA0 to DATA5. After a meter write, DATA4 and DATA5 hold the reset buckets
+(CBS and EBS). A write to table 3 or 4, a table value above 4, a TBL_CMD write
+with a strobe other than 0xF and any command before INIT_DONE complete with
+``err`` set and have no effect.
+
+After reset the unit clears its filter, meter, counter and list RAMs, one entry
+per cycle, and sets STATUS.INIT_DONE within 260 cycles after reset ends. Until then a
+decision with a stream handle is held. Direct registers answer from the first
+cycle after reset.
+
+12.8 RAMs
+---------
+
+Every RAM of the unit is single-port. The following table gives each RAM's
+worst-case load in accesses per cycle, with 64-byte frames and a stream handle
+on all nine lanes (one frame per lane every 42 cycles).
+
+==============  =========  ====================================================  =====
+RAM             Size       Accesses per frame                                    Load
+==============  =========  ====================================================  =====
+Filters         256 × 31   One read at the lookup                                0.21
+Meters          256 × 191  One read at the lookup, one read and one write at     0.64
+                           the charge
+Counters, A     256 × 128  One read and one write at the decision                0.43
+Counters, B     256 × 64   One read and one write at the end                     0.43
+Gate lists      128 × 62   One read per list entry, not per frame                0.33
+==============  =========  ====================================================  =====
+
+Software commands take the spare cycles. A meter or counter operation on an
+entry that is being written waits for the write, so no update is lost.
+
+12.9 Concurrent requests
+------------------------
+
+The outcome where requests meet is given in the following table.
+
+================================================  ==================================================
+Requests                                          Outcome
+================================================  ==================================================
+Software writes a filter while a frame of its     A decision during the command uses the old or the
+stream is between lookup and decision             new filter, and from the cycle after the access
+                                                  completes the new one. Slots that hold the stream
+                                                  are refetched, and the decision waits for the
+                                                  refetch. The maximum SDU checked at the frame's
+                                                  end is the one its decision used
+Software writes a meter while frames are          The write resets both buckets. Charges written
+metered                                           before it are lost, later ones apply
+A charge written in the cycle of another          The decision does not see the charge. It sees it
+frame's decision on the same meter                from the next cycle
+Several charges of one meter, or of several       Every charge is written exactly once, within
+lanes, in one cycle                               T + 40. The order among lanes is free
+A gate list swap or entry change in the cycle     The decision uses SG_OPER_STATES of its own
+of a decision                                     cycle. A change scheduled for time X is seen
+                                                  from the cycle after the first cycle whose ToD
+                                                  is at or after X
+Software clears BLOCKED in the cycle in which     The block wins, and the bit stays set
+an oversize frame sets it
+Software clears MARK_RED in the cycle in which    The mark wins, and the bit stays set
+a red frame sets it
+A counter read and events of that filter          Events written before the read are in it, later
+                                                  ones after it. None is lost or counted twice
+CHANGE written while a change is pending          The calculation restarts with the current admin
+                                                  values
+timebus.tod_set while a swap is being computed    The calculation restarts from the new ToD
+================================================  ==================================================

@@ -83,14 +83,17 @@ module zt_top
   learn_req_t [NUM_BPORTS-1:0]          learn_req;
   dec_t       [NUM_BPORTS-1:0]          lane_dec;
   logic       [NUM_BPORTS-1:0]          lane_dec_ready;
+  dec_t                                 fdb_dec;
+  logic                                 fdb_dec_ready;
   dec_t                                 dec;
   logic                                 dec_ready;
+  logic       [NUM_BPORTS-1:0]          sdu_err;
+  port_evt_t  [NUM_BPORTS-1:0]          psf_evt;
   ptp_rec_t   [NUM_PORTS-1:0]           ptp_rec;
 
   qhead_t     [NUM_PORTS-1:0][NUM_TC-1:0] qhead;
   eg_grant_t  [NUM_PORTS-1:0]           grant;
   logic       [NUM_PORTS-1:0]           sel_req;
-  logic       [NUM_PORTS-1:0]           local_req;
   eg_word_t   [NUM_PORTS-1:0]           eg_word;
   desc_t      [NUM_PORTS-1:0]           eg_desc;
   logic       [NUM_PORTS-1:0]           eg_ready;
@@ -106,20 +109,68 @@ module zt_top
 
   rx_stamp_t  [1:0]                     capture;
   servo_adj_t                           servo_adj;
+  logic                                 servo_en;
+  tod_cfg_t                             tod_cfg_used;
+  logic       [EPS_W-1:0]               rr_eps;
+  dreq_cmd_t                            dreq;
+  dreq_sent_t                           dreq_sent;
+  logic       [NUM_PORTS-1:0][31:0]     link_delay;
+  port_cfg_t  [NUM_BPORTS-1:0]          eg_port_cfg;
+
+  ts_lkp_req_t [NUM_BPORTS-1:0]         ts_lkp_req;
+  ts_lkp_rsp_t [NUM_BPORTS-1:0]         ts_lkp_rsp;
+  qhead_t     [NUM_PORTS-1:0]           local_head;
+  tx_stamp_t  [NUM_PORTS-1:0]           local_stamp;
+  class_evt_t [NUM_PORTS-1:0]           corr_class_evt;
+
+  reg_req_t   [NUM_WIN-1:0]             reg_req;
+  reg_rsp_t   [NUM_WIN-1:0]             reg_rsp;
+  logic       [NUM_WIN-1:0]             unit_irq;
+  len_evt_t   [NUM_BPORTS-1:0]          len_evt;
+  class_evt_t [NUM_PORTS-1:0]           qm_class_evt;
+  class_evt_t [NUM_PORTS-1:0]           class_evt;
 
   tbl_req_t                             tbl_req;
   tbl_rsp_t                             fdb_tbl_rsp;
-  tbl_rsp_t                             gcl_tbl_rsp;
-  tbl_rsp_t                             corr_tbl_rsp;
+  port_evt_t  [NUM_PORTS-1:0]           gcl_evt;
 
   port_evt_t  [NUM_BPORTS-1:0]          mac_evt;
   port_evt_t  [NUM_BPORTS-1:0]          parse_evt;
   port_evt_t  [NUM_BPORTS-1:0]          qm_evt;
   port_evt_t  [NUM_BPORTS-1:0]          corr_evt;
+  port_evt_t  [NUM_BPORTS-1:0]          pdly_evt;
   port_evt_t  [NUM_BPORTS-1:0]          port_evt;
   glob_evt_t                            fdb_evt;
   glob_evt_t                            corr_glob_evt;
+  glob_evt_t                            pdly_glob_evt;
   glob_evt_t                            glob_evt;
+
+  // ===========================================================================
+  // Core reset tree
+  // ===========================================================================
+
+  // One registered copy per unit instance, MACs first
+  localparam int RST_PARSE = NUM_PORTS;
+  localparam int RST_FDB = NUM_PORTS + 1;
+  localparam int RST_PSF = NUM_PORTS + 2;
+  localparam int RST_QM = NUM_PORTS + 3;
+  localparam int RST_GCL = NUM_PORTS + 4;
+  localparam int RST_CORR = NUM_PORTS + 5;
+  localparam int RST_PDLY = NUM_PORTS + 6;
+  localparam int RST_SERVO = NUM_PORTS + 7;
+  localparam int RST_TOD = NUM_PORTS + 8;
+  localparam int RST_CSR = NUM_PORTS + 9;
+  localparam int RST_COPIES = NUM_PORTS + 10;
+
+  logic [RST_COPIES-1:0] rst_n;
+
+  zt_rst_sync #(
+    .COPIES (RST_COPIES)
+  ) u_rst (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .o_rst_n (rst_n)
+  );
 
   // Buffer free list filled and forwarding table cleared
   assign core_ready = qm_ready & fdb_ready;
@@ -133,7 +184,7 @@ module zt_top
       .PORT (p)
     ) u_mac (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (rst_n[p]),
       .i_rx_clk     (i_rx_clk[p]),
       .i_rx_rst_n   (i_rx_rst_n[p]),
       .i_rx_data    (i_rx_data[p]),
@@ -151,11 +202,13 @@ module zt_top
       .o_tx_ready   (tx_ready[p]),
       .o_tx_commit  (tx_commit[p]),
       .o_tx_stamp   (tx_stamp[p]),
-      .o_evt        (mac_evt[p])
+      .o_evt        (mac_evt[p]),
+      .o_len_evt    (len_evt[p])
     );
   end
 
   assign mac_evt[HOST_PORT] = '0;
+  assign len_evt[HOST_PORT] = '0;
 
   // ===========================================================================
   // Ingress classification and forwarding
@@ -163,7 +216,7 @@ module zt_top
 
   zt_parse u_parse (
     .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
+    .i_rst_n        (rst_n[RST_PARSE]),
     .i_port_cfg     (port_cfg),
     .i_tc_cfg       (tc_cfg),
     .i_rx_beat      (rx_beat),
@@ -175,13 +228,15 @@ module zt_top
     .o_learn        (learn_req),
     .o_dec          (lane_dec),
     .i_dec_ready    (lane_dec_ready),
+    .o_ts_lkp_req   (ts_lkp_req),
+    .i_ts_lkp_rsp   (ts_lkp_rsp),
     .o_ptp_rec      (ptp_rec),
     .o_evt          (parse_evt)
   );
 
   zt_fdb u_fdb (
     .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
+    .i_rst_n        (rst_n[RST_FDB]),
     .i_cfg          (fdb_cfg),
     .o_ready        (fdb_ready),
     .i_lkp_req      (lkp_req),
@@ -189,11 +244,29 @@ module zt_top
     .i_learn        (learn_req),
     .i_dec          (lane_dec),
     .o_dec_ready    (lane_dec_ready),
-    .o_dec          (dec),
-    .i_dec_ready    (dec_ready),
+    .o_dec          (fdb_dec),
+    .i_dec_ready    (fdb_dec_ready),
     .i_tbl_req      (tbl_req),
     .o_tbl_rsp      (fdb_tbl_rsp),
     .o_evt          (fdb_evt)
+  );
+
+  zt_psf u_psf (
+    .i_clk          (i_clk),
+    .i_rst_n        (rst_n[RST_PSF]),
+    .i_timebus      (timebus),
+    .i_port_cfg     (port_cfg),
+    .i_lkp_rsp      (lkp_rsp),
+    .i_rx_beat      (rx_beat),
+    .i_dec          (fdb_dec),
+    .o_dec_ready    (fdb_dec_ready),
+    .o_dec          (dec),
+    .i_dec_ready    (dec_ready),
+    .o_sdu_err      (sdu_err),
+    .i_reg_req      (reg_req[WIN_PSF]),
+    .o_reg_rsp      (reg_rsp[WIN_PSF]),
+    .o_irq          (unit_irq[WIN_PSF]),
+    .o_evt          (psf_evt)
   );
 
   // ===========================================================================
@@ -202,7 +275,7 @@ module zt_top
 
   zt_qm u_qm (
     .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
+    .i_rst_n        (rst_n[RST_QM]),
     .o_ready        (qm_ready),
     .i_core_ready   (core_ready),
     .i_timebus      (timebus),
@@ -216,6 +289,7 @@ module zt_top
     .o_frame_id     (frame_id),
     .i_dec          (dec),
     .o_dec_ready    (dec_ready),
+    .i_sdu_err      (sdu_err),
     .o_qhead        (qhead),
     .i_grant        (grant),
     .o_eg_word      (eg_word),
@@ -233,28 +307,32 @@ module zt_top
     .o_hrx_tkeep    (o_hrx_tkeep),
     .o_hrx_tlast    (o_hrx_tlast),
     .o_hrx_tuser    (o_hrx_tuser),
-    .o_evt          (qm_evt)
+    .o_evt          (qm_evt),
+    .o_class_evt    (qm_class_evt)
   );
 
   // ===========================================================================
   // Transmission selection
   // ===========================================================================
 
-  assign local_req   = '0;
-  assign local_word  = '0;
-  assign local_desc  = '0;
 
   zt_gcl u_gcl (
     .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
+    .i_rst_n        (rst_n[RST_GCL]),
     .i_timebus      (timebus),
+    .i_port_cfg     (port_cfg),
     .i_qhead        (qhead),
-    .i_local_req    (local_req),
+    .i_local_head   (local_head),
     .i_sel_req      (sel_req),
     .o_grant        (grant),
-    .i_tbl_req      (tbl_req),
-    .o_tbl_rsp      (gcl_tbl_rsp)
+    .i_tx_beat      (tx_beat),
+    .i_tx_ready     (tx_ready),
+    .i_reg_req      (reg_req[WIN_GCL]),
+    .o_reg_rsp      (reg_rsp[WIN_GCL]),
+    .o_irq          (unit_irq[WIN_GCL]),
+    .o_evt          (gcl_evt)
   );
+
 
   // ===========================================================================
   // Egress editing
@@ -262,9 +340,9 @@ module zt_top
 
   zt_corr u_corr (
     .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
+    .i_rst_n        (rst_n[RST_CORR]),
     .i_timebus      (timebus),
-    .i_port_cfg     (port_cfg),
+    .i_port_cfg     (eg_port_cfg),
     .i_tc_cfg       (tc_cfg),
     .i_grant        (grant),
     .o_sel_req      (sel_req),
@@ -279,10 +357,68 @@ module zt_top
     .i_tx_commit    (tx_commit),
     .i_tx_stamp     (tx_stamp),
     .o_host_ts      (host_ts),
-    .i_tbl_req      (tbl_req),
-    .o_tbl_rsp      (corr_tbl_rsp),
+    .o_local_stamp  (local_stamp),
+    .i_ts_lkp_req   (ts_lkp_req),
+    .o_ts_lkp_rsp   (ts_lkp_rsp),
+    .i_reg_req      (reg_req[WIN_TS]),
+    .o_reg_rsp      (reg_rsp[WIN_TS]),
+    .o_irq          (unit_irq[WIN_TS]),
     .o_evt          (corr_evt[NUM_PORTS-1:0]),
+    .o_class_evt    (corr_class_evt),
     .o_glob_evt     (corr_glob_evt)
+  );
+
+  // Peer-to-peer Syncs take the link delay that the peer-delay engines measure
+  always_comb begin
+    eg_port_cfg = port_cfg;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      eg_port_cfg[p].link_delay = link_delay[p];
+    end
+  end
+
+  // ===========================================================================
+  // Peer delay, rate ratio and servo
+  // ===========================================================================
+
+  zt_pdly u_pdly (
+    .i_clk          (i_clk),
+    .i_rst_n        (rst_n[RST_PDLY]),
+    .i_timebus      (timebus),
+    .i_port_cfg     (port_cfg),
+    .i_tc_cfg       (tc_cfg),
+    .i_ptp_rec      (ptp_rec),
+    .o_local_head   (local_head),
+    .o_local_word   (local_word),
+    .o_local_desc   (local_desc),
+    .i_local_ready  (local_ready),
+    .i_local_stamp  (local_stamp),
+    .i_dreq         (dreq),
+    .o_dreq_sent    (dreq_sent),
+    .o_link_delay   (link_delay),
+    .o_eps          (rr_eps),
+    .i_reg_req      (reg_req[WIN_PDLY]),
+    .o_reg_rsp      (reg_rsp[WIN_PDLY]),
+    .o_irq          (unit_irq[WIN_PDLY]),
+    .o_evt          (pdly_evt[NUM_PORTS-1:0]),
+    .o_glob_evt     (pdly_glob_evt)
+  );
+
+  assign pdly_evt[HOST_PORT] = '0;
+
+  zt_servo u_servo (
+    .i_clk          (i_clk),
+    .i_rst_n        (rst_n[RST_SERVO]),
+    .i_timebus      (timebus),
+    .i_tc_cfg       (tc_cfg),
+    .i_ptp_rec      (ptp_rec),
+    .i_link_delay   (link_delay),
+    .o_dreq         (dreq),
+    .i_dreq_sent    (dreq_sent),
+    .o_servo        (servo_adj),
+    .o_servo_en     (servo_en),
+    .i_reg_req      (reg_req[WIN_SERVO]),
+    .o_reg_rsp      (reg_rsp[WIN_SERVO]),
+    .o_irq          (unit_irq[WIN_SERVO])
   );
 
   assign corr_evt[HOST_PORT] = '0;
@@ -291,14 +427,18 @@ module zt_top
   // Time base
   // ===========================================================================
 
-  assign servo_adj = '0;
+  // The servo's own enable hands the addend and slew to it
+  always_comb begin
+    tod_cfg_used          = tod_cfg;
+    tod_cfg_used.servo_en = servo_en;
+  end
 
   zt_tod u_tod (
     .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
-    .i_cfg          (tod_cfg),
+    .i_rst_n        (rst_n[RST_TOD]),
+    .i_cfg          (tod_cfg_used),
     .i_cmd          (tod_cmd),
-    .i_eps          (tc_cfg.eps),
+    .i_eps          (rr_eps),
     .i_servo        (servo_adj),
     .i_capture      (i_capture),
     .o_capture      (capture),
@@ -312,14 +452,24 @@ module zt_top
 
   always_comb begin
     for (int p = 0; p < NUM_BPORTS; p++) begin
-      port_evt[p] = mac_evt[p] | parse_evt[p] | qm_evt[p] | corr_evt[p];
+      port_evt[p] = mac_evt[p] | parse_evt[p] | qm_evt[p] | corr_evt[p] | pdly_evt[p] |
+                    psf_evt[p];
     end
-    glob_evt = fdb_evt | corr_glob_evt;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_evt[p] = port_evt[p] | gcl_evt[p];
+    end
+    glob_evt = fdb_evt | corr_glob_evt | pdly_glob_evt;
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      class_evt[p] = qm_class_evt[p] | corr_class_evt[p];
+    end
   end
 
   zt_csr u_csr (
     .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
+    .i_rst_n        (rst_n[RST_CSR]),
     .i_psel         (i_psel),
     .i_penable      (i_penable),
     .i_pwrite       (i_pwrite),
@@ -341,9 +491,12 @@ module zt_top
     .o_tod_cmd      (tod_cmd),
     .o_tbl_req      (tbl_req),
     .i_fdb_tbl_rsp  (fdb_tbl_rsp),
-    .i_gcl_tbl_rsp  (gcl_tbl_rsp),
-    .i_corr_tbl_rsp (corr_tbl_rsp),
+    .o_reg_req      (reg_req),
+    .i_reg_rsp      (reg_rsp),
+    .i_unit_irq     (unit_irq),
     .i_port_evt     (port_evt),
+    .i_len_evt      (len_evt),
+    .i_class_evt    (class_evt),
     .i_glob_evt     (glob_evt),
     .i_host_ts      (host_ts),
     .o_irq          (o_irq)

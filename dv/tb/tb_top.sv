@@ -101,6 +101,25 @@ module tb_top;
     .o_irq        (irq)
   );
 
+  // Stage latency of the cut-through test, port 0 to port 7 in class 7
+  logic latency_probe_en;
+
+  initial latency_probe_en = $test$plusargs("TEST=latency_ct");
+
+  zt_tb_latency u_latency (
+    .i_clk     (clk),
+    .i_rst_n   (rst_n),
+    .i_enable  (latency_probe_en),
+    .i_rx_dv   (rx_dv[0][0] | rx_dv[0][1]),
+    .i_rx_beat (u_dut.rx_beat[0]),
+    .i_dec     (u_dut.dec),
+    .i_qhead   (u_dut.qhead[7][7]),
+    .i_grant   (u_dut.grant[7]),
+    .i_eg_word (u_dut.eg_word[7]),
+    .i_tx_beat (u_dut.tx_beat[7]),
+    .i_tx_en   (tx_en[7][0] | tx_en[7][1])
+  );
+
   // ===========================================================================
   // PHYs, APB master and host streams
   // ===========================================================================
@@ -236,8 +255,9 @@ module tb_top;
           apb_access(1'b0, REG_ID, 0, 0, rdata, slverr, waits);
           if (rdata != 32'h5A540001 || slverr)
             tb_error($sformatf("ID read in cycle 0 returned 0x%08x, PSLVERR %0d", rdata, slverr));
-          if (waits != 0)
-            tb_error($sformatf("ID read in cycle 0 took %0d wait states", waits));
+          if (waits != RST_LATENCY)
+            tb_error($sformatf("ID read set up in cycle 0 took %0d wait states, expected %0d",
+                               waits, RST_LATENCY));
         end
       join_none
       if (probe_frame != null)
@@ -254,7 +274,7 @@ module tb_top;
   endtask
 
   // Wait for every queued frame to be sent and every expected copy to leave
-  task automatic tb_drain(input int max_cycles = 20000);
+  task automatic tb_drain(input int max_cycles = 20000, input int quiet_cycles = 3000);
     int waited = 0;
     int busy;
     do begin
@@ -270,9 +290,11 @@ module tb_top;
     end
 
     // Optional copies may still sit in a congested queue; wait for the
-    // egress side to fall quiet before they are counted as dropped.
+    // egress side to fall quiet before they are counted as dropped. Under a
+    // gate list a port can stay quiet for most of a cycle, so the caller may
+    // ask for a longer quiet time.
     while (sb.optional_outstanding() != 0 && waited < max_cycles &&
-           $realtime - sb.last_frame_ps < 3000 * CYCLE_PS) begin
+           $realtime - sb.last_frame_ps < quiet_cycles * CYCLE_PS) begin
       repeat (16) @(posedge clk);
       waited += 16;
     end
@@ -340,6 +362,10 @@ module tb_top;
 
   `include "zt_tb_tests_frame.svh"
   `include "zt_tb_tests_ptp.svh"
+  `include "zt_tb_tests_ts.svh"
+  `include "zt_tb_tests_servo.svh"
+  `include "zt_tb_tests_gcl.svh"
+  `include "zt_tb_tests_psf.svh"
 
   // ===========================================================================
   // Main
@@ -370,6 +396,14 @@ module tb_top;
     run_frame_test(test_name, found);
     if (!found)
       run_ptp_test(test_name, found);
+    if (!found)
+      run_ts_test(test_name, found);
+    if (!found)
+      run_servo_test(test_name, found);
+    if (!found)
+      run_gcl_test(test_name, found);
+    if (!found)
+      run_psf_test(test_name, found);
     if (!found)
       tb_error($sformatf("unknown test '%s'", test_name));
     finish_test();

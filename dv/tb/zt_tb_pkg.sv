@@ -60,6 +60,10 @@ package zt_tb_pkg;
   localparam int REG_TC_MODE      = 'h0020;
   localparam int REG_GEN_ACTION   = 'h0024;
   localparam int REG_RR_EPS       = 'h0028;
+  localparam int REG_CLOCK_ID_LO  = 'h002C;
+  localparam int REG_CLOCK_ID_HI  = 'h0030;
+  localparam int TC_RR_AUTO       = 'h4;
+  localparam int TC_GM_PORT_SHIFT = 8;
   localparam int REG_TOD_NS       = 'h0100;
   localparam int REG_FDB_CMD      = 'h0200;
   localparam int REG_FDB_MAC_LO   = 'h0204;
@@ -195,6 +199,11 @@ package zt_tb_pkg;
   // ===========================================================================
   // Core and receive reset state
   // ===========================================================================
+
+  // Edges from a reset input to the logic behind it, in every domain, for
+  // the release and for the assertion
+  localparam int RST_LATENCY = 3;
+  localparam int RST_ASSERT_LATENCY = 1;
 
   // Core state as the testbench sees it: pending from reset until a STATUS
   // poll returns INIT_DONE
@@ -344,6 +353,7 @@ package zt_tb_pkg;
   class zt_sb_entry;
     int      id;
     bit      must;
+    bit      errored;
     int      in_port;
     realtime decision_ps;
   endclass
@@ -352,13 +362,20 @@ package zt_tb_pkg;
   // closer than this may leave in either order.
   localparam realtime ORDER_SLACK_PS = 64 * CYCLE_PS;
 
+  // Frames the switch makes itself (peer delay, Delay_Req) carry this source
+  // address and are checked by the tests, not by the model
+  bit [47:0] local_src_mac;
+  bit        local_src_valid;
+
   class zt_scoreboard;
     zt_sb_entry  queue[EG_PORTS][8][$];
+    int unsigned local_frames  [EG_PORTS];
     int unsigned seen_frames   [EG_PORTS];
     int unsigned seen_bad_fcs  [EG_PORTS];
     int unsigned seen_tx_er    [EG_PORTS];
     int unsigned matched       [EG_PORTS];
     int unsigned skipped       [EG_PORTS];
+    int unsigned errored_left  [EG_PORTS];
     int unsigned truncated     [EG_PORTS];
     int unsigned expected_total;
     realtime     last_frame_ps;
@@ -398,6 +415,7 @@ package zt_tb_pkg;
           zt_sb_entry e = new();
           e.id = id;
           e.must = (must >> p) & 1;
+          e.errored = flags != 0;
           e.in_port = in_port;
           e.decision_ps = real'(decision_fs) / 1000.0;
           queue[p][p == HOST ? 0 : tc].push_back(e);
@@ -429,6 +447,11 @@ package zt_tb_pkg;
         seen_bad_fcs[p]++;
       if (f.tx_er)
         tb_error($sformatf("port %0d: frame sent with tx_er (underrun), %0d bytes", p, f.data.size()));
+      if (local_src_valid && f.data.size() >= 12 &&
+          {f.data[6], f.data[7], f.data[8], f.data[9], f.data[10], f.data[11]} == local_src_mac) begin
+        local_frames[p]++;
+        return;
+      end
 
       for (int c = 0; c < 8 && hit_class < 0; c++) begin
         for (int i = 0; i < queue[p][c].size(); i++) begin
@@ -471,7 +494,7 @@ package zt_tb_pkg;
             tb_error($sformatf("port %0d: frame %0d (class %0d, from port %0d) missing, frame %0d from port %0d left after it",
                                p, e.id, c, e.in_port, m.id, m.in_port));
           else
-            skipped[p]++;
+            count_left(p, e);
           remember(p, e, 1'b0);
         end else begin
           kept.push_back(e);
@@ -513,13 +536,22 @@ package zt_tb_pkg;
                                  queue[p][c][i].in_port));
     endfunction
 
+    // An optional copy of a frame with a receive or SDU error may be dropped
+    // for that error, so only the others count as refused at admission.
+    function void count_left(int p, zt_sb_entry e);
+      if (e.errored)
+        errored_left[p]++;
+      else
+        skipped[p]++;
+    endfunction
+
     // Optional copies still queued never left
     function void close_optional();
       for (int p = 0; p < EG_PORTS; p++)
         for (int c = 0; c < 8; c++)
           for (int i = 0; i < queue[p][c].size(); i++)
             if (!queue[p][c][i].must)
-              skipped[p]++;
+              count_left(p, queue[p][c][i]);
     endfunction
 
     function void flush();
@@ -538,6 +570,7 @@ package zt_tb_pkg;
         seen_tx_er[p]   = 0;
         matched[p]      = 0;
         skipped[p]      = 0;
+        errored_left[p] = 0;
         truncated[p]    = 0;
       end
     endfunction
@@ -563,14 +596,18 @@ package zt_tb_pkg;
 
   // Plan a receive reset of one port, edges at or after the given times
   function automatic void rx_reset_plan(int port, realtime at_ps, realtime release_ps);
-    rx_reset_lo_ps[port]      = at_ps + CYCLE_PS;
-    rx_reset_hi_ps[port]      = release_ps + CYCLE_PS;
+    rx_reset_lo_ps[port]      = at_ps + (1 + RST_ASSERT_LATENCY) * CYCLE_PS;
+    rx_reset_hi_ps[port]      = release_ps + (1 + RST_LATENCY) * CYCLE_PS;
     rx_reset_release_ps[port] = release_ps;
     rx_reset_at_ps[port]      = at_ps;
   endfunction
 
+  // The two-switch chain has no frame model, so its scoreboard is off
+  bit                      sb_enabled = 1'b1;
+
   function automatic void tx_publish(zt_tx_frame f);
-    sb.observe(f);
+    if (sb_enabled)
+      sb.observe(f);
     if (tx_mbx_en[f.port])
       void'(tx_mbx[f.port].try_put(f));
     foreach (listeners[i])

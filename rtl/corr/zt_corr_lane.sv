@@ -14,12 +14,10 @@ module zt_corr_lane
   input  timebus_t                    i_timebus,
   input  logic signed [RR_STEP_W-1:0] i_rr_step,
   input  port_cfg_t [NUM_BPORTS-1:0]  i_port_cfg,
+  input  logic [PORT_W-1:0]           i_gm_port,
 
   // Selection
-  // Class of the grant is not needed here
-  /* verilator lint_off UNUSEDSIGNAL */
   input  eg_grant_t                   i_grant,
-  /* verilator lint_on UNUSEDSIGNAL */
   output logic                        o_sel_req,
 
   // Frame sources
@@ -37,21 +35,36 @@ module zt_corr_lane
   input  tx_stamp_t                   i_tx_stamp,
 
   output host_ts_t                    o_host_ts,
-  output port_evt_t                   o_evt
+  output tx_stamp_t                   o_local_stamp,
+
+  // Two-step table
+  output ts_ins_t                     o_ins,
+  input  logic                        i_ins_gnt,
+  output ts_lkp_req_t                 o_lkp,
+  input  ts_lkp_rsp_t                 i_lkp_rsp,
+
+  output port_evt_t                   o_evt,
+  output class_evt_t                  o_class_evt
 );
 
   // ===========================================================================
   // Frame summary
   // ===========================================================================
 
-  // Two-step fields stay in the descriptor
+  // Time of day and parse details stay in the descriptor
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic slot_desc_t summary(input desc_t d);
+  function automatic slot_desc_t summary(input desc_t d, input logic local_src,
+                                         input logic [TC_W-1:0] tc, input logic gm_lane);
     /* verilator lint_on UNUSEDSIGNAL */
     slot_desc_t s;
+    logic       edit_ok;
     logic       edit;
-    edit = d.ptp.corr_en && (d.ptp.enc != ENC_NONE) &&
-           ((d.ptp.enc != ENC_IPV6) || d.ptp.comp_ok);
+    logic       follow;
+    logic       dresp;
+    edit_ok = (d.ptp.enc != ENC_NONE) && ((d.ptp.enc != ENC_IPV6) || d.ptp.comp_ok);
+    follow  = d.ptp.ts_lookup && (d.ptp.msg_type == PTP_FOLLOW_UP);
+    dresp   = d.ptp.ts_lookup && (d.ptp.msg_type == PTP_DELAY_RESP);
+    edit    = edit_ok && (dresp ? d.ts_hit : (d.ptp.corr_en && !follow));
     s.in_port   = d.in_port;
     s.ts_req    = d.ts_req;
     s.tag       = d.tag;
@@ -60,7 +73,7 @@ module zt_corr_lane
     s.rc_sub    = d.rc_sub;
     s.rr_acc    = d.rr_acc;
     s.add_link  = d.ptp.add_link;
-    s.event_msg = d.ptp.is_ptp && !d.ptp.msg_type[3];
+    s.event_msg = d.ptp.is_ptp && !d.ptp.msg_type[3] && !d.ptp.ts_insert;
     s.corr      = edit;
     s.cks_zero  = edit && (d.ptp.enc == ENC_IPV4);
     s.comp_edit = edit && (d.ptp.enc == ENC_IPV6);
@@ -68,23 +81,18 @@ module zt_corr_lane
     s.corr_pos  = POS_W'(d.ptp.ptp_off) + POS_W'(8);
     s.cks_pos   = POS_W'(d.ptp.ptp_off) - POS_W'(2);
     s.comp_pos  = POS_W'(d.ptp.ptp_off) + POS_W'(d.ptp.msg_len);
+    s.tc        = tc;
+    s.local_src = local_src;
+    s.edit_ok   = edit_ok;
+    s.edit_v4   = edit_ok && (d.ptp.enc == ENC_IPV4);
+    s.edit_v6   = edit_ok && (d.ptp.enc == ENC_IPV6);
+    s.two_step  = d.ptp.mode.two_step;
+    s.ts_insert = d.ptp.ts_insert && ((d.ptp.msg_type != PTP_DELAY_REQ) || gm_lane);
+    s.fu_lookup = follow;
+    s.ts_add    = d.ptp.ts_lookup;
+    s.ts_value  = d.ts_corr;
+    s.key       = d.key;
     return s;
-  endfunction
-
-  function automatic logic [15:0] ones_add(input logic [15:0] a, input logic [15:0] b);
-    logic [16:0] sum;
-    sum = {1'b0, a} + {1'b0, b};
-    return sum[15:0] + {15'd0, sum[16]};
-  endfunction
-
-  function automatic logic [17:0] word_sum(input logic [63:0] x);
-    return {2'd0, x[63:48]} + {2'd0, x[47:32]} + {2'd0, x[31:16]} + {2'd0, x[15:0]};
-  endfunction
-
-  function automatic logic [15:0] fold(input logic [17:0] x);
-    logic [16:0] sum;
-    sum = {1'b0, x[15:0]} + {15'd0, x[17:16]};
-    return sum[15:0] + {15'd0, sum[16]};
   endfunction
 
   // ===========================================================================
@@ -94,6 +102,14 @@ module zt_corr_lane
   logic                   sel_req_r;
   logic                   in_busy_r;
   logic                   in_src_r;
+  logic [TC_W-1:0]        in_tc_r;
+  logic [LEN_W-1:0]       in_max_sdu_r;
+  logic                   in_drain_r;
+  logic                   in_over;
+  logic                   in_ts_drop;
+  logic                   push_eof;
+  logic [4:0]             push_nbytes;
+  logic [POS_W-1:0]       in_end;
   logic                   in_slot_r;
   logic [WIDX_W-1:0]      in_widx_r;
   logic [LA_PTR_W-1:0]    la_count_r;
@@ -111,7 +127,7 @@ module zt_corr_lane
   assign o_eg_ready    = in_busy_r && !in_src_r && in_space;
   assign o_local_ready = in_busy_r && in_src_r && in_space;
   assign in_take       = in_busy_r && in_space && in_word.valid;
-  assign in_push       = in_take && !in_word.skip;
+  assign in_push       = in_take && !in_word.skip && !in_drain_r;
   assign in_widx       = in_word.sof ? '0 : in_widx_r;
   assign o_sel_req     = sel_req_r;
 
@@ -129,6 +145,17 @@ module zt_corr_lane
   logic       [SLOTS-1:0]        len_known_r;
   logic       [SLOTS-1:0]        bad_r;
   logic       [SLOTS-1:0]        abort_r;
+  logic       [SLOTS-1:0]        wait_r;
+  logic       [SLOTS-1:0]        trunc_r;
+
+  // Follow_Up lookup, sent as soon as the first word of the copy is offered
+  logic                          lkp_slot;
+  logic                          lkp_late;
+  logic                          ans_hit;
+  logic       [CORR_W-1:0]       ans_corr;
+  logic                          ans_here;
+  logic                          sof_follow;
+  slot_desc_t                    in_slot_desc;
 
   // Field bytes taken from the arriving word
   // Only positions are read
@@ -158,7 +185,50 @@ module zt_corr_lane
     end
   end
 
-  assign in_summary = summary(in_desc);
+  assign in_summary = summary(in_desc, in_src_r, in_tc_r, i_gm_port == PORT_W'(PORT));
+
+  assign sof_follow = in_push && in_word.sof && in_summary.fu_lookup;
+
+  zt_corr_lkp #(
+    .PORT (PORT)
+  ) u_lkp (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_offer    (in_busy_r && in_word.valid && in_word.sof && !in_word.skip &&
+                 in_summary.fu_lookup),
+    .i_take     (sof_follow),
+    .i_key      (in_summary.key),
+    .i_slot     (in_slot_r),
+    .o_lkp      (o_lkp),
+    .i_lkp_rsp  (i_lkp_rsp),
+    .o_ans_here (ans_here),
+    .o_ans_hit  (ans_hit),
+    .o_ans_corr (ans_corr),
+    .o_late     (lkp_late),
+    .o_slot     (lkp_slot)
+  );
+
+  always_comb begin
+    in_slot_desc = in_summary;
+    if (in_summary.fu_lookup && ans_here && ans_hit) begin
+      in_slot_desc.corr      = in_summary.edit_ok;
+      in_slot_desc.cks_zero  = in_summary.edit_v4;
+      in_slot_desc.comp_edit = in_summary.edit_v6;
+      in_slot_desc.ts_value  = ans_corr;
+    end
+  end
+
+  // A Delay_Resp that missed at ingress is dropped here in two-step mode
+  assign in_ts_drop = in_desc.ptp.ts_lookup && (in_desc.ptp.msg_type == PTP_DELAY_RESP) &&
+                      !in_desc.ts_hit && in_desc.ptp.mode.two_step;
+
+  // Truncation at queueMaxSDU, the last byte sent is byte MAX_SDU - 1
+  assign in_end      = word_base + POS_W'(in_word.nbytes);
+  assign in_over     = (in_max_sdu_r != '0) &&
+                       ((in_end > POS_W'(in_max_sdu_r)) ||
+                        ((in_end == POS_W'(in_max_sdu_r)) && !in_word.eof));
+  assign push_eof    = in_word.eof || in_over;
+  assign push_nbytes = in_over ? 5'(POS_W'(in_max_sdu_r) - word_base) : in_word.nbytes;
 
   // ===========================================================================
   // Look-ahead
@@ -177,8 +247,8 @@ module zt_corr_lane
     if (in_push) begin
       la_r[la_wr_r].data   <= in_word.data;
       la_r[la_wr_r].sof    <= in_word.sof;
-      la_r[la_wr_r].eof    <= in_word.eof;
-      la_r[la_wr_r].nbytes <= in_word.nbytes;
+      la_r[la_wr_r].eof    <= push_eof;
+      la_r[la_wr_r].nbytes <= push_nbytes;
       la_r[la_wr_r].slot   <= in_slot_r;
       la_r[la_wr_r].widx   <= in_widx;
     end
@@ -212,10 +282,10 @@ module zt_corr_lane
 
   // Edit results, owned by the frame last committed
   logic                   calc_slot_r;
-  logic [63:0]            new_corr_r;
-  logic                   new_valid_r;
-  logic [15:0]            comp_new_r;
-  logic                   comp_new_valid_r;
+  logic [63:0]            new_corr;
+  logic                   new_valid;
+  logic [15:0]            comp_new;
+  logic                   comp_new_valid;
 
   always_comb begin
     head       = la_r[la_rd_r];
@@ -245,13 +315,13 @@ module zt_corr_lane
 
       form_byte[j] = head.data[16*beat_pos_r+8*j +: 8];
       if (in_corr[j]) begin
-        form_byte[j] = new_corr_r[8*(7-at_corr[2:0])+:8];
+        form_byte[j] = new_corr[8*(7-at_corr[2:0])+:8];
       end
       if (head_desc.cks_zero && (at_cks < POS_W'(2))) begin
         form_byte[j] = 8'd0;
       end
       if (in_comp[j]) begin
-        form_byte[j] = comp_new_r[8*(1-at_comp[0])+:8];
+        form_byte[j] = comp_new[8*(1-at_comp[0])+:8];
       end
     end
     if (!hi_valid) begin
@@ -262,12 +332,12 @@ module zt_corr_lane
 
     // A beat leaves only with its edits known. Without the end of frame in
     // hand, a byte may leave only if four more bytes are known to follow.
-    fields_ready = (!(|in_corr) || (new_valid_r && calc_slot_r == head.slot)) &&
-                   (!(|in_comp) || (comp_new_valid_r && calc_slot_r == head.slot));
+    fields_ready = (!(|in_corr) || (new_valid && calc_slot_r == head.slot)) &&
+                   (!(|in_comp) || (comp_new_valid && calc_slot_r == head.slot));
     fcs_safe     = len_known_r[head.slot] ||
                    (in_busy_r && in_slot_r == head.slot &&
                     (byte_pos + POS_W'(5) <= {1'b0, in_widx_r, 4'd0}));
-    can_form     = head_valid && !head_abort && fields_ready && fcs_safe;
+    can_form     = head_valid && !head_abort && !wait_r[head.slot] && fields_ready && fcs_safe;
     discard      = head_valid && head_abort;
   end
 
@@ -311,6 +381,8 @@ module zt_corr_lane
       form_nxt.bad       = bad_r[head.slot];
       form_nxt.corr      = head_desc.corr;
       form_nxt.event_msg = head_desc.event_msg;
+      form_nxt.trunc     = trunc_r[head.slot];
+      form_nxt.tc        = head_desc.tc;
     end
   end
 
@@ -412,7 +484,7 @@ module zt_corr_lane
     end else if (in_take && (in_word.skip || in_word.eof)) begin
       in_busy_nxt = 1'b0;
     end
-    if (in_push && in_word.eof) begin
+    if (in_push && push_eof) begin
       in_slot_nxt = !in_slot_r;
     end
     if (free) begin
@@ -428,6 +500,9 @@ module zt_corr_lane
       sel_req_r    <= 1'b0;
       in_busy_r    <= 1'b0;
       in_src_r     <= 1'b0;
+      in_tc_r      <= '0;
+      in_max_sdu_r <= '0;
+      in_drain_r   <= 1'b0;
       in_slot_r    <= 1'b0;
       in_widx_r    <= '0;
       slot_valid_r <= '0;
@@ -441,7 +516,14 @@ module zt_corr_lane
       in_slot_r    <= in_slot_nxt;
       slot_valid_r <= slot_valid_nxt;
       if (i_grant.valid) begin
-        in_src_r <= i_grant.local_src;
+        in_src_r     <= i_grant.local_src;
+        in_tc_r      <= i_grant.tc;
+        in_max_sdu_r <= i_grant.max_sdu;
+      end
+      if (in_take && in_word.eof) begin
+        in_drain_r <= 1'b0;
+      end else if (in_push && in_over) begin
+        in_drain_r <= 1'b1;
       end
       if (in_push) begin
         in_widx_r <= in_widx + 1'b1;
@@ -470,13 +552,32 @@ module zt_corr_lane
       len_known_r <= '0;
       bad_r       <= '0;
       abort_r     <= '0;
+      wait_r      <= '0;
+      trunc_r     <= '0;
     end else begin
+      // Follow_Up answer
+      if (lkp_late) begin
+        wait_r[lkp_slot] <= 1'b0;
+        if (i_lkp_rsp.hit) begin
+          slot_r[lkp_slot].corr      <= slot_r[lkp_slot].edit_ok;
+          slot_r[lkp_slot].cks_zero  <= slot_r[lkp_slot].edit_v4;
+          slot_r[lkp_slot].comp_edit <= slot_r[lkp_slot].edit_v6;
+          slot_r[lkp_slot].ts_value  <= i_lkp_rsp.corr;
+        end else if (slot_r[lkp_slot].two_step) begin
+          abort_r[lkp_slot] <= 1'b1;
+        end
+      end
+
       if (in_push) begin
         if (in_word.sof) begin
-          slot_r[in_slot_r]      <= in_summary;
+          slot_r[in_slot_r]      <= in_slot_desc;
           len_known_r[in_slot_r] <= 1'b0;
           bad_r[in_slot_r]       <= 1'b0;
-          abort_r[in_slot_r]     <= 1'b0;
+          abort_r[in_slot_r]     <= in_ts_drop ||
+                                    (sof_follow && ans_here && !ans_hit &&
+                                     in_summary.two_step);
+          wait_r[in_slot_r]      <= sof_follow && !ans_here;
+          trunc_r[in_slot_r]     <= 1'b0;
         end
         for (int k = 0; k < 8; k++) begin
           if (corr_hit[k]) begin
@@ -490,10 +591,23 @@ module zt_corr_lane
         end
         corr_got_r[in_slot_r] <= (in_word.sof ? 8'd0 : corr_got_r[in_slot_r]) | corr_hit;
         comp_got_r[in_slot_r] <= (in_word.sof ? 2'd0 : comp_got_r[in_slot_r]) | comp_hit;
-        if (in_word.eof) begin
-          fcs_pos_r[in_slot_r]   <= word_base + POS_W'(in_word.nbytes) - POS_W'(4);
+        if (push_eof) begin
+          fcs_pos_r[in_slot_r]   <= word_base + POS_W'(push_nbytes) - POS_W'(4);
           len_known_r[in_slot_r] <= 1'b1;
-          bad_r[in_slot_r]       <= (in_word.err != FERR_NONE);
+          bad_r[in_slot_r]       <= (in_word.err != FERR_NONE) || in_over;
+          trunc_r[in_slot_r]     <= in_over;
+        end
+
+        // Edits that would reach the FCS of a truncated frame are left out. No
+        // byte of them can have been formed yet, because a byte waits until
+        // four more bytes have arrived.
+        if (in_over && (slot_r[in_slot_r].corr_pos + POS_W'(12) > POS_W'(in_max_sdu_r))) begin
+          slot_r[in_slot_r].corr      <= 1'b0;
+          slot_r[in_slot_r].cks_zero  <= 1'b0;
+          slot_r[in_slot_r].comp_edit <= 1'b0;
+        end
+        if (in_over && (slot_r[in_slot_r].comp_pos + POS_W'(6) > POS_W'(in_max_sdu_r))) begin
+          slot_r[in_slot_r].comp_edit <= 1'b0;
         end
       end
       if (underrun) begin
@@ -516,7 +630,6 @@ module zt_corr_lane
   logic [NS_W-1:0]    egress_ns;
   logic [SUB_W-1:0]   egress_sub;
   logic               total_valid;
-  logic [CORR_W-1:0]  total;
 
   assign calc_desc = slot_r[calc_slot_r];
 
@@ -527,142 +640,91 @@ module zt_corr_lane
     end
   end
 
-  zt_corr_calc u_calc (
-    .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
-    .i_start        (i_tx_commit.valid),
-    .i_cycles       (i_tx_commit.cycles),
-    .i_sfd_hi       (i_tx_commit.sfd_hi),
-    .i_timebus      (i_timebus),
-    .i_rr_step      (i_rr_step),
-    .i_tx_phy_lat   (i_port_cfg[PORT].tx_phy_lat),
-    .i_rc_sec       (calc_desc.rc_sec),
-    .i_rc_ns        (calc_desc.rc_ns),
-    .i_rc_sub       (calc_desc.rc_sub),
-    .i_rr_acc       (calc_desc.rr_acc),
-    .i_link_delay   (link_delay),
-    .o_egress_valid (egress_valid),
-    .o_egress_sec   (egress_sec),
-    .o_egress_ns    (egress_ns),
-    .o_egress_sub   (egress_sub),
-    .o_total_valid  (total_valid),
-    .o_total        (total)
-  );
-
-  // New correctionField, then the IPv6 compensation in one's complement
-  logic [3:0]  ones_v_r;
-  logic [17:0] old_sum_r;
-  logic [17:0] new_sum_r;
-  logic [15:0] old_fold_r;
-  logic [15:0] new_fold_r;
-  logic [15:0] comp_delta_r;
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      calc_slot_r      <= 1'b0;
-      new_corr_r       <= '0;
-      new_valid_r      <= 1'b0;
-      ones_v_r         <= '0;
-      old_sum_r        <= '0;
-      new_sum_r        <= '0;
-      old_fold_r       <= '0;
-      new_fold_r       <= '0;
-      comp_delta_r     <= '0;
-      comp_new_r       <= '0;
-      comp_new_valid_r <= 1'b0;
+      calc_slot_r <= 1'b0;
     end else if (i_tx_commit.valid) begin
-      calc_slot_r      <= beat_slot_r;
-      new_valid_r      <= 1'b0;
-      ones_v_r         <= '0;
-      comp_new_valid_r <= 1'b0;
-    end else begin
-      if (total_valid && &corr_got_r[calc_slot_r] && !new_valid_r) begin
-        new_corr_r  <= old_corr_r[calc_slot_r] + total;
-        new_valid_r <= 1'b1;
-        ones_v_r[0] <= 1'b1;
-      end
-      if (ones_v_r[0]) begin
-        old_sum_r   <= word_sum(old_corr_r[calc_slot_r]);
-        new_sum_r   <= word_sum(new_corr_r);
-        ones_v_r[0] <= 1'b0;
-        ones_v_r[1] <= 1'b1;
-      end
-      if (ones_v_r[1]) begin
-        old_fold_r  <= fold(old_sum_r);
-        new_fold_r  <= fold(new_sum_r);
-        ones_v_r[1] <= 1'b0;
-        ones_v_r[2] <= 1'b1;
-      end
-      if (ones_v_r[2]) begin
-        comp_delta_r <= ones_add(old_fold_r, ~new_fold_r);
-        ones_v_r[2]  <= 1'b0;
-        ones_v_r[3]  <= 1'b1;
-      end
-      if (ones_v_r[3] && &comp_got_r[calc_slot_r] && !comp_new_valid_r) begin
-        comp_new_valid_r <= 1'b1;
-        comp_new_r       <= ones_add(comp_old_r[calc_slot_r],
-                                     calc_desc.comp_odd ? {comp_delta_r[7:0], comp_delta_r[15:8]} :
-                                                          comp_delta_r);
-      end
+      calc_slot_r <= beat_slot_r;
     end
   end
+
+  zt_corr_field #(
+    .PORT (PORT)
+  ) u_field (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_timebus        (i_timebus),
+    .i_rr_step        (i_rr_step),
+    .i_tx_phy_lat     (i_port_cfg[PORT].tx_phy_lat),
+    .i_tx_commit      (i_tx_commit),
+    .i_ts_insert      (slot_r[beat_slot_r].ts_insert),
+    .i_key            (slot_r[beat_slot_r].key),
+    .i_rc_sec         (calc_desc.rc_sec),
+    .i_rc_ns          (calc_desc.rc_ns),
+    .i_rc_sub         (calc_desc.rc_sub),
+    .i_rr_acc         (calc_desc.rr_acc),
+    .i_link_delay     (link_delay),
+    .i_ts_add         (calc_desc.ts_add),
+    .i_ts_value       (calc_desc.ts_value),
+    .i_comp_odd       (calc_desc.comp_odd),
+    .i_old_corr       (old_corr_r[calc_slot_r]),
+    .i_old_corr_got   (&corr_got_r[calc_slot_r]),
+    .i_comp_old       (comp_old_r[calc_slot_r]),
+    .i_comp_old_got   (&comp_got_r[calc_slot_r]),
+    .o_egress_valid   (egress_valid),
+    .o_egress_sec     (egress_sec),
+    .o_egress_ns      (egress_ns),
+    .o_egress_sub     (egress_sub),
+    .o_total_valid    (total_valid),
+    .o_new_corr       (new_corr),
+    .o_new_valid      (new_valid),
+    .o_comp_new       (comp_new),
+    .o_comp_new_valid (comp_new_valid),
+    .o_ins            (o_ins),
+    .i_ins_gnt        (i_ins_gnt)
+  );
+
+  // ===========================================================================
+  // Two-step requests
+  // ===========================================================================
+
+  logic        ts_miss;
+
+  assign ts_miss = (lkp_late && !i_lkp_rsp.hit &&
+                    slot_r[lkp_slot].two_step) ||
+                   (sof_follow && ans_here && !ans_hit && in_summary.two_step) ||
+                   (in_push && in_word.sof && in_ts_drop);
+
 
   // ===========================================================================
   // Host stamps and events
   // ===========================================================================
 
-  logic       ts_pending_r;
-  logic [7:0] ts_tag_r;
-  host_ts_t   host_ts_r;
-  port_evt_t  evt_r;
-  port_evt_t  evt_nxt;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ts_pending_r <= 1'b0;
-      ts_tag_r     <= '0;
-      host_ts_r    <= '0;
-    end else begin
-      host_ts_r.valid <= 1'b0;
-      if (i_tx_commit.valid) begin
-        ts_pending_r <= slot_r[beat_slot_r].ts_req;
-        ts_tag_r     <= slot_r[beat_slot_r].tag;
-      end else if (i_tx_stamp.valid) begin
-        ts_pending_r    <= 1'b0;
-        host_ts_r.valid <= ts_pending_r;
-        host_ts_r.port  <= PORT_W'(PORT);
-        host_ts_r.tag   <= ts_tag_r;
-        host_ts_r.sec   <= i_tx_stamp.tod.sec;
-        host_ts_r.ns    <= i_tx_stamp.tod.ns;
-      end
-    end
-  end
-
-  assign o_host_ts = host_ts_r;
-
-  always_comb begin
-    evt_nxt = '0;
-    if (beat_take && form_r.eof) begin
-      evt_nxt.tx_bad_fcs      = form_r.bad;
-      evt_nxt.ptp_corrected   = form_r.corr;
-      evt_nxt.ptp_uncorrected = form_r.event_msg && !form_r.corr;
-    end
-    if (underrun) begin
-      evt_nxt.tx_bad_fcs      = 1'b1;
-      evt_nxt.tx_underrun     = 1'b1;
-      evt_nxt.ptp_uncorrected = slot_r[beat_slot_r].event_msg;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      evt_r <= '0;
-    end else begin
-      evt_r <= evt_nxt;
-    end
-  end
-
-  assign o_evt = evt_r;
+  zt_corr_evt #(
+    .PORT (PORT)
+  ) u_evt (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_commit         (i_tx_commit.valid),
+    .i_tx_stamp       (i_tx_stamp),
+    .i_ts_req         (slot_r[beat_slot_r].ts_req),
+    .i_tag            (slot_r[beat_slot_r].tag),
+    .i_local_src      (slot_r[beat_slot_r].local_src),
+    .i_frame_end      (beat_take && form_r.eof),
+    .i_bad            (form_r.bad),
+    .i_trunc          (form_r.trunc),
+    .i_corr           (form_r.corr),
+    .i_event_msg      (form_r.event_msg),
+    .i_tc             (form_r.tc),
+    .i_underrun       (underrun),
+    .i_underrun_event (slot_r[beat_slot_r].event_msg),
+    .i_underrun_tc    (slot_r[beat_slot_r].tc),
+    .i_ts_miss        (ts_miss),
+    .o_host_ts        (o_host_ts),
+    .o_local_stamp    (o_local_stamp),
+    .o_evt            (o_evt),
+    .o_class_evt      (o_class_evt)
+  );
 
   // ===========================================================================
   // Assertions
@@ -704,9 +766,23 @@ module zt_corr_lane
     in_push && in_word.sof |-> !slot_valid_r[in_slot_r])
   else $error("frame started into a busy slot");
 
+  // Beats wait for their lookup
+  a_wait_unformed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    form_load |-> !wait_r[head.slot])
+  else $error("beat formed while its lookup is waiting");
+
+  a_trunc_length :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    in_push && push_eof && in_max_sdu_r != '0 |->
+      word_base + POS_W'(push_nbytes) <= POS_W'(in_max_sdu_r))
+  else $error("frame longer than its queueMaxSDU left the intake");
+
+  // A truncated frame may end before its correctionField arrives, and it is
+  // then sent unedited, so only frames still to be edited are checked
   a_calc_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !new_valid_r && total_valid |-> slot_valid_r[calc_slot_r])
+    !new_valid && total_valid && slot_r[calc_slot_r].corr |-> slot_valid_r[calc_slot_r])
   else $error("correction slot freed early");
 
   // The total is ready by the time the first correctionField beat could be
@@ -722,13 +798,26 @@ module zt_corr_lane
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     head_valid && !head_abort && (|in_corr) && calc_slot_r == head.slot &&
       (!form_r.valid || beat_take) |->
-      total_valid && (new_valid_r || !corr_got_past_r))
+      total_valid && (new_valid || !corr_got_past_r))
   else $error("correctionField reached the form stage before its new value");
 
-  // Egress stamp against the MAC, to one unit of 2^-16 ns
+  // Egress stamp against the MAC, to one unit of 2^-16 ns. An addend change
+  // between the commit and the SFD moves the counter by a few units that the
+  // commit cannot foresee, so only frames that saw one addend are compared.
   logic               mac_stamp_v_r;
   stamp_t             mac_stamp_r;
   logic [47:0]        stamp_gap;
+  addend_t            addend_last_r;
+  logic               addend_moved_r;
+
+  always_ff @(posedge i_clk) begin
+    addend_last_r <= i_timebus.addend;
+    if (!i_rst_n || i_tx_commit.valid) begin
+      addend_moved_r <= 1'b0;
+    end else if (i_timebus.addend != addend_last_r) begin
+      addend_moved_r <= 1'b1;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_tx_commit.valid) begin
@@ -746,7 +835,7 @@ module zt_corr_lane
 
   a_stamp :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    mac_stamp_v_r && egress_valid |->
+    mac_stamp_v_r && egress_valid && !addend_moved_r |->
       (stamp_gap == '0 || stamp_gap == 48'd1 || stamp_gap == '1))
   else
     $error(

@@ -16,6 +16,7 @@ module zt_qm
 
     // Ingress
     input  rx_beat_t  [ NUM_PORTS-1:0] i_rx_beat,
+    input  logic      [NUM_BPORTS-1:0] i_sdu_err,
     input  rx_stamp_t [ NUM_PORTS-1:0] i_rx_stamp,
     output rx_beat_t                   o_host_beat,
     output rx_stamp_t                  o_host_stamp,
@@ -49,7 +50,8 @@ module zt_qm
     output logic                  o_hrx_tlast,
     output logic [HRX_USER_W-1:0] o_hrx_tuser,
 
-    output port_evt_t [NUM_BPORTS-1:0] o_evt
+    output port_evt_t  [NUM_BPORTS-1:0] o_evt,
+    output class_evt_t [ NUM_PORTS-1:0] o_class_evt
 );
 
   // ===========================================================================
@@ -114,6 +116,7 @@ module zt_qm
   logic       [    CELL_W-1:0]              dec_id;
   desc_dec_t                                dec_data;
   logic       [NUM_BPORTS-1:0]              drop_no_cell;
+  logic       [      TC_W-1:0]              drop_tc;
 
   logic       [NUM_BPORTS-1:0]              start_req;
   logic       [NUM_BPORTS-1:0][ CELL_W-1:0] start_id;
@@ -196,6 +199,7 @@ module zt_qm
         .i_rst_n     (i_rst_n),
         .i_ready     (ready),
         .i_beat      (beat[p]),
+        .i_sdu_err   (i_sdu_err[p]),
         .i_stamp     (stamp[p]),
         .o_frame_id  (o_frame_id[p]),
         .o_bank_req  (bank_req[p]),
@@ -332,6 +336,7 @@ module zt_qm
       .o_dec_id      (dec_id),
       .o_dec_data    (dec_data),
       .o_drop_no_cell(drop_no_cell),
+      .o_drop_tc     (drop_tc),
       .i_rel         (wr_rel),
       .o_rel_gnt     (wr_rel_gnt),
       .i_prog        (prog),
@@ -443,6 +448,15 @@ module zt_qm
     o_evt = '0;
     for (int p = 0; p < NUM_BPORTS; p++) begin
       o_evt[p].drop_no_cell = drop_no_cell[p] || nocell[p];
+    end
+  end
+
+  // Copies refused at admission, by class. Transmitted frames by class are
+  // counted from the egress path outside the buffer.
+  always_comb begin
+    o_class_evt = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      o_class_evt[p].drop[drop_tc] = drop_no_cell[p];
     end
   end
 

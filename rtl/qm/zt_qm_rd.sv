@@ -13,7 +13,10 @@ module zt_qm_rd
     input logic i_ready,
 
     // Grant and queue heads of this port
+    /* verilator lint_off UNUSEDSIGNAL */
+    // queueMaxSDU is enforced by the egress editor, not by the reader
     input  eg_grant_t               i_grant,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  head_info_t [NUM_TC-1:0] i_head,
     output logic                    o_pop,
     output logic       [  TC_W-1:0] o_pop_tc,
@@ -373,8 +376,8 @@ module zt_qm_rd
             tod_ns: i_sof_q.tod_ns,
             ptp: i_dec_q.ptp,
             key: i_dec_q.key,
-            ts_hit: 1'b0,
-            ts_corr: '0
+            ts_hit: i_dec_q.ts_hit,
+            ts_corr: i_dec_q.ts_corr
         };
       end
 

@@ -38,6 +38,7 @@ module tb_qm;
   int                                     burst_host;
   int                                     host_b2b;
   int                                     host_frames;
+  int                                     host_long_pct;
 
   // ===========================================================================
   // DUT
@@ -50,6 +51,7 @@ module tb_qm;
   qcfg_t     [  NUM_QUEUES:0]             qcfg;
   port_cfg_t [NUM_BPORTS-1:0]             port_cfg;
   rx_beat_t  [ NUM_PORTS-1:0]             rx_beat;
+  logic      [NUM_BPORTS-1:0]             sdu_err;
   rx_stamp_t [ NUM_PORTS-1:0]             rx_stamp;
   rx_beat_t                               host_beat;
   rx_stamp_t                              host_stamp;
@@ -85,6 +87,7 @@ module tb_qm;
       .i_qcfg      (qcfg),
       .i_port_cfg  (port_cfg),
       .i_rx_beat   (rx_beat),
+      .i_sdu_err   (sdu_err),
       .i_rx_stamp  (rx_stamp),
       .o_host_beat (host_beat),
       .o_host_stamp(host_stamp),
@@ -109,7 +112,8 @@ module tb_qm;
       .o_hrx_tkeep (hrx_tkeep),
       .o_hrx_tlast (hrx_tlast),
       .o_hrx_tuser (hrx_tuser),
-      .o_evt       (evt)
+      .o_evt       (evt),
+      .o_class_evt (class_evt)
   );
 
   initial begin
@@ -134,6 +138,7 @@ module tb_qm;
     int           id;
     byte unsigned data[$];
     ferr_e        err;
+    bit           sdu;
     bit           ended;
     bit           decided;
     int           dest;
@@ -258,7 +263,7 @@ module tb_qm;
           lane_bytes[l] += b.hi_valid ? 2 : 1;
           if (b.eof) begin
             frames[cur_serial[l]].ended = 1'b1;
-            frames[cur_serial[l]].err   = b.err;
+            frames[cur_serial[l]].err = ((b.err == FERR_NONE) && sdu_err[l]) ? FERR_JABBER : b.err;
             if (l == HOST_PORT) begin
               check_host_frame(cur_serial[l]);
             end
@@ -319,6 +324,9 @@ module tb_qm;
   // ===========================================================================
 
   int refused[NUM_BPORTS];
+  int refused_class[NUM_PORTS][NUM_TC];
+  int class_drops[NUM_PORTS][NUM_TC];
+  class_evt_t [NUM_PORTS-1:0] class_evt;
 
   always @(posedge clk) begin
     if (rst_n && u_dut.u_adm.s3_v_r) begin
@@ -332,6 +340,7 @@ module tb_qm;
             int q;
             q = qof(p, frames[s].tc);
             refused[p]++;
+            if (p < NUM_PORTS) refused_class[p][frames[s].tc]++;
             if (frames[s].tc == 7 && rsv_queue >= 0) begin
               fail($sformatf("scheduled frame %0d refused on port %0d", s, p));
             end
@@ -398,6 +407,12 @@ module tb_qm;
           nocell_seen++;
         end
       end
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        for (int c = 0; c < NUM_TC; c++) begin
+          if (class_evt[p].drop[c]) class_drops[p][c]++;
+          if (class_evt[p].tx_frame[c]) fail("transmit class event from the buffer");
+        end
+      end
     end
   end
 
@@ -407,11 +422,14 @@ module tb_qm;
 
   rx_beat_t  drv_beat [NUM_PORTS];
   rx_stamp_t drv_stamp[NUM_PORTS];
+  bit        drv_sdu  [NUM_PORTS];
 
   always_comb begin
+    sdu_err = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       rx_beat[p]  = drv_beat[p];
       rx_stamp[p] = drv_stamp[p];
+      sdu_err[p]  = drv_sdu[p];
     end
   end
 
@@ -426,7 +444,9 @@ module tb_qm;
       b.eof        = (i + 2 >= len);
       b.hi_valid   = (i + 1 < len);
       b.data       = {(i + 1 < len) ? frames[s].data[i+1] : 8'h00, frames[s].data[i]};
-      b.err        = b.eof ? frames[s].err : FERR_NONE;
+      // Half of the errored frames end through the maximum SDU input instead
+      b.err        = (b.eof && !frames[s].sdu) ? frames[s].err : FERR_NONE;
+      drv_sdu[p]   = b.eof && frames[s].sdu;
       drv_beat[p]  = b;
       drv_stamp[p] = '0;
       if (i == 0) begin
@@ -438,6 +458,7 @@ module tb_qm;
     end
     drv_beat[p]  = '0;
     drv_stamp[p] = '0;
+    drv_sdu[p]   = 1'b0;
   endtask
 
   // ===========================================================================
@@ -446,8 +467,15 @@ module tb_qm;
 
   // Host bytes as the adapter must emit them, padded to 60 bytes and
   // followed by the FCS
+  // A frame over MAX_FRAME - 4 data bytes is cut there, and its FCS is the
+  // CRC register left uninverted, so it is always bad
   function automatic void host_wire(int s);
     logic [31:0] crc;
+    bit          cut;
+    cut = frames[s].data.size() > MAX_FRAME - 4;
+    while (frames[s].data.size() > MAX_FRAME - 4) begin
+      void'(frames[s].data.pop_back());
+    end
     while (frames[s].data.size() < MIN_FRAME - 4) begin
       frames[s].data.push_back(8'h00);
     end
@@ -457,7 +485,7 @@ module tb_qm;
         crc = (crc[0] ^ frames[s].data[i][b]) ? ((crc >> 1) ^ 32'hEDB8_8320) : (crc >> 1);
       end
     end
-    crc = ~crc;
+    if (!cut) crc = ~crc;
     for (int i = 0; i < 4; i++) begin
       frames[s].data.push_back(crc[8*i+:8]);
     end
@@ -684,6 +712,7 @@ module tb_qm;
       ferr_e err;
       bit    late;
       bit    drop;
+      bit    long_host;
       if (host_b2b != 0 && lane == HOST_PORT) begin
         host_b2b_frame(n + 1 < count);
         continue;
@@ -699,10 +728,16 @@ module tb_qm;
       if (lane == HOST_PORT) begin
         len = len - 4;
       end
+      // Frames past the longest are cut by the host adapter and dropped
+      long_host = lane == HOST_PORT && host_long_pct > 0 &&
+          int'($urandom_range(0, 99)) < host_long_pct;
+      if (long_host) begin
+        len = int'($urandom_range(MAX_FRAME - 3, MAX_FRAME + 100));
+      end
       tc   = (be_queue_port >= 0) ? 0 : int'($urandom_range(0, NUM_TC - 1));
       err  = FERR_NONE;
       late = 1'b0;
-      drop = 1'b0;
+      drop = long_host;
       // A decision comes at the end only for frames that end before their
       // decision point, and an error known by then drops the frame.
       if (lane != HOST_PORT && int'($urandom_range(0, 99)) < err_pct) begin
@@ -716,6 +751,7 @@ module tb_qm;
       end
       s = new_frame(lane, len, pick_dest(lane, int'($urandom_range(0, 99)) < mcast_pct), tc, drop,
                     err, late);
+      frames[s].sdu = (err != FERR_NONE) && (s % 2 == 1);
       plan_q[lane].push_back(s);
       sent_frames++;
       if (lane == HOST_PORT) begin
@@ -844,7 +880,12 @@ module tb_qm;
               break;
             end
           end
-          grant[p] <= '{valid: 1'b1, local_src: 1'b0, tc: TC_W'(tc)};
+          grant[p] <= '{
+              valid: 1'b1,
+              local_src: 1'b0,
+              tc: TC_W'(tc),
+              max_sdu: LEN_W'(MAX_FRAME)
+          };
           granted_at = cycle;
           first_seen = 1'b0;
           got.delete();
@@ -1043,6 +1084,7 @@ module tb_qm;
     if (!$value$plusargs("burst_host=%d", burst_host)) burst_host = 2;
     host_b2b    = 0;
     host_frames = -1;
+    host_long_pct = 0;
     short_sof = 0;
     case (test_name)
       "unicast": begin
@@ -1093,6 +1135,11 @@ module tb_qm;
       "errors": begin
         err_pct   = 30;
         mcast_pct = 30;
+      end
+      "host_long": begin
+        num_frames    = 20;
+        host_frames   = 40;
+        host_long_pct = 30;
       end
       "full": begin
         num_frames   = 60;
@@ -1210,6 +1257,10 @@ module tb_qm;
         refused[l]        = 0;
         delivered_port[l] = 0;
       end
+      foreach (class_drops[p, c]) begin
+        class_drops[p][c]   = 0;
+        refused_class[p][c] = 0;
+      end
       delivered   = 0;
       skipped     = 0;
       sent_frames = 0;
@@ -1250,6 +1301,19 @@ module tb_qm;
 
     if (cycle >= watchdog) begin
       fail($sformatf("watchdog at cycle %0d with %0d copies pending", cycle, pending()));
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int c = 0; c < NUM_TC; c++) begin
+        if (class_drops[p][c] != refused_class[p][c]) begin
+          fail($sformatf(
+               "port %0d class %0d: %0d class drops for %0d refused copies",
+               p,
+               c,
+               class_drops[p][c],
+               refused_class[p][c]
+               ));
+        end
+      end
     end
     for (int p = 0; p < NUM_BPORTS; p++) begin
       if (drops_seen[p] != refused[p] && nocell_seen == 0) begin
