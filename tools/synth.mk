@@ -105,11 +105,11 @@ endef
 LAYPNR_EXE       ?= $(shell command -v $(or $(LAYPNR),laypnr))
 FLOW_HOME        ?= /opt/orfs/flow
 UNIT             ?= zt_tod
-UNIT_BUILD       := $(SYNTH_BUILD)/$(UNIT)
-UNIT_NETLIST     := $(SYNTH_BUILD)/$(UNIT).v
+SYNTH_UNIT_DIR   := $(SYNTH_BUILD)/$(UNIT)
+SYNTH_UNIT_NETLIST := $(SYNTH_BUILD)/$(UNIT).v
 UNIT_SDC         ?= syn/zt_unit.sdc
-UNIT_FLOW        := make -C $(UNIT_BUILD) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
-                    DESIGN_NAME=$(UNIT) SYNTH_NETLIST_FILES=$(abspath $(UNIT_NETLIST)) SDC_FILE=$(abspath $(UNIT_SDC)) SRAM_MACROS= \
+UNIT_FLOW        := make -C $(SYNTH_UNIT_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+                    DESIGN_NAME=$(UNIT) SYNTH_NETLIST_FILES=$(abspath $(SYNTH_UNIT_NETLIST)) SDC_FILE=$(abspath $(UNIT_SDC)) SRAM_MACROS= \
                     OPENROAD_EXE=$(LAYPNR_EXE) NUM_CORES=$(SYNTH_THREADS)
 
 # Final timing of a layout: worst setup slack, TNS, periods and the counts of
@@ -127,24 +127,24 @@ endef
 
 .PHONY: synth-unit layout-unit
 synth-unit:
-	@mkdir -p $(UNIT_BUILD)
-	@rm -f $(UNIT_NETLIST)
+	@mkdir -p $(SYNTH_UNIT_DIR)
+	@rm -f $(SYNTH_UNIT_NETLIST)
 	@test -s $(UNIT_SDC) || { echo "FAIL synth-unit: $(UNIT_SDC) missing"; exit 1; }
 	@$(GATESYN) --top $(UNIT) $(addprefix --lib ,$(SYNTH_CELL_LIB) $(SYNTH_MACRO_LIBS)) --lef $(SYNTH_TECH_LEF) \
 	  $(addprefix --dont-use ,$(SYNTH_DONT_USE)) --same-polarity --no-loops --threads $(SYNTH_THREADS) \
-	  --sdc $(UNIT_SDC) --stat $(UNIT_BUILD)/stat.txt -o $(UNIT_NETLIST) -f $(SYNTH_RTL_F) \
-	  > $(UNIT_BUILD)/synth.log 2>&1 || { tail -20 $(UNIT_BUILD)/synth.log; echo "FAIL synth-unit $(UNIT)"; exit 1; }
-	@test -s $(UNIT_NETLIST) || { echo "FAIL synth-unit: no netlist"; exit 1; }
-	@! grep -E "^(Warning|ERROR).*($(SYNTH_FATAL))" $(UNIT_BUILD)/synth.log || { echo "FAIL synth-unit $(UNIT)"; exit 1; }
-	@grep "\[FLOW-04[0-6]\]" $(UNIT_BUILD)/synth.log
-	@echo "PASS synth-unit: $(UNIT_NETLIST)"
+	  --sdc $(UNIT_SDC) --stat $(SYNTH_UNIT_DIR)/stat.txt -o $(SYNTH_UNIT_NETLIST) -f $(SYNTH_RTL_F) \
+	  > $(SYNTH_UNIT_DIR)/synth.log 2>&1 || { tail -20 $(SYNTH_UNIT_DIR)/synth.log; echo "FAIL synth-unit $(UNIT)"; exit 1; }
+	@test -s $(SYNTH_UNIT_NETLIST) || { echo "FAIL synth-unit: no netlist"; exit 1; }
+	@! grep -E "^(Warning|ERROR).*($(SYNTH_FATAL))" $(SYNTH_UNIT_DIR)/synth.log || { echo "FAIL synth-unit $(UNIT)"; exit 1; }
+	@grep "\[FLOW-04[0-6]\]" $(SYNTH_UNIT_DIR)/synth.log
+	@echo "PASS synth-unit: $(SYNTH_UNIT_NETLIST)"
 
 # The flow takes the netlist as it is, and laypnr runs every step of OpenROAD
 layout-unit: synth-unit
 	@test -x "$(LAYPNR_EXE)" || { echo "FAIL layout-unit: laypnr not found"; exit 1; }
-	@$(UNIT_FLOW) finish > $(UNIT_BUILD)/flow.log 2>&1 || \
-	  { tail -30 $(UNIT_BUILD)/flow.log; echo "FAIL layout-unit $(UNIT)"; exit 1; }
-	@$(call LAYOUT_TIMING,$(UNIT_BUILD),$(UNIT),layout-unit)
+	@$(UNIT_FLOW) finish > $(SYNTH_UNIT_DIR)/flow.log 2>&1 || \
+	  { tail -30 $(SYNTH_UNIT_DIR)/flow.log; echo "FAIL layout-unit $(UNIT)"; exit 1; }
+	@$(call LAYOUT_TIMING,$(SYNTH_UNIT_DIR),$(UNIT),layout-unit)
 
 # -----------------------------------------------------------------------------
 # Whole design laid out from the netlist of synth
