@@ -83,19 +83,21 @@ synth:
 	@grep -q "\[FLOW-042\]" $(SYNTH_BUILD)/notes.txt && echo "NOTE synth: clock out of reach, relaxed (FLOW-042)" || true
 	@echo "PASS synth: $(SYNTH_NETLIST), summary in $(SYNTH_TIMING)"
 
-# Every section must be there with its expected number of rows: one per clock,
-# one per unit and twenty paths, each row with all of its columns
+# Every section must be there with its expected number of rows: at least one
+# estimated path, one per clock, one per unit and twenty paths, each row with
+# all of its columns
 define SYNTH_CHECK_SUMMARY
 awk -F '\t' -v want_clocks=$(SYNTH_CLOCKS) -v want_units=$(words $(SYNTH_UNITS)) ' \
   /^# / { section = substr($$0, 3); next } \
   section == "design"  { design++;  if (NF != 2) bad++ } \
+  section == "estimate" { estimate++; if (NF != 3) bad++ } \
   section == "clocks"  { clocks++;  if (NF != 5) bad++ } \
   section == "units"   { units++;   if (NF != 7) bad++ } \
   section == "paths"   { paths++;   if (NF != 5) bad++ } \
   END { \
-    if (design != 4 || clocks != want_clocks + 1 || units != want_units / 2 + 1 || paths != 21 || bad) { \
-      printf "FAIL synth: summary incomplete (design %d, clocks %d, units %d, paths %d, bad rows %d)\n", \
-             design, clocks, units, paths, bad; exit 1 } }' $(SYNTH_SUMMARY)
+    if (design != 4 || estimate < 2 || clocks != want_clocks + 1 || units != want_units / 2 + 1 || paths != 21 || bad) { \
+      printf "FAIL synth: summary incomplete (design %d, estimate %d, clocks %d, units %d, paths %d, bad rows %d)\n", \
+             design, estimate, clocks, units, paths, bad; exit 1 } }' $(SYNTH_SUMMARY)
 endef
 
 # -----------------------------------------------------------------------------

@@ -158,6 +158,24 @@ foreach key {cells registers area} {
   }
 }
 
+# The estimate of the layout, whose slack is the one that counts. report_checks
+# below times unsized cells under an ideal clock, so its slack only ranks paths.
+set estimate {}
+foreach line [split [slurp $out/estimate.txt] "\n"] {
+  if {[regexp {^Path from (\S+) to (\S+): starts at \S+, arrives at \S+, is needed at \S+, slack (\S+)$} \
+         $line -> start end slack]} {
+    if {![string is double -strict $slack]} {
+      error "synth.tcl: unparsed estimate path: $line"
+    }
+    lappend estimate [list $slack $start $end]
+  } elseif {[string match "Path from *" $line]} {
+    error "synth.tcl: unparsed estimate path: $line"
+  }
+}
+if {[llength $estimate] == 0} {
+  error "synth.tcl: no path in estimate.txt"
+}
+
 set worst [parse_paths $out/paths.txt]
 if {[llength $worst] == 0} {
   error "synth.tcl: no timed path in paths.txt"
@@ -202,6 +220,12 @@ row $channel top       $arg(top)
 row $channel cells     $figure(cells)
 row $channel registers $figure(registers)
 row $channel area      $figure(area)
+
+puts $channel "# estimate"
+row $channel slack start end
+foreach item $estimate {
+  row $channel {*}$item
+}
 
 puts $channel "# clocks"
 row $channel clock slack start end depth
