@@ -79,7 +79,7 @@ synth:
 	@$(SYNTH_CHECK_SUMMARY)
 	@grep -E "\[FLOW-04[0-6]\]" $(SYNTH_LOG) > $(SYNTH_BUILD)/notes.txt || true
 	@grep -q "\[FLOW-040\]" $(SYNTH_BUILD)/notes.txt || { echo "FAIL synth: no FLOW-040 result note"; exit 1; }
-	@{ echo "# estimate"; sed 's/^Note: //' $(SYNTH_BUILD)/notes.txt; cat $(SYNTH_SUMMARY); } > $(SYNTH_TIMING)
+	@{ echo "# notes"; sed 's/^Note: //' $(SYNTH_BUILD)/notes.txt; cat $(SYNTH_SUMMARY); } > $(SYNTH_TIMING)
 	@grep -q "\[FLOW-042\]" $(SYNTH_BUILD)/notes.txt && echo "NOTE synth: clock out of reach, relaxed (FLOW-042)" || true
 	@echo "PASS synth: $(SYNTH_NETLIST), summary in $(SYNTH_TIMING)"
 
