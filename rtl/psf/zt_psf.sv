@@ -41,8 +41,7 @@ module zt_psf
   // ===========================================================================
 
   logic                                       init_done;
-  logic                                       flt_init_r;
-  logic        [       SH_W-1:0]              flt_init_idx_r;
+  logic                                       flt_init_done;
   logic                                       meter_init_done;
   logic                                       sgate_init_done;
   logic                                       cnt_init_done;
@@ -56,12 +55,20 @@ module zt_psf
   logic        [      SEC_W-1:0]              sg_admin_base_sec;
   logic        [       NS_W-1:0]              sg_admin_base_ns;
 
+  logic        [      LANES-1:0]              slot_ok;
+  logic        [      LANES-1:0][   SH_W-1:0] slot_sh;
+  filter_t     [      LANES-1:0]              slot_flt;
   logic        [      LANES-1:0]              target;
   logic        [      LANES-1:0]              target_en;
   logic        [      LANES-1:0][METER_W-1:0] target_meter;
   meter_view_t [      LANES-1:0]              view;
   charge_t     [      LANES-1:0]              charge;
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  // One command record serves every table, so some fields are not used here
+  tbl_cmd_t                                   flt_cmd;
+  /* verilator lint_on UNUSEDSIGNAL */
+  tbl_done_t                                  flt_done;
   tbl_cmd_t                                   meter_cmd;
   tbl_done_t                                  meter_done;
   tbl_cmd_t                                   sgate_cmd;
@@ -86,112 +93,12 @@ module zt_psf
   logic        [ NUM_METERS-1:0]              mark_red_set;
   logic        [ NUM_SGATES-1:0][        3:0] ipv_r;
 
-  assign init_done = !flt_init_r && meter_init_done && sgate_init_done && cnt_init_done;
+  assign init_done = flt_init_done && meter_init_done && sgate_init_done && cnt_init_done;
 
   // ===========================================================================
-  // Lane slots
-  // ===========================================================================
-
-  logic    [   LANES-1:0]            slot_ok_r;
-  logic    [   LANES-1:0]            slot_req_r;
-  logic    [   LANES-1:0][ SH_W-1:0] slot_sh_r;
-  logic    [   LANES-1:0][GEN_W-1:0] slot_gen_r;
-  filter_t [   LANES-1:0]            slot_flt_r;
-
-  // Filter RAM: init, software, then lane reads
-  logic                              flt_en;
-  logic                              flt_we;
-  logic    [    SH_W-1:0]            flt_addr;
-  filter_t                           flt_wdata;
-  logic    [FILTER_W-1:0]            flt_rdata;
-  logic                              flt_rd_lane_r;
-  logic    [  LANE_W-1:0]            flt_rd_idx_r;
-  logic    [   GEN_W-1:0]            flt_rd_gen_r;
-  logic                              flt_rd_cmd_r;
-  logic                              flt_cmd_pend_r;
-  logic                              flt_cmd_write_r;
-  logic    [    SH_W-1:0]            flt_cmd_index_r;
-  logic    [         1:0][     31:0] flt_cmd_data_r;
-  logic                              flt_cmd_take;
-  logic    [   LANES-1:0]            flt_lane_take;
-  logic                              flt_wr_now;
-  filter_t                           flt_cmd_row;
-
-  assign flt_cmd_row.ctl.enable         = flt_cmd_data_r[0][0];
-  assign flt_cmd_row.ctl.prio_any       = flt_cmd_data_r[0][1];
-  assign flt_cmd_row.ctl.prio           = flt_cmd_data_r[0][4:2];
-  assign flt_cmd_row.ctl.gate           = flt_cmd_data_r[0][9:5];
-  assign flt_cmd_row.ctl.meter_en       = flt_cmd_data_r[0][10];
-  assign flt_cmd_row.ctl.meter          = flt_cmd_data_r[0][18:11];
-  assign flt_cmd_row.ctl.block_oversize = flt_cmd_data_r[0][19];
-  assign flt_cmd_row.max_sdu            = flt_cmd_data_r[1][LEN_W-1:0];
-
-  always_comb begin
-    flt_en        = 1'b0;
-    flt_we        = 1'b0;
-    flt_addr      = '0;
-    flt_wdata     = '0;
-    flt_cmd_take  = 1'b0;
-    flt_lane_take = '0;
-    if (flt_init_r) begin
-      flt_en   = 1'b1;
-      flt_we   = 1'b1;
-      flt_addr = flt_init_idx_r;
-    end else if (flt_cmd_pend_r) begin
-      flt_en       = 1'b1;
-      flt_we       = flt_cmd_write_r;
-      flt_addr     = flt_cmd_index_r;
-      flt_wdata    = flt_cmd_row;
-      flt_cmd_take = 1'b1;
-    end else begin
-      for (int l = LANES - 1; l >= 0; l--) begin
-        if (slot_req_r[l]) begin
-          flt_addr         = slot_sh_r[l];
-          flt_lane_take    = '0;
-          flt_lane_take[l] = 1'b1;
-        end
-      end
-      flt_en = (flt_lane_take != '0);
-    end
-  end
-
-  assign flt_wr_now = flt_cmd_take && flt_cmd_write_r;
-
-  zt_ram_sp #(
-      .DEPTH(NUM_STREAMS),
-      .WIDTH(FILTER_W)
-  ) u_filter_ram (
-      .i_clk  (i_clk),
-      .i_en   (flt_en),
-      .i_we   (flt_we),
-      .i_addr (flt_addr),
-      .i_wdata(flt_wdata),
-      .i_wmask('1),
-      .o_rdata(flt_rdata)
-  );
-
-  // Filter read returned to its lane
-  filter_t flt_row;
-  logic    flt_load;
-
-  assign flt_row = filter_t'(flt_rdata);
-  assign flt_load = flt_rd_lane_r && (slot_gen_r[flt_rd_idx_r] == flt_rd_gen_r) &&
-                    slot_req_r[flt_rd_idx_r] == 1'b0 && !slot_ok_r[flt_rd_idx_r];
-
-  always_comb begin
-    target       = '0;
-    target_en    = '0;
-    target_meter = '0;
-    for (int l = 0; l < LANES; l++) begin
-      if (flt_load && (flt_rd_idx_r == LANE_W'(l))) begin
-        target[l]       = 1'b1;
-        target_en[l]    = flt_row.ctl.meter_en;
-        target_meter[l] = flt_row.ctl.meter;
-      end
-    end
-  end
-
   // Decision lane
+  // ===========================================================================
+
   logic [LANE_W-1:0] dec_lane;
   logic              dec_lane_ok;
   logic              dec_need;
@@ -202,73 +109,11 @@ module zt_psf
   assign dec_lane = i_dec.in_port;
   assign dec_lane_ok = (i_dec.in_port < PORT_W'(LANES));
   assign dec_need = i_dec.valid && i_dec.sh_valid && (i_dec.drop == DROP_NONE) && dec_lane_ok;
-  assign dec_hit     = slot_ok_r[dec_lane] && (slot_sh_r[dec_lane] == i_dec.sh) &&
-                       (!slot_flt_r[dec_lane].ctl.meter_en || view[dec_lane].loaded);
+  assign dec_hit     = slot_ok[dec_lane] && (slot_sh[dec_lane] == i_dec.sh) &&
+                       (!slot_flt[dec_lane].ctl.meter_en || view[dec_lane].loaded);
   assign dec_stall = (dec_need && (!dec_hit || !init_done)) || (i_dec.valid && cnt_full);
   assign o_dec_ready = i_dec_ready && !dec_stall;
   assign dec_take = i_dec.valid && o_dec_ready;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      flt_init_r     <= 1'b1;
-      flt_init_idx_r <= '0;
-      slot_ok_r      <= '0;
-      slot_req_r     <= '0;
-      slot_sh_r      <= '0;
-      slot_gen_r     <= '0;
-      slot_flt_r     <= '0;
-      flt_rd_lane_r  <= 1'b0;
-      flt_rd_idx_r   <= '0;
-      flt_rd_gen_r   <= '0;
-    end else begin
-      if (flt_init_r) begin
-        flt_init_idx_r <= flt_init_idx_r + SH_W'(1);
-        if (flt_init_idx_r == SH_W'(NUM_STREAMS - 1)) begin
-          flt_init_r <= 1'b0;
-        end
-      end
-
-      flt_rd_lane_r <= (flt_lane_take != '0);
-      flt_rd_idx_r  <= '0;
-      flt_rd_gen_r  <= '0;
-      for (int l = 0; l < LANES; l++) begin
-        if (flt_lane_take[l]) begin
-          flt_rd_idx_r <= LANE_W'(l);
-          flt_rd_gen_r <= slot_gen_r[l];
-        end
-      end
-
-      for (int l = 0; l < LANES; l++) begin
-        if (flt_lane_take[l]) begin
-          slot_req_r[l] <= 1'b0;
-        end
-        if (flt_load && (flt_rd_idx_r == LANE_W'(l))) begin
-          slot_ok_r[l]  <= 1'b1;
-          slot_flt_r[l] <= flt_row;
-        end
-
-        // A rewritten filter is read again by every lane that holds it
-        if (flt_wr_now && (slot_sh_r[l] == flt_cmd_index_r)) begin
-          slot_ok_r[l]  <= 1'b0;
-          slot_req_r[l] <= 1'b1;
-          slot_gen_r[l] <= slot_gen_r[l] + GEN_W'(1);
-        end
-
-        // New stream handle from a lookup, or from a decision that missed
-        if (i_lkp_rsp[l].valid && i_lkp_rsp[l].sh_valid) begin
-          slot_ok_r[l]  <= 1'b0;
-          slot_req_r[l] <= 1'b1;
-          slot_sh_r[l]  <= i_lkp_rsp[l].sh;
-          slot_gen_r[l] <= slot_gen_r[l] + GEN_W'(1);
-        end else if (dec_need && (dec_lane == LANE_W'(l)) && (slot_sh_r[l] != i_dec.sh)) begin
-          slot_ok_r[l]  <= 1'b0;
-          slot_req_r[l] <= 1'b1;
-          slot_sh_r[l]  <= i_dec.sh;
-          slot_gen_r[l] <= slot_gen_r[l] + GEN_W'(1);
-        end
-      end
-    end
-  end
 
   // ===========================================================================
   // Decision
@@ -291,7 +136,7 @@ module zt_psf
   logic    [LANES-1:0]            ended_r;
   logic    [LANES-1:0][LEN_W-1:0] ended_len_r;
 
-  assign flt = slot_flt_r[dec_lane];
+  assign flt = slot_flt[dec_lane];
   assign match = dec_need && flt.ctl.enable && (flt.ctl.prio_any || (flt.ctl.prio == i_dec.tc));
   assign is_blocked = blocked_r[i_dec.sh];
   assign dec_len = ended_r[dec_lane] ? ended_len_r[dec_lane] : len_r[dec_lane];
@@ -508,59 +353,26 @@ module zt_psf
   assign o_evt = evt_r;
 
   // ===========================================================================
-  // Filter commands
-  // ===========================================================================
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  // One command record serves every table, so some fields are not used here
-  tbl_cmd_t  flt_cmd;
-  /* verilator lint_on UNUSEDSIGNAL */
-  tbl_done_t flt_done_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      flt_cmd_pend_r  <= 1'b0;
-      flt_cmd_write_r <= 1'b0;
-      flt_cmd_index_r <= '0;
-      flt_cmd_data_r  <= '0;
-      flt_rd_cmd_r    <= 1'b0;
-      flt_done_r      <= '0;
-    end else begin
-      flt_rd_cmd_r <= flt_cmd_take && !flt_cmd_write_r;
-      flt_done_r   <= '0;
-      if (flt_cmd.valid) begin
-        flt_cmd_pend_r  <= 1'b1;
-        flt_cmd_write_r <= flt_cmd.write;
-        flt_cmd_index_r <= flt_cmd.index;
-        flt_cmd_data_r  <= flt_cmd.data[1:0];
-      end else if (flt_cmd_take) begin
-        flt_cmd_pend_r <= 1'b0;
-        if (flt_cmd_write_r) begin
-          flt_done_r.done <= 1'b1;
-          flt_done_r.data[1:0] <= flt_cmd_data_r;
-        end
-      end
-      if (flt_rd_cmd_r) begin
-        flt_done_r.done <= 1'b1;
-        flt_done_r.data <= '0;
-        flt_done_r.data[0] <= {
-          12'd0,
-          flt_row.ctl.block_oversize,
-          flt_row.ctl.meter,
-          flt_row.ctl.meter_en,
-          flt_row.ctl.gate,
-          flt_row.ctl.prio,
-          flt_row.ctl.prio_any,
-          flt_row.ctl.enable
-        };
-        flt_done_r.data[1] <= 32'(flt_row.max_sdu);
-      end
-    end
-  end
-
-  // ===========================================================================
   // Units
   // ===========================================================================
+
+  zt_psf_filter u_filter (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_lkp_rsp     (i_lkp_rsp),
+      .i_dec_need    (dec_need),
+      .i_dec_lane    (dec_lane),
+      .i_dec_sh      (i_dec.sh),
+      .o_slot_ok     (slot_ok),
+      .o_slot_sh     (slot_sh),
+      .o_slot_flt    (slot_flt),
+      .o_target      (target),
+      .o_target_en   (target_en),
+      .o_target_meter(target_meter),
+      .i_cmd         (flt_cmd),
+      .o_done        (flt_done),
+      .o_init_done   (flt_init_done)
+  );
 
   zt_psf_meter u_meter (
       .i_clk         (i_clk),
@@ -635,7 +447,7 @@ module zt_psf
       .i_sg_oper_len      (sg_oper_len),
       .i_sg_oper_cycle    (sg_oper_cycle),
       .o_flt_cmd          (flt_cmd),
-      .i_flt_done         (flt_done_r),
+      .i_flt_done         (flt_done),
       .o_meter_cmd        (meter_cmd),
       .i_meter_done       (meter_done),
       .o_sgate_cmd        (sgate_cmd),

@@ -1,0 +1,273 @@
+// =============================================================================
+// zt_psf_filter.sv : filter table and per-lane filter slots
+// =============================================================================
+
+module zt_psf_filter
+  import zt_pkg::*;
+  import zt_psf_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Lookups and the lane of the decision
+    input lkp_rsp_t [NUM_BPORTS-1:0] i_lkp_rsp,
+    input logic                      i_dec_need,
+    input logic     [    LANE_W-1:0] i_dec_lane,
+    input logic     [      SH_W-1:0] i_dec_sh,
+
+    // Slot contents
+    output logic    [NUM_BPORTS-1:0]           o_slot_ok,
+    output logic    [NUM_BPORTS-1:0][SH_W-1:0] o_slot_sh,
+    output filter_t [NUM_BPORTS-1:0]           o_slot_flt,
+
+    // Meter of each newly loaded slot
+    output logic [NUM_BPORTS-1:0]              o_target,
+    output logic [NUM_BPORTS-1:0]              o_target_en,
+    output logic [NUM_BPORTS-1:0][METER_W-1:0] o_target_meter,
+
+    // Software access to the filter table
+    /* verilator lint_off UNUSEDSIGNAL */
+    // One command record serves every table, so some fields are not used here
+    input  tbl_cmd_t  i_cmd,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output tbl_done_t o_done,
+
+    output logic o_init_done
+);
+
+  localparam int LANES = NUM_BPORTS;
+
+  // ===========================================================================
+  // Lane slots
+  // ===========================================================================
+
+  logic    [   LANES-1:0]            slot_ok_r;
+  logic    [   LANES-1:0]            slot_req_r;
+  logic    [   LANES-1:0][ SH_W-1:0] slot_sh_r;
+  logic    [   LANES-1:0][GEN_W-1:0] slot_gen_r;
+  filter_t [   LANES-1:0]            slot_flt_r;
+
+  // Filter RAM: init, software, then lane reads
+  logic                              init_r;
+  logic    [    SH_W-1:0]            init_idx_r;
+  logic                              flt_en;
+  logic                              flt_we;
+  logic    [    SH_W-1:0]            flt_addr;
+  filter_t                           flt_wdata;
+  logic    [FILTER_W-1:0]            flt_rdata;
+  logic                              rd_lane_r;
+  logic    [  LANE_W-1:0]            rd_idx_r;
+  logic    [   GEN_W-1:0]            rd_gen_r;
+  logic                              rd_cmd_r;
+  logic                              cmd_pend_r;
+  logic                              cmd_write_r;
+  logic    [    SH_W-1:0]            cmd_index_r;
+  logic    [         1:0][     31:0] cmd_data_r;
+  logic                              cmd_take;
+  logic    [   LANES-1:0]            lane_take;
+  logic                              wr_now;
+  filter_t                           cmd_row;
+
+  assign cmd_row.ctl.enable         = cmd_data_r[0][0];
+  assign cmd_row.ctl.prio_any       = cmd_data_r[0][1];
+  assign cmd_row.ctl.prio           = cmd_data_r[0][4:2];
+  assign cmd_row.ctl.gate           = cmd_data_r[0][9:5];
+  assign cmd_row.ctl.meter_en       = cmd_data_r[0][10];
+  assign cmd_row.ctl.meter          = cmd_data_r[0][18:11];
+  assign cmd_row.ctl.block_oversize = cmd_data_r[0][19];
+  assign cmd_row.max_sdu            = cmd_data_r[1][LEN_W-1:0];
+
+  always_comb begin
+    flt_en    = 1'b0;
+    flt_we    = 1'b0;
+    flt_addr  = '0;
+    flt_wdata = '0;
+    cmd_take  = 1'b0;
+    lane_take = '0;
+    if (init_r) begin
+      flt_en   = 1'b1;
+      flt_we   = 1'b1;
+      flt_addr = init_idx_r;
+    end else if (cmd_pend_r) begin
+      flt_en    = 1'b1;
+      flt_we    = cmd_write_r;
+      flt_addr  = cmd_index_r;
+      flt_wdata = cmd_row;
+      cmd_take  = 1'b1;
+    end else begin
+      for (int l = LANES - 1; l >= 0; l--) begin
+        if (slot_req_r[l]) begin
+          flt_addr     = slot_sh_r[l];
+          lane_take    = '0;
+          lane_take[l] = 1'b1;
+        end
+      end
+      flt_en = (lane_take != '0);
+    end
+  end
+
+  assign wr_now = cmd_take && cmd_write_r;
+
+  zt_ram_sp #(
+      .DEPTH(NUM_STREAMS),
+      .WIDTH(FILTER_W)
+  ) u_filter_ram (
+      .i_clk  (i_clk),
+      .i_en   (flt_en),
+      .i_we   (flt_we),
+      .i_addr (flt_addr),
+      .i_wdata(flt_wdata),
+      .i_wmask('1),
+      .o_rdata(flt_rdata)
+  );
+
+  // Filter read returned to its lane
+  filter_t flt_row;
+  logic    flt_load;
+
+  assign flt_row = filter_t'(flt_rdata);
+  assign flt_load = rd_lane_r && (slot_gen_r[rd_idx_r] == rd_gen_r) &&
+                    slot_req_r[rd_idx_r] == 1'b0 && !slot_ok_r[rd_idx_r];
+
+  always_comb begin
+    o_target       = '0;
+    o_target_en    = '0;
+    o_target_meter = '0;
+    for (int l = 0; l < LANES; l++) begin
+      if (flt_load && (rd_idx_r == LANE_W'(l))) begin
+        o_target[l]       = 1'b1;
+        o_target_en[l]    = flt_row.ctl.meter_en;
+        o_target_meter[l] = flt_row.ctl.meter;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_r     <= 1'b1;
+      init_idx_r <= '0;
+      slot_ok_r  <= '0;
+      slot_req_r <= '0;
+      slot_sh_r  <= '0;
+      slot_gen_r <= '0;
+      slot_flt_r <= '0;
+      rd_lane_r  <= 1'b0;
+      rd_idx_r   <= '0;
+      rd_gen_r   <= '0;
+    end else begin
+      if (init_r) begin
+        init_idx_r <= init_idx_r + SH_W'(1);
+        if (init_idx_r == SH_W'(NUM_STREAMS - 1)) begin
+          init_r <= 1'b0;
+        end
+      end
+
+      rd_lane_r <= (lane_take != '0);
+      rd_idx_r  <= '0;
+      rd_gen_r  <= '0;
+      for (int l = 0; l < LANES; l++) begin
+        if (lane_take[l]) begin
+          rd_idx_r <= LANE_W'(l);
+          rd_gen_r <= slot_gen_r[l];
+        end
+      end
+
+      for (int l = 0; l < LANES; l++) begin
+        if (lane_take[l]) begin
+          slot_req_r[l] <= 1'b0;
+        end
+        if (flt_load && (rd_idx_r == LANE_W'(l))) begin
+          slot_ok_r[l]  <= 1'b1;
+          slot_flt_r[l] <= flt_row;
+        end
+
+        // A rewritten filter is read again by every lane that holds it
+        if (wr_now && (slot_sh_r[l] == cmd_index_r)) begin
+          slot_ok_r[l]  <= 1'b0;
+          slot_req_r[l] <= 1'b1;
+          slot_gen_r[l] <= slot_gen_r[l] + GEN_W'(1);
+        end
+
+        // New stream handle from a lookup, or from a decision that missed
+        if (i_lkp_rsp[l].valid && i_lkp_rsp[l].sh_valid) begin
+          slot_ok_r[l]  <= 1'b0;
+          slot_req_r[l] <= 1'b1;
+          slot_sh_r[l]  <= i_lkp_rsp[l].sh;
+          slot_gen_r[l] <= slot_gen_r[l] + GEN_W'(1);
+        end else if (i_dec_need && (i_dec_lane == LANE_W'(l)) && (slot_sh_r[l] != i_dec_sh)) begin
+          slot_ok_r[l]  <= 1'b0;
+          slot_req_r[l] <= 1'b1;
+          slot_sh_r[l]  <= i_dec_sh;
+          slot_gen_r[l] <= slot_gen_r[l] + GEN_W'(1);
+        end
+      end
+    end
+  end
+
+  assign o_slot_ok   = slot_ok_r;
+  assign o_slot_sh   = slot_sh_r;
+  assign o_slot_flt  = slot_flt_r;
+  assign o_init_done = !init_r;
+
+  // ===========================================================================
+  // Filter commands
+  // ===========================================================================
+
+  tbl_done_t done_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cmd_pend_r  <= 1'b0;
+      cmd_write_r <= 1'b0;
+      cmd_index_r <= '0;
+      cmd_data_r  <= '0;
+      rd_cmd_r    <= 1'b0;
+      done_r      <= '0;
+    end else begin
+      rd_cmd_r <= cmd_take && !cmd_write_r;
+      done_r   <= '0;
+      if (i_cmd.valid) begin
+        cmd_pend_r  <= 1'b1;
+        cmd_write_r <= i_cmd.write;
+        cmd_index_r <= i_cmd.index;
+        cmd_data_r  <= i_cmd.data[1:0];
+      end else if (cmd_take) begin
+        cmd_pend_r <= 1'b0;
+        if (cmd_write_r) begin
+          done_r.done      <= 1'b1;
+          done_r.data[1:0] <= cmd_data_r;
+        end
+      end
+      if (rd_cmd_r) begin
+        done_r.done <= 1'b1;
+        done_r.data <= '0;
+        done_r.data[0] <= {
+          12'd0,
+          flt_row.ctl.block_oversize,
+          flt_row.ctl.meter,
+          flt_row.ctl.meter_en,
+          flt_row.ctl.gate,
+          flt_row.ctl.prio,
+          flt_row.ctl.prio_any,
+          flt_row.ctl.enable
+        };
+        done_r.data[1] <= 32'(flt_row.max_sdu);
+      end
+    end
+  end
+
+  assign o_done = done_r;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_cmd_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmd.valid |-> !cmd_pend_r);
+
+  a_load_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_target));
+`endif
+
+endmodule
