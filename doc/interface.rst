@@ -2009,16 +2009,27 @@ SG_CTRL.CHANGE with ENABLE set. The change takes effect at the swap time, the
 first cycle start of the admin list (base time plus a whole number of cycle
 times) that is at or after both the base time and the request time plus a
 horizon of 16,400 ns. The request time is the ToD two cycles after the cycle in
-which the write of SG_CTRL is taken. The admin list must not be written while
-the change is pending. A cycle time below 1,000 ns is taken as 1,000 ns, and a
-length of 0 as 1. Clearing ENABLE stops the list at once and drops a pending
-change.
-A base time in the past is therefore allowed. At the swap the admin length,
-cycle time and base time become the oper values, the two list banks change
-roles, CHANGE clears and IRQ_STATUS.SWAP is set. After a swap the admin bank
-holds the list that was oper before it, so software rewrites every entry it
-uses before the next change. Setting CHANGE while a change is pending restarts
-the calculation with the current admin values.
+which the write of SG_CTRL is taken. A base time in the past is therefore
+allowed. A cycle time below 1,000 ns is taken as 1,000 ns, and a length of 0 as
+1. The admin list must not be written while the change is pending. Setting
+CHANGE while a change is pending restarts the calculation with the current
+admin values. Clearing ENABLE stops the list at once and drops a pending change.
+
+At the swap the admin length, cycle time and base time become the oper values,
+the admin list becomes the oper list, CHANGE clears and IRQ_STATUS.SWAP is set.
+The admin registers and the admin list keep what software wrote, so a later
+change needs only the entries that differ. The two lists share a RAM of two
+banks, and each entry has a bank bit. An admin write goes to the bank that the
+oper entry does not use, and at the swap every admin entry written since the
+previous swap becomes the oper entry by its bank bit alone, in one cycle and
+without a copy. The list reads return the following:
+
+- a read of table 2 returns the admin entry as last written (0 after reset),
+  before, during and after a swap;
+- a read of table 3 returns the entry of the list in force in the cycle in
+  which the command reads the RAM, so a read that overlaps the swap may return
+  either list, and a read issued after IRQ_STATUS.SWAP is set returns the new
+  list.
 
 The swap time is computed in at most 100 cycles after the request. The
 calculation takes the remainder of (ToD + horizon − base) by the cycle time with

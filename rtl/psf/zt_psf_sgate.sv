@@ -88,7 +88,9 @@ module zt_psf_sgate
   // Oper values
   // ===========================================================================
 
-  logic                         oper_bank_r;
+  // Bank of each oper entry, and admin entries written since the last swap
+  logic        [SGCL_DEPTH-1:0] oper_bank_r;
+  logic        [SGCL_DEPTH-1:0] admin_written_r;
   logic        [  SGCL_IDX_W:0] oper_len_r;
   logic        [INTERVAL_W-1:0] oper_cycle_r;
   time_t                        oper_base_r;
@@ -216,9 +218,21 @@ module zt_psf_sgate
   logic                                 cmd_oper_r;
   logic                                 cmd_take;
   logic        [  SGCL_IDX_W-1:0]       next_idx;
+  logic                                 cmd_bank;
 
   assign first_req = pend_r && !pend_first_ok_r && !rd_first_r && !resync_r;
   assign next_idx  = idx_r + SGCL_IDX_W'(1);
+
+  // An admin write goes to the bank that the oper entry does not use
+  always_comb begin
+    if (cmd_oper_r) begin
+      cmd_bank = oper_bank_r[cmd_index_r];
+    end else if (cmd_write_r) begin
+      cmd_bank = !oper_bank_r[cmd_index_r];
+    end else begin
+      cmd_bank = oper_bank_r[cmd_index_r] ^ admin_written_r[cmd_index_r];
+    end
+  end
 
   always_comb begin
     ram_en    = 1'b0;
@@ -232,14 +246,14 @@ module zt_psf_sgate
       ram_addr = init_idx_r;
     end else if (first_req) begin
       ram_en   = 1'b1;
-      ram_addr = {!oper_bank_r, SGCL_IDX_W'(0)};
+      ram_addr = {oper_bank_r[0] ^ admin_written_r[0], SGCL_IDX_W'(0)};
     end else if (next_req_r) begin
       ram_en   = 1'b1;
-      ram_addr = {oper_bank_r, next_idx};
+      ram_addr = {oper_bank_r[next_idx], next_idx};
     end else if (cmd_pend_r) begin
       ram_en    = 1'b1;
       ram_we    = cmd_write_r;
-      ram_addr  = {cmd_oper_r ? oper_bank_r : !oper_bank_r, cmd_index_r};
+      ram_addr  = {cmd_bank, cmd_index_r};
       ram_wdata = '{gates: cmd_data_r[0], interval: cmd_data_r[1][INTERVAL_W-1:0]};
       cmd_take  = 1'b1;
     end
@@ -327,7 +341,6 @@ module zt_psf_sgate
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      oper_bank_r     <= 1'b0;
       oper_len_r      <= '0;
       oper_cycle_r    <= '0;
       oper_base_r     <= '0;
@@ -388,7 +401,6 @@ module zt_psf_sgate
         hold_r    <= 1'b0;
         running_r <= 1'b1;
         if (!resync_r) begin
-          oper_bank_r  <= !oper_bank_r;
           oper_len_r   <= pend_len_r;
           oper_cycle_r <= pend_cycle_r;
           oper_base_r  <= pend_base_r;
@@ -435,6 +447,35 @@ module zt_psf_sgate
         resync_r  <= 1'b0;
         hold_r    <= 1'b0;
       end
+    end
+  end
+
+  // ===========================================================================
+  // Bank of each entry
+  // ===========================================================================
+
+  // At a swap every admin entry written since the previous swap moves to the
+  // oper list by its bank bit alone, and the admin entries left unwritten share
+  // their bank with the oper list. The admin list therefore reads back as
+  // written, with no copy of the schedule.
+  logic [SGCL_DEPTH-1:0] admin_write;
+
+  always_comb begin
+    admin_write = '0;
+    if (cmd_take && cmd_write_r && !cmd_oper_r) begin
+      admin_write[cmd_index_r] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      oper_bank_r     <= '0;
+      admin_written_r <= '0;
+    end else if (swap_now && !resync_r) begin
+      oper_bank_r     <= oper_bank_r ^ admin_written_r;
+      admin_written_r <= admin_write & ~admin_written_r;
+    end else begin
+      admin_written_r <= admin_written_r | admin_write;
     end
   end
 

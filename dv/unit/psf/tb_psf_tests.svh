@@ -561,6 +561,7 @@ task automatic test_sched();
   join
   reg_read(R_STATUS, v);
   if (!v[2]) fail("list not running after the swap");
+  check_list(2, 4, g, ivl, "admin after the first swap");
 
   // A second change with a base time in the future and more entries
   for (int i = 0; i < 64; i++) begin
@@ -585,6 +586,10 @@ task automatic test_sched();
       if (v != 32'(active.ivl[i])) fail($sformatf("oper entry %0d interval %0d", i, v));
     end
   end
+  check_list(2, 9, g, ivl, "admin while the second list is pending or after its swap");
+  while (tod_ns_total < sg_cur.swap_at + 1000) @(negedge clk);
+  check_list(2, 9, g, ivl, "admin after the second swap");
+  check_list(3, 9, g, ivl, "oper after the second swap");
 
   // A ToD set holds the gates and restarts the list
   if (trace) $display("tb_psf: %0d tod set test", cycle);
@@ -592,6 +597,22 @@ task automatic test_sched();
   if (trace) $display("tb_psf: %0d tod set done", cycle);
   stream(1, 30, 64, 300, 41, 0, 7);
   wait_idle();
+
+  // One admin entry rewritten, the others kept from the list in force
+  g[2]   = 32'h0000_0208;
+  ivl[2] = 650;
+  reg_write(R_TBL_DATA + 0, g[2]);
+  reg_write(R_TBL_DATA + 4, 32'(ivl[2]));
+  tbl_cmd(2, 2, 1, 0);
+  check_list(2, 9, g, ivl, "admin after one entry was rewritten");
+  base = tod_ns_total - 3_000;
+  reg_write(R_SG_BASE_NS, 32'(base % 1_000_000_000));
+  reg_write(R_SG_SEC_LO, 32'(base / 1_000_000_000));
+  request_change(base, 7_000, 9, g, ivl);
+  stream(0, 20, 64, 300, 40, 0, 7);
+  wait_idle();
+  check_list(3, 9, g, ivl, "oper after a change of one entry");
+  check_list(2, 9, g, ivl, "admin after a change of one entry");
 
   // A list of one entry
   g[0] = 32'h0000_0002;
@@ -602,6 +623,19 @@ task automatic test_sched();
   wait_idle();
   gate_check_on = 0;
   if (gate_checked < 1000) fail("gate schedule barely checked");
+endtask
+
+// Table 2 (admin) or 3 (oper) against the entries that were written
+task automatic check_list(int table_id, int len, bit [31:0] g[64], longint ivl[64], string what);
+  logic [31:0] v;
+  for (int i = 0; i < len; i++) begin
+    tbl_cmd(table_id, i, 0, 0);
+    reg_read(R_TBL_DATA + 0, v);
+    if (v != g[i]) fail($sformatf("%s: entry %0d gates %08x, wrote %08x", what, i, v, g[i]));
+    reg_read(R_TBL_DATA + 4, v);
+    if (v != 32'(ivl[i]))
+      fail($sformatf("%s: entry %0d interval %0d, wrote %0d", what, i, v, ivl[i]));
+  end
 endtask
 
 task automatic test_tod_set(longint base);
