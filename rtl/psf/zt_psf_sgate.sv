@@ -52,10 +52,11 @@ module zt_psf_sgate
   typedef enum logic [2:0] {
     CALC_IDLE = 3'd0,
     CALC_WAIT = 3'd1,
-    CALC_MUL  = 3'd2,
-    CALC_SUM  = 3'd3,
-    CALC_MOD  = 3'd4,
-    CALC_END  = 3'd5
+    CALC_SEC  = 3'd2,
+    CALC_MUL  = 3'd3,
+    CALC_SUM  = 3'd4,
+    CALC_MOD  = 3'd5,
+    CALC_END  = 3'd6
   } calc_e;
 
   // ===========================================================================
@@ -125,6 +126,7 @@ module zt_psf_sgate
   time_t                        target_r;
   time_t                        base_r;
   logic        [INTERVAL_W-1:0] cycle_r;
+  logic        [     SEC_W-1:0] sec_diff_r;
   logic        [    DIFF_W-1:0] diff_r;
   logic        [  INTERVAL_W:0] rem_r;
   logic        [     BIT_W-1:0] bit_r;
@@ -135,15 +137,16 @@ module zt_psf_sgate
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      calc_r    <= CALC_IDLE;
-      target_r  <= '0;
-      base_r    <= '0;
-      cycle_r   <= '0;
-      diff_r    <= '0;
-      rem_r     <= '0;
-      bit_r     <= '0;
-      swap_r    <= '0;
-      tod_set_r <= 1'b0;
+      calc_r     <= CALC_IDLE;
+      target_r   <= '0;
+      base_r     <= '0;
+      cycle_r    <= '0;
+      sec_diff_r <= '0;
+      diff_r     <= '0;
+      rem_r      <= '0;
+      bit_r      <= '0;
+      swap_r     <= '0;
+      tod_set_r  <= 1'b0;
     end else begin
       tod_set_r <= i_timebus.tod_set && (pend_r || running_r);
 
@@ -155,16 +158,22 @@ module zt_psf_sgate
             target_r <= add_ns(now, INTERVAL_W'(HORIZON_NS));
             base_r   <= (pend_r && !resync_r) ? pend_base_r : oper_base_r;
             cycle_r  <= (pend_r && !resync_r) ? pend_cycle_r : oper_cycle_r;
-            calc_r   <= CALC_MUL;
+            calc_r   <= CALC_SEC;
           end
-          CALC_MUL: begin
+          // The seconds are subtracted one cycle ahead of the product, because
+          // the two in one cycle left almost no margin on the clock
+          CALC_SEC: begin
             if (base_r >= target_r) begin
               swap_r <= base_r;
               calc_r <= CALC_IDLE;
             end else begin
-              diff_r <= DIFF_W'(target_r.sec - base_r.sec) * DIFF_W'(NS_PER_SEC);
-              calc_r <= CALC_SUM;
+              sec_diff_r <= target_r.sec - base_r.sec;
+              calc_r     <= CALC_MUL;
             end
+          end
+          CALC_MUL: begin
+            diff_r <= DIFF_W'(sec_diff_r) * DIFF_W'(NS_PER_SEC);
+            calc_r <= CALC_SUM;
           end
           CALC_SUM: begin
             diff_r <= diff_r + DIFF_W'(target_r.ns) - DIFF_W'(base_r.ns);
