@@ -2087,10 +2087,19 @@ of the write does not see the charge, and a decision in the cycle after does.
 Writing a meter sets C to CBS' and E to EBS', seen by decisions from the cycle
 after the write completes.
 
-The buckets are kept in a RAM with the cycle of their last update. They are
-brought up to date by multiplying the elapsed cycles by the rates, which gives
-exactly the result of the per-cycle rule. The elapsed count is kept to 48 bits,
-so a meter idle for longer than 2^48 cycles (52 days) is not refilled correctly.
+The buckets are kept in a RAM with the cycle of their last update, a 48-bit
+count. They are brought up to date by multiplying the elapsed cycles by the
+rates, which gives exactly the result of the per-cycle rule. The elapsed count
+is clipped at 2^35 − 1 cycles (550 s). The clip changes no result, because a
+rate of 1 fills the largest bucket in fewer cycles from the lowest value that
+its 34 bits can hold (−2^33), and a bucket that receives no tokens (C with CIR
+0, E with EIR 0 and no coupled overflow) keeps its value under the rule as well.
+
+The 48-bit count wraps every 2^48 cycles (52 days), so each meter also counts
+the carries into bit 46 since its last write, up to three. A meter that has
+seen three has been idle for more than 2^47 cycles and is refilled with the
+clipped count, which leaves every bucket that receives tokens full. A meter idle
+for any time therefore gets the result of the per-cycle rule.
 
 12.6 Counters
 -------------

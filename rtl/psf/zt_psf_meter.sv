@@ -272,6 +272,34 @@ module zt_psf_meter
     end
   end
 
+  // ===========================================================================
+  // Stamp age
+  // ===========================================================================
+
+  // The stamp wraps after 2^48 cycles, so each meter counts the carries into
+  // bit 46 since its last write. After three of them at least 2^47 cycles have
+  // passed, and the refill takes the clipped count instead of the wrapped one.
+  localparam logic [1:0] AGE_OLD = 2'd3;
+
+  logic [NUM_METERS-1:0][1:0] age_r;
+  logic                       tick;
+
+  assign tick = (cycle_r[AGE_TICK_W-1:0] == '1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      age_r <= '0;
+    end else begin
+      for (int m = 0; m < NUM_METERS; m++) begin
+        if (s3_writes && (s3_r.meter == METER_W'(m))) begin
+          age_r[m] <= '0;
+        end else if (tick && (age_r[m] != AGE_OLD)) begin
+          age_r[m] <= age_r[m] + 2'd1;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s1_r         <= '0;
@@ -306,7 +334,8 @@ module zt_psf_meter
       elapsed = cycle_r + ((s1_r.kind == OP_FETCH) ? STAMP_W'(3) : STAMP_W'(2)) - row.stamp;
       s2_cfg_r     <= (s1_r.kind == OP_NONE) ? '0 : row.cfg;
       s2_bucket_r  <= (s1_r.kind == OP_NONE) ? '0 : row.bucket;
-      s2_elapsed_r <= (elapsed[STAMP_W-1:ELAPSED_W] != '0) ? '1 : elapsed[ELAPSED_W-1:0];
+      s2_elapsed_r <= ((elapsed[STAMP_W-1:ELAPSED_W] != '0) || (age_r[s1_r.meter] == AGE_OLD)) ?
+                      '1 : elapsed[ELAPSED_W-1:0];
 
       s3_cfg_r     <= s2_cfg_r;
       s3_bucket_r  <= s2_bucket_r;

@@ -23,7 +23,8 @@ package zt_psf_pkg;
   localparam int BURST_W = 20;
   localparam int BUCKET_W = 34;
   localparam int STAMP_W = 48;
-  localparam int ELAPSED_W = 32;
+  localparam int ELAPSED_W = 35;
+  localparam int AGE_TICK_W = 46;
   localparam int REFILL_W = ELAPSED_W + RATE_W;
 
   // Stream gate schedule

@@ -670,6 +670,113 @@ task automatic test_tod_set(longint base);
 endtask
 
 // ===========================================================================
+// Meters idle past the wrap of the cycle count
+// ===========================================================================
+
+localparam longint COUNT_SPAN = 64'd1 << 48;
+localparam longint AGE_SPAN = 64'd1 << 46;
+
+// Moves the meter cycle count on, as if the meters had been idle that long
+task automatic skip_cycles(longint skip, int meters[$]);
+  longint now;
+  @(negedge clk);
+  now = longint'(u_dut.u_meter.cycle_r);
+  u_dut.u_meter.cycle_r = 48'((now + skip) % COUNT_SPAN);
+  foreach (meters[i]) model_skip(meters[i], skip);
+  if (trace) $display("tb_psf: %0d cycle count %0d moved on by %0d", cycle, now, skip);
+endtask
+
+// The bucket rule of the specification over n cycles without charges
+function automatic void model_skip(int m, longint n);
+  longint s;
+  longint o;
+  longint cbs;
+  longint ebs;
+  // Keeps the products within 64 bits. Any rate of at least 1 fills the
+  // widest bucket from its lowest value in far fewer cycles.
+  if (n > (64'd1 << 40)) n = 64'd1 << 40;
+  cbs = m_mtr[m].cbs * ONE_BYTE;
+  ebs = m_mtr[m].ebs * ONE_BYTE;
+  s = m_mtr[m].c + n * m_mtr[m].cir;
+  o = (m_mtr[m].cf && s > cbs) ? s - cbs : 0;
+  m_mtr[m].c = (s > cbs) ? cbs : s;
+  s = m_mtr[m].e + n * m_mtr[m].eir + o;
+  m_mtr[m].e = (s > ebs) ? ebs : s;
+endfunction
+
+// A meter read returns whole bytes as of a cycle between request and answer
+task automatic check_buckets(int m, string what);
+  logic [31:0] v;
+  longint      c_lo;
+  longint      e_lo;
+  c_lo = m_mtr[m].c;
+  e_lo = m_mtr[m].e;
+  tbl_cmd(1, m, 0, 0);
+  reg_read(R_TBL_DATA + 16, v);
+  if (longint'(signed'(v)) < (c_lo >>> 12) || longint'(signed'(v)) > (m_mtr[m].c >>> 12))
+    fail($sformatf("%s: C of meter %0d reads %0d, expected %0d to %0d", what, m,
+                   signed'(v), c_lo >>> 12, m_mtr[m].c >>> 12));
+  reg_read(R_TBL_DATA + 20, v);
+  if (longint'(signed'(v)) < (e_lo >>> 12) || longint'(signed'(v)) > (m_mtr[m].e >>> 12))
+    fail($sformatf("%s: E of meter %0d reads %0d, expected %0d to %0d", what, m,
+                   signed'(v), e_lo >>> 12, m_mtr[m].e >>> 12));
+endtask
+
+task automatic test_idle();
+  longint start;
+  longint now;
+  longint c_low;
+  check_counters = 1;
+  reg_write(R_SG_STATES, 32'hFFFF_FFFF);
+
+  // Both buckets emptied at the lowest rates, then idle for over 2^48 cycles
+  write_meter(9, 1, 0, 1000, 800, 1'b1, 1'b0, 1'b0);
+  write_filter(50, flt(1, 1, 0, 0, 0, 1, 9, 0));
+  used_sh = '{50};
+  stream(0, 6, 500, 500, 50, 0, 7);
+  wait_idle();
+  if (m_mtr[9].c >= ONE_BYTE || m_mtr[9].e >= ONE_BYTE) fail("idle: meter 9 not emptied");
+  start = longint'(u_dut.u_meter.cycle_r);
+  for (int k = 0; k < 4; k++) begin
+    now = longint'(u_dut.u_meter.cycle_r);
+    skip_cycles((((now / AGE_SPAN) + 1) * AGE_SPAN - 4 - now + COUNT_SPAN) % COUNT_SPAN, '{9});
+    repeat (10) @(negedge clk);
+  end
+  // Back to just after the last write, so that the wrapped count is small
+  now = longint'(u_dut.u_meter.cycle_r);
+  skip_cycles((start + 2000 - now + COUNT_SPAN) % COUNT_SPAN, '{9});
+  repeat (10) @(negedge clk);
+  check_buckets(9, "idle past the wrap");
+  if (m_mtr[9].c != 1000 * ONE_BYTE || m_mtr[9].e != 800 * ONE_BYTE)
+    fail("idle: model of meter 9 not full");
+  stream(0, 4, 400, 400, 50, 0, 7);
+  wait_idle();
+
+  // C far below zero, then idle for more than 2^32 cycles but not full
+  write_meter(8, 1, 0, (1 << 20) - 1, 0, 1'b0, 1'b0, 1'b0);
+  write_filter(51, flt(1, 1, 0, 0, 0, 1, 8, 0));
+  used_sh.push_back(51);
+  for (int l = 0; l < LANES; l++) begin
+    automatic int ll = l;
+    fork
+      stream(ll, 62, 2000, 2000, 51, 0, 7);
+    join_none
+  end
+  #1;
+  while (lane_sum() != 0) @(negedge clk);
+  wait_idle();
+  c_low = m_mtr[8].c;
+  $display("tb_psf: idle C of meter 8 at %0d units", c_low);
+  if (c_low > -(64'd3 << 20)) fail("idle: meter 8 not emptied far enough");
+  // Leaves the bucket 512 bytes short of full
+  skip_cycles(((64'd1 << 32) - ONE_BYTE) - (64'd1 << 21) - c_low, '{8});
+  repeat (10) @(negedge clk);
+  check_buckets(8, "idle for more than 2^32 cycles");
+  stream(1, 4, 200, 200, 51, 0, 7);
+  wait_idle();
+endtask
+
+// ===========================================================================
 // Reset in mid-traffic
 // ===========================================================================
 
@@ -711,6 +818,7 @@ task automatic run_test(string name);
     "regs":      test_regs();
     "sched":     test_sched();
     "reset":     test_reset();
+    "idle":      test_idle();
     default:     fail($sformatf("unknown test %s", name));
   endcase
 endtask
