@@ -2024,10 +2024,10 @@ oper entry does not use, and at the swap every admin entry written since the
 previous swap becomes the oper entry by its bank bit alone, in one cycle and
 without a copy. The list reads return the following:
 
-- a read of table 2 returns the admin entry as last written (0 after reset),
-  before, during and after a swap;
-- a read of table 3 returns the entry of the list in force in the cycle in
-  which the command reads the RAM, so a read that overlaps the swap may return
+- A read of table 2 returns the admin entry as last written (0 after reset),
+  before, during and after a swap.
+- A read of table 3 returns the entry of the list in force in the cycle in
+  which the command reads the RAM. A read that overlaps the swap may return
   either list, and a read issued after IRQ_STATUS.SWAP is set returns the new
   list.
 
