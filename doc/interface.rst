@@ -2009,16 +2009,27 @@ SG_CTRL.CHANGE with ENABLE set. The change takes effect at the swap time, the
 first cycle start of the admin list (base time plus a whole number of cycle
 times) that is at or after both the base time and the request time plus a
 horizon of 16,400 ns. The request time is the ToD two cycles after the cycle in
-which the write of SG_CTRL is taken. The admin list must not be written while
-the change is pending. A cycle time below 1,000 ns is taken as 1,000 ns, and a
-length of 0 as 1. Clearing ENABLE stops the list at once and drops a pending
-change.
-A base time in the past is therefore allowed. At the swap the admin length,
-cycle time and base time become the oper values, the two list banks change
-roles, CHANGE clears and IRQ_STATUS.SWAP is set. After a swap the admin bank
-holds the list that was oper before it, so software rewrites every entry it
-uses before the next change. Setting CHANGE while a change is pending restarts
-the calculation with the current admin values.
+which the write of SG_CTRL is taken. A base time in the past is therefore
+allowed. A cycle time below 1,000 ns is taken as 1,000 ns, and a length of 0 as
+1. The admin list must not be written while the change is pending. Setting
+CHANGE while a change is pending restarts the calculation with the current
+admin values. Clearing ENABLE stops the list at once and drops a pending change.
+
+At the swap the admin length, cycle time and base time become the oper values,
+the admin list becomes the oper list, CHANGE clears and IRQ_STATUS.SWAP is set.
+The admin registers and the admin list keep what software wrote, so a later
+change needs only the entries that differ. The two lists share a RAM of two
+banks, and each entry has a bank bit. An admin write goes to the bank that the
+oper entry does not use, and at the swap every admin entry written since the
+previous swap becomes the oper entry by its bank bit alone, in one cycle and
+without a copy. The list reads return the following:
+
+- A read of table 2 returns the admin entry as last written (0 after reset),
+  before, during and after a swap.
+- A read of table 3 returns the entry of the list in force in the cycle in
+  which the command reads the RAM. A read that overlaps the swap may return
+  either list, and a read issued after IRQ_STATUS.SWAP is set returns the new
+  list.
 
 The swap time is computed in at most 100 cycles after the request. The
 calculation takes the remainder of (ToD + horizon − base) by the cycle time with
@@ -2076,10 +2087,19 @@ of the write does not see the charge, and a decision in the cycle after does.
 Writing a meter sets C to CBS' and E to EBS', seen by decisions from the cycle
 after the write completes.
 
-The buckets are kept in a RAM with the cycle of their last update. They are
-brought up to date by multiplying the elapsed cycles by the rates, which gives
-exactly the result of the per-cycle rule. The elapsed count is kept to 48 bits,
-so a meter idle for longer than 2^48 cycles (52 days) is not refilled correctly.
+The buckets are kept in a RAM with the cycle of their last update, a 48-bit
+count. They are brought up to date by multiplying the elapsed cycles by the
+rates, which gives exactly the result of the per-cycle rule. The elapsed count
+is clipped at 2^35 − 1 cycles (550 s). The clip changes no result, because a
+rate of 1 fills the largest bucket in fewer cycles from the lowest value that
+its 34 bits can hold (−2^33), and a bucket that receives no tokens (C with CIR
+0, E with EIR 0 and no coupled overflow) keeps its value under the rule as well.
+
+The 48-bit count wraps every 2^48 cycles (52 days), so each meter also counts
+the carries into bit 46 since its last write, up to three. A meter that has
+seen three has been idle for more than 2^47 cycles and is refilled with the
+clipped count, which leaves every bucket that receives tokens full. A meter idle
+for any time therefore gets the result of the per-cycle rule.
 
 12.6 Counters
 -------------

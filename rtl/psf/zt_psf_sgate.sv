@@ -52,10 +52,11 @@ module zt_psf_sgate
   typedef enum logic [2:0] {
     CALC_IDLE = 3'd0,
     CALC_WAIT = 3'd1,
-    CALC_MUL  = 3'd2,
-    CALC_SUM  = 3'd3,
-    CALC_MOD  = 3'd4,
-    CALC_END  = 3'd5
+    CALC_SEC  = 3'd2,
+    CALC_MUL  = 3'd3,
+    CALC_SUM  = 3'd4,
+    CALC_MOD  = 3'd5,
+    CALC_END  = 3'd6
   } calc_e;
 
   // ===========================================================================
@@ -88,7 +89,9 @@ module zt_psf_sgate
   // Oper values
   // ===========================================================================
 
-  logic                         oper_bank_r;
+  // Bank of each oper entry, and admin entries written since the last swap
+  logic        [SGCL_DEPTH-1:0] oper_bank_r;
+  logic        [SGCL_DEPTH-1:0] admin_written_r;
   logic        [  SGCL_IDX_W:0] oper_len_r;
   logic        [INTERVAL_W-1:0] oper_cycle_r;
   time_t                        oper_base_r;
@@ -123,6 +126,7 @@ module zt_psf_sgate
   time_t                        target_r;
   time_t                        base_r;
   logic        [INTERVAL_W-1:0] cycle_r;
+  logic        [     SEC_W-1:0] sec_diff_r;
   logic        [    DIFF_W-1:0] diff_r;
   logic        [  INTERVAL_W:0] rem_r;
   logic        [     BIT_W-1:0] bit_r;
@@ -133,15 +137,16 @@ module zt_psf_sgate
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      calc_r    <= CALC_IDLE;
-      target_r  <= '0;
-      base_r    <= '0;
-      cycle_r   <= '0;
-      diff_r    <= '0;
-      rem_r     <= '0;
-      bit_r     <= '0;
-      swap_r    <= '0;
-      tod_set_r <= 1'b0;
+      calc_r     <= CALC_IDLE;
+      target_r   <= '0;
+      base_r     <= '0;
+      cycle_r    <= '0;
+      sec_diff_r <= '0;
+      diff_r     <= '0;
+      rem_r      <= '0;
+      bit_r      <= '0;
+      swap_r     <= '0;
+      tod_set_r  <= 1'b0;
     end else begin
       tod_set_r <= i_timebus.tod_set && (pend_r || running_r);
 
@@ -153,16 +158,22 @@ module zt_psf_sgate
             target_r <= add_ns(now, INTERVAL_W'(HORIZON_NS));
             base_r   <= (pend_r && !resync_r) ? pend_base_r : oper_base_r;
             cycle_r  <= (pend_r && !resync_r) ? pend_cycle_r : oper_cycle_r;
-            calc_r   <= CALC_MUL;
+            calc_r   <= CALC_SEC;
           end
-          CALC_MUL: begin
+          // The seconds are subtracted one cycle ahead of the product, because
+          // the two in one cycle left almost no margin on the clock
+          CALC_SEC: begin
             if (base_r >= target_r) begin
               swap_r <= base_r;
               calc_r <= CALC_IDLE;
             end else begin
-              diff_r <= DIFF_W'(target_r.sec - base_r.sec) * DIFF_W'(NS_PER_SEC);
-              calc_r <= CALC_SUM;
+              sec_diff_r <= target_r.sec - base_r.sec;
+              calc_r     <= CALC_MUL;
             end
+          end
+          CALC_MUL: begin
+            diff_r <= DIFF_W'(sec_diff_r) * DIFF_W'(NS_PER_SEC);
+            calc_r <= CALC_SUM;
           end
           CALC_SUM: begin
             diff_r <= diff_r + DIFF_W'(target_r.ns) - DIFF_W'(base_r.ns);
@@ -216,9 +227,21 @@ module zt_psf_sgate
   logic                                 cmd_oper_r;
   logic                                 cmd_take;
   logic        [  SGCL_IDX_W-1:0]       next_idx;
+  logic                                 cmd_bank;
 
   assign first_req = pend_r && !pend_first_ok_r && !rd_first_r && !resync_r;
   assign next_idx  = idx_r + SGCL_IDX_W'(1);
+
+  // An admin write goes to the bank that the oper entry does not use
+  always_comb begin
+    if (cmd_oper_r) begin
+      cmd_bank = oper_bank_r[cmd_index_r];
+    end else if (cmd_write_r) begin
+      cmd_bank = !oper_bank_r[cmd_index_r];
+    end else begin
+      cmd_bank = oper_bank_r[cmd_index_r] ^ admin_written_r[cmd_index_r];
+    end
+  end
 
   always_comb begin
     ram_en    = 1'b0;
@@ -232,14 +255,14 @@ module zt_psf_sgate
       ram_addr = init_idx_r;
     end else if (first_req) begin
       ram_en   = 1'b1;
-      ram_addr = {!oper_bank_r, SGCL_IDX_W'(0)};
+      ram_addr = {oper_bank_r[0] ^ admin_written_r[0], SGCL_IDX_W'(0)};
     end else if (next_req_r) begin
       ram_en   = 1'b1;
-      ram_addr = {oper_bank_r, next_idx};
+      ram_addr = {oper_bank_r[next_idx], next_idx};
     end else if (cmd_pend_r) begin
       ram_en    = 1'b1;
       ram_we    = cmd_write_r;
-      ram_addr  = {cmd_oper_r ? oper_bank_r : !oper_bank_r, cmd_index_r};
+      ram_addr  = {cmd_bank, cmd_index_r};
       ram_wdata = '{gates: cmd_data_r[0], interval: cmd_data_r[1][INTERVAL_W-1:0]};
       cmd_take  = 1'b1;
     end
@@ -327,7 +350,6 @@ module zt_psf_sgate
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      oper_bank_r     <= 1'b0;
       oper_len_r      <= '0;
       oper_cycle_r    <= '0;
       oper_base_r     <= '0;
@@ -388,7 +410,6 @@ module zt_psf_sgate
         hold_r    <= 1'b0;
         running_r <= 1'b1;
         if (!resync_r) begin
-          oper_bank_r  <= !oper_bank_r;
           oper_len_r   <= pend_len_r;
           oper_cycle_r <= pend_cycle_r;
           oper_base_r  <= pend_base_r;
@@ -435,6 +456,35 @@ module zt_psf_sgate
         resync_r  <= 1'b0;
         hold_r    <= 1'b0;
       end
+    end
+  end
+
+  // ===========================================================================
+  // Bank of each entry
+  // ===========================================================================
+
+  // At a swap every admin entry written since the previous swap moves to the
+  // oper list by its bank bit alone, and the admin entries left unwritten share
+  // their bank with the oper list. The admin list therefore reads back as
+  // written, with no copy of the schedule.
+  logic [SGCL_DEPTH-1:0] admin_write;
+
+  always_comb begin
+    admin_write = '0;
+    if (cmd_take && cmd_write_r && !cmd_oper_r) begin
+      admin_write[cmd_index_r] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      oper_bank_r     <= '0;
+      admin_written_r <= '0;
+    end else if (swap_now && !resync_r) begin
+      oper_bank_r     <= oper_bank_r ^ admin_written_r;
+      admin_written_r <= admin_write & ~admin_written_r;
+    end else begin
+      admin_written_r <= admin_written_r | admin_write;
     end
   end
 

@@ -561,6 +561,7 @@ task automatic test_sched();
   join
   reg_read(R_STATUS, v);
   if (!v[2]) fail("list not running after the swap");
+  check_list(2, 4, g, ivl, "admin after the first swap");
 
   // A second change with a base time in the future and more entries
   for (int i = 0; i < 64; i++) begin
@@ -585,6 +586,10 @@ task automatic test_sched();
       if (v != 32'(active.ivl[i])) fail($sformatf("oper entry %0d interval %0d", i, v));
     end
   end
+  check_list(2, 9, g, ivl, "admin while the second list is pending or after its swap");
+  while (tod_ns_total < sg_cur.swap_at + 1000) @(negedge clk);
+  check_list(2, 9, g, ivl, "admin after the second swap");
+  check_list(3, 9, g, ivl, "oper after the second swap");
 
   // A ToD set holds the gates and restarts the list
   if (trace) $display("tb_psf: %0d tod set test", cycle);
@@ -592,6 +597,22 @@ task automatic test_sched();
   if (trace) $display("tb_psf: %0d tod set done", cycle);
   stream(1, 30, 64, 300, 41, 0, 7);
   wait_idle();
+
+  // One admin entry rewritten, the others kept from the list in force
+  g[2]   = 32'h0000_0208;
+  ivl[2] = 650;
+  reg_write(R_TBL_DATA + 0, g[2]);
+  reg_write(R_TBL_DATA + 4, 32'(ivl[2]));
+  tbl_cmd(2, 2, 1, 0);
+  check_list(2, 9, g, ivl, "admin after one entry was rewritten");
+  base = tod_ns_total - 3_000;
+  reg_write(R_SG_BASE_NS, 32'(base % 1_000_000_000));
+  reg_write(R_SG_SEC_LO, 32'(base / 1_000_000_000));
+  request_change(base, 7_000, 9, g, ivl);
+  stream(0, 20, 64, 300, 40, 0, 7);
+  wait_idle();
+  check_list(3, 9, g, ivl, "oper after a change of one entry");
+  check_list(2, 9, g, ivl, "admin after a change of one entry");
 
   // A list of one entry
   g[0] = 32'h0000_0002;
@@ -602,6 +623,19 @@ task automatic test_sched();
   wait_idle();
   gate_check_on = 0;
   if (gate_checked < 1000) fail("gate schedule barely checked");
+endtask
+
+// Table 2 (admin) or 3 (oper) against the entries that were written
+task automatic check_list(int table_id, int len, bit [31:0] g[64], longint ivl[64], string what);
+  logic [31:0] v;
+  for (int i = 0; i < len; i++) begin
+    tbl_cmd(table_id, i, 0, 0);
+    reg_read(R_TBL_DATA + 0, v);
+    if (v != g[i]) fail($sformatf("%s: entry %0d gates %08x, wrote %08x", what, i, v, g[i]));
+    reg_read(R_TBL_DATA + 4, v);
+    if (v != 32'(ivl[i]))
+      fail($sformatf("%s: entry %0d interval %0d, wrote %0d", what, i, v, ivl[i]));
+  end
 endtask
 
 task automatic test_tod_set(longint base);
@@ -633,6 +667,113 @@ task automatic test_tod_set(longint base);
   @(posedge clk);
   @(posedge clk);
   gate_check_on = 1;
+endtask
+
+// ===========================================================================
+// Meters idle past the wrap of the cycle count
+// ===========================================================================
+
+localparam longint COUNT_SPAN = 64'd1 << 48;
+localparam longint AGE_SPAN = 64'd1 << 46;
+
+// Moves the meter cycle count on, as if the meters had been idle that long
+task automatic skip_cycles(longint skip, int meters[$]);
+  longint now;
+  @(negedge clk);
+  now = longint'(u_dut.u_meter.cycle_r);
+  u_dut.u_meter.cycle_r = 48'((now + skip) % COUNT_SPAN);
+  foreach (meters[i]) model_skip(meters[i], skip);
+  if (trace) $display("tb_psf: %0d cycle count %0d moved on by %0d", cycle, now, skip);
+endtask
+
+// The bucket rule of the specification over n cycles without charges
+function automatic void model_skip(int m, longint n);
+  longint s;
+  longint o;
+  longint cbs;
+  longint ebs;
+  // Keeps the products within 64 bits. Any rate of at least 1 fills the
+  // widest bucket from its lowest value in far fewer cycles.
+  if (n > (64'd1 << 40)) n = 64'd1 << 40;
+  cbs = m_mtr[m].cbs * ONE_BYTE;
+  ebs = m_mtr[m].ebs * ONE_BYTE;
+  s = m_mtr[m].c + n * m_mtr[m].cir;
+  o = (m_mtr[m].cf && s > cbs) ? s - cbs : 0;
+  m_mtr[m].c = (s > cbs) ? cbs : s;
+  s = m_mtr[m].e + n * m_mtr[m].eir + o;
+  m_mtr[m].e = (s > ebs) ? ebs : s;
+endfunction
+
+// A meter read returns whole bytes as of a cycle between request and answer
+task automatic check_buckets(int m, string what);
+  logic [31:0] v;
+  longint      c_lo;
+  longint      e_lo;
+  c_lo = m_mtr[m].c;
+  e_lo = m_mtr[m].e;
+  tbl_cmd(1, m, 0, 0);
+  reg_read(R_TBL_DATA + 16, v);
+  if (longint'(signed'(v)) < (c_lo >>> 12) || longint'(signed'(v)) > (m_mtr[m].c >>> 12))
+    fail($sformatf("%s: C of meter %0d reads %0d, expected %0d to %0d", what, m,
+                   signed'(v), c_lo >>> 12, m_mtr[m].c >>> 12));
+  reg_read(R_TBL_DATA + 20, v);
+  if (longint'(signed'(v)) < (e_lo >>> 12) || longint'(signed'(v)) > (m_mtr[m].e >>> 12))
+    fail($sformatf("%s: E of meter %0d reads %0d, expected %0d to %0d", what, m,
+                   signed'(v), e_lo >>> 12, m_mtr[m].e >>> 12));
+endtask
+
+task automatic test_idle();
+  longint start;
+  longint now;
+  longint c_low;
+  check_counters = 1;
+  reg_write(R_SG_STATES, 32'hFFFF_FFFF);
+
+  // Both buckets emptied at the lowest rates, then idle for over 2^48 cycles
+  write_meter(9, 1, 0, 1000, 800, 1'b1, 1'b0, 1'b0);
+  write_filter(50, flt(1, 1, 0, 0, 0, 1, 9, 0));
+  used_sh = '{50};
+  stream(0, 6, 500, 500, 50, 0, 7);
+  wait_idle();
+  if (m_mtr[9].c >= ONE_BYTE || m_mtr[9].e >= ONE_BYTE) fail("idle: meter 9 not emptied");
+  start = longint'(u_dut.u_meter.cycle_r);
+  for (int k = 0; k < 4; k++) begin
+    now = longint'(u_dut.u_meter.cycle_r);
+    skip_cycles((((now / AGE_SPAN) + 1) * AGE_SPAN - 4 - now + COUNT_SPAN) % COUNT_SPAN, '{9});
+    repeat (10) @(negedge clk);
+  end
+  // Back to just after the last write, so that the wrapped count is small
+  now = longint'(u_dut.u_meter.cycle_r);
+  skip_cycles((start + 2000 - now + COUNT_SPAN) % COUNT_SPAN, '{9});
+  repeat (10) @(negedge clk);
+  check_buckets(9, "idle past the wrap");
+  if (m_mtr[9].c != 1000 * ONE_BYTE || m_mtr[9].e != 800 * ONE_BYTE)
+    fail("idle: model of meter 9 not full");
+  stream(0, 4, 400, 400, 50, 0, 7);
+  wait_idle();
+
+  // C far below zero, then idle for more than 2^32 cycles but not full
+  write_meter(8, 1, 0, (1 << 20) - 1, 0, 1'b0, 1'b0, 1'b0);
+  write_filter(51, flt(1, 1, 0, 0, 0, 1, 8, 0));
+  used_sh.push_back(51);
+  for (int l = 0; l < LANES; l++) begin
+    automatic int ll = l;
+    fork
+      stream(ll, 62, 2000, 2000, 51, 0, 7);
+    join_none
+  end
+  #1;
+  while (lane_sum() != 0) @(negedge clk);
+  wait_idle();
+  c_low = m_mtr[8].c;
+  $display("tb_psf: idle C of meter 8 at %0d units", c_low);
+  if (c_low > -(64'd3 << 20)) fail("idle: meter 8 not emptied far enough");
+  // Leaves the bucket 512 bytes short of full
+  skip_cycles(((64'd1 << 32) - ONE_BYTE) - (64'd1 << 21) - c_low, '{8});
+  repeat (10) @(negedge clk);
+  check_buckets(8, "idle for more than 2^32 cycles");
+  stream(1, 4, 200, 200, 51, 0, 7);
+  wait_idle();
 endtask
 
 // ===========================================================================
@@ -677,6 +818,7 @@ task automatic run_test(string name);
     "regs":      test_regs();
     "sched":     test_sched();
     "reset":     test_reset();
+    "idle":      test_idle();
     default:     fail($sformatf("unknown test %s", name));
   endcase
 endtask
