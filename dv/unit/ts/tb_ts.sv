@@ -491,6 +491,7 @@ module tb_ts;
   int      seq_base;
   int      base_miss;
   int      base_refused;
+  int      base_hit;
   int      epoch_start;
   longint  cycle_start;
 
@@ -578,6 +579,41 @@ module tb_ts;
       wait_idle();
     end
     check_state("same key twice");
+
+    // Full set: a way removed by a lookup is taken by an insert granted after
+    // it, and an insert granted while all four ways are valid is refused
+    for (int w = 0; w < TS_WAYS; w++) begin
+      read_entry(40, w, 1'b1, "removal then insert");
+    end
+    base_miss    = misses;
+    base_refused = refused;
+    base_hit     = hits;
+    for (int i = 0; i < 4; i++) begin
+      same_set[i] = new_key(i, 40);
+      queue_insert(i, same_set[i], 64'(i + 11));
+      wait_idle();
+    end
+    queue_lane_lookup(1, same_set[1]);
+    wait_idle();
+    same_set[4] = new_key(5, 40);
+    queue_insert(5, same_set[4], 64'd15);
+    wait_idle();
+    same_set[5] = new_key(6, 40);
+    queue_insert(6, same_set[5], 64'd16);
+    wait_idle();
+    queue_lane_lookup(2, same_set[2]);
+    wait_idle();
+    queue_lane_lookup(6, same_set[5]);
+    queue_lane_lookup(5, same_set[4]);
+    queue_lane_lookup(0, same_set[0]);
+    queue_lane_lookup(3, same_set[3]);
+    check_state("removal then insert");
+    checked++;
+    if (hits - base_hit != 5 || misses - base_miss != 1 || refused - base_refused != 1) begin
+      $error("removal then insert: %0d hits, %0d misses, %0d refused, expected 5, 1 and 1",
+             hits - base_hit, misses - base_miss, refused - base_refused);
+      errors++;
+    end
 
     // Bursts: every requester at once, keys drawn from a small pool so that
     // sets fill, inserts meet lookups of their own key and most lookups hit
