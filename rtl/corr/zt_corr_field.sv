@@ -214,6 +214,16 @@ module zt_corr_field
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ins_r.valid && !i_ins_gnt |=> ins_r.valid && $stable(ins_r))
   else $error("insert changed before its grant");
+
+  a_ins_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_tx_commit.valid && i_ts_insert |-> ##8 ins_r.valid)
+  else $error("insert not presented 8 cycles after its commit");
+
+  a_ins_cause :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $rose(ins_r.valid) |-> $past(i_tx_commit.valid && i_ts_insert, 8))
+  else $error("insert presented without a commit 8 cycles before");
 `endif
 
 endmodule
