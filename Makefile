@@ -49,19 +49,13 @@ lint-gcl:
 UNIT_BUILD   := build/unit
 UNIT_TESTS   := mac parse fdb csr corr ts qm pdly servo psf gcl
 
-.PHONY: unit-test unit-parse-known $(addprefix unit-,$(UNIT_TESTS))
+.PHONY: unit-test $(addprefix unit-,$(UNIT_TESTS))
 unit-mac:
 	dv/unit/mac/run.sh $(CURDIR)/$(UNIT_BUILD)/mac > /dev/null
 	@echo "PASS unit mac"
 unit-parse:
-	dv/unit/parse/run.sh $(CURDIR)/$(UNIT_BUILD)/parse 1 2 > /dev/null
+	dv/unit/parse/run.sh $(CURDIR)/$(UNIT_BUILD)/parse 1 2 3 4 > /dev/null
 	@echo "PASS unit parse"
-# Seed 4 of the parser test fails as a listed known issue (a decision lost
-# behind a Delay_Resp that waits for its two-step answer); it is reported here
-# without failing the target
-unit-parse-known:
-	@dv/unit/parse/run.sh $(CURDIR)/$(UNIT_BUILD)/parse_known 4 > /dev/null \
-	  && echo "known issue parser seed 4 now passes" || echo "known issue parser seed 4 fails as listed"
 unit-fdb:
 	dv/unit/fdb/run.sh 1 $(UNIT_BUILD)/fdb > /dev/null
 	@echo "PASS unit fdb"

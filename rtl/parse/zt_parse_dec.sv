@@ -33,29 +33,79 @@ module zt_parse_dec
   assign cfg = i_port_cfg[LANE];
 
   // ===========================================================================
-  // Source select
+  // Pending queue
   // ===========================================================================
 
-  // The pending slot holds a decision that waits for its lookup answer or for
-  // the arbiter. It is older than a new trigger, so it always goes first.
-  pre_dec_t pend_r;
-  logic     pend_valid_r;
-  logic     dec_valid_r;
-  dec_t     dec_data_r;
+  // Decisions that wait for a lookup answer or for the arbiter are kept in
+  // arrival order, and only the oldest may form. Entries are packed from slot
+  // 0, and each answer goes to the one entry that waits for it.
+  pre_dec_t [PEND_SLOTS-1:0] pend_r;
+  logic     [PEND_SLOTS-1:0] pend_valid_r;
+  pre_dec_t [PEND_SLOTS-1:0] pend_upd;
+  pre_dec_t [PEND_SLOTS-1:0] pend_nxt;
+  logic     [PEND_SLOTS-1:0] pend_valid_nxt;
+  logic     [PEND_SLOTS-1:0] lk_waiting;
+  logic     [PEND_SLOTS-1:0] ts_waiting;
+  logic     [    PEND_W-1:0] pend_count;
+  logic     [    PEND_W-1:0] push_at;
+  logic                      dec_valid_r;
+  dec_t                      dec_data_r;
 
-  pre_dec_t src;
-  logic     src_ready;
-  logic     out_free;
-  logic     form;
-  logic     pend_load;
+  pre_dec_t                  src;
+  logic                      src_ready;
+  logic                      out_free;
+  logic                      form;
+  logic                      pop;
+  logic                      push;
 
-  assign src         = pend_valid_r ? pend_r : i_pre;
-  assign src_ready   = (pend_valid_r || i_pre_valid) && !src.lk_wait && !src.ts_wait;
+  assign src         = pend_valid_r[0] ? pend_r[0] : i_pre;
+  assign src_ready   = (pend_valid_r[0] || i_pre_valid) && !src.lk_wait && !src.ts_wait;
   assign out_free    = !dec_valid_r || i_dec_ready;
   assign form        = src_ready && out_free;
-  assign pend_load   = pend_valid_r ? (form && i_pre_valid) : (i_pre_valid && !form);
+  assign pop         = form && pend_valid_r[0];
+  assign push        = i_pre_valid && !(form && !pend_valid_r[0]);
 
-  assign o_pend_wait = pend_valid_r && pend_r.lk_wait;
+  always_comb begin
+    pend_count = '0;
+    for (int k = 0; k < PEND_SLOTS; k++) begin
+      lk_waiting[k] = pend_valid_r[k] && pend_r[k].lk_wait;
+      ts_waiting[k] = pend_valid_r[k] && pend_r[k].ts_wait;
+      pend_count    = pend_count + PEND_W'(pend_valid_r[k]);
+    end
+  end
+
+  assign o_pend_wait = |lk_waiting;
+
+  // Answers first, then the shift on a pop, then the new entry
+  always_comb begin
+    for (int k = 0; k < PEND_SLOTS; k++) begin
+      pend_upd[k] = pend_r[k];
+      if (lk_waiting[k] && i_lkp_rsp.valid) begin
+        pend_upd[k].lk      = i_lkp_rsp;
+        pend_upd[k].lk_wait = 1'b0;
+      end
+      if (ts_waiting[k] && i_ts_lkp_rsp.valid) begin
+        pend_upd[k].ts_wait = 1'b0;
+        pend_upd[k].ts_hit  = i_ts_lkp_rsp.hit;
+        pend_upd[k].ts_corr = i_ts_lkp_rsp.corr;
+      end
+    end
+
+    push_at = pend_count - PEND_W'(pop);
+    for (int k = 0; k < PEND_SLOTS; k++) begin
+      if (pop && k < PEND_SLOTS - 1) begin
+        pend_nxt[k]       = pend_upd[k+1];
+        pend_valid_nxt[k] = pend_valid_r[k+1];
+      end else begin
+        pend_nxt[k]       = pend_upd[k];
+        pend_valid_nxt[k] = pend_valid_r[k] && !(pop && k == PEND_SLOTS - 1);
+      end
+      if (push && push_at == PEND_W'(k)) begin
+        pend_nxt[k]       = i_pre;
+        pend_valid_nxt[k] = 1'b1;
+      end
+    end
+  end
 
   // ===========================================================================
   // Destination, drop and reason
@@ -150,15 +200,11 @@ module zt_parse_dec
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pend_valid_r <= 1'b0;
+      pend_valid_r <= '0;
       dec_valid_r  <= 1'b0;
       evt_r        <= '0;
     end else begin
-      if (pend_valid_r) begin
-        pend_valid_r <= !form || i_pre_valid;
-      end else begin
-        pend_valid_r <= pend_load;
-      end
+      pend_valid_r <= pend_valid_nxt;
 
       if (form) begin
         dec_valid_r <= 1'b1;
@@ -173,19 +219,7 @@ module zt_parse_dec
   end
 
   always_ff @(posedge i_clk) begin
-    if (pend_load) begin
-      pend_r <= i_pre;
-    end else begin
-      if (o_pend_wait && i_lkp_rsp.valid) begin
-        pend_r.lk      <= i_lkp_rsp;
-        pend_r.lk_wait <= 1'b0;
-      end
-      if (i_ts_lkp_rsp.valid) begin
-        pend_r.ts_wait <= 1'b0;
-        pend_r.ts_hit  <= i_ts_lkp_rsp.hit;
-        pend_r.ts_corr <= i_ts_lkp_rsp.corr;
-      end
-    end
+    pend_r <= pend_nxt;
 
     if (form) begin
       dec_data_r <= dec_nxt;
@@ -207,7 +241,18 @@ module zt_parse_dec
 
   // A new trigger always finds a free slot
   a_slot_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pre_valid |-> !pend_valid_r || form);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_pre_valid |-> !pend_valid_r[PEND_SLOTS-1] || form);
+
+  // Never more pending than slots, entries packed from slot 0
+  a_pend_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(pend_count) + 32'(push) - 32'(pop) <= PEND_SLOTS);
+
+  for (genvar k = 1; k < PEND_SLOTS; k++) begin : g_pend_checks
+    a_pend_packed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) pend_valid_r[k] |-> pend_valid_r[k-1]);
+  end
 
   // Decision held until taken
   a_dec_stable :
@@ -216,15 +261,52 @@ module zt_parse_dec
       o_dec
   ));
 
-  // A two-step answer always finds its decision waiting in the pending slot
+  // A two-step answer always finds its decision waiting in the queue
   a_ts_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_ts_lkp_rsp.valid |-> pend_valid_r && pend_r.ts_wait && !pend_load);
+    i_ts_lkp_rsp.valid |-> |ts_waiting);
+
+  // At most one entry waits for each kind of answer
+  a_ts_wait_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(ts_waiting) <= 1);
+
+  a_lk_wait_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(lk_waiting) <= 1);
 
   // A waiting decision never meets a second answer
   a_wait_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_pre_valid && i_pre.lk_wait |-> !o_pend_wait);
+
+  // Decisions form in trigger order. Each trigger is numbered here, and the
+  // number travels beside its entry.
+  int unsigned trig_seq_r;
+  int unsigned form_seq_r;
+  int unsigned seq_r      [PEND_SLOTS];
+  int unsigned src_seq;
+
+  assign src_seq = pend_valid_r[0] ? seq_r[0] : trig_seq_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      trig_seq_r <= 0;
+      form_seq_r <= 0;
+    end else begin
+      trig_seq_r <= trig_seq_r + 32'(i_pre_valid);
+      form_seq_r <= form_seq_r + 32'(form);
+      for (int k = 0; k < PEND_SLOTS; k++) begin
+        if (pop && k < PEND_SLOTS - 1) begin
+          seq_r[k] <= seq_r[k+1];
+        end
+        if (push && push_at == PEND_W'(k)) begin
+          seq_r[k] <= trig_seq_r;
+        end
+      end
+    end
+  end
+
+  a_form_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) form |-> src_seq == form_seq_r);
 
   // Empty destination is always reported as a drop
   a_no_dest_dropped :

@@ -7,7 +7,7 @@ set -e
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 out=${1:-$root/build/parse/unit}
 [ $# -gt 0 ] && shift
-seeds=${*:-1 2 3}
+seeds=${*:-1 2 3 4}
 mkdir -p "$out"
 verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
   --coverage-line --top-module tb_parse -Mdir "$out/obj" -o tb_parse \

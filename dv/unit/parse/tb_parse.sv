@@ -720,6 +720,7 @@ module tb_parse;
   int          ts_delay[LANES];
   ts_key_t     ts_key[LANES];
   int          checked_ts = 0;
+  int          ts_fixed = 0;
 
   always @(negedge clk) begin
     for (int l = 0; l < LANES; l++) begin
@@ -738,7 +739,7 @@ module tb_parse;
           fail($sformatf("lane %0d: two-step lookup for port %0d", l, ts_req[l].port));
         end
         ts_key[l]   = ts_req[l].key;
-        ts_delay[l] = 2 + $urandom_range(0, 26);
+        ts_delay[l] = (ts_fixed != 0) ? ts_fixed : 2 + $urandom_range(0, 26);
       end
     end
   end
@@ -796,6 +797,8 @@ module tb_parse;
 
   bit stall_hist[LANES] [256];
   bit dec_seen  [LANES];
+  int unsigned last_take[LANES];
+  int checked_queued = 0;
   int stall_len [LANES];
   int disc_cnt  [LANES];
   int dest_cnt  [LANES];
@@ -834,8 +837,16 @@ module tb_parse;
           if (exp_dec[l].size() == 0) begin
             fail($sformatf("lane %0d: unexpected decision %p", l, dec[l]));
           end else begin
+            int unsigned base;
             e   = exp_dec[l].pop_front();
             got = dec[l];
+            // A decision that queued behind an older one of its lane leaves
+            // in the cycle after that one was taken
+            base = e.dp_cycle + DEC_LAT;
+            if (last_take[l] + 1 > base) begin
+              base = last_take[l] + 1;
+              checked_queued++;
+            end
             if (cycle < e.dp_cycle + DEC_LAT) begin
               fail($sformatf("lane %0d: decision at %0d before its point %0d", l, cycle, e.dp_cycle
                    ));
@@ -845,11 +856,11 @@ module tb_parse;
                 fail($sformatf("lane %0d: Delay_Resp decision at %0d, point %0d", l, cycle,
                                e.dp_cycle));
               end
-            end else if (cycle != e.dp_cycle + DEC_LAT && !e.lkp_late && !stalled_between(
+            end else if (cycle != base && !e.lkp_late && !stalled_between(
                     l, e.dp_cycle, cycle
                 )) begin
               fail($sformatf("lane %0d: decision at %0d, point %0d", l, cycle, e.dp_cycle));
-            end else if (e.lkp_late && cycle > e.dp_cycle + DEC_LAT + LKP_SLACK && !stalled_between(
+            end else if (e.lkp_late && cycle > base + LKP_SLACK && !stalled_between(
                     l, e.dp_cycle, cycle
                 )) begin
               fail($sformatf("lane %0d: late decision at %0d, point %0d", l, cycle, e.dp_cycle));
@@ -871,6 +882,7 @@ module tb_parse;
           end
         end
         dec_seen[l] = dec[l].valid && !dec_ready[l];
+        if (dec[l].valid && dec_ready[l]) last_take[l] = cycle;
       end
 
       for (int l = 0; l < LANES; l++) begin
@@ -1020,6 +1032,55 @@ module tb_parse;
   endtask
 
   // ===========================================================================
+  // Runts behind a waiting Delay_Resp
+  // ===========================================================================
+
+  // A Delay_Resp whose two-step answer comes late, followed on its lane by
+  // two runts of one beat with a gap of about 20 byte times
+  int checked_runts = 0;
+
+  task automatic test_dresp_runts();
+    ts_fixed = 28;
+    for (int n = 0; n < 24; n++) begin
+      int       lane = n % NUM_PORTS;
+      frame_c   f = new();
+      f.pick(lane);
+      f.kind     = K_L2;
+      f.ntag     = n % 2;
+      f.version  = 4'd2;
+      f.err      = FERR_NONE;
+      f.msg_type = 4'h9;
+      f.body_len = $urandom_range(54, 70);
+      f.msg_len  = 16'(f.body_len);
+      f.build();
+      send_frame(f);
+      for (int r = 0; r < 2; r++) begin
+        frame_c g = new();
+        repeat (9 + n % 3) @(negedge clk);
+        g.pick(lane);
+        g.err = FERR_RUNT;
+        g.build();
+        while (g.bytes.size() > 2) void'(g.bytes.pop_back());
+        send_frame(g);
+        checked_runts++;
+      end
+      repeat (80) @(negedge clk);
+    end
+    ts_fixed = 0;
+  endtask
+
+  // Most decisions held by one lane
+  int most_pending = 0;
+
+  for (genvar l = 0; l < LANES; l++) begin : g_pend_watch
+    always @(posedge clk) begin
+      if (int'(u_dut.g_lane[l].u_lane.u_dec.pend_count) > most_pending) begin
+        most_pending = int'(u_dut.g_lane[l].u_lane.u_dec.pend_count);
+      end
+    end
+  end
+
+  // ===========================================================================
   // Sequence
   // ===========================================================================
 
@@ -1057,11 +1118,17 @@ module tb_parse;
     test_mode_switch();
     drain();
 
+    configure(0);
+    test_dresp_runts();
+    drain();
+
     $display("decisions %0d (full %0d), lookups %0d, two-step lookups %0d, learns %0d, records %0d, errors %0d",
              checked_dec, checked_full, checked_lkp, checked_ts, checked_learn, checked_rec, errors);
-    $display("mode changes within a frame %0d, priority-tagged lookups %0d", checked_switch,
-             checked_prio);
-    if (errors != 0 || checked_full == 0 || checked_prio == 0) begin
+    $display("mode changes within a frame %0d, priority-tagged lookups %0d, queued decisions %0d",
+             checked_switch, checked_prio, checked_queued);
+    $display("runts behind a Delay_Resp %0d, most decisions pending in one lane %0d",
+             checked_runts, most_pending);
+    if (errors != 0 || checked_full == 0 || checked_prio == 0 || most_pending < 3) begin
       $error("FAIL");
     end else begin
       $display("PASS");
