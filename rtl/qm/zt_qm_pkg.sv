@@ -19,6 +19,11 @@ package zt_qm_pkg;
   localparam int PRE_CELLS = PREALLOC_CELLS * NUM_BPORTS;
   localparam int QIDX_W = 7;
 
+  // Frames of one writer that have ended before their decision. A Delay_Resp
+  // waiting for its two-step answer can have short frames end behind it.
+  localparam int OLD_SLOTS = 4;
+  localparam int OLD_W = $clog2(OLD_SLOTS);
+
   // Bank arbitration. A first read may pass other requests only while no
   // request at the bank has waited AGE_LIMIT cycles, which bounds every wait
   // to AGE_LIMIT + NUM_REQ - 1 cycles (see zt_qm_bank).

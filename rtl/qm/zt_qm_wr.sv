@@ -104,9 +104,9 @@ module zt_qm_wr
   logic      [      TC_W-1:0]             tc_r;
   logic      [   NCELL_W-1:0]             dnmax_r;
 
-  logic                                   old_v_r;
-  logic      [    CELL_W-1:0]             old_id_r;
-  logic      [   NCELL_W-1:0]             old_cells_r;
+  logic      [ OLD_SLOTS-1:0]             old_v_r;
+  logic      [ OLD_SLOTS-1:0][CELL_W-1:0] old_id_r;
+  logic      [ OLD_SLOTS-1:0][NCELL_W-1:0] old_cells_r;
 
   logic                                   end_r;
   logic      [    CELL_W-1:0]             end_id_r;
@@ -190,13 +190,41 @@ module zt_qm_wr
   // Frame storage
   // ===========================================================================
 
-  logic beat_v;
-  logic note_cur;
-  logic note_old;
+  logic                 beat_v;
+  logic                 note_cur;
+  logic                 note_old;
+  logic [OLD_SLOTS-1:0] old_hit;
+  logic [OLD_SLOTS-1:0] old_open;
+  logic [    OLD_W-1:0] old_at;
+  logic [    OLD_W-1:0] old_put;
+  logic [  NCELL_W-1:0] old_cells;
 
   assign beat_v   = i_ready && i_beat.valid && (in_frame_r || i_beat.sof);
   assign note_cur = i_note.valid && busy_r && (i_note.id == id_r);
-  assign note_old = i_note.valid && !note_cur && old_v_r && (i_note.id == old_id_r);
+  assign note_old = i_note.valid && !note_cur && (old_hit != '0);
+
+  // Ended frames waiting for their decision, found by id. A slot freed by a
+  // decision can take a new frame in the same cycle.
+  always_comb begin
+    old_at    = '0;
+    old_put   = '0;
+    old_cells = '0;
+    for (int k = 0; k < OLD_SLOTS; k++) begin
+      old_hit[k] = old_v_r[k] && (old_id_r[k] == i_note.id);
+    end
+    for (int k = OLD_SLOTS - 1; k >= 0; k--) begin
+      if (old_hit[k]) begin
+        old_at    = OLD_W'(k);
+        old_cells = old_cells_r[k];
+      end
+    end
+    old_open = ~old_v_r | (note_old ? old_hit : '0);
+    for (int k = OLD_SLOTS - 1; k >= 0; k--) begin
+      if (old_open[k]) begin
+        old_put = OLD_W'(k);
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -229,7 +257,7 @@ module zt_qm_wr
       mask_r      <= '0;
       tc_r        <= '0;
       dnmax_r     <= '0;
-      old_v_r     <= 1'b0;
+      old_v_r     <= '0;
       old_id_r    <= '0;
       old_cells_r <= '0;
       end_r       <= 1'b0;
@@ -272,6 +300,7 @@ module zt_qm_wr
       ferr_e                           store_err;
       logic                            enter_fail;
       logic                            granted_end;
+      logic                            old_end;
       rel_t                            rel;
       job_t                            job;
 
@@ -299,6 +328,7 @@ module zt_qm_wr
       store_end  = 1'b0;
       store_err  = FERR_NONE;
       enter_fail = 1'b0;
+      old_end    = 1'b0;
       rel        = rel_r;
       job        = job_r;
       fid_r    <= '0;
@@ -487,9 +517,7 @@ module zt_qm_wr
           rel.valid  = 1'b1;
           rel.unhold = rel.unhold + (NCELL_W + 1)'(held);
         end else begin
-          old_v_r     <= 1'b1;
-          old_id_r    <= id_r;
-          old_cells_r <= cells;
+          old_end = 1'b1;
         end
         held = '0;
       end else begin
@@ -501,18 +529,23 @@ module zt_qm_wr
 
       // Decision that arrives after the end of storage
       if (note_old) begin
-        old_v_r <= 1'b0;
+        old_v_r[old_at] <= 1'b0;
         rel.valid  = 1'b1;
-        rel.unhold = rel.unhold + (NCELL_W + 1)'(old_cells_r);
+        rel.unhold = rel.unhold + (NCELL_W + 1)'(old_cells);
         if (i_note.keep) begin
           rel.mask   = i_note.mask;
           rel.tc     = i_note.tc;
-          rel.excess = i_note.nmax - old_cells_r;
+          rel.excess = i_note.nmax - old_cells;
         end else begin
           job.valid = 1'b1;
-          job.head  = old_id_r;
-          job.cells = old_cells_r;
+          job.head  = old_id_r[old_at];
+          job.cells = old_cells;
         end
+      end
+      if (old_end) begin
+        old_v_r[old_put]     <= 1'b1;
+        old_id_r[old_put]    <= id_r;
+        old_cells_r[old_put] <= cells;
       end
 
       // Status recorded
@@ -565,9 +598,14 @@ module zt_qm_wr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (beat_v && i_beat.eof && busy_r) |-> (!end_r || (o_stat_req && i_stat_gnt)));
 
+  // An undecided frame that ends always finds a free slot
   a_one_undecided :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (beat_v && i_beat.eof && busy_r && !dec_r && !note_cur) |-> (!old_v_r || note_old));
+    (beat_v && i_beat.eof && busy_r && !dec_r && !note_cur) |-> (old_open != '0));
+
+  // A decision matches at most one waiting frame
+  a_old_unique :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(old_hit) <= 1);
 
   a_sof_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
