@@ -1140,8 +1140,10 @@ decision waits for the answer, and the hit and VALUE travel in the frame
 descriptor to every copy. Decisions of later frames of the same port wait
 behind it, so that each lane's decisions leave in frame order. A lane holds up
 to three waiting decisions, enough for the Delay_Resp and two runts of two
-bytes that end during its wait with a 12-byte gap and an 8-byte preamble. The
-buffer keeps up to four frames per port that have ended before their decision.
+bytes that end during its wait with a 12-byte gap and an 8-byte preamble.
+Shorter gaps, or runts that keep coming while the decision arbiter is busy, are
+beyond this limit. The buffer keeps up to four frames per port that have ended
+before their decision.
 The host lane looks up with PORT 8, which never holds an entry. A Delay_Resp
 whose frame ends before PTP byte 54 or with an error at that point is not looked up
 and counts as a miss. An entry found by a Delay_Resp that is later dropped, or
