@@ -1189,8 +1189,12 @@ a sweep step and a register read are each a read followed by an update of the
 valid flops. The table accepts one operation per cycle, in grant order. The
 requesters are the eight lane inserts, the eight lane lookups, the nine ingress
 lookups, the register command and the sweep. They share one round-robin
-arbiter of 27 positions. Every requester holds at most one request, so each
-request is granted within 26 cycles after it is first presented. A lookup is
+arbiter of 27 positions, in this order: the inserts of lanes 0 to 7, the
+lookups of lanes 0 to 7, the ingress lookups of writers 0 to 8, the register
+command and the sweep. The grant goes to the first requester after the last
+one granted, wrapping past the sweep to lane 0's insert. Every requester holds
+at most one request, so each request is granted within 26 cycles after it is
+first presented. A lookup is
 answered 3 cycles after its grant and a register command completes 3 cycles
 after its grant.
 
