@@ -15,8 +15,11 @@
 
 #define TS_SETS             64
 #define TS_WAYS             4
+#define TS_SLOTS            12
 #define TS_FRAME_SLOTS      65536
 #define TS_PENDING          4096
+#define TS_GHOSTS           1024
+#define TS_LOOKUPS          4096
 
 #define TS_REG_CTRL         0x5000u
 #define TS_REG_AGE_TICK     0x5004u
@@ -25,6 +28,18 @@
 #define TS_EPOCH_CYCLES     2048LL
 #define TS_SWEEP_CYCLES     7424LL
 #define TS_MARGIN_FS        (64 * TS_CYCLE_FS)
+#define TS_BYTE_FS          8000000LL
+
+/* Design time of an insert around the event's egress SFD: the MAC commits up
+ * to 7 cycles ahead of the SFD, requests 8 cycles after the commit and is
+ * granted within 26 cycles, widened by two cycles each side */
+#define TS_INSERT_EARLY_FS  (8 * TS_CYCLE_FS)
+#define TS_INSERT_LATE_FS   (36 * TS_CYCLE_FS)
+
+/* An ingress Delay_Resp removes its entry after PTP byte 54 arrives, within
+ * the receive pipeline and the 31 cycles of its lookup */
+#define TS_DRESP_BYTE       54
+#define TS_DRESP_LATE_FS    (64 * TS_CYCLE_FS)
 
 /* A pending insert is forgotten after this long, because its event copy may
  * have been dropped without the model knowing */
@@ -63,17 +78,38 @@ typedef struct {
     double   true_ns;      /* residence on grandmaster time, plus LD */
     double   counter_ns;   /* the same on the counters */
     int64_t  aging_at;     /* aging clock at the insert */
+    int64_t  insert_lo;    /* design time of the insert, as a window */
+    int64_t  insert_hi;
     int      maybe;        /* insert into a set that may have been full */
 } ts_entry_t;
+
+/* An entry the model has removed, which the design may still hold until then */
+typedef struct {
+    int      valid;
+    int      set;
+    int64_t  until_fs;
+} ts_ghost_t;
 
 typedef struct {
     int      valid;
     int      id;
+    int      in_port;
+    int      tc;
     ts_key_t key;
     int      set;
     int      sure;
     int64_t  time_fs;
 } ts_pending_t;
+
+/* A Follow_Up copy looked up by its lane at some time before its SFD */
+typedef struct {
+    int      valid;
+    int      id;
+    int      in_port;
+    int      admitted;     /* the copy leaves unless the lookup misses */
+    ts_key_t key;
+    int64_t  time_fs;
+} ts_lookup_t;
 
 typedef struct {
     int      valid;
@@ -85,8 +121,13 @@ typedef struct {
 } ts_frame_t;
 
 static int          ts_on;
-static ts_entry_t   ts_table[TS_SETS][TS_WAYS];
+/* Ways 0 to 3 mirror the RAM. Further slots hold inserts that the design may
+ * have refused while the model still holds every way. */
+static ts_entry_t   ts_table[TS_SETS][TS_SLOTS];
 static ts_pending_t ts_pending[TS_PENDING];
+static ts_ghost_t   ts_ghosts[TS_GHOSTS];
+static int          ts_ghost_next;
+static ts_lookup_t  ts_lookups[TS_LOOKUPS];
 static ts_frame_t   ts_frames[TS_FRAME_SLOTS];
 
 static int          ts_age_en;
@@ -200,7 +241,7 @@ static int ts_age_state(const ts_entry_t *e, int64_t t)
 static void ts_age_sweep(int64_t t)
 {
     for (int s = 0; s < TS_SETS; s++)
-        for (int w = 0; w < TS_WAYS; w++)
+        for (int w = 0; w < TS_SLOTS; w++)
             if (ts_table[s][w].valid && ts_age_state(&ts_table[s][w], t) == 2) {
                 ts_table[s][w].valid = 0;
                 ts_aged_lo++;
@@ -215,7 +256,10 @@ void zt_model_ts_reset(int64_t time_fs)
 {
     memset(ts_table, 0, sizeof(ts_table));
     memset(ts_pending, 0, sizeof(ts_pending));
+    memset(ts_ghosts, 0, sizeof(ts_ghosts));
+    memset(ts_lookups, 0, sizeof(ts_lookups));
     memset(ts_frames, 0, sizeof(ts_frames));
+    ts_ghost_next  = 0;
     memset(ts_miss_lo, 0, sizeof(ts_miss_lo));
     memset(ts_miss_hi, 0, sizeof(ts_miss_hi));
     ts_full_lo     = 0;
@@ -249,7 +293,7 @@ static ts_entry_t *ts_find(const ts_key_t *key, int64_t t)
 {
     int set = ts_hash(key);
     ts_age_sweep(t);
-    for (int w = 0; w < TS_WAYS; w++)
+    for (int w = 0; w < TS_SLOTS; w++)
         if (ts_table[set][w].valid && ts_key_equal(&ts_table[set][w].key, key))
             return &ts_table[set][w];
     return NULL;
@@ -259,7 +303,7 @@ static void ts_set_counts(int set, int64_t t, int *present, int *unsure)
 {
     *present = 0;
     *unsure  = 0;
-    for (int w = 0; w < TS_WAYS; w++) {
+    for (int w = 0; w < TS_SLOTS; w++) {
         if (!ts_table[set][w].valid)
             continue;
         if (ts_age_state(&ts_table[set][w], t) == 0 && !ts_table[set][w].maybe)
@@ -279,6 +323,28 @@ static int ts_pending_in_set(int set, int64_t t)
     return n;
 }
 
+/* Events not yet seen that may insert into a set before an event leaving port
+ * at tc. A queue sends in order, so what still waits in the event's own
+ * queue inserts after it. Every other port has at most one frame under way
+ * and may start one more within the insert's window. */
+static int ts_pending_before(int set, int port, int tc, int64_t t)
+{
+    int per_port[ZT_MODEL_PORTS] = {0};
+    int n = 0;
+    for (int i = 0; i < TS_PENDING; i++) {
+        const ts_pending_t *p = &ts_pending[i];
+        if (!p->valid || p->set != set || t - p->time_fs >= TS_PENDING_LIFE_FS)
+            continue;
+        if (p->key.port == port && p->tc == tc)
+            continue;
+        if (per_port[p->key.port] < 2) {
+            per_port[p->key.port]++;
+            n++;
+        }
+    }
+    return n;
+}
+
 static ts_pending_t *ts_pending_find(const ts_key_t *key, int64_t t)
 {
     for (int i = 0; i < TS_PENDING; i++)
@@ -288,7 +354,7 @@ static ts_pending_t *ts_pending_find(const ts_key_t *key, int64_t t)
     return NULL;
 }
 
-static void ts_pending_add(int id, const ts_key_t *key, int sure, int64_t t)
+static void ts_pending_add(int id, int in_port, int tc, const ts_key_t *key, int sure, int64_t t)
 {
     int slot = -1;
     for (int i = 0; i < TS_PENDING; i++) {
@@ -301,6 +367,8 @@ static void ts_pending_add(int id, const ts_key_t *key, int sure, int64_t t)
         return;
     ts_pending[slot].valid   = 1;
     ts_pending[slot].id      = id;
+    ts_pending[slot].in_port = in_port;
+    ts_pending[slot].tc      = tc;
     ts_pending[slot].key     = *key;
     ts_pending[slot].set     = ts_hash(key);
     ts_pending[slot].sure    = sure;
@@ -312,6 +380,82 @@ static void ts_pending_drop(int id, int port)
     for (int i = 0; i < TS_PENDING; i++)
         if (ts_pending[i].valid && ts_pending[i].id == id && ts_pending[i].key.port == port)
             ts_pending[i].valid = 0;
+}
+
+static void ts_ghost_add(int set, int64_t until_fs)
+{
+    ts_ghosts[ts_ghost_next].valid    = 1;
+    ts_ghosts[ts_ghost_next].set      = set;
+    ts_ghosts[ts_ghost_next].until_fs = until_fs;
+    ts_ghost_next = (ts_ghost_next + 1) % TS_GHOSTS;
+}
+
+static int ts_ghosts_in_set(int set, int64_t after_fs)
+{
+    int n = 0;
+    for (int i = 0; i < TS_GHOSTS; i++)
+        if (ts_ghosts[i].valid && ts_ghosts[i].set == set && ts_ghosts[i].until_fs > after_fs)
+            n++;
+    return n;
+}
+
+static void ts_lookup_add(int id, int in_port, int admitted, const ts_key_t *key, int64_t t)
+{
+    for (int i = 0; i < TS_LOOKUPS; i++) {
+        if (!ts_lookups[i].valid || t - ts_lookups[i].time_fs >= TS_PENDING_LIFE_FS) {
+            ts_lookups[i].valid    = 1;
+            ts_lookups[i].id       = id;
+            ts_lookups[i].in_port  = in_port;
+            ts_lookups[i].admitted = admitted;
+            ts_lookups[i].key      = *key;
+            ts_lookups[i].time_fs = t;
+            return;
+        }
+    }
+}
+
+static void ts_lookup_drop(int id, int port)
+{
+    for (int i = 0; i < TS_LOOKUPS; i++)
+        if (ts_lookups[i].valid && ts_lookups[i].id == id && ts_lookups[i].key.port == port)
+            ts_lookups[i].valid = 0;
+}
+
+static int ts_lookup_waiting(const ts_key_t *key, int64_t t)
+{
+    for (int i = 0; i < TS_LOOKUPS; i++)
+        if (ts_lookups[i].valid && t - ts_lookups[i].time_fs < TS_PENDING_LIFE_FS &&
+            ts_key_equal(&ts_lookups[i].key, key))
+            return 1;
+    return 0;
+}
+
+/* PTP frames of one ingress port share its PTP_TC, so they leave an egress
+ * port in ingress order. A copy from the same ingress port that left before
+ * this one and was not seen never leaves: its event inserted nothing, and a
+ * Follow_Up copy that could only have been lost to a miss shows that its
+ * uncertain entry was never stored. */
+static void ts_resolve(int port, int in_port, int id)
+{
+    for (int i = 0; i < TS_PENDING; i++)
+        if (ts_pending[i].valid && ts_pending[i].key.port == port && ts_pending[i].in_port == in_port &&
+            ts_pending[i].id < id)
+            ts_pending[i].valid = 0;
+
+    for (int i = 0; i < TS_LOOKUPS; i++) {
+        ts_lookup_t *l = &ts_lookups[i];
+        if (!l->valid || l->key.port != port || l->in_port != in_port || l->id >= id)
+            continue;
+        l->valid = 0;
+        if (!l->admitted)
+            continue;
+        int set = ts_hash(&l->key);
+        for (int w = 0; w < TS_SLOTS; w++)
+            if (ts_table[set][w].valid && ts_table[set][w].maybe && ts_key_equal(&ts_table[set][w].key, &l->key)) {
+                ts_table[set][w].valid = 0;
+                break;
+            }
+    }
 }
 
 /* Whether an entry inserted now lives until the lookup */
@@ -362,7 +506,8 @@ static int ts_follow_outcome(const ts_key_t *key, int64_t t)
         return TS_UNSURE;
     int present, unsure;
     ts_set_counts(p->set, t, &present, &unsure);
-    if (p->sure && present + unsure + ts_pending_in_set(p->set, t) <= TS_WAYS && ts_lives_ahead())
+    if (p->sure && present + unsure + ts_pending_in_set(p->set, t) + ts_ghosts_in_set(p->set, t) <= TS_WAYS &&
+        ts_lives_ahead())
         return TS_HIT;
     return TS_UNSURE;
 }
@@ -390,7 +535,7 @@ void zt_model_ts_ingress(zt_model_frame_t *f, const zt_ptp_info_t *info, int act
                 continue;
             ts_key_t key;
             ts_key_of(f, info, p, &key);
-            ts_pending_add(f->id, &key, (f->must & bit) != 0, t);
+            ts_pending_add(f->id, f->in_port, f->tc, &key, (f->must & bit) != 0, t);
         }
         return;
     }
@@ -402,12 +547,16 @@ void zt_model_ts_ingress(zt_model_frame_t *f, const zt_ptp_info_t *info, int act
     if (info->msg_type == TS_MSG_DELAY_RESP) {
         ts_key_t key;
         int      outcome;
+        int64_t  lookup_fs = t + (int64_t)(info->ptp_offset + TS_DRESP_BYTE) * TS_BYTE_FS;
         ts_key_of(f, info, f->in_port, &key);
         ts_entry_t *e = ts_find(&key, t);
-        if (e) {
-            outcome = (e->maybe || ts_age_state(e, t + 64 * TS_CYCLE_FS) != 0) ? TS_UNSURE : TS_HIT;
+        if (f->err_kind != ZT_ERR_NONE && f->err_pos <= info->ptp_offset + TS_DRESP_BYTE) {
+            outcome = TS_MISS;
+        } else if (e) {
+            outcome = (e->maybe || ts_age_state(e, lookup_fs + TS_DRESP_LATE_FS) != 0) ? TS_UNSURE : TS_HIT;
             slot->found = *e;
             e->valid = 0;
+            ts_ghost_add(ts_hash(&key), lookup_fs + TS_DRESP_LATE_FS);
         } else {
             outcome = ts_pending_find(&key, t) ? TS_UNSURE : TS_MISS;
         }
@@ -420,6 +569,8 @@ void zt_model_ts_ingress(zt_model_frame_t *f, const zt_ptp_info_t *info, int act
                 continue;
             ts_key_of(f, info, p, &key);
             slot->outcome[p] = p == ZT_MODEL_HOST ? TS_MISS : ts_follow_outcome(&key, t);
+            if (slot->outcome[p] != TS_MISS)
+                ts_lookup_add(f->id, f->in_port, two_step && (f->must & (1 << p)), &key, t);
         }
     }
 
@@ -460,6 +611,7 @@ void zt_model_ts_event_left(const zt_model_frame_t *f, const zt_ptp_info_t *info
     if (slot->left_mask & (1 << port))
         return;
     slot->left_mask |= 1 << port;
+    ts_resolve(port, f->in_port, f->id);
     if (info->msg_type == ZT_PTP_DELAY_REQ && port != ts_gm_port())
         return;
 
@@ -467,33 +619,41 @@ void zt_model_ts_event_left(const zt_model_frame_t *f, const zt_ptp_info_t *info
     ts_pending_drop(f->id, port);
     ts_age_sweep(sfd_fs);
 
-    int set = ts_hash(&key);
-    int present, unsure;
-    ts_set_counts(set, sfd_fs, &present, &unsure);
-    if (present >= TS_WAYS) {
+    /* Ways that the design surely or possibly holds when the insert is granted.
+     * The model sees events at the end of their frames, so a way removed or
+     * filled close to the insert, or awaiting a lookup, is counted as unsure. */
+    int64_t insert_lo = sfd_fs - TS_INSERT_EARLY_FS;
+    int64_t insert_hi = sfd_fs + TS_INSERT_LATE_FS;
+    int     set       = ts_hash(&key);
+    int     sure      = 0;
+    int     unsure    = 0;
+    for (int w = 0; w < TS_SLOTS; w++) {
+        const ts_entry_t *other = &ts_table[set][w];
+        if (!other->valid || other->insert_lo >= insert_hi)
+            continue;
+        if (other->maybe || other->insert_hi > insert_lo || ts_age_state(other, sfd_fs) != 0 ||
+            ts_lookup_waiting(&other->key, sfd_fs))
+            unsure++;
+        else
+            sure++;
+    }
+    unsure += ts_ghosts_in_set(set, insert_lo) + ts_pending_before(set, port, f->tc, sfd_fs);
+
+    if (sure >= TS_WAYS) {
         ts_full_lo++;
         ts_full_hi++;
         return;
     }
+    int maybe = sure + unsure >= TS_WAYS;
+    if (maybe)
+        ts_full_hi++;
 
     int way = -1;
-    for (int w = 0; w < TS_WAYS && way < 0; w++)
+    for (int w = 0; w < TS_SLOTS && way < 0; w++)
         if (!ts_table[set][w].valid)
             way = w;
-    int maybe = 0;
-    if (way < 0) {
-        /* Every way is taken but some may have aged: the insert may be refused */
-        ts_full_hi++;
-        maybe = 1;
-        for (int w = 0; w < TS_WAYS && way < 0; w++)
-            if (ts_age_state(&ts_table[set][w], sfd_fs) != 0) {
-                ts_table[set][w].valid = 0;
-                ts_aged_lo++;
-                way = w;
-            }
-        if (way < 0)
-            return;
-    }
+    if (way < 0)
+        return;
 
     ts_entry_t *e = &ts_table[set][way];
     e->valid      = 1;
@@ -502,6 +662,8 @@ void zt_model_ts_event_left(const zt_model_frame_t *f, const zt_ptp_info_t *info
     e->true_ns    = true_ns;
     e->counter_ns = counter_ns;
     e->aging_at   = ts_aging_clock(sfd_fs);
+    e->insert_lo  = insert_lo;
+    e->insert_hi  = insert_hi;
     e->maybe      = maybe;
 }
 
@@ -594,13 +756,20 @@ int zt_model_ts_check(const zt_model_frame_t *f, const zt_ptp_info_t *info, int 
     int      changed   = seen_corr != in_corr;
     int      corrected = have && !roomless && (changed || !unsure);
 
-    /* Take the entry out of the table once the copy shows the lookup hit */
+    /* Take the entry out of the table once the copy shows the lookup hit. The
+     * lane removed it before the copy's SFD. */
+    if (port < ZT_MODEL_HOST)
+        ts_resolve(port, f->in_port, f->id);
+    if (info->msg_type == TS_MSG_FOLLOW_UP)
+        ts_lookup_drop(f->id, port);
     if (have && info->msg_type == TS_MSG_FOLLOW_UP && (corrected || two_step || roomless || !unsure)) {
         ts_key_t key;
         ts_key_of(f, info, port, &key);
         ts_entry_t *e = ts_find(&key, sfd_fs);
-        if (e)
+        if (e) {
             e->valid = 0;
+            ts_ghost_add(ts_hash(&key), sfd_fs);
+        }
     } else if (have && info->msg_type == TS_MSG_FOLLOW_UP && unsure && !changed) {
         /* one-step copy sent unchanged: the entry had aged */
         ts_key_t key;
@@ -609,6 +778,7 @@ int zt_model_ts_check(const zt_model_frame_t *f, const zt_ptp_info_t *info, int 
         if (e) {
             e->valid = 0;
             ts_aged_lo++;
+            ts_ghost_add(ts_hash(&key), sfd_fs);
         }
     }
 
@@ -761,7 +931,7 @@ void zt_ts_counter(int kind, int port, long long time_fs, int *lo, int *hi)
     } else if (kind == 2) {
         int unsure = 0;
         for (int s = 0; s < TS_SETS; s++)
-            for (int w = 0; w < TS_WAYS; w++)
+            for (int w = 0; w < TS_SLOTS; w++)
                 if (ts_table[s][w].valid)
                     unsure += ts_age_state(&ts_table[s][w], time_fs) != 0 || ts_table[s][w].maybe;
         *lo = (int)ts_aged_lo;
