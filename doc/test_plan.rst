@@ -65,9 +65,9 @@ tc_b2b_l2             21 k      Back-to-back untagged L2 one-step Syncs (R8)
 tc_modes              54 k      Two-step, one-step, P2P discards, uncorrected counts, two-
                                 step drops on a miss
 pps_capture           16 k      PPS edges and both capture inputs
-ts_accuracy           813 k     20,000 two-step messages at +100 and -100 ppm, 17,500 Sync
-                                and Follow_Up pairs and 2,500 Delay_Req and Delay_Resp,
-                                residences to 1 ms (known failure)
+ts_accuracy           764 k     20,000 two-step messages at +100 and -100 ppm, 17,812 Sync
+                                and Follow_Up pairs and 2,188 Delay_Req and Delay_Resp,
+                                residences to 1 ms, every copy corrected
 ts_flood_dresp        47 k      Flooded Delay_Req and Delay_Resp with four slaves and busy
                                 egress ports, table occupancy (R2)
 ts_mode_switch        65 k      TC mode written between a Sync and its Follow_Up and between

@@ -31,7 +31,7 @@ TESTS         += $(DV_GCL_TESTS)
 
 # Tests that fail on the current design, each listed in the known issues of the
 # README. They run and report, but do not fail the suite.
-TESTS_KNOWN_FAIL ?= ts_accuracy
+TESTS_KNOWN_FAIL ?=
 
 # Warnings left on but not fatal, each with its reason
 #   WIDTHTRUNC, WIDTHEXPAND  the testbench packs int fields into narrow ports

@@ -298,12 +298,56 @@
   // port and its Delay_Resp back, with two ports bursting a higher class into
   // one egress port so that residences reach about 1 ms
   int ts_answered;
+  int ts_ports_done;
+
+  task automatic ts_send_wait(input int src, input bytes_t data, input int gap_beats);
+    zt_rx_frame f = new();
+    int         token;
+    f.port = src;
+    f.data = data;
+    f.gap_beats = gap_beats;
+    f.lane = $urandom_range(0, 1);
+    f.done = new();
+    phy_send(f);
+    f.done.get(token);
+  endtask
+
+  // Each port queues its next message only once the one before has been
+  // received, so a Delay_Resp from the grandmaster waits behind at most one
+  // pair. Queued up front, it would wait for the whole phase, and the entries
+  // of the Delay_Req would fill the table for that long.
+  task automatic ts_accuracy_port(input int p, input int mode, input int per_port);
+    for (int k = 0; k < per_port; k++) begin
+      int        dst = (p + 1 + (k + p) % 7) % NUM_PORTS;
+      string     encap = PTP_ENCAPS[(k + 2 * p) % 6];
+      int        seq = ptp_sequence[p];
+      bit [63:0] clock = ts_clock_of(p, 1);
+      if (!(mode & MODE_P2P) && p != TS_GM_PORT && (k + p) % 4 == 0) begin
+        ts_send_wait(p, ts_frame(encap, "delay_req", TS_GM_PORT, seq, ts_clock_of(p, 2), p + 1),
+                     $urandom_range(30, 160));
+      end else begin
+        zt_rx_frame f;
+        ts_send(p, ts_frame(encap, "sync_two_step", dst, seq, clock, p + 1), $urandom_range(30, 160), 0, f);
+        ts_send_wait(p, ts_frame(encap, "follow_up", dst, seq, clock, p + 1), 6);
+        ts_pairs_sent++;
+      end
+      ptp_sequence[p] = (seq + 1) & 'hFFFF;
+    end
+    ts_ports_done++;
+  endtask
 
   task automatic ts_accuracy_phase(input int mode, input real ppm, input int messages, input int congested);
     int             per_port = (messages + NUM_PORTS - 1) / NUM_PORTS;
     int             source_a = (congested + 3) % NUM_PORTS;
     int             source_b = (congested + 5) % NUM_PORTS;
     zt_ts_responder master = new(TS_GM_PORT);
+
+    // A burst from the grandmaster port would hold every Delay_Resp behind
+    // it, and the Delay_Req entries would fill the table
+    if (source_a == TS_GM_PORT)
+      source_a = (source_a + 1) % NUM_PORTS;
+    if (source_b == TS_GM_PORT)
+      source_b = (source_b + 1) % NUM_PORTS;
 
     ptp_set_rate(ppm);
     tb_tc_mode(mode);
@@ -319,21 +363,14 @@
       ptp_burst(source_b, TS_GM_PORT, 20);
     end
 
-    for (int k = 0; k < per_port; k++) begin
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        int    dst = (p + 1 + (k + p) % 7) % NUM_PORTS;
-        string encap = PTP_ENCAPS[(k + 2 * p) % 6];
-        if (!(mode & MODE_P2P) && p != TS_GM_PORT && (k + p) % 4 == 0) begin
-          zt_rx_frame f;
-          int seq = ptp_sequence[p];
-          ts_send(p, ts_frame(encap, "delay_req", TS_GM_PORT, seq, ts_clock_of(p, 2), p + 1),
-                  $urandom_range(30, 160), 0, f);
-          ptp_sequence[p] = (seq + 1) & 'hFFFF;
-        end else begin
-          ts_pair(p, dst, encap, $urandom_range(30, 160));
-        end
-      end
-    end
+    ts_ports_done = 0;
+    for (int p = 0; p < NUM_PORTS; p++)
+      fork
+        automatic int port = p;
+        ts_accuracy_port(port, mode, per_port);
+      join_none
+    while (ts_ports_done != NUM_PORTS)
+      @(posedge clk);
     tb_drain(200000);
 
     // A Delay_Req that left during the drain is answered in this mode
