@@ -18,10 +18,13 @@ tests add an ideal grandmaster, an ideal slave and an ideal peer, predict every
 edited byte, and write egress PTP frames to pcap files that tshark decodes to
 check correctionField, the FCS and the UDP checksum. The two-step tests predict
 every Follow_Up and Delay_Resp copy with a model of the table
-(``dv/model/zt_model_ts.c``), the servo tests hold every loop update to a
-double-precision model of the loop (``dv/model/zt_model_servo.c``), and a window
-monitor checks every frame sent on a MAC port against the permitted windows that
-the gate model (``dv/model/zt_model_gcl.c``) computes from the lists and the ToD.
+(``dv/model/zt_model_ts.c``), which places each insert and removal within the
+cycles that the specification allows for it and leaves an insert into a set
+that may be full undecided until its Follow_Up or Delay_Resp shows the outcome.
+The servo tests hold every loop update to a double-precision model of the loop
+(``dv/model/zt_model_servo.c``), and a window monitor checks every frame sent on
+a MAC port against the permitted windows that the gate model
+(``dv/model/zt_model_gcl.c``) computes from the lists and the ToD.
 Stimulus frames are built with scapy (``dv/tests``). Every test checks itself
 and has a cycle watchdog. The models and tests were written from the interface
 specification without the RTL.
@@ -79,6 +82,16 @@ ts_mcast_miss         14 k      A flooded Follow_Up whose Sync was dropped on on
                                 copy dropped and counted, six corrected
 ts_aging              40 k      Aging out, aging stopped, a full set, entries read through
                                 TS_CMD
+runt_after_dresp      534 k     336 two-step Delay_Resp on three grandmaster ports, each
+                                followed after one idle beat and a preamble of two or
+                                seven bytes by a runt of 8 to 63 bytes or a 64-byte frame
+                                with a bad FCS, among unicast and flooded pairs, then
+                                bursts of 82 frames of 1,518 bytes from two ports into
+                                one, near the pool size (85 frames overflow it) (known
+                                failure)
+dresp_pool_full       88 k      Padded IPv6 Delay_Resp with a VLAN tag, looked up, to two
+                                ports whose best-effort queues hold the shared pool at or
+                                near zero free cells, PTP class with a reserve (R5)
 pdly_resp             132 k     Responder in one-step and two-step against an ideal
                                 initiator, turnaround, t2 and t3
 pdly_init             355 k     Initiator against ideal responders at +100 and -100 ppm,

@@ -873,6 +873,287 @@
   endtask
 
   // ===========================================================================
+  // runt_after_dresp
+  // ===========================================================================
+
+  localparam int TS_CNT_DROP_CLASS = 31;
+
+  int ts_shorts_sent;
+
+  // A frame that the receive path drops at its end: a runt of 8 to 63 bytes
+  // with a good FCS, most of them short enough to end while the Delay_Resp
+  // ahead waits for its lookup, or a frame of 64 bytes with a bad FCS
+  function automatic bytes_t ts_short_frame(input int src, input int dst, input int index);
+    bytes_t full = ptp_da_mac_frame(src, dst, 64, index);
+    bytes_t data;
+    if (index % 4 == 3) begin
+      data = full;
+      data[data.size() - 1] ^= 8'hFF;
+    end else begin
+      data = new[(index % 4 == 0 ? $urandom_range(24, 63) : $urandom_range(8, 23)) - 4](full);
+      fcs_append(data);
+    end
+    return data;
+  endfunction
+
+  // Answers every Delay_Req and puts a short frame right behind each answer,
+  // after one idle beat, the shortest gap that a port accepts. Every other
+  // short frame also has the shortest preamble that a port accepts, two bytes.
+  task automatic ts_serve_short(zt_ts_responder r);
+    forever begin
+      zt_tx_frame request;
+      zt_rx_frame f;
+      zt_rx_frame short_frame = new();
+      zt_ptp_msg  msg;
+      int         requester;
+      while (r.requests.size() == 0)
+        @(posedge clk);
+      request = r.requests.pop_front();
+      msg = ptp_parse(request.data);
+      requester = request.data[msg.offset + PTP_OFFSET_SOURCE + 5];
+      ts_send(r.port, ts_delay_resp(request.data, ts_encap_name(msg), requester, request.sfd_ps), 20, 0, f);
+      r.sent.push_back(f);
+      r.answered++;
+      short_frame.port = r.port;
+      short_frame.data = ts_short_frame(r.port, requester, ts_shorts_sent);
+      short_frame.gap_beats = 1;
+      short_frame.preamble_len = ts_shorts_sent % 2 ? 7 : 2;
+      short_frame.lane = $urandom_range(0, 1);
+      phy_send(short_frame);
+      ts_shorts_sent++;
+    end
+  endtask
+
+  // Two ports send 82 frames of 1,518 bytes each to one port at line rate.
+  // The backlog peaks near 83 frames of 24 cells plus one charge of MAX_LEN,
+  // 2,016 cells of a shared pool of 2,030, so cells that were never returned
+  // show as refused copies.
+  task automatic ts_full_load_burst(input int dst);
+    int source_a = (dst + 2) % NUM_PORTS;
+    int source_b = (dst + 5) % NUM_PORTS;
+    for (int i = 0; i < 82; i++) begin
+      zt_rx_frame f;
+      ts_send(source_a, ptp_da_mac_frame(source_a, dst, 1518, i), 6, 0, f);
+      ts_send(source_b, ptp_da_mac_frame(source_b, dst, 1518, i), 6, 0, f);
+    end
+    tb_drain(100000);
+  endtask
+
+  task automatic test_runt_after_dresp();
+    longint unsigned start = cycle;
+    int             gm_ports [3] = '{1, 4, 6};
+    int             answered = 0;
+    int             requests = 0;
+    int             flooded = 0;
+    int             count, value, dropped;
+
+    tb_budget(700000);
+    ptp_pcap("runt_after_dresp");
+    ts_setup(MODE_TWO_STEP, 100.0);
+    ts_shorts_sent = 0;
+
+    // Every cell returned before the test
+    ts_full_load_burst(2);
+
+    foreach (gm_ports[g]) begin
+      int             gm = gm_ports[g];
+      zt_ts_responder master = new(gm);
+      tb_gm_port(gm);
+      add_tx_listener(master);
+      fork
+        ts_serve_short(master);
+      join_none
+
+      // Best effort into the grandmaster port and two requesters
+      ptp_burst((gm + 3) % NUM_PORTS, gm, 12);
+      ptp_burst((gm + 5) % NUM_PORTS, (gm + 1) % NUM_PORTS, 12);
+      ptp_burst((gm + 6) % NUM_PORTS, (gm + 2) % NUM_PORTS, 12);
+
+      for (int k = 0; k < 48; k++)
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          zt_rx_frame f;
+          string      encap = PTP_ENCAPS[(k + p) % 6];
+          int         seq = ptp_sequence[p];
+          if (p == gm)
+            continue;
+          if ((k + p) % 3 == 0) begin
+            ts_send(p, ts_frame(encap, "delay_req", gm, seq, ts_clock_of(p, 2), p + 1),
+                    $urandom_range(20, 120), 0, f);
+            ptp_sequence[p] = (seq + 1) & 'hFFFF;
+            requests++;
+          end else if (p == (gm + 4) % NUM_PORTS) begin
+            // Flooded pairs make seven lanes insert and look up at once, which
+            // delays the ingress lookups of the Delay_Resp
+            ts_pair(p, -1, encap, $urandom_range(20, 120));
+            flooded++;
+          end else begin
+            ts_pair(p, (p + 1 + k % 7) % NUM_PORTS, encap, $urandom_range(20, 120));
+          end
+        end
+      tb_drain(200000);
+      while (master.requests.size() != 0)
+        @(posedge clk);
+      tb_drain(20000);
+      disable fork;
+      master.port = -1;
+      answered += master.answered;
+    end
+    tb_gm_port(TS_GM_PORT);
+
+    // Runts and short frames counted on the grandmaster ports, and no cell lost
+    dropped = 0;
+    foreach (gm_ports[g]) begin
+      int runts, fcs;
+      apb_read(port_reg(gm_ports[g], PR_COUNTER + 4 * CNT_RX_RUNT), runts);
+      apb_read(port_reg(gm_ports[g], PR_COUNTER + 4 * CNT_RX_FCS), fcs);
+      dropped += runts + fcs;
+    end
+    $display("MEASURE runt_after_dresp_short_frames %0d sent %0d counted", ts_shorts_sent, dropped);
+    if (dropped != ts_shorts_sent)
+      tb_error($sformatf("%0d short frames sent behind Delay_Resp, RX_RUNT and RX_FCS count %0d", ts_shorts_sent,
+                         dropped));
+    ts_full_load_burst(2);
+    ts_full_load_burst(5);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      apb_read(port_reg(p, PR_COUNTER + 4 * CNT_DROP_NO_CELL), value);
+      if (value != 0)
+        tb_error($sformatf("DROP_NO_CELL of port %0d is %0d, no copy may be refused", p, value));
+    end
+
+    $display("MEASURE runt_after_dresp_answered %0d of %0d Delay_Req", answered, requests);
+    ts_results("runt_after_dresp", ts_pairs_sent + 6 * flooded + answered, 1'b0, count);
+    if (answered != requests)
+      tb_error($sformatf("%0d Delay_Req sent, %0d reached a grandmaster port and were answered", requests, answered));
+    if (count != ts_pairs_sent + 6 * flooded + answered)
+      tb_error($sformatf("%0d Follow_Up and Delay_Resp corrected, %0d pairs (%0d flooded to seven ports) and %0d Delay_Resp sent",
+                         count, ts_pairs_sent, flooded, answered));
+    ts_check_occupancy("runt_after_dresp_end");
+    ts_check_counters();
+    tb_check_counters();
+    ptp_pcap_done();
+    ptp_cycles("runt_after_dresp", start);
+  endtask
+
+  // ===========================================================================
+  // dresp_pool_full
+  // ===========================================================================
+
+  // Best effort of class 0 from five ports oversubscribes ports 3 and 5 and
+  // fills the shared pool. Its frames and its ports' MAX_LEN are 64 bytes, so
+  // each admission is charged one cell and the pool stays at or next to zero
+  // free cells, where a charge of 24 would leave up to 23 free. Requesters on
+  // those ports then get padded IPv6 Delay_Resp with a tag, which take a third
+  // cell before their decision. The PTP class has a reserve on every port, on
+  // the requesters' ports one of five frames of MAX_LEN, so each answer must
+  // be admitted even with a few answers queued behind a best-effort frame.
+  task automatic test_dresp_pool_full();
+    longint unsigned start = cycle;
+    int             requesters [2] = '{3, 5};
+    int             sources [5] = '{0, 2, 4, 6, 7};
+    int             drop_before [2];
+    int             drop_after [2];
+    int             count, value;
+    int             requests = 0;
+    bit             stop = 1'b0;
+    zt_ts_responder master = new(TS_GM_PORT);
+
+    tb_budget(400000);
+    ptp_pcap("dresp_pool_full");
+    ts_setup(MODE_TWO_STEP, 100.0);
+    for (int p = 0; p < NUM_PORTS; p++)
+      apb_write(REG_QCFG + 4 * (8 * p + PTP_CLASS), (2047 << 16) | (p == 3 || p == 5 ? 120 : 32));
+    foreach (sources[i]) begin
+      apb_write(port_reg(sources[i], PR_VLAN), 1);
+      apb_write(port_reg(sources[i], PR_MAX_LEN), 64);
+    end
+    foreach (requesters[i])
+      zt_model_set_lossy(requesters[i], 'h01);
+
+    master.pad_to = 400;
+    add_tx_listener(master);
+    fork
+      ts_serve(master, 6);
+    join_none
+
+    // Congestion, kept up until every answer has left
+    foreach (sources[i])
+      fork
+        automatic int src = sources[i];
+        automatic int n = 0;
+        while (!stop) begin
+          zt_rx_frame f = new();
+          int         token;
+          f.port = src;
+          f.data = ptp_da_mac_frame(src, requesters[(n + src) % 2], 64, n);
+          f.gap_beats = 6;
+          f.done = new();
+          phy_send(f);
+          f.done.get(token);
+          n++;
+        end
+      join_none
+    tb_wait_cycles(30000);
+    foreach (requesters[i]) begin
+      ptp_counter(requesters[i], CNT_DROP_NO_CELL, drop_before[i]);
+      if (drop_before[i] == 0)
+        tb_error($sformatf("port %0d refused no best-effort copy, the shared pool is not full", requesters[i]));
+    end
+
+    for (int k = 0; k < 24; k++)
+      foreach (requesters[i]) begin
+        zt_rx_frame f;
+        int         p = requesters[i];
+        int         seq = ptp_sequence[p];
+        ts_send(p, ts_frame("ipv6_vlan", "delay_req", TS_GM_PORT, seq, ts_clock_of(p, 9), p + 1),
+                $urandom_range(200, 600), 0, f);
+        ptp_sequence[p] = (seq + 1) & 'hFFFF;
+        requests++;
+
+        // Pairs toward the uncongested ports keep the table busy, so that
+        // lookups wait
+        ts_pair(p, sources[(k + i) % 5], PTP_ENCAPS[k % 6], 20);
+      end
+    while (master.answered != requests || master.requests.size() != 0) begin
+      if (cycle - start > 300000) begin
+        tb_error($sformatf("%0d of %0d Delay_Req answered", master.answered, requests));
+        break;
+      end
+      @(posedge clk);
+    end
+    tb_wait_cycles(4000);
+    foreach (requesters[i]) begin
+      ptp_counter(requesters[i], CNT_DROP_NO_CELL, drop_after[i]);
+      if (drop_after[i] == drop_before[i])
+        tb_error($sformatf("port %0d refused no best-effort copy while the answers arrived", requesters[i]));
+    end
+    stop = 1'b1;
+    tb_drain(100000);
+    disable fork;
+    master.port = -1;
+
+    foreach (requesters[i]) begin
+      apb_read(port_reg(requesters[i], PR_COUNTER + 4 * (TS_CNT_DROP_CLASS + PTP_CLASS)), value);
+      $display("MEASURE dresp_pool_full_port%0d_best_effort_refused %0d ptp_refused %0d", requesters[i],
+               drop_after[i], value);
+      if (value != 0)
+        tb_error($sformatf("DROP_CLASS[%0d] of port %0d is %0d, no PTP copy may be refused", PTP_CLASS,
+                           requesters[i], value));
+    end
+    ptp_counter(TS_GM_PORT, CNT_DROP_NO_CELL, value);
+    if (value != 0)
+      tb_error($sformatf("DROP_NO_CELL of port %0d is %0d", TS_GM_PORT, value));
+    ts_results("dresp_pool_full", requests + ts_pairs_sent, 1'b0, count);
+    if (count != requests + ts_pairs_sent)
+      tb_error($sformatf("%0d Follow_Up and Delay_Resp corrected, %0d pairs and %0d Delay_Req sent", count,
+                         ts_pairs_sent, requests));
+    ts_check_occupancy("dresp_pool_full_end");
+    ts_check_counters();
+    tb_check_counters();
+    ptp_pcap_done();
+    ptp_cycles("dresp_pool_full", start);
+  endtask
+
+  // ===========================================================================
   // Dispatch
   // ===========================================================================
 
@@ -886,6 +1167,8 @@
       "ts_cut_key":       test_ts_cut_key();
       "ts_mcast_miss":    test_ts_mcast_miss();
       "ts_aging":         test_ts_aging();
+      "runt_after_dresp": test_runt_after_dresp();
+      "dresp_pool_full":  test_dresp_pool_full();
       default:            found = 1'b0;
     endcase
   endtask
