@@ -38,10 +38,19 @@ module zt_gcl
   // ===========================================================================
 
   gtime_t now;
-  gtime_t limit;
+  gtime_t limit_r;
 
-  assign now   = to_gtime(i_timebus.tod);
-  assign limit = time_add(now, IVL_W'(FETCH_AHEAD));
+  assign now = to_gtime(i_timebus.tod);
+
+  // The horizon is taken from the ToD of the cycle before, which keeps the
+  // sum off the fetch step. It only ends the horizon one cycle nearer.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      limit_r <= '0;
+    end else begin
+      limit_r <= time_add(now, IVL_W'(FETCH_AHEAD));
+    end
+  end
 
   // ===========================================================================
   // Registers
@@ -93,7 +102,7 @@ module zt_gcl
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_now       (now),
-      .i_limit     (limit),
+      .i_limit     (limit_r),
       .i_tod_set   (i_timebus.tod_set),
       .i_admin     (admin[p]),
       .i_change    (change[p]),

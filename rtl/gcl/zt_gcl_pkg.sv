@@ -140,19 +140,22 @@ package zt_gcl_pkg;
     return time_norm(t.sec - (SEC_W + 1)'(5), 34'(t.ns) + 5 * NS_SEC - 34'(x));
   endfunction
 
-  // a - b in ns, clamped to zero and to the open-time range
+  // a - b in ns, clamped to zero and to the open-time range. The second is
+  // taken off a, because b is the present time and its path is the longer.
   function automatic logic [OPEN_W-1:0] time_left(input gtime_t a, input gtime_t b);
     logic [  NS_W+1:0] diff;
     logic [OPEN_W-1:0] left;
-    diff = '0;
+    logic              next_sec;
+    next_sec = (a.sec - 1'b1 == b.sec);
+    diff     = '0;
     if (a.sec == b.sec) begin
       diff = {2'b00, a.ns} - {2'b00, b.ns};
-    end else if (a.sec == b.sec + 1'b1) begin
+    end else if (next_sec) begin
       diff = {2'b00, a.ns} + NS_SEC[NS_W+1:0] - {2'b00, b.ns};
     end
     if (!time_ge(a, b)) begin
       left = '0;
-    end else if (a.sec != b.sec && a.sec != b.sec + 1'b1 || diff > (NS_W + 2)'({OPEN_W{1'b1}})) begin
+    end else if (a.sec != b.sec && !next_sec || diff > (NS_W + 2)'({OPEN_W{1'b1}})) begin
       left = '1;
     end else begin
       left = diff[OPEN_W-1:0];

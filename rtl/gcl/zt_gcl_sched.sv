@@ -103,6 +103,17 @@ module zt_gcl_sched
   logic                read_have;
   logic                read_issue;
 
+  // Registered entry, one read ahead of the step
+  logic                ent_valid_r;
+  logic                ent_valid_nxt;
+  logic                ent_bank_r;
+  logic   [       7:0] ent_idx_r;
+  entry_t              ent_r;
+  logic                ent_keep;
+  logic                ent_load;
+  logic                want_bank;
+  logic   [       7:0] want_idx;
+
   // Window, slot 0 is the present entry
   slot_t  [   WIN-1:0] slot_r;
   slot_t  [   WIN-1:0] slot_nxt;
@@ -204,32 +215,59 @@ module zt_gcl_sched
   // Fetch step
   // ===========================================================================
 
-  logic   fetch_on;
-  logic   room;
-  logic   at_end;
-  logic   entry_ok;
-  logic   apply;
-  logic   step;
-  entry_t entry;
-  gtime_t finish;
-  logic   last;
-  logic   push;
-  slot_t  push_slot;
-  gtime_t stretch_end;
+  localparam int GAP_W = NS_W + 5;
+
+  logic                    fetch_on;
+  logic                    room;
+  logic                    at_end;
+  logic                    entry_ok;
+  logic                    apply;
+  logic                    step;
+  entry_t                  entry;
+  gtime_t                  entry_end;
+  gtime_t                  finish;
+  logic                    last;
+  logic                    passed;
+  logic                    empty;
+  logic                    push;
+  slot_t                   push_slot;
+  gtime_t                  stretch_end;
+  logic signed [SEC_W+1:0] gap_sec;
+  logic signed [GAP_W-1:0] gap;
+  logic                    ends_cycle;
+
+  // Whether an entry ends the cycle is found from the time left in the cycle,
+  // which needs only registers, instead of from the sum of time and interval
+  always_comb begin
+    gap_sec = $signed({cycle_end_r.sec[SEC_W], cycle_end_r.sec}) -
+              $signed({fetch_time_r.sec[SEC_W], fetch_time_r.sec});
+    gap     = $signed(GAP_W'(gap_sec[2:0]) * GAP_W'(NS_PER_SEC)) +
+              $signed(GAP_W'(cycle_end_r.ns)) - $signed(GAP_W'(fetch_time_r.ns));
+    if (gap_sec < 0) begin
+      ends_cycle = 1'b1;
+    end else if (gap_sec > 5) begin
+      ends_cycle = 1'b0;
+    end else begin
+      ends_cycle = gap <= $signed(GAP_W'(entry.interval));
+    end
+  end
 
   always_comb begin
     fetch_on = (mode_r != MODE_RESTART) && (mode_r != MODE_RECOVER);
     room = (count_r < WIN_W'(WIN)) || pop;
     at_end = time_ge(fetch_time_r, cycle_end_r);
-    entry_ok    = fetch_open_r ||
-                  (read_valid_r && read_idx_r == fetch_idx_r && read_bank_r == fetch_bank_r);
+    entry_ok = fetch_open_r ||
+               (ent_valid_r && ent_idx_r == fetch_idx_r && ent_bank_r == fetch_bank_r);
     step = fetch_on && !apply && room && time_ge(i_limit, fetch_time_r);
-    entry = fetch_open_r ? entry_t'({{NUM_TC{1'b1}}, OPEN_IVL}) : ram_rdata;
-    finish = time_add(fetch_time_r, entry.interval);
-    last = (fetch_idx_r == 8'(fetch_len_r - 1'b1)) || time_ge(finish, cycle_end_r);
-    if (last) begin
-      finish = cycle_end_r;
-    end
+    entry = fetch_open_r ? entry_t'({{NUM_TC{1'b1}}, OPEN_IVL}) : ent_r;
+    entry_end = time_add(fetch_time_r, entry.interval);
+    last = (fetch_idx_r == 8'(fetch_len_r - 1'b1)) || ends_cycle;
+    finish = last ? cycle_end_r : entry_end;
+
+    // Entry over, or of no length, taken for both ends
+    passed = last ? time_ge(i_now, cycle_end_r) : time_ge(i_now, entry_end);
+    empty  = last ? at_end : (entry.interval == '0);
+
     stretch_end = time_add(cycle_end_r, change_sched_r.ext);
   end
 
@@ -237,17 +275,17 @@ module zt_gcl_sched
   // Engine
   // ===========================================================================
 
+  logic   restart_now;
   gtime_t restart_start;
+  gtime_t restart_end;
 
   assign calc_bound = (mode_r == MODE_RESTART) ? i_now : bound_r;
 
-  assign restart_start = time_ge(
-      calc_result, bound_r
-  ) && time_ge(
-      bound_r, calc_result
-  ) ? calc_result : time_sub(
-      calc_result, oper_r.cycle
-  );
+  // The present cycle starts at the result if that is the present time, else
+  // one cycle before it, so its end needs no second sum
+  assign restart_now   = (calc_result == bound_r);
+  assign restart_start = restart_now ? calc_result : time_sub(calc_result, oper_r.cycle);
+  assign restart_end   = restart_now ? time_add(calc_result, oper_r.cycle) : calc_result;
 
   always_comb begin
     mode_nxt           = mode_r;
@@ -343,7 +381,7 @@ module zt_gcl_sched
         calc_cycle = oper_r.cycle;
         if (calc_done) begin
           fetch_time_nxt = restart_start;
-          cycle_end_nxt  = time_add(restart_start, oper_r.cycle);
+          cycle_end_nxt  = restart_end;
           mode_nxt       = MODE_RUN;
         end
       end
@@ -384,7 +422,7 @@ module zt_gcl_sched
         end
       end
     end else if (step && entry_ok) begin
-      push             = !time_ge(i_now, finish) && !time_ge(fetch_time_r, finish);
+      push             = !passed && !empty;
       push_slot.gates  = entry.gates;
       push_slot.finish = finish;
       last_gates_nxt   = entry.gates;
@@ -439,6 +477,7 @@ module zt_gcl_sched
   // ===========================================================================
 
   logic [WIN-1:0] keep;
+  logic [WIN-1:0] past_change;
 
   always_comb begin
     slot_nxt  = slot_r;
@@ -449,23 +488,18 @@ module zt_gcl_sched
       end
       count_nxt = count_r - 1'b1;
     end
-    if (push) begin
-      slot_nxt[count_nxt[WIN_W-2:0]] = push_slot;
-      count_nxt = count_nxt + 1'b1;
-    end
 
-    // Entries past the change time are cut or dropped
+    // Entries past the change time are cut or dropped. A step never meets an
+    // apply, so the cut looks only at the window after the pop.
     keep = '0;
+    for (int k = 0; k < WIN; k++) begin
+      past_change[k] = time_ge(slot_nxt[k].finish, change_nxt);
+    end
     if (apply) begin
       for (int k = 0; k < WIN; k++) begin
-        keep[k] = (WIN_W'(k) < count_nxt) &&
-            ((k == 0) || !time_ge(slot_nxt[(k+WIN-1)%WIN].finish, change_nxt));
-        if (k > 0 && !keep[k-1]) begin
-          keep[k] = 1'b0;
-        end
-      end
-      for (int k = 0; k < WIN; k++) begin
-        if (keep[k] && time_ge(slot_nxt[k].finish, change_nxt)) begin
+        keep[k] = (WIN_W'(k) < count_nxt) && ((k == 0) || (keep[(k+WIN-1)%WIN] &&
+                                                           !past_change[(k+WIN-1)%WIN]));
+        if (keep[k] && past_change[k]) begin
           slot_nxt[k].finish = change_nxt;
         end
       end
@@ -475,23 +509,49 @@ module zt_gcl_sched
           count_nxt = WIN_W'(k + 1);
         end
       end
+    end else if (push) begin
+      slot_nxt[count_nxt[WIN_W-2:0]] = push_slot;
+      count_nxt = count_nxt + 1'b1;
     end
 
     if (i_tod_set) begin
       count_nxt = '0;
     end
 
-    // Next read, the entry after a step. The RAM output holds the last read
-    // until a register access, so an entry is read only once.
-    read_bank_nxt = fetch_bank_nxt;
-    read_idx_nxt  = fetch_idx_nxt;
+    // Entry wanted by the step of the next cycle, entry 0 after a last one
+    want_bank = fetch_bank_nxt;
+    want_idx  = fetch_idx_nxt;
     if (step && !at_end && entry_ok && last) begin
-      read_idx_nxt = '0;
+      want_idx = '0;
+    end
+
+    // A list write to the wanted entry drops it, because the register would
+    // take the data from before the write
+    ent_keep      = ent_valid_r && ent_bank_r == want_bank && ent_idx_r == want_idx;
+    ent_load      = !ent_keep && read_valid_r && read_bank_r == want_bank && read_idx_r == want_idx;
+    ent_valid_nxt = (ent_keep || ent_load) &&
+                    !(i_list_req.valid && i_list_req.write &&
+                      {list_bank, i_list_req.index} == {want_bank, want_idx});
+
+    // Next read, the entry after the wanted one once that is held. The RAM
+    // output holds the last read until a register access, so an entry is not
+    // read again while the step waits.
+    read_bank_nxt = want_bank;
+    read_idx_nxt  = want_idx;
+    if (ent_keep || ent_load) begin
+      read_idx_nxt = (want_idx == 8'(fetch_len_nxt - 1'b1)) ? '0 : want_idx + 1'b1;
     end
     read_have      = read_valid_r && !i_list_req.valid && read_bank_r == read_bank_nxt &&
                      read_idx_r == read_idx_nxt;
-    read_issue = !read_have && !i_list_req.valid && !fetch_open_nxt && !i_tod_set;
+    read_issue     = !read_have && !i_list_req.valid && !fetch_open_nxt && !i_tod_set;
     read_valid_nxt = read_have || read_issue;
+  end
+
+  // Entry data needs no reset, its valid flag guards it
+  always_ff @(posedge i_clk) begin
+    if (ent_load) begin
+      ent_r <= ram_rdata;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -519,6 +579,9 @@ module zt_gcl_sched
       read_valid_r     <= 1'b0;
       read_bank_r      <= 1'b0;
       read_idx_r       <= '0;
+      ent_valid_r      <= 1'b0;
+      ent_bank_r       <= 1'b0;
+      ent_idx_r        <= '0;
       slot_r           <= '0;
       count_r          <= '0;
     end else begin
@@ -545,6 +608,9 @@ module zt_gcl_sched
       read_valid_r     <= read_valid_nxt;
       read_bank_r      <= read_bank_nxt;
       read_idx_r       <= read_idx_nxt;
+      ent_valid_r      <= ent_valid_nxt;
+      ent_bank_r       <= want_bank;
+      ent_idx_r        <= want_idx;
       slot_r           <= slot_nxt;
       count_r          <= count_nxt;
     end
@@ -640,6 +706,44 @@ module zt_gcl_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n) apply && !i_tod_set |-> time_ge(
       change_nxt, i_limit
   ));
+
+  // The cycle end test equals the one on the sum
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) entry_ok |-> ends_cycle == time_ge(
+      entry_end, cycle_end_r
+  ));
+
+  // The push tests equal those on the entry end
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) entry_ok |-> passed == time_ge(
+      i_now, finish
+  ) && empty == time_ge(
+      fetch_time_r, finish
+  ));
+
+  // A step and a cut of the window never meet
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> !apply);
+
+  // A list write to the registered entry drops it
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      ram_en && ram_we
+  ) && $past(
+      ram_addr
+  ) == {ent_bank_r, ent_idx_r} |-> !ent_valid_r);
+
+  // The registered entry equals the list as last written
+  entry_t                     shadow    [2*GCL_DEPTH];
+  logic   [2*GCL_DEPTH-1:0]   shadow_set;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shadow_set <= '0;
+    end else if (ram_en && ram_we) begin
+      shadow[ram_addr]     <= ram_wdata;
+      shadow_set[ram_addr] <= 1'b1;
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ent_valid_r && shadow_set[{ent_bank_r, ent_idx_r}] |-> ent_r == shadow[{ent_bank_r, ent_idx_r}]);
 `endif
 
 endmodule
