@@ -999,9 +999,10 @@ is never sent, and the next grant names the next frame.
 8.10 RAM accesses
 -----------------
 
-Each port's list RAM (512 x 40) takes one access per cycle. The engine reads an
-entry once, at most one per cycle, and a register access takes the RAM for one
-cycle and goes first. The worst case is one access per cycle during the walk
+Each port's list RAM (512 x 40) takes one access per cycle. The engine reads
+one entry ahead of its use, at most one per cycle. An entry read ahead is
+dropped when a cycle is cut short or at a swap, and read again when it is
+needed. A register access takes the RAM for one cycle and goes first. The worst case is one access per cycle during the walk
 after a time set. Otherwise the engine reads 16 / I entries per cycle for
 entries of I ns, 0.25 for entries of 64 ns and below 0.004 for entries of 5 us,
 and register accesses add at most one every two cycles while software programs
