@@ -502,4 +502,15 @@ module zt_top
     .o_irq          (o_irq)
   );
 
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (zt_psf_pkg::ENDED_SLOTS == zt_parse_pkg::PEND_SLOTS)
+    else $error("stream filter ended slots differ from the decisions queued per lane");
+  end
+`endif
+
 endmodule

@@ -130,16 +130,18 @@ module zt_psf
   logic                           meter_drop;
   drop_e                          psf_drop;
 
-  // Lane length tracking
-  logic    [LANES-1:0]            in_frame_r;
-  logic    [LANES-1:0][LEN_W-1:0] len_r;
-  logic    [LANES-1:0]            ended_r;
-  logic    [LANES-1:0][LEN_W-1:0] ended_len_r;
+  // Lane length tracking, ended frames oldest first
+  logic    [LANES-1:0]                             in_frame_r;
+  logic    [LANES-1:0][      LEN_W-1:0]            len_r;
+  logic    [LANES-1:0][      LEN_W-1:0]            len_add;
+  logic    [LANES-1:0][ENDED_SLOTS-1:0]            ended_vld_r;
+  logic    [LANES-1:0][ENDED_SLOTS-1:0][LEN_W-1:0] ended_len_r;
+  logic    [LANES-1:0]                             ended;
 
   assign flt = slot_flt[dec_lane];
   assign match = dec_need && flt.ctl.enable && (flt.ctl.prio_any || (flt.ctl.prio == i_dec.tc));
   assign is_blocked = blocked_r[i_dec.sh];
-  assign dec_len = ended_r[dec_lane] ? ended_len_r[dec_lane] : len_r[dec_lane];
+  assign dec_len = ended[dec_lane] ? ended_len_r[dec_lane][0] : len_r[dec_lane];
   assign oversize = (flt.max_sdu != '0) && (dec_len > flt.max_sdu);
   assign gate_open = gates[flt.ctl.gate];
   assign red = mark_red_r[flt.ctl.meter] || (!view[dec_lane].green && !view[dec_lane].yellow);
@@ -234,7 +236,7 @@ module zt_psf
       end
 
       // Decision of a frame that has already ended
-      if (pass_here && ended_r[l]) begin
+      if (pass_here && ended[l]) begin
         end_cnt[l].valid       = 1'b1;
         end_cnt[l].sh          = i_dec.sh;
         end_cnt[l].passing_sdu = 1'b1;
@@ -242,13 +244,13 @@ module zt_psf
           charge[l].valid  = 1'b1;
           charge[l].meter  = flt.ctl.meter;
           charge[l].yellow = !view[l].green;
-          charge[l].len    = ended_len_r[l];
+          charge[l].len    = ended_len_r[l][0];
         end
       end
 
       // End of a frame decided before it
       if (i_rx_beat[l].valid && i_rx_beat[l].eof && in_frame_r[l] && !i_rx_beat[l].sof &&
-          (arm_r[l] || (pass_here && !ended_r[l]))) begin
+          (arm_r[l] || (pass_here && !ended[l]))) begin
         end_max                    = arm_r[l] ? arm_max_r[l] : flt.max_sdu;
         end_sh                     = arm_r[l] ? arm_sh_r[l] : i_dec.sh;
         end_block                  = arm_r[l] ? arm_block_r[l] : flt.ctl.block_oversize;
@@ -273,12 +275,69 @@ module zt_psf
 
   assign o_sdu_err = sdu_err;
 
+  // ===========================================================================
+  // Ended frames waiting for their decisions
+  // ===========================================================================
+
+  logic [LANES-1:0]                             ended_push;
+  logic [LANES-1:0]                             ended_pop;
+  logic [LANES-1:0][ENDED_SLOTS-1:0]            ended_vld_nxt;
+  logic [LANES-1:0][ENDED_SLOTS-1:0][LEN_W-1:0] ended_len_nxt;
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      logic             take_lane;
+      logic [LEN_W-1:0] bytes;
+      logic [  LEN_W:0] sum;
+      logic             placed;
+
+      take_lane  = dec_take && (dec_lane == LANE_W'(l));
+      bytes      = i_rx_beat[l].hi_valid ? LEN_W'(2) : LEN_W'(1);
+      sum        = (LEN_W + 1)'(len_r[l]) + (LEN_W + 1)'(bytes);
+      len_add[l] = sum[LEN_W] ? '1 : sum[LEN_W-1:0];
+      ended[l]   = ended_vld_r[l][0];
+
+      // The decisions of a lane come in frame order, so a decision belongs
+      // to the oldest ended frame when there is one.
+      ended_pop[l]  = take_lane && ended[l];
+      ended_push[l] = i_rx_beat[l].valid && i_rx_beat[l].eof &&
+                      (i_rx_beat[l].sof ||
+                       (in_frame_r[l] && !decided_r[l] && !(take_lane && !ended[l])));
+
+      // Shift out the decided frame, then append the new one
+      ended_vld_nxt[l] = ended_vld_r[l];
+      ended_len_nxt[l] = ended_len_r[l];
+      if (ended_pop[l]) begin
+        ended_vld_nxt[l] = ended_vld_r[l] >> 1;
+        for (int k = 0; k < ENDED_SLOTS - 1; k++) begin
+          ended_len_nxt[l][k] = ended_len_r[l][k+1];
+        end
+      end
+      placed = 1'b0;
+      for (int k = 0; k < ENDED_SLOTS; k++) begin
+        if (ended_push[l] && !placed && !ended_vld_nxt[l][k]) begin
+          ended_vld_nxt[l][k] = 1'b1;
+          ended_len_nxt[l][k] = i_rx_beat[l].sof ? bytes : len_add[l];
+          placed              = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ended_vld_r <= '0;
+      ended_len_r <= '0;
+    end else begin
+      ended_vld_r <= ended_vld_nxt;
+      ended_len_r <= ended_len_nxt;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       in_frame_r      <= '0;
       len_r           <= '0;
-      ended_r         <= '0;
-      ended_len_r     <= '0;
       decided_r       <= '0;
       arm_r           <= '0;
       arm_max_r       <= '0;
@@ -294,17 +353,14 @@ module zt_psf
         logic             take_lane;
         logic             pass_lane;
         logic [LEN_W-1:0] bytes;
-        logic [  LEN_W:0] sum;
 
         take_lane = dec_take && (dec_lane == LANE_W'(l));
         pass_lane = take_lane && match && (psf_drop == DROP_NONE);
         bytes     = i_rx_beat[l].hi_valid ? LEN_W'(2) : LEN_W'(1);
 
-        // Decision, for the ended frame if there is one
+        // Decision of the frame being received, when no ended frame waits
         if (take_lane) begin
-          if (ended_r[l]) begin
-            ended_r[l] <= 1'b0;
-          end else begin
+          if (!ended[l]) begin
             decided_r[l]       <= 1'b1;
             arm_r[l]           <= pass_lane && in_frame_r[l];
             arm_max_r[l]       <= flt.max_sdu;
@@ -326,20 +382,11 @@ module zt_psf
             len_r[l]      <= bytes;
             arm_r[l]      <= 1'b0;
             decided_r[l]  <= 1'b0;
-            if (i_rx_beat[l].eof) begin
-              ended_r[l]     <= 1'b1;
-              ended_len_r[l] <= bytes;
-            end
           end else if (in_frame_r[l]) begin
-            sum = (LEN_W + 1)'(len_r[l]) + (LEN_W + 1)'(bytes);
-            len_r[l] <= sum[LEN_W] ? '1 : sum[LEN_W-1:0];
+            len_r[l] <= len_add[l];
             if (i_rx_beat[l].eof) begin
               in_frame_r[l] <= 1'b0;
               arm_r[l]      <= 1'b0;
-              if (!decided_r[l] && !(take_lane && !ended_r[l])) begin
-                ended_r[l]     <= 1'b1;
-                ended_len_r[l] <= sum[LEN_W] ? '1 : sum[LEN_W-1:0];
-              end
               if (sdu_err[l]) begin
                 evt_r[l].drop_sdu <= 1'b1;
               end
@@ -471,10 +518,17 @@ module zt_psf
     !i_dec.sh_valid && !dec_stall |-> (o_dec == i_dec));
 
   for (genvar l = 0; l < LANES; l++) begin : g_check
-    a_one_ended :
+    a_ended_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rx_beat[l].valid && i_rx_beat[l].eof && in_frame_r[l] && !decided_r[l] &&
-      !(dec_take && (dec_lane == LANE_W'(l))) |-> !ended_r[l]);
+      ended_push[l] && !ended_pop[l] |-> !ended_vld_r[l][ENDED_SLOTS-1]);
+
+    a_ended_packed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (ended_vld_r[l] & (ended_vld_r[l] + ENDED_SLOTS'(1))) == '0);
+
+    a_armed_alone :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      arm_r[l] |-> !ended[l]);
 
     a_sdu_at_end :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

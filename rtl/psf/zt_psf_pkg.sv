@@ -17,6 +17,10 @@ package zt_psf_pkg;
   localparam int LANE_W = 4;
   localparam int GEN_W = 2;
 
+  // Frames of one lane that have ended before their decision, one for each
+  // decision that the parser holds per lane
+  localparam int ENDED_SLOTS = 3;
+
   // Token arithmetic, buckets in 2^-12 bytes
   localparam int FRAC_BITS = 12;
   localparam int RATE_W = 16;
