@@ -10,7 +10,7 @@ ROOT=$(cd "$(dirname "$0")/../../.." && pwd)
 OUT=${1:-$ROOT/build/psf/unit}
 [ $# -gt 0 ] && shift
 SEEDS=${*:-1}
-TESTS=${PSF_TESTS:-"filters meters line_rate regs sched reset idle"}
+TESTS=${PSF_TESTS:-"filters meters line_rate regs sched reset idle ended"}
 
 FILES=(
   "$ROOT/rtl/zt_pkg.sv"

@@ -446,6 +446,11 @@ module tb_psf;
   bit blk_now[NUM_STREAMS];
   bit red_now[256];
 
+  // Frames of a lane that have ended and wait for their decisions
+  int lane_ended[LANES];
+  int lane_ended_max[LANES];
+  int ended_meets;
+
   always @(posedge clk) begin
     if (rst_n) begin
       blk_now = '{default: 0};
@@ -513,6 +518,10 @@ module tb_psf;
               len,
               dec_out.drop
           );
+        if (frames[s].ended) begin
+          lane_ended[frames[s].lane]--;
+          if (rx_beat[frames[s].lane].valid && rx_beat[frames[s].lane].eof) ended_meets++;
+        end
         frames[s].decided = 1;
         frames[s].passed  = r.pass;
         frames[s].flt     = m_flt[dec_in.sh];
@@ -555,6 +564,10 @@ module tb_psf;
           frames[s].bytes += rx_beat[l].hi_valid ? 2 : 1;
           if (rx_beat[l].eof) begin
             frames[s].ended = 1;
+            if (!frames[s].decided) begin
+              lane_ended[l]++;
+              if (lane_ended[l] > lane_ended_max[l]) lane_ended_max[l] = lane_ended[l];
+            end
             if (trace)
               $display("tb_psf: %0d end frame %0d lane %0d len %0d", cycle, s, l, frames[s].len);
             if (frames[s].decided && frames[s].passed) begin
@@ -820,7 +833,10 @@ module tb_psf;
     dec_sq.delete();
     lkp_ev.delete();
     dec_ev.delete();
-    for (int l = 0; l < LANES; l++) lane_q[l].delete();
+    for (int l = 0; l < LANES; l++) begin
+      lane_q[l].delete();
+      lane_ended[l] = 0;
+    end
     frames.delete();
     model_reset();
     rst_n = 1'b1;

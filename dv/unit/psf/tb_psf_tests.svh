@@ -807,6 +807,115 @@ task automatic test_reset();
 endtask
 
 // ===========================================================================
+// Frames that end before a late decision on one lane
+// ===========================================================================
+
+localparam int ENDED_CBS = 50000;
+
+longint ended_spent[int];
+
+// Three frames back to back on one lane. The first decision is requested
+// late cycles after the first beat, and the next two follow it two cycles
+// apart, so the frames behind it can end before their own decisions.
+task automatic ended_burst(int lane, int late, int len[3], int sh[3]);
+  int s[3];
+  int start;
+  int beats;
+  int req;
+  int at;
+  start = 0;
+  at    = late;
+  for (int k = 0; k < 3; k++) begin
+    s[k]                  = new_frame(lane, len[k], 1'b1, sh[k], 0);
+    frames[s[k]].lkp_delay = 1;
+    beats                 = (len[k] + 1) / 2;
+    req                   = start + ((len[k] > MIN_FRAME) ? MIN_FRAME / 2 - 1 : beats - 1);
+    if (k > 0) at += 2;
+    if (at <= req) fail($sformatf("ended: decision %0d requested before its frame", k));
+    frames[s[k]].dec_delay = at - req;
+    start += beats + IFG_CYCLES;
+  end
+  for (int k = 0; k < 3; k++) send_frame(s[k]);
+  wait_idle();
+
+  // Charges from the specification: the whole length of every passed frame
+  for (int k = 0; k < 3; k++) begin
+    m_filter_t f;
+    f = m_flt[sh[k]];
+    if (f.max_sdu == 0 || len[k] <= f.max_sdu) ended_spent[f.meter] += len[k];
+  end
+endtask
+
+// Last beat of the third frame of a burst, counted from the first beat
+function automatic int ended_last(int len[3]);
+  return (len[0] + 1) / 2 + (len[1] + 1) / 2 + (len[2] + 1) / 2 + 2 * IFG_CYCLES - 1;
+endfunction
+
+task automatic test_ended();
+  logic [31:0] v;
+  int          len[3];
+  int          sh[3];
+  check_counters = 1;
+  reg_write(R_SG_STATES, 32'hFFFF_FFFF);
+  ended_spent.delete();
+  used_sh.delete();
+  for (int m = 20; m < 30; m++) begin
+    write_meter(m, 0, 0, ENDED_CBS, 0, 1'b0, 1'b0, 1'b0);
+    ended_spent[m] = 0;
+  end
+
+  // Three lengths, each at its own maximum SDU, so that a length charged to
+  // or checked against another frame's filter changes the outcome
+  write_filter(60, flt(1, 1, 0, 0, 100, 1, 20, 0));
+  write_filter(61, flt(1, 1, 0, 0, 40, 1, 21, 0));
+  write_filter(62, flt(1, 1, 0, 0, 30, 1, 22, 0));
+  used_sh = '{60, 61, 62};
+  len = '{100, 40, 30};
+  sh  = '{60, 61, 62};
+  ended_burst(2, ended_last(len) + 5, len, sh);
+
+  // A Delay_Resp decided 31 cycles after byte 64, then runts of two bytes
+  // and one byte. The two-byte runt is oversize and blocks its stream.
+  write_filter(64, flt(1, 1, 0, 0, 70, 1, 24, 0));
+  write_filter(65, flt(1, 1, 0, 0, 1, 1, 25, 1));
+  write_filter(66, flt(1, 1, 0, 0, 1, 1, 26, 0));
+  used_sh = '{60, 61, 62, 64, 65, 66};
+  len = '{70, 2, 1};
+  sh  = '{64, 65, 66};
+  ended_burst(5, MIN_FRAME / 2 - 1 + 31, len, sh);
+
+  // First decision swept across the last beat of the third frame, so that a
+  // decision meets the end of a later frame. The short frames are not looked
+  // up, so the first decision finds its slot loaded.
+  write_filter(67, flt(1, 1, 0, 0, 100, 1, 27, 0));
+  write_filter(68, flt(1, 1, 0, 0, 16, 1, 28, 0));
+  write_filter(69, flt(1, 1, 0, 0, 10, 1, 29, 0));
+  used_sh = '{60, 61, 62, 64, 65, 66, 67, 68, 69};
+  len = '{100, 16, 10};
+  sh  = '{67, 68, 69};
+  for (int d = -3; d <= 3; d++) ended_burst(7, ended_last(len) + d, len, sh);
+
+  // Buckets, exact because no meter refills
+  for (int m = 20; m < 30; m++) begin
+    tbl_cmd(1, m, 0, 0);
+    reg_read(R_TBL_DATA + 16, v);
+    if (longint'(signed'(v)) != ENDED_CBS - ended_spent[m])
+      fail($sformatf("ended: C of meter %0d reads %0d, expected %0d", m, signed'(v),
+                     ENDED_CBS - ended_spent[m]));
+    check_buckets(m, "ended");
+  end
+  reg_read(R_BLOCKED + 12'd8, v);
+  if (v[2:0] != 3'b010) fail($sformatf("ended: BLOCKED of filters 64 to 66 is %03b", v[2:0]));
+
+  // The stimulus reached the cases it was made for
+  if (lane_ended_max[2] < 3 || lane_ended_max[5] < 3 || lane_ended_max[7] < 3)
+    fail($sformatf("ended: at most %0d, %0d and %0d frames ended before their decisions",
+                   lane_ended_max[2], lane_ended_max[5], lane_ended_max[7]));
+  if (ended_meets == 0) fail("ended: no decision met the end of a later frame");
+  $display("tb_psf: ended meets %0d", ended_meets);
+endtask
+
+// ===========================================================================
 // Dispatch and final checks
 // ===========================================================================
 
@@ -819,6 +928,7 @@ task automatic run_test(string name);
     "sched":     test_sched();
     "reset":     test_reset();
     "idle":      test_idle();
+    "ended":     test_ended();
     default:     fail($sformatf("unknown test %s", name));
   endcase
 endtask
