@@ -1985,10 +1985,15 @@ A frame that passes every check leaves with its class replaced by the gate's IPV
 when the gate's IPV is enabled. Events are counted on the ingress port
 (``dec.in_port``) in the cycle after the decision.
 
-Each lane keeps the length of at most one frame that has ended and still waits
-for its decision, which holds at line rate because a decision is requested by
-byte 64 of its frame. A frame that passes its decision before its end is counted
-as it arrives. When
+Each lane keeps, oldest first, the lengths of up to three frames that have ended
+and still wait for their decisions. At line rate one is enough, because a
+decision is requested by byte 64 of its frame. The other two hold the runts that
+can end while a Delay_Resp waits for its two-step answer, which is the limit of
+the decisions held per lane (section 9.4). The decisions of a lane come in frame
+order, so a decision is for the oldest of these frames, or for the frame being
+received when none waits. Each frame is checked and charged with its own length.
+
+A frame that passes its decision before its end is counted as it arrives. When
 its length exceeds MAX_SDU (not 0) at its last beat, ``o_sdu_err`` is raised and
 drop_sdu is counted on its ingress port in the cycle after the last beat. In
 both oversize cases, when BLOCK_OVERSIZE is set, the filter's BLOCKED bit is set
@@ -2237,6 +2242,9 @@ A gate list swap or entry change in the cycle     The decision uses SG_OPER_STAT
 of a decision                                     cycle. A change scheduled for time X is seen
                                                   from the cycle after the first cycle whose ToD
                                                   is at or after X
+The last beat of a frame in the cycle of the      The decision is for the earlier frame. The ending
+decision of an earlier frame of its lane          frame keeps its own length and waits behind any
+                                                  other ended frame for its decision
 Software clears BLOCKED in the cycle in which     The block wins, and the bit stays set
 an oversize frame sets it
 Software clears MARK_RED in the cycle in which    The mark wins, and the bit stays set
