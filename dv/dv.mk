@@ -31,10 +31,7 @@ TESTS         += $(DV_GCL_TESTS)
 
 # Tests that fail on the current design, each listed in the known issues of the
 # README. They run and report, but do not fail the suite.
-#   runt_after_dresp  a short frame one beat behind a Delay_Resp that waits for
-#                     its lookup trips the write-side assertions of the buffer,
-#                     and cells are lost
-TESTS_KNOWN_FAIL ?= runt_after_dresp
+TESTS_KNOWN_FAIL ?=
 
 # Warnings left on but not fatal, each with its reason
 #   WIDTHTRUNC, WIDTHEXPAND  the testbench packs int fields into narrow ports
