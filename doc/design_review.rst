@@ -56,8 +56,9 @@ it. Every test named passes under the simulator in ``make test``, except
      - An IPv6 Sync with a VLAN tag needed a second cell before its queues were
        known and was dropped under best-effort congestion.
      - Medium
-     - Two pre-allocated cells per ingress port.
-     - ``reserved_class``
+     - Three pre-allocated cells per ingress port, which also cover a
+       Delay_Resp over IPv6 with a VLAN tag that waits for its two-step answer.
+     - ``reserved_class``, and the buffer unit test ``reserve``
    * - R6
      - A list of short entries kept a class open, but the guard band saw only
        10 us ahead and a 1,522-byte frame never started.

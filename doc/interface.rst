@@ -279,13 +279,19 @@ stored. A frame may start leaving while it is still being received.
 
 The buffer holds 2,048 cells of 64 bytes. Each queue has a RESERVE and a LIMIT
 in cells (QCFG registers). A queue's cells are charged first to its reserve and
-then to the shared pool, which holds the cells left after every reserve and two
-cells per ingress port. A frame fills at most three cells before its decision,
-the third taken from the shared pool, which is enough for a Delay_Resp over
-IPv6 with a VLAN tag that waits 31 cycles for its lookup. A queue never holds
-more than LIMIT cells. A class with a
-non-zero reserve is a scheduled class. Frames of other queues never take cells
-from a reserve.
+then to the shared pool, which holds the cells left after every reserve and
+three cells per ingress port (2,021 cells with every reserve at 0). A queue
+never holds more than LIMIT cells. A class with a non-zero reserve is a
+scheduled class. Frames of other queues never take cells from a reserve.
+
+A frame fills at most three cells before its decision. Each ingress port holds
+three pre-allocated cells, which its frames fill first, so a frame that finds
+them in place reaches byte 192 without a cell from the shared pool. This covers
+a Delay_Resp over IPv6 with a VLAN tag, which decides after byte 120 and a
+two-step lookup of up to 31 cycles. The port replaces each pre-allocated cell
+from the shared pool as soon as a frame takes it, and the cells of a frame count
+against the shared pool until its decision. Frames of other ports never take
+these cells.
 
 At its decision a copy is admitted to a queue only if the queue can be charged
 for a frame of MAX_LEN of the ingress port. The charge is reduced to the real

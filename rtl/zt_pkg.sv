@@ -28,12 +28,13 @@ package zt_pkg;
   localparam int CELL_W         = 11;
   localparam int NUM_BANKS      = 4;
   localparam int BANK_W         = 2;
-  localparam int PREALLOC_CELLS = 2;
 
   // Cells a frame may fill before its decision. An IPv6 Delay_Resp with a tag
   // decides after frame byte 120 and up to 31 cycles of lookup wait, which
-  // takes it into a third cell.
+  // takes it into a third cell. Each writer holds as many pre-allocated cells,
+  // so a frame that finds them in place needs no pool cell before its decision.
   localparam int UNDECIDED_CELLS = 3;
+  localparam int PREALLOC_CELLS  = UNDECIDED_CELLS;
 
   localparam int FDB_SETS       = 1024;
   localparam int FDB_SET_W      = 10;

@@ -152,7 +152,8 @@ module zt_qm
   // ===========================================================================
 
   // The host stream has no gap between frames, so a new frame is taken in
-  // only once its writer holds both cells and is not ending the last one.
+  // only once its writer holds all three spare cells and is not ending the
+  // last one.
   logic htx_ready;
 
   assign htx_ready = ready && i_core_ready && !(host_beat.valid && host_beat.eof) &&

@@ -101,7 +101,7 @@ module zt_qm_free
   // Allocation
   // ===========================================================================
 
-  // A writer that has handed both of its cells to a frame takes two at once,
+  // A writer that has handed two of its cells to a frame takes two at once,
   // so nine ports ending frames together are refilled within the gap. The
   // accumulator is handed out directly only when the RAM is empty, so the
   // last few free cells never sit out of reach.
@@ -116,8 +116,8 @@ module zt_qm_free
     take_two = |(o_alloc_gnt & i_alloc_pair) && o_alloc_two;
   end
 
-  // A writer refilling both cells between two frames goes first, because a
-  // writer in mid-frame has the rest of its cell to wait.
+  // A writer missing two cells goes first, because a writer missing only one
+  // still holds two and has the rest of its cell to wait.
   logic [NUM_BPORTS-1:0] alloc_pick;
 
   assign alloc_pick = (|(i_alloc_req & i_alloc_pair)) ? (i_alloc_req & i_alloc_pair) : i_alloc_req;

@@ -74,6 +74,8 @@ module zt_qm_wr
   logic                                   cur_ok_r;
   logic      [    CELL_W-1:0]             nxt_r;
   logic                                   nxt_ok_r;
+  logic      [    CELL_W-1:0]             far_r;
+  logic                                   far_ok_r;
   logic      [    CELL_W-1:0]             wcell_r;
   logic      [   NCELL_W-1:0]             held_r;
 
@@ -154,10 +156,10 @@ module zt_qm_wr
   // A spare taken by the frame is replaced at once, in mid-frame, so the
   // refills of ports in lock step spread over the whole frame instead of
   // piling up in the gap. Cells of an undecided frame are held in the pool
-  // count meanwhile, so the port never owns more than its two spares outside
-  // the charges.
-  assign o_alloc_req       = !nxt_ok_r;
-  assign o_alloc_pair      = !cur_ok_r && !nxt_ok_r;
+  // count meanwhile, so the port never owns more than its three spares
+  // outside the charges. The spares are used in the order cur, nxt, far.
+  assign o_alloc_req       = !far_ok_r;
+  assign o_alloc_pair      = !nxt_ok_r;
 
   assign o_sof_req         = sof_pend_r;
   assign o_sof_id          = sof_id_r;
@@ -232,6 +234,8 @@ module zt_qm_wr
       cur_ok_r    <= 1'b1;
       nxt_r       <= CELL_W'(PREALLOC_CELLS * PORT + 1);
       nxt_ok_r    <= 1'b1;
+      far_r       <= CELL_W'(PREALLOC_CELLS * PORT + 2);
+      far_ok_r    <= 1'b1;
       wcell_r     <= '0;
       held_r      <= '0;
       in_frame_r  <= 1'b0;
@@ -279,6 +283,8 @@ module zt_qm_wr
       logic                            cur_ok;
       logic  [ CELL_W-1:0]             nxt;
       logic                            nxt_ok;
+      logic  [ CELL_W-1:0]             far;
+      logic                            far_ok;
       logic  [ CELL_W-1:0]             wcell;
       logic  [NCELL_W-1:0]             held;
       logic                            room;
@@ -308,6 +314,8 @@ module zt_qm_wr
       cur_ok     = cur_ok_r;
       nxt        = nxt_r;
       nxt_ok     = nxt_ok_r;
+      far        = far_r;
+      far_ok     = far_ok_r;
       wcell      = wcell_r;
       held       = held_r;
       room       = 1'b0;
@@ -366,18 +374,25 @@ module zt_qm_wr
       end
       req_on_r <= o_bank_req.valid && !i_bank_gnt;
 
-      // Allocation
+      // Allocation, first missing spare first
       if (i_alloc_gnt) begin
         if (!cur_ok) begin
           cur    = i_alloc_id;
           cur_ok = 1'b1;
-          if (!nxt_ok && i_alloc_two) begin
+          if (i_alloc_two) begin
             nxt    = i_alloc_id2;
             nxt_ok = 1'b1;
           end
-        end else begin
+        end else if (!nxt_ok) begin
           nxt    = i_alloc_id;
           nxt_ok = 1'b1;
+          if (i_alloc_two) begin
+            far    = i_alloc_id2;
+            far_ok = 1'b1;
+          end
+        end else begin
+          far    = i_alloc_id;
+          far_ok = 1'b1;
         end
       end
 
@@ -412,7 +427,9 @@ module zt_qm_wr
           wcell     = cur;
           cur       = nxt;
           cur_ok    = nxt_ok;
-          nxt_ok    = 1'b0;
+          nxt       = far;
+          nxt_ok    = far_ok;
+          far_ok    = 1'b0;
           held      = NCELL_W'(1);
           rel.valid = 1'b1;
           rel.hold  = rel.hold + (NCELL_W + 1)'(1);
@@ -453,7 +470,9 @@ module zt_qm_wr
             wcell     = cur;
             cur       = nxt;
             cur_ok    = nxt_ok;
-            nxt_ok    = 1'b0;
+            nxt       = far;
+            nxt_ok    = far_ok;
+            far_ok    = 1'b0;
             cells     = cells + NCELL_W'(1);
             link_need = 1'b1;
             if (!dec) begin
@@ -560,6 +579,8 @@ module zt_qm_wr
       cur_ok_r    <= cur_ok;
       nxt_r       <= nxt;
       nxt_ok_r    <= nxt_ok;
+      far_r       <= far;
+      far_ok_r    <= far_ok;
       wcell_r     <= wcell;
       held_r      <= held;
       busy_r      <= busy;
@@ -587,6 +608,16 @@ module zt_qm_wr
   a_stage_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (beat_v && busy_r) |-> (st_cnt_r < 2'(STAGE) || i_bank_gnt));
+
+  // Spares are used and refilled in order
+  a_spares_packed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!far_ok_r || nxt_ok_r) && (!nxt_ok_r || cur_ok_r));
+
+  // Two cells at once only where two are missing
+  a_pair_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_alloc_gnt && i_alloc_two && o_alloc_pair) |-> !nxt_ok_r && !far_ok_r);
 
   a_cell_at_sof :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (beat_v && i_beat.sof) |-> cur_ok_r);

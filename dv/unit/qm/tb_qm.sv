@@ -145,6 +145,7 @@ module tb_qm;
     int           tc;
     bit           drop;
     bit           late;
+    int           dec_at;
     bit           accepted;
     longint       accepted_at;
     int           copies_left;
@@ -194,6 +195,7 @@ module tb_qm;
     f.tc          = tc;
     f.drop        = drop;
     f.late        = late;
+    f.dec_at      = 64;
     f.accepted    = 1'b0;
     f.accepted_at = 0;
     f.copies_left = 0;
@@ -269,7 +271,8 @@ module tb_qm;
             end
           end
           if (!frames[cur_serial[l]].decided &&
-              ((b.eof) || (!frames[cur_serial[l]].late && lane_bytes[l] >= 64))) begin
+              ((b.eof) || (!frames[cur_serial[l]].late &&
+                           lane_bytes[l] >= frames[cur_serial[l]].dec_at))) begin
             frames[cur_serial[l]].decided = 1'b1;
             dec_q.push_back(cur_serial[l]);
           end
@@ -382,10 +385,11 @@ module tb_qm;
   for (genvar l = 0; l < NUM_PORTS; l++) begin : g_spare
     always @(posedge clk) begin
       if (rst_n && rx_beat[l].valid && rx_beat[l].sof &&
-          !(u_dut.g_wr[l].u_wr.cur_ok_r && u_dut.g_wr[l].u_wr.nxt_ok_r)) begin
+          !(u_dut.g_wr[l].u_wr.cur_ok_r && u_dut.g_wr[l].u_wr.nxt_ok_r &&
+            u_dut.g_wr[l].u_wr.far_ok_r)) begin
         short_sof++;
-        if (burst != 0) begin
-          fail($sformatf("lane %0d: start of frame with fewer than two cells", l));
+        if (burst != 0 || (test_name == "reserve" && l == 0)) begin
+          fail($sformatf("lane %0d: start of frame with fewer than three cells", l));
         end
       end
     end
@@ -599,6 +603,11 @@ module tb_qm;
     for (int n = 0; n < 10; n++) begin
       int s;
       s = new_frame(0, 1000, 1 << 1, 7, 1'b0, FERR_NONE, 1'b0);
+      // Every other one decides as late as an IPv6 Delay_Resp with a tag,
+      // byte 120 and 31 cycles of lookup wait, in its third cell
+      if (n % 2 == 1) begin
+        frames[s].dec_at = 182;
+      end
       plan_q[0].push_back(s);
       sent_frames++;
       send_beats(0, s);
@@ -1352,11 +1361,11 @@ module tb_qm;
         fail($sformatf("scheduled frame %0d lost", s));
       end
     end
-    if (int'(u_dut.u_free.o_free_count) != NUM_CELLS - 2 * NUM_BPORTS) begin
+    if (int'(u_dut.u_free.o_free_count) != NUM_CELLS - 3 * NUM_BPORTS) begin
       fail($sformatf(
            "%0d free cells after drain, expected %0d",
            u_dut.u_free.o_free_count,
-           NUM_CELLS - 2 * NUM_BPORTS
+           NUM_CELLS - 3 * NUM_BPORTS
            ));
     end
     for (int q = 0; q <= NUM_QUEUES; q++) begin
@@ -1375,7 +1384,7 @@ module tb_qm;
         "tb_qm: test %s seed %0d: %0d frames sent, %0d delivered, %0d skipped, %0d refused, first word after %0d cycles at most, bank wait %0d cycles at most, %0d cycles",
         test_name, seed, sent_frames, delivered, skipped, refused.sum(), max_first, max_wait,
         cycle);
-    $display("tb_qm: %0d MAC starts of frame with fewer than two cells", short_sof);
+    $display("tb_qm: %0d MAC starts of frame with fewer than three cells", short_sof);
     if (errors != 0) begin
       $fatal(1, "tb_qm: FAIL with %0d errors", errors);
     end
