@@ -286,12 +286,12 @@ scheduled class. Frames of other queues never take cells from a reserve.
 
 A frame fills at most three cells before its decision. Each ingress port holds
 three pre-allocated cells, which its frames fill first, so a frame that finds
-them in place reaches byte 192 without a cell from the shared pool. This covers
-a Delay_Resp over IPv6 with a VLAN tag, which decides after byte 120 and a
-two-step lookup of up to 31 cycles. The port replaces each pre-allocated cell
-from the shared pool as soon as a frame takes it, and the cells of a frame count
-against the shared pool until its decision. Frames of other ports never take
-these cells.
+them in place reaches byte 192 without a cell from the shared pool. This is
+sized for a Delay_Resp over IPv6 with a VLAN tag, which decides after byte 120
+and its two-step lookup. The port replaces each pre-allocated cell from the
+shared pool as soon as a frame takes it, and the cells of a frame count against
+the shared pool until its decision. Frames of other ports never take these
+cells.
 
 At its decision a copy is admitted to a queue only if the queue can be charged
 for a frame of MAX_LEN of the ingress port. The charge is reduced to the real
