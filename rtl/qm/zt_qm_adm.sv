@@ -57,7 +57,7 @@ module zt_qm_adm
   localparam int GROUP = 4;
   localparam int GROUPS = (NQ + GROUP - 1) / GROUP;
   localparam int GROUPS2 = (GROUPS + GROUP - 1) / GROUP;
-  localparam int HIST = 8;
+  localparam int HIST = 4;
   localparam int SUM_W = 17;
   localparam int DRAW_W = 10;
   localparam int POOL_W = 16;
@@ -144,8 +144,9 @@ module zt_qm_adm
 
   // Reserves change only by software, so their sum is refreshed one queue per
   // cycle instead of through a 65-input adder. The cells drawn from the pool
-  // are summed by a three-stage tree of four-input adders, and the stages in
-  // flight are covered by the draws of the last HIST cycles.
+  // are summed by a three-stage tree of four-input adders, so a commit reaches
+  // avail_r six cycles later. Stage 1 takes off the draws of those six cycles
+  // from hist_r, and no others, so that no draw is counted twice.
   logic        [ QIDX_W-1:0]             rsv_idx_r;
   logic        [  SUM_W-1:0]             rsv_acc_r;
   logic        [  SUM_W-1:0]             rsv_sum_r;
@@ -154,9 +155,7 @@ module zt_qm_adm
   logic        [  SUM_W-1:0]             over_sum_r;
   logic signed [ POOL_W-1:0]             pend_r;
   logic        [   HIST-1:0][DRAW_W-1:0] hist_r;
-  logic        [  SUM_W-1:0]             hist_sum_r;
   logic signed [ POOL_W+1:0]             base_r;
-  logic signed [ POOL_W+1:0]             held_r;
   logic signed [ POOL_W-1:0]             avail_r;
 
   function automatic logic [SUM_W-1:0] sum4(input logic [SUM_W-1:0] a, input logic [SUM_W-1:0] b,
@@ -172,9 +171,7 @@ module zt_qm_adm
       over_grp_r  <= '0;
       over_grp2_r <= '0;
       over_sum_r  <= '0;
-      hist_sum_r  <= '0;
       base_r      <= '0;
-      held_r      <= '0;
       avail_r     <= '0;
     end else begin
       logic [3:0][SUM_W-1:0] part;
@@ -219,16 +216,9 @@ module zt_qm_adm
           part[0], part[1], part[2], part[3]
       ) + ((GROUPS2 > GROUP) ? over_grp2_r[GROUPS2-1] : '0);
 
-      part = '0;
-      for (int h = 0; h < HIST; h++) begin
-        part[h%4] = part[h%4] + SUM_W'(hist_r[h]);
-      end
-      hist_sum_r <= sum4(part[0], part[1], part[2], part[3]);
-
       base_r  <= (POOL_W+2)'(NUM_CELLS - PRE_CELLS) - (POOL_W+2)'(rsv_sum_r) -
                  (POOL_W+2)'(over_sum_r);
-      held_r <= (POOL_W + 2)'(pend_r) + (POOL_W + 2)'(hist_sum_r);
-      avail = base_r - held_r;
+      avail = base_r - (POOL_W + 2)'(pend_r);
       avail_r <= (avail < 0) ? '0 : POOL_W'(avail);
     end
   end
@@ -256,6 +246,7 @@ module zt_qm_adm
   logic [NUM_BPORTS-1:0]              s3_admit_r;
   logic [    DRAW_W-1:0]              s3_draw_r;
   logic [NUM_BPORTS-1:0]              drop_r;
+  logic [    DRAW_W+2:0]              fresh_r;
 
   assign o_dec_ready = i_ready && !s1_v_r && !s2_v_r;
 
@@ -308,6 +299,11 @@ module zt_qm_adm
     end
   end
 
+  // Draws committed but not yet in avail_r
+  logic [POOL_W-1:0] unseen;
+
+  assign unseen = POOL_W'(fresh_r) + POOL_W'(s3_v_r ? s3_draw_r : DRAW_W'(0));
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s1_v_r     <= 1'b0;
@@ -327,6 +323,7 @@ module zt_qm_adm
       s3_draw_r  <= '0;
       drop_r     <= '0;
       hist_r     <= '0;
+      fresh_r    <= '0;
     end else begin
       s1_v_r <= i_dec.valid && o_dec_ready;
       if (i_dec.valid && o_dec_ready) begin
@@ -343,9 +340,9 @@ module zt_qm_adm
         for (int k = 0; k <= NUM_BPORTS; k++) begin
           s2_mult_r[k] <= DRAW_W'(k * int'(s1_nmax));
         end
-        // The decision now in stage 3 is not yet in the pool sum
-        s2_avail_r <= (s3_v_r && (avail_r < POOL_W'(s3_draw_r))) ? '0 :
-                      POOL_W'(avail_r) - (s3_v_r ? POOL_W'(s3_draw_r) : '0);
+        // Draws committed in this cycle and the five before are not yet in
+        // avail_r
+        s2_avail_r <= (POOL_W'(avail_r) < unseen) ? '0 : POOL_W'(avail_r) - unseen;
       end
 
       s3_v_r <= s2_v_r;
@@ -358,7 +355,10 @@ module zt_qm_adm
         drop_r     <= (s2_r.drop == DROP_NONE) ? (s2_r.dest & ~s2_admit) : '0;
       end
 
-      hist_r <= {hist_r[HIST-2:0], (s3_v_r ? s3_draw_r : DRAW_W'(0))};
+      hist_r  <= {hist_r[HIST-2:0], (s3_v_r ? s3_draw_r : DRAW_W'(0))};
+      fresh_r <= (DRAW_W + 3)'(s3_v_r ? s3_draw_r : DRAW_W'(0)) +
+                 ((DRAW_W + 3)'(hist_r[0]) + (DRAW_W + 3)'(hist_r[1])) +
+                 ((DRAW_W + 3)'(hist_r[2]) + (DRAW_W + 3)'(hist_r[3]));
     end
   end
 
@@ -748,6 +748,25 @@ module zt_qm_adm
 
   a_pend_positive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pend_r >= 0);
+
+  // Charges beyond the reserves never exceed the shared pool
+  logic [SUM_W-1:0] over_total;
+  logic [SUM_W-1:0] reserve_total;
+
+  always_comb begin
+    over_total    = '0;
+    reserve_total = '0;
+    for (int q = 0; q < NQ; q++) begin
+      reserve_total = reserve_total + SUM_W'(i_qcfg[q].reserve);
+      if (charge_r[q] > CHARGE_W'(i_qcfg[q].reserve)) begin
+        over_total = over_total + SUM_W'(charge_r[q] - CHARGE_W'(i_qcfg[q].reserve));
+      end
+    end
+  end
+
+  a_pool_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (over_total == '0) || (over_total + reserve_total <= SUM_W'(NUM_CELLS - PRE_CELLS)));
 
   for (genvar q = 0; q < NQ; q++) begin : g_queue
     a_count_range :

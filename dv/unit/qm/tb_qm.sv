@@ -396,6 +396,40 @@ module tb_qm;
   end
 
   // ===========================================================================
+  // Charges beyond the reserves against the shared pool
+  // ===========================================================================
+
+  int pool_peak;
+  int pool_size;
+  int pool_excess;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      int over;
+      int reserves;
+      over     = 0;
+      reserves = 0;
+      for (int q = 0; q <= NUM_QUEUES; q++) begin
+        reserves += int'(qcfg[q].reserve);
+        if (int'(u_dut.u_adm.charge_r[q]) > int'(qcfg[q].reserve)) begin
+          over += int'(u_dut.u_adm.charge_r[q]) - int'(qcfg[q].reserve);
+        end
+      end
+      pool_size = NUM_CELLS - 3 * NUM_BPORTS - reserves;
+      if (over > pool_peak) begin
+        pool_peak = over;
+      end
+      if (over - pool_size > pool_excess) begin
+        if (pool_excess == 0) begin
+          fail($sformatf("%0d cells charged beyond the reserves, the shared pool holds %0d",
+                         over, pool_size));
+        end
+        pool_excess = over - pool_size;
+      end
+    end
+  end
+
+  // ===========================================================================
   // Drop counters
   // ===========================================================================
 
@@ -1385,6 +1419,11 @@ module tb_qm;
         test_name, seed, sent_frames, delivered, skipped, refused.sum(), max_first, max_wait,
         cycle);
     $display("tb_qm: %0d MAC starts of frame with fewer than three cells", short_sof);
+    $display("tb_qm: charges beyond the reserves peaked at %0d of %0d pool cells", pool_peak,
+             pool_size);
+    if (pool_excess != 0) begin
+      fail($sformatf("shared pool exceeded by up to %0d cells", pool_excess));
+    end
     if (errors != 0) begin
       $fatal(1, "tb_qm: FAIL with %0d errors", errors);
     end
