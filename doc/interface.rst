@@ -293,10 +293,36 @@ shared pool as soon as a frame takes it, and the cells of a frame count against
 the shared pool until its decision. Frames of other ports never take these
 cells.
 
-At its decision a copy is admitted to a queue only if the queue can be charged
-for a frame of MAX_LEN of the ingress port. The charge is reduced to the real
-length when the frame ends. A copy that is refused is dropped and counted
-(DROP_NO_CELL) without affecting other copies.
+At its decision each copy of a frame is charged for a frame of MAX_LEN of the
+ingress port, C cells (MAX_LEN divided by 64 and rounded up). A copy to a queue
+with charge Q is refused if Q + C is above the queue's LIMIT. Otherwise it
+draws D = max(0, Q + C − RESERVE) − max(0, Q − RESERVE) cells from the shared
+pool, and it is admitted if D is 0. The copies are taken in port order (0 to
+8), and a copy with D above 0 is admitted only if k × C + D is at most F. Here
+k is the number of earlier copies of the same frame that are within their
+LIMIT and have D above 0, admitted or not, and F is the free count of the
+shared pool. An admitted copy adds C to the queue's charge, which is reduced to
+the real length when the frame ends. A copy that is refused is dropped and
+counted (DROP_NO_CELL), and the other copies of the frame are taken by the same
+rule.
+
+F is the shared pool less the charges above each queue's RESERVE and less the
+cells held by frames before their decision and by dropped frames not yet
+returned, and it is never below 0. Decisions are admitted one at a time, at
+most one every three cycles, and each sees the draw of every decision before
+it, counted once. Other changes of the charges and of the held cells reach F a
+few cycles late. For a decision whose copies are admitted in cycle c, the terms
+are taken as the following table gives. Cycle c is two cycles after the buffer
+takes the decision, and the copies are queued in cycle c + 1.
+
+==================================  ===========================================
+Term                                Taken at the start of
+==================================  ===========================================
+Q of each copy (LIMIT and D)        Cycle c − 1
+Queue charges in F                  Cycle c − 6, plus the full draw of every
+                                    decision queued in cycle c − 6 or later
+Held cells in F                     Cycle c − 2
+==================================  ===========================================
 
 4.7 Errors
 ----------
