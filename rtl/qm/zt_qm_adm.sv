@@ -145,8 +145,8 @@ module zt_qm_adm
   // Reserves change only by software, so their sum is refreshed one queue per
   // cycle instead of through a 65-input adder. The cells drawn from the pool
   // are summed by a three-stage tree of four-input adders, so a commit reaches
-  // avail_r six cycles later. Stage 1 takes off the draws of those six cycles
-  // from hist_r, and no others, so that no draw is counted twice.
+  // avail_r six cycles later. Stage 1 takes off the draws of those six cycles,
+  // and no others, so that no draw is counted twice.
   logic        [ QIDX_W-1:0]             rsv_idx_r;
   logic        [  SUM_W-1:0]             rsv_acc_r;
   logic        [  SUM_W-1:0]             rsv_sum_r;
@@ -299,7 +299,7 @@ module zt_qm_adm
     end
   end
 
-  // Draws committed but not yet in avail_r
+  // Draws of this cycle and the five before, not yet in avail_r
   logic [POOL_W-1:0] unseen;
 
   assign unseen = POOL_W'(fresh_r) + POOL_W'(s3_v_r ? s3_draw_r : DRAW_W'(0));
@@ -340,8 +340,6 @@ module zt_qm_adm
         for (int k = 0; k <= NUM_BPORTS; k++) begin
           s2_mult_r[k] <= DRAW_W'(k * int'(s1_nmax));
         end
-        // Draws committed in this cycle and the five before are not yet in
-        // avail_r
         s2_avail_r <= (POOL_W'(avail_r) < unseen) ? '0 : POOL_W'(avail_r) - unseen;
       end
 

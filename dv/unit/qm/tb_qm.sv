@@ -430,6 +430,119 @@ module tb_qm;
   end
 
   // ===========================================================================
+  // Admission rule, cycle by cycle
+  // ===========================================================================
+
+  // The free count and each copy's outcome are worked out from the rule of
+  // the admission section: queue charges of six cycles back plus every draw
+  // queued since, held cells of two cycles back, and Q of the cycle before.
+  localparam int RULE_DEPTH = 16;
+
+  int     rule_over      [RULE_DEPTH];
+  int     rule_held      [RULE_DEPTH];
+  int     rule_draw      [RULE_DEPTH];
+  int     rule_charge    [NUM_QUEUES+1];
+  dec_t   rule_dec       [RULE_DEPTH];
+  bit     rule_dec_v     [RULE_DEPTH];
+  int     rule_next_draw;
+  longint rule_draw_at;
+  int     rule_checked;
+  int     rule_errors;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (rule_over[i]) begin
+        rule_over[i]  = 0;
+        rule_held[i]  = 0;
+        rule_draw[i]  = 0;
+        rule_dec_v[i] = 1'b0;
+      end
+      foreach (rule_charge[q]) begin
+        rule_charge[q] = 0;
+      end
+      rule_draw_at = -1;
+    end else begin
+      int slot;
+      int over;
+      slot = int'(cycle % RULE_DEPTH);
+
+      // Admission of a decision taken two cycles ago
+      rule_dec_v[slot] = 1'b0;
+      if (rule_dec_v[(slot+RULE_DEPTH-2)%RULE_DEPTH]) begin
+        dec_t d;
+        int   free;
+        int   cells;
+        int   k;
+        int   draw;
+        bit [NUM_BPORTS-1:0] admit;
+        d     = rule_dec[(slot+RULE_DEPTH-2)%RULE_DEPTH];
+        free  = NUM_CELLS - 3 * NUM_BPORTS - rule_over[(slot+RULE_DEPTH-6)%RULE_DEPTH] -
+                rule_held[(slot+RULE_DEPTH-2)%RULE_DEPTH];
+        for (int i = 1; i <= 6; i++) begin
+          free -= rule_draw[(slot+RULE_DEPTH-i)%RULE_DEPTH];
+        end
+        foreach (qcfg[q]) begin
+          free -= int'(qcfg[q].reserve);
+        end
+        if (free < 0) begin
+          free = 0;
+        end
+        cells = (int'(port_cfg[d.in_port].max_len) + 63) / 64;
+        k     = 0;
+        draw  = 0;
+        admit = '0;
+        for (int p = 0; p < NUM_BPORTS; p++) begin
+          if (d.dest[p] && d.drop == DROP_NONE) begin
+            int q;
+            int rsv;
+            int need;
+            q    = qof(p, int'(d.tc));
+            rsv  = int'(qcfg[q].reserve);
+            need = ((rule_charge[q] + cells > rsv) ? rule_charge[q] + cells - rsv : 0) -
+                   ((rule_charge[q] > rsv) ? rule_charge[q] - rsv : 0);
+            if (rule_charge[q] + cells <= int'(qcfg[q].limit)) begin
+              if (need == 0 || k * cells + need <= free) begin
+                admit[p] = 1'b1;
+                draw += need;
+              end
+              if (need != 0) begin
+                k++;
+              end
+            end
+          end
+        end
+        rule_checked++;
+        if (!u_dut.u_adm.s2_v_r || int'(u_dut.u_adm.s2_avail_r) != free ||
+            u_dut.u_adm.s2_admit != admit) begin
+          rule_errors++;
+          if (rule_errors <= 5) begin
+            fail($sformatf("admission of id %0d: %0d free and copies %03h, the rule gives %0d and %03h",
+                           d.id, u_dut.u_adm.s2_avail_r, u_dut.u_adm.s2_admit, free, admit));
+          end
+        end
+        rule_next_draw = draw;
+        rule_draw_at   = cycle + 1;
+      end
+
+      // State at the start of this cycle
+      over = 0;
+      foreach (rule_charge[q]) begin
+        rule_charge[q] = int'(u_dut.u_adm.charge_r[q]);
+        if (rule_charge[q] > int'(qcfg[q].reserve)) begin
+          over += rule_charge[q] - int'(qcfg[q].reserve);
+        end
+      end
+      rule_over[slot] = over;
+      rule_held[slot] = int'(u_dut.u_adm.pend_r);
+      rule_draw[slot] = (rule_draw_at == cycle) ? rule_next_draw : 0;
+      if (dec.valid && dec_ready) begin
+        rule_dec[slot]   = dec;
+        rule_dec_v[slot] = 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
   // Drop counters
   // ===========================================================================
 
@@ -1423,6 +1536,11 @@ module tb_qm;
              pool_size);
     if (pool_excess != 0) begin
       fail($sformatf("shared pool exceeded by up to %0d cells", pool_excess));
+    end
+    $display("tb_qm: %0d admissions checked against the rule, %0d differ", rule_checked,
+             rule_errors);
+    if (rule_checked == 0 && sent_frames != 0) begin
+      fail("no admission was checked against the rule");
     end
     if (errors != 0) begin
       $fatal(1, "tb_qm: FAIL with %0d errors", errors);
