@@ -149,6 +149,12 @@ two-step table, the register block, the peer-delay unit, the servo, the stream
 filters and the gate engines have unit testbenches in ``dv/unit``, each with
 expected values from its own model, run by ``make unit-<unit>``.
 
+The buffer testbench (``make unit-qm``) works out the free count of the shared
+pool and the outcome of every copy at each admission by the rule of the
+interface specification, section 4.6, from the queue configuration, the queue
+charges and the held cells, and compares both with the design. It also checks
+in every cycle that the charges above the reserves stay within the shared pool.
+
 The peer-delay testbench (``make unit-pdly``, about 1.1 million cycles) answers
 the unit's Pdelay_Req frames from an ideal link peer with a set link delay and a
 rate offset of ±100 ppm, in one-step and two-step form, and with lost, late,
