@@ -192,56 +192,85 @@ module zt_csr
   logic     [  NUM_GCNT-1:0][          31:0] gcnt_r;
   tod_cmd_t                                  tod_cmd_r;
   tbl_req_t                                  tbl_req_r;
-  logic                                      cmd_done_r;
   logic                                      cmd_sel_r;
-  logic     [          31:0]                 rd_data_r;
-  logic                                      rd_cnt_r;
-  logic     [    PORT_W-1:0]                 rd_port_r;
-  logic                                      rd_gcnt_r;
-  logic     [GCNT_IDX_W-1:0]                 rd_gidx_r;
-  logic                                      err_r;
   logic                                      irq_r;
-  logic                                      taken_r;
+  logic                                      busy_r;
+  logic                                      decode_r;
+  logic     [          15:0]                 addr_r;
+  logic                                      write_r;
+  logic     [          31:0]                 wdata_r;
+  logic     [           3:0]                 strb_r;
+  logic                                      pready_r;
+  logic     [          31:0]                 prdata_r;
+  logic                                      pslverr_r;
   reg_req_t [   NUM_WIN-1:0]                 reg_req_r;
   logic                                      win_sel_r;
   logic     [ WIN_IDX_W-1:0]                 win_idx_r;
   logic     [WIN_WAIT_W-1:0]                 win_wait_r;
   logic                                      win_done_r;
-  logic                                      win_err_r;
-  logic     [          31:0]                 win_rdata_r;
+
+  // ===========================================================================
+  // Table response
+  // ===========================================================================
+
+  // Only forwarding table commands are mapped so far
+  tbl_rsp_t tbl_rsp;
+
+  assign tbl_rsp = i_fdb_tbl_rsp;
 
   // ===========================================================================
   // APB phases
   // ===========================================================================
 
-  logic                                      take;
-  logic                                      access;
-  logic                                      rd_take;
-  logic                                      cmd_take;
-  logic                                      cmd_access;
-  logic                                      cmd_start;
-  logic                                      wr_done;
-  logic     [          31:0]                 wmask;
-  logic     [          31:0]                 wbits;
-  logic     [          31:0]                 wr_image;
+  logic        take;
+  logic        access;
+  logic        rd_dec;
+  logic        wr_done;
+  logic        cmd_hit;
+  logic        cmd_start;
+  logic        cmd_done;
+  logic [31:0] wmask;
+  logic [31:0] wbits;
+  logic [31:0] wr_image;
 
-  // The decode is taken once per transfer, in its setup cycle. A transfer
-  // that was already waiting when reset ended is decoded in the first cycle
-  // out of reset, so PREADY stays low until that decode is done.
-  assign take = i_psel && !taken_r;
-  assign access = i_psel && i_penable;
-  assign wmask = {{8{i_pstrb[3]}}, {8{i_pstrb[2]}}, {8{i_pstrb[1]}}, {8{i_pstrb[0]}}};
-  assign wbits = i_pwdata & wmask;
+  // A transfer is captured once, in its setup cycle, and decoded from the
+  // copy in the cycle after. A transfer that was already waiting when reset
+  // ended is captured in the first cycle out of reset.
+  assign take    = i_psel && !busy_r;
+  assign access  = i_psel && i_penable;
+  assign rd_dec  = decode_r && !write_r;
+  assign wr_done = pready_r && write_r;
+  assign wmask   = {{8{strb_r[3]}}, {8{strb_r[2]}}, {8{strb_r[1]}}, {8{strb_r[0]}}};
+  assign wbits   = wdata_r & wmask;
 
-  // Only a write that carries a valid OP in its low byte starts a command.
-  // PREADY, PRDATA and PSLVERR all leave from flops.
-  assign rd_take = take && !i_pwrite;
-  assign cmd_take = take && i_pwrite && i_paddr == A_FDB_CMD && i_pstrb[0] &&
-                    i_pwdata[2:0] inside {OP_INSERT, OP_LOOKUP, OP_DELETE, OP_READ};
-  assign cmd_access = access && cmd_sel_r;
-  assign cmd_start = cmd_access && !tbl_req_r.valid && !cmd_done_r && i_core_ready;
-  assign o_pready = taken_r && (!cmd_sel_r || cmd_done_r) && (!win_sel_r || win_done_r);
-  assign wr_done = access && i_pwrite && o_pready;
+  // Only a write that carries a valid OP in its low byte starts a command
+  assign cmd_hit = write_r && addr_r == A_FDB_CMD && strb_r[0] &&
+                   wdata_r[2:0] inside {OP_INSERT, OP_LOOKUP, OP_DELETE, OP_READ};
+  assign cmd_start = i_core_ready && !tbl_req_r.valid && !pready_r &&
+                     (decode_r ? cmd_hit : cmd_sel_r);
+  assign cmd_done = tbl_req_r.valid && tbl_rsp.done;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r   <= 1'b0;
+      decode_r <= 1'b0;
+      addr_r   <= '0;
+      write_r  <= 1'b0;
+      wdata_r  <= '0;
+      strb_r   <= '0;
+    end else begin
+      decode_r <= take;
+      if (take) begin
+        busy_r  <= 1'b1;
+        addr_r  <= i_paddr;
+        write_r <= i_pwrite;
+        wdata_r <= i_pwdata;
+        strb_r  <= i_pstrb;
+      end else if (pready_r) begin
+        busy_r <= 1'b0;
+      end
+    end
+  end
 
   // ===========================================================================
   // Address decode
@@ -253,7 +282,6 @@ module zt_csr
   logic                  is_port_cfg;
   logic [           2:0] port_reg;
   logic                  is_port_cnt;
-  logic [ CNT_IDX_W-1:0] cnt_idx;
   logic                  is_qcfg;
   logic [   QUEUE_W-1:0] queue_sel;
   logic                  is_gcnt;
@@ -262,19 +290,18 @@ module zt_csr
   logic                  is_win;
   logic [ WIN_IDX_W-1:0] win_idx;
 
-  assign aligned = i_paddr[1:0] == 2'b00;
-  assign port_sel = i_paddr[11:8];
-  assign is_port = aligned && i_paddr[15:12] == A_PORT_PAGE && port_sel <= PORT_W'(HOST_PORT);
-  assign port_reg = i_paddr[4:2];
-  assign is_port_cfg = is_port && i_paddr[7:5] == 3'b000;
-  assign cnt_idx = CNT_IDX_W'(i_paddr[7:2] - 6'h10);
-  assign is_port_cnt = is_port && i_paddr[7:2] >= 6'h10 && i_paddr[7:2] < 6'(16 + NUM_CNT);
-  assign queue_sel = i_paddr[8:2];
-  assign is_qcfg     = aligned && i_paddr[15:9] == A_QCFG_BASE[15:9] &&
+  assign aligned = addr_r[1:0] == 2'b00;
+  assign port_sel = addr_r[11:8];
+  assign is_port = aligned && addr_r[15:12] == A_PORT_PAGE && port_sel <= PORT_W'(HOST_PORT);
+  assign port_reg = addr_r[4:2];
+  assign is_port_cfg = is_port && addr_r[7:5] == 3'b000;
+  assign is_port_cnt = is_port && addr_r[7:2] >= 6'h10 && addr_r[7:2] < 6'(16 + NUM_CNT);
+  assign queue_sel = addr_r[8:2];
+  assign is_qcfg     = aligned && addr_r[15:9] == A_QCFG_BASE[15:9] &&
                        queue_sel <= QUEUE_W'(NUM_QUEUES);
-  assign gcnt_idx = i_paddr[GCNT_IDX_W+1:2];
-  assign is_gcnt = aligned && i_paddr[15:8] == A_GCNT_BASE[15:8] && i_paddr[7:2] < 6'(NUM_GCNT);
-  assign win_page = i_paddr[15:12];
+  assign gcnt_idx = addr_r[GCNT_IDX_W+1:2];
+  assign is_gcnt = aligned && addr_r[15:8] == A_GCNT_BASE[15:8] && addr_r[7:2] < 6'(NUM_GCNT);
+  assign win_page = addr_r[15:12];
   assign is_win = aligned && win_page >= A_WIN_PAGE && win_page < A_WIN_PAGE + 4'(NUM_WIN);
   assign win_idx = WIN_IDX_W'(win_page - A_WIN_PAGE);
 
@@ -283,8 +310,17 @@ module zt_csr
   // ===========================================================================
 
   logic [NUM_BPORTS-1:0][31:0] port_count;
-  logic [NUM_BPORTS-1:0]       cnt_rd_en;
   logic [NUM_BPORTS-1:0]       cnt_clear;
+  logic                        cnt_fetch;
+  logic [   CNT_IDX_W-1:0]     cnt_fetch_idx;
+
+  // Every bank is read in the setup cycle at the index of the raw address,
+  // ahead of the decode, so a counter read takes no more wait states than a
+  // register. Only the address bits and the page are looked at, to keep the
+  // bus inputs off deep logic.
+  assign cnt_fetch = take && !i_pwrite && i_paddr[15:12] == A_PORT_PAGE &&
+                     i_paddr[7:2] >= 6'h10 && i_paddr[7:2] < 6'(16 + NUM_CNT);
+  assign cnt_fetch_idx = CNT_IDX_W'(i_paddr[7:2] - 6'h10);
 
   for (genvar p = 0; p < NUM_BPORTS; p++) begin : g_cnt
     logic       [ NUM_EVT-1:0]            evt;
@@ -305,8 +341,7 @@ module zt_csr
       bytes[1] = i_len_evt[p].tx_valid ? i_len_evt[p].tx_len : '0;
     end
 
-    assign cnt_rd_en[p] = rd_take && is_port_cnt && port_sel == PORT_W'(p);
-    assign cnt_clear[p] = clear_on_read_r && rd_cnt_r && rd_port_r == PORT_W'(p);
+    assign cnt_clear[p] = clear_on_read_r && rd_dec && is_port_cnt && port_sel == PORT_W'(p);
 
     zt_csr_cnt #(
         .NUM_EVT (NUM_EVT),
@@ -320,8 +355,8 @@ module zt_csr
         .i_rst_n (i_rst_n),
         .i_evt   (evt),
         .i_inc   (bytes),
-        .i_rd_en (cnt_rd_en[p]),
-        .i_rd_idx(cnt_idx),
+        .i_rd_en (cnt_fetch),
+        .i_rd_idx(cnt_fetch_idx),
         .i_clear (cnt_clear[p]),
         .o_count (port_count[p])
     );
@@ -336,9 +371,9 @@ module zt_csr
   logic                 tsf_lost;
   logic                 tsf_pop;
 
-  // Pop in the setup cycle that samples the head, so a stamp pushed into an
+  // Pop in the decode cycle that samples the head, so a stamp pushed into an
   // empty FIFO during the transfer is never popped unread
-  assign tsf_pop = rd_take && i_paddr == A_TSF_NS;
+  assign tsf_pop = rd_dec && addr_r == A_TSF_NS;
 
   zt_csr_tsf #(
       .DEPTH(16),
@@ -367,7 +402,7 @@ module zt_csr
     mapped    = 1'b1;
     reg_image = '0;
 
-    case (i_paddr)
+    case (addr_r)
       A_ID: reg_image = ID_VALUE;
       A_CTRL: reg_image = 32'(age_en_r);
       A_STATUS: reg_image = 32'(i_core_ready);
@@ -418,7 +453,9 @@ module zt_csr
       A_FDB_INDEX: reg_image = 32'(fdb_index_r);
 
       default: begin
-        if (is_gcnt) begin
+        if (is_port_cnt) begin
+          reg_image = port_count[port_sel];
+        end else if (is_gcnt) begin
           reg_image = gcnt_r[gcnt_idx];
         end else if (is_qcfg) begin
           reg_image = {4'b0, qcfg_r[queue_sel].limit, 4'b0, qcfg_r[queue_sel].reserve};
@@ -433,7 +470,7 @@ module zt_csr
             P_TX_PHY_LAT: reg_image = 32'(tx_lat_r[port_sel]);
             P_LINK_DELAY: reg_image = link_delay_r[port_sel];
           endcase
-        end else if (!is_port_cnt && !is_win) begin
+        end else if (!is_win) begin
           mapped = 1'b0;
         end
       end
@@ -442,44 +479,13 @@ module zt_csr
 
   assign wr_image = (reg_image & ~wmask) | wbits;
 
-  // Read data and error are taken in the setup cycle and held for the
-  // access cycle. Counters are read as they stand in the access cycle, from
-  // their bank's read port or from the global counter flops.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      taken_r   <= 1'b0;
-      rd_data_r <= '0;
-      rd_cnt_r  <= 1'b0;
-      rd_port_r <= '0;
-      rd_gcnt_r <= 1'b0;
-      rd_gidx_r <= '0;
-      err_r     <= 1'b0;
-      cmd_sel_r <= 1'b0;
-    end else begin
-      rd_data_r <= (rd_take && !is_port_cnt && !is_gcnt) ? reg_image : '0;
-      rd_cnt_r  <= rd_take && is_port_cnt;
-      rd_port_r <= port_sel;
-      rd_gcnt_r <= rd_take && is_gcnt;
-      rd_gidx_r <= gcnt_idx;
-      if (take) begin
-        taken_r   <= 1'b1;
-        err_r     <= !mapped;
-        cmd_sel_r <= cmd_take;
-      end else if (!access || o_pready) begin
-        taken_r   <= 1'b0;
-        err_r     <= 1'b0;
-        cmd_sel_r <= 1'b0;
-      end
-    end
-  end
-
   // ===========================================================================
   // Unit windows
   // ===========================================================================
 
-  // The request leaves from flops in the first access cycle. A unit that has
-  // not answered after 32 cycles ends the transfer with PSLVERR, and a late
-  // answer is dropped.
+  // The request leaves from flops in the cycle after the decode. A unit that
+  // has not answered after 32 cycles ends the transfer with PSLVERR, and a
+  // late answer is dropped.
   logic win_ready;
   logic win_timeout;
 
@@ -488,43 +494,33 @@ module zt_csr
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      reg_req_r   <= '0;
-      win_sel_r   <= 1'b0;
-      win_idx_r   <= '0;
-      win_wait_r  <= '0;
-      win_done_r  <= 1'b0;
-      win_err_r   <= 1'b0;
-      win_rdata_r <= '0;
+      reg_req_r  <= '0;
+      win_sel_r  <= 1'b0;
+      win_idx_r  <= '0;
+      win_wait_r <= '0;
+      win_done_r <= 1'b0;
     end else begin
       for (int w = 0; w < NUM_WIN; w++) begin
-        reg_req_r[w].valid <= take && is_win && win_idx == WIN_IDX_W'(w);
-        if (take && is_win) begin
-          reg_req_r[w].write <= i_pwrite;
-          reg_req_r[w].addr  <= i_paddr[11:0];
-          reg_req_r[w].wdata <= i_pwrite ? i_pwdata : '0;
-          reg_req_r[w].strb  <= i_pwrite ? i_pstrb : '0;
+        reg_req_r[w].valid <= decode_r && is_win && win_idx == WIN_IDX_W'(w);
+        if (decode_r && is_win) begin
+          reg_req_r[w].write <= write_r;
+          reg_req_r[w].addr  <= addr_r[11:0];
+          reg_req_r[w].wdata <= write_r ? wdata_r : '0;
+          reg_req_r[w].strb  <= write_r ? strb_r : '0;
         end
       end
 
-      if (take) begin
+      if (decode_r) begin
         win_sel_r  <= is_win;
         win_idx_r  <= win_idx;
         win_wait_r <= '0;
-      end else if (win_sel_r && access && o_pready) begin
-        win_sel_r   <= 1'b0;
-        win_done_r  <= 1'b0;
-        win_err_r   <= 1'b0;
-        win_rdata_r <= '0;
+      end else if (win_sel_r && pready_r) begin
+        win_sel_r  <= 1'b0;
+        win_done_r <= 1'b0;
       end else if (win_sel_r && !win_done_r) begin
         win_wait_r <= win_wait_r + WIN_WAIT_W'(1);
-        if (win_ready) begin
+        if (win_ready || win_timeout) begin
           win_done_r <= 1'b1;
-          win_err_r <= i_reg_rsp[win_idx_r].err;
-          win_rdata_r <= (reg_req_r[win_idx_r].write || i_reg_rsp[win_idx_r].err) ? '0 :
-                         i_reg_rsp[win_idx_r].rdata;
-        end else if (win_timeout) begin
-          win_done_r <= 1'b1;
-          win_err_r  <= 1'b1;
         end
       end
     end
@@ -532,28 +528,50 @@ module zt_csr
 
   assign o_reg_req = reg_req_r;
 
-  always_comb begin
-    if (rd_cnt_r) begin
-      o_prdata = port_count[rd_port_r];
-    end else if (rd_gcnt_r) begin
-      o_prdata = gcnt_r[rd_gidx_r];
-    end else if (win_sel_r) begin
-      o_prdata = win_rdata_r;
-    end else begin
-      o_prdata = rd_data_r;
+  // ===========================================================================
+  // Response
+  // ===========================================================================
+
+  // PREADY, PRDATA and PSLVERR leave straight from flops. A register access
+  // answers from its decode cycle, a table command from its done cycle and
+  // a window from the cycle of the unit's answer or time-out.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pready_r  <= 1'b0;
+      prdata_r  <= '0;
+      pslverr_r <= 1'b0;
+      cmd_sel_r <= 1'b0;
+    end else if (pready_r) begin
+      pready_r  <= 1'b0;
+      prdata_r  <= '0;
+      pslverr_r <= 1'b0;
+      cmd_sel_r <= 1'b0;
+    end else if (decode_r) begin
+      if (cmd_hit) begin
+        cmd_sel_r <= 1'b1;
+      end else if (!is_win) begin
+        pready_r  <= 1'b1;
+        prdata_r  <= write_r ? '0 : reg_image;
+        pslverr_r <= !mapped;
+      end
+    end else if (cmd_sel_r && cmd_done) begin
+      pready_r <= 1'b1;
+    end else if (win_sel_r && !win_done_r) begin
+      if (win_ready) begin
+        pready_r  <= 1'b1;
+        prdata_r  <= (reg_req_r[win_idx_r].write || i_reg_rsp[win_idx_r].err) ? '0 :
+                     i_reg_rsp[win_idx_r].rdata;
+        pslverr_r <= i_reg_rsp[win_idx_r].err;
+      end else if (win_timeout) begin
+        pready_r  <= 1'b1;
+        pslverr_r <= 1'b1;
+      end
     end
   end
 
-  assign o_pslverr = win_sel_r ? win_err_r : err_r;
-
-  // ===========================================================================
-  // Table response
-  // ===========================================================================
-
-  // Only forwarding table commands are mapped so far
-  tbl_rsp_t tbl_rsp;
-
-  assign tbl_rsp = i_fdb_tbl_rsp;
+  assign o_pready  = pready_r;
+  assign o_prdata  = prdata_r;
+  assign o_pslverr = pslverr_r;
 
   // ===========================================================================
   // Register updates
@@ -613,13 +631,12 @@ module zt_csr
       gcnt_r     <= '0;
       tod_cmd_r  <= '0;
       tbl_req_r  <= '0;
-      cmd_done_r <= 1'b0;
       irq_r      <= 1'b0;
     end else begin
 
       // Global and time base writes
       if (wr_done) begin
-        case (i_paddr)
+        case (addr_r)
           A_CTRL:        age_en_r <= wr_image[0];
           A_IRQ_STATUS:  irq_cap_r <= irq_cap_r & ~wbits[1:0];
           A_IRQ_ENABLE:  irq_en_r <= wr_image[IRQ_W-1:0] & IRQ_MASK;
@@ -678,14 +695,14 @@ module zt_csr
         endcase
       end
 
-      // Snapshots and read side effects, in the setup cycle with the data
-      if (rd_take && i_paddr == A_TOD_NS) begin
+      // Snapshots and read side effects, in the decode cycle with the data
+      if (rd_dec && addr_r == A_TOD_NS) begin
         tod_snap_r <= i_timebus.tod.sec;
       end
-      if (rd_take && i_paddr == A_RC_NS) begin
+      if (rd_dec && addr_r == A_RC_NS) begin
         rc_snap_r <= i_timebus.rc.sec;
       end
-      if (rd_take && i_paddr == A_TSF_STATUS) begin
+      if (rd_dec && addr_r == A_TSF_STATUS) begin
         tsf_ovf_r <= 1'b0;
       end
       if (tsf_lost) begin
@@ -702,19 +719,18 @@ module zt_csr
       end
 
       // Time commands
-      tod_cmd_r.set <= wr_done && i_paddr == A_TIME_CMD && wbits[0];
-      tod_cmd_r.step <= wr_done && i_paddr == A_TIME_CMD && wbits[1];
-      tod_cmd_r.neg <= wr_done && i_paddr == A_TIME_CMD && wbits[2];
+      tod_cmd_r.set <= wr_done && addr_r == A_TIME_CMD && wbits[0];
+      tod_cmd_r.step <= wr_done && addr_r == A_TIME_CMD && wbits[1];
+      tod_cmd_r.neg <= wr_done && addr_r == A_TIME_CMD && wbits[2];
       tod_cmd_r.sec <= set_sec_r;
       tod_cmd_r.ns <= set_ns_r;
 
       // Table commands
-      cmd_done_r <= 1'b0;
       if (cmd_start) begin
         tbl_req_r.valid        <= 1'b1;
-        tbl_req_r.write        <= i_pwdata[2:0] inside {OP_INSERT, OP_DELETE};
+        tbl_req_r.write        <= wdata_r[2:0] inside {OP_INSERT, OP_DELETE};
         tbl_req_r.sel          <= TBL_FDB;
-        tbl_req_r.addr         <= {fdb_index_r, 1'b0, i_pwdata[2:0]};
+        tbl_req_r.addr         <= {fdb_index_r, 1'b0, wdata_r[2:0]};
         tbl_req_r.wdata        <= '0;
         tbl_req_r.wdata[47:0]  <= fdb_mac_r;
         tbl_req_r.wdata[59:48] <= fdb_vid_r;
@@ -725,9 +741,8 @@ module zt_csr
         tbl_req_r.wdata[79:72] <= fdb_sh_r;
         fdb_fail_r             <= 1'b0;
         fdb_found_r            <= 1'b0;
-      end else if (tbl_req_r.valid && tbl_rsp.done) begin
+      end else if (cmd_done) begin
         tbl_req_r.valid <= 1'b0;
-        cmd_done_r      <= 1'b1;
         fdb_fail_r      <= tbl_rsp.err;
         fdb_found_r     <= tbl_rsp.rdata[127];
         if (tbl_req_r.addr[2:0] == OP_READ ||
@@ -743,9 +758,9 @@ module zt_csr
         end
       end
 
-      // Global counters, restarted by a clearing read in its access cycle
+      // Global counters, restarted by a clearing read in its decode cycle
       for (int i = 0; i < NUM_GCNT; i++) begin
-        if (clear_on_read_r && rd_gcnt_r && rd_gidx_r == GCNT_IDX_W'(i)) begin
+        if (clear_on_read_r && rd_dec && is_gcnt && gcnt_idx == GCNT_IDX_W'(i)) begin
           gcnt_r[i] <= 32'(i_glob_evt[NUM_GCNT-1-i]);
         end else begin
           gcnt_r[i] <= gcnt_r[i] + 32'(i_glob_evt[NUM_GCNT-1-i]);
@@ -834,7 +849,7 @@ module zt_csr
   a_apb_access_follows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_psel && !i_penable) |=> access);
   a_apb_taken :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (access && $past(i_rst_n)) |-> taken_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (access && $past(i_rst_n)) |-> busy_r);
   a_apb_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) access |-> ($stable(
       i_paddr
@@ -847,6 +862,14 @@ module zt_csr
   )));
   a_apb_hold_wait :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (access && !o_pready) |=> access);
+  a_apb_ready_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready |-> access);
+
+  // The copy matches the bus for the whole transfer
+  a_apb_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (access && busy_r) |-> (addr_r == i_paddr && write_r == i_pwrite && wdata_r == i_pwdata &&
+                            strb_r == i_pstrb));
 
   // Table request held until done, answered within 64 cycles
   a_tbl_hold :
@@ -860,17 +883,22 @@ module zt_csr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_fdb_tbl_rsp.done |-> (tbl_req_r.valid && tbl_req_r.sel == TBL_FDB));
 
-  // Setup-cycle decode matches the access cycle
+  // Commands only inside their own transfer
   a_cmd_sel_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    cmd_access |-> (i_pwrite && i_paddr == A_FDB_CMD));
+    cmd_sel_r |-> (access && write_r && addr_r == A_FDB_CMD));
+  a_cmd_done_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_done |-> cmd_sel_r);
+
+  // Read data only in the access phase of a read
   a_read_data_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(access && !i_pwrite) |-> (o_prdata == '0 && !rd_cnt_r && !rd_gcnt_r));
+    !(access && !i_pwrite) |-> (o_prdata == '0));
 
-  // Command completion only inside its transfer
-  a_cmd_done_access :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_done_r |-> cmd_access);
+  // A bank read for every counter read
+  a_cnt_fetch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (rd_dec && is_port_cnt) |-> ($past(cnt_fetch) && $past(cnt_fetch_idx) == CNT_IDX_W'(addr_r[7:2] - 6'h10)));
 
   // Window requests one at a time, answered only while outstanding
   logic [NUM_WIN-1:0] req_valid;

@@ -21,6 +21,8 @@ module tb_zt_csr;
   localparam int NUM_CNT = CNT_TX_BYTES + 1;
   localparam int NUM_GCNT = $bits(glob_evt_t);
   localparam int WIN_ANSWER = 32;
+  localparam int REG_WAITS = 1;
+  localparam int WIN_WAITS = 2;
 
   logic                        clk = 1'b0;
   logic                        rst_n = 1'b0;
@@ -222,12 +224,16 @@ module tb_zt_csr;
     bit err;
     apb(1'b1, addr, data, strb, unused, err);
     check(err == !mapped.exists(addr), $sformatf("write %h pslverr %0d", addr, err));
+    if (!(addr == 16'h0200 && strb[0] && data[2:0] inside {[3'd1 : 3'd4]})) begin
+      check(last_wait == REG_WAITS, $sformatf("write %h took %0d wait states", addr, last_wait));
+    end
   endtask
 
   task automatic rd(input logic [15:0] addr, output logic [31:0] data);
     bit err;
     apb(1'b0, addr, '0, '0, data, err);
     check(err == !mapped.exists(addr), $sformatf("read %h pslverr %0d", addr, err));
+    check(last_wait == REG_WAITS, $sformatf("read %h took %0d wait states", addr, last_wait));
   endtask
 
   task automatic rd_check(input logic [15:0] addr, input logic [31:0] expect_value, string what);
@@ -388,17 +394,22 @@ module tb_zt_csr;
     host_ts <= ts;
   end
 
+  bit penable_q = 1'b0;
+
   always @(posedge clk) begin
     bit lost;
+    bit first_access;
+    first_access = psel && penable && !penable_q;
+    penable_q    = penable;
     if (!rst_n) begin
       model_tsf.delete();
       model_ovf = 1'b0;
     end else begin
-      // Read side effects act in the setup cycle, with the read data
-      if (psel && !penable && !pwrite && paddr == 16'h0190 && model_tsf.size() != 0) begin
+      // Read side effects act in the first access cycle, with the read data
+      if (first_access && !pwrite && paddr == 16'h0190 && model_tsf.size() != 0) begin
         void'(model_tsf.pop_front());
       end
-      if (psel && !penable && !pwrite && paddr == 16'h0180) begin
+      if (first_access && !pwrite && paddr == 16'h0180) begin
         model_ovf = 1'b0;
       end
       lost = 1'b0;
@@ -689,9 +700,11 @@ module tb_zt_csr;
       if (n >= 40 && n < 120) a = 16'($urandom_range(0, 16'h1900));
       if (mapped.exists(a) || in_window(a)) continue;
       apb(1'b1, a, $urandom, 4'hF, d, err);
-      check(err == 1'b1, $sformatf("unmapped write %h without pslverr", a));
+      check(err == 1'b1 && last_wait == REG_WAITS, $sformatf(
+            "unmapped write %h: pslverr %0d after %0d wait states", a, err, last_wait));
       apb(1'b0, a, '0, '0, d, err);
-      check(err == 1'b1, $sformatf("unmapped read %h without pslverr", a));
+      check(err == 1'b1 && last_wait == REG_WAITS, $sformatf(
+            "unmapped read %h: pslverr %0d after %0d wait states", a, err, last_wait));
     end
     foreach (regs[i]) rd_check(regs[i].addr, saved[i], "unchanged after unmapped writes");
   endtask
@@ -744,10 +757,11 @@ module tb_zt_csr;
 
   bit clear_on_read = 1'b0;
 
-  // Read with the model value taken in the access cycle
+  // Read with the model value taken in the first access cycle
   task automatic apb_read_at(input logic [15:0] addr, output logic [31:0] data,
                              output int unsigned expect_value, input int p, input int i);
     bit err;
+    int waits;
     @(negedge clk);
     psel    = 1'b1;
     penable = 1'b0;
@@ -760,7 +774,13 @@ module tb_zt_csr;
     expect_value = (p < 0) ? model_glob_cnt[i] : model_port_cnt[p][i];
     if (clear_on_read && p < 0) clear_glob[i] = 1'b1;
     if (clear_on_read && p >= 0) clear_port[p][i] = 1'b1;
-    check(pready == 1'b1, "counter read wait state");
+    waits = 0;
+    while (!pready && waits <= REG_WAITS) begin
+      @(negedge clk);
+      #1;
+      waits++;
+    end
+    check(pready && waits == REG_WAITS, $sformatf("counter read took %0d wait states", waits));
     data = prdata;
     err  = pslverr;
     check(!err, "counter read pslverr");
@@ -863,12 +883,14 @@ module tb_zt_csr;
       pwrite  = 1'b0;
       base    = (n % 2 == 0) ? 16'h0100 : 16'h010C;
       paddr   = base;
-      #1;
-      sec_at_read = (n % 2 == 0) ? timebus.tod.sec : timebus.rc.sec;
-      ns_at_read  = (n % 2 == 0) ? timebus.tod.ns : timebus.rc.ns;
       @(negedge clk);
       penable = 1'b1;
       #1;
+      sec_at_read = (n % 2 == 0) ? timebus.tod.sec : timebus.rc.sec;
+      ns_at_read  = (n % 2 == 0) ? timebus.tod.ns : timebus.rc.ns;
+      repeat (REG_WAITS) @(negedge clk);
+      #1;
+      check(pready, "snapshot read wait states");
       ns = prdata;
       check(ns == 32'(ns_at_read), "snapshot ns");
       @(posedge clk);
@@ -937,7 +959,7 @@ module tb_zt_csr;
     check(ts_lost > 0, "overflow never reached");
   endtask
 
-  // Status as the model holds it in the setup cycle
+  // Status as the model holds it in the first access cycle
   task automatic apb_tsf_status(output logic [31:0] st);
     int entries;
     bit ovf;
@@ -946,12 +968,14 @@ module tb_zt_csr;
     penable = 1'b0;
     pwrite  = 1'b0;
     paddr   = 16'h0180;
-    #1;
-    entries = model_tsf.size();
-    ovf     = model_ovf;
     @(negedge clk);
     penable = 1'b1;
     #1;
+    entries = model_tsf.size();
+    ovf     = model_ovf;
+    repeat (REG_WAITS) @(negedge clk);
+    #1;
+    check(pready, "tsf status wait states");
     st = prdata;
     check(st[4:0] == 5'(entries) && st[8] == ovf && st[31:9] == 0 && st[7:5] == 0, $sformatf(
           "tsf status %h, model %0d entries ovf %0d", st, entries, ovf));
@@ -1016,18 +1040,18 @@ module tb_zt_csr;
     rd_check(16'h020C, {8'h00, 2'b00, 2'b01, 1'b0, 1'b0, 1'b1, 1'b0, 7'b0, 9'h101},
              "index read data");
 
-    // Invalid OP and a missing strobe complete at once
+    // Invalid OP and a missing strobe complete like a register
     wr(16'h0200, 32'h5);
-    check(last_wait == 0, "invalid op waits");
+    check(last_wait == REG_WAITS, "invalid op waits");
     rd_check(16'h0200, {2'b01, 27'b0, 3'd5}, "invalid op stored");
     wr(16'h0200, 32'h1, 4'b1110);
-    check(last_wait == 0, "op without strobe waits");
+    check(last_wait == REG_WAITS, "op without strobe waits");
 
-    // Wait states follow the table
+    // Wait states follow the table, the request leaving after the decode
     fdb_delay_max = 60;
     for (int n = 0; n < 10; n++) begin
       wr(16'h0200, 32'h2);
-      check(last_wait >= 1, "command without wait state");
+      check(last_wait >= REG_WAITS + 1, $sformatf("command took %0d wait states", last_wait));
     end
     fdb_delay_max = 20;
   endtask
@@ -1073,7 +1097,7 @@ module tb_zt_csr;
       end else begin
         check(win_last.strb == 4'b0, "window read strobe");
       end
-      check(last_wait == delay + 1, $sformatf(
+      check(last_wait == delay + WIN_WAITS, $sformatf(
             "window answer after %0d cycles took %0d wait states", delay, last_wait));
       check(err == (offset >= 12'h800), $sformatf("window %0d error %0d at %h", w, err, offset));
       if (!write) begin
@@ -1096,7 +1120,7 @@ module tb_zt_csr;
       logic [31:0] data;
       bit          err;
       apb(w % 2 == 0, 16'(16'h2000 + 16'h1000 * w + 16'h10), 32'hFFFF_FFFF, 4'hF, data, err);
-      check(err && last_wait == WIN_ANSWER, $sformatf(
+      check(err && last_wait == WIN_ANSWER + WIN_WAITS - 1, $sformatf(
             "silent window %0d: err %0d after %0d wait states", w, err, last_wait));
       check(data == 32'h0, "silent window read data");
     end
@@ -1149,7 +1173,7 @@ module tb_zt_csr;
       #1;
       waited++;
     end
-    check(waited == 1 && prdata == 32'h5A54_0001 && !pslverr, $sformatf(
+    check(waited == REG_WAITS + 1 && prdata == 32'h5A54_0001 && !pslverr, $sformatf(
           "held read after reset: %0d cycles, data %h", waited, prdata));
     @(posedge clk);
     #1;
@@ -1169,8 +1193,15 @@ module tb_zt_csr;
     pstrb  = 4'hF;
     @(negedge clk);
     penable = 1'b1;
+    waited  = 0;
     #1;
-    check(pready && !pslverr, "write in cycle 0 after reset waited or failed");
+    while (!pready && waited <= REG_WAITS) begin
+      @(negedge clk);
+      #1;
+      waited++;
+    end
+    check(pready && !pslverr && waited == REG_WAITS, $sformatf(
+          "write in cycle 0 after reset: %0d wait states, pslverr %0d", waited, pslverr));
     @(posedge clk);
     #1;
     psel    = 1'b0;
