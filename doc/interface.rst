@@ -185,10 +185,11 @@ that samples ``i_rst_n`` high, and the core logic leaves reset in cycle 3. For
 =========================  ==================================================================
 Port                       First accepting cycle
 =========================  ==================================================================
-APB4                       Cycle 4 after i_rst_n. o_pready is low during reset and through
-                           cycle 3. A transfer in its setup or access phase in cycle 3 is
-                           decoded then and completes in cycle 4, so a transfer set up in
-                           cycle 0 takes 3 wait states. Table commands wait for INIT_DONE
+APB4                       Cycle 5 after i_rst_n. o_pready is low during reset and through
+                           cycle 4. A transfer in its setup or access phase in cycle 3 is
+                           captured then, decoded in cycle 4 and completes in cycle 5, so
+                           a read or write of a register set up in cycle 0 takes 4 wait
+                           states. Table commands wait for INIT_DONE
 Host transmit stream       The first cycle with STATUS.INIT_DONE set. o_htx_tready is low
                            from the second cycle after i_rst_n is sampled low until then
 Host receive stream        o_hrx_tvalid is low from the second cycle after i_rst_n is
@@ -473,17 +474,35 @@ the frame arrived with a bad FCS or failed later.
 ----------
 
 Registers are 32 bits wide at word-aligned byte addresses. Writes honor
-``i_pstrb``. A register access completes in the cycle after the setup cycle,
-with no wait state. ``o_pready`` and ``o_pslverr`` are defined only in the access
-phase. An indirect table command takes wait states only on the command register
-and completes within 64 cycles. An access to a unit window takes wait states
-until the unit answers (section 7.10). An access to an address not listed below
-completes with ``o_pslverr`` high, and a write to it has no effect. So does an
-access with ``i_paddr[1:0]`` not zero. Reserved bits read as zero.
+``i_pstrb``. The address, direction, data and strobes of a transfer are
+registered at the edge that ends its setup cycle and decoded in the cycle after
+it, the decode cycle, which is the first cycle of the access phase. ``o_pready``,
+``o_prdata`` and ``o_pslverr`` are driven from registers. The wait states of each
+kind of access are given in the following table.
+
+========================================  ===========================================
+Access                                    Wait states
+========================================  ===========================================
+Register or counter read or write         Exactly 1
+Address not listed, or not word-aligned   Exactly 1
+FDB_CMD write that starts a command       2 or more, until the command is done
+Unit window                               2 to 33, until the unit answers (7.10)
+========================================  ===========================================
+
+A register access therefore completes in the second cycle after the setup
+cycle. Read data and the side effects of a read (snapshots, pops and clears)
+are taken in the decode cycle, and a write takes effect at the edge that
+completes the access. ``o_pready`` and ``o_pslverr`` are defined only in the
+access phase. An FDB_CMD write that starts a command sends its table request in
+the cycle after the decode cycle and completes in the cycle after the table
+answers, within 64 cycles. An access to an address not listed below completes
+with ``o_pslverr`` high, and a write to it has no effect. So does an access with
+``i_paddr[1:0]`` not zero. Reserved bits read as zero.
 
 ``o_pready`` is low while the block is in reset, so no transfer completes then.
 A transfer whose setup or access phase is under way when the reset ends is
-decoded in the first cycle out of reset and completes in the next (section 3.3).
+registered in the first cycle out of reset, decoded in the next and completes in
+the one after (section 3.3).
 
 7.2 Global registers
 --------------------
@@ -520,7 +539,7 @@ the clockIdentity that the switch puts in the messages that it sends itself.
 The time base registers are listed in the following table. A read of TOD_NS
 latches the whole ToD into a snapshot that TOD_SEC_LO and TOD_SEC_HI return, and
 a read of RC_NS does the same for the RC. The snapshot is the value at the
-``i_clk`` edge that samples the setup phase of the read.
+``i_clk`` edge that ends the decode cycle of the read (section 7.1).
 
 ======  ============  ======  ==========  ====================================================
 Offset  Name          Access  Reset       Fields
@@ -665,11 +684,12 @@ i      Name             Counts
 
 The class counters of port 8 read zero. Counter values are kept in a RAM bank
 per port behind small pre-counters, and a read returns the sum of both, so
-every event before the access cycle of the read is in the value returned.
+every event before the decode cycle of the read (section 7.1) is in the value
+returned.
 
 With CNT_CTRL.CLEAR_ON_READ set, a read of a counter returns its value and
-restarts it from zero in the same access cycle. Events of that counter in the
-access cycle are then counted in the new value. With the bit clear, reads leave
+restarts it from zero in its decode cycle. Events of that counter in the decode
+cycle are then counted in the new value. With the bit clear, reads leave
 the counters unchanged. A core reset clears every counter.
 
 7.8 Global counters
@@ -699,8 +719,8 @@ A TSF_NS pop and new stamps in one cycle          Both take effect, and the pop 
 Events of one counter from several ports, or      Every event is counted exactly once
 from one port in consecutive cycles
 A counter read and an event of that counter       The event is counted in the next read. A read
-in its access cycle                               with CLEAR_ON_READ leaves the counter at the
-                                                  events of its access cycle
+in its decode cycle                               with CLEAR_ON_READ leaves the counter at the
+                                                  events of its decode cycle
 An FDB command and the switch's own lookups,      Each table operation is atomic. Lookups go first,
 learns and aging                                  then commands, then learns, then aging
 Lookups of several lanes in one cycle             PTP and scheduled lookups first. Every lookup is
@@ -732,9 +752,9 @@ PSF     0x6000           Stream filters and meters   12
 
 An aligned access to a window is passed to its unit as one request on
 ``o_reg_req[w]`` (``reg_req_t``, w as in ``reg_win_e``). The request is valid
-for exactly one cycle, the first cycle of the access phase, and carries the
-byte offset ``i_paddr[11:0]``, the direction, and for a write the data and
-strobes (a read carries zero data and strobes). The unit answers on
+for exactly one cycle, the cycle after the decode cycle (section 7.1), and
+carries the byte offset ``i_paddr[11:0]``, the direction, and for a write the
+data and strobes (a read carries zero data and strobes). The unit answers on
 ``i_reg_rsp[w]`` with ``ready`` high for exactly one cycle, which may be the
 request cycle itself, together with ``err`` and, for a read, ``rdata``. Only
 one window request is outstanding at a time.
@@ -744,7 +764,7 @@ to ``err``. Read data is zero when ``err`` is set. A unit must answer in the
 request cycle or one of the 31 cycles after it. When no ``ready`` has come by
 then, the access completes in the next cycle with ``o_pslverr`` high and zero
 read data, and a late ``ready`` is ignored. An access to a window therefore
-takes from 1 to 32 wait states. Each unit also drives a level interrupt on
+takes from 2 to 33 wait states. Each unit also drives a level interrupt on
 ``i_unit_irq[w]``, shown in IRQ_STATUS (section 7.2).
 
 8 Gate control
