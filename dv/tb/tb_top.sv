@@ -255,9 +255,9 @@ module tb_top;
           apb_access(1'b0, REG_ID, 0, 0, rdata, slverr, waits);
           if (rdata != 32'h5A540001 || slverr)
             tb_error($sformatf("ID read in cycle 0 returned 0x%08x, PSLVERR %0d", rdata, slverr));
-          if (waits != RST_LATENCY)
+          if (waits != APB_RESET_WAITS)
             tb_error($sformatf("ID read set up in cycle 0 took %0d wait states, expected %0d",
-                               waits, RST_LATENCY));
+                               waits, APB_RESET_WAITS));
         end
       join_none
       if (probe_frame != null)

@@ -70,9 +70,9 @@ module zt_tb_apb
         if (req.waits > 64)
           tb_error($sformatf("FDB command took %0d wait states", req.waits));
       end else if (req.addr >= 'h2000 && req.addr < 'h7000) begin
-        if ((req.waits < 1 || req.waits > 32) && !core_pending)
+        if ((req.waits < APB_WIN_WAITS_MIN || req.waits > APB_WIN_WAITS_MAX) && !core_pending)
           tb_error($sformatf("window access to 0x%04x took %0d wait states", req.addr, req.waits));
-      end else if (req.waits != 0 && !core_pending) begin
+      end else if (req.waits != APB_WAITS && !core_pending) begin
         tb_error($sformatf("APB access to 0x%04x took %0d wait states", req.addr, req.waits));
       end
       void'(req.done.try_put(1));

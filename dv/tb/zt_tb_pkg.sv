@@ -205,6 +205,13 @@ package zt_tb_pkg;
   localparam int RST_LATENCY = 3;
   localparam int RST_ASSERT_LATENCY = 1;
 
+  // APB wait states: a register access, a window access at least and at
+  // most, and a read set up in cycle 0 of a core reset
+  localparam int APB_WAITS = 1;
+  localparam int APB_WIN_WAITS_MIN = 2;
+  localparam int APB_WIN_WAITS_MAX = 33;
+  localparam int APB_RESET_WAITS = 4;
+
   // Core state as the testbench sees it: pending from reset until a STATUS
   // poll returns INIT_DONE
   bit      core_pending = 1'b1;

@@ -549,7 +549,7 @@ task automatic test_reset_rx();
       int rdata, waits;
       bit slverr;
       apb_access(1'b0, REG_ID, 0, 0, rdata, slverr, waits);
-      if (rdata != 32'h5A540001 || slverr || waits != 0)
+      if (rdata != 32'h5A540001 || slverr || waits != APB_WAITS)
         tb_error("APB read after the receive reset failed");
     end
     send_host(host_body(station_mac(2, 0), station_mac(8, 1), 100), 1'b1, 0, 0);

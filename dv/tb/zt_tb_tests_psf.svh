@@ -898,10 +898,6 @@
     end
   endtask
 
-  // o_pready stays low through cycle 3 after a core reset, so a read set up in
-  // cycle 0 takes this many wait states
-  localparam int APB_RESET_WAITS = 3;
-
   // Core reset with an APB read whose setup phase falls in cycle setup_cycle
   // (-1 or 0) after the reset ends, and o_pready watched during the reset
   task automatic apb_reset_probe(input int setup_cycle);

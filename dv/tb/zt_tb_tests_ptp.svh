@@ -787,8 +787,9 @@
   // pps_capture
   // ===========================================================================
 
-  // The snapshot is the counter as sampled by the edge that ends the setup
-  // phase, which holds the value loaded at the edge before it. That value is
+  // The snapshot is the counter as sampled by the edge that ends the first
+  // cycle of the access phase, which holds the value loaded at the edge
+  // before it. That value is
   // the ToD of its load edge, two cycles before the read completes.
   task automatic ptp_tod_reference(output realtime ref_ps, output real ref_ns);
     int ns, sec;
