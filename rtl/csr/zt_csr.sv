@@ -394,6 +394,7 @@ module zt_csr
 
   logic             mapped;
   logic [     31:0] reg_image;
+  logic [     31:0] rd_image;
   logic [IRQ_W-1:0] irq_status;
 
   assign irq_status = {i_unit_irq, 5'b0, tsf_count != '0, irq_cap_r};
@@ -453,9 +454,7 @@ module zt_csr
       A_FDB_INDEX: reg_image = 32'(fdb_index_r);
 
       default: begin
-        if (is_port_cnt) begin
-          reg_image = port_count[port_sel];
-        end else if (is_gcnt) begin
+        if (is_gcnt) begin
           reg_image = gcnt_r[gcnt_idx];
         end else if (is_qcfg) begin
           reg_image = {4'b0, qcfg_r[queue_sel].limit, 4'b0, qcfg_r[queue_sel].reserve};
@@ -470,13 +469,15 @@ module zt_csr
             P_TX_PHY_LAT: reg_image = 32'(tx_lat_r[port_sel]);
             P_LINK_DELAY: reg_image = link_delay_r[port_sel];
           endcase
-        end else if (!is_win) begin
+        end else if (!is_port_cnt && !is_win) begin
           mapped = 1'b0;
         end
       end
     endcase
   end
 
+  // Port counters bypass the write image, which needs none of their adders
+  assign rd_image = is_port_cnt ? port_count[port_sel] : reg_image;
   assign wr_image = (reg_image & ~wmask) | wbits;
 
   // ===========================================================================
@@ -551,7 +552,7 @@ module zt_csr
         cmd_sel_r <= 1'b1;
       end else if (!is_win) begin
         pready_r  <= 1'b1;
-        prdata_r  <= write_r ? '0 : reg_image;
+        prdata_r  <= write_r ? '0 : rd_image;
         pslverr_r <= !mapped;
       end
     end else if (cmd_sel_r && cmd_done) begin

@@ -188,19 +188,37 @@ module zt_csr_cnt #(
   // Register read
   // ===========================================================================
 
+  localparam int HIGH_W = CNT_W - WIDE_W;
+
+  logic [HIGH_W-1:0] ram_high_inc;
+  logic [HIGH_W-1:0] sum_high_inc;
+  logic [HIGH_W-1:0] read_high_inc;
+  logic [  WIDE_W:0] read_low;
+
+  // The read sum is split at the pre-counter width, and the upper half is
+  // incremented ahead of the lower add and picked by its carry. The whole
+  // read has to fit in the decode cycle of the register access.
+  assign ram_high_inc = ram_rdata[CNT_W-1:WIDE_W] + HIGH_W'(1);
+  assign sum_high_inc = sum_r[CNT_W-1:WIDE_W] + HIGH_W'(1);
+
   // The value in flight between capture and write-back is neither in the
   // bank nor in its pre-counter, so a read of that counter takes it instead.
   always_comb begin
     if (inflight_r && rd_idx_r == flush_idx_r) begin
-      read_base = sum_r;
+      read_base     = sum_r;
+      read_high_inc = sum_high_inc;
     end else if (written_r[rd_idx_r]) begin
-      read_base = ram_rdata;
+      read_base     = ram_rdata;
+      read_high_inc = ram_high_inc;
     end else begin
-      read_base = '0;
+      read_base     = '0;
+      read_high_inc = HIGH_W'(1);
     end
   end
 
-  assign o_count = read_base + CNT_W'(pre_r[rd_idx_r]);
+  assign read_low = {1'b0, read_base[WIDE_W-1:0]} + {1'b0, pre_r[rd_idx_r]};
+  assign o_count  = {read_low[WIDE_W] ? read_high_inc : read_base[CNT_W-1:WIDE_W],
+                     read_low[WIDE_W-1:0]};
 
   // ===========================================================================
   // Registers
@@ -259,6 +277,11 @@ module zt_csr_cnt #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r == FL_CAPTURE) |-> (flush_pre_r == pre_r[flush_idx_r] &&
                                  flush_written_r == written_r[flush_idx_r]));
+
+  // Split read sum equals the plain one
+  a_read_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_count == read_base + CNT_W'(pre_r[rd_idx_r]));
 
   // In-flight value only between capture and write-back
   a_inflight :
