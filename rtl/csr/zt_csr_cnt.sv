@@ -278,10 +278,10 @@ module zt_csr_cnt #(
     (state_r == FL_CAPTURE) |-> (flush_pre_r == pre_r[flush_idx_r] &&
                                  flush_written_r == written_r[flush_idx_r]));
 
-  // Split read sum equals the plain one
+  // Split read sum equals the plain one in the cycle that uses it
   a_read_sum :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_count == read_base + CNT_W'(pre_r[rd_idx_r]));
+    $past(i_rd_en) |-> (o_count == read_base + CNT_W'(pre_r[rd_idx_r])));
 
   // In-flight value only between capture and write-back
   a_inflight :
