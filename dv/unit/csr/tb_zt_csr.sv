@@ -755,6 +755,40 @@ module tb_zt_csr;
     evt_pct = 0;
   endtask
 
+  // Byte counters read while they pass a multiple of 65,536, with the bytes
+  // of the crossing still in the pre-counter. The split read sum only
+  // carries into its upper half in that window, which the monitor counts.
+  int carry_reads = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.rd_dec && u_dut.is_port_cnt && u_dut.port_sel == 0 &&
+        u_dut.g_cnt[0].u_cnt.read_low[16]) begin
+      carry_reads++;
+    end
+  end
+
+  task automatic test_counter_carry();
+    evt_all = 1'b1;
+    for (int n = 0; n < 3; n++) begin
+      int unsigned left;
+      left = 32'h1_0000 - (model_port_cnt[0][CNT_RX_BYTES] & 32'hFFFF);
+      while (left > 2000) begin
+        repeat (100) @(negedge clk);
+        left = 32'h1_0000 - (model_port_cnt[0][CNT_RX_BYTES] & 32'hFFFF);
+      end
+      repeat (800) begin
+        logic [31:0] data;
+        int unsigned expect_value;
+        apb_read_at(16'(16'h1040 + 4 * CNT_RX_BYTES), data, expect_value, 0, CNT_RX_BYTES);
+        check(data == expect_value, $sformatf(
+              "RX_BYTES near a carry = %0d, expected %0d", data, expect_value));
+      end
+    end
+    evt_all = 1'b0;
+    $display("counter carry: %0d reads carried into the upper half", carry_reads);
+    check(carry_reads > 0, "no counter read carried into the upper half");
+  endtask
+
   bit clear_on_read = 1'b0;
 
   // Read with the model value taken in the first access cycle
@@ -1237,6 +1271,7 @@ module tb_zt_csr;
     test_unit_irq();
     test_tsf();
     test_counters();
+    test_counter_carry();
     test_clear_on_read();
     test_apb_in_reset();
 
