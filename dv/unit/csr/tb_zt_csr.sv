@@ -710,6 +710,8 @@ module tb_zt_csr;
   endtask
 
   task automatic test_counters();
+    // The random writes before may leave CLEAR_ON_READ set
+    wr(16'h0034, 32'h0);
     evt_pct = 60;
     for (int n = 0; n < 3000; n++) begin
       logic        [31:0] data;
