@@ -18,14 +18,17 @@ FAILURE='%Error|%Fatal|FAIL|[Ww]atchdog|Assertion failed'
 
 row() { awk -F'\t' -v id="$1" '$1 == id' "$TABLE"; }
 
-# Fresh copy of the tree
+# Fresh copy of the tree, with the make files that run the top-level tests
 copy_tree() {
   rm -rf "$1"
   mkdir -p "$1"
-  rsync -a --exclude build "$ROOT/rtl" "$ROOT/dv" "$1/"
+  rsync -a --exclude build "$ROOT/Makefile" "$ROOT/rtl" "$ROOT/dv" "$ROOT/tools" "$1/"
 }
 
-# Test of one copy: no-build, timeout, killed or passed
+# Test of one copy: no-build, timeout, killed or passed. A test built is an
+# executable in the output folder, or a simulator log in which the top-level
+# testbench has started (its TEST line), because the simulator leaves no
+# executable behind.
 run_test() {
   local dest=$1 command=$2 status=0
   local out=$dest/out
@@ -34,7 +37,8 @@ run_test() {
     > "$dest/test.log" 2>&1 < /dev/null || status=$?
   if [ "$status" -eq 124 ] || [ "$status" -eq 137 ]; then
     echo "timeout"
-  elif ! find "$out" -type f -perm -u+x ! -name '*.so' | grep -q .; then
+  elif ! find "$out" -type f -perm -u+x ! -name '*.so' | grep -q . \
+      && ! grep -qs '^TEST ' "$out"/*.log; then
     echo "no-build"
   elif [ "$status" -eq 0 ]; then
     echo "passed"
