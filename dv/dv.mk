@@ -50,9 +50,16 @@ $(DV_MODEL_LIB): $(DV_C) $(wildcard dv/model/*.h)
 	  $(DV_CC) -O2 -fPIC -I$(CURDIR)/dv/model -c $$f || exit 1; done
 	ar rcs $@ $(patsubst %.c,$(DV_BUILD)/model/%.o,$(notdir $(DV_C)))
 
+# Build settings. Verilator's gate optimization takes more than 30 minutes on
+# this design, so it is off. Wide-word expansion is off too, because it adds
+# an eighth to the C++. Every file is compiled on its own, so that
+# dv/scripts/tb_cxx.mk can build the testbench's large initial coroutines at -O0.
+DV_OPT        ?= -fno-gate -fno-expand --output-groups 0
+DV_CXX_MK     := $(CURDIR)/dv/scripts/tb_cxx.mk
+
 # Unknown initial values are randomized so that random_init can seed them.
 # The RTL files set no time unit, so they take 1ns/1ps.
-DV_VFLAGS     := --binary --timing --assert --top-module tb_top -j $(DV_JOBS) \
+DV_VFLAGS     := --binary --timing --assert --top-module tb_top -j $(DV_JOBS) $(DV_OPT) -MAKEFLAGS "-f $(DV_CXX_MK)" \
                  --x-assign unique --x-initial unique --timescale 1ns/1ps $(DV_WAIVERS) $(DV_COV) \
                  -CFLAGS "-I$(CURDIR)/dv/model" -LDFLAGS "$(abspath $(DV_MODEL_LIB)) -lz -lm"
 
@@ -68,9 +75,11 @@ DV_COV        ?=
 DV_SOURCES    := $(shell sed -e '/^\s*[-+#]/d' $(DV_TB_F)) $(wildcard dv/tb/*.svh) \
                  $(DV_C) $(wildcard dv/model/*.h) $(DV_RTL_F)
 
-$(DV_BIN): $(DV_SOURCES) $(DV_MODEL_LIB)
+# The object cache is off, so that every build compiles in full and its time
+# is the real one
+$(DV_BIN): $(DV_SOURCES) $(DV_MODEL_LIB) $(DV_CXX_MK)
 	@mkdir -p $(DV_BUILD)
-	$(VERILATOR) $(DV_VFLAGS) --Mdir $(DV_BUILD)/obj $(addprefix -f ,$(DV_RTL_F)) -f $(DV_TB_F) \
+	OBJCACHE= $(VERILATOR) $(DV_VFLAGS) --Mdir $(DV_BUILD)/obj $(addprefix -f ,$(DV_RTL_F)) -f $(DV_TB_F) \
 	  > $(DV_BUILD)/build.log 2>&1 || (tail -40 $(DV_BUILD)/build.log; exit 1)
 
 .PHONY: dv-build
