@@ -63,10 +63,10 @@ unit-parse-known:
 	@dv/unit/parse/run.sh $(CURDIR)/$(UNIT_BUILD)/parse_known 4 > /dev/null \
 	  && echo "known issue parser seed 4 now passes" || echo "known issue parser seed 4 fails as listed"
 unit-fdb:
-	dv/unit/fdb/run.sh 1 $(UNIT_BUILD)/fdb > /dev/null
+	dv/unit/fdb/run.sh $(CURDIR)/$(UNIT_BUILD)/fdb 1 > /dev/null
 	@echo "PASS unit fdb"
 unit-csr:
-	dv/unit/csr/run.sh 1 $(UNIT_BUILD)/csr > /dev/null
+	dv/unit/csr/run.sh $(CURDIR)/$(UNIT_BUILD)/csr 1 > /dev/null
 	@echo "PASS unit csr"
 unit-corr:
 	$(MAKE) --no-print-directory -C dv/unit/corr seeds SEEDS="1 2" BUILD=$(CURDIR)/$(UNIT_BUILD)/corr > /dev/null
@@ -78,7 +78,7 @@ unit-qm:
 	dv/unit/qm/run.sh $(CURDIR)/$(UNIT_BUILD)/qm > /dev/null
 	@echo "PASS unit qm"
 unit-pdly:
-	dv/unit/pdly/run.sh 1 $(CURDIR)/$(UNIT_BUILD)/pdly > /dev/null
+	dv/unit/pdly/run.sh $(CURDIR)/$(UNIT_BUILD)/pdly 1 > /dev/null
 	@echo "PASS unit pdly"
 unit-servo:
 	dv/unit/servo/run.sh $(CURDIR)/$(UNIT_BUILD)/servo ci > /dev/null

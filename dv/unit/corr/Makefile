@@ -7,8 +7,8 @@ BUILD ?= $(ROOT)/build/unit_corr
 SEED  ?= 1
 SEEDS ?= 1 2 3
 
-RTL   := $(ROOT)/rtl/zt_pkg.sv $(ROOT)/rtl/common/zt_ram_plan_pkg.sv $(ROOT)/rtl/common/zt_ram_col.sv $(ROOT)/rtl/common/zt_ram_sp.sv $(ROOT)/rtl/common/zt_sram_macro.sv \
-         $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/sram/sram.f $(ROOT)/rtl/corr/corr.f))
+RTL   := $(ROOT)/rtl/zt_pkg.sv \
+         $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/common/common.f $(ROOT)/rtl/sram/sram.f $(ROOT)/rtl/corr/corr.f))
 TB    := $(CURDIR)/tb_corr_lane.sv
 MODEL := $(CURDIR)/corr_model.c
 

@@ -2,15 +2,17 @@
 # =============================================================================
 # run.sh : build and run the register block unit testbench
 # =============================================================================
-# Usage: dv/unit/csr/run.sh [SEED] [BUILD_DIR]   (from the repository root)
+# Usage: dv/unit/csr/run.sh [BUILD_DIR] [SEED ...]
 
 set -euo pipefail
 
-SEED=${1:-1}
-BUILD=${2:-build/tb_csr}
 ROOT=$(cd "$(dirname "$0")/../../.." && pwd)
+BUILD=${1:-$ROOT/build/unit/csr}
+[ $# -gt 0 ] && shift
+SEEDS=${*:-1}
 
 mkdir -p "$BUILD"
+BUILD=$(cd "$BUILD" && pwd)
 cd "$ROOT"
 
 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
@@ -19,6 +21,9 @@ verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   -f dv/unit/csr/tb.f > "$BUILD/build.log" 2>&1 || { tail -40 "$BUILD/build.log"; exit 1; }
 
 cd "$BUILD"
-./obj/tb_zt_csr +seed="$SEED" +verilator+seed+"$SEED" +verilator+rand+reset+2 > run.log 2>&1 || true
-tail -n 20 run.log
-grep -q '^PASS' run.log
+for seed in $SEEDS; do
+  ./obj/tb_zt_csr +seed="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 \
+    > "run_$seed.log" 2>&1 || true
+  tail -n 20 "run_$seed.log"
+  grep -q '^PASS' "run_$seed.log"
+done

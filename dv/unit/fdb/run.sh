@@ -2,31 +2,28 @@
 # =============================================================================
 # run.sh : build and run the forwarding table unit testbench
 # =============================================================================
+# Usage: dv/unit/fdb/run.sh [BUILD_DIR] [SEED ...]
 
 set -euo pipefail
 
-# Arguments: seed, then build folder (relative to the current one)
-SEED=${1:-1}
-BUILD=${2:-build/tb_fdb}
 ROOT=$(cd "$(dirname "$0")/../../.." && pwd)
+BUILD=${1:-$ROOT/build/unit/fdb}
+[ $# -gt 0 ] && shift
+SEEDS=${*:-1}
 
 mkdir -p "$BUILD"
-FILES=(
-  "$ROOT/rtl/zt_pkg.sv"
-  "$ROOT/rtl/common/zt_ram_plan_pkg.sv"
-  "$ROOT/rtl/common/zt_ram_col.sv"
-  "$ROOT/rtl/common/zt_ram_sp.sv"
-  "$ROOT/rtl/common/zt_sram_macro.sv"
-)
-while read -r f; do FILES+=("$ROOT/$f"); done < "$ROOT/rtl/sram/sram.f"
-while read -r f; do FILES+=("$ROOT/$f"); done < "$ROOT/rtl/fdb/fdb.f"
+BUILD=$(cd "$BUILD" && pwd)
+cd "$ROOT"
 
 # Style and lint warnings are left to the lint target, which covers the RTL
 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --coverage-line --coverage-user --x-initial unique --x-assign unique \
   -O2 --Mdir "$BUILD/obj" --top-module tb_fdb -o tb_fdb \
   -CFLAGS -O2 -LDFLAGS -lz \
-  "${FILES[@]}" "$ROOT/dv/unit/fdb/tb_fdb.sv" "$ROOT/dv/unit/fdb/zt_fdb_ref.c"
+  rtl/zt_pkg.sv -f rtl/common/common.f -f rtl/sram/sram.f -f rtl/fdb/fdb.f \
+  dv/unit/fdb/tb_fdb.sv dv/unit/fdb/zt_fdb_ref.c
 
 cd "$BUILD"
-./obj/tb_fdb +verilator+seed+"$SEED" +verilator+rand+reset+2
+for seed in $SEEDS; do
+  ./obj/tb_fdb +verilator+seed+"$seed" +verilator+rand+reset+2
+done

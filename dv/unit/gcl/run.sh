@@ -2,17 +2,18 @@
 # =============================================================================
 # run.sh : build and run the gate engine unit testbench
 # =============================================================================
-# Usage: dv/unit/gcl/run.sh [build folder] [seed ...]
+# Usage: dv/unit/gcl/run.sh [BUILD_DIR] [SEED ...]
 
 set -euo pipefail
 
 ROOT=$(cd "$(dirname "$0")/../../.." && pwd)
-OUT=${1:-$ROOT/build/gcl/unit}
+OUT=${1:-$ROOT/build/unit/gcl}
 [ $# -gt 0 ] && shift
 SEEDS=${*:-1}
 TESTS=${GCL_TESTS:-"open basic short tiny past late ext tod tod_pending requests cbs local reset"}
 
 mkdir -p "$OUT"
+OUT=$(cd "$OUT" && pwd)
 cd "$ROOT"
 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --top-module tb_gcl \
   -O2 -Mdir "$OUT/obj" -o tb_gcl -f dv/unit/gcl/tb_gcl.f > "$OUT/build.log" 2>&1 \

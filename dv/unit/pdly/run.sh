@@ -2,14 +2,15 @@
 # =============================================================================
 # run.sh : build and run the peer-delay unit testbench
 # =============================================================================
-# Usage: dv/unit/pdly/run.sh [SEED] [BUILD_DIR] [PHASE]   (from any folder)
+# Usage: dv/unit/pdly/run.sh [BUILD_DIR] [SEED ...]   (PDLY_PHASE picks one phase)
 
 set -euo pipefail
 
-SEED=${1:-1}
 ROOT=$(cd "$(dirname "$0")/../../.." && pwd)
-BUILD=${2:-$ROOT/build/unit/pdly}
-PHASE=${3:-all}
+BUILD=${1:-$ROOT/build/unit/pdly}
+[ $# -gt 0 ] && shift
+SEEDS=${*:-1}
+PHASE=${PDLY_PHASE:-all}
 
 mkdir -p "$BUILD"
 BUILD=$(cd "$BUILD" && pwd)
@@ -18,11 +19,13 @@ cd "$ROOT"
 verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
   --coverage-line --coverage-toggle --x-initial unique --x-assign unique \
   -O2 --Mdir "$BUILD/obj" --top-module tb_pdly -o tb_pdly \
-  -Idv/unit/pdly rtl/zt_pkg.sv $(cat rtl/pdly/pdly.f) dv/unit/pdly/tb_pdly.sv \
+  -Idv/unit/pdly rtl/zt_pkg.sv -f rtl/pdly/pdly.f dv/unit/pdly/tb_pdly.sv \
   > "$BUILD/build.log" 2>&1 || { tail -40 "$BUILD/build.log"; exit 1; }
 
 cd "$BUILD"
-./obj/tb_pdly +seed="$SEED" +phase="$PHASE" +verilator+seed+"$SEED" \
-  +verilator+rand+reset+2 > run_"$SEED".log 2>&1 || true
-tail -n 20 run_"$SEED".log
-grep -q '^PASS' run_"$SEED".log
+for seed in $SEEDS; do
+  ./obj/tb_pdly +seed="$seed" +phase="$PHASE" +verilator+seed+"$seed" \
+    +verilator+rand+reset+2 > run_"$seed".log 2>&1 || true
+  tail -n 20 run_"$seed".log
+  grep -q '^PASS' run_"$seed".log
+done

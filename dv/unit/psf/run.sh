@@ -2,32 +2,25 @@
 # =============================================================================
 # run.sh : build and run the stream filter unit testbench
 # =============================================================================
-# Usage: dv/unit/psf/run.sh [build folder] [seed ...]
+# Usage: dv/unit/psf/run.sh [BUILD_DIR] [SEED ...]
 
 set -euo pipefail
 
 ROOT=$(cd "$(dirname "$0")/../../.." && pwd)
-OUT=${1:-$ROOT/build/psf/unit}
+OUT=${1:-$ROOT/build/unit/psf}
 [ $# -gt 0 ] && shift
 SEEDS=${*:-1}
 TESTS=${PSF_TESTS:-"filters meters line_rate regs sched reset"}
 
-FILES=(
-  "$ROOT/rtl/zt_pkg.sv"
-  "$ROOT/rtl/common/zt_ram_plan_pkg.sv"
-  "$ROOT/rtl/common/zt_ram_col.sv"
-  "$ROOT/rtl/common/zt_ram_sp.sv"
-  "$ROOT/rtl/common/zt_sram_macro.sv"
-)
-while read -r f; do FILES+=("$ROOT/$f"); done < "$ROOT/rtl/sram/sram.f"
-while read -r f; do FILES+=("$ROOT/$f"); done < "$ROOT/rtl/psf/psf.f"
-
 mkdir -p "$OUT"
+OUT=$(cd "$OUT" && pwd)
+cd "$ROOT"
 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --top-module tb_psf \
   --timescale 1ns/1ps \
   --coverage-line --coverage-user --x-initial unique --x-assign unique -j 2 \
-  -I"$ROOT/dv/unit/psf" -Mdir "$OUT/obj" -o tb_psf \
-  "${FILES[@]}" "$ROOT/dv/unit/psf/tb_psf.sv" > "$OUT/build.log" 2>&1 \
+  -Idv/unit/psf -Mdir "$OUT/obj" -o tb_psf \
+  rtl/zt_pkg.sv -f rtl/common/common.f -f rtl/sram/sram.f -f rtl/psf/psf.f \
+  dv/unit/psf/tb_psf.sv > "$OUT/build.log" 2>&1 \
   || { tail -n 40 "$OUT/build.log"; exit 1; }
 
 status=0

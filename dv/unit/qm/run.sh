@@ -2,17 +2,18 @@
 # =============================================================================
 # run.sh : build and run the buffer unit testbench
 # =============================================================================
-# Usage: dv/unit/qm/run.sh [build folder] [seed ...]
+# Usage: dv/unit/qm/run.sh [BUILD_DIR] [SEED ...]
 
 set -euo pipefail
 
 ROOT=$(cd "$(dirname "$0")/../../.." && pwd)
-OUT=${1:-$ROOT/build/qm/unit}
+OUT=${1:-$ROOT/build/unit/qm}
 [ $# -gt 0 ] && shift
 SEEDS=${*:-1}
 TESTS="unicast multicast lockstep broadcast burst65 host_b2b errors host_long full reserve limit reset"
 
 mkdir -p "$OUT"
+OUT=$(cd "$OUT" && pwd)
 cd "$ROOT"
 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --top-module tb_qm \
   -Mdir "$OUT/obj" -o tb_qm -f dv/unit/qm/tb_qm.f > "$OUT/build.log" 2>&1 \

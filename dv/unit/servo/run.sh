@@ -2,20 +2,21 @@
 # =============================================================================
 # run.sh : build and run the servo unit testbench
 # =============================================================================
-# Usage: dv/unit/servo/run.sh BUILD_DIR [ci|release]   (from the repository root)
+# Usage: dv/unit/servo/run.sh [BUILD_DIR] [ci|release]
 
 set -euo pipefail
 
-BUILD=${1:-build/unit/servo}
-SET=${2:-ci}
 ROOT=$(cd "$(dirname "$0")/../../.." && pwd)
+BUILD=${1:-$ROOT/build/unit/servo}
+SET=${2:-ci}
 
 mkdir -p "$BUILD"
+BUILD=$(cd "$BUILD" && pwd)
 cd "$ROOT"
 
 verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
   --coverage-line -O2 -CFLAGS -O2 --Mdir "$BUILD/obj" --top-module tb_servo \
-  -o tb_servo rtl/zt_pkg.sv -f rtl/tod/tod.f -f rtl/servo/servo.f rtl/common/zt_sync.sv \
+  -o tb_servo rtl/zt_pkg.sv -f rtl/common/common.f -f rtl/tod/tod.f -f rtl/servo/servo.f \
   dv/unit/servo/tb_servo.sv dv/unit/servo/servo_model.c > "$BUILD/build.log" 2>&1 \
   || { tail -40 "$BUILD/build.log"; exit 1; }
 
