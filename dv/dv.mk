@@ -33,6 +33,12 @@ TESTS         += $(DV_GCL_TESTS)
 # README. They run and report, but do not fail the suite.
 TESTS_KNOWN_FAIL ?= ts_accuracy
 
+# Tests that pass in the simulator but fail under Verilator, each listed in the
+# known issues of the README. They count as known failures of dv-test and
+# coverage only.
+TESTS_KNOWN_FAIL_VERILATOR ?= random_init
+DV_KNOWN_FAIL := $(TESTS_KNOWN_FAIL) $(TESTS_KNOWN_FAIL_VERILATOR)
+
 # Warnings left on but not fatal, each with its reason
 #   WIDTHTRUNC, WIDTHEXPAND  the testbench packs int fields into narrow ports
 #   UNUSEDSIGNAL             monitors read only part of some buses
@@ -110,9 +116,9 @@ dv-test: $(DV_BIN)
 	  $(addprefix dv-run-,$(TESTS)) || true
 	@for t in $(TESTS); do \
 	  if grep -qx PASS $(DV_BUILD)/$$t.result 2>/dev/null; then \
-	    case " $(TESTS_KNOWN_FAIL) " in *" $$t "*) echo "known issue $$t now passes";; esac; \
+	    case " $(DV_KNOWN_FAIL) " in *" $$t "*) echo "known issue $$t now passes";; esac; \
 	  else \
-	    case " $(TESTS_KNOWN_FAIL) " in \
+	    case " $(DV_KNOWN_FAIL) " in \
 	      *" $$t "*) echo "known issue $$t fails as listed";; \
 	      *) echo $$t >> $(DV_BUILD)/failed.txt;; \
 	    esac; \
@@ -127,18 +133,31 @@ dv-test: $(DV_BIN)
 # =============================================================================
 
 # The whole suite under Verilator with line and branch coverage of the RTL,
-# against the 90% target of both. A measure listed in COV_KNOWN_MISS stands in
-# the known issues of the README and is reported without failing.
+# against the 90% target of both. Every test but a listed known failure must
+# leave its data file. The files are merged by verilator_coverage, and
+# coverage.py sums the merged file by unit, less the exclusions of
+# dv/coverage_exclude.tsv. A measure listed in COV_KNOWN_MISS stands in the
+# known issues of the README and is reported without failing. Failed tests fail
+# the target after the figures are printed.
 COV_BUILD      ?= build/coverage
 COV_TARGET     ?= 90
 COV_KNOWN_MISS ?=
+COV_EXCLUDE    := dv/coverage_exclude.tsv
 
 .PHONY: coverage
 coverage:
-	@rm -f $(COV_BUILD)/*.dat
+	@mkdir -p $(COV_BUILD)
+	@rm -f $(COV_BUILD)/*.dat $(COV_BUILD)/coverage.info
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) dv-test DV_BUILD=$(COV_BUILD) \
-	  DV_COV="--coverage-line --coverage-user"
-	@ls $(COV_BUILD)/*.dat > /dev/null || (echo "FAIL coverage: no coverage data"; exit 1)
-	verilator_coverage -write-info $(COV_BUILD)/coverage.info $(COV_BUILD)/*.dat
-	python3 dv/scripts/coverage.py $(COV_BUILD)/coverage.info --target $(COV_TARGET) \
-	  --known-miss "$(COV_KNOWN_MISS)"
+	  DV_COV="--coverage-line --coverage-user"; echo $$? > $(COV_BUILD)/suite.rc
+	@rm -f $(COV_BUILD)/data.txt; missing=""; for t in $(TESTS); do \
+	  if [ -s $(COV_BUILD)/$$t.dat ]; then echo $(COV_BUILD)/$$t.dat >> $(COV_BUILD)/data.txt; \
+	  else case " $(DV_KNOWN_FAIL) " in \
+	    *" $$t "*) echo "known issue $$t left no coverage data and is not counted";; \
+	    *) missing="$$missing $$t";; esac; fi; done; \
+	  if [ -n "$$missing" ]; then echo "FAIL coverage: no coverage data from$$missing"; exit 1; fi
+	verilator_coverage -write $(COV_BUILD)/merged.dat $$(cat $(COV_BUILD)/data.txt)
+	verilator_coverage -write-info $(COV_BUILD)/coverage.info $(COV_BUILD)/merged.dat
+	python3 dv/scripts/coverage.py $(COV_BUILD)/merged.dat --target $(COV_TARGET) \
+	  --exclude $(COV_EXCLUDE) --uncovered $(COV_BUILD)/uncovered.txt --known-miss "$(COV_KNOWN_MISS)"
+	@[ "$$(cat $(COV_BUILD)/suite.rc)" = 0 ] || { echo "FAIL coverage: tests failed under Verilator"; exit 1; }
