@@ -93,14 +93,17 @@ unit-gcl:
 unit-test: $(addprefix unit-,$(UNIT_TESTS))
 
 # The top-level suite runs under the simulator. The same testbench builds and
-# runs under Verilator (make test-verilator), which also measures coverage
+# runs under Verilator (make test-verilator), and make coverage runs it there
+# with line and branch coverage
 test: unit-test sim-test sim-chain-test
 
 test-verilator: dv-test
 
-# Long runs kept out of the per-change checks
+# Long runs kept out of the per-change checks. Coverage is one of them, because
+# its build and suite under Verilator do not fit the CI time on two cores.
 .PHONY: release-test unit-servo-release
-release-test: $(addprefix sim-run-,$(DV_PTP_RELEASE) $(DV_TS_RELEASE) $(CHAIN_RELEASE)) unit-servo-release
+release-test: $(addprefix sim-run-,$(DV_PTP_RELEASE) $(DV_TS_RELEASE) $(CHAIN_RELEASE)) unit-servo-release \
+              coverage
 
 # Servo lock at the full 128 Syncs per second
 unit-servo-release:
