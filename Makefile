@@ -57,10 +57,10 @@ unit-parse:
 	dv/unit/parse/run.sh $(CURDIR)/$(UNIT_BUILD)/parse 1 2 3 4 > /dev/null
 	@echo "PASS unit parse"
 unit-fdb:
-	dv/unit/fdb/run.sh 1 $(UNIT_BUILD)/fdb > /dev/null
+	dv/unit/fdb/run.sh $(CURDIR)/$(UNIT_BUILD)/fdb 1 > /dev/null
 	@echo "PASS unit fdb"
 unit-csr:
-	dv/unit/csr/run.sh 1 $(UNIT_BUILD)/csr > /dev/null
+	dv/unit/csr/run.sh $(CURDIR)/$(UNIT_BUILD)/csr 1 > /dev/null
 	@echo "PASS unit csr"
 unit-corr:
 	$(MAKE) --no-print-directory -C dv/unit/corr seeds SEEDS="1 2" BUILD=$(CURDIR)/$(UNIT_BUILD)/corr > /dev/null
@@ -72,7 +72,7 @@ unit-qm:
 	dv/unit/qm/run.sh $(CURDIR)/$(UNIT_BUILD)/qm > /dev/null
 	@echo "PASS unit qm"
 unit-pdly:
-	dv/unit/pdly/run.sh 1 $(CURDIR)/$(UNIT_BUILD)/pdly > /dev/null
+	dv/unit/pdly/run.sh $(CURDIR)/$(UNIT_BUILD)/pdly 1 > /dev/null
 	@echo "PASS unit pdly"
 unit-servo:
 	dv/unit/servo/run.sh $(CURDIR)/$(UNIT_BUILD)/servo ci > /dev/null
@@ -87,14 +87,17 @@ unit-gcl:
 unit-test: $(addprefix unit-,$(UNIT_TESTS))
 
 # The top-level suite runs under the simulator. The same testbench builds and
-# runs under Verilator (make test-verilator), which also measures coverage
+# runs under Verilator (make test-verilator), and make coverage runs it there
+# with line and branch coverage
 test: unit-test sim-test sim-chain-test
 
 test-verilator: dv-test
 
-# Long runs kept out of the per-change checks
+# Long runs kept out of the per-change checks. Coverage is one of them, because
+# its build and suite under Verilator do not fit the CI time on two cores.
 .PHONY: release-test unit-servo-release
-release-test: $(addprefix sim-run-,$(DV_PTP_RELEASE) $(DV_TS_RELEASE) $(CHAIN_RELEASE)) unit-servo-release
+release-test: $(addprefix sim-run-,$(DV_PTP_RELEASE) $(DV_TS_RELEASE) $(CHAIN_RELEASE)) unit-servo-release \
+              coverage
 
 # Servo lock at the full 128 Syncs per second
 unit-servo-release:
