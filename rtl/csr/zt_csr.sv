@@ -742,6 +742,10 @@ module zt_csr
         tbl_req_r.wdata[79:72] <= fdb_sh_r;
         fdb_fail_r             <= 1'b0;
         fdb_found_r            <= 1'b0;
+      end else if (wr_done && addr_r == A_FDB_CMD && strb_r[0] &&
+                   !(wdata_r[2:0] inside {OP_INSERT, OP_LOOKUP, OP_DELETE, OP_READ})) begin
+        fdb_fail_r  <= 1'b1;
+        fdb_found_r <= 1'b0;
       end else if (cmd_done) begin
         tbl_req_r.valid <= 1'b0;
         fdb_fail_r      <= tbl_rsp.err;

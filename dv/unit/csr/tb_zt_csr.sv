@@ -1079,7 +1079,7 @@ module tb_zt_csr;
     // Invalid OP and a missing strobe complete like a register
     wr(16'h0200, 32'h5);
     check(last_wait == REG_WAITS, "invalid op waits");
-    rd_check(16'h0200, {2'b01, 27'b0, 3'd5}, "invalid op stored");
+    rd_check(16'h0200, {2'b10, 27'b0, 3'd5}, "invalid op fails");
     wr(16'h0200, 32'h1, 4'b1110);
     check(last_wait == REG_WAITS, "op without strobe waits");
 
