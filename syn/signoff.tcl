@@ -33,6 +33,16 @@ foreach net [$block getNets] {
 }
 puts $out "unrouted_nets       $unrouted"
 
+# Every shape of each supply joined to the grid
+set open_supplies 0
+foreach supply {VDD VSS} {
+  if {[catch {check_power_grid -net $supply} joined] || $joined != 1} {
+    incr open_supplies
+    puts "supply $supply not joined: $joined"
+  }
+}
+puts $out "open_supplies       $open_supplies"
+
 # -----------------------------------------------------------------------------
 # Cells and area
 # -----------------------------------------------------------------------------
