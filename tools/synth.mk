@@ -110,43 +110,157 @@ UNIT             ?= zt_tod
 SYNTH_UNIT_DIR   := $(SYNTH_BUILD)/$(UNIT)
 SYNTH_UNIT_NETLIST := $(SYNTH_BUILD)/$(UNIT).v
 UNIT_SDC         ?= syn/zt_unit.sdc
-UNIT_FLOW        := make -C $(SYNTH_UNIT_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
-                    DESIGN_NAME=$(UNIT) SYNTH_NETLIST_FILES=$(abspath $(SYNTH_UNIT_NETLIST)) SDC_FILE=$(abspath $(UNIT_SDC)) SRAM_MACROS= \
-                    OPENROAD_EXE=$(LAYPNR_EXE) NUM_CORES=$(SYNTH_THREADS)
+SIGNOFF_TCL      ?= syn/signoff.tcl
+LAYOUT_CORNERS   := slow fast
 
-# Final timing of a layout: worst setup slack, TNS, periods and the counts of
-# setup and hold violations, any of which fails the target
-define LAYOUT_TIMING
-grep -A12 -E "^finish (report_(worst_slack|tns|clock_min_period)|(setup|hold)_violation_count)" \
-  $(1)/reports/ihp-sg13g2/$(2)/base/6_finish.rpt | \
-  grep -E "^(tns max|worst slack max|\S+ period_min|(setup|hold) violation count)" > $(1)/timing.txt || true; \
-cat $(1)/timing.txt; \
-test $$(grep -c "violation count" $(1)/timing.txt) -eq 2 -a $$(grep -c period_min $(1)/timing.txt) -ge 1 || \
-  { echo "FAIL $(3): no final timing"; exit 1; }; \
-! grep -E "violation count [1-9]" $(1)/timing.txt > /dev/null || { echo "FAIL $(3): timing violations"; exit 1; }; \
-echo "PASS $(3): $(1)/results"
+# The macros of a unit are those that its netlist instantiates
+UNIT_MACROS      = $$(grep -o 'RM_IHPSG13_[A-Za-z0-9_]*' $(SYNTH_UNIT_NETLIST) | sort -u | tr '\n' ' ')
+FLOW_ARGS        := -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+                    OPENROAD_EXE=$(LAYPNR_EXE) NUM_CORES=$(SYNTH_THREADS)
+UNIT_FLOW        = make -C $(SYNTH_UNIT_DIR) $(FLOW_ARGS) DESIGN_NAME=$(UNIT) \
+                    SYNTH_NETLIST_FILES=$(abspath $(SYNTH_UNIT_NETLIST)) SDC_FILE=$(abspath $(UNIT_SDC)) \
+                    SRAM_MACROS="$(UNIT_MACROS)"
+
+# Sign-off of a layout in folder $(1) of design $(2) for target $(3): the
+# router's DRC count and report, then the routed nets, supply grid, cells and
+# the worst setup and hold slack of each corner from the signoff script. A
+# missing or unparsed line fails.
+define LAYOUT_CHECK
+dir=$(1); base=reports/ihp-sg13g2/$(2)/base; logs=logs/ihp-sg13g2/$(2)/base; \
+grep -q '"detailedroute__route__drc_errors": 0,' $$dir/$$logs/5_2_route.json || \
+  { echo "FAIL $(3): router DRC violations, or no route metrics in $$dir/$$logs/5_2_route.json"; exit 1; }; \
+test -e $$dir/$$base/5_route_drc.rpt -a ! -s $$dir/$$base/5_route_drc.rpt || \
+  { echo "FAIL $(3): router DRC report missing or not empty"; exit 1; }; \
+rm -f $$dir/signoff.txt; \
+$(4) run RUN_SCRIPT=$(abspath $(SIGNOFF_TCL)) RUN_LOG_NAME_STEM=signoff SIGNOFF_FILE=$(abspath $(1))/signoff.txt \
+  > $$dir/signoff.log 2>&1 || { tail -20 $$dir/signoff.log; echo "FAIL $(3): signoff script"; exit 1; }; \
+test -s $$dir/signoff.txt || { echo "FAIL $(3): no signoff figures"; exit 1; }; \
+cat $$dir/signoff.txt; \
+awk -v corners="$(LAYOUT_CORNERS)" ' \
+  $$1 == "unrouted_nets" && NF == 2 { unrouted = $$2; seen["unrouted"] = 1; next } \
+  $$1 == "open_supplies" && NF == 2 { supplies = $$2; seen["supplies"] = 1; next } \
+  ($$1 == "cells" || $$1 == "cell_area_um2" || $$1 == "utilization_pct") && NF == 2 { seen[$$1] = 1; next } \
+  NF == 3 && $$2 ~ /^(setup|hold)_(ws|tns)$$/ { \
+    seen[$$1 " " $$2] = 1; \
+    if (($$2 ~ /_ws$$/ && $$3 ~ /^-/) || $$3 < 0) { print "negative " $$1 " " $$2; bad++ } next } \
+  { print "unparsed: " $$0; bad++ } \
+  END { \
+    if (unrouted != 0) { print "unrouted nets: " unrouted; bad++ } \
+    if (supplies != 0) { print "supplies not joined: " supplies; bad++ } \
+    split("unrouted supplies cells cell_area_um2 utilization_pct", keys, " "); \
+    for (k in keys) if (!(keys[k] in seen)) { print "missing " keys[k]; bad++ } \
+    n = split(corners, corner, " "); \
+    split("setup_ws setup_tns hold_ws hold_tns", items, " "); \
+    for (c = 1; c <= n; c++) for (i in items) \
+      if (!((corner[c] " " items[i]) in seen)) { print "missing " corner[c] " " items[i]; bad++ } \
+    exit (bad > 0) }' $$dir/signoff.txt || { echo "FAIL $(3): see above, paths in $$dir/signoff.log"; exit 1; }; \
+echo "PASS $(3): $$dir/results, routed, supplies joined, no router DRC violation, slack met at $(LAYOUT_CORNERS)"
 endef
 
-.PHONY: synth-unit layout-unit
+.PHONY: synth-unit layout-unit signoff-unit eq-unit pnr
 synth-unit:
 	@mkdir -p $(SYNTH_UNIT_DIR)
-	@rm -f $(SYNTH_UNIT_NETLIST)
+	@rm -rf $(SYNTH_UNIT_NETLIST) $(SYNTH_UNIT_DIR)/stages
 	@test -s $(UNIT_SDC) || { echo "FAIL synth-unit: $(UNIT_SDC) missing"; exit 1; }
 	@$(GATESYN) --top $(UNIT) $(addprefix --lib ,$(SYNTH_CELL_LIB) $(SYNTH_MACRO_LIBS)) --lef $(SYNTH_TECH_LEF) \
 	  $(addprefix --dont-use ,$(SYNTH_DONT_USE)) --same-polarity --no-loops --threads $(SYNTH_THREADS) \
-	  --sdc $(UNIT_SDC) --stat $(SYNTH_UNIT_DIR)/stat.txt -o $(SYNTH_UNIT_NETLIST) -f $(SYNTH_RTL_F) \
+	  --sdc $(UNIT_SDC) --stat $(SYNTH_UNIT_DIR)/stat.txt --stages $(SYNTH_UNIT_DIR)/stages -o $(SYNTH_UNIT_NETLIST) -f $(SYNTH_RTL_F) \
 	  > $(SYNTH_UNIT_DIR)/synth.log 2>&1 || { tail -20 $(SYNTH_UNIT_DIR)/synth.log; echo "FAIL synth-unit $(UNIT)"; exit 1; }
 	@test -s $(SYNTH_UNIT_NETLIST) || { echo "FAIL synth-unit: no netlist"; exit 1; }
 	@! grep -E "^(Warning|ERROR).*($(SYNTH_FATAL))" $(SYNTH_UNIT_DIR)/synth.log || { echo "FAIL synth-unit $(UNIT)"; exit 1; }
 	@grep "\[FLOW-04[0-6]\]" $(SYNTH_UNIT_DIR)/synth.log
 	@echo "PASS synth-unit: $(SYNTH_UNIT_NETLIST)"
 
-# The flow takes the netlist as it is, and laypnr runs every step of OpenROAD
+# The flow takes the netlist as it is, and laypnr runs every step of OpenROAD.
+# The layout's results are cleared first, because the flow would otherwise
+# keep the stages of an older netlist.
 layout-unit: synth-unit
 	@test -x "$(LAYPNR_EXE)" || { echo "FAIL layout-unit: laypnr not found"; exit 1; }
-	@$(UNIT_FLOW) finish > $(SYNTH_UNIT_DIR)/flow.log 2>&1 || \
-	  { tail -30 $(SYNTH_UNIT_DIR)/flow.log; echo "FAIL layout-unit $(UNIT)"; exit 1; }
-	@$(call LAYOUT_TIMING,$(SYNTH_UNIT_DIR),$(UNIT),layout-unit)
+	@rm -rf $(addprefix $(SYNTH_UNIT_DIR)/,results logs reports objects signoff.txt eq)
+	@start=$$(date +%s); \
+	$(UNIT_FLOW) finish > $(SYNTH_UNIT_DIR)/flow.log 2>&1 || \
+	  { tail -30 $(SYNTH_UNIT_DIR)/flow.log; echo "FAIL layout-unit $(UNIT)"; exit 1; }; \
+	echo "layout_s $$(( $$(date +%s) - start ))" > $(SYNTH_UNIT_DIR)/runtime.txt; cat $(SYNTH_UNIT_DIR)/runtime.txt
+	@$(call LAYOUT_CHECK,$(SYNTH_UNIT_DIR),$(UNIT),layout-unit $(UNIT),$(UNIT_FLOW))
+
+# The same checks on a layout that is already there
+signoff-unit:
+	@test -s $(SYNTH_UNIT_DIR)/results/ihp-sg13g2/$(UNIT)/base/6_final.odb || \
+	  { echo "FAIL signoff-unit $(UNIT): no layout, run make layout-unit first"; exit 1; }
+	@$(call LAYOUT_CHECK,$(SYNTH_UNIT_DIR),$(UNIT),signoff-unit $(UNIT),$(UNIT_FLOW))
+
+# -----------------------------------------------------------------------------
+# Equivalence of a routed unit with its RTL
+# -----------------------------------------------------------------------------
+
+# eqcheck refuses inputs in its working folder and paths through links, so the
+# job runs in eq/ of the unit with its inputs copied into eq/in. The hints are
+# the stages of the synthesis run whose netlist was laid out.
+
+# An x of the reference (the default of a case that covers every reachable
+# value) stays free, so the netlist must agree whatever value it takes. The
+# reference's findings are listed, and only a refused reference stops here.
+EQ_DIR           := $(SYNTH_UNIT_DIR)/eq
+EQ_NETLIST       := $(SYNTH_UNIT_DIR)/results/ihp-sg13g2/$(UNIT)/base/6_final.v
+EQ_CLOCKS        ?= i_clk
+EQ_BUDGET_S      ?= 3600
+EQ_FINDINGS_OK   := wire|memory|module|file|box
+
+eq-unit:
+	@test -s $(EQ_NETLIST) || { echo "FAIL eq-unit $(UNIT): no routed netlist, run make layout-unit first"; exit 1; }
+	@test -d $(SYNTH_UNIT_DIR)/stages || { echo "FAIL eq-unit $(UNIT): no synthesis stages"; exit 1; }
+	@rm -rf $(EQ_DIR)
+	@mkdir -p $(EQ_DIR)/in
+	@$(GATESYN) ref --top $(UNIT) $(addprefix --lib ,$(SYNTH_CELL_LIB) $(SYNTH_MACRO_LIBS)) \
+	  --findings $(EQ_DIR)/in/findings.txt -o $(EQ_DIR)/in/ref.v -f $(SYNTH_RTL_F) > $(EQ_DIR)/ref.log 2>&1 || \
+	  { tail -20 $(EQ_DIR)/ref.log; echo "FAIL eq-unit $(UNIT): no reference"; exit 1; }
+	@grep -Ev "^($(EQ_FINDINGS_OK)) " $(EQ_DIR)/in/findings.txt | sed 's/^/NOTE eq-unit $(UNIT): reference finding /' || true
+	@! grep -q "^stop" $(EQ_DIR)/in/findings.txt || { echo "FAIL eq-unit $(UNIT): reference refused"; exit 1; }
+	@cp $(EQ_NETLIST) $(EQ_DIR)/in/net.v
+	@cp -r $(SYNTH_UNIT_DIR)/stages $(EQ_DIR)/in/stages
+	@libs="'$(SYNTH_CELL_LIB)'"; clocks=$$(printf "'%s', " $(EQ_CLOCKS)); \
+	for m in $$(grep -o 'RM_IHPSG13_[A-Za-z0-9_]*' $(EQ_DIR)/in/net.v | sort -u); do \
+	  libs="$$libs, '$(SYNTH_PDK)/sg13g2_sram/lib/$${m}_slow_1p08V_125C.lib'"; \
+	done; \
+	{ echo "input_paths:"; \
+	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	  echo "verilog_design1_top: '$(UNIT)'"; \
+	  echo "verilog_design2_top: '$(UNIT)'"; \
+	  echo "liberty_files: [$$libs]"; \
+	  echo "mode: replace"; \
+	  echo "golden_x: free"; \
+	  echo "coarse_cells: true"; \
+	  echo "clock: [$${clocks%, }]"; \
+	  $(if $(word 2,$(EQ_CLOCKS)),echo "control_rule: off";) \
+	  echo "hints: ['in/stages']"; \
+	  echo "budget_wall_s: $(EQ_BUDGET_S)"; \
+	  echo "threads: $(SYNTH_THREADS)"; \
+	  echo "report_json: report.json"; \
+	  echo "log_file: eq.log"; } > $(EQ_DIR)/job.yaml
+	@start=$$(date +%s); \
+	cd $(EQ_DIR) && $(EQCHECK) --config job.yaml > eq.out 2>&1; rc=$$?; \
+	echo "eq_s $$(( $$(date +%s) - start )) exit $$rc" > runtime.txt; cat runtime.txt; \
+	grep "Verdict:" eq.out | tail -1; \
+	test $$rc -eq 0 || { echo "FAIL eq-unit $(UNIT): exit $$rc, see $(EQ_DIR)/eq.out"; exit 1; }
+	@echo "PASS eq-unit $(UNIT): routed netlist equal to the RTL"
+
+# -----------------------------------------------------------------------------
+# Release layout
+# -----------------------------------------------------------------------------
+
+# The units in reach of a layout alone. The rest of the design is far past
+# 40,000 cells a unit and is not laid out.
+PNR_UNITS        ?= zt_tod zt_servo
+
+pnr:
+	@failed=""; \
+	for u in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory layout-unit UNIT=$$u && \
+	  $(MAKE) --no-print-directory eq-unit UNIT=$$u || failed="$$failed $$u"; \
+	done; \
+	test -z "$$failed" || { echo "FAIL pnr:$$failed"; exit 1; }; \
+	echo "PASS pnr: $(PNR_UNITS)"
 
 # -----------------------------------------------------------------------------
 # Whole design laid out from the netlist of synth
@@ -167,4 +281,4 @@ layout-top:
 	@mkdir -p $(LAYOUT_BUILD)
 	@$(TOP_FLOW) finish > $(LAYOUT_BUILD)/flow.log 2>&1 || \
 	  { tail -30 $(LAYOUT_BUILD)/flow.log; echo "FAIL layout-top"; exit 1; }
-	@$(call LAYOUT_TIMING,$(LAYOUT_BUILD),$(SYNTH_TOP),layout-top)
+	@$(call LAYOUT_CHECK,$(LAYOUT_BUILD),$(SYNTH_TOP),layout-top,$(TOP_FLOW))
