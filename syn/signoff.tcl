@@ -44,6 +44,19 @@ foreach supply {VDD VSS} {
 puts $out "open_supplies       $open_supplies"
 
 # -----------------------------------------------------------------------------
+# Constraints
+# -----------------------------------------------------------------------------
+
+# Ports without a minimum or maximum delay, unclocked registers, untimed
+# endpoints and loops, one line each in the gaps file
+set gaps_file $::env(SIGNOFF_FILE).gaps
+check_setup -verbose -no_input_delay -no_output_delay -no_clock -unconstrained_endpoints -loops > $gaps_file
+set gaps_channel [open $gaps_file]
+set gaps [llength [lsearch -all -inline -not [split [read $gaps_channel] "\n"] {}]]
+close $gaps_channel
+puts $out "constraint_gaps     $gaps"
+
+# -----------------------------------------------------------------------------
 # Cells and area
 # -----------------------------------------------------------------------------
 
