@@ -122,9 +122,9 @@ UNIT_FLOW        = make -C $(SYNTH_UNIT_DIR) $(FLOW_ARGS) DESIGN_NAME=$(UNIT) \
                     SRAM_MACROS="$(UNIT_MACROS)"
 
 # Sign-off of a layout in folder $(1) of design $(2) for target $(3): the
-# router's DRC count and report, then the routed nets, supply grid, cells and
-# the worst setup and hold slack of each corner from the signoff script. A
-# missing or unparsed line fails.
+# router's DRC count and report, then the routed nets, supply grid, gaps in
+# the constraints, cells and the worst setup and hold slack of each corner from
+# the signoff script. A missing or unparsed line fails.
 define LAYOUT_CHECK
 dir=$(1); base=reports/ihp-sg13g2/$(2)/base; logs=logs/ihp-sg13g2/$(2)/base; \
 grep -q '"detailedroute__route__drc_errors": 0,' $$dir/$$logs/5_2_route.json || \
@@ -139,6 +139,7 @@ cat $$dir/signoff.txt; \
 awk -v corners="$(LAYOUT_CORNERS)" ' \
   $$1 == "unrouted_nets" && NF == 2 { unrouted = $$2; seen["unrouted"] = 1; next } \
   $$1 == "open_supplies" && NF == 2 { supplies = $$2; seen["supplies"] = 1; next } \
+  $$1 == "constraint_gaps" && NF == 2 { gaps = $$2; seen["gaps"] = 1; next } \
   ($$1 == "cells" || $$1 == "cell_area_um2" || $$1 == "utilization_pct") && NF == 2 { seen[$$1] = 1; next } \
   NF == 3 && $$2 ~ /^(setup|hold)_(ws|tns)$$/ { \
     seen[$$1 " " $$2] = 1; \
@@ -147,14 +148,15 @@ awk -v corners="$(LAYOUT_CORNERS)" ' \
   END { \
     if (unrouted != 0) { print "unrouted nets: " unrouted; bad++ } \
     if (supplies != 0) { print "supplies not joined: " supplies; bad++ } \
-    split("unrouted supplies cells cell_area_um2 utilization_pct", keys, " "); \
+    if (gaps != 0) { print "constraint gaps: " gaps; bad++ } \
+    split("unrouted supplies gaps cells cell_area_um2 utilization_pct", keys, " "); \
     for (k in keys) if (!(keys[k] in seen)) { print "missing " keys[k]; bad++ } \
     n = split(corners, corner, " "); \
     split("setup_ws setup_tns hold_ws hold_tns", items, " "); \
     for (c = 1; c <= n; c++) for (i in items) \
       if (!((corner[c] " " items[i]) in seen)) { print "missing " corner[c] " " items[i]; bad++ } \
     exit (bad > 0) }' $$dir/signoff.txt || { echo "FAIL $(3): see above, paths in $$dir/signoff.log"; exit 1; }; \
-echo "PASS $(3): $$dir/results, routed, supplies joined, no router DRC violation, slack met at $(LAYOUT_CORNERS)"
+echo "PASS $(3): $$dir/results, routed, supplies joined, ports constrained, no router DRC violation, slack met at $(LAYOUT_CORNERS)"
 endef
 
 .PHONY: synth-unit layout-unit signoff-unit eq-unit pnr
