@@ -48,11 +48,11 @@ puts $out "open_supplies       $open_supplies"
 # -----------------------------------------------------------------------------
 
 # Ports without a minimum or maximum delay, unclocked registers, untimed
-# endpoints and loops, one line each in the gaps file
+# endpoints and loops, each kind a warning in the gaps file
 set gaps_file $::env(SIGNOFF_FILE).gaps
 check_setup -verbose -no_input_delay -no_output_delay -no_clock -unconstrained_endpoints -loops > $gaps_file
 set gaps_channel [open $gaps_file]
-set gaps [llength [lsearch -all -inline -not [split [read $gaps_channel] "\n"] {}]]
+set gaps [llength [lsearch -all -regexp [split [read $gaps_channel] "\n"] {^Warning}]]
 close $gaps_channel
 puts $out "constraint_gaps     $gaps"
 
