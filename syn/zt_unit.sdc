@@ -3,13 +3,23 @@
 # =============================================================================
 
 # -----------------------------------------------------------------------------
-# Clock
+# Clocks
 # -----------------------------------------------------------------------------
 
 set core_period 16.0
+set rx_period   15.998
 
 create_clock -name core_clk -period $core_period [get_ports i_clk]
 set_clock_uncertainty 0.30 [get_clocks core_clk]
+
+# The MAC also has the receive clock of its port, which crosses into the core
+# through the FIFO and the stamp synchronizer only, as in the whole design
+set rx_clock [get_ports -quiet i_rx_clk]
+if {[llength $rx_clock] > 0} {
+  create_clock -name rx_clk -period $rx_period $rx_clock
+  set_clock_uncertainty 0.30 [get_clocks rx_clk]
+  set_clock_groups -asynchronous -group [get_clocks core_clk] -group [get_clocks rx_clk]
+}
 
 # -----------------------------------------------------------------------------
 # Ports
@@ -21,7 +31,9 @@ set unit_max_delay 4.0
 set unit_min_delay 0.5
 
 set capture_inputs [get_ports -quiet i_capture*]
-set unit_inputs    [delete_from_list [all_inputs] [concat [get_ports i_clk] $capture_inputs]]
+set rx_inputs      [get_ports -quiet {i_rx_rst_n i_rx_data* i_rx_dv* i_rx_er*}]
+set unit_inputs    [delete_from_list [all_inputs] \
+                     [concat [get_ports i_clk] $rx_clock $capture_inputs $rx_inputs]]
 set unit_outputs   [all_outputs]
 
 set_input_delay  -max $unit_max_delay -clock core_clk $unit_inputs
@@ -35,6 +47,15 @@ if {[llength $capture_inputs] > 0} {
   set_input_delay  -max $unit_max_delay -clock core_clk $capture_inputs
   set_input_delay  -min $unit_min_delay -clock core_clk $capture_inputs
   set_false_path -from $capture_inputs
+}
+
+# Receive inputs come from the chip's pins, with the delays of the whole design
+set rx_max_delay 6.0
+set rx_min_delay 1.0
+
+if {[llength $rx_inputs] > 0} {
+  set_input_delay -max $rx_max_delay -clock rx_clk $rx_inputs
+  set_input_delay -min $rx_min_delay -clock rx_clk $rx_inputs
 }
 
 # -----------------------------------------------------------------------------
