@@ -204,7 +204,18 @@ signoff-unit:
 # reference's findings are listed, and only a refused reference stops here.
 EQ_DIR           := $(SYNTH_UNIT_DIR)/eq
 EQ_NETLIST       := $(SYNTH_UNIT_DIR)/results/ihp-sg13g2/$(UNIT)/base/6_final.v
-EQ_CLOCKS        ?= i_clk
+
+# Synthesis may keep a register constant or merge it with another from what
+# the reset leaves there, so the check starts from a reset held the 4 cycles
+# that the specification requires
+EQ_CLOCKS        ?= $(or $(EQ_CLOCKS_$(UNIT)),i_clk)
+EQ_RESET         ?= $(or $(EQ_RESET_$(UNIT)),i_rst_n: 0)
+EQ_RESET_CYCLES  ?= 4
+
+# The MAC has the receive clock and reset of its port besides the core's
+EQ_CLOCKS_zt_mac := i_clk i_rx_clk
+EQ_RESET_zt_mac  := i_rst_n: 0, i_rx_rst_n: 0
+
 EQ_BUDGET_S      ?= 3600
 EQ_FINDINGS_OK   := wire|memory|module|file|box
 
@@ -235,6 +246,8 @@ eq-unit:
 	  echo "coarse_cells: true"; \
 	  echo "clock: [$${clocks%, }]"; \
 	  $(if $(word 2,$(EQ_CLOCKS)),echo "control_rule: off";) \
+	  echo "reset: {$(EQ_RESET)}"; \
+	  echo "reset_cycles: $(EQ_RESET_CYCLES)"; \
 	  echo "hints: ['in/stages']"; \
 	  echo "budget_wall_s: $(EQ_BUDGET_S)"; \
 	  echo "threads: $(SYNTH_THREADS)"; \
@@ -251,9 +264,9 @@ eq-unit:
 # Release layout
 # -----------------------------------------------------------------------------
 
-# The units in reach of a layout alone. The rest of the design is far past
-# 40,000 cells a unit and is not laid out.
-PNR_UNITS        ?= zt_tod zt_servo
+# Units whose layout and equivalence check pass alone. zt_mac is laid out
+# once, for port 0.
+PNR_UNITS        ?= zt_tod zt_servo zt_fdb zt_mac zt_parse
 
 pnr:
 	@failed=""; \
