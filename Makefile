@@ -49,24 +49,18 @@ lint-gcl:
 UNIT_BUILD   := build/unit
 UNIT_TESTS   := mac parse fdb csr corr ts qm pdly servo psf gcl
 
-.PHONY: unit-test unit-parse-known $(addprefix unit-,$(UNIT_TESTS))
+.PHONY: unit-test $(addprefix unit-,$(UNIT_TESTS))
 unit-mac:
 	dv/unit/mac/run.sh $(CURDIR)/$(UNIT_BUILD)/mac > /dev/null
 	@echo "PASS unit mac"
 unit-parse:
-	dv/unit/parse/run.sh $(CURDIR)/$(UNIT_BUILD)/parse 1 2 > /dev/null
+	dv/unit/parse/run.sh $(CURDIR)/$(UNIT_BUILD)/parse 1 2 3 4 > /dev/null
 	@echo "PASS unit parse"
-# Seed 4 of the parser test fails as a listed known issue (a decision lost
-# behind a Delay_Resp that waits for its two-step answer); it is reported here
-# without failing the target
-unit-parse-known:
-	@dv/unit/parse/run.sh $(CURDIR)/$(UNIT_BUILD)/parse_known 4 > /dev/null \
-	  && echo "known issue parser seed 4 now passes" || echo "known issue parser seed 4 fails as listed"
 unit-fdb:
-	dv/unit/fdb/run.sh 1 $(UNIT_BUILD)/fdb > /dev/null
+	dv/unit/fdb/run.sh $(CURDIR)/$(UNIT_BUILD)/fdb 1 > /dev/null
 	@echo "PASS unit fdb"
 unit-csr:
-	dv/unit/csr/run.sh 1 $(UNIT_BUILD)/csr > /dev/null
+	dv/unit/csr/run.sh $(CURDIR)/$(UNIT_BUILD)/csr 1 > /dev/null
 	@echo "PASS unit csr"
 unit-corr:
 	$(MAKE) --no-print-directory -C dv/unit/corr seeds SEEDS="1 2" BUILD=$(CURDIR)/$(UNIT_BUILD)/corr > /dev/null
@@ -78,7 +72,7 @@ unit-qm:
 	dv/unit/qm/run.sh $(CURDIR)/$(UNIT_BUILD)/qm > /dev/null
 	@echo "PASS unit qm"
 unit-pdly:
-	dv/unit/pdly/run.sh 1 $(CURDIR)/$(UNIT_BUILD)/pdly > /dev/null
+	dv/unit/pdly/run.sh $(CURDIR)/$(UNIT_BUILD)/pdly 1 > /dev/null
 	@echo "PASS unit pdly"
 unit-servo:
 	dv/unit/servo/run.sh $(CURDIR)/$(UNIT_BUILD)/servo ci > /dev/null
@@ -93,14 +87,17 @@ unit-gcl:
 unit-test: $(addprefix unit-,$(UNIT_TESTS))
 
 # The top-level suite runs under the simulator. The same testbench builds and
-# runs under Verilator (make test-verilator), which also measures coverage
+# runs under Verilator (make test-verilator), and make coverage runs it there
+# with line and branch coverage
 test: unit-test sim-test sim-chain-test
 
 test-verilator: dv-test
 
-# Long runs kept out of the per-change checks
+# Long runs kept out of the per-change checks. Coverage is one of them, because
+# its build and suite under Verilator do not fit the CI time on two cores.
 .PHONY: release-test unit-servo-release
-release-test: $(addprefix sim-run-,$(DV_PTP_RELEASE) $(DV_TS_RELEASE) $(CHAIN_RELEASE)) unit-servo-release
+release-test: $(addprefix sim-run-,$(DV_PTP_RELEASE) $(DV_TS_RELEASE) $(CHAIN_RELEASE)) unit-servo-release \
+              coverage
 
 # Servo lock at the full 128 Syncs per second
 unit-servo-release:

@@ -185,10 +185,11 @@ that samples ``i_rst_n`` high, and the core logic leaves reset in cycle 3. For
 =========================  ==================================================================
 Port                       First accepting cycle
 =========================  ==================================================================
-APB4                       Cycle 4 after i_rst_n. o_pready is low during reset and through
-                           cycle 3. A transfer in its setup or access phase in cycle 3 is
-                           decoded then and completes in cycle 4, so a transfer set up in
-                           cycle 0 takes 3 wait states. Table commands wait for INIT_DONE
+APB4                       Cycle 5 after i_rst_n. o_pready is low during reset and through
+                           cycle 4. A transfer in its setup or access phase in cycle 3 is
+                           captured then, decoded in cycle 4 and completes in cycle 5, so
+                           a read or write of a register set up in cycle 0 takes 4 wait
+                           states. Table commands wait for INIT_DONE
 Host transmit stream       The first cycle with STATUS.INIT_DONE set. o_htx_tready is low
                            from the second cycle after i_rst_n is sampled low until then
 Host receive stream        o_hrx_tvalid is low from the second cycle after i_rst_n is
@@ -279,18 +280,50 @@ stored. A frame may start leaving while it is still being received.
 
 The buffer holds 2,048 cells of 64 bytes. Each queue has a RESERVE and a LIMIT
 in cells (QCFG registers). A queue's cells are charged first to its reserve and
-then to the shared pool, which holds the cells left after every reserve and two
-cells per ingress port. A frame fills at most three cells before its decision,
-the third taken from the shared pool, which is enough for a Delay_Resp over
-IPv6 with a VLAN tag that waits 31 cycles for its lookup. A queue never holds
-more than LIMIT cells. A class with a
-non-zero reserve is a scheduled class. Frames of other queues never take cells
-from a reserve.
+then to the shared pool, which holds the cells left after every reserve and
+three cells per ingress port (2,021 cells with every reserve at 0). A queue
+never holds more than LIMIT cells. A class with a non-zero reserve is a
+scheduled class. Frames of other queues never take cells from a reserve.
 
-At its decision a copy is admitted to a queue only if the queue can be charged
-for a frame of MAX_LEN of the ingress port. The charge is reduced to the real
-length when the frame ends. A copy that is refused is dropped and counted
-(DROP_NO_CELL) without affecting other copies.
+A frame fills at most three cells before its decision. Each ingress port holds
+three pre-allocated cells, which its frames fill first, so a frame that finds
+them in place reaches byte 192 without a cell from the shared pool. This is
+sized for a Delay_Resp over IPv6 with a VLAN tag, which decides after byte 120
+and its two-step lookup. The port replaces each pre-allocated cell from the
+shared pool as soon as a frame takes it, and the cells of a frame count against
+the shared pool until its decision. Frames of other ports never take these
+cells.
+
+At its decision each copy of a frame is charged for a frame of MAX_LEN of the
+ingress port, C cells (MAX_LEN divided by 64 and rounded up). A copy to a queue
+with charge Q is refused if Q + C is above the queue's LIMIT. Otherwise it
+draws D = max(0, Q + C − RESERVE) − max(0, Q − RESERVE) cells from the shared
+pool, and it is admitted if D is 0. The copies are taken in port order (0 to
+8), and a copy with D above 0 is admitted only if k × C + D is at most F. Here
+k is the number of earlier copies of the same frame that are within their
+LIMIT and have D above 0, admitted or not, and F is the free count of the
+shared pool. An admitted copy adds C to the queue's charge, which is reduced to
+the real length when the frame ends. A copy that is refused is dropped and
+counted (DROP_NO_CELL), and the other copies of the frame are taken by the same
+rule.
+
+F is the shared pool less the charges above each queue's RESERVE and less the
+cells held by frames before their decision and by dropped frames not yet
+returned, and it is never below 0. Decisions are admitted one at a time, at
+most one every three cycles, and each sees the draw of every decision before
+it, counted once. Other changes of the charges and of the held cells reach F a
+few cycles late. For a decision whose copies are admitted in cycle c, the terms
+are taken as the following table gives. Cycle c is two cycles after the buffer
+takes the decision, and the copies are queued in cycle c + 1.
+
+==================================  ===========================================
+Term                                Taken at the start of
+==================================  ===========================================
+Q of each copy (LIMIT and D)        Cycle c − 1
+Queue charges in F                  Cycle c − 6, plus the full draw of every
+                                    decision queued in cycle c − 6 or later
+Held cells in F                     Cycle c − 2
+==================================  ===========================================
 
 4.7 Errors
 ----------
@@ -473,17 +506,35 @@ the frame arrived with a bad FCS or failed later.
 ----------
 
 Registers are 32 bits wide at word-aligned byte addresses. Writes honor
-``i_pstrb``. A register access completes in the cycle after the setup cycle,
-with no wait state. ``o_pready`` and ``o_pslverr`` are defined only in the access
-phase. An indirect table command takes wait states only on the command register
-and completes within 64 cycles. An access to a unit window takes wait states
-until the unit answers (section 7.10). An access to an address not listed below
-completes with ``o_pslverr`` high, and a write to it has no effect. So does an
-access with ``i_paddr[1:0]`` not zero. Reserved bits read as zero.
+``i_pstrb``. The address, direction, data and strobes of a transfer are
+registered at the edge that ends its setup cycle and decoded in the cycle after
+it, the decode cycle, which is the first cycle of the access phase. ``o_pready``,
+``o_prdata`` and ``o_pslverr`` are driven from registers. The wait states of each
+kind of access are given in the following table.
+
+========================================  ===========================================
+Access                                    Wait states
+========================================  ===========================================
+Register or counter read or write         Exactly 1
+Address not listed, or not word-aligned   Exactly 1
+FDB_CMD write that starts a command       2 or more, until the command is done
+Unit window                               2 to 33, until the unit answers (7.10)
+========================================  ===========================================
+
+A register access therefore completes in the second cycle after the setup
+cycle. Read data and the side effects of a read (snapshots, pops and clears)
+are taken in the decode cycle, and a write takes effect at the edge that
+completes the access. ``o_pready`` and ``o_pslverr`` are defined only in the
+access phase. An FDB_CMD write that starts a command sends its table request in
+the cycle after the decode cycle and completes in the cycle after the table
+answers, within 64 cycles. An access to an address not listed below completes
+with ``o_pslverr`` high, and a write to it has no effect. So does an access with
+``i_paddr[1:0]`` not zero. Reserved bits read as zero.
 
 ``o_pready`` is low while the block is in reset, so no transfer completes then.
 A transfer whose setup or access phase is under way when the reset ends is
-decoded in the first cycle out of reset and completes in the next (section 3.3).
+registered in the first cycle out of reset, decoded in the next and completes in
+the one after (section 3.3).
 
 7.2 Global registers
 --------------------
@@ -520,7 +571,7 @@ the clockIdentity that the switch puts in the messages that it sends itself.
 The time base registers are listed in the following table. A read of TOD_NS
 latches the whole ToD into a snapshot that TOD_SEC_LO and TOD_SEC_HI return, and
 a read of RC_NS does the same for the RC. The snapshot is the value at the
-``i_clk`` edge that samples the setup phase of the read.
+``i_clk`` edge that ends the decode cycle of the read (section 7.1).
 
 ======  ============  ======  ==========  ====================================================
 Offset  Name          Access  Reset       Fields
@@ -665,11 +716,12 @@ i      Name             Counts
 
 The class counters of port 8 read zero. Counter values are kept in a RAM bank
 per port behind small pre-counters, and a read returns the sum of both, so
-every event before the access cycle of the read is in the value returned.
+every event before the decode cycle of the read (section 7.1) is in the value
+returned.
 
 With CNT_CTRL.CLEAR_ON_READ set, a read of a counter returns its value and
-restarts it from zero in the same access cycle. Events of that counter in the
-access cycle are then counted in the new value. With the bit clear, reads leave
+restarts it from zero in its decode cycle. Events of that counter in the decode
+cycle are then counted in the new value. With the bit clear, reads leave
 the counters unchanged. A core reset clears every counter.
 
 7.8 Global counters
@@ -699,8 +751,8 @@ A TSF_NS pop and new stamps in one cycle          Both take effect, and the pop 
 Events of one counter from several ports, or      Every event is counted exactly once
 from one port in consecutive cycles
 A counter read and an event of that counter       The event is counted in the next read. A read
-in its access cycle                               with CLEAR_ON_READ leaves the counter at the
-                                                  events of its access cycle
+in its decode cycle                               with CLEAR_ON_READ leaves the counter at the
+                                                  events of its decode cycle
 An FDB command and the switch's own lookups,      Each table operation is atomic. Lookups go first,
 learns and aging                                  then commands, then learns, then aging
 Lookups of several lanes in one cycle             PTP and scheduled lookups first. Every lookup is
@@ -732,9 +784,9 @@ PSF     0x6000           Stream filters and meters   12
 
 An aligned access to a window is passed to its unit as one request on
 ``o_reg_req[w]`` (``reg_req_t``, w as in ``reg_win_e``). The request is valid
-for exactly one cycle, the first cycle of the access phase, and carries the
-byte offset ``i_paddr[11:0]``, the direction, and for a write the data and
-strobes (a read carries zero data and strobes). The unit answers on
+for exactly one cycle, the cycle after the decode cycle (section 7.1), and
+carries the byte offset ``i_paddr[11:0]``, the direction, and for a write the
+data and strobes (a read carries zero data and strobes). The unit answers on
 ``i_reg_rsp[w]`` with ``ready`` high for exactly one cycle, which may be the
 request cycle itself, together with ``err`` and, for a read, ``rdata``. Only
 one window request is outstanding at a time.
@@ -744,7 +796,7 @@ to ``err``. Read data is zero when ``err`` is set. A unit must answer in the
 request cycle or one of the 31 cycles after it. When no ``ready`` has come by
 then, the access completes in the next cycle with ``o_pslverr`` high and zero
 read data, and a late ``ready`` is ignored. An access to a window therefore
-takes from 1 to 32 wait states. Each unit also drives a level interrupt on
+takes from 2 to 33 wait states. Each unit also drives a level interrupt on
 ``i_unit_irq[w]``, shown in IRQ_STATUS (section 7.2).
 
 8 Gate control
@@ -999,9 +1051,10 @@ is never sent, and the next grant names the next frame.
 8.10 RAM accesses
 -----------------
 
-Each port's list RAM (512 x 40) takes one access per cycle. The engine reads an
-entry once, at most one per cycle, and a register access takes the RAM for one
-cycle and goes first. The worst case is one access per cycle during the walk
+Each port's list RAM (512 x 40) takes one access per cycle. The engine reads
+one entry ahead of its use, at most one per cycle. An entry read ahead is
+dropped when a cycle is cut short or at a swap, and read again when it is
+needed. A register access takes the RAM for one cycle and goes first. The worst case is one access per cycle during the walk
 after a time set. Otherwise the engine reads 16 / I entries per cycle for
 entries of I ns, 0.25 for entries of 64 ns and below 0.004 for entries of 5 us,
 and register accesses add at most one every two cycles while software programs
@@ -1137,9 +1190,15 @@ the copy. The copy's first beat is held until the answer.
 A Delay_Resp is looked up once per frame by its ingress lane, with PORT equal
 to its ingress port, when requestingPortIdentity has arrived (PTP byte 54). Its
 decision waits for the answer, and the hit and VALUE travel in the frame
-descriptor to every copy. The host lane looks up with PORT 8, which never holds
-an entry. A Delay_Resp whose
-frame ends before PTP byte 54 or with an error at that point is not looked up
+descriptor to every copy. Decisions of later frames of the same port wait
+behind it, so that each lane's decisions leave in frame order. A lane holds up
+to three waiting decisions, enough for the Delay_Resp and two runts of two
+bytes that end during its wait with a 12-byte gap and an 8-byte preamble.
+Shorter gaps, or runts that keep coming while the decision arbiter is busy, are
+beyond this limit. The buffer keeps up to four frames per port that have ended
+before their decision.
+The host lane looks up with PORT 8, which never holds an entry. A Delay_Resp
+whose frame ends before PTP byte 54 or with an error at that point is not looked up
 and counts as a miss. An entry found by a Delay_Resp that is later dropped, or
 that ends with a bad FCS, is still removed. A miss carries a VALUE of 0 in the
 descriptor.
@@ -1183,8 +1242,12 @@ a sweep step and a register read are each a read followed by an update of the
 valid flops. The table accepts one operation per cycle, in grant order. The
 requesters are the eight lane inserts, the eight lane lookups, the nine ingress
 lookups, the register command and the sweep. They share one round-robin
-arbiter of 27 positions. Every requester holds at most one request, so each
-request is granted within 26 cycles after it is first presented. A lookup is
+arbiter of 27 positions, in this order: the inserts of lanes 0 to 7, the
+lookups of lanes 0 to 7, the ingress lookups of writers 0 to 8, the register
+command and the sweep. The grant goes to the first requester after the last
+one granted, wrapping past the sweep to lane 0's insert. Every requester holds
+at most one request, so each request is granted within 26 cycles after it is
+first presented. A lookup is
 answered 3 cycles after its grant and a register command completes 3 cycles
 after its grant.
 
@@ -1979,10 +2042,15 @@ A frame that passes every check leaves with its class replaced by the gate's IPV
 when the gate's IPV is enabled. Events are counted on the ingress port
 (``dec.in_port``) in the cycle after the decision.
 
-Each lane keeps the length of at most one frame that has ended and still waits
-for its decision, which holds at line rate because a decision is requested by
-byte 64 of its frame. A frame that passes its decision before its end is counted
-as it arrives. When
+Each lane keeps, oldest first, the lengths of up to three frames that have ended
+and still wait for their decisions. At line rate one is enough, because a
+decision is requested by byte 64 of its frame. The other two hold the runts that
+can end while a Delay_Resp waits for its two-step answer, which is the limit of
+the decisions held per lane (section 9.4). The decisions of a lane come in frame
+order, so a decision is for the oldest of these frames, or for the frame being
+received when none waits. Each frame is checked and charged with its own length.
+
+A frame that passes its decision before its end is counted as it arrives. When
 its length exceeds MAX_SDU (not 0) at its last beat, ``o_sdu_err`` is raised and
 drop_sdu is counted on its ingress port in the cycle after the last beat. In
 both oversize cases, when BLOCK_OVERSIZE is set, the filter's BLOCKED bit is set
@@ -2009,16 +2077,27 @@ SG_CTRL.CHANGE with ENABLE set. The change takes effect at the swap time, the
 first cycle start of the admin list (base time plus a whole number of cycle
 times) that is at or after both the base time and the request time plus a
 horizon of 16,400 ns. The request time is the ToD two cycles after the cycle in
-which the write of SG_CTRL is taken. The admin list must not be written while
-the change is pending. A cycle time below 1,000 ns is taken as 1,000 ns, and a
-length of 0 as 1. Clearing ENABLE stops the list at once and drops a pending
-change.
-A base time in the past is therefore allowed. At the swap the admin length,
-cycle time and base time become the oper values, the two list banks change
-roles, CHANGE clears and IRQ_STATUS.SWAP is set. After a swap the admin bank
-holds the list that was oper before it, so software rewrites every entry it
-uses before the next change. Setting CHANGE while a change is pending restarts
-the calculation with the current admin values.
+which the write of SG_CTRL is taken. A base time in the past is therefore
+allowed. A cycle time below 1,000 ns is taken as 1,000 ns, and a length of 0 as
+1. The admin list must not be written while the change is pending. Setting
+CHANGE while a change is pending restarts the calculation with the current
+admin values. Clearing ENABLE stops the list at once and drops a pending change.
+
+At the swap the admin length, cycle time and base time become the oper values,
+the admin list becomes the oper list, CHANGE clears and IRQ_STATUS.SWAP is set.
+The admin registers and the admin list keep what software wrote, so a later
+change needs only the entries that differ. The two lists share a RAM of two
+banks, and each entry has a bank bit. An admin write goes to the bank that the
+oper entry does not use, and at the swap every admin entry written since the
+previous swap becomes the oper entry by its bank bit alone, in one cycle and
+without a copy. The list reads return the following:
+
+- A read of table 2 returns the admin entry as last written (0 after reset),
+  before, during and after a swap.
+- A read of table 3 returns the entry of the list in force in the cycle in
+  which the command reads the RAM. A read that overlaps the swap may return
+  either list, and a read issued after IRQ_STATUS.SWAP is set returns the new
+  list.
 
 The swap time is computed in at most 100 cycles after the request. The
 calculation takes the remainder of (ToD + horizon − base) by the cycle time with
@@ -2076,10 +2155,19 @@ of the write does not see the charge, and a decision in the cycle after does.
 Writing a meter sets C to CBS' and E to EBS', seen by decisions from the cycle
 after the write completes.
 
-The buckets are kept in a RAM with the cycle of their last update. They are
-brought up to date by multiplying the elapsed cycles by the rates, which gives
-exactly the result of the per-cycle rule. The elapsed count is kept to 48 bits,
-so a meter idle for longer than 2^48 cycles (52 days) is not refilled correctly.
+The buckets are kept in a RAM with the cycle of their last update, a 48-bit
+count. They are brought up to date by multiplying the elapsed cycles by the
+rates, which gives exactly the result of the per-cycle rule. The elapsed count
+is clipped at 2^35 − 1 cycles (550 s). The clip changes no result, because a
+rate of 1 fills the largest bucket in fewer cycles from the lowest value that
+its 34 bits can hold (−2^33), and a bucket that receives no tokens (C with CIR
+0, E with EIR 0 and no coupled overflow) keeps its value under the rule as well.
+
+The 48-bit count wraps every 2^48 cycles (52 days), so each meter also counts
+the carries into bit 46 since its last write, up to three. A meter that has
+seen three has been idle for more than 2^47 cycles and is refilled with the
+clipped count, which leaves every bucket that receives tokens full. A meter idle
+for any time therefore gets the result of the per-cycle rule.
 
 12.6 Counters
 -------------
@@ -2211,6 +2299,9 @@ A gate list swap or entry change in the cycle     The decision uses SG_OPER_STAT
 of a decision                                     cycle. A change scheduled for time X is seen
                                                   from the cycle after the first cycle whose ToD
                                                   is at or after X
+The last beat of a frame in the cycle of the      The decision is for the earlier frame. The ending
+decision of an earlier frame of its lane          frame keeps its own length and waits behind any
+                                                  other ended frame for its decision
 Software clears BLOCKED in the cycle in which     The block wins, and the bit stays set
 an oversize frame sets it
 Software clears MARK_RED in the cycle in which    The mark wins, and the bit stays set

@@ -17,13 +17,18 @@ package zt_psf_pkg;
   localparam int LANE_W = 4;
   localparam int GEN_W = 2;
 
+  // Frames of one lane that have ended before their decision, one for each
+  // decision that the parser holds per lane
+  localparam int ENDED_SLOTS = 3;
+
   // Token arithmetic, buckets in 2^-12 bytes
   localparam int FRAC_BITS = 12;
   localparam int RATE_W = 16;
   localparam int BURST_W = 20;
   localparam int BUCKET_W = 34;
   localparam int STAMP_W = 48;
-  localparam int ELAPSED_W = 32;
+  localparam int ELAPSED_W = 35;
+  localparam int AGE_TICK_W = 46;
   localparam int REFILL_W = ELAPSED_W + RATE_W;
 
   // Stream gate schedule

@@ -74,6 +74,8 @@ module zt_qm_wr
   logic                                   cur_ok_r;
   logic      [    CELL_W-1:0]             nxt_r;
   logic                                   nxt_ok_r;
+  logic      [    CELL_W-1:0]             far_r;
+  logic                                   far_ok_r;
   logic      [    CELL_W-1:0]             wcell_r;
   logic      [   NCELL_W-1:0]             held_r;
 
@@ -104,9 +106,9 @@ module zt_qm_wr
   logic      [      TC_W-1:0]             tc_r;
   logic      [   NCELL_W-1:0]             dnmax_r;
 
-  logic                                   old_v_r;
-  logic      [    CELL_W-1:0]             old_id_r;
-  logic      [   NCELL_W-1:0]             old_cells_r;
+  logic      [ OLD_SLOTS-1:0]             old_v_r;
+  logic      [ OLD_SLOTS-1:0][CELL_W-1:0] old_id_r;
+  logic      [ OLD_SLOTS-1:0][NCELL_W-1:0] old_cells_r;
 
   logic                                   end_r;
   logic      [    CELL_W-1:0]             end_id_r;
@@ -154,10 +156,10 @@ module zt_qm_wr
   // A spare taken by the frame is replaced at once, in mid-frame, so the
   // refills of ports in lock step spread over the whole frame instead of
   // piling up in the gap. Cells of an undecided frame are held in the pool
-  // count meanwhile, so the port never owns more than its two spares outside
-  // the charges.
-  assign o_alloc_req       = !nxt_ok_r;
-  assign o_alloc_pair      = !cur_ok_r && !nxt_ok_r;
+  // count meanwhile, so the port never owns more than its three spares
+  // outside the charges. The spares are used in the order cur, nxt, far.
+  assign o_alloc_req       = !far_ok_r;
+  assign o_alloc_pair      = !nxt_ok_r;
 
   assign o_sof_req         = sof_pend_r;
   assign o_sof_id          = sof_id_r;
@@ -190,13 +192,41 @@ module zt_qm_wr
   // Frame storage
   // ===========================================================================
 
-  logic beat_v;
-  logic note_cur;
-  logic note_old;
+  logic                 beat_v;
+  logic                 note_cur;
+  logic                 note_old;
+  logic [OLD_SLOTS-1:0] old_hit;
+  logic [OLD_SLOTS-1:0] old_open;
+  logic [    OLD_W-1:0] old_at;
+  logic [    OLD_W-1:0] old_put;
+  logic [  NCELL_W-1:0] old_cells;
 
   assign beat_v   = i_ready && i_beat.valid && (in_frame_r || i_beat.sof);
   assign note_cur = i_note.valid && busy_r && (i_note.id == id_r);
-  assign note_old = i_note.valid && !note_cur && old_v_r && (i_note.id == old_id_r);
+  assign note_old = i_note.valid && !note_cur && (old_hit != '0);
+
+  // Ended frames waiting for their decision, found by id. A slot freed by a
+  // decision can take a new frame in the same cycle.
+  always_comb begin
+    old_at    = '0;
+    old_put   = '0;
+    old_cells = '0;
+    for (int k = 0; k < OLD_SLOTS; k++) begin
+      old_hit[k] = old_v_r[k] && (old_id_r[k] == i_note.id);
+    end
+    for (int k = OLD_SLOTS - 1; k >= 0; k--) begin
+      if (old_hit[k]) begin
+        old_at    = OLD_W'(k);
+        old_cells = old_cells_r[k];
+      end
+    end
+    old_open = ~old_v_r | (note_old ? old_hit : '0);
+    for (int k = OLD_SLOTS - 1; k >= 0; k--) begin
+      if (old_open[k]) begin
+        old_put = OLD_W'(k);
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -204,6 +234,8 @@ module zt_qm_wr
       cur_ok_r    <= 1'b1;
       nxt_r       <= CELL_W'(PREALLOC_CELLS * PORT + 1);
       nxt_ok_r    <= 1'b1;
+      far_r       <= CELL_W'(PREALLOC_CELLS * PORT + 2);
+      far_ok_r    <= 1'b1;
       wcell_r     <= '0;
       held_r      <= '0;
       in_frame_r  <= 1'b0;
@@ -229,7 +261,7 @@ module zt_qm_wr
       mask_r      <= '0;
       tc_r        <= '0;
       dnmax_r     <= '0;
-      old_v_r     <= 1'b0;
+      old_v_r     <= '0;
       old_id_r    <= '0;
       old_cells_r <= '0;
       end_r       <= 1'b0;
@@ -251,6 +283,8 @@ module zt_qm_wr
       logic                            cur_ok;
       logic  [ CELL_W-1:0]             nxt;
       logic                            nxt_ok;
+      logic  [ CELL_W-1:0]             far;
+      logic                            far_ok;
       logic  [ CELL_W-1:0]             wcell;
       logic  [NCELL_W-1:0]             held;
       logic                            room;
@@ -272,6 +306,7 @@ module zt_qm_wr
       ferr_e                           store_err;
       logic                            enter_fail;
       logic                            granted_end;
+      logic                            old_end;
       rel_t                            rel;
       job_t                            job;
 
@@ -279,6 +314,8 @@ module zt_qm_wr
       cur_ok     = cur_ok_r;
       nxt        = nxt_r;
       nxt_ok     = nxt_ok_r;
+      far        = far_r;
+      far_ok     = far_ok_r;
       wcell      = wcell_r;
       held       = held_r;
       room       = 1'b0;
@@ -299,6 +336,7 @@ module zt_qm_wr
       store_end  = 1'b0;
       store_err  = FERR_NONE;
       enter_fail = 1'b0;
+      old_end    = 1'b0;
       rel        = rel_r;
       job        = job_r;
       fid_r    <= '0;
@@ -336,18 +374,25 @@ module zt_qm_wr
       end
       req_on_r <= o_bank_req.valid && !i_bank_gnt;
 
-      // Allocation
+      // Allocation, first missing spare first
       if (i_alloc_gnt) begin
         if (!cur_ok) begin
           cur    = i_alloc_id;
           cur_ok = 1'b1;
-          if (!nxt_ok && i_alloc_two) begin
+          if (i_alloc_two) begin
             nxt    = i_alloc_id2;
             nxt_ok = 1'b1;
           end
-        end else begin
+        end else if (!nxt_ok) begin
           nxt    = i_alloc_id;
           nxt_ok = 1'b1;
+          if (i_alloc_two) begin
+            far    = i_alloc_id2;
+            far_ok = 1'b1;
+          end
+        end else begin
+          far    = i_alloc_id;
+          far_ok = 1'b1;
         end
       end
 
@@ -382,7 +427,9 @@ module zt_qm_wr
           wcell     = cur;
           cur       = nxt;
           cur_ok    = nxt_ok;
-          nxt_ok    = 1'b0;
+          nxt       = far;
+          nxt_ok    = far_ok;
+          far_ok    = 1'b0;
           held      = NCELL_W'(1);
           rel.valid = 1'b1;
           rel.hold  = rel.hold + (NCELL_W + 1)'(1);
@@ -423,7 +470,9 @@ module zt_qm_wr
             wcell     = cur;
             cur       = nxt;
             cur_ok    = nxt_ok;
-            nxt_ok    = 1'b0;
+            nxt       = far;
+            nxt_ok    = far_ok;
+            far_ok    = 1'b0;
             cells     = cells + NCELL_W'(1);
             link_need = 1'b1;
             if (!dec) begin
@@ -487,9 +536,7 @@ module zt_qm_wr
           rel.valid  = 1'b1;
           rel.unhold = rel.unhold + (NCELL_W + 1)'(held);
         end else begin
-          old_v_r     <= 1'b1;
-          old_id_r    <= id_r;
-          old_cells_r <= cells;
+          old_end = 1'b1;
         end
         held = '0;
       end else begin
@@ -501,18 +548,23 @@ module zt_qm_wr
 
       // Decision that arrives after the end of storage
       if (note_old) begin
-        old_v_r <= 1'b0;
+        old_v_r[old_at] <= 1'b0;
         rel.valid  = 1'b1;
-        rel.unhold = rel.unhold + (NCELL_W + 1)'(old_cells_r);
+        rel.unhold = rel.unhold + (NCELL_W + 1)'(old_cells);
         if (i_note.keep) begin
           rel.mask   = i_note.mask;
           rel.tc     = i_note.tc;
-          rel.excess = i_note.nmax - old_cells_r;
+          rel.excess = i_note.nmax - old_cells;
         end else begin
           job.valid = 1'b1;
-          job.head  = old_id_r;
-          job.cells = old_cells_r;
+          job.head  = old_id_r[old_at];
+          job.cells = old_cells;
         end
+      end
+      if (old_end) begin
+        old_v_r[old_put]     <= 1'b1;
+        old_id_r[old_put]    <= id_r;
+        old_cells_r[old_put] <= cells;
       end
 
       // Status recorded
@@ -527,6 +579,8 @@ module zt_qm_wr
       cur_ok_r    <= cur_ok;
       nxt_r       <= nxt;
       nxt_ok_r    <= nxt_ok;
+      far_r       <= far;
+      far_ok_r    <= far_ok;
       wcell_r     <= wcell;
       held_r      <= held;
       busy_r      <= busy;
@@ -555,6 +609,16 @@ module zt_qm_wr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (beat_v && busy_r) |-> (st_cnt_r < 2'(STAGE) || i_bank_gnt));
 
+  // Spares are used and refilled in order
+  a_spares_packed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!far_ok_r || nxt_ok_r) && (!nxt_ok_r || cur_ok_r));
+
+  // Two cells at once only where two are missing
+  a_pair_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_alloc_gnt && i_alloc_two && o_alloc_pair) |-> !nxt_ok_r && !far_ok_r);
+
   a_cell_at_sof :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (beat_v && i_beat.sof) |-> cur_ok_r);
 
@@ -565,9 +629,14 @@ module zt_qm_wr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (beat_v && i_beat.eof && busy_r) |-> (!end_r || (o_stat_req && i_stat_gnt)));
 
+  // An undecided frame that ends always finds a free slot
   a_one_undecided :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (beat_v && i_beat.eof && busy_r && !dec_r && !note_cur) |-> (!old_v_r || note_old));
+    (beat_v && i_beat.eof && busy_r && !dec_r && !note_cur) |-> (old_open != '0));
+
+  // A decision matches at most one waiting frame
+  a_old_unique :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(old_hit) <= 1);
 
   a_sof_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

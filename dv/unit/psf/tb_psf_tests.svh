@@ -561,6 +561,7 @@ task automatic test_sched();
   join
   reg_read(R_STATUS, v);
   if (!v[2]) fail("list not running after the swap");
+  check_list(2, 4, g, ivl, "admin after the first swap");
 
   // A second change with a base time in the future and more entries
   for (int i = 0; i < 64; i++) begin
@@ -585,6 +586,10 @@ task automatic test_sched();
       if (v != 32'(active.ivl[i])) fail($sformatf("oper entry %0d interval %0d", i, v));
     end
   end
+  check_list(2, 9, g, ivl, "admin while the second list is pending or after its swap");
+  while (tod_ns_total < sg_cur.swap_at + 1000) @(negedge clk);
+  check_list(2, 9, g, ivl, "admin after the second swap");
+  check_list(3, 9, g, ivl, "oper after the second swap");
 
   // A ToD set holds the gates and restarts the list
   if (trace) $display("tb_psf: %0d tod set test", cycle);
@@ -592,6 +597,22 @@ task automatic test_sched();
   if (trace) $display("tb_psf: %0d tod set done", cycle);
   stream(1, 30, 64, 300, 41, 0, 7);
   wait_idle();
+
+  // One admin entry rewritten, the others kept from the list in force
+  g[2]   = 32'h0000_0208;
+  ivl[2] = 650;
+  reg_write(R_TBL_DATA + 0, g[2]);
+  reg_write(R_TBL_DATA + 4, 32'(ivl[2]));
+  tbl_cmd(2, 2, 1, 0);
+  check_list(2, 9, g, ivl, "admin after one entry was rewritten");
+  base = tod_ns_total - 3_000;
+  reg_write(R_SG_BASE_NS, 32'(base % 1_000_000_000));
+  reg_write(R_SG_SEC_LO, 32'(base / 1_000_000_000));
+  request_change(base, 7_000, 9, g, ivl);
+  stream(0, 20, 64, 300, 40, 0, 7);
+  wait_idle();
+  check_list(3, 9, g, ivl, "oper after a change of one entry");
+  check_list(2, 9, g, ivl, "admin after a change of one entry");
 
   // A list of one entry
   g[0] = 32'h0000_0002;
@@ -602,6 +623,19 @@ task automatic test_sched();
   wait_idle();
   gate_check_on = 0;
   if (gate_checked < 1000) fail("gate schedule barely checked");
+endtask
+
+// Table 2 (admin) or 3 (oper) against the entries that were written
+task automatic check_list(int table_id, int len, bit [31:0] g[64], longint ivl[64], string what);
+  logic [31:0] v;
+  for (int i = 0; i < len; i++) begin
+    tbl_cmd(table_id, i, 0, 0);
+    reg_read(R_TBL_DATA + 0, v);
+    if (v != g[i]) fail($sformatf("%s: entry %0d gates %08x, wrote %08x", what, i, v, g[i]));
+    reg_read(R_TBL_DATA + 4, v);
+    if (v != 32'(ivl[i]))
+      fail($sformatf("%s: entry %0d interval %0d, wrote %0d", what, i, v, ivl[i]));
+  end
 endtask
 
 task automatic test_tod_set(longint base);
@@ -636,6 +670,113 @@ task automatic test_tod_set(longint base);
 endtask
 
 // ===========================================================================
+// Meters idle past the wrap of the cycle count
+// ===========================================================================
+
+localparam longint COUNT_SPAN = 64'd1 << 48;
+localparam longint AGE_SPAN = 64'd1 << 46;
+
+// Moves the meter cycle count on, as if the meters had been idle that long
+task automatic skip_cycles(longint skip, int meters[$]);
+  longint now;
+  @(negedge clk);
+  now = longint'(u_dut.u_meter.cycle_r);
+  u_dut.u_meter.cycle_r = 48'((now + skip) % COUNT_SPAN);
+  foreach (meters[i]) model_skip(meters[i], skip);
+  if (trace) $display("tb_psf: %0d cycle count %0d moved on by %0d", cycle, now, skip);
+endtask
+
+// The bucket rule of the specification over n cycles without charges
+function automatic void model_skip(int m, longint n);
+  longint s;
+  longint o;
+  longint cbs;
+  longint ebs;
+  // Keeps the products within 64 bits. Any rate of at least 1 fills the
+  // widest bucket from its lowest value in far fewer cycles.
+  if (n > (64'd1 << 40)) n = 64'd1 << 40;
+  cbs = m_mtr[m].cbs * ONE_BYTE;
+  ebs = m_mtr[m].ebs * ONE_BYTE;
+  s = m_mtr[m].c + n * m_mtr[m].cir;
+  o = (m_mtr[m].cf && s > cbs) ? s - cbs : 0;
+  m_mtr[m].c = (s > cbs) ? cbs : s;
+  s = m_mtr[m].e + n * m_mtr[m].eir + o;
+  m_mtr[m].e = (s > ebs) ? ebs : s;
+endfunction
+
+// A meter read returns whole bytes as of a cycle between request and answer
+task automatic check_buckets(int m, string what);
+  logic [31:0] v;
+  longint      c_lo;
+  longint      e_lo;
+  c_lo = m_mtr[m].c;
+  e_lo = m_mtr[m].e;
+  tbl_cmd(1, m, 0, 0);
+  reg_read(R_TBL_DATA + 16, v);
+  if (longint'(signed'(v)) < (c_lo >>> 12) || longint'(signed'(v)) > (m_mtr[m].c >>> 12))
+    fail($sformatf("%s: C of meter %0d reads %0d, expected %0d to %0d", what, m,
+                   signed'(v), c_lo >>> 12, m_mtr[m].c >>> 12));
+  reg_read(R_TBL_DATA + 20, v);
+  if (longint'(signed'(v)) < (e_lo >>> 12) || longint'(signed'(v)) > (m_mtr[m].e >>> 12))
+    fail($sformatf("%s: E of meter %0d reads %0d, expected %0d to %0d", what, m,
+                   signed'(v), e_lo >>> 12, m_mtr[m].e >>> 12));
+endtask
+
+task automatic test_idle();
+  longint start;
+  longint now;
+  longint c_low;
+  check_counters = 1;
+  reg_write(R_SG_STATES, 32'hFFFF_FFFF);
+
+  // Both buckets emptied at the lowest rates, then idle for over 2^48 cycles
+  write_meter(9, 1, 0, 1000, 800, 1'b1, 1'b0, 1'b0);
+  write_filter(50, flt(1, 1, 0, 0, 0, 1, 9, 0));
+  used_sh = '{50};
+  stream(0, 6, 500, 500, 50, 0, 7);
+  wait_idle();
+  if (m_mtr[9].c >= ONE_BYTE || m_mtr[9].e >= ONE_BYTE) fail("idle: meter 9 not emptied");
+  start = longint'(u_dut.u_meter.cycle_r);
+  for (int k = 0; k < 4; k++) begin
+    now = longint'(u_dut.u_meter.cycle_r);
+    skip_cycles((((now / AGE_SPAN) + 1) * AGE_SPAN - 4 - now + COUNT_SPAN) % COUNT_SPAN, '{9});
+    repeat (10) @(negedge clk);
+  end
+  // Back to just after the last write, so that the wrapped count is small
+  now = longint'(u_dut.u_meter.cycle_r);
+  skip_cycles((start + 2000 - now + COUNT_SPAN) % COUNT_SPAN, '{9});
+  repeat (10) @(negedge clk);
+  check_buckets(9, "idle past the wrap");
+  if (m_mtr[9].c != 1000 * ONE_BYTE || m_mtr[9].e != 800 * ONE_BYTE)
+    fail("idle: model of meter 9 not full");
+  stream(0, 4, 400, 400, 50, 0, 7);
+  wait_idle();
+
+  // C far below zero, then idle for more than 2^32 cycles but not full
+  write_meter(8, 1, 0, (1 << 20) - 1, 0, 1'b0, 1'b0, 1'b0);
+  write_filter(51, flt(1, 1, 0, 0, 0, 1, 8, 0));
+  used_sh.push_back(51);
+  for (int l = 0; l < LANES; l++) begin
+    automatic int ll = l;
+    fork
+      stream(ll, 62, 2000, 2000, 51, 0, 7);
+    join_none
+  end
+  #1;
+  while (lane_sum() != 0) @(negedge clk);
+  wait_idle();
+  c_low = m_mtr[8].c;
+  $display("tb_psf: idle C of meter 8 at %0d units", c_low);
+  if (c_low > -(64'd3 << 20)) fail("idle: meter 8 not emptied far enough");
+  // Leaves the bucket 512 bytes short of full
+  skip_cycles(((64'd1 << 32) - ONE_BYTE) - (64'd1 << 21) - c_low, '{8});
+  repeat (10) @(negedge clk);
+  check_buckets(8, "idle for more than 2^32 cycles");
+  stream(1, 4, 200, 200, 51, 0, 7);
+  wait_idle();
+endtask
+
+// ===========================================================================
 // Reset in mid-traffic
 // ===========================================================================
 
@@ -666,6 +807,115 @@ task automatic test_reset();
 endtask
 
 // ===========================================================================
+// Frames that end before a late decision on one lane
+// ===========================================================================
+
+localparam int ENDED_CBS = 50000;
+
+longint ended_spent[int];
+
+// Three frames back to back on one lane. The first decision is requested
+// late cycles after the first beat, and the next two follow it two cycles
+// apart, so the frames behind it can end before their own decisions.
+task automatic ended_burst(int lane, int late, int len[3], int sh[3]);
+  int s[3];
+  int start;
+  int beats;
+  int req;
+  int at;
+  start = 0;
+  at    = late;
+  for (int k = 0; k < 3; k++) begin
+    s[k]                  = new_frame(lane, len[k], 1'b1, sh[k], 0);
+    frames[s[k]].lkp_delay = 1;
+    beats                 = (len[k] + 1) / 2;
+    req                   = start + ((len[k] > MIN_FRAME) ? MIN_FRAME / 2 - 1 : beats - 1);
+    if (k > 0) at += 2;
+    if (at <= req) fail($sformatf("ended: decision %0d requested before its frame", k));
+    frames[s[k]].dec_delay = at - req;
+    start += beats + IFG_CYCLES;
+  end
+  for (int k = 0; k < 3; k++) send_frame(s[k]);
+  wait_idle();
+
+  // Charges from the specification: the whole length of every passed frame
+  for (int k = 0; k < 3; k++) begin
+    m_filter_t f;
+    f = m_flt[sh[k]];
+    if (f.max_sdu == 0 || len[k] <= f.max_sdu) ended_spent[f.meter] += len[k];
+  end
+endtask
+
+// Last beat of the third frame of a burst, counted from the first beat
+function automatic int ended_last(int len[3]);
+  return (len[0] + 1) / 2 + (len[1] + 1) / 2 + (len[2] + 1) / 2 + 2 * IFG_CYCLES - 1;
+endfunction
+
+task automatic test_ended();
+  logic [31:0] v;
+  int          len[3];
+  int          sh[3];
+  check_counters = 1;
+  reg_write(R_SG_STATES, 32'hFFFF_FFFF);
+  ended_spent.delete();
+  used_sh.delete();
+  for (int m = 20; m < 30; m++) begin
+    write_meter(m, 0, 0, ENDED_CBS, 0, 1'b0, 1'b0, 1'b0);
+    ended_spent[m] = 0;
+  end
+
+  // Three lengths, each at its own maximum SDU, so that a length charged to
+  // or checked against another frame's filter changes the outcome
+  write_filter(60, flt(1, 1, 0, 0, 100, 1, 20, 0));
+  write_filter(61, flt(1, 1, 0, 0, 40, 1, 21, 0));
+  write_filter(62, flt(1, 1, 0, 0, 30, 1, 22, 0));
+  used_sh = '{60, 61, 62};
+  len = '{100, 40, 30};
+  sh  = '{60, 61, 62};
+  ended_burst(2, ended_last(len) + 5, len, sh);
+
+  // A Delay_Resp decided 31 cycles after byte 64, then runts of two bytes
+  // and one byte. The two-byte runt is oversize and blocks its stream.
+  write_filter(64, flt(1, 1, 0, 0, 70, 1, 24, 0));
+  write_filter(65, flt(1, 1, 0, 0, 1, 1, 25, 1));
+  write_filter(66, flt(1, 1, 0, 0, 1, 1, 26, 0));
+  used_sh = '{60, 61, 62, 64, 65, 66};
+  len = '{70, 2, 1};
+  sh  = '{64, 65, 66};
+  ended_burst(5, MIN_FRAME / 2 - 1 + 31, len, sh);
+
+  // First decision swept across the last beat of the third frame, so that a
+  // decision meets the end of a later frame. The short frames are not looked
+  // up, so the first decision finds its slot loaded.
+  write_filter(67, flt(1, 1, 0, 0, 100, 1, 27, 0));
+  write_filter(68, flt(1, 1, 0, 0, 16, 1, 28, 0));
+  write_filter(69, flt(1, 1, 0, 0, 10, 1, 29, 0));
+  used_sh = '{60, 61, 62, 64, 65, 66, 67, 68, 69};
+  len = '{100, 16, 10};
+  sh  = '{67, 68, 69};
+  for (int d = -3; d <= 3; d++) ended_burst(7, ended_last(len) + d, len, sh);
+
+  // Buckets, exact because no meter refills
+  for (int m = 20; m < 30; m++) begin
+    tbl_cmd(1, m, 0, 0);
+    reg_read(R_TBL_DATA + 16, v);
+    if (longint'(signed'(v)) != ENDED_CBS - ended_spent[m])
+      fail($sformatf("ended: C of meter %0d reads %0d, expected %0d", m, signed'(v),
+                     ENDED_CBS - ended_spent[m]));
+    check_buckets(m, "ended");
+  end
+  reg_read(R_BLOCKED + 12'd8, v);
+  if (v[2:0] != 3'b010) fail($sformatf("ended: BLOCKED of filters 64 to 66 is %03b", v[2:0]));
+
+  // The stimulus reached the cases it was made for
+  if (lane_ended_max[2] < 3 || lane_ended_max[5] < 3 || lane_ended_max[7] < 3)
+    fail($sformatf("ended: at most %0d, %0d and %0d frames ended before their decisions",
+                   lane_ended_max[2], lane_ended_max[5], lane_ended_max[7]));
+  if (ended_meets == 0) fail("ended: no decision met the end of a later frame");
+  $display("tb_psf: ended meets %0d", ended_meets);
+endtask
+
+// ===========================================================================
 // Dispatch and final checks
 // ===========================================================================
 
@@ -677,6 +927,8 @@ task automatic run_test(string name);
     "regs":      test_regs();
     "sched":     test_sched();
     "reset":     test_reset();
+    "idle":      test_idle();
+    "ended":     test_ended();
     default:     fail($sformatf("unknown test %s", name));
   endcase
 endtask

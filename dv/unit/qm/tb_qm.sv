@@ -145,6 +145,7 @@ module tb_qm;
     int           tc;
     bit           drop;
     bit           late;
+    int           dec_at;
     bit           accepted;
     longint       accepted_at;
     int           copies_left;
@@ -194,6 +195,7 @@ module tb_qm;
     f.tc          = tc;
     f.drop        = drop;
     f.late        = late;
+    f.dec_at      = 64;
     f.accepted    = 1'b0;
     f.accepted_at = 0;
     f.copies_left = 0;
@@ -269,7 +271,8 @@ module tb_qm;
             end
           end
           if (!frames[cur_serial[l]].decided &&
-              ((b.eof) || (!frames[cur_serial[l]].late && lane_bytes[l] >= 64))) begin
+              ((b.eof) || (!frames[cur_serial[l]].late &&
+                           lane_bytes[l] >= frames[cur_serial[l]].dec_at))) begin
             frames[cur_serial[l]].decided = 1'b1;
             dec_q.push_back(cur_serial[l]);
           end
@@ -382,11 +385,159 @@ module tb_qm;
   for (genvar l = 0; l < NUM_PORTS; l++) begin : g_spare
     always @(posedge clk) begin
       if (rst_n && rx_beat[l].valid && rx_beat[l].sof &&
-          !(u_dut.g_wr[l].u_wr.cur_ok_r && u_dut.g_wr[l].u_wr.nxt_ok_r)) begin
+          !(u_dut.g_wr[l].u_wr.cur_ok_r && u_dut.g_wr[l].u_wr.nxt_ok_r &&
+            u_dut.g_wr[l].u_wr.far_ok_r)) begin
         short_sof++;
-        if (burst != 0) begin
-          fail($sformatf("lane %0d: start of frame with fewer than two cells", l));
+        if (burst != 0 || (test_name == "reserve" && l == 0)) begin
+          fail($sformatf("lane %0d: start of frame with fewer than three cells", l));
         end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Charges beyond the reserves against the shared pool
+  // ===========================================================================
+
+  int pool_peak;
+  int pool_size;
+  int pool_excess;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      int over;
+      int reserves;
+      over     = 0;
+      reserves = 0;
+      for (int q = 0; q <= NUM_QUEUES; q++) begin
+        reserves += int'(qcfg[q].reserve);
+        if (int'(u_dut.u_adm.charge_r[q]) > int'(qcfg[q].reserve)) begin
+          over += int'(u_dut.u_adm.charge_r[q]) - int'(qcfg[q].reserve);
+        end
+      end
+      pool_size = NUM_CELLS - 3 * NUM_BPORTS - reserves;
+      if (over > pool_peak) begin
+        pool_peak = over;
+      end
+      if (over - pool_size > pool_excess) begin
+        if (pool_excess == 0) begin
+          fail($sformatf("%0d cells charged beyond the reserves, the shared pool holds %0d",
+                         over, pool_size));
+        end
+        pool_excess = over - pool_size;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Admission rule, cycle by cycle
+  // ===========================================================================
+
+  // The free count and each copy's outcome are worked out from the rule of
+  // the admission section: queue charges of six cycles back plus every draw
+  // queued since, held cells of two cycles back, and Q of the cycle before.
+  localparam int RULE_DEPTH = 16;
+
+  int     rule_over      [RULE_DEPTH];
+  int     rule_held      [RULE_DEPTH];
+  int     rule_draw      [RULE_DEPTH];
+  int     rule_charge    [NUM_QUEUES+1];
+  dec_t   rule_dec       [RULE_DEPTH];
+  bit     rule_dec_v     [RULE_DEPTH];
+  int     rule_next_draw;
+  longint rule_draw_at;
+  int     rule_checked;
+  int     rule_errors;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (rule_over[i]) begin
+        rule_over[i]  = 0;
+        rule_held[i]  = 0;
+        rule_draw[i]  = 0;
+        rule_dec_v[i] = 1'b0;
+      end
+      foreach (rule_charge[q]) begin
+        rule_charge[q] = 0;
+      end
+      rule_draw_at = -1;
+    end else begin
+      int slot;
+      int over;
+      slot = int'(cycle % RULE_DEPTH);
+
+      // Admission of a decision taken two cycles ago
+      rule_dec_v[slot] = 1'b0;
+      if (rule_dec_v[(slot+RULE_DEPTH-2)%RULE_DEPTH]) begin
+        dec_t d;
+        int   free;
+        int   cells;
+        int   k;
+        int   draw;
+        bit [NUM_BPORTS-1:0] admit;
+        d     = rule_dec[(slot+RULE_DEPTH-2)%RULE_DEPTH];
+        free  = NUM_CELLS - 3 * NUM_BPORTS - rule_over[(slot+RULE_DEPTH-6)%RULE_DEPTH] -
+                rule_held[(slot+RULE_DEPTH-2)%RULE_DEPTH];
+        for (int i = 1; i <= 6; i++) begin
+          free -= rule_draw[(slot+RULE_DEPTH-i)%RULE_DEPTH];
+        end
+        foreach (qcfg[q]) begin
+          free -= int'(qcfg[q].reserve);
+        end
+        if (free < 0) begin
+          free = 0;
+        end
+        cells = (int'(port_cfg[d.in_port].max_len) + 63) / 64;
+        k     = 0;
+        draw  = 0;
+        admit = '0;
+        for (int p = 0; p < NUM_BPORTS; p++) begin
+          if (d.dest[p] && d.drop == DROP_NONE) begin
+            int q;
+            int rsv;
+            int need;
+            q    = qof(p, int'(d.tc));
+            rsv  = int'(qcfg[q].reserve);
+            need = ((rule_charge[q] + cells > rsv) ? rule_charge[q] + cells - rsv : 0) -
+                   ((rule_charge[q] > rsv) ? rule_charge[q] - rsv : 0);
+            if (rule_charge[q] + cells <= int'(qcfg[q].limit)) begin
+              if (need == 0 || k * cells + need <= free) begin
+                admit[p] = 1'b1;
+                draw += need;
+              end
+              if (need != 0) begin
+                k++;
+              end
+            end
+          end
+        end
+        rule_checked++;
+        if (!u_dut.u_adm.s2_v_r || int'(u_dut.u_adm.s2_avail_r) != free ||
+            u_dut.u_adm.s2_admit != admit) begin
+          rule_errors++;
+          if (rule_errors <= 5) begin
+            fail($sformatf("admission of id %0d: %0d free and copies %03h, the rule gives %0d and %03h",
+                           d.id, u_dut.u_adm.s2_avail_r, u_dut.u_adm.s2_admit, free, admit));
+          end
+        end
+        rule_next_draw = draw;
+        rule_draw_at   = cycle + 1;
+      end
+
+      // State at the start of this cycle
+      over = 0;
+      foreach (rule_charge[q]) begin
+        rule_charge[q] = int'(u_dut.u_adm.charge_r[q]);
+        if (rule_charge[q] > int'(qcfg[q].reserve)) begin
+          over += rule_charge[q] - int'(qcfg[q].reserve);
+        end
+      end
+      rule_over[slot] = over;
+      rule_held[slot] = int'(u_dut.u_adm.pend_r);
+      rule_draw[slot] = (rule_draw_at == cycle) ? rule_next_draw : 0;
+      if (dec.valid && dec_ready) begin
+        rule_dec[slot]   = dec;
+        rule_dec_v[slot] = 1'b1;
       end
     end
   end
@@ -599,6 +750,11 @@ module tb_qm;
     for (int n = 0; n < 10; n++) begin
       int s;
       s = new_frame(0, 1000, 1 << 1, 7, 1'b0, FERR_NONE, 1'b0);
+      // Every other one decides as late as an IPv6 Delay_Resp with a tag,
+      // byte 120 and 31 cycles of lookup wait, in its third cell
+      if (n % 2 == 1) begin
+        frames[s].dec_at = 182;
+      end
       plan_q[0].push_back(s);
       sent_frames++;
       send_beats(0, s);
@@ -1352,11 +1508,11 @@ module tb_qm;
         fail($sformatf("scheduled frame %0d lost", s));
       end
     end
-    if (int'(u_dut.u_free.o_free_count) != NUM_CELLS - 2 * NUM_BPORTS) begin
+    if (int'(u_dut.u_free.o_free_count) != NUM_CELLS - 3 * NUM_BPORTS) begin
       fail($sformatf(
            "%0d free cells after drain, expected %0d",
            u_dut.u_free.o_free_count,
-           NUM_CELLS - 2 * NUM_BPORTS
+           NUM_CELLS - 3 * NUM_BPORTS
            ));
     end
     for (int q = 0; q <= NUM_QUEUES; q++) begin
@@ -1375,7 +1531,17 @@ module tb_qm;
         "tb_qm: test %s seed %0d: %0d frames sent, %0d delivered, %0d skipped, %0d refused, first word after %0d cycles at most, bank wait %0d cycles at most, %0d cycles",
         test_name, seed, sent_frames, delivered, skipped, refused.sum(), max_first, max_wait,
         cycle);
-    $display("tb_qm: %0d MAC starts of frame with fewer than two cells", short_sof);
+    $display("tb_qm: %0d MAC starts of frame with fewer than three cells", short_sof);
+    $display("tb_qm: charges beyond the reserves peaked at %0d of %0d pool cells", pool_peak,
+             pool_size);
+    if (pool_excess != 0) begin
+      fail($sformatf("shared pool exceeded by up to %0d cells", pool_excess));
+    end
+    $display("tb_qm: %0d admissions checked against the rule, %0d differ", rule_checked,
+             rule_errors);
+    if (rule_checked == 0 && sent_frames != 0) begin
+      fail("no admission was checked against the rule");
+    end
     if (errors != 0) begin
       $fatal(1, "tb_qm: FAIL with %0d errors", errors);
     end
