@@ -13,8 +13,7 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan, and a second set of cases was later found by reading
 the plan against the requirements. The following table gives each finding that
 held for the plan, its severity, the change made and the test or run that covers
-it. Every test named passes under the simulator in ``make test``, except
-``ts_accuracy``, which stands in the known issues of the README.
+it. Every test named passes under the simulator in ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -56,9 +55,10 @@ it. Every test named passes under the simulator in ``make test``, except
      - An IPv6 Sync with a VLAN tag needed a second cell before its queues were
        known and was dropped under best-effort congestion.
      - Medium
-     - Three pre-allocated cells per ingress port, which also cover a
-       Delay_Resp over IPv6 with a VLAN tag that waits for its two-step answer.
-     - ``reserved_class``, and the buffer unit test ``reserve``
+     - Three pre-allocated cells per ingress port, sized also for a Delay_Resp
+       over IPv6 with a VLAN tag that waits for its two-step answer.
+     - ``reserved_class``, ``dresp_pool_full``, and the buffer unit test
+       ``reserve``
    * - R6
      - A list of short entries kept a class open, but the guard band saw only
        10 us ahead and a 1,522-byte frame never started.
