@@ -18,6 +18,14 @@ FAILURE='%Error|%Fatal|FAIL|[Ww]atchdog|Assertion failed'
 
 row() { awk -F'\t' -v id="$1" '$1 == id' "$TABLE"; }
 
+# Drop the copy and its build once the result is known, keeping the logs,
+# because a copy with its build takes some 200 MB. MUTANT_KEEP=1 keeps it.
+tidy() {
+  [ -n "${MUTANT_KEEP:-}" ] && return 0
+  find "$1" -mindepth 1 -maxdepth 1 ! -name result ! -name test.log \
+    ! -name proof.log ! -name proof.eqy -exec rm -rf {} +
+}
+
 # Fresh copy of the tree, with the make files that run the top-level tests
 copy_tree() {
   rm -rf "$1"
@@ -71,6 +79,7 @@ if [ "${1:-}" = "--base" ]; then
   dest=$WORK/base-$(echo "$2" | cksum | cut -d' ' -f1)
   copy_tree "$dest"
   run_test "$dest" "$2" > "$dest/result"
+  tidy "$dest"
   exit 0
 fi
 
@@ -102,6 +111,7 @@ if [ "${1:-}" = "--row" ]; then
         printf 'waived\t%s\n' "$waiver" > "$dest/result" ;;
     esac
   fi
+  tidy "$dest"
   exit 0
 fi
 
