@@ -558,6 +558,10 @@ Offset  Name          Access  Reset       Fields
 0x002C  CLOCK_ID_LO   RW      0x00000000  clockIdentity bytes 4 to 7 (byte 7 in bits 7:0)
 0x0030  CLOCK_ID_HI   RW      0x00000000  clockIdentity bytes 0 to 3 (byte 0 in bits 31:24)
 0x0034  CNT_CTRL      RW      0x00000000  0 CLEAR_ON_READ (sections 7.7 and 7.8)
+0x0038  VERSION       RO      0x00000100  15:8 MAJOR, 7:0 MINOR of the release (1.0)
+0x0040  BUF_FREE      RO      0x00000800  11:0 free cells of the buffer (section 4.6)
+0x0044  BUF_LOW       RO      0x00000800  11:0 lowest BUF_FREE since reset or the last read
+                                          of BUF_LOW
 ======  ============  ======  ==========  ====================================================
 
 The unit interrupt bits 8 to 12 follow the level that each unit drives and are
@@ -656,6 +660,13 @@ host queue, 11:0 RESERVE and 27:16 LIMIT in cells. The reset value is RESERVE 0
 and LIMIT 2047. Reserves should be changed only while the switch carries no
 traffic.
 
+QDEPTH[q] at 0x0600 + 4q (read only, reset 0) holds in 12:0 the cells charged
+to queue q, the count that admission compares with RESERVE and LIMIT
+(section 4.6). BUF_FREE and QDEPTH are sampled in the decode cycle of the read.
+A read of BUF_LOW returns the lowest free count seen since reset or since the
+previous read of BUF_LOW, and restarts the mark from the free count of its
+decode cycle.
+
 7.7 Port registers
 ------------------
 
@@ -673,14 +684,21 @@ Offset   Name          Access  Reset       Fields
 0x14     RX_PHY_LAT    RW      0           15:0 receive PHY latency, ns
 0x18     TX_PHY_LAT    RW      0           15:0 transmit PHY latency, ns
 0x1C     LINK_DELAY    RW      0           Mean link delay, units of 2^-16 ns
-0x40+4i  COUNTER[i]    RO      0           Counter i (0 to 40), 32 bits, wrapping
+0x40+4i  COUNTER[i]    RO      0           Counter i (0 to 40), low 32 bits
+0xE4     RX_BYTES_HI   RO      0           Bits 63:32 of RX_BYTES, as latched by the last
+                                           read of COUNTER[39]
+0xE8     TX_BYTES_HI   RO      0           Bits 63:32 of TX_BYTES, as latched by the last
+                                           read of COUNTER[40]
 =======  ============  ======  ==========  ====================================================
 
 The port counters are listed in the following table. Each counts events on the
 port named: receive events on the ingress port, transmit and queue events on the
-egress port. Every counter is 32 bits wide and wraps. The byte counters wrap
-after about 34 s at line rate, so software that needs totals must read them at
-least that often.
+egress port. The frame and event counters are 32 bits wide and wrap. The byte
+counters RX_BYTES and TX_BYTES are 64 bits wide, as the octet counters of IEEE
+802.3 are. A read of the low word (COUNTER[39] or COUNTER[40]) returns bits 31:0
+and latches bits 63:32 of the same value into RX_BYTES_HI or TX_BYTES_HI, so
+the two reads give one value. The latches are per port and keep their value
+until the next read of their low word.
 
 =====  ===============  =============================================================
 i      Name             Counts

@@ -579,6 +579,14 @@ package zt_pkg;
     logic [LEN_W-1:0] tx_len;
   } len_evt_t;
 
+  // Buffer occupancy for the register block
+  localparam int QDEPTH_W = CELL_W + 2;
+
+  typedef struct packed {
+    logic [CELL_W:0]                          free;
+    logic [NUM_QUEUES:0][QDEPTH_W-1:0]        depth;
+  } qm_stat_t;
+
   typedef struct packed {
     logic learn_refused;
     logic learn_new;
