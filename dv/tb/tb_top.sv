@@ -101,7 +101,9 @@ module tb_top;
     .o_irq        (irq)
   );
 
-  // Stage latency of the cut-through test, port 0 to port 7 in class 7
+  // Stage latency of the cut-through test, port 0 to port 7 in class 7. The
+  // probes read internal nets, so a run on the synthesized netlist leaves them out.
+`ifndef ZT_GLS
   logic latency_probe_en;
 
   initial latency_probe_en = $test$plusargs("TEST=latency_ct");
@@ -119,6 +121,7 @@ module tb_top;
     .i_tx_beat (u_dut.tx_beat[7]),
     .i_tx_en   (tx_en[7][0] | tx_en[7][1])
   );
+`endif
 
   // ===========================================================================
   // PHYs, APB master and host streams
@@ -408,5 +411,25 @@ module tb_top;
       tb_error($sformatf("unknown test '%s'", test_name));
     finish_test();
   end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  // Control outputs known from the first cycle after each core reset, also
+  // when the design starts from unknown state
+  logic rst_n_q = 1'b0;
+
+  always @(posedge clk)
+    rst_n_q <= rst_n;
+
+  a_control_known :
+  assert property (@(posedge clk) rst_n_q |->
+    !$isunknown({tx_en, tx_er, pready, htx_tready, hrx_tvalid, pps, irq}))
+  else tb_error("a control output is unknown after reset");
+
+  a_pslverr_known :
+  assert property (@(posedge clk) rst_n_q && psel && penable && pready |-> !$isunknown(pslverr))
+  else tb_error("PSLVERR is unknown in an access phase");
 
 endmodule
