@@ -55,10 +55,14 @@ it. Every test named passes under the simulator in ``make test``.
      - An IPv6 Sync with a VLAN tag needed a second cell before its queues were
        known and was dropped under best-effort congestion.
      - Medium
-     - Three pre-allocated cells per ingress port, sized also for a Delay_Resp
-       over IPv6 with a VLAN tag that waits for its two-step answer.
+     - Five pre-allocated cells per ingress port, sized from the latest
+       decision of a Delay_Resp over IPv6 with a VLAN tag: byte 120, then at
+       most 69 cycles to the writer with the full 31-cycle two-step wait, which
+       ends in the fifth cell (interface specification, section 4.6).
      - ``reserved_class``, ``dresp_pool_full``, and the buffer unit test
-       ``reserve``
+       ``reserve``, whose scheduled frames decide at byte 64, at byte 182 and
+       at byte 252, the latest that the buffer can be given, with the shared
+       pool at zero free cells
    * - R6
      - A list of short entries kept a class open, but the guard band saw only
        10 us ahead and a 1,522-byte frame never started.

@@ -281,18 +281,37 @@ stored. A frame may start leaving while it is still being received.
 The buffer holds 2,048 cells of 64 bytes. Each queue has a RESERVE and a LIMIT
 in cells (QCFG registers). A queue's cells are charged first to its reserve and
 then to the shared pool, which holds the cells left after every reserve and
-three cells per ingress port (2,021 cells with every reserve at 0). A queue
+five cells per ingress port (2,003 cells with every reserve at 0). A queue
 never holds more than LIMIT cells. A class with a non-zero reserve is a
 scheduled class. Frames of other queues never take cells from a reserve.
 
-A frame fills at most three cells before its decision. Each ingress port holds
-three pre-allocated cells, which its frames fill first, so a frame that finds
-them in place reaches byte 192 without a cell from the shared pool. This is
-sized for a Delay_Resp over IPv6 with a VLAN tag, which decides after byte 120
-and its two-step lookup. The port replaces each pre-allocated cell from the
-shared pool as soon as a frame takes it, and the cells of a frame count against
-the shared pool until its decision. Frames of other ports never take these
-cells.
+A frame fills at most five cells before its decision. Each ingress port holds
+five pre-allocated cells, which its frames fill first, so a frame that finds
+them in place reaches byte 320 without a cell from the shared pool. The count
+is set by the latest decision of the worst encapsulation, a Delay_Resp over
+IPv6 with a VLAN tag, whose requestingPortIdentity ends at byte 120 (18 bytes
+of Ethernet header and tag, 40 of IPv6, 8 of UDP and 54 of PTP). Its decision
+reaches the ingress writer at most 69 cycles later, as the following table
+gives, by which time 138 more bytes have arrived at 2 bytes per cycle. The
+frame is then at byte 258, in its fifth cell.
+
+=====================================================  ======
+Step after byte 120                                    Cycles
+=====================================================  ======
+Lane to the decision arbiter (section 4.8, planned)    5
+Two-step lookup (section 9.6)                          31
+Ten earlier decisions, one every three cycles          30
+Admission to the ingress writer                        3
+Total                                                  69
+=====================================================  ======
+
+The ten earlier decisions are the two held in the arbiter's output and skid
+registers and one urgent decision from each of the eight other lanes, which the
+round-robin arbiter takes before returning to the lane. The port replaces each
+pre-allocated cell from the shared pool as soon as a frame takes it, and the
+cells of a frame count against the shared pool until its decision. Frames of
+other ports never take these cells. A frame still undecided when it needs a
+sixth cell is ended with an error.
 
 At its decision each copy of a frame is charged for a frame of MAX_LEN of the
 ingress port, C cells (MAX_LEN divided by 64 and rounded up). A copy to a queue

@@ -152,7 +152,7 @@ module zt_qm
   // ===========================================================================
 
   // The host stream has no gap between frames, so a new frame is taken in
-  // only once its writer holds all three spare cells and is not ending the
+  // only once its writer holds all its spare cells and is not ending the
   // last one.
   logic htx_ready;
 

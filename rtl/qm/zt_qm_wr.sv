@@ -65,17 +65,14 @@ module zt_qm_wr
 );
 
   localparam int STAGE = 3;
+  localparam int SPARES = PREALLOC_CELLS;
 
   // ===========================================================================
   // State
   // ===========================================================================
 
-  logic      [    CELL_W-1:0]             cur_r;
-  logic                                   cur_ok_r;
-  logic      [    CELL_W-1:0]             nxt_r;
-  logic                                   nxt_ok_r;
-  logic      [    CELL_W-1:0]             far_r;
-  logic                                   far_ok_r;
+  logic      [    SPARES-1:0][CELL_W-1:0] spare_r;
+  logic      [    SPARES-1:0]             spare_ok_r;
   logic      [    CELL_W-1:0]             wcell_r;
   logic      [   NCELL_W-1:0]             held_r;
 
@@ -156,10 +153,10 @@ module zt_qm_wr
   // A spare taken by the frame is replaced at once, in mid-frame, so the
   // refills of ports in lock step spread over the whole frame instead of
   // piling up in the gap. Cells of an undecided frame are held in the pool
-  // count meanwhile, so the port never owns more than its three spares
-  // outside the charges. The spares are used in the order cur, nxt, far.
-  assign o_alloc_req       = !far_ok_r;
-  assign o_alloc_pair      = !nxt_ok_r;
+  // count meanwhile, so the port never owns more than its spares outside the
+  // charges. Spares are taken from index 0 and refilled at the top.
+  assign o_alloc_req       = !spare_ok_r[SPARES-1];
+  assign o_alloc_pair      = !spare_ok_r[SPARES-2];
 
   assign o_sof_req         = sof_pend_r;
   assign o_sof_id          = sof_id_r;
@@ -230,12 +227,10 @@ module zt_qm_wr
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cur_r       <= CELL_W'(PREALLOC_CELLS * PORT);
-      cur_ok_r    <= 1'b1;
-      nxt_r       <= CELL_W'(PREALLOC_CELLS * PORT + 1);
-      nxt_ok_r    <= 1'b1;
-      far_r       <= CELL_W'(PREALLOC_CELLS * PORT + 2);
-      far_ok_r    <= 1'b1;
+      for (int k = 0; k < SPARES; k++) begin
+        spare_r[k] <= CELL_W'(SPARES * PORT + k);
+      end
+      spare_ok_r  <= '1;
       wcell_r     <= '0;
       held_r      <= '0;
       in_frame_r  <= 1'b0;
@@ -279,12 +274,9 @@ module zt_qm_wr
       fin_r       <= '0;
       nocell_r    <= 1'b0;
     end else begin
-      logic  [ CELL_W-1:0]             cur;
-      logic                            cur_ok;
-      logic  [ CELL_W-1:0]             nxt;
-      logic                            nxt_ok;
-      logic  [ CELL_W-1:0]             far;
-      logic                            far_ok;
+      logic  [ SPARES-1:0][CELL_W-1:0] spare;
+      logic  [ SPARES-1:0]             spare_ok;
+      logic                            filled;
       logic  [ CELL_W-1:0]             wcell;
       logic  [NCELL_W-1:0]             held;
       logic                            room;
@@ -310,12 +302,8 @@ module zt_qm_wr
       rel_t                            rel;
       job_t                            job;
 
-      cur        = cur_r;
-      cur_ok     = cur_ok_r;
-      nxt        = nxt_r;
-      nxt_ok     = nxt_ok_r;
-      far        = far_r;
-      far_ok     = far_ok_r;
+      spare      = spare_r;
+      spare_ok   = spare_ok_r;
       wcell      = wcell_r;
       held       = held_r;
       room       = 1'b0;
@@ -375,32 +363,24 @@ module zt_qm_wr
       req_on_r <= o_bank_req.valid && !i_bank_gnt;
 
       // Allocation, first missing spare first
-      if (i_alloc_gnt) begin
-        if (!cur_ok) begin
-          cur    = i_alloc_id;
-          cur_ok = 1'b1;
-          if (i_alloc_two) begin
-            nxt    = i_alloc_id2;
-            nxt_ok = 1'b1;
+      filled = 1'b0;
+      for (int k = 0; k < SPARES; k++) begin
+        if (i_alloc_gnt && !spare_ok_r[k] && !filled) begin
+          filled      = 1'b1;
+          spare[k]    = i_alloc_id;
+          spare_ok[k] = 1'b1;
+          if (i_alloc_two && (k + 1 < SPARES)) begin
+            spare[k+1]    = i_alloc_id2;
+            spare_ok[k+1] = 1'b1;
           end
-        end else if (!nxt_ok) begin
-          nxt    = i_alloc_id;
-          nxt_ok = 1'b1;
-          if (i_alloc_two) begin
-            far    = i_alloc_id2;
-            far_ok = 1'b1;
-          end
-        end else begin
-          far    = i_alloc_id;
-          far_ok = 1'b1;
         end
       end
 
       // Link into the current cell
-      if (!link_busy_r && link_need_r && cur_ok_r && busy_r) begin
+      if (!link_busy_r && link_need_r && spare_ok_r[0] && busy_r) begin
         link_busy_r <= 1'b1;
         link_addr_r <= wcell_r;
-        link_data_r <= cur_r;
+        link_data_r <= spare_r[0];
         link_need = 1'b0;
       end
 
@@ -421,15 +401,12 @@ module zt_qm_wr
       // Start of frame
       if (beat_v && i_beat.sof) begin
         in_frame_r <= 1'b1;
-        if (cur_ok) begin
+        if (spare_ok[0]) begin
           busy = 1'b1;
-          id_r <= cur;
-          wcell     = cur;
-          cur       = nxt;
-          cur_ok    = nxt_ok;
-          nxt       = far;
-          nxt_ok    = far_ok;
-          far_ok    = 1'b0;
+          id_r <= spare[0];
+          wcell     = spare[0];
+          spare     = spare >> CELL_W;
+          spare_ok  = spare_ok >> 1;
           held      = NCELL_W'(1);
           rel.valid = 1'b1;
           rel.hold  = rel.hold + (NCELL_W + 1)'(1);
@@ -466,13 +443,10 @@ module zt_qm_wr
           // charge
           room = dec ? (keep && (cells < (note_cur ? i_note.nmax : dnmax_r))) :
                        (cells < NCELL_W'(UNDECIDED_CELLS));
-          if (cur_ok && !link_need && room) begin
-            wcell     = cur;
-            cur       = nxt;
-            cur_ok    = nxt_ok;
-            nxt       = far;
-            nxt_ok    = far_ok;
-            far_ok    = 1'b0;
+          if (spare_ok[0] && !link_need && room) begin
+            wcell     = spare[0];
+            spare     = spare >> CELL_W;
+            spare_ok  = spare_ok >> 1;
             cells     = cells + NCELL_W'(1);
             link_need = 1'b1;
             if (!dec) begin
@@ -575,12 +549,8 @@ module zt_qm_wr
         fin_r <= '{valid: 1'b1, id: end_id_r, len: end_len_r, err: end_err_r};
       end
 
-      cur_r       <= cur;
-      cur_ok_r    <= cur_ok;
-      nxt_r       <= nxt;
-      nxt_ok_r    <= nxt_ok;
-      far_r       <= far;
-      far_ok_r    <= far_ok;
+      spare_r     <= spare;
+      spare_ok_r  <= spare_ok;
       wcell_r     <= wcell;
       held_r      <= held;
       busy_r      <= busy;
@@ -612,15 +582,15 @@ module zt_qm_wr
   // Spares are used and refilled in order
   a_spares_packed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (!far_ok_r || nxt_ok_r) && (!nxt_ok_r || cur_ok_r));
+    (spare_ok_r & (spare_ok_r + 1'b1)) == '0);
 
   // Two cells at once only where two are missing
   a_pair_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_alloc_gnt && i_alloc_two && o_alloc_pair) |-> !nxt_ok_r && !far_ok_r);
+    (i_alloc_gnt && i_alloc_two && o_alloc_pair) |-> !spare_ok_r[SPARES-2] && !spare_ok_r[SPARES-1]);
 
   a_cell_at_sof :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (beat_v && i_beat.sof) |-> cur_ok_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (beat_v && i_beat.sof) |-> spare_ok_r[0]);
 
   a_sof_in_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (beat_v && i_beat.sof) |-> !in_frame_r);

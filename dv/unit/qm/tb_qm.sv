@@ -15,6 +15,13 @@ module tb_qm;
   localparam int CLK_NS = 16;
   localparam int SERIAL_AT = 6;
 
+  // Latest decision of an IPv6 Delay_Resp with a tag, as bytes stored when the
+  // buffer takes it: byte 120, then 5 cycles through the lane, 31 of lookup
+  // and 30 behind ten decisions. Admission adds 3 cycles before the writer
+  // sees it, which puts the frame in its fifth cell.
+  localparam int LATE_DEC_BYTE = 120 + 2 * (5 + 31 + 30);
+  localparam int SPARE_CELLS = (LATE_DEC_BYTE + 2 * 3) / 64 + 1;
+
   string                                  test_name;
   int                                     seed;
   int                                     num_frames;
@@ -146,6 +153,9 @@ module tb_qm;
     bit           drop;
     bit           late;
     int           dec_at;
+    bit           latest;
+    int           free_at_dec;
+    int           bytes_at_dec;
     bit           accepted;
     longint       accepted_at;
     int           copies_left;
@@ -171,6 +181,8 @@ module tb_qm;
   int     limit_test;
   int     line_rate;
   int     reset_at;
+  int     latest_seen;
+  bit     reserve_done;
 
   function automatic int qof(int port, int tc);
     return (port == HOST_PORT) ? HOST_QUEUE : port * NUM_TC + tc;
@@ -196,6 +208,9 @@ module tb_qm;
     f.drop        = drop;
     f.late        = late;
     f.dec_at      = 64;
+    f.latest      = 1'b0;
+    f.free_at_dec = -1;
+    f.bytes_at_dec = 0;
     f.accepted    = 1'b0;
     f.accepted_at = 0;
     f.copies_left = 0;
@@ -310,6 +325,7 @@ module tb_qm;
       s = dec_q.pop_front();
       frames[s].accepted    = 1'b1;
       frames[s].accepted_at = cycle;
+      frames[s].bytes_at_dec = lane_bytes[frames[s].lane];
       if (!frames[s].drop) begin
         for (int p = 0; p < NUM_BPORTS; p++) begin
           if (frames[s].dest[p]) begin
@@ -385,11 +401,10 @@ module tb_qm;
   for (genvar l = 0; l < NUM_PORTS; l++) begin : g_spare
     always @(posedge clk) begin
       if (rst_n && rx_beat[l].valid && rx_beat[l].sof &&
-          !(u_dut.g_wr[l].u_wr.cur_ok_r && u_dut.g_wr[l].u_wr.nxt_ok_r &&
-            u_dut.g_wr[l].u_wr.far_ok_r)) begin
+          !(&u_dut.g_wr[l].u_wr.spare_ok_r)) begin
         short_sof++;
         if (burst != 0 || (test_name == "reserve" && l == 0)) begin
-          fail($sformatf("lane %0d: start of frame with fewer than three cells", l));
+          fail($sformatf("lane %0d: start of frame with fewer than %0d cells", l, SPARE_CELLS));
         end
       end
     end
@@ -415,7 +430,7 @@ module tb_qm;
           over += int'(u_dut.u_adm.charge_r[q]) - int'(qcfg[q].reserve);
         end
       end
-      pool_size = NUM_CELLS - 3 * NUM_BPORTS - reserves;
+      pool_size = NUM_CELLS - SPARE_CELLS * NUM_BPORTS - reserves;
       if (over > pool_peak) begin
         pool_peak = over;
       end
@@ -476,7 +491,7 @@ module tb_qm;
         int   draw;
         bit [NUM_BPORTS-1:0] admit;
         d     = rule_dec[(slot+RULE_DEPTH-2)%RULE_DEPTH];
-        free  = NUM_CELLS - 3 * NUM_BPORTS - rule_over[(slot+RULE_DEPTH-6)%RULE_DEPTH] -
+        free  = NUM_CELLS - SPARE_CELLS * NUM_BPORTS - rule_over[(slot+RULE_DEPTH-6)%RULE_DEPTH] -
                 rule_held[(slot+RULE_DEPTH-2)%RULE_DEPTH];
         for (int i = 1; i <= 6; i++) begin
           free -= rule_draw[(slot+RULE_DEPTH-i)%RULE_DEPTH];
@@ -512,6 +527,9 @@ module tb_qm;
           end
         end
         rule_checked++;
+        if (id_owner.exists(int'(d.id))) begin
+          frames[id_owner[int'(d.id)]].free_at_dec = free;
+        end
         if (!u_dut.u_adm.s2_v_r || int'(u_dut.u_adm.s2_avail_r) != free ||
             u_dut.u_adm.s2_admit != admit) begin
           rule_errors++;
@@ -747,17 +765,36 @@ module tb_qm;
     while (cycle < 20000) begin
       @(negedge clk);
     end
-    for (int n = 0; n < 10; n++) begin
+    for (int n = 0; n < 12; n++) begin
       int s;
       s = new_frame(0, 1000, 1 << 1, 7, 1'b0, FERR_NONE, 1'b0);
-      // Every other one decides as late as an IPv6 Delay_Resp with a tag,
-      // byte 120 and 31 cycles of lookup wait, in its third cell
-      if (n % 2 == 1) begin
+      // Decisions at byte 64, at byte 182 and at the latest byte
+      if (n % 3 == 1) begin
         frames[s].dec_at = 182;
+      end else if (n % 3 == 2) begin
+        frames[s].dec_at = LATE_DEC_BYTE;
+        frames[s].latest = 1'b1;
       end
       plan_q[0].push_back(s);
       sent_frames++;
       send_beats(0, s);
+      repeat (10) @(negedge clk);
+    end
+    reserve_done = 1'b1;
+  endtask
+
+  // Minimum frames from a port whose MAX_LEN charges one cell, which take the
+  // shared pool down to exactly zero free cells behind the long frames
+  task automatic pool_fill_traffic(int lane);
+    while (cycle < 15000) begin
+      @(negedge clk);
+    end
+    while (!reserve_done) begin
+      int s;
+      s = new_frame(lane, 64, 1 << 1, 0, 1'b0, FERR_NONE, 1'b0);
+      plan_q[lane].push_back(s);
+      sent_frames++;
+      send_beats(lane, s);
       repeat (10) @(negedge clk);
     end
   endtask
@@ -852,6 +889,10 @@ module tb_qm;
     end
     if (test_name == "reserve" && lane == 0) begin
       reserve_traffic();
+      return;
+    end
+    if (test_name == "reserve" && lane == 2) begin
+      pool_fill_traffic(lane);
       return;
     end
     if (limit_test != 0) begin
@@ -1187,11 +1228,14 @@ module tb_qm;
   // Frame retirement: a frame leaves the id table once every copy is out
   // ===========================================================================
 
+  // A frame whose copies were all refused is cut at its next cell boundary
+  // and freed while the port still receives it, so it need not have ended.
+
   always @(posedge clk) begin
     foreach (id_owner[i]) begin
       int s;
       s = id_owner[i];
-      if (frames[s].ended && frames[s].accepted && frames[s].copies_left == 0 &&
+      if (frames[s].accepted && frames[s].copies_left == 0 &&
           cycle > frames[s].accepted_at + 4 &&
           !(u_dut.prog_end[frames[s].lane].active &&
             int'(u_dut.prog_end[frames[s].lane].id) == frames[s].id)) begin
@@ -1344,7 +1388,7 @@ module tb_qm;
     end
     if (limit_test != 0) begin
       qcfg[qof(2, 0)].limit   = 12'd100;
-      qcfg[qof(7, 7)].reserve = 12'd1900;
+      qcfg[qof(7, 7)].reserve = 12'(NUM_CELLS - SPARE_CELLS * NUM_BPORTS - 121);
     end
     if (rsv_queue >= 0) begin
       qcfg[rsv_queue].reserve = 12'(rsv_cells);
@@ -1355,6 +1399,9 @@ module tb_qm;
       port_cfg[p].max_len = LEN_W'(1536);
       port_cfg[p].rx_en   = 1'b1;
       port_cfg[p].tx_en   = 1'b1;
+    end
+    if (test_name == "reserve") begin
+      port_cfg[2].max_len = LEN_W'(64);
     end
 
     repeat (5) @(negedge clk);
@@ -1507,12 +1554,26 @@ module tb_qm;
       if (test_name == "reserve" && frames[s].tc == 7 && frames[s].copies_left != 0) begin
         fail($sformatf("scheduled frame %0d lost", s));
       end
+      if (frames[s].latest) begin
+        latest_seen++;
+        if (frames[s].free_at_dec != 0) begin
+          fail($sformatf("frame %0d decided late with %0d free pool cells, not an empty pool", s,
+                         frames[s].free_at_dec));
+        end
+        if (frames[s].bytes_at_dec < LATE_DEC_BYTE) begin
+          fail($sformatf("frame %0d decided at byte %0d, before byte %0d", s,
+                         frames[s].bytes_at_dec, LATE_DEC_BYTE));
+        end
+      end
     end
-    if (int'(u_dut.u_free.o_free_count) != NUM_CELLS - 3 * NUM_BPORTS) begin
+    if (test_name == "reserve" && latest_seen == 0) begin
+      fail("no frame decided at the latest byte");
+    end
+    if (int'(u_dut.u_free.o_free_count) != NUM_CELLS - SPARE_CELLS * NUM_BPORTS) begin
       fail($sformatf(
            "%0d free cells after drain, expected %0d",
            u_dut.u_free.o_free_count,
-           NUM_CELLS - 3 * NUM_BPORTS
+           NUM_CELLS - SPARE_CELLS * NUM_BPORTS
            ));
     end
     for (int q = 0; q <= NUM_QUEUES; q++) begin
@@ -1531,7 +1592,7 @@ module tb_qm;
         "tb_qm: test %s seed %0d: %0d frames sent, %0d delivered, %0d skipped, %0d refused, first word after %0d cycles at most, bank wait %0d cycles at most, %0d cycles",
         test_name, seed, sent_frames, delivered, skipped, refused.sum(), max_first, max_wait,
         cycle);
-    $display("tb_qm: %0d MAC starts of frame with fewer than three cells", short_sof);
+    $display("tb_qm: %0d MAC starts of frame with fewer than %0d cells", short_sof, SPARE_CELLS);
     $display("tb_qm: charges beyond the reserves peaked at %0d of %0d pool cells", pool_peak,
              pool_size);
     if (pool_excess != 0) begin
