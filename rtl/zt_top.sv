@@ -128,6 +128,7 @@ module zt_top
   logic       [NUM_WIN-1:0]             unit_irq;
   len_evt_t   [NUM_BPORTS-1:0]          len_evt;
   class_evt_t [NUM_PORTS-1:0]           qm_class_evt;
+  qm_stat_t                             qm_stat;
   class_evt_t [NUM_PORTS-1:0]           class_evt;
 
   tbl_req_t                             tbl_req;
@@ -308,7 +309,8 @@ module zt_top
     .o_hrx_tlast    (o_hrx_tlast),
     .o_hrx_tuser    (o_hrx_tuser),
     .o_evt          (qm_evt),
-    .o_class_evt    (qm_class_evt)
+    .o_class_evt    (qm_class_evt),
+    .o_stat         (qm_stat)
   );
 
   // ===========================================================================

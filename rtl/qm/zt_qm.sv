@@ -51,7 +51,8 @@ module zt_qm
     output logic [HRX_USER_W-1:0] o_hrx_tuser,
 
     output port_evt_t  [NUM_BPORTS-1:0] o_evt,
-    output class_evt_t [ NUM_PORTS-1:0] o_class_evt
+    output class_evt_t [ NUM_PORTS-1:0] o_class_evt,
+    output qm_stat_t                    o_stat
 );
 
   // ===========================================================================
@@ -360,7 +361,8 @@ module zt_qm
       .o_ecnt_gnt    (ecnt_gnt),
       .o_ecnt_done   (ecnt_done),
       .o_ecnt_last   (ecnt_last),
-      .o_qhead       (o_qhead)
+      .o_qhead       (o_qhead),
+      .o_stat        (o_stat)
   );
 
   // ===========================================================================

@@ -50,7 +50,9 @@ module zt_qm_adm
     output logic       [NUM_BPORTS-1:0]             o_ecnt_done,
     output logic                                    o_ecnt_last,
 
-    output qhead_t [NUM_PORTS-1:0][NUM_TC-1:0] o_qhead
+    output qhead_t [NUM_PORTS-1:0][NUM_TC-1:0] o_qhead,
+
+    output qm_stat_t o_stat
 );
 
   localparam int NQ = NUM_QUEUES + 1;
@@ -729,6 +731,23 @@ module zt_qm_adm
       end
     end
   end
+
+  // ===========================================================================
+  // Status export
+  // ===========================================================================
+
+  qm_stat_t stat_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stat_r <= '0;
+    end else begin
+      stat_r.free  <= (CELL_W + 1)'(avail_r);
+      stat_r.depth <= charge_r;
+    end
+  end
+
+  assign o_stat = stat_r;
 
   // ===========================================================================
   // Assertions

@@ -84,6 +84,7 @@ module tb_qm;
   logic                                   hrx_tlast;
   logic      [HRX_USER_W-1:0]             hrx_tuser;
   port_evt_t [NUM_BPORTS-1:0]             evt;
+  qm_stat_t                               stat;
 
   zt_qm u_dut (
       .i_clk       (clk),
@@ -120,7 +121,8 @@ module tb_qm;
       .o_hrx_tlast (hrx_tlast),
       .o_hrx_tuser (hrx_tuser),
       .o_evt       (evt),
-      .o_class_evt (class_evt)
+      .o_class_evt (class_evt),
+      .o_stat      (stat)
   );
 
   initial begin
@@ -557,6 +559,94 @@ module tb_qm;
         rule_dec[slot]   = dec;
         rule_dec_v[slot] = 1'b1;
       end
+    end
+  end
+
+  // ===========================================================================
+  // Buffer status against the queue model
+  // ===========================================================================
+
+  // After a quiet spell every admitted copy has ended and none is being read,
+  // so each queue is charged the cells of its frames and the pool has the
+  // rest. A queue that holds an errored frame is not compared, and neither is
+  // the free count then. Dropped frames go back to the free list a cell at a
+  // time, so the free count is compared only once the free list holds every
+  // cell outside the queued frames.
+  localparam int STAT_QUIET = 64;
+
+  int stat_quiet;
+  int stat_checks;
+  int stat_free_checks;
+  int stat_errors;
+
+  function automatic void check_stat();
+    int  over;
+    int  reserves;
+    int  free;
+    int  stored;
+    bit  exact;
+    bit  counted[int];
+    over     = 0;
+    reserves = 0;
+    stored   = 0;
+    exact    = 1'b1;
+    for (int q = 0; q <= NUM_QUEUES; q++) begin
+      int want;
+      bit known;
+      want  = 0;
+      known = 1'b1;
+      foreach (expect_q[q][i]) begin
+        int s;
+        s = expect_q[q][i];
+        if (!frames[s].ended || frames[s].err != FERR_NONE) begin
+          known = 1'b0;
+        end
+        want += (frames[s].data.size() + 63) / 64;
+        if (!counted.exists(s)) begin
+          counted[s] = 1'b1;
+          stored += (frames[s].data.size() + 63) / 64;
+        end
+      end
+      reserves += int'(qcfg[q].reserve);
+      if (!known) begin
+        exact = 1'b0;
+        continue;
+      end
+      if (want > int'(qcfg[q].reserve)) begin
+        over += want - int'(qcfg[q].reserve);
+      end
+      if (int'(stat.depth[q]) != want) begin
+        stat_errors++;
+        if (stat_errors <= 5) begin
+          fail($sformatf("queue %0d depth %0d, the model gives %0d", q, stat.depth[q], want));
+        end
+      end
+    end
+    free = NUM_CELLS - SPARE_CELLS * NUM_BPORTS - reserves - over;
+    if (free < 0) begin
+      free = 0;
+    end
+    if (exact && int'(u_dut.u_free.o_free_count) == NUM_CELLS - SPARE_CELLS * NUM_BPORTS - stored) begin
+      stat_free_checks++;
+      if (int'(stat.free) != free) begin
+        stat_errors++;
+        if (stat_errors <= 5) begin
+          fail($sformatf("free count %0d, the model gives %0d", stat.free, free));
+        end
+      end
+    end
+    stat_checks++;
+  endfunction
+
+  always @(posedge clk) begin
+    bit busy;
+    busy = !rst_n || !ready || dec.valid || host_beat.valid || hrx_tvalid || (dec_q.size() != 0);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      busy = busy || rx_beat[p].valid || eg_word[p].valid || grant[p].valid;
+    end
+    stat_quiet = busy ? 0 : stat_quiet + 1;
+    if (stat_quiet == STAT_QUIET) begin
+      check_stat();
     end
   end
 
@@ -1565,6 +1655,11 @@ module tb_qm;
                          frames[s].bytes_at_dec, LATE_DEC_BYTE));
         end
       end
+    end
+    $display("tb_qm: buffer status compared in %0d quiet spells, the free count in %0d",
+             stat_checks, stat_free_checks);
+    if (stat_checks == 0 || stat_free_checks == 0) begin
+      fail("buffer status never compared");
     end
     if (test_name == "reserve" && latest_seen == 0) begin
       fail("no frame decided at the latest byte");
