@@ -375,7 +375,7 @@ The target is at most 1.0 us (62 cycles) from the first preamble byte in to the
 first preamble byte out, for a scheduled class with its gate open at full
 best-effort load to the same egress port. The following table gives the planned
 cycles of each stage of the cut-through path and the cycles measured by the
-stage probe of the testbench (``zt_tb_latency``) in ``make test`` (latency_ct),
+stage probe of the testbench (``zt_tb_latency``) in ``make sim-run-latency_ct``,
 as the worst of 12 frames of 64 to 1,518 bytes from port 0 to port 7 in class 7,
 with minimum-size best-effort frames in lock step on the other ports. The
 gate engine is in the path with every gate open, and it adds no cycle to the
@@ -387,19 +387,23 @@ Stage                                             Probe points                  
 ================================================  ===================================  =======  ========
 Preamble and SFD in, receive CDC and alignment    First ``rx_dv`` to first core beat   8        10
 Bytes 0 to 63 in, decision, arbitration           First core beat to decision          37       36
-Enqueue                                           Decision to queue head valid         1        8
+Enqueue                                           Decision to queue head valid         1        5
 Selection                                         Queue head valid to grant            1        1
-First read with priority at its bank              Grant to first buffer word           2        5
+First read with priority at its bank              Grant to first buffer word           2        4
 Lane                                              First buffer word to first beat      2        3
 Transmit pipeline to first preamble byte          First beat to first ``tx_en``        2        1
-Total                                                                                  53       63
+Total                                                                                  53       59
 ================================================  ===================================  =======  ========
 
 The stage figures are taken at core clock edges, each as its own worst frame,
 so they do not add up exactly to the figure at the pins. At the pins the worst
-frame takes 988.1 ns (61.8 cycles), which meets the target by 11.9 ns. The
-enqueue and the first read take 10 cycles more than planned, and the receive
-path 2, while the arbitration and the transmit pipeline take 2 fewer.
+frame takes 924.0 ns (57.8 cycles), which meets the target by 76.0 ns. The
+enqueue takes 4 cycles more than planned, because a decision passes three
+admission stages before its queue head is shown and can wait a cycle behind the
+decision before it. The first read takes 2 more, because the word passes the
+bank request, the RAM and the output FIFO registers, and the descriptor read
+can wait a cycle for a decision write to the same RAM. The receive path takes
+2 more, while the arbitration and the transmit pipeline take 2 fewer.
 
 5 Time base and transparent clock
 =================================

@@ -588,21 +588,33 @@ module zt_qm_adm
   // Queue and charge update
   // ===========================================================================
 
-  // Head of a queue changes to frame (id, port). Its length is taken from the
-  // final status if the writer has just recorded it, is unknown while the
-  // writer still stores it, and is read from the status RAM otherwise.
-  function automatic head_state_e head_state(
-      input logic [CELL_W-1:0] id, input logic [PORT_W-1:0] port,
-      input wr_prog_t [NUM_BPORTS-1:0] prog, input wr_prog_t [NUM_BPORTS-1:0] prog_end,
-      input wr_fin_t [NUM_BPORTS-1:0] fin);
-    if (fin[port].valid && (fin[port].id == id)) begin
-      return H_READY;
-    end else if ((prog[port].active && (prog[port].id == id)) ||
-                 (prog_end[port].active && (prog_end[port].id == id))) begin
-      return H_READY;
+  // Last final status of each writer. A frame that ended just before its
+  // decision finds its status here, which saves the status RAM read at the
+  // head of an empty queue. The entry is only trusted for a frame that its
+  // writer no longer holds, because a reused id can match a stale entry while
+  // the new frame is still stored.
+  wr_fin_t [NUM_BPORTS-1:0] last_fin_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_fin_r <= '0;
     end else begin
-      return H_STAT;
+      for (int p = 0; p < NUM_BPORTS; p++) begin
+        if (i_fin[p].valid) begin
+          last_fin_r[p] <= i_fin[p];
+        end
+      end
     end
+  end
+
+  // Head of a queue changes to frame (id, port). Its length is unknown while
+  // the writer still stores it, is taken from the final status if the writer
+  // has recorded it, and is read from the status RAM otherwise.
+  function automatic logic in_writer(input logic [CELL_W-1:0] id, input logic [PORT_W-1:0] port,
+                                     input wr_prog_t [NUM_BPORTS-1:0] prog,
+                                     input wr_prog_t [NUM_BPORTS-1:0] prog_end);
+    return (prog[port].active && (prog[port].id == id)) ||
+           (prog_end[port].active && (prog_end[port].id == id));
   endfunction
 
   always_ff @(posedge i_clk) begin
@@ -719,14 +731,19 @@ module zt_qm_adm
         cnt_r[q] <= cnt;
 
         if (new_head) begin
-          head_state_e st;
-          st = head_state(nh_id, nh_port, i_prog, i_prog_end, i_fin);
+          logic stored;
+          logic fin_now;
+          logic fin_hit;
+          stored  = in_writer(nh_id, nh_port, i_prog, i_prog_end);
+          fin_now = i_fin[nh_port].valid && (i_fin[nh_port].id == nh_id);
+          fin_hit = !stored && (fin_now ||
+                                (last_fin_r[nh_port].valid && (last_fin_r[nh_port].id == nh_id)));
           head_r[q]   <= nh_id;
           hport_r[q]  <= nh_port;
-          hst_r[q]    <= st;
-          hknown_r[q] <= i_fin[nh_port].valid && (i_fin[nh_port].id == nh_id);
-          hlen_r[q]   <= i_fin[nh_port].len;
-          herr_r[q]   <= i_fin[nh_port].err;
+          hst_r[q]    <= (stored || fin_hit) ? H_READY : H_STAT;
+          hknown_r[q] <= fin_hit;
+          hlen_r[q]   <= fin_now ? i_fin[nh_port].len : last_fin_r[nh_port].len;
+          herr_r[q]   <= fin_now ? i_fin[nh_port].err : last_fin_r[nh_port].err;
         end
       end
     end

@@ -95,6 +95,7 @@ module zt_qm_rd
   logic                     start_pend_r;
   logic                     start_wait_r;
   logic                     start_done_r;
+  logic                     early_r;
   logic                     mcast_r;
   desc_t                    desc_r;
 
@@ -218,13 +219,41 @@ module zt_qm_rd
                           (live && (32'(wcount) >= 4 * 32'(cidx_r) + 5));
   end
 
+  // A MAC port's first bank read is loaded with the grant instead of a cycle
+  // later, when no word of an earlier frame could still need the descriptor
+  // register. Its word then waits at the FIFO head until the descriptor is
+  // read.
+  logic              head_cur;
+  logic              head_end;
+  logic [WIDX_W-1:0] head_words;
+  logic              head_known;
+  logic [ LEN_W-1:0] head_len;
+  logic              head_skip;
+  logic              early;
+
+  always_comb begin
+    head_cur   = i_prog[head.port].active && (i_prog[head.port].id == head.id);
+    head_end   = i_prog_end[head.port].active && (i_prog_end[head.port].id == head.id);
+    head_words = head_cur ? i_prog[head.port].words : i_prog_end[head.port].words;
+    head_known = head.known || head_fin;
+    head_len   = head_fin ? i_fin[head.port].len : head.len;
+    head_skip  = (head.known && (head.err != FERR_NONE)) ||
+                 (head_fin && (i_fin[head.port].err != FERR_NONE));
+    early      = !HOST && start && !head_skip &&
+                 (head_known ? (words_of(head_len) > WIDX_W'(1)) :
+                               ((head_cur || head_end) && (head_words > WIDX_W'(1)))) &&
+                 (!req_r.valid || i_bank_gnt) && room && (sof_cnt_r == '0) &&
+                 !(infl_r && infl_meta_r.sof) && !(req_r.valid && req_meta_r.sof);
+  end
+
   assign o_bank_req = req_r;
   assign o_link_req = link_pend_r;
   assign o_link_addr = cell_r;
   // The descriptor register is shared, so a start read waits until the sof
   // word of the previous frame has left.
-  assign o_start_req = start_pend_r && (sof_cnt_r == '0) && !(infl_r && infl_meta_r.sof) &&
-                       !(req_r.valid && req_meta_r.sof);
+  assign o_start_req = start_pend_r &&
+                       (early_r || ((sof_cnt_r == '0) && !(infl_r && infl_meta_r.sof) &&
+                                    !(req_r.valid && req_meta_r.sof)));
   assign o_start_id = fx_r;
 
   // ===========================================================================
@@ -253,10 +282,13 @@ module zt_qm_rd
   logic     pop_word;
   logic     push_word;
   eg_word_t push_data;
+  logic     head_out;
 
-  assign o_word   = (cnt_r != '0) ? fifo_r[0] : '0;
+  assign head_out = (cnt_r != '0) &&
+                    !(early_r && fifo_r[0].sof && (start_pend_r || start_wait_r));
+  assign o_word   = head_out ? fifo_r[0] : '0;
   assign o_desc   = desc_r;
-  assign pop_word = (cnt_r != '0) && i_word_ready;
+  assign pop_word = head_out && i_word_ready;
 
   always_comb begin
     push_word = infl_r || skip_push;
@@ -291,6 +323,7 @@ module zt_qm_rd
       start_pend_r <= 1'b0;
       start_wait_r <= 1'b0;
       start_done_r <= 1'b0;
+      early_r      <= 1'b0;
       mcast_r      <= 1'b0;
       desc_r       <= '0;
       k_r          <= '0;
@@ -358,6 +391,11 @@ module zt_qm_rd
         start_pend_r <= 1'b0;
         start_wait_r <= 1'b1;
       end
+      if (start) begin
+        early_r <= early;
+      end else if (start_wait_r) begin
+        early_r <= 1'b0;
+      end
       if (start_wait_r) begin
         start_wait_r <= 1'b0;
         start_done_r <= 1'b1;
@@ -421,6 +459,18 @@ module zt_qm_rd
         end
       end else if (req_r.valid && i_bank_gnt) begin
         req_r.valid <= 1'b0;
+      end
+      if (early) begin
+        req_r.valid       <= 1'b1;
+        req_r.first       <= 1'b1;
+        req_r.we          <= 1'b0;
+        req_r.bank        <= bank_of(head.port, '0);
+        req_r.addr        <= head.id;
+        req_meta_r        <= '0;
+        req_meta_r.valid  <= 1'b1;
+        req_meta_r.sof    <= 1'b1;
+        req_meta_r.nbytes <= 5'd16;
+        k_r               <= WIDX_W'(1);
       end
 
       if (handoff) begin
@@ -551,7 +601,11 @@ module zt_qm_rd
     (issue && !known_r) |-> (live && (k_r < wcount)));
 
   a_start_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_wait_r |-> (sof_cnt_r == '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    start_wait_r |-> (early_r || (sof_cnt_r == '0)));
+
+  a_early_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) early_r |-> (sof_cnt_r <= 2'd1));
 
   a_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (req_r.valid && !i_bank_gnt) |=> $stable(
