@@ -56,13 +56,6 @@ module zt_qm_adm
 );
 
   localparam int NQ = NUM_QUEUES + 1;
-  localparam int GROUP = 4;
-  localparam int GROUPS = (NQ + GROUP - 1) / GROUP;
-  localparam int GROUPS2 = (GROUPS + GROUP - 1) / GROUP;
-  localparam int HIST = 4;
-  localparam int SUM_W = 17;
-  localparam int DRAW_W = 10;
-  localparam int POOL_W = 16;
 
   typedef enum logic [2:0] {
     H_READY     = 3'd0,
@@ -70,10 +63,6 @@ module zt_qm_adm
     H_STAT      = 3'd2,
     H_STAT_WAIT = 3'd3
   } head_state_e;
-
-  function automatic logic [QIDX_W-1:0] qidx(input int port, input logic [TC_W-1:0] tc);
-    return (port == HOST_PORT) ? QIDX_W'(HOST_QUEUE) : QIDX_W'(port * NUM_TC + int'(tc));
-  endfunction
 
   // ===========================================================================
   // Queue state
@@ -125,278 +114,50 @@ module zt_qm_adm
   end
 
   // ===========================================================================
-  // Per-port admission constants
+  // Admission and pool
   // ===========================================================================
 
-  logic [NUM_BPORTS-1:0][NCELL_W-1:0] nmax_r;
+  logic signed [    POOL_W-1:0] pend_r;
+  logic signed [    POOL_W-1:0] avail;
+  logic                         commit;
+  logic        [NUM_BPORTS-1:0] copy;
+  logic        [    CELL_W-1:0] commit_id;
+  logic        [    PORT_W-1:0] commit_port;
+  logic        [      TC_W-1:0] commit_tc;
+  logic        [   NCELL_W-1:0] commit_cells;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      nmax_r <= '0;
-    end else begin
-      for (int p = 0; p < NUM_BPORTS; p++) begin
-        nmax_r[p] <= cells_of(i_port_cfg[p].max_len);
-      end
-    end
-  end
+  zt_qm_pool u_pool (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_qcfg  (i_qcfg),
+      .i_charge(charge_r),
+      .i_pend  (pend_r),
+      .o_avail (avail)
+  );
 
-  // ===========================================================================
-  // Shared pool
-  // ===========================================================================
-
-  // Reserves change only by software, so their sum is refreshed one queue per
-  // cycle instead of through a 65-input adder. The cells drawn from the pool
-  // are summed by a three-stage tree of four-input adders, so a commit reaches
-  // avail_r six cycles later. Stage 1 takes off the draws of those six cycles,
-  // and no others, so that no draw is counted twice.
-  logic        [ QIDX_W-1:0]             rsv_idx_r;
-  logic        [  SUM_W-1:0]             rsv_acc_r;
-  logic        [  SUM_W-1:0]             rsv_sum_r;
-  logic        [ GROUPS-1:0][ SUM_W-1:0] over_grp_r;
-  logic        [GROUPS2-1:0][ SUM_W-1:0] over_grp2_r;
-  logic        [  SUM_W-1:0]             over_sum_r;
-  logic signed [ POOL_W-1:0]             pend_r;
-  logic        [   HIST-1:0][DRAW_W-1:0] hist_r;
-  logic signed [ POOL_W+1:0]             base_r;
-  logic signed [ POOL_W-1:0]             avail_r;
-
-  function automatic logic [SUM_W-1:0] sum4(input logic [SUM_W-1:0] a, input logic [SUM_W-1:0] b,
-                                            input logic [SUM_W-1:0] c, input logic [SUM_W-1:0] d);
-    return (a + b) + (c + d);
-  endfunction
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rsv_idx_r   <= '0;
-      rsv_acc_r   <= '0;
-      rsv_sum_r   <= '0;
-      over_grp_r  <= '0;
-      over_grp2_r <= '0;
-      over_sum_r  <= '0;
-      base_r      <= '0;
-      avail_r     <= '0;
-    end else begin
-      logic [3:0][SUM_W-1:0] part;
-      logic signed [POOL_W+1:0] avail;
-
-      if (int'(rsv_idx_r) == NQ - 1) begin
-        rsv_idx_r <= '0;
-        rsv_acc_r <= '0;
-        rsv_sum_r <= rsv_acc_r + SUM_W'(i_qcfg[rsv_idx_r].reserve);
-      end else begin
-        rsv_idx_r <= rsv_idx_r + QIDX_W'(1);
-        rsv_acc_r <= rsv_acc_r + SUM_W'(i_qcfg[rsv_idx_r].reserve);
-      end
-
-      for (int g = 0; g < GROUPS; g++) begin
-        part = '0;
-        for (int i = 0; i < GROUP; i++) begin
-          if (g * GROUP + i < NQ) begin
-            if (charge_r[g*GROUP+i] > CHARGE_W'(i_qcfg[g*GROUP+i].reserve)) begin
-              part[i] = SUM_W'(charge_r[g*GROUP+i] - CHARGE_W'(i_qcfg[g*GROUP+i].reserve));
-            end
-          end
-        end
-        over_grp_r[g] <= sum4(part[0], part[1], part[2], part[3]);
-      end
-      for (int g = 0; g < GROUPS2; g++) begin
-        part = '0;
-        for (int i = 0; i < GROUP; i++) begin
-          if (g * GROUP + i < GROUPS) begin
-            part[i] = over_grp_r[g*GROUP+i];
-          end
-        end
-        over_grp2_r[g] <= sum4(part[0], part[1], part[2], part[3]);
-      end
-      part = '0;
-      for (int i = 0; i < GROUP; i++) begin
-        if (i < GROUPS2) begin
-          part[i] = over_grp2_r[i];
-        end
-      end
-      over_sum_r <= sum4(
-          part[0], part[1], part[2], part[3]
-      ) + ((GROUPS2 > GROUP) ? over_grp2_r[GROUPS2-1] : '0);
-
-      base_r  <= (POOL_W+2)'(NUM_CELLS - PRE_CELLS) - (POOL_W+2)'(rsv_sum_r) -
-                 (POOL_W+2)'(over_sum_r);
-      avail = base_r - (POOL_W + 2)'(pend_r);
-      avail_r <= (avail < 0) ? '0 : POOL_W'(avail);
-    end
-  end
-
-  // ===========================================================================
-  // Admission pipeline
-  // ===========================================================================
-
-  logic                               s1_v_r;
-  dec_t                               s1_r;
-  logic                               s2_v_r;
-  dec_t                               s2_r;
-  logic [   NCELL_W-1:0]              s2_nmax_r;
-  logic [NUM_BPORTS-1:0]              s2_lim_r;
-  logic [NUM_BPORTS-1:0]              s2_need_r;
-  logic [NUM_BPORTS-1:0][NCELL_W-1:0] s2_draw_r;
-  logic [  NUM_BPORTS:0][ DRAW_W-1:0] s2_mult_r;
-  logic [    POOL_W-1:0]              s2_avail_r;
-  logic                               s3_v_r;
-  // Drop, dest and stream fields of the decision are used by stage 2 only
-  /* verilator lint_off UNUSEDSIGNAL */
-  dec_t                               s3_r;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [   NCELL_W-1:0]              s3_nmax_r;
-  logic [NUM_BPORTS-1:0]              s3_admit_r;
-  logic [    DRAW_W-1:0]              s3_draw_r;
-  logic [NUM_BPORTS-1:0]              drop_r;
-  logic [    DRAW_W+2:0]              fresh_r;
-
-  assign o_dec_ready = i_ready && !s1_v_r && !s2_v_r;
-
-  // Stage 1: per-copy charge after a max_len frame
-  logic [   NCELL_W-1:0]              s1_nmax;
-  logic [NUM_BPORTS-1:0]              s1_lim;
-  logic [NUM_BPORTS-1:0]              s1_need;
-  logic [NUM_BPORTS-1:0][NCELL_W-1:0] s1_draw;
-
-  always_comb begin
-    s1_nmax = nmax_r[s1_r.in_port];
-    for (int p = 0; p < NUM_BPORTS; p++) begin
-      logic [  QIDX_W-1:0] q;
-      logic [CHARGE_W-1:0] now;
-      logic [CHARGE_W-1:0] after;
-      logic [CHARGE_W-1:0] rsv;
-      logic [CHARGE_W-1:0] over_now;
-      logic [CHARGE_W-1:0] over_after;
-      q = qidx(p, s1_r.tc);
-      now = charge_r[q];
-      after = now + CHARGE_W'(s1_nmax);
-      rsv = CHARGE_W'(i_qcfg[q].reserve);
-      over_now = (now > rsv) ? now - rsv : '0;
-      over_after = (after > rsv) ? after - rsv : '0;
-      s1_lim[p] = (s1_r.drop == DROP_NONE) && s1_r.dest[p] && (after <= CHARGE_W'(i_qcfg[q].limit));
-      s1_draw[p] = NCELL_W'(over_after - over_now);
-      s1_need[p] = (over_after != over_now);
-    end
-  end
-
-  // Stage 2: copies in port order, each against the pool left after a full
-  // max_len draw by every earlier copy that needs the pool
-  logic [NUM_BPORTS-1:0] s2_admit;
-  logic [    DRAW_W-1:0] s2_draw_sum;
-
-  always_comb begin
-    s2_draw_sum = '0;
-    for (int p = 0; p < NUM_BPORTS; p++) begin
-      int k;
-      k = 0;
-      for (int j = 0; j < p; j++) begin
-        k = k + int'(s2_lim_r[j] && s2_need_r[j]);
-      end
-      s2_admit[p] = s2_lim_r[p] &&
-                    (!s2_need_r[p] ||
-                     (POOL_W'(s2_mult_r[k]) + POOL_W'(s2_draw_r[p]) <= s2_avail_r));
-      if (s2_admit[p]) begin
-        s2_draw_sum = s2_draw_sum + DRAW_W'(s2_draw_r[p]);
-      end
-    end
-  end
-
-  // Draws of this cycle and the five before, not yet in avail_r
-  logic [POOL_W-1:0] unseen;
-
-  assign unseen = POOL_W'(fresh_r) + POOL_W'(s3_v_r ? s3_draw_r : DRAW_W'(0));
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s1_v_r     <= 1'b0;
-      s1_r       <= '0;
-      s2_v_r     <= 1'b0;
-      s2_r       <= '0;
-      s2_nmax_r  <= '0;
-      s2_lim_r   <= '0;
-      s2_need_r  <= '0;
-      s2_draw_r  <= '0;
-      s2_mult_r  <= '0;
-      s2_avail_r <= '0;
-      s3_v_r     <= 1'b0;
-      s3_r       <= '0;
-      s3_nmax_r  <= '0;
-      s3_admit_r <= '0;
-      s3_draw_r  <= '0;
-      drop_r     <= '0;
-      hist_r     <= '0;
-      fresh_r    <= '0;
-    end else begin
-      s1_v_r <= i_dec.valid && o_dec_ready;
-      if (i_dec.valid && o_dec_ready) begin
-        s1_r <= i_dec;
-      end
-
-      s2_v_r <= s1_v_r;
-      if (s1_v_r) begin
-        s2_r      <= s1_r;
-        s2_nmax_r <= s1_nmax;
-        s2_lim_r  <= s1_lim;
-        s2_need_r <= s1_need;
-        s2_draw_r <= s1_draw;
-        for (int k = 0; k <= NUM_BPORTS; k++) begin
-          s2_mult_r[k] <= DRAW_W'(k * int'(s1_nmax));
-        end
-        s2_avail_r <= (POOL_W'(avail_r) < unseen) ? '0 : POOL_W'(avail_r) - unseen;
-      end
-
-      s3_v_r <= s2_v_r;
-      drop_r <= '0;
-      if (s2_v_r) begin
-        s3_r       <= s2_r;
-        s3_nmax_r  <= s2_nmax_r;
-        s3_admit_r <= s2_admit;
-        s3_draw_r  <= s2_draw_sum;
-        drop_r     <= (s2_r.drop == DROP_NONE) ? (s2_r.dest & ~s2_admit) : '0;
-      end
-
-      hist_r  <= {hist_r[HIST-2:0], (s3_v_r ? s3_draw_r : DRAW_W'(0))};
-      fresh_r <= (DRAW_W + 3)'(s3_v_r ? s3_draw_r : DRAW_W'(0)) +
-                 ((DRAW_W + 3)'(hist_r[0]) + (DRAW_W + 3)'(hist_r[1])) +
-                 ((DRAW_W + 3)'(hist_r[2]) + (DRAW_W + 3)'(hist_r[3]));
-    end
-  end
-
-  assign o_drop_no_cell = drop_r;
-  assign o_drop_tc      = s3_r.tc;
-
-  // Stage 3: commit
-  logic [NUM_BPORTS-1:0] s3_copy;
-
-  always_comb begin
-    s3_copy = s3_v_r ? s3_admit_r : '0;
-    o_dec_we = s3_v_r;
-    o_dec_id = s3_r.id;
-    o_dec_data = '{
-        mcast: ($countones(s3_admit_r) > 1),
-        tc: s3_r.tc,
-        reason: s3_r.reason,
-        ts_req: s3_r.ts_req,
-        tag: s3_r.tag,
-        ptp: s3_r.ptp,
-        key: s3_r.key,
-        ts_hit: s3_r.ts_hit,
-        ts_corr: s3_r.ts_corr
-    };
-    o_note = '0;
-    for (int p = 0; p < NUM_BPORTS; p++) begin
-      if (s3_v_r && (s3_r.in_port == PORT_W'(p))) begin
-        o_note[p] = '{
-            valid: 1'b1,
-            id: s3_r.id,
-            keep: (s3_admit_r != '0),
-            mask: s3_admit_r,
-            tc: s3_r.tc,
-            nmax: s3_nmax_r
-        };
-      end
-    end
-  end
+  zt_qm_admit u_admit (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_ready       (i_ready),
+      .i_qcfg        (i_qcfg),
+      .i_port_cfg    (i_port_cfg),
+      .i_charge      (charge_r),
+      .i_avail       (avail),
+      .i_dec         (i_dec),
+      .o_dec_ready   (o_dec_ready),
+      .o_note        (o_note),
+      .o_dec_we      (o_dec_we),
+      .o_dec_id      (o_dec_id),
+      .o_dec_data    (o_dec_data),
+      .o_drop_no_cell(o_drop_no_cell),
+      .o_drop_tc     (o_drop_tc),
+      .o_commit      (commit),
+      .o_copy        (copy),
+      .o_commit_id   (commit_id),
+      .o_commit_port (commit_port),
+      .o_commit_tc   (commit_tc),
+      .o_commit_cells(commit_cells)
+  );
 
   // ===========================================================================
   // Frame status RAM
@@ -500,9 +261,9 @@ module zt_qm_adm
     logic [QIDX_W-1:0] q_enq;
 
     always_comb begin
-      q_enq = qidx(p, s3_r.tc);
-      nx_we[p]  = s3_copy[p] && (cnt_r[q_enq] != '0) &&
-                  !((cnt_r[q_enq] == (CELL_W+1)'(1)) && i_pop[p] && (i_pop_tc[p] == s3_r.tc || p == HOST_PORT));
+      q_enq = qidx(p, commit_tc);
+      nx_we[p]  = copy[p] && (cnt_r[q_enq] != '0) &&
+                  !((cnt_r[q_enq] == (CELL_W+1)'(1)) && i_pop[p] && (i_pop_tc[p] == commit_tc || p == HOST_PORT));
       nx_waddr[p] = tail_r[q_enq];
       nx_rd[p] = nx_pend_r[p] && !nx_we[p];
     end
@@ -515,7 +276,7 @@ module zt_qm_adm
         .i_en   (nx_we[p] || nx_rd[p]),
         .i_we   (nx_we[p]),
         .i_addr (nx_we[p] ? nx_waddr[p] : nx_addr_r[p]),
-        .i_wdata({s3_r.in_port, s3_r.id}),
+        .i_wdata({commit_port, commit_id}),
         .i_wmask({NEXT_W{1'b1}}),
         .o_rdata(nx_q[p])
     );
@@ -528,9 +289,9 @@ module zt_qm_adm
   zt_qm_ecnt u_ecnt (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_set     (s3_v_r && ($countones(s3_admit_r) > 1)),
-      .i_set_id  (s3_r.id),
-      .i_set_mask(s3_admit_r),
+      .i_set     (commit && ($countones(copy) > 1)),
+      .i_set_id  (commit_id),
+      .i_set_mask(copy),
       .i_req     (i_ecnt_req),
       .i_id      (i_ecnt_id),
       .o_gnt     (o_ecnt_gnt),
@@ -651,6 +412,7 @@ module zt_qm_adm
       end
 
       for (int q = 0; q < NQ; q++) begin
+        logic [  QIDX_W-1:0] qsel;
         int                  p;
         logic [    TC_W-1:0] t;
         logic                pop;
@@ -661,19 +423,20 @@ module zt_qm_adm
         logic [  CELL_W-1:0] nh_id;
         logic [  PORT_W-1:0] nh_port;
 
-        p        = (q == HOST_QUEUE) ? HOST_PORT : q / NUM_TC;
-        t        = (q == HOST_QUEUE) ? '0 : TC_W'(q % NUM_TC);
+        qsel     = QIDX_W'(q);
+        p        = (q == HOST_QUEUE) ? HOST_PORT : int'(qsel[QIDX_W-1:TC_W]);
+        t        = (q == HOST_QUEUE) ? '0 : qsel[TC_W-1:0];
         pop      = i_pop[p] && ((q == HOST_QUEUE) || (i_pop_tc[p] == t));
-        enq      = s3_copy[p] && ((q == HOST_QUEUE) || (s3_r.tc == t));
+        enq      = copy[p] && ((q == HOST_QUEUE) || (commit_tc == t));
         cnt      = cnt_r[q];
         new_head = 1'b0;
-        nh_id    = s3_r.id;
-        nh_port  = s3_r.in_port;
+        nh_id    = commit_id;
+        nh_port  = commit_port;
 
         // Charge
         charge   = charge_r[q];
         if (enq) begin
-          charge = charge + CHARGE_W'(s3_nmax_r);
+          charge = charge + CHARGE_W'(commit_cells);
         end
         if (rel.valid && rel.mask[p] && ((q == HOST_QUEUE) || (rel.tc == t))) begin
           charge = charge - CHARGE_W'(rel.excess);
@@ -722,10 +485,10 @@ module zt_qm_adm
         if (enq) begin
           if (cnt == '0) begin
             new_head = 1'b1;
-            nh_id    = s3_r.id;
-            nh_port  = s3_r.in_port;
+            nh_id    = commit_id;
+            nh_port  = commit_port;
           end
-          tail_r[q] <= s3_r.id;
+          tail_r[q] <= commit_id;
           cnt = cnt + (CELL_W + 1)'(1);
         end
         cnt_r[q] <= cnt;
@@ -759,7 +522,7 @@ module zt_qm_adm
     if (!i_rst_n) begin
       stat_r <= '0;
     end else begin
-      stat_r.free  <= (CELL_W + 1)'(avail_r);
+      stat_r.free  <= (CELL_W + 1)'(avail);
       stat_r.depth <= charge_r;
     end
   end
@@ -771,12 +534,6 @@ module zt_qm_adm
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  a_dec_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_dec.valid && !o_dec_ready) |=> (i_dec.valid && $stable(
-      i_dec
-  )));
-
   a_one_pop_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (|(i_pop & nx_pend_r & ~nx_rd)) == 1'b0);
 

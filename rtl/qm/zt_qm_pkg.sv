@@ -18,6 +18,8 @@ package zt_qm_pkg;
   localparam int FREE_PTR_W = $clog2(FREE_WORDS);
   localparam int PRE_CELLS = PREALLOC_CELLS * NUM_BPORTS;
   localparam int QIDX_W = 7;
+  localparam int SUM_W = 17;
+  localparam int POOL_W = 16;
 
   // Frames of one writer that have ended before their decision. A Delay_Resp
   // waiting for its two-step answer can have short frames end behind it.
@@ -151,6 +153,10 @@ package zt_qm_pkg;
 
   function automatic logic [NCELL_W-1:0] cells_of(input logic [LEN_W-1:0] len);
     return NCELL_W'((LEN_W + 1)'(len) + (LEN_W + 1)'(63) >> 6);
+  endfunction
+
+  function automatic logic [QIDX_W-1:0] qidx(input int port, input logic [TC_W-1:0] tc);
+    return (port == HOST_PORT) ? QIDX_W'(HOST_QUEUE) : QIDX_W'(port * NUM_TC + int'(tc));
   endfunction
 
   function automatic logic [WIDX_W-1:0] words_of(input logic [LEN_W-1:0] len);

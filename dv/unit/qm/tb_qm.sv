@@ -350,14 +350,14 @@ module tb_qm;
   class_evt_t [NUM_PORTS-1:0] class_evt;
 
   always @(posedge clk) begin
-    if (rst_n && u_dut.u_adm.s3_v_r) begin
+    if (rst_n && u_dut.u_adm.u_admit.s3_v_r) begin
       int s;
-      if (!id_owner.exists(int'(u_dut.u_adm.s3_r.id))) begin
+      if (!id_owner.exists(int'(u_dut.u_adm.u_admit.s3_r.id))) begin
         fail("decision committed for an unknown frame id");
       end else begin
-        s = id_owner[int'(u_dut.u_adm.s3_r.id)];
+        s = id_owner[int'(u_dut.u_adm.u_admit.s3_r.id)];
         for (int p = 0; p < NUM_BPORTS; p++) begin
-          if (u_dut.u_adm.drop_r[p]) begin
+          if (u_dut.u_adm.u_admit.drop_r[p]) begin
             int q;
             q = qof(p, frames[s].tc);
             refused[p]++;
@@ -532,12 +532,12 @@ module tb_qm;
         if (id_owner.exists(int'(d.id))) begin
           frames[id_owner[int'(d.id)]].free_at_dec = free;
         end
-        if (!u_dut.u_adm.s2_v_r || int'(u_dut.u_adm.s2_avail_r) != free ||
-            u_dut.u_adm.s2_admit != admit) begin
+        if (!u_dut.u_adm.u_admit.s2_v_r || int'(u_dut.u_adm.u_admit.s2_avail_r) != free ||
+            u_dut.u_adm.u_admit.s2_admit != admit) begin
           rule_errors++;
           if (rule_errors <= 5) begin
             fail($sformatf("admission of id %0d: %0d free and copies %03h, the rule gives %0d and %03h",
-                           d.id, u_dut.u_adm.s2_avail_r, u_dut.u_adm.s2_admit, free, admit));
+                           d.id, u_dut.u_adm.u_admit.s2_avail_r, u_dut.u_adm.u_admit.s2_admit, free, admit));
           end
         end
         rule_next_draw = draw;
