@@ -281,18 +281,37 @@ stored. A frame may start leaving while it is still being received.
 The buffer holds 2,048 cells of 64 bytes. Each queue has a RESERVE and a LIMIT
 in cells (QCFG registers). A queue's cells are charged first to its reserve and
 then to the shared pool, which holds the cells left after every reserve and
-three cells per ingress port (2,021 cells with every reserve at 0). A queue
+five cells per ingress port (2,003 cells with every reserve at 0). A queue
 never holds more than LIMIT cells. A class with a non-zero reserve is a
 scheduled class. Frames of other queues never take cells from a reserve.
 
-A frame fills at most three cells before its decision. Each ingress port holds
-three pre-allocated cells, which its frames fill first, so a frame that finds
-them in place reaches byte 192 without a cell from the shared pool. This is
-sized for a Delay_Resp over IPv6 with a VLAN tag, which decides after byte 120
-and its two-step lookup. The port replaces each pre-allocated cell from the
-shared pool as soon as a frame takes it, and the cells of a frame count against
-the shared pool until its decision. Frames of other ports never take these
-cells.
+A frame fills at most five cells before its decision. Each ingress port holds
+five pre-allocated cells, which its frames fill first, so a frame that finds
+them in place reaches byte 320 without a cell from the shared pool. The count
+is set by the latest decision of the worst encapsulation, a Delay_Resp over
+IPv6 with a VLAN tag, whose requestingPortIdentity ends at byte 120 (18 bytes
+of Ethernet header and tag, 40 of IPv6, 8 of UDP and 54 of PTP). Its decision
+reaches the ingress writer at most 69 cycles later, as the following table
+gives, by which time 138 more bytes have arrived at 2 bytes per cycle. The
+frame is then at byte 258, in its fifth cell.
+
+=====================================================  ======
+Step after byte 120                                    Cycles
+=====================================================  ======
+Lane to the decision arbiter (section 4.8, planned)    5
+Two-step lookup (section 9.6)                          31
+Ten earlier decisions, one every three cycles          30
+Admission to the ingress writer                        3
+Total                                                  69
+=====================================================  ======
+
+The ten earlier decisions are the two held in the arbiter's output and skid
+registers and one urgent decision from each of the eight other lanes, which the
+round-robin arbiter takes before returning to the lane. The port replaces each
+pre-allocated cell from the shared pool as soon as a frame takes it, and the
+cells of a frame count against the shared pool until its decision. Frames of
+other ports never take these cells. A frame still undecided when it needs a
+sixth cell is ended with an error.
 
 At its decision each copy of a frame is charged for a frame of MAX_LEN of the
 ingress port, C cells (MAX_LEN divided by 64 and rounded up). A copy to a queue
@@ -356,7 +375,7 @@ The target is at most 1.0 us (62 cycles) from the first preamble byte in to the
 first preamble byte out, for a scheduled class with its gate open at full
 best-effort load to the same egress port. The following table gives the planned
 cycles of each stage of the cut-through path and the cycles measured by the
-stage probe of the testbench (``zt_tb_latency``) in ``make test`` (latency_ct),
+stage probe of the testbench (``zt_tb_latency``) in ``make sim-run-latency_ct``,
 as the worst of 12 frames of 64 to 1,518 bytes from port 0 to port 7 in class 7,
 with minimum-size best-effort frames in lock step on the other ports. The
 gate engine is in the path with every gate open, and it adds no cycle to the
@@ -368,19 +387,23 @@ Stage                                             Probe points                  
 ================================================  ===================================  =======  ========
 Preamble and SFD in, receive CDC and alignment    First ``rx_dv`` to first core beat   8        10
 Bytes 0 to 63 in, decision, arbitration           First core beat to decision          37       36
-Enqueue                                           Decision to queue head valid         1        8
+Enqueue                                           Decision to queue head valid         1        5
 Selection                                         Queue head valid to grant            1        1
-First read with priority at its bank              Grant to first buffer word           2        5
+First read with priority at its bank              Grant to first buffer word           2        4
 Lane                                              First buffer word to first beat      2        3
 Transmit pipeline to first preamble byte          First beat to first ``tx_en``        2        1
-Total                                                                                  53       63
+Total                                                                                  53       59
 ================================================  ===================================  =======  ========
 
 The stage figures are taken at core clock edges, each as its own worst frame,
 so they do not add up exactly to the figure at the pins. At the pins the worst
-frame takes 988.1 ns (61.8 cycles), which meets the target by 11.9 ns. The
-enqueue and the first read take 10 cycles more than planned, and the receive
-path 2, while the arbitration and the transmit pipeline take 2 fewer.
+frame takes 924.0 ns (57.8 cycles), which meets the target by 76.0 ns. The
+enqueue takes 4 cycles more than planned, because a decision passes three
+admission stages before its queue head is shown and can wait a cycle behind the
+decision before it. The first read takes 2 more, because the word passes the
+bank request, the RAM and the output FIFO registers, and the descriptor read
+can wait a cycle for a decision write to the same RAM. The receive path takes
+2 more, while the arbitration and the transmit pipeline take 2 fewer.
 
 5 Time base and transparent clock
 =================================

@@ -51,7 +51,8 @@ module zt_qm
     output logic [HRX_USER_W-1:0] o_hrx_tuser,
 
     output port_evt_t  [NUM_BPORTS-1:0] o_evt,
-    output class_evt_t [ NUM_PORTS-1:0] o_class_evt
+    output class_evt_t [ NUM_PORTS-1:0] o_class_evt,
+    output qm_stat_t                    o_stat
 );
 
   // ===========================================================================
@@ -152,7 +153,7 @@ module zt_qm
   // ===========================================================================
 
   // The host stream has no gap between frames, so a new frame is taken in
-  // only once its writer holds all three spare cells and is not ending the
+  // only once its writer holds all its spare cells and is not ending the
   // last one.
   logic htx_ready;
 
@@ -360,7 +361,8 @@ module zt_qm
       .o_ecnt_gnt    (ecnt_gnt),
       .o_ecnt_done   (ecnt_done),
       .o_ecnt_last   (ecnt_last),
-      .o_qhead       (o_qhead)
+      .o_qhead       (o_qhead),
+      .o_stat        (o_stat)
   );
 
   // ===========================================================================

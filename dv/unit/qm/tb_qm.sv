@@ -15,6 +15,13 @@ module tb_qm;
   localparam int CLK_NS = 16;
   localparam int SERIAL_AT = 6;
 
+  // Latest decision of an IPv6 Delay_Resp with a tag, as bytes stored when the
+  // buffer takes it: byte 120, then 5 cycles through the lane, 31 of lookup
+  // and 30 behind ten decisions. Admission adds 3 cycles before the writer
+  // sees it, which puts the frame in its fifth cell.
+  localparam int LATE_DEC_BYTE = 120 + 2 * (5 + 31 + 30);
+  localparam int SPARE_CELLS = (LATE_DEC_BYTE + 2 * 3) / 64 + 1;
+
   string                                  test_name;
   int                                     seed;
   int                                     num_frames;
@@ -77,6 +84,7 @@ module tb_qm;
   logic                                   hrx_tlast;
   logic      [HRX_USER_W-1:0]             hrx_tuser;
   port_evt_t [NUM_BPORTS-1:0]             evt;
+  qm_stat_t                               stat;
 
   zt_qm u_dut (
       .i_clk       (clk),
@@ -113,7 +121,8 @@ module tb_qm;
       .o_hrx_tlast (hrx_tlast),
       .o_hrx_tuser (hrx_tuser),
       .o_evt       (evt),
-      .o_class_evt (class_evt)
+      .o_class_evt (class_evt),
+      .o_stat      (stat)
   );
 
   initial begin
@@ -146,6 +155,9 @@ module tb_qm;
     bit           drop;
     bit           late;
     int           dec_at;
+    bit           latest;
+    int           free_at_dec;
+    int           bytes_at_dec;
     bit           accepted;
     longint       accepted_at;
     int           copies_left;
@@ -171,6 +183,8 @@ module tb_qm;
   int     limit_test;
   int     line_rate;
   int     reset_at;
+  int     latest_seen;
+  bit     reserve_done;
 
   function automatic int qof(int port, int tc);
     return (port == HOST_PORT) ? HOST_QUEUE : port * NUM_TC + tc;
@@ -196,6 +210,9 @@ module tb_qm;
     f.drop        = drop;
     f.late        = late;
     f.dec_at      = 64;
+    f.latest      = 1'b0;
+    f.free_at_dec = -1;
+    f.bytes_at_dec = 0;
     f.accepted    = 1'b0;
     f.accepted_at = 0;
     f.copies_left = 0;
@@ -310,6 +327,7 @@ module tb_qm;
       s = dec_q.pop_front();
       frames[s].accepted    = 1'b1;
       frames[s].accepted_at = cycle;
+      frames[s].bytes_at_dec = lane_bytes[frames[s].lane];
       if (!frames[s].drop) begin
         for (int p = 0; p < NUM_BPORTS; p++) begin
           if (frames[s].dest[p]) begin
@@ -332,14 +350,14 @@ module tb_qm;
   class_evt_t [NUM_PORTS-1:0] class_evt;
 
   always @(posedge clk) begin
-    if (rst_n && u_dut.u_adm.s3_v_r) begin
+    if (rst_n && u_dut.u_adm.u_admit.s3_v_r) begin
       int s;
-      if (!id_owner.exists(int'(u_dut.u_adm.s3_r.id))) begin
+      if (!id_owner.exists(int'(u_dut.u_adm.u_admit.s3_r.id))) begin
         fail("decision committed for an unknown frame id");
       end else begin
-        s = id_owner[int'(u_dut.u_adm.s3_r.id)];
+        s = id_owner[int'(u_dut.u_adm.u_admit.s3_r.id)];
         for (int p = 0; p < NUM_BPORTS; p++) begin
-          if (u_dut.u_adm.drop_r[p]) begin
+          if (u_dut.u_adm.u_admit.drop_r[p]) begin
             int q;
             q = qof(p, frames[s].tc);
             refused[p]++;
@@ -385,11 +403,10 @@ module tb_qm;
   for (genvar l = 0; l < NUM_PORTS; l++) begin : g_spare
     always @(posedge clk) begin
       if (rst_n && rx_beat[l].valid && rx_beat[l].sof &&
-          !(u_dut.g_wr[l].u_wr.cur_ok_r && u_dut.g_wr[l].u_wr.nxt_ok_r &&
-            u_dut.g_wr[l].u_wr.far_ok_r)) begin
+          !(&u_dut.g_wr[l].u_wr.spare_ok_r)) begin
         short_sof++;
         if (burst != 0 || (test_name == "reserve" && l == 0)) begin
-          fail($sformatf("lane %0d: start of frame with fewer than three cells", l));
+          fail($sformatf("lane %0d: start of frame with fewer than %0d cells", l, SPARE_CELLS));
         end
       end
     end
@@ -415,7 +432,7 @@ module tb_qm;
           over += int'(u_dut.u_adm.charge_r[q]) - int'(qcfg[q].reserve);
         end
       end
-      pool_size = NUM_CELLS - 3 * NUM_BPORTS - reserves;
+      pool_size = NUM_CELLS - SPARE_CELLS * NUM_BPORTS - reserves;
       if (over > pool_peak) begin
         pool_peak = over;
       end
@@ -476,7 +493,7 @@ module tb_qm;
         int   draw;
         bit [NUM_BPORTS-1:0] admit;
         d     = rule_dec[(slot+RULE_DEPTH-2)%RULE_DEPTH];
-        free  = NUM_CELLS - 3 * NUM_BPORTS - rule_over[(slot+RULE_DEPTH-6)%RULE_DEPTH] -
+        free  = NUM_CELLS - SPARE_CELLS * NUM_BPORTS - rule_over[(slot+RULE_DEPTH-6)%RULE_DEPTH] -
                 rule_held[(slot+RULE_DEPTH-2)%RULE_DEPTH];
         for (int i = 1; i <= 6; i++) begin
           free -= rule_draw[(slot+RULE_DEPTH-i)%RULE_DEPTH];
@@ -512,12 +529,15 @@ module tb_qm;
           end
         end
         rule_checked++;
-        if (!u_dut.u_adm.s2_v_r || int'(u_dut.u_adm.s2_avail_r) != free ||
-            u_dut.u_adm.s2_admit != admit) begin
+        if (id_owner.exists(int'(d.id))) begin
+          frames[id_owner[int'(d.id)]].free_at_dec = free;
+        end
+        if (!u_dut.u_adm.u_admit.s2_v_r || int'(u_dut.u_adm.u_admit.s2_avail_r) != free ||
+            u_dut.u_adm.u_admit.s2_admit != admit) begin
           rule_errors++;
           if (rule_errors <= 5) begin
             fail($sformatf("admission of id %0d: %0d free and copies %03h, the rule gives %0d and %03h",
-                           d.id, u_dut.u_adm.s2_avail_r, u_dut.u_adm.s2_admit, free, admit));
+                           d.id, u_dut.u_adm.u_admit.s2_avail_r, u_dut.u_adm.u_admit.s2_admit, free, admit));
           end
         end
         rule_next_draw = draw;
@@ -539,6 +559,94 @@ module tb_qm;
         rule_dec[slot]   = dec;
         rule_dec_v[slot] = 1'b1;
       end
+    end
+  end
+
+  // ===========================================================================
+  // Buffer status against the queue model
+  // ===========================================================================
+
+  // After a quiet spell every admitted copy has ended and none is being read,
+  // so each queue is charged the cells of its frames and the pool has the
+  // rest. A queue that holds an errored frame is not compared, and neither is
+  // the free count then. Dropped frames go back to the free list a cell at a
+  // time, so the free count is compared only once the free list holds every
+  // cell outside the queued frames.
+  localparam int STAT_QUIET = 64;
+
+  int stat_quiet;
+  int stat_checks;
+  int stat_free_checks;
+  int stat_errors;
+
+  function automatic void check_stat();
+    int  over;
+    int  reserves;
+    int  free;
+    int  stored;
+    bit  exact;
+    bit  counted[int];
+    over     = 0;
+    reserves = 0;
+    stored   = 0;
+    exact    = 1'b1;
+    for (int q = 0; q <= NUM_QUEUES; q++) begin
+      int want;
+      bit known;
+      want  = 0;
+      known = 1'b1;
+      foreach (expect_q[q][i]) begin
+        int s;
+        s = expect_q[q][i];
+        if (!frames[s].ended || frames[s].err != FERR_NONE) begin
+          known = 1'b0;
+        end
+        want += (frames[s].data.size() + 63) / 64;
+        if (!counted.exists(s)) begin
+          counted[s] = 1'b1;
+          stored += (frames[s].data.size() + 63) / 64;
+        end
+      end
+      reserves += int'(qcfg[q].reserve);
+      if (!known) begin
+        exact = 1'b0;
+        continue;
+      end
+      if (want > int'(qcfg[q].reserve)) begin
+        over += want - int'(qcfg[q].reserve);
+      end
+      if (int'(stat.depth[q]) != want) begin
+        stat_errors++;
+        if (stat_errors <= 5) begin
+          fail($sformatf("queue %0d depth %0d, the model gives %0d", q, stat.depth[q], want));
+        end
+      end
+    end
+    free = NUM_CELLS - SPARE_CELLS * NUM_BPORTS - reserves - over;
+    if (free < 0) begin
+      free = 0;
+    end
+    if (exact && int'(u_dut.u_free.o_free_count) == NUM_CELLS - SPARE_CELLS * NUM_BPORTS - stored) begin
+      stat_free_checks++;
+      if (int'(stat.free) != free) begin
+        stat_errors++;
+        if (stat_errors <= 5) begin
+          fail($sformatf("free count %0d, the model gives %0d", stat.free, free));
+        end
+      end
+    end
+    stat_checks++;
+  endfunction
+
+  always @(posedge clk) begin
+    bit busy;
+    busy = !rst_n || !ready || dec.valid || host_beat.valid || hrx_tvalid || (dec_q.size() != 0);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      busy = busy || rx_beat[p].valid || eg_word[p].valid || grant[p].valid;
+    end
+    stat_quiet = busy ? 0 : stat_quiet + 1;
+    if (stat_quiet == STAT_QUIET) begin
+      check_stat();
     end
   end
 
@@ -747,17 +855,36 @@ module tb_qm;
     while (cycle < 20000) begin
       @(negedge clk);
     end
-    for (int n = 0; n < 10; n++) begin
+    for (int n = 0; n < 12; n++) begin
       int s;
       s = new_frame(0, 1000, 1 << 1, 7, 1'b0, FERR_NONE, 1'b0);
-      // Every other one decides as late as an IPv6 Delay_Resp with a tag,
-      // byte 120 and 31 cycles of lookup wait, in its third cell
-      if (n % 2 == 1) begin
+      // Decisions at byte 64, at byte 182 and at the latest byte
+      if (n % 3 == 1) begin
         frames[s].dec_at = 182;
+      end else if (n % 3 == 2) begin
+        frames[s].dec_at = LATE_DEC_BYTE;
+        frames[s].latest = 1'b1;
       end
       plan_q[0].push_back(s);
       sent_frames++;
       send_beats(0, s);
+      repeat (10) @(negedge clk);
+    end
+    reserve_done = 1'b1;
+  endtask
+
+  // Minimum frames from a port whose MAX_LEN charges one cell, which take the
+  // shared pool down to exactly zero free cells behind the long frames
+  task automatic pool_fill_traffic(int lane);
+    while (cycle < 15000) begin
+      @(negedge clk);
+    end
+    while (!reserve_done) begin
+      int s;
+      s = new_frame(lane, 64, 1 << 1, 0, 1'b0, FERR_NONE, 1'b0);
+      plan_q[lane].push_back(s);
+      sent_frames++;
+      send_beats(lane, s);
       repeat (10) @(negedge clk);
     end
   endtask
@@ -852,6 +979,10 @@ module tb_qm;
     end
     if (test_name == "reserve" && lane == 0) begin
       reserve_traffic();
+      return;
+    end
+    if (test_name == "reserve" && lane == 2) begin
+      pool_fill_traffic(lane);
       return;
     end
     if (limit_test != 0) begin
@@ -1187,11 +1318,14 @@ module tb_qm;
   // Frame retirement: a frame leaves the id table once every copy is out
   // ===========================================================================
 
+  // A frame whose copies were all refused is cut at its next cell boundary
+  // and freed while the port still receives it, so it need not have ended.
+
   always @(posedge clk) begin
     foreach (id_owner[i]) begin
       int s;
       s = id_owner[i];
-      if (frames[s].ended && frames[s].accepted && frames[s].copies_left == 0 &&
+      if (frames[s].accepted && frames[s].copies_left == 0 &&
           cycle > frames[s].accepted_at + 4 &&
           !(u_dut.prog_end[frames[s].lane].active &&
             int'(u_dut.prog_end[frames[s].lane].id) == frames[s].id)) begin
@@ -1344,7 +1478,7 @@ module tb_qm;
     end
     if (limit_test != 0) begin
       qcfg[qof(2, 0)].limit   = 12'd100;
-      qcfg[qof(7, 7)].reserve = 12'd1900;
+      qcfg[qof(7, 7)].reserve = 12'(NUM_CELLS - SPARE_CELLS * NUM_BPORTS - 121);
     end
     if (rsv_queue >= 0) begin
       qcfg[rsv_queue].reserve = 12'(rsv_cells);
@@ -1355,6 +1489,9 @@ module tb_qm;
       port_cfg[p].max_len = LEN_W'(1536);
       port_cfg[p].rx_en   = 1'b1;
       port_cfg[p].tx_en   = 1'b1;
+    end
+    if (test_name == "reserve") begin
+      port_cfg[2].max_len = LEN_W'(64);
     end
 
     repeat (5) @(negedge clk);
@@ -1507,12 +1644,31 @@ module tb_qm;
       if (test_name == "reserve" && frames[s].tc == 7 && frames[s].copies_left != 0) begin
         fail($sformatf("scheduled frame %0d lost", s));
       end
+      if (frames[s].latest) begin
+        latest_seen++;
+        if (frames[s].free_at_dec != 0) begin
+          fail($sformatf("frame %0d decided late with %0d free pool cells, not an empty pool", s,
+                         frames[s].free_at_dec));
+        end
+        if (frames[s].bytes_at_dec < LATE_DEC_BYTE) begin
+          fail($sformatf("frame %0d decided at byte %0d, before byte %0d", s,
+                         frames[s].bytes_at_dec, LATE_DEC_BYTE));
+        end
+      end
     end
-    if (int'(u_dut.u_free.o_free_count) != NUM_CELLS - 3 * NUM_BPORTS) begin
+    $display("tb_qm: buffer status compared in %0d quiet spells, the free count in %0d",
+             stat_checks, stat_free_checks);
+    if (stat_checks == 0 || stat_free_checks == 0) begin
+      fail("buffer status never compared");
+    end
+    if (test_name == "reserve" && latest_seen == 0) begin
+      fail("no frame decided at the latest byte");
+    end
+    if (int'(u_dut.u_free.o_free_count) != NUM_CELLS - SPARE_CELLS * NUM_BPORTS) begin
       fail($sformatf(
            "%0d free cells after drain, expected %0d",
            u_dut.u_free.o_free_count,
-           NUM_CELLS - 3 * NUM_BPORTS
+           NUM_CELLS - SPARE_CELLS * NUM_BPORTS
            ));
     end
     for (int q = 0; q <= NUM_QUEUES; q++) begin
@@ -1531,7 +1687,7 @@ module tb_qm;
         "tb_qm: test %s seed %0d: %0d frames sent, %0d delivered, %0d skipped, %0d refused, first word after %0d cycles at most, bank wait %0d cycles at most, %0d cycles",
         test_name, seed, sent_frames, delivered, skipped, refused.sum(), max_first, max_wait,
         cycle);
-    $display("tb_qm: %0d MAC starts of frame with fewer than three cells", short_sof);
+    $display("tb_qm: %0d MAC starts of frame with fewer than %0d cells", short_sof, SPARE_CELLS);
     $display("tb_qm: charges beyond the reserves peaked at %0d of %0d pool cells", pool_peak,
              pool_size);
     if (pool_excess != 0) begin
