@@ -129,6 +129,7 @@ module zt_top
   len_evt_t   [NUM_BPORTS-1:0]          len_evt;
   class_evt_t [NUM_PORTS-1:0]           qm_class_evt;
   class_evt_t [NUM_PORTS-1:0]           class_evt;
+  qm_stat_t                             qm_stat;
 
   tbl_req_t                             tbl_req;
   tbl_rsp_t                             fdb_tbl_rsp;
@@ -499,6 +500,7 @@ module zt_top
     .i_class_evt    (class_evt),
     .i_glob_evt     (glob_evt),
     .i_host_ts      (host_ts),
+    .i_qm_stat      (qm_stat),
     .o_irq          (o_irq)
   );
 

@@ -23,6 +23,9 @@
 #define ZT_CLOCK_ID_LO              0x002Cu
 #define ZT_CLOCK_ID_HI              0x0030u
 #define ZT_CNT_CTRL                 0x0034u
+#define ZT_VERSION                  0x0038u
+#define ZT_BUF_FREE                 0x0040u
+#define ZT_BUF_LOW                  0x0044u
 
 #define ZT_ID_VALUE                 0x5A540001u
 
@@ -49,6 +52,16 @@
 #define ZT_TC_MODE_GM_PORT_MASK     (0xFu << 8)
 
 #define ZT_CNT_CTRL_CLEAR_ON_READ   (1u << 0)
+
+#define ZT_VERSION_VALUE            0x00000100u
+#define ZT_VERSION_MINOR_SHIFT      0
+#define ZT_VERSION_MINOR_MASK       (0xFFu << 0)
+#define ZT_VERSION_MAJOR_SHIFT      8
+#define ZT_VERSION_MAJOR_MASK       (0xFFu << 8)
+
+/* BUF_FREE and BUF_LOW */
+#define ZT_BUF_CELLS_MASK           0x00000FFFu
+#define ZT_BUF_RESET                0x00000800u
 
 /* GEN_ACTION fields and values */
 #define ZT_GEN_ACTION_ANNOUNCE_SHIFT    0
@@ -193,6 +206,9 @@
 #define ZT_QCFG_LIMIT_MASK          (0xFFFu << 16)
 #define ZT_QCFG_RESET               0x07FF0000u
 
+#define ZT_QDEPTH(q)                (0x0600u + 4u * (uint32_t)(q))
+#define ZT_QDEPTH_MASK              0x00001FFFu
+
 /* =============================================================================
  * Port registers
  * ============================================================================= */
@@ -210,6 +226,8 @@
 #define ZT_PORT_TX_PHY_LAT          0x18u
 #define ZT_PORT_LINK_DELAY          0x1Cu
 #define ZT_PORT_COUNTER(i)          (0x40u + 4u * (uint32_t)(i))
+#define ZT_PORT_RX_BYTES_HI         0xE4u
+#define ZT_PORT_TX_BYTES_HI         0xE8u
 
 #define ZT_PORT_REG(p, off)         (ZT_PORT_BASE(p) + (off))
 
@@ -262,6 +280,8 @@
 #define ZT_CNT_PDLY_DISCARD         22
 #define ZT_CNT_TX_CLASS(tc)         (23 + (tc))
 #define ZT_CNT_DROP_CLASS(tc)       (31 + (tc))
+/* RX_BYTES and TX_BYTES are 64 bits wide. A read of the low word latches the
+ * upper word into RX_BYTES_HI or TX_BYTES_HI. */
 #define ZT_CNT_RX_BYTES             39
 #define ZT_CNT_TX_BYTES             40
 #define ZT_NUM_PORT_COUNTERS        41

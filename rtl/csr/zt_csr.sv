@@ -36,6 +36,7 @@ module zt_csr
     input  class_evt_t [ NUM_PORTS-1:0] i_class_evt,
     input  glob_evt_t                   i_glob_evt,
     input  host_ts_t   [ NUM_PORTS-1:0] i_host_ts,
+    input  qm_stat_t                    i_qm_stat,
     output logic                        o_irq
 );
 
@@ -55,6 +56,9 @@ module zt_csr
   localparam logic [15:0] A_CLOCK_ID_LO = 16'h002C;
   localparam logic [15:0] A_CLOCK_ID_HI = 16'h0030;
   localparam logic [15:0] A_CNT_CTRL = 16'h0034;
+  localparam logic [15:0] A_VERSION = 16'h0038;
+  localparam logic [15:0] A_BUF_FREE = 16'h0040;
+  localparam logic [15:0] A_BUF_LOW = 16'h0044;
 
   localparam logic [15:0] A_TOD_NS = 16'h0100;
   localparam logic [15:0] A_TOD_SEC_LO = 16'h0104;
@@ -91,6 +95,7 @@ module zt_csr
 
   localparam logic [15:0] A_GCNT_BASE = 16'h0300;
   localparam logic [15:0] A_QCFG_BASE = 16'h0400;
+  localparam logic [15:0] A_QDEPTH_BASE = 16'h0600;
   localparam logic [3:0] A_PORT_PAGE = 4'h1;
   localparam logic [3:0] A_WIN_PAGE = 4'h2;
 
@@ -104,8 +109,13 @@ module zt_csr
   localparam logic [2:0] P_TX_PHY_LAT = 3'd6;
   localparam logic [2:0] P_LINK_DELAY = 3'd7;
 
+  // Port word offsets of the counters and the byte counter upper words
+  localparam logic [5:0] P_CNT_BASE = 6'h10;
+  localparam logic [5:0] P_BYTES_HI = 6'h39;
+
   // Reset values
   localparam logic [31:0] ID_VALUE = 32'h5A54_0001;
+  localparam logic [31:0] VERSION_VALUE = 32'h0000_0100;
   localparam logic [31:0] AGE_RESET = 32'h3B9A_CA00;
   localparam logic [31:0] PPS_RESET = 32'h000F_4240;
   localparam logic [2:0] CTRL_RESET = 3'h7;
@@ -114,6 +124,8 @@ module zt_csr
   localparam logic [2:0] PTPTC_RESET = 3'd7;
   localparam logic [8:0] FLOOD_RESET = 9'h0FF;
   localparam logic [11:0] LIMIT_RESET = 12'd2047;
+  localparam int FREE_W = $bits(i_qm_stat.free);
+  localparam logic [FREE_W-1:0] BUF_RESET = FREE_W'(NUM_CELLS);
 
   // FDB commands
   localparam logic [2:0] OP_INSERT = 3'd1;
@@ -126,6 +138,8 @@ module zt_csr
   localparam int NUM_PEVT = $bits(port_evt_t);
   localparam int NUM_EVT = NUM_PEVT + 2 * NUM_TC;
   localparam int NUM_WIDE = 2;
+  localparam int CNT_W = 32;
+  localparam int WIDE_CNT = 64;
   localparam int NUM_CNT = NUM_EVT + NUM_WIDE;
   localparam int CNT_IDX_W = $clog2(NUM_CNT);
   localparam int NUM_GCNT = $bits(glob_evt_t);
@@ -190,6 +204,8 @@ module zt_csr
   logic     [NUM_BPORTS-1:0][          15:0] tx_lat_r;
   logic     [NUM_BPORTS-1:0][          31:0] link_delay_r;
   logic     [  NUM_GCNT-1:0][          31:0] gcnt_r;
+  logic     [NUM_BPORTS-1:0][NUM_WIDE-1:0][CNT_W-1:0] bytes_hi_r;
+  logic     [    FREE_W-1:0]                 buf_low_r;
   tod_cmd_t                                  tod_cmd_r;
   tbl_req_t                                  tbl_req_r;
   logic                                      cmd_sel_r;
@@ -279,10 +295,16 @@ module zt_csr
   logic                  aligned;
   logic                  is_port;
   logic [    PORT_W-1:0] port_sel;
+  logic [NUM_BPORTS-1:0] port_hit;
   logic                  is_port_cfg;
   logic [           2:0] port_reg;
   logic                  is_port_cnt;
+  logic [ CNT_IDX_W-1:0] cnt_idx;
+  logic [  NUM_WIDE-1:0] wide_hit;
+  logic                  is_bytes_hi;
+  logic [  NUM_WIDE-1:0] bytes_hi_hit;
   logic                  is_qcfg;
+  logic                  is_qdepth;
   logic [   QUEUE_W-1:0] queue_sel;
   logic                  is_gcnt;
   logic [GCNT_IDX_W-1:0] gcnt_idx;
@@ -295,10 +317,26 @@ module zt_csr
   assign is_port = aligned && addr_r[15:12] == A_PORT_PAGE && port_sel <= PORT_W'(HOST_PORT);
   assign port_reg = addr_r[4:2];
   assign is_port_cfg = is_port && addr_r[7:5] == 3'b000;
-  assign is_port_cnt = is_port && addr_r[7:2] >= 6'h10 && addr_r[7:2] < 6'(16 + NUM_CNT);
+  assign is_port_cnt = is_port && addr_r[7:2] >= P_CNT_BASE &&
+                       addr_r[7:2] < P_CNT_BASE + 6'(NUM_CNT);
+  assign cnt_idx = CNT_IDX_W'(addr_r[7:2] - P_CNT_BASE);
+  assign is_bytes_hi = is_port && addr_r[7:2] >= P_BYTES_HI &&
+                       addr_r[7:2] < P_BYTES_HI + 6'(NUM_WIDE);
   assign queue_sel = addr_r[8:2];
   assign is_qcfg     = aligned && addr_r[15:9] == A_QCFG_BASE[15:9] &&
                        queue_sel <= QUEUE_W'(NUM_QUEUES);
+  assign is_qdepth   = aligned && addr_r[15:9] == A_QDEPTH_BASE[15:9] &&
+                       queue_sel <= QUEUE_W'(NUM_QUEUES);
+
+  always_comb begin
+    for (int p = 0; p < NUM_BPORTS; p++) begin
+      port_hit[p] = is_port && port_sel == PORT_W'(p);
+    end
+    for (int w = 0; w < NUM_WIDE; w++) begin
+      wide_hit[w]     = is_port_cnt && cnt_idx == CNT_IDX_W'(NUM_EVT + w);
+      bytes_hi_hit[w] = is_bytes_hi && addr_r[7:2] == P_BYTES_HI + 6'(w);
+    end
+  end
   assign gcnt_idx = addr_r[GCNT_IDX_W+1:2];
   assign is_gcnt = aligned && addr_r[15:8] == A_GCNT_BASE[15:8] && addr_r[7:2] < 6'(NUM_GCNT);
   assign win_page = addr_r[15:12];
@@ -309,7 +347,7 @@ module zt_csr
   // Statistics banks
   // ===========================================================================
 
-  logic [NUM_BPORTS-1:0][31:0] port_count;
+  logic [NUM_BPORTS-1:0][WIDE_CNT-1:0] port_count;
   logic [NUM_BPORTS-1:0]       cnt_clear;
   logic                        cnt_fetch;
   logic [   CNT_IDX_W-1:0]     cnt_fetch_idx;
@@ -319,8 +357,8 @@ module zt_csr
   // register. Only the address bits and the page are looked at, to keep the
   // bus inputs off deep logic.
   assign cnt_fetch = take && !i_pwrite && i_paddr[15:12] == A_PORT_PAGE &&
-                     i_paddr[7:2] >= 6'h10 && i_paddr[7:2] < 6'(16 + NUM_CNT);
-  assign cnt_fetch_idx = CNT_IDX_W'(i_paddr[7:2] - 6'h10);
+                     i_paddr[7:2] >= P_CNT_BASE && i_paddr[7:2] < P_CNT_BASE + 6'(NUM_CNT);
+  assign cnt_fetch_idx = CNT_IDX_W'(i_paddr[7:2] - P_CNT_BASE);
 
   for (genvar p = 0; p < NUM_BPORTS; p++) begin : g_cnt
     logic       [ NUM_EVT-1:0]            evt;
@@ -341,7 +379,7 @@ module zt_csr
       bytes[1] = i_len_evt[p].tx_valid ? i_len_evt[p].tx_len : '0;
     end
 
-    assign cnt_clear[p] = clear_on_read_r && rd_dec && is_port_cnt && port_sel == PORT_W'(p);
+    assign cnt_clear[p] = clear_on_read_r && rd_dec && is_port_cnt && port_hit[p];
 
     zt_csr_cnt #(
         .NUM_EVT (NUM_EVT),
@@ -349,7 +387,8 @@ module zt_csr
         .INC_W   (LEN_W),
         .PRE_W   (8),
         .WIDE_W  (16),
-        .CNT_W   (32)
+        .CNT_W   (CNT_W),
+        .WIDE_CNT(WIDE_CNT)
     ) u_cnt (
         .i_clk   (i_clk),
         .i_rst_n (i_rst_n),
@@ -392,10 +431,59 @@ module zt_csr
   // Read image
   // ===========================================================================
 
-  logic             mapped;
-  logic [     31:0] reg_image;
-  logic [     31:0] rd_image;
-  logic [IRQ_W-1:0] irq_status;
+  logic                mapped;
+  logic [        31:0] reg_image;
+  logic [        31:0] rd_image;
+  logic [IRQ_W-1:0]    irq_status;
+  logic [        31:0] port_image;
+  logic [   CNT_W-1:0] cnt_value;
+  logic [        31:0] gcnt_value;
+  logic [        31:0] qcfg_value;
+  logic [        31:0] qdepth_value;
+
+  // Every selection below compares its index with each entry in turn, so
+  // that an index wider than its vector never reads past the end
+  always_comb begin
+    port_image = '0;
+    cnt_value  = '0;
+    for (int p = 0; p < NUM_BPORTS; p++) begin
+      if (port_sel == PORT_W'(p)) begin
+        cnt_value = port_count[p][CNT_W-1:0];
+        case (port_reg)
+          P_CTRL:       port_image = 32'(port_ctrl_r[p]);
+          P_MAX_LEN:    port_image = 32'(max_len_r[p]);
+          P_VLAN:       port_image = {13'b0, def_tc_r[p], 4'b0, pvid_r[p]};
+          P_PTP_TC:     port_image = 32'(ptp_tc_r[p]);
+          P_FLOOD_MASK: port_image = 32'(flood_r[p]);
+          P_RX_PHY_LAT: port_image = 32'(rx_lat_r[p]);
+          P_TX_PHY_LAT: port_image = 32'(tx_lat_r[p]);
+          P_LINK_DELAY: port_image = link_delay_r[p];
+        endcase
+        for (int w = 0; w < NUM_WIDE; w++) begin
+          if (bytes_hi_hit[w]) begin
+            port_image = bytes_hi_r[p][w];
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    gcnt_value   = '0;
+    qcfg_value   = '0;
+    qdepth_value = '0;
+    for (int i = 0; i < NUM_GCNT; i++) begin
+      if (gcnt_idx == GCNT_IDX_W'(i)) begin
+        gcnt_value = gcnt_r[i];
+      end
+    end
+    for (int q = 0; q <= NUM_QUEUES; q++) begin
+      if (queue_sel == QUEUE_W'(q)) begin
+        qcfg_value   = {4'b0, qcfg_r[q].limit, 4'b0, qcfg_r[q].reserve};
+        qdepth_value = 32'(i_qm_stat.depth[q]);
+      end
+    end
+  end
 
   assign irq_status = {i_unit_irq, 5'b0, tsf_count != '0, irq_cap_r};
 
@@ -416,6 +504,9 @@ module zt_csr
       A_CLOCK_ID_LO: reg_image = clock_id_r[31:0];
       A_CLOCK_ID_HI: reg_image = clock_id_r[63:32];
       A_CNT_CTRL: reg_image = 32'(clear_on_read_r);
+      A_VERSION: reg_image = VERSION_VALUE;
+      A_BUF_FREE: reg_image = 32'(i_qm_stat.free);
+      A_BUF_LOW: reg_image = 32'(buf_low_r);
 
       A_TOD_NS:      reg_image = 32'(i_timebus.tod.ns);
       A_TOD_SEC_LO:  reg_image = tod_snap_r[31:0];
@@ -455,20 +546,13 @@ module zt_csr
 
       default: begin
         if (is_gcnt) begin
-          reg_image = gcnt_r[gcnt_idx];
+          reg_image = gcnt_value;
         end else if (is_qcfg) begin
-          reg_image = {4'b0, qcfg_r[queue_sel].limit, 4'b0, qcfg_r[queue_sel].reserve};
-        end else if (is_port_cfg) begin
-          case (port_reg)
-            P_CTRL:       reg_image = 32'(port_ctrl_r[port_sel]);
-            P_MAX_LEN:    reg_image = 32'(max_len_r[port_sel]);
-            P_VLAN:       reg_image = {13'b0, def_tc_r[port_sel], 4'b0, pvid_r[port_sel]};
-            P_PTP_TC:     reg_image = 32'(ptp_tc_r[port_sel]);
-            P_FLOOD_MASK: reg_image = 32'(flood_r[port_sel]);
-            P_RX_PHY_LAT: reg_image = 32'(rx_lat_r[port_sel]);
-            P_TX_PHY_LAT: reg_image = 32'(tx_lat_r[port_sel]);
-            P_LINK_DELAY: reg_image = link_delay_r[port_sel];
-          endcase
+          reg_image = qcfg_value;
+        end else if (is_qdepth) begin
+          reg_image = qdepth_value;
+        end else if (is_port_cfg || is_bytes_hi) begin
+          reg_image = port_image;
         end else if (!is_port_cnt && !is_win) begin
           mapped = 1'b0;
         end
@@ -477,7 +561,7 @@ module zt_csr
   end
 
   // Port counters bypass the write image, which needs none of their adders
-  assign rd_image = is_port_cnt ? port_count[port_sel] : reg_image;
+  assign rd_image = is_port_cnt ? cnt_value : reg_image;
   assign wr_image = (reg_image & ~wmask) | wbits;
 
   // ===========================================================================
@@ -487,10 +571,23 @@ module zt_csr
   // The request leaves from flops in the cycle after the decode. A unit that
   // has not answered after 32 cycles ends the transfer with PSLVERR, and a
   // late answer is dropped.
-  logic win_ready;
-  logic win_timeout;
+  logic     win_ready;
+  logic     win_timeout;
+  reg_rsp_t win_rsp;
+  logic     win_write;
 
-  assign win_ready   = i_reg_rsp[win_idx_r].ready;
+  always_comb begin
+    win_rsp   = '0;
+    win_write = 1'b0;
+    for (int w = 0; w < NUM_WIN; w++) begin
+      if (win_idx_r == WIN_IDX_W'(w)) begin
+        win_rsp   = i_reg_rsp[w];
+        win_write = reg_req_r[w].write;
+      end
+    end
+  end
+
+  assign win_ready   = win_rsp.ready;
   assign win_timeout = win_wait_r == WIN_LAST_WAIT;
 
   always_ff @(posedge i_clk) begin
@@ -560,9 +657,8 @@ module zt_csr
     end else if (win_sel_r && !win_done_r) begin
       if (win_ready) begin
         pready_r  <= 1'b1;
-        prdata_r  <= (reg_req_r[win_idx_r].write || i_reg_rsp[win_idx_r].err) ? '0 :
-                     i_reg_rsp[win_idx_r].rdata;
-        pslverr_r <= i_reg_rsp[win_idx_r].err;
+        prdata_r  <= (win_write || win_rsp.err) ? '0 : win_rsp.rdata;
+        pslverr_r <= win_rsp.err;
       end else if (win_timeout) begin
         pready_r  <= 1'b1;
         pslverr_r <= 1'b1;
@@ -674,23 +770,28 @@ module zt_csr
           end
           A_FDB_INDEX:   fdb_index_r <= wr_image[11:0];
           default: begin
-            if (is_qcfg) begin
-              qcfg_r[queue_sel].reserve <= wr_image[11:0];
-              qcfg_r[queue_sel].limit   <= wr_image[27:16];
-            end else if (is_port_cfg) begin
-              case (port_reg)
-                P_CTRL:       port_ctrl_r[port_sel] <= wr_image[2:0];
-                P_MAX_LEN:    max_len_r[port_sel] <= wr_image[LEN_W-1:0];
-                P_VLAN: begin
-                  pvid_r[port_sel]   <= wr_image[VID_W-1:0];
-                  def_tc_r[port_sel] <= wr_image[18:16];
-                end
-                P_PTP_TC:     ptp_tc_r[port_sel] <= wr_image[TC_W-1:0];
-                P_FLOOD_MASK: flood_r[port_sel] <= wr_image[NUM_BPORTS-1:0];
-                P_RX_PHY_LAT: rx_lat_r[port_sel] <= wr_image[15:0];
-                P_TX_PHY_LAT: tx_lat_r[port_sel] <= wr_image[15:0];
-                P_LINK_DELAY: link_delay_r[port_sel] <= wr_image;
-              endcase
+            for (int q = 0; q <= NUM_QUEUES; q++) begin
+              if (is_qcfg && queue_sel == QUEUE_W'(q)) begin
+                qcfg_r[q].reserve <= wr_image[11:0];
+                qcfg_r[q].limit   <= wr_image[27:16];
+              end
+            end
+            for (int p = 0; p < NUM_BPORTS; p++) begin
+              if (is_port_cfg && port_hit[p]) begin
+                case (port_reg)
+                  P_CTRL:       port_ctrl_r[p] <= wr_image[2:0];
+                  P_MAX_LEN:    max_len_r[p] <= wr_image[LEN_W-1:0];
+                  P_VLAN: begin
+                    pvid_r[p]   <= wr_image[VID_W-1:0];
+                    def_tc_r[p] <= wr_image[18:16];
+                  end
+                  P_PTP_TC:     ptp_tc_r[p] <= wr_image[TC_W-1:0];
+                  P_FLOOD_MASK: flood_r[p] <= wr_image[NUM_BPORTS-1:0];
+                  P_RX_PHY_LAT: rx_lat_r[p] <= wr_image[15:0];
+                  P_TX_PHY_LAT: tx_lat_r[p] <= wr_image[15:0];
+                  P_LINK_DELAY: link_delay_r[p] <= wr_image;
+                endcase
+              end
             end
           end
         endcase
@@ -773,6 +874,35 @@ module zt_csr
       end
 
       irq_r <= (irq_status & irq_en_r) != '0;
+    end
+  end
+
+  // ===========================================================================
+  // Byte counter upper words and buffer low mark
+  // ===========================================================================
+
+  // A read of a byte counter latches the upper word of the value it returns
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bytes_hi_r <= '0;
+    end else begin
+      for (int p = 0; p < NUM_BPORTS; p++) begin
+        for (int w = 0; w < NUM_WIDE; w++) begin
+          if (rd_dec && port_hit[p] && wide_hit[w]) begin
+            bytes_hi_r[p][w] <= port_count[p][WIDE_CNT-1:CNT_W];
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      buf_low_r <= BUF_RESET;
+    end else if (rd_dec && addr_r == A_BUF_LOW) begin
+      buf_low_r <= i_qm_stat.free;
+    end else if (i_qm_stat.free < buf_low_r) begin
+      buf_low_r <= i_qm_stat.free;
     end
   end
 

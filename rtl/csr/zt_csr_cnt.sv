@@ -9,6 +9,7 @@ module zt_csr_cnt #(
     parameter int PRE_W    = 8,
     parameter int WIDE_W   = 16,
     parameter int CNT_W    = 32,
+    parameter int WIDE_CNT = 64,
     parameter int NUM_CNT  = NUM_EVT + NUM_WIDE,
     parameter int IDX_W    = $clog2(NUM_CNT)
 ) (
@@ -19,7 +20,7 @@ module zt_csr_cnt #(
     input  logic                           i_rd_en,
     input  logic [   IDX_W-1:0]            i_rd_idx,
     input  logic                           i_clear,
-    output logic [   CNT_W-1:0]            o_count
+    output logic [WIDE_CNT-1:0]            o_count
 );
 
   // ===========================================================================
@@ -47,8 +48,8 @@ module zt_csr_cnt #(
   flush_e                           state_nxt;
   logic   [  IDX_W-1:0]             flush_idx_r;
   logic   [  IDX_W-1:0]             flush_idx_nxt;
-  logic   [  CNT_W-1:0]             sum_r;
-  logic   [  CNT_W-1:0]             sum_nxt;
+  logic   [WIDE_CNT-1:0]            sum_r;
+  logic   [WIDE_CNT-1:0]            sum_nxt;
   logic                             inflight_r;
   logic                             inflight_nxt;
   logic   [ WIDE_W-1:0]             flush_pre_r;
@@ -61,8 +62,17 @@ module zt_csr_cnt #(
   logic                             ram_we;
   logic   [  IDX_W-1:0]             ram_addr;
   logic   [  CNT_W-1:0]             ram_rdata;
-  logic   [  CNT_W-1:0]             bank_value;
-  logic   [  CNT_W-1:0]             read_base;
+  logic   [WIDE_CNT-1:0]            bank_value;
+  logic   [WIDE_CNT-1:0]            read_base;
+
+  // Upper words of the wide counters, which the bank does not hold
+  localparam int TOP_W = WIDE_CNT - CNT_W;
+
+  logic   [NUM_WIDE-1:0][TOP_W-1:0] top_r;
+  logic   [NUM_WIDE-1:0][TOP_W-1:0] top_nxt;
+  logic   [   TOP_W-1:0]            flush_top;
+  logic   [   TOP_W-1:0]            read_top;
+  logic                             flush_wide;
 
   // ===========================================================================
   // Flush engine
@@ -71,10 +81,36 @@ module zt_csr_cnt #(
   // A register read takes the bank port in its setup cycle, and the flush
   // engine waits. Its read data is always taken in the cycle after its own
   // read, so the capture step never needs the port.
-  assign bank_value = flush_written_r ? ram_rdata : '0;
+  assign bank_value = flush_written_r ? {flush_top, ram_rdata} : '0;
 
   // The sweep wraps at the last counter, not at a power of two
   assign flush_idx_inc = (flush_idx_r == IDX_W'(NUM_CNT - 1)) ? '0 : flush_idx_r + IDX_W'(1);
+
+  // Index views zero-extended to the full index range, so that no read of
+  // the pre-counters or flags passes the last counter
+  localparam int SPAN = 1 << IDX_W;
+
+  logic [SPAN-1:0][WIDE_W-1:0] pre_view;
+  logic [SPAN-1:0]             written_view;
+
+  assign pre_view     = $bits(pre_view)'(pre_r);
+  assign written_view = SPAN'(written_r);
+
+  // Upper word of the counter under flush and of the one being read
+  always_comb begin
+    flush_wide = 1'b0;
+    flush_top  = '0;
+    read_top   = '0;
+    for (int w = 0; w < NUM_WIDE; w++) begin
+      if (flush_idx_r == IDX_W'(NUM_EVT + w)) begin
+        flush_wide = 1'b1;
+        flush_top  = top_r[w];
+      end
+      if (rd_idx_r == IDX_W'(NUM_EVT + w)) begin
+        read_top = top_r[w];
+      end
+    end
+  end
 
   always_comb begin
     state_nxt     = state_r;
@@ -82,6 +118,7 @@ module zt_csr_cnt #(
     sum_nxt       = sum_r;
     inflight_nxt  = inflight_r;
     written_nxt   = written_r;
+    top_nxt       = top_r;
     ram_en        = 1'b0;
     ram_we        = 1'b0;
     ram_addr      = flush_idx_r;
@@ -98,10 +135,17 @@ module zt_csr_cnt #(
         end
       end
       FL_CAPTURE: begin
-        sum_nxt              = bank_value + CNT_W'(flush_pre_r);
-        pre_nxt[flush_idx_r] = inc[flush_idx_r];
-        inflight_nxt         = 1'b1;
-        state_nxt            = FL_WRITE;
+        sum_nxt      = bank_value + WIDE_CNT'(flush_pre_r);
+        inflight_nxt = 1'b1;
+        state_nxt    = FL_WRITE;
+        if (!flush_wide) begin
+          sum_nxt[WIDE_CNT-1:CNT_W] = '0;
+        end
+        for (int i = 0; i < NUM_CNT; i++) begin
+          if (flush_idx_r == IDX_W'(i)) begin
+            pre_nxt[i] = inc[i];
+          end
+        end
       end
       default: begin
         if (!i_rd_en) begin
@@ -111,6 +155,11 @@ module zt_csr_cnt #(
           written_nxt[flush_idx_r] = 1'b1;
           flush_idx_nxt            = flush_idx_inc;
           state_nxt                = FL_READ;
+          for (int w = 0; w < NUM_WIDE; w++) begin
+            if (flush_idx_r == IDX_W'(NUM_EVT + w)) begin
+              top_nxt[w] = clear_flush ? '0 : sum_r[WIDE_CNT-1:CNT_W];
+            end
+          end
         end
       end
     endcase
@@ -123,9 +172,13 @@ module zt_csr_cnt #(
     // A clearing read restarts its counter from the events of its access
     // cycle. A flush of that counter then writes zero, or starts from zero.
     if (i_clear) begin
-      pre_nxt[rd_idx_r] = inc[rd_idx_r];
-      if (!(state_r == FL_WRITE && flush_idx_r == rd_idx_r)) begin
-        written_nxt[rd_idx_r] = 1'b0;
+      for (int i = 0; i < NUM_CNT; i++) begin
+        if (rd_idx_r == IDX_W'(i)) begin
+          pre_nxt[i] = inc[i];
+          if (!(state_r == FL_WRITE && flush_idx_r == rd_idx_r)) begin
+            written_nxt[i] = 1'b0;
+          end
+        end
       end
     end
 
@@ -150,6 +203,10 @@ module zt_csr_cnt #(
 
   assign clear_flush = i_clear && flush_idx_r == rd_idx_r;
 
+  logic [SPAN-1:0][WIDE_W-1:0] pre_next_view;
+
+  assign pre_next_view = $bits(pre_next_view)'(pre_nxt);
+
   // ===========================================================================
   // Flush operands
   // ===========================================================================
@@ -162,8 +219,8 @@ module zt_csr_cnt #(
       flush_pre_r     <= '0;
       flush_written_r <= 1'b0;
     end else if (state_r == FL_READ) begin
-      flush_pre_r     <= pre_nxt[flush_idx_r];
-      flush_written_r <= written_r[flush_idx_r] && !clear_flush;
+      flush_pre_r     <= pre_next_view[flush_idx_r];
+      flush_written_r <= written_view[flush_idx_r] && !clear_flush;
     end
   end
 
@@ -179,7 +236,7 @@ module zt_csr_cnt #(
       .i_en   (ram_en),
       .i_we   (ram_we),
       .i_addr (ram_addr),
-      .i_wdata(clear_flush ? '0 : sum_r),
+      .i_wdata(clear_flush ? '0 : sum_r[CNT_W-1:0]),
       .i_wmask({CNT_W{1'b1}}),
       .o_rdata(ram_rdata)
   );
@@ -188,18 +245,20 @@ module zt_csr_cnt #(
   // Register read
   // ===========================================================================
 
-  localparam int HIGH_W = CNT_W - WIDE_W;
+  localparam int HIGH_W = WIDE_CNT - WIDE_W;
 
   logic [HIGH_W-1:0] ram_high_inc;
   logic [HIGH_W-1:0] sum_high_inc;
   logic [HIGH_W-1:0] read_high_inc;
   logic [  WIDE_W:0] read_low;
+  logic [WIDE_CNT-1:0] ram_full;
 
-  // The read sum is split at the pre-counter width, and the upper half is
+  // The read sum is split at the pre-counter width, and the upper part is
   // incremented ahead of the lower add and picked by its carry. The whole
   // read has to fit in the decode cycle of the register access.
-  assign ram_high_inc = ram_rdata[CNT_W-1:WIDE_W] + HIGH_W'(1);
-  assign sum_high_inc = sum_r[CNT_W-1:WIDE_W] + HIGH_W'(1);
+  assign ram_full     = {read_top, ram_rdata};
+  assign ram_high_inc = ram_full[WIDE_CNT-1:WIDE_W] + HIGH_W'(1);
+  assign sum_high_inc = sum_r[WIDE_CNT-1:WIDE_W] + HIGH_W'(1);
 
   // The value in flight between capture and write-back is neither in the
   // bank nor in its pre-counter, so a read of that counter takes it instead.
@@ -207,8 +266,8 @@ module zt_csr_cnt #(
     if (inflight_r && rd_idx_r == flush_idx_r) begin
       read_base     = sum_r;
       read_high_inc = sum_high_inc;
-    end else if (written_r[rd_idx_r]) begin
-      read_base     = ram_rdata;
+    end else if (written_view[rd_idx_r]) begin
+      read_base     = ram_full;
       read_high_inc = ram_high_inc;
     end else begin
       read_base     = '0;
@@ -216,8 +275,8 @@ module zt_csr_cnt #(
     end
   end
 
-  assign read_low = {1'b0, read_base[WIDE_W-1:0]} + {1'b0, pre_r[rd_idx_r]};
-  assign o_count  = {read_low[WIDE_W] ? read_high_inc : read_base[CNT_W-1:WIDE_W],
+  assign read_low = {1'b0, read_base[WIDE_W-1:0]} + {1'b0, pre_view[rd_idx_r]};
+  assign o_count  = {read_low[WIDE_W] ? read_high_inc : read_base[WIDE_CNT-1:WIDE_W],
                      read_low[WIDE_W-1:0]};
 
   // ===========================================================================
@@ -228,6 +287,7 @@ module zt_csr_cnt #(
     if (!i_rst_n) begin
       pre_r       <= '0;
       written_r   <= '0;
+      top_r       <= '0;
       state_r     <= FL_READ;
       flush_idx_r <= '0;
       sum_r       <= '0;
@@ -236,6 +296,7 @@ module zt_csr_cnt #(
     end else begin
       pre_r       <= pre_nxt;
       written_r   <= written_nxt;
+      top_r       <= top_nxt;
       state_r     <= state_nxt;
       flush_idx_r <= flush_idx_nxt;
       sum_r       <= sum_nxt;
@@ -275,13 +336,18 @@ module zt_csr_cnt #(
   // Flush operands match the counter under capture
   a_flush_pre :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == FL_CAPTURE) |-> (flush_pre_r == pre_r[flush_idx_r] &&
-                                 flush_written_r == written_r[flush_idx_r]));
+    (state_r == FL_CAPTURE) |-> (flush_pre_r == pre_view[flush_idx_r] &&
+                                 flush_written_r == written_view[flush_idx_r]));
 
   // Split read sum equals the plain one in the cycle that uses it
   a_read_sum :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $past(i_rd_en) |-> (o_count == read_base + CNT_W'(pre_r[rd_idx_r])));
+    $past(i_rd_en) |-> (o_count == read_base + WIDE_CNT'(pre_view[rd_idx_r])));
+
+  // Indices stay below the last counter
+  a_idx_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    flush_idx_r < IDX_W'(NUM_CNT) && (!i_rd_en || i_rd_idx < IDX_W'(NUM_CNT)));
 
   // In-flight value only between capture and write-back
   a_inflight :

@@ -13,13 +13,22 @@ module tb_zt_csr;
 
   localparam int CLK_HALF = 8;
   localparam int WATCHDOG = 400_000;
-  localparam int NUM_PEVT = $bits(port_evt_t);
-  localparam int CNT_TX_CLASS = NUM_PEVT;
-  localparam int CNT_DROP_CLASS = NUM_PEVT + NUM_TC;
-  localparam int CNT_RX_BYTES = NUM_PEVT + 2 * NUM_TC;
-  localparam int CNT_TX_BYTES = CNT_RX_BYTES + 1;
-  localparam int NUM_CNT = CNT_TX_BYTES + 1;
-  localparam int NUM_GCNT = $bits(glob_evt_t);
+
+  // Counter numbers of the port and global counter tables
+  localparam int NUM_PEVT = 23;
+  localparam int CNT_TX_FRAME = 8;
+  localparam int CNT_TX_BAD_FCS = 9;
+  localparam int CNT_TX_TRUNC = 11;
+  localparam int CNT_TX_CLASS = 23;
+  localparam int CNT_DROP_CLASS = 31;
+  localparam int CNT_RX_BYTES = 39;
+  localparam int CNT_TX_BYTES = 40;
+  localparam int NUM_CNT = 41;
+  localparam int NUM_GCNT = 6;
+  localparam logic [15:0] A_RX_BYTES_HI = 16'h00E4;
+  localparam logic [15:0] A_BUF_FREE = 16'h0040;
+  localparam logic [15:0] A_BUF_LOW = 16'h0044;
+  localparam logic [31:0] BUF_RESET = 32'h0000_0800;
   localparam int WIN_ANSWER = 32;
   localparam int REG_WAITS = 1;
   localparam int WIN_WAITS = 2;
@@ -55,6 +64,7 @@ module tb_zt_csr;
   reg_rsp_t   [   NUM_WIN-1:0] reg_rsp = '0;
   logic       [   NUM_WIN-1:0] unit_irq = '0;
   logic                        irq;
+  qm_stat_t                    qm_stat;
 
   always #(CLK_HALF) clk = ~clk;
 
@@ -90,6 +100,7 @@ module tb_zt_csr;
       .i_class_evt  (class_evt),
       .i_glob_evt   (glob_evt),
       .i_host_ts    (host_ts),
+      .i_qm_stat    (qm_stat),
       .o_irq        (irq)
   );
 
@@ -153,6 +164,9 @@ module tb_zt_csr;
     add_reg(16'h002C, 32'h0000_0000, 32'hFFFF_FFFF);
     add_reg(16'h0030, 32'h0000_0000, 32'hFFFF_FFFF);
     add_reg(16'h0034, 32'h0000_0000, 32'h0000_0001);
+    add_reg(16'h0038, 32'h0000_0100, 32'h0000_0000);
+    add_special(A_BUF_FREE);
+    add_special(A_BUF_LOW);
     for (int a = 16'h0100; a <= 16'h0114; a += 4) add_special(16'(a));
     add_reg(16'h0118, 32'h0000_0000, 32'h3FFF_FFFF);
     add_reg(16'h011C, 32'h0000_0000, 32'hFFFF_FFFF);
@@ -171,6 +185,7 @@ module tb_zt_csr;
     add_reg(16'h0210, 32'h0000_0000, 32'h0000_0FFF);
     for (int i = 0; i < NUM_GCNT; i++) add_special(16'(16'h0300 + 4 * i));
     for (int q = 0; q <= 64; q++) add_reg(16'(16'h0400 + 4 * q), 32'h07FF_0000, 32'h0FFF_0FFF);
+    for (int q = 0; q <= 64; q++) add_special(16'(16'h0600 + 4 * q));
     for (int p = 0; p <= 8; p++) begin
       logic [15:0] base;
       base = 16'(16'h1000 + 16'h100 * p);
@@ -183,6 +198,8 @@ module tb_zt_csr;
       add_reg(base + 16'h18, 32'h0000_0000, 32'h0000_FFFF);
       add_reg(base + 16'h1C, 32'h0000_0000, 32'hFFFF_FFFF);
       for (int i = 0; i < NUM_CNT; i++) add_special(base + 16'(16'h40 + 4 * i));
+      add_special(base + A_RX_BYTES_HI);
+      add_special(base + A_RX_BYTES_HI + 16'h4);
     end
   endfunction
 
@@ -258,7 +275,7 @@ module tb_zt_csr;
   // Event models
   // ===========================================================================
 
-  int unsigned model_port_cnt [NUM_BPORTS] [NUM_CNT];
+  longint unsigned model_port_cnt [NUM_BPORTS] [NUM_CNT];
   int unsigned model_glob_cnt [  NUM_GCNT];
   int          evt_pct = 0;
   bit          evt_all = 1'b0;
@@ -266,6 +283,9 @@ module tb_zt_csr;
   int          tx_idle        [NUM_BPORTS];
   bit          clear_port     [NUM_BPORTS] [NUM_CNT];
   bit          clear_glob     [  NUM_GCNT];
+  port_evt_t   inj_port_evt   [NUM_BPORTS] = '{default: '0};
+  class_evt_t  inj_class_evt  [ NUM_PORTS] = '{default: '0};
+  len_evt_t    inj_len_evt    [NUM_BPORTS] = '{default: '0};
 
   // Frame lengths come no faster than line rate, two bytes per cycle
   always @(negedge clk) begin
@@ -293,6 +313,21 @@ module tb_zt_csr;
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
       ce[p] = evt_all ? '1 : ($urandom_range(99) < evt_pct) ? class_evt_t'($urandom) : '0;
+    end
+
+    // Single events of a test, applied once
+    for (int p = 0; p < NUM_BPORTS; p++) begin
+      pe[p] = pe[p] | inj_port_evt[p];
+      if (inj_len_evt[p].rx_valid) le[p].rx_valid = 1'b1;
+      if (inj_len_evt[p].rx_valid) le[p].rx_len = inj_len_evt[p].rx_len;
+      if (inj_len_evt[p].tx_valid) le[p].tx_valid = 1'b1;
+      if (inj_len_evt[p].tx_valid) le[p].tx_len = inj_len_evt[p].tx_len;
+      inj_port_evt[p] = '0;
+      inj_len_evt[p]  = '0;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      ce[p]            = ce[p] | inj_class_evt[p];
+      inj_class_evt[p] = '0;
     end
     ge = evt_all ? '1 : ($urandom_range(99) < evt_pct) ? glob_evt_t'($urandom) : '0;
     port_evt  <= pe;
@@ -604,6 +639,13 @@ module tb_zt_csr;
     rd_check(16'h0008, 32'h0, "STATUS before init");
     rd_check(16'h000C, 32'h0, "IRQ_STATUS reset");
     rd_check(16'h0180, 32'h0, "TSF_STATUS reset");
+    rd_check(A_BUF_FREE, BUF_RESET, "BUF_FREE at rest");
+    rd_check(A_BUF_LOW, BUF_RESET, "BUF_LOW reset");
+    rd_check(16'h0600, 32'h0, "QDEPTH reset");
+    for (int p = 0; p <= 8; p++) begin
+      rd_check(16'(16'h10E4 + 16'h100 * p), 32'h0, "RX_BYTES_HI reset");
+      rd_check(16'(16'h10E8 + 16'h100 * p), 32'h0, "TX_BYTES_HI reset");
+    end
     rd_check(16'h0200, 32'h0, "FDB_CMD reset");
     rd_check(16'h0124, 32'h0, "TIME_CMD reads zero");
     for (int p = 0; p <= 8; p++) begin
@@ -735,6 +777,7 @@ module tb_zt_csr;
       apb_read_at(16'(16'h1040 + 16'h100 * p + 4 * i), data, expect_value, p, i);
       check(data == expect_value, $sformatf(
             "counter p%0d i%0d = %0d, expected %0d", p, i, data, expect_value));
+      check_bytes_hi(p, i);
       if (n % 7 == 0) begin
         int g;
         g = $urandom_range(0, NUM_GCNT - 1);
@@ -791,7 +834,8 @@ module tb_zt_csr;
     check(carry_reads > 0, "no counter read carried into the upper half");
   endtask
 
-  bit clear_on_read = 1'b0;
+  bit              clear_on_read = 1'b0;
+  longint unsigned last_full;
 
   // Read with the model value taken in the first access cycle
   task automatic apb_read_at(input logic [15:0] addr, output logic [31:0] data,
@@ -807,7 +851,8 @@ module tb_zt_csr;
     @(negedge clk);
     penable = 1'b1;
     #1;
-    expect_value = (p < 0) ? model_glob_cnt[i] : model_port_cnt[p][i];
+    last_full    = (p < 0) ? 64'(model_glob_cnt[i]) : model_port_cnt[p][i];
+    expect_value = 32'(last_full);
     if (clear_on_read && p < 0) clear_glob[i] = 1'b1;
     if (clear_on_read && p >= 0) clear_port[p][i] = 1'b1;
     waits = 0;
@@ -840,6 +885,7 @@ module tb_zt_csr;
           apb_read_at(16'(16'h1040 + 16'h100 * p + 4 * i), data, expect_value, p, i);
           check(data == expect_value, $sformatf(
                 "clearing read p%0d i%0d = %0d, expected %0d", p, i, data, expect_value));
+          check_bytes_hi(p, i);
           if (n > 0 && data != 0) nonzero++;
         end
       end
@@ -1246,6 +1292,211 @@ module tb_zt_csr;
     wr(16'h0014, 32'h3B9A_CA00);
   endtask
 
+
+  // ===========================================================================
+  // 64-bit byte counters
+  // ===========================================================================
+
+  // The upper word latched by the read just done, against the model value
+  // of that read
+  task automatic check_bytes_hi(input int p, input int i);
+    logic [31:0] expect_hi;
+    if (i != CNT_RX_BYTES && i != CNT_TX_BYTES) return;
+    expect_hi = last_full[63:32];
+    rd_check(16'(16'h1000 + 16'h100 * p + A_RX_BYTES_HI + 4 * (i - CNT_RX_BYTES)), expect_hi,
+             $sformatf("byte counter %0d upper word, port %0d", i, p));
+  endtask
+
+  // Puts a byte counter of port 2 at a chosen value with the traffic
+  // stopped. The bank is written through the hierarchy, once the sweeps have
+  // flushed the pre-counters.
+  task automatic preset_bytes(input int i, input longint unsigned value);
+    repeat (400) @(negedge clk);
+    while (u_dut.g_cnt[2].u_cnt.flush_idx_r == 6'(i)) @(negedge clk);
+    check(u_dut.g_cnt[2].u_cnt.pre_r[i] == '0, "pre-counter flushed before a preset");
+    u_dut.g_cnt[2].u_cnt.u_bank.g_flops.mem[i] = value[31:0];
+    u_dut.g_cnt[2].u_cnt.top_r[i-CNT_RX_BYTES] = value[63:32];
+    u_dut.g_cnt[2].u_cnt.written_r[i] = 1'b1;
+    model_port_cnt[2][i] = value;
+  endtask
+
+  // Reads whose split sum carries from bit 31 into the upper word
+  int top_carry_reads = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.rd_dec && u_dut.is_port_cnt && u_dut.port_sel == 2 &&
+        u_dut.g_cnt[2].u_cnt.read_low[16] &&
+        u_dut.g_cnt[2].u_cnt.read_base[31:16] == 16'hFFFF) begin
+      top_carry_reads++;
+    end
+  end
+
+  // Both byte counters of port 2 taken across a carry into bit 32, three
+  // times, with reads back to back around it
+  task automatic test_bytes_carry();
+    logic [31:0] data;
+    int unsigned expect_value;
+    wr(16'h0034, 32'h0);
+    for (int n = 0; n < 3; n++) begin
+      preset_bytes(CNT_RX_BYTES, {32'(7 + 3 * n), 32'hFFFF_F800});
+      preset_bytes(CNT_TX_BYTES, {32'(n), 32'hFFFF_FC00});
+      evt_all = 1'b1;
+      repeat (800) begin
+        for (int i = CNT_RX_BYTES; i <= CNT_TX_BYTES; i++) begin
+          apb_read_at(16'(16'h1240 + 4 * i), data, expect_value, 2, i);
+          check(data == expect_value, $sformatf(
+                "byte counter %0d near bit 32 = %h, expected %h", i, data, expect_value));
+          check_bytes_hi(2, i);
+        end
+      end
+      evt_all = 1'b0;
+      check(model_port_cnt[2][CNT_RX_BYTES] > {32'(8 + 3 * n), 32'h0000_1000},
+            "RX_BYTES did not pass bit 32");
+      check(model_port_cnt[2][CNT_TX_BYTES] > {32'(n + 1), 32'h0000_1000},
+            "TX_BYTES did not pass bit 32");
+    end
+    $display("byte counters: %0d reads carried into the upper word", top_carry_reads);
+    check(top_carry_reads > 0, "no byte counter read carried into bit 32");
+
+    // A clearing read returns the whole value and restarts all 64 bits
+    repeat (400) @(negedge clk);
+    wr(16'h0034, 32'h1);
+    clear_on_read = 1'b1;
+    apb_read_at(16'(16'h1240 + 4 * CNT_RX_BYTES), data, expect_value, 2, CNT_RX_BYTES);
+    check(data == expect_value && last_full[63:32] == 32'd14, $sformatf(
+          "clearing read of RX_BYTES = %h, expected %h", data, expect_value));
+    check_bytes_hi(2, CNT_RX_BYTES);
+    @(posedge clk);
+    #1;
+    inj_len_evt[2].rx_valid = 1'b1;
+    inj_len_evt[2].rx_len   = LEN_W'(1500);
+    repeat (400) @(negedge clk);
+    apb_read_at(16'(16'h1240 + 4 * CNT_RX_BYTES), data, expect_value, 2, CNT_RX_BYTES);
+    check(data == 32'd1500 && last_full == 64'd1500, $sformatf(
+          "RX_BYTES after a clearing read = %0d, expected 1500", data));
+    check_bytes_hi(2, CNT_RX_BYTES);
+    rd_check(16'h12E4, 32'h0, "RX_BYTES upper word after a clearing read");
+    clear_on_read = 1'b0;
+    wr(16'h0034, 32'h0);
+  endtask
+
+  // ===========================================================================
+  // Transmit counters of a truncated frame
+  // ===========================================================================
+
+  // A frame cut at queueMaxSDU is counted by TX_FRAME, TX_TRUNC, TX_BAD_FCS,
+  // its TX_CLASS and TX_BYTES with the bytes sent, as the egress units
+  // report it. The deltas are the counting rule of the port counter table.
+  task automatic test_tx_truncated();
+    localparam int PORT = 5;
+    localparam int TC = 6;
+    localparam int SENT = 300;
+    int          idx[5];
+    logic [31:0] start[5];
+    int unsigned delta[5];
+    idx   = '{CNT_TX_FRAME, CNT_TX_BAD_FCS, CNT_TX_TRUNC, CNT_TX_CLASS + TC, CNT_TX_BYTES};
+    delta = '{1, 1, 1, 1, SENT};
+    wr(16'h0034, 32'h0);
+    repeat (400) @(negedge clk);
+    for (int k = 0; k < 5; k++) begin
+      logic [31:0] data;
+      int unsigned expect_value;
+      apb_read_at(16'(16'h1040 + 16'h100 * PORT + 4 * idx[k]), data, expect_value, PORT, idx[k]);
+      start[k] = data;
+    end
+    @(posedge clk);
+    #1;
+    inj_port_evt[PORT].tx_frame   = 1'b1;
+    inj_port_evt[PORT].tx_bad_fcs = 1'b1;
+    inj_port_evt[PORT].tx_trunc   = 1'b1;
+    inj_class_evt[PORT].tx_frame[TC] = 1'b1;
+    inj_len_evt[PORT].tx_valid    = 1'b1;
+    inj_len_evt[PORT].tx_len      = LEN_W'(SENT);
+    repeat (400) @(negedge clk);
+    for (int k = 0; k < 5; k++) begin
+      logic [31:0] data;
+      int unsigned expect_value;
+      apb_read_at(16'(16'h1040 + 16'h100 * PORT + 4 * idx[k]), data, expect_value, PORT, idx[k]);
+      check(data == start[k] + delta[k], $sformatf(
+            "truncated frame: counter %0d went from %0d to %0d, expected +%0d", idx[k], start[k],
+            data, delta[k]));
+    end
+  endtask
+
+  // ===========================================================================
+  // Buffer occupancy
+  // ===========================================================================
+
+  bit          buf_random = 1'b0;
+  logic [11:0] buf_low_model = 12'h800;
+  logic [11:0] buf_free_seen;
+  logic [11:0] buf_low_seen;
+  bit          buf_first_q = 1'b0;
+
+  always @(negedge clk) begin
+    if (buf_random) begin
+      qm_stat.free <= 12'($urandom_range(0, 2048));
+    end
+  end
+
+  // The low mark of the specification: the lowest free count of the cycles
+  // before the decode cycle, restarted from the free count of the decode
+  // cycle of every BUF_LOW read
+  always @(posedge clk) begin
+    bit first_access;
+    first_access = psel && penable && !buf_first_q;
+    buf_first_q  = penable;
+    if (!rst_n) begin
+      buf_low_model = 12'h800;
+    end else if (first_access && !pwrite && paddr == A_BUF_LOW) begin
+      buf_low_seen  = buf_low_model;
+      buf_low_model = qm_stat.free;
+    end else begin
+      if (first_access && !pwrite && paddr == A_BUF_FREE) buf_free_seen = qm_stat.free;
+      if (qm_stat.free < buf_low_model) buf_low_model = qm_stat.free;
+    end
+  end
+
+  task automatic test_buffer();
+    logic [31:0] data;
+
+    // Queue depths, each a value of its own
+    for (int q = 0; q <= 64; q++) qm_stat.depth[q] = 13'($urandom);
+    for (int q = 0; q <= 64; q++) begin
+      rd_check(16'(16'h0600 + 4 * q), 32'(qm_stat.depth[q]), $sformatf("QDEPTH[%0d]", q));
+    end
+    qm_stat.depth[64] = 13'h1FFF;
+    rd_check(16'h0700, 32'h0000_1FFF, "QDEPTH[64] all ones");
+    rd_check(16'h0704, 32'h0, "address past QDEPTH[64]");
+
+    // Free count and low mark under a changing count
+    buf_random = 1'b1;
+    for (int n = 0; n < 200; n++) begin
+      rd(A_BUF_FREE, data);
+      check(data == 32'(buf_free_seen), $sformatf(
+            "BUF_FREE = %h, expected %h", data, buf_free_seen));
+      repeat ($urandom_range(0, 6)) @(negedge clk);
+      rd(A_BUF_LOW, data);
+      check(data == 32'(buf_low_seen), $sformatf("BUF_LOW = %h, expected %h", data, buf_low_seen));
+    end
+    buf_random = 1'b0;
+
+    // A dip of one cycle is held until the next read
+    @(negedge clk);
+    qm_stat.free = 12'd1500;
+    rd(A_BUF_LOW, data);
+    @(negedge clk);
+    qm_stat.free = 12'd37;
+    @(negedge clk);
+    qm_stat.free = 12'd1500;
+    repeat (5) @(negedge clk);
+    rd_check(A_BUF_LOW, 32'd37, "BUF_LOW after a dip of one cycle");
+    rd_check(A_BUF_LOW, 32'd1500, "BUF_LOW restarted by the read");
+    rd_check(A_BUF_FREE, 32'd1500, "BUF_FREE");
+    qm_stat.free = 12'h800;
+    for (int q = 0; q <= 64; q++) qm_stat.depth[q] = '0;
+  endtask
+
   // ===========================================================================
   // Sequence
   // ===========================================================================
@@ -1256,6 +1507,9 @@ module tb_zt_csr;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     build_table();
+    qm_stat      = '0;
+    qm_stat.free = 12'h800;
+    check($bits(port_evt_t) == NUM_PEVT, "port event record against the counter table");
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
@@ -1275,6 +1529,9 @@ module tb_zt_csr;
     test_counters();
     test_counter_carry();
     test_clear_on_read();
+    test_bytes_carry();
+    test_tx_truncated();
+    test_buffer();
     test_apb_in_reset();
 
     // Reset in mid-traffic clears everything
