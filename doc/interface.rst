@@ -732,6 +732,16 @@ i      Name             Counts
 40     TX_BYTES         Bytes of the frames counted by TX_FRAME, FCS included
 =====  ===============  =============================================================
 
+TX_FRAME, TX_CLASS and TX_BYTES count every frame that the port sends,
+whatever its FCS. A frame truncated at queueMaxSDU (section 9.10), a frame sent
+with a bad FCS after an error behind it (section 4.7) and a frame ended by an
+underrun are each counted once in all three, and TX_BYTES adds the bytes that
+were sent, FCS included, which for a truncated frame is MAX_SDU. TX_BAD_FCS,
+TX_TRUNC and TX_UNDERRUN count the same frames again by their fault. This keeps
+the octet counter on the frames of its frame counter, as aOctetsTransmittedOK
+follows aFramesTransmittedOK in IEEE 802.3, clause 30. Unlike
+aFramesTransmittedOK, TX_FRAME includes frames that leave with a bad FCS.
+
 The class counters of port 8 read zero. Counter values are kept in a RAM bank
 per port behind small pre-counters, and a read returns the sum of both, so
 every event before the decode cycle of the read (section 7.1) is in the value
