@@ -1,5 +1,5 @@
 // =============================================================================
-// zt_csr.sv : APB4 registers, counters and table commands
+// zt_csr.sv : APB access, global and time base registers
 // =============================================================================
 
 module zt_csr
@@ -88,60 +88,21 @@ module zt_csr
   localparam logic [15:0] A_TSF_NS = 16'h0190;
 
   localparam logic [15:0] A_FDB_CMD = 16'h0200;
-  localparam logic [15:0] A_FDB_MAC_LO = 16'h0204;
-  localparam logic [15:0] A_FDB_MAC_HI = 16'h0208;
-  localparam logic [15:0] A_FDB_DATA = 16'h020C;
-  localparam logic [15:0] A_FDB_INDEX = 16'h0210;
 
   localparam logic [15:0] A_GCNT_BASE = 16'h0300;
   localparam logic [15:0] A_QCFG_BASE = 16'h0400;
   localparam logic [15:0] A_QDEPTH_BASE = 16'h0600;
-  localparam logic [3:0] A_PORT_PAGE = 4'h1;
-  localparam logic [3:0] A_WIN_PAGE = 4'h2;
-
-  // Port register offsets
-  localparam logic [2:0] P_CTRL = 3'd0;
-  localparam logic [2:0] P_MAX_LEN = 3'd1;
-  localparam logic [2:0] P_VLAN = 3'd2;
-  localparam logic [2:0] P_PTP_TC = 3'd3;
-  localparam logic [2:0] P_FLOOD_MASK = 3'd4;
-  localparam logic [2:0] P_RX_PHY_LAT = 3'd5;
-  localparam logic [2:0] P_TX_PHY_LAT = 3'd6;
-  localparam logic [2:0] P_LINK_DELAY = 3'd7;
-
-  // Port word offsets of the counters and the byte counter upper words
-  localparam logic [5:0] P_CNT_BASE = 6'h10;
-  localparam logic [5:0] P_BYTES_HI = 6'h39;
 
   // Reset values
   localparam logic [31:0] ID_VALUE = 32'h5A54_0001;
   localparam logic [31:0] VERSION_VALUE = 32'h0000_0100;
   localparam logic [31:0] AGE_RESET = 32'h3B9A_CA00;
   localparam logic [31:0] PPS_RESET = 32'h000F_4240;
-  localparam logic [2:0] CTRL_RESET = 3'h7;
-  localparam logic [10:0] MAXLEN_RESET = 11'(MAX_FRAME);
-  localparam logic [11:0] PVID_RESET = 12'd1;
-  localparam logic [2:0] PTPTC_RESET = 3'd7;
-  localparam logic [8:0] FLOOD_RESET = 9'h0FF;
   localparam logic [11:0] LIMIT_RESET = 12'd2047;
   localparam int FREE_W = $bits(i_qm_stat.free);
   localparam logic [FREE_W-1:0] BUF_RESET = FREE_W'(NUM_CELLS);
 
-  // FDB commands
-  localparam logic [2:0] OP_INSERT = 3'd1;
-  localparam logic [2:0] OP_LOOKUP = 3'd2;
-  localparam logic [2:0] OP_DELETE = 3'd3;
-  localparam logic [2:0] OP_READ = 3'd4;
-
-  // Port counters: events of the port record, transmitted frames and drops
-  // per class, then the two byte counters
-  localparam int NUM_PEVT = $bits(port_evt_t);
-  localparam int NUM_EVT = NUM_PEVT + 2 * NUM_TC;
-  localparam int NUM_WIDE = 2;
-  localparam int CNT_W = 32;
-  localparam int WIDE_CNT = 64;
-  localparam int NUM_CNT = NUM_EVT + NUM_WIDE;
-  localparam int CNT_IDX_W = $clog2(NUM_CNT);
+  // Global counters and timestamp FIFO
   localparam int NUM_GCNT = $bits(glob_evt_t);
   localparam int GCNT_IDX_W = $clog2(NUM_GCNT);
   localparam int TSF_W = 5;
@@ -149,11 +110,6 @@ module zt_csr
   // Interrupts
   localparam int IRQ_W = 8 + NUM_WIN;
   localparam logic [IRQ_W-1:0] IRQ_MASK = {{NUM_WIN{1'b1}}, 5'b0, 3'b111};
-
-  // Unit windows
-  localparam int WIN_IDX_W = $clog2(NUM_WIN);
-  localparam int WIN_WAIT_W = 5;
-  localparam logic [WIN_WAIT_W-1:0] WIN_LAST_WAIT = '1;
 
   // ===========================================================================
   // Registers
@@ -181,33 +137,10 @@ module zt_csr
   logic     [           1:0][     SEC_W-1:0] cap_sec_r;
   logic     [           1:0][      NS_W-1:0] cap_ns_r;
   logic                                      tsf_ovf_r;
-  logic     [           2:0]                 fdb_op_r;
-  logic                                      fdb_fail_r;
-  logic                                      fdb_found_r;
-  logic     [     MAC_W-1:0]                 fdb_mac_r;
-  logic     [     VID_W-1:0]                 fdb_vid_r;
-  logic     [NUM_BPORTS-1:0]                 fdb_mask_r;
-  logic                                      fdb_static_r;
-  logic                                      fdb_valid_r;
-  logic                                      fdb_sh_valid_r;
-  logic     [      SH_W-1:0]                 fdb_sh_r;
-  logic     [           1:0]                 fdb_age_r;
-  logic     [          11:0]                 fdb_index_r;
   qcfg_t    [  NUM_QUEUES:0]                 qcfg_r;
-  logic     [NUM_BPORTS-1:0][           2:0] port_ctrl_r;
-  logic     [NUM_BPORTS-1:0][     LEN_W-1:0] max_len_r;
-  logic     [NUM_BPORTS-1:0][     VID_W-1:0] pvid_r;
-  logic     [NUM_BPORTS-1:0][      TC_W-1:0] def_tc_r;
-  logic     [NUM_BPORTS-1:0][      TC_W-1:0] ptp_tc_r;
-  logic     [NUM_BPORTS-1:0][NUM_BPORTS-1:0] flood_r;
-  logic     [NUM_BPORTS-1:0][          15:0] rx_lat_r;
-  logic     [NUM_BPORTS-1:0][          15:0] tx_lat_r;
-  logic     [NUM_BPORTS-1:0][          31:0] link_delay_r;
   logic     [  NUM_GCNT-1:0][          31:0] gcnt_r;
-  logic     [NUM_BPORTS-1:0][NUM_WIDE-1:0][CNT_W-1:0] bytes_hi_r;
   logic     [    FREE_W-1:0]                 buf_low_r;
   tod_cmd_t                                  tod_cmd_r;
-  tbl_req_t                                  tbl_req_r;
   logic                                      cmd_sel_r;
   logic                                      irq_r;
   logic                                      busy_r;
@@ -219,20 +152,6 @@ module zt_csr
   logic                                      pready_r;
   logic     [          31:0]                 prdata_r;
   logic                                      pslverr_r;
-  reg_req_t [   NUM_WIN-1:0]                 reg_req_r;
-  logic                                      win_sel_r;
-  logic     [ WIN_IDX_W-1:0]                 win_idx_r;
-  logic     [WIN_WAIT_W-1:0]                 win_wait_r;
-  logic                                      win_done_r;
-
-  // ===========================================================================
-  // Table response
-  // ===========================================================================
-
-  // Only forwarding table commands are mapped so far
-  tbl_rsp_t tbl_rsp;
-
-  assign tbl_rsp = i_fdb_tbl_rsp;
 
   // ===========================================================================
   // APB phases
@@ -243,7 +162,6 @@ module zt_csr
   logic        rd_dec;
   logic        wr_done;
   logic        cmd_hit;
-  logic        cmd_start;
   logic        cmd_done;
   logic [31:0] wmask;
   logic [31:0] wbits;
@@ -258,13 +176,6 @@ module zt_csr
   assign wr_done = pready_r && write_r;
   assign wmask   = {{8{strb_r[3]}}, {8{strb_r[2]}}, {8{strb_r[1]}}, {8{strb_r[0]}}};
   assign wbits   = wdata_r & wmask;
-
-  // Only a write that carries a valid OP in its low byte starts a command
-  assign cmd_hit = write_r && addr_r == A_FDB_CMD && strb_r[0] &&
-                   wdata_r[2:0] inside {OP_INSERT, OP_LOOKUP, OP_DELETE, OP_READ};
-  assign cmd_start = i_core_ready && !tbl_req_r.valid && !pready_r &&
-                     (decode_r ? cmd_hit : cmd_sel_r);
-  assign cmd_done = tbl_req_r.valid && tbl_rsp.done;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -293,113 +204,76 @@ module zt_csr
   // ===========================================================================
 
   logic                  aligned;
-  logic                  is_port;
-  logic [    PORT_W-1:0] port_sel;
-  logic [NUM_BPORTS-1:0] port_hit;
-  logic                  is_port_cfg;
-  logic [           2:0] port_reg;
-  logic                  is_port_cnt;
-  logic [ CNT_IDX_W-1:0] cnt_idx;
-  logic [  NUM_WIDE-1:0] wide_hit;
-  logic                  is_bytes_hi;
-  logic [  NUM_WIDE-1:0] bytes_hi_hit;
   logic                  is_qcfg;
   logic                  is_qdepth;
   logic [   QUEUE_W-1:0] queue_sel;
   logic                  is_gcnt;
   logic [GCNT_IDX_W-1:0] gcnt_idx;
-  logic [           3:0] win_page;
   logic                  is_win;
-  logic [ WIN_IDX_W-1:0] win_idx;
 
   assign aligned = addr_r[1:0] == 2'b00;
-  assign port_sel = addr_r[11:8];
-  assign is_port = aligned && addr_r[15:12] == A_PORT_PAGE && port_sel <= PORT_W'(HOST_PORT);
-  assign port_reg = addr_r[4:2];
-  assign is_port_cfg = is_port && addr_r[7:5] == 3'b000;
-  assign is_port_cnt = is_port && addr_r[7:2] >= P_CNT_BASE &&
-                       addr_r[7:2] < P_CNT_BASE + 6'(NUM_CNT);
-  assign cnt_idx = CNT_IDX_W'(addr_r[7:2] - P_CNT_BASE);
-  assign is_bytes_hi = is_port && addr_r[7:2] >= P_BYTES_HI &&
-                       addr_r[7:2] < P_BYTES_HI + 6'(NUM_WIDE);
   assign queue_sel = addr_r[8:2];
   assign is_qcfg     = aligned && addr_r[15:9] == A_QCFG_BASE[15:9] &&
                        queue_sel <= QUEUE_W'(NUM_QUEUES);
   assign is_qdepth   = aligned && addr_r[15:9] == A_QDEPTH_BASE[15:9] &&
                        queue_sel <= QUEUE_W'(NUM_QUEUES);
-
-  always_comb begin
-    for (int p = 0; p < NUM_BPORTS; p++) begin
-      port_hit[p] = is_port && port_sel == PORT_W'(p);
-    end
-    for (int w = 0; w < NUM_WIDE; w++) begin
-      wide_hit[w]     = is_port_cnt && cnt_idx == CNT_IDX_W'(NUM_EVT + w);
-      bytes_hi_hit[w] = is_bytes_hi && addr_r[7:2] == P_BYTES_HI + 6'(w);
-    end
-  end
   assign gcnt_idx = addr_r[GCNT_IDX_W+1:2];
   assign is_gcnt = aligned && addr_r[15:8] == A_GCNT_BASE[15:8] && addr_r[7:2] < 6'(NUM_GCNT);
-  assign win_page = addr_r[15:12];
-  assign is_win = aligned && win_page >= A_WIN_PAGE && win_page < A_WIN_PAGE + 4'(NUM_WIN);
-  assign win_idx = WIN_IDX_W'(win_page - A_WIN_PAGE);
 
   // ===========================================================================
-  // Statistics banks
+  // Port registers and counters
   // ===========================================================================
 
-  logic [NUM_BPORTS-1:0][WIDE_CNT-1:0] port_count;
-  logic [NUM_BPORTS-1:0]       cnt_clear;
-  logic                        cnt_fetch;
-  logic [   CNT_IDX_W-1:0]     cnt_fetch_idx;
+  logic        port_hit;
+  logic [31:0] port_rdata;
 
-  // Every bank is read in the setup cycle at the index of the raw address,
-  // ahead of the decode, so a counter read takes no more wait states than a
-  // register. Only the address bits and the page are looked at, to keep the
-  // bus inputs off deep logic.
-  assign cnt_fetch = take && !i_pwrite && i_paddr[15:12] == A_PORT_PAGE &&
-                     i_paddr[7:2] >= P_CNT_BASE && i_paddr[7:2] < P_CNT_BASE + 6'(NUM_CNT);
-  assign cnt_fetch_idx = CNT_IDX_W'(i_paddr[7:2] - P_CNT_BASE);
+  zt_csr_port u_port (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_rd_setup     (take && !i_pwrite),
+      .i_paddr        (i_paddr),
+      .i_addr         (addr_r),
+      .i_rd_dec       (rd_dec),
+      .i_wr_done      (wr_done),
+      .i_wmask        (wmask),
+      .i_wbits        (wbits),
+      .i_clear_on_read(clear_on_read_r),
+      .i_port_evt     (i_port_evt),
+      .i_len_evt      (i_len_evt),
+      .i_class_evt    (i_class_evt),
+      .o_hit          (port_hit),
+      .o_rdata        (port_rdata),
+      .o_port_cfg     (o_port_cfg)
+  );
 
-  for (genvar p = 0; p < NUM_BPORTS; p++) begin : g_cnt
-    logic       [ NUM_EVT-1:0]            evt;
-    logic       [NUM_WIDE-1:0][LEN_W-1:0] bytes;
-    class_evt_t                           class_evt;
+  // ===========================================================================
+  // Forwarding table commands
+  // ===========================================================================
 
-    // Counter i is field i of the event record, counted from rx_frame
-    always_comb begin
-      class_evt = (p < NUM_PORTS) ? i_class_evt[p%NUM_PORTS] : '0;
-      for (int i = 0; i < NUM_PEVT; i++) begin
-        evt[i] = i_port_evt[p][NUM_PEVT-1-i];
-      end
-      for (int c = 0; c < NUM_TC; c++) begin
-        evt[NUM_PEVT+c]        = class_evt.tx_frame[c];
-        evt[NUM_PEVT+NUM_TC+c] = class_evt.drop[c];
-      end
-      bytes[0] = i_len_evt[p].rx_valid ? i_len_evt[p].rx_len : '0;
-      bytes[1] = i_len_evt[p].tx_valid ? i_len_evt[p].tx_len : '0;
-    end
+  logic        fdb_hit;
+  logic [31:0] fdb_rdata;
 
-    assign cnt_clear[p] = clear_on_read_r && rd_dec && is_port_cnt && port_hit[p];
-
-    zt_csr_cnt #(
-        .NUM_EVT (NUM_EVT),
-        .NUM_WIDE(NUM_WIDE),
-        .INC_W   (LEN_W),
-        .PRE_W   (8),
-        .WIDE_W  (16),
-        .CNT_W   (CNT_W),
-        .WIDE_CNT(WIDE_CNT)
-    ) u_cnt (
-        .i_clk   (i_clk),
-        .i_rst_n (i_rst_n),
-        .i_evt   (evt),
-        .i_inc   (bytes),
-        .i_rd_en (cnt_fetch),
-        .i_rd_idx(cnt_fetch_idx),
-        .i_clear (cnt_clear[p]),
-        .o_count (port_count[p])
-    );
-  end
+  zt_csr_fdb u_fdb (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_core_ready(i_core_ready),
+      .i_addr      (addr_r),
+      .i_write     (write_r),
+      .i_op        (wdata_r[2:0]),
+      .i_op_strb   (strb_r[0]),
+      .i_decode    (decode_r),
+      .i_cmd_sel   (cmd_sel_r),
+      .i_done      (pready_r),
+      .i_wr_done   (wr_done),
+      .i_wmask     (wmask),
+      .i_wbits     (wbits),
+      .o_hit       (fdb_hit),
+      .o_rdata     (fdb_rdata),
+      .o_cmd_hit   (cmd_hit),
+      .o_cmd_done  (cmd_done),
+      .o_tbl_req   (o_tbl_req),
+      .i_tbl_rsp   (i_fdb_tbl_rsp)
+  );
 
   // ===========================================================================
   // Timestamp FIFO
@@ -435,39 +309,12 @@ module zt_csr
   logic [        31:0] reg_image;
   logic [        31:0] rd_image;
   logic [IRQ_W-1:0]    irq_status;
-  logic [        31:0] port_image;
-  logic [   CNT_W-1:0] cnt_value;
   logic [        31:0] gcnt_value;
   logic [        31:0] qcfg_value;
   logic [        31:0] qdepth_value;
 
   // Every selection below compares its index with each entry in turn, so
   // that an index wider than its vector never reads past the end
-  always_comb begin
-    port_image = '0;
-    cnt_value  = '0;
-    for (int p = 0; p < NUM_BPORTS; p++) begin
-      if (port_sel == PORT_W'(p)) begin
-        cnt_value = port_count[p][CNT_W-1:0];
-        case (port_reg)
-          P_CTRL:       port_image = 32'(port_ctrl_r[p]);
-          P_MAX_LEN:    port_image = 32'(max_len_r[p]);
-          P_VLAN:       port_image = {13'b0, def_tc_r[p], 4'b0, pvid_r[p]};
-          P_PTP_TC:     port_image = 32'(ptp_tc_r[p]);
-          P_FLOOD_MASK: port_image = 32'(flood_r[p]);
-          P_RX_PHY_LAT: port_image = 32'(rx_lat_r[p]);
-          P_TX_PHY_LAT: port_image = 32'(tx_lat_r[p]);
-          P_LINK_DELAY: port_image = link_delay_r[p];
-        endcase
-        for (int w = 0; w < NUM_WIDE; w++) begin
-          if (bytes_hi_hit[w]) begin
-            port_image = bytes_hi_r[p][w];
-          end
-        end
-      end
-    end
-  end
-
   always_comb begin
     gcnt_value   = '0;
     qcfg_value   = '0;
@@ -535,96 +382,49 @@ module zt_csr
       A_TSF_SEC_HI: reg_image = 32'(tsf_head.sec[SEC_W-1:32]);
       A_TSF_NS:     reg_image = 32'(tsf_head.ns);
 
-      A_FDB_CMD: reg_image = {fdb_fail_r, fdb_found_r, 27'b0, fdb_op_r};
-      A_FDB_MAC_LO: reg_image = fdb_mac_r[31:0];
-      A_FDB_MAC_HI: reg_image = {4'b0, fdb_vid_r, fdb_mac_r[MAC_W-1:32]};
-      A_FDB_DATA:
-      reg_image = {
-        fdb_sh_r, 2'b0, fdb_age_r, 1'b0, fdb_sh_valid_r, fdb_valid_r, fdb_static_r, 7'b0, fdb_mask_r
-      };
-      A_FDB_INDEX: reg_image = 32'(fdb_index_r);
-
       default: begin
-        if (is_gcnt) begin
+        if (fdb_hit) begin
+          reg_image = fdb_rdata;
+        end else if (is_gcnt) begin
           reg_image = gcnt_value;
         end else if (is_qcfg) begin
           reg_image = qcfg_value;
         end else if (is_qdepth) begin
           reg_image = qdepth_value;
-        end else if (is_port_cfg || is_bytes_hi) begin
-          reg_image = port_image;
-        end else if (!is_port_cnt && !is_win) begin
+        end else if (!port_hit && !is_win) begin
           mapped = 1'b0;
         end
       end
     endcase
   end
 
-  // Port counters bypass the write image, which needs none of their adders
-  assign rd_image = is_port_cnt ? cnt_value : reg_image;
+  assign rd_image = port_hit ? port_rdata : reg_image;
   assign wr_image = (reg_image & ~wmask) | wbits;
 
   // ===========================================================================
   // Unit windows
   // ===========================================================================
 
-  // The request leaves from flops in the cycle after the decode. A unit that
-  // has not answered after 32 cycles ends the transfer with PSLVERR, and a
-  // late answer is dropped.
-  logic     win_ready;
-  logic     win_timeout;
-  reg_rsp_t win_rsp;
-  logic     win_write;
+  logic        win_answer;
+  logic [31:0] win_rdata;
+  logic        win_err;
 
-  always_comb begin
-    win_rsp   = '0;
-    win_write = 1'b0;
-    for (int w = 0; w < NUM_WIN; w++) begin
-      if (win_idx_r == WIN_IDX_W'(w)) begin
-        win_rsp   = i_reg_rsp[w];
-        win_write = reg_req_r[w].write;
-      end
-    end
-  end
-
-  assign win_ready   = win_rsp.ready;
-  assign win_timeout = win_wait_r == WIN_LAST_WAIT;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      reg_req_r  <= '0;
-      win_sel_r  <= 1'b0;
-      win_idx_r  <= '0;
-      win_wait_r <= '0;
-      win_done_r <= 1'b0;
-    end else begin
-      for (int w = 0; w < NUM_WIN; w++) begin
-        reg_req_r[w].valid <= decode_r && is_win && win_idx == WIN_IDX_W'(w);
-        if (decode_r && is_win) begin
-          reg_req_r[w].write <= write_r;
-          reg_req_r[w].addr  <= addr_r[11:0];
-          reg_req_r[w].wdata <= write_r ? wdata_r : '0;
-          reg_req_r[w].strb  <= write_r ? strb_r : '0;
-        end
-      end
-
-      if (decode_r) begin
-        win_sel_r  <= is_win;
-        win_idx_r  <= win_idx;
-        win_wait_r <= '0;
-      end else if (win_sel_r && pready_r) begin
-        win_sel_r  <= 1'b0;
-        win_done_r <= 1'b0;
-      end else if (win_sel_r && !win_done_r) begin
-        win_wait_r <= win_wait_r + WIN_WAIT_W'(1);
-        if (win_ready || win_timeout) begin
-          win_done_r <= 1'b1;
-        end
-      end
-    end
-  end
-
-  assign o_reg_req = reg_req_r;
+  zt_csr_win u_win (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_decode (decode_r),
+      .i_addr   (addr_r),
+      .i_write  (write_r),
+      .i_wdata  (wdata_r),
+      .i_strb   (strb_r),
+      .i_done   (pready_r),
+      .o_hit    (is_win),
+      .o_answer (win_answer),
+      .o_rdata  (win_rdata),
+      .o_err    (win_err),
+      .o_reg_req(o_reg_req),
+      .i_reg_rsp(i_reg_rsp)
+  );
 
   // ===========================================================================
   // Response
@@ -654,15 +454,10 @@ module zt_csr
       end
     end else if (cmd_sel_r && cmd_done) begin
       pready_r <= 1'b1;
-    end else if (win_sel_r && !win_done_r) begin
-      if (win_ready) begin
-        pready_r  <= 1'b1;
-        prdata_r  <= (win_write || win_rsp.err) ? '0 : win_rsp.rdata;
-        pslverr_r <= win_rsp.err;
-      end else if (win_timeout) begin
-        pready_r  <= 1'b1;
-        pslverr_r <= 1'b1;
-      end
+    end else if (win_answer) begin
+      pready_r  <= 1'b1;
+      prdata_r  <= win_rdata;
+      pslverr_r <= win_err;
     end
   end
 
@@ -698,36 +493,12 @@ module zt_csr
       cap_sec_r       <= '0;
       cap_ns_r        <= '0;
       tsf_ovf_r       <= 1'b0;
-      fdb_op_r        <= '0;
-      fdb_fail_r      <= 1'b0;
-      fdb_found_r     <= 1'b0;
-      fdb_mac_r       <= '0;
-      fdb_vid_r       <= '0;
-      fdb_mask_r      <= '0;
-      fdb_static_r    <= 1'b0;
-      fdb_valid_r     <= 1'b0;
-      fdb_sh_valid_r  <= 1'b0;
-      fdb_sh_r        <= '0;
-      fdb_age_r       <= '0;
-      fdb_index_r     <= '0;
       for (int q = 0; q <= NUM_QUEUES; q++) begin
         qcfg_r[q].reserve <= '0;
         qcfg_r[q].limit   <= LIMIT_RESET;
       end
-      for (int p = 0; p < NUM_BPORTS; p++) begin
-        port_ctrl_r[p]  <= CTRL_RESET;
-        max_len_r[p]    <= MAXLEN_RESET;
-        pvid_r[p]       <= PVID_RESET;
-        def_tc_r[p]     <= '0;
-        ptp_tc_r[p]     <= PTPTC_RESET;
-        flood_r[p]      <= FLOOD_RESET;
-        rx_lat_r[p]     <= '0;
-        tx_lat_r[p]     <= '0;
-        link_delay_r[p] <= '0;
-      end
       gcnt_r     <= '0;
       tod_cmd_r  <= '0;
-      tbl_req_r  <= '0;
       irq_r      <= 1'b0;
     end else begin
 
@@ -755,42 +526,11 @@ module zt_csr
           A_ADDEND_FRAC: addend_frac_r <= wr_image;
           A_SLEW:        slew_r <= wr_image;
           A_PPS_WIDTH:   pps_width_r <= wr_image;
-          A_FDB_CMD:     fdb_op_r <= wr_image[2:0];
-          A_FDB_MAC_LO:  fdb_mac_r[31:0] <= wr_image;
-          A_FDB_MAC_HI: begin
-            fdb_mac_r[MAC_W-1:32] <= wr_image[15:0];
-            fdb_vid_r             <= wr_image[27:16];
-          end
-          A_FDB_DATA: begin
-            fdb_mask_r     <= wr_image[8:0];
-            fdb_static_r   <= wr_image[16];
-            fdb_valid_r    <= wr_image[17];
-            fdb_sh_valid_r <= wr_image[18];
-            fdb_sh_r       <= wr_image[31:24];
-          end
-          A_FDB_INDEX:   fdb_index_r <= wr_image[11:0];
           default: begin
             for (int q = 0; q <= NUM_QUEUES; q++) begin
               if (is_qcfg && queue_sel == QUEUE_W'(q)) begin
                 qcfg_r[q].reserve <= wr_image[11:0];
                 qcfg_r[q].limit   <= wr_image[27:16];
-              end
-            end
-            for (int p = 0; p < NUM_BPORTS; p++) begin
-              if (is_port_cfg && port_hit[p]) begin
-                case (port_reg)
-                  P_CTRL:       port_ctrl_r[p] <= wr_image[2:0];
-                  P_MAX_LEN:    max_len_r[p] <= wr_image[LEN_W-1:0];
-                  P_VLAN: begin
-                    pvid_r[p]   <= wr_image[VID_W-1:0];
-                    def_tc_r[p] <= wr_image[18:16];
-                  end
-                  P_PTP_TC:     ptp_tc_r[p] <= wr_image[TC_W-1:0];
-                  P_FLOOD_MASK: flood_r[p] <= wr_image[NUM_BPORTS-1:0];
-                  P_RX_PHY_LAT: rx_lat_r[p] <= wr_image[15:0];
-                  P_TX_PHY_LAT: tx_lat_r[p] <= wr_image[15:0];
-                  P_LINK_DELAY: link_delay_r[p] <= wr_image;
-                endcase
               end
             end
           end
@@ -827,43 +567,6 @@ module zt_csr
       tod_cmd_r.sec <= set_sec_r;
       tod_cmd_r.ns <= set_ns_r;
 
-      // Table commands
-      if (cmd_start) begin
-        tbl_req_r.valid        <= 1'b1;
-        tbl_req_r.write        <= wdata_r[2:0] inside {OP_INSERT, OP_DELETE};
-        tbl_req_r.sel          <= TBL_FDB;
-        tbl_req_r.addr         <= {fdb_index_r, 1'b0, wdata_r[2:0]};
-        tbl_req_r.wdata        <= '0;
-        tbl_req_r.wdata[47:0]  <= fdb_mac_r;
-        tbl_req_r.wdata[59:48] <= fdb_vid_r;
-        tbl_req_r.wdata[68:60] <= fdb_mask_r;
-        tbl_req_r.wdata[69]    <= fdb_static_r;
-        tbl_req_r.wdata[70]    <= fdb_valid_r;
-        tbl_req_r.wdata[71]    <= fdb_sh_valid_r;
-        tbl_req_r.wdata[79:72] <= fdb_sh_r;
-        fdb_fail_r             <= 1'b0;
-        fdb_found_r            <= 1'b0;
-      end else if (wr_done && addr_r == A_FDB_CMD && strb_r[0] &&
-                   !(wdata_r[2:0] inside {OP_INSERT, OP_LOOKUP, OP_DELETE, OP_READ})) begin
-        fdb_fail_r  <= 1'b1;
-        fdb_found_r <= 1'b0;
-      end else if (cmd_done) begin
-        tbl_req_r.valid <= 1'b0;
-        fdb_fail_r      <= tbl_rsp.err;
-        fdb_found_r     <= tbl_rsp.rdata[127];
-        if (tbl_req_r.addr[2:0] == OP_READ ||
-            (tbl_req_r.addr[2:0] == OP_LOOKUP && tbl_rsp.rdata[127])) begin
-          fdb_mac_r      <= tbl_rsp.rdata[47:0];
-          fdb_vid_r      <= tbl_rsp.rdata[59:48];
-          fdb_mask_r     <= tbl_rsp.rdata[68:60];
-          fdb_static_r   <= tbl_rsp.rdata[69];
-          fdb_valid_r    <= tbl_rsp.rdata[70];
-          fdb_sh_valid_r <= tbl_rsp.rdata[71];
-          fdb_sh_r       <= tbl_rsp.rdata[79:72];
-          fdb_age_r      <= tbl_rsp.rdata[81:80];
-        end
-      end
-
       // Global counters, restarted by a clearing read in its decode cycle
       for (int i = 0; i < NUM_GCNT; i++) begin
         if (clear_on_read_r && rd_dec && is_gcnt && gcnt_idx == GCNT_IDX_W'(i)) begin
@@ -878,23 +581,8 @@ module zt_csr
   end
 
   // ===========================================================================
-  // Byte counter upper words and buffer low mark
+  // Buffer low mark
   // ===========================================================================
-
-  // A read of a byte counter latches the upper word of the value it returns
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      bytes_hi_r <= '0;
-    end else begin
-      for (int p = 0; p < NUM_BPORTS; p++) begin
-        for (int w = 0; w < NUM_WIDE; w++) begin
-          if (rd_dec && port_hit[p] && wide_hit[w]) begin
-            bytes_hi_r[p][w] <= port_count[p][WIDE_CNT-1:CNT_W];
-          end
-        end
-      end
-    end
-  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -911,20 +599,6 @@ module zt_csr
   // ===========================================================================
 
   always_comb begin
-    for (int p = 0; p < NUM_BPORTS; p++) begin
-      o_port_cfg[p].rx_en      = port_ctrl_r[p][0];
-      o_port_cfg[p].tx_en      = port_ctrl_r[p][1];
-      o_port_cfg[p].learn_en   = port_ctrl_r[p][2];
-      o_port_cfg[p].max_len    = max_len_r[p];
-      o_port_cfg[p].pvid       = pvid_r[p];
-      o_port_cfg[p].def_tc     = def_tc_r[p];
-      o_port_cfg[p].ptp_tc     = ptp_tc_r[p];
-      o_port_cfg[p].flood_mask = flood_r[p];
-      o_port_cfg[p].rx_phy_lat = rx_lat_r[p];
-      o_port_cfg[p].tx_phy_lat = tx_lat_r[p];
-      o_port_cfg[p].link_delay = link_delay_r[p];
-    end
-
     o_tc_cfg.mode         = tc_mode_r;
     o_tc_cfg.announce     = gen_act_e'(gen_action_r[1:0]);
     o_tc_cfg.signaling    = gen_act_e'(gen_action_r[3:2]);
@@ -946,7 +620,6 @@ module zt_csr
 
   assign o_qcfg    = qcfg_r;
   assign o_tod_cmd = tod_cmd_r;
-  assign o_tbl_req = tbl_req_r;
   assign o_irq     = irq_r;
 
   // ===========================================================================
@@ -958,7 +631,7 @@ module zt_csr
   assign unused_inputs = ^{i_pprot, i_timebus.tod.frac, i_timebus.rc.frac, i_timebus.rr_acc,
                            i_timebus.addend, i_timebus.tod_set, i_capture[0].rc,
                            i_capture[1].rc, i_capture[0].tod.sub, i_capture[1].tod.sub,
-                           i_capture[0].rr_acc, i_capture[1].rr_acc, tbl_rsp.rdata[126:82],
+                           i_capture[0].rr_acc, i_capture[1].rr_acc,
                            tsf_head.valid};
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -967,16 +640,6 @@ module zt_csr
   // ===========================================================================
 
 `ifndef SYNTHESIS
-
-  logic [6:0] cmd_wait_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !tbl_req_r.valid) begin
-      cmd_wait_r <= '0;
-    end else if (cmd_wait_r != '1) begin
-      cmd_wait_r <= cmd_wait_r + 7'd1;
-    end
-  end
 
   // APB sequencing
   a_apb_enable_sel :
@@ -1006,18 +669,6 @@ module zt_csr
     (access && busy_r) |-> (addr_r == i_paddr && write_r == i_pwrite && wdata_r == i_pwdata &&
                             strb_r == i_pstrb));
 
-  // Table request held until done, answered within 64 cycles
-  a_tbl_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (tbl_req_r.valid && !tbl_rsp.done) |=> (tbl_req_r.valid && $stable(
-      tbl_req_r
-  )));
-  a_tbl_answer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_wait_r <= 7'd64);
-  a_tbl_done_spurious :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_fdb_tbl_rsp.done |-> (tbl_req_r.valid && tbl_req_r.sel == TBL_FDB));
-
   // Commands only inside their own transfer
   a_cmd_sel_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -1029,31 +680,6 @@ module zt_csr
   a_read_data_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(access && !i_pwrite) |-> (o_prdata == '0));
-
-  // A bank read for every counter read
-  a_cnt_fetch :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (rd_dec && is_port_cnt) |-> ($past(cnt_fetch) && $past(cnt_fetch_idx) == CNT_IDX_W'(addr_r[7:2] - 6'h10)));
-
-  // Window requests one at a time, answered only while outstanding
-  logic [NUM_WIN-1:0] req_valid;
-
-  always_comb begin
-    for (int w = 0; w < NUM_WIN; w++) begin
-      req_valid[w] = reg_req_r[w].valid;
-    end
-  end
-
-  a_win_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(req_valid));
-  for (genvar w = 0; w < NUM_WIN; w++) begin : g_win_check
-    a_win_ready :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_reg_rsp[w].ready |-> (win_sel_r && !win_done_r && win_idx_r == WIN_IDX_W'(w)));
-  end
-  a_win_timeout :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (win_sel_r && !win_done_r && win_timeout) |=> win_done_r);
 
   // Timestamp FIFO bound
   a_tsf_bound :

@@ -806,8 +806,8 @@ module tb_zt_csr;
   int carry_reads = 0;
 
   always @(posedge clk) begin
-    if (rst_n && u_dut.rd_dec && u_dut.is_port_cnt && u_dut.port_sel == 0 &&
-        u_dut.g_cnt[0].u_cnt.read_low[16]) begin
+    if (rst_n && u_dut.rd_dec && u_dut.u_port.is_port_cnt && u_dut.u_port.port_sel == 0 &&
+        u_dut.u_port.g_cnt[0].u_cnt.read_low[16]) begin
       carry_reads++;
     end
   end
@@ -1312,11 +1312,11 @@ module tb_zt_csr;
   // flushed the pre-counters.
   task automatic preset_bytes(input int i, input longint unsigned value);
     repeat (400) @(negedge clk);
-    while (u_dut.g_cnt[2].u_cnt.flush_idx_r == 6'(i)) @(negedge clk);
-    check(u_dut.g_cnt[2].u_cnt.pre_r[i] == '0, "pre-counter flushed before a preset");
-    u_dut.g_cnt[2].u_cnt.u_bank.g_flops.mem[i] = value[31:0];
-    u_dut.g_cnt[2].u_cnt.top_r[i-CNT_RX_BYTES] = value[63:32];
-    u_dut.g_cnt[2].u_cnt.written_r[i] = 1'b1;
+    while (u_dut.u_port.g_cnt[2].u_cnt.flush_idx_r == 6'(i)) @(negedge clk);
+    check(u_dut.u_port.g_cnt[2].u_cnt.pre_r[i] == '0, "pre-counter flushed before a preset");
+    u_dut.u_port.g_cnt[2].u_cnt.u_bank.g_flops.mem[i] = value[31:0];
+    u_dut.u_port.g_cnt[2].u_cnt.top_r[i-CNT_RX_BYTES] = value[63:32];
+    u_dut.u_port.g_cnt[2].u_cnt.written_r[i] = 1'b1;
     model_port_cnt[2][i] = value;
   endtask
 
@@ -1324,9 +1324,9 @@ module tb_zt_csr;
   int top_carry_reads = 0;
 
   always @(posedge clk) begin
-    if (rst_n && u_dut.rd_dec && u_dut.is_port_cnt && u_dut.port_sel == 2 &&
-        u_dut.g_cnt[2].u_cnt.read_low[16] &&
-        u_dut.g_cnt[2].u_cnt.read_base[31:16] == 16'hFFFF) begin
+    if (rst_n && u_dut.rd_dec && u_dut.u_port.is_port_cnt && u_dut.u_port.port_sel == 2 &&
+        u_dut.u_port.g_cnt[2].u_cnt.read_low[16] &&
+        u_dut.u_port.g_cnt[2].u_cnt.read_base[31:16] == 16'hFFFF) begin
       top_carry_reads++;
     end
   end
