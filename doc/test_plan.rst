@@ -162,6 +162,19 @@ two-step table, the register block, the peer-delay unit, the servo, the stream
 filters and the gate engines have unit testbenches in ``dv/unit``, each with
 expected values from its own model, run by ``make unit-<unit>``.
 
+The register block testbench (``make unit-csr``) holds the register tables of
+the interface specification, section 7, typed in, and checks reset values,
+read-back under byte strobes, unmapped addresses, every counter against an
+event model under traffic and with CLEAR_ON_READ, the timestamp FIFO, table
+commands and the unit windows. The byte counters of port 2 are set through the
+hierarchy just below a carry into bit 32, three times, and read back to back
+across it. RX_BYTES_HI and TX_BYTES_HI are checked after every read of their low
+word, and a clearing read must restart all 64 bits. A frame truncated at
+queueMaxSDU is given as the egress units report it, and TX_FRAME, TX_BAD_FCS,
+TX_TRUNC, its TX_CLASS and TX_BYTES must grow by the amounts of section 7.7.
+BUF_FREE, BUF_LOW and QDEPTH are read while the buffer status changes, against
+the low mark of section 7.6.
+
 The buffer testbench (``make unit-qm``) works out the free count of the shared
 pool and the outcome of every copy at each admission by the rule of the
 interface specification, section 4.6, from the queue configuration, the queue
