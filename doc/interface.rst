@@ -733,10 +733,10 @@ i      Name             Counts
 =====  ===============  =============================================================
 
 TX_FRAME, TX_CLASS and TX_BYTES count every frame that the port sends,
-whatever its FCS. A frame truncated at queueMaxSDU (section 9.10), a frame sent
-with a bad FCS after an error behind it (section 4.7) and a frame ended by an
-underrun are each counted once in all three, and TX_BYTES adds the bytes that
-were sent, FCS included, which for a truncated frame is MAX_SDU. TX_BAD_FCS,
+whatever its FCS. A frame truncated at queueMaxSDU (section 9.10), a frame whose
+receive error was found after egress had started (section 4.7) and a frame ended
+by an underrun are each counted once in all three, and TX_BYTES adds the bytes
+that were sent, FCS included, which for a truncated frame is MAX_SDU. TX_BAD_FCS,
 TX_TRUNC and TX_UNDERRUN count the same frames again by their fault. This keeps
 the octet counter on the frames of its frame counter, as aOctetsTransmittedOK
 follows aFramesTransmittedOK in IEEE 802.3, clause 30. Unlike
