@@ -4,7 +4,11 @@
 
 module zt_qm_ecnt
   import zt_pkg::*;
-(
+#(
+    parameter int NUM_BPORTS = zt_pkg::NUM_BPORTS,
+    parameter int NUM_CELLS  = zt_pkg::NUM_CELLS,
+    parameter int CELL_W     = zt_pkg::CELL_W
+) (
     input logic i_clk,
     input logic i_rst_n,
 

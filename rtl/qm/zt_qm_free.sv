@@ -6,7 +6,13 @@ module zt_qm_free
   import zt_pkg::*;
   import zt_qm_pkg::*;
 #(
-    parameter int NUM_RET = NUM_BPORTS + 1
+    parameter int NUM_BPORTS = zt_pkg::NUM_BPORTS,
+    parameter int NUM_CELLS  = zt_pkg::NUM_CELLS,
+    parameter int CELL_W     = zt_pkg::CELL_W,
+    parameter int PRE_CELLS  = zt_qm_pkg::PRE_CELLS,
+    parameter int FREE_WORDS = zt_qm_pkg::FREE_WORDS,
+    parameter int FREE_PTR_W = zt_qm_pkg::FREE_PTR_W,
+    parameter int NUM_RET    = NUM_BPORTS + 1
 ) (
     input  logic i_clk,
     input  logic i_rst_n,

@@ -6,7 +6,11 @@ module zt_qm_link
   import zt_pkg::*;
   import zt_qm_pkg::*;
 #(
-    parameter int JOB_DEPTH = 8
+    parameter int NUM_BPORTS = zt_pkg::NUM_BPORTS,
+    parameter int NUM_CELLS  = zt_pkg::NUM_CELLS,
+    parameter int CELL_W     = zt_pkg::CELL_W,
+    parameter int NUM_REQ    = zt_qm_pkg::NUM_REQ,
+    parameter int JOB_DEPTH  = 8
 ) (
     input logic i_clk,
     input logic i_rst_n,
