@@ -299,6 +299,10 @@ restart (zt_cdc_fifo_fv)
 Round-robin pick             smtbmc          unbounded         PASS    make formal
 (zt_fdb_rr_fv)               k-induction     (induction
                                              depth 20)
+Free list ownership          abc bmc3        8 steps           PASS    make formal
+(zt_qm_free_fv)
+Chain walk and multicast     abc bmc3        9 steps           PASS    make formal
+copies (zt_qm_walk_fv)
 Both harnesses, random       simulator       200,000 cycles,   PASS    make formal-sim
 resets and clock phases                      seeds 1 to 3
 ===========================  ==============  ================  ======  ===============
@@ -325,3 +329,67 @@ The simulation draws every half period of both clocks between 4.5 and 8 ns,
 resets each side about 1,000 times in a run, mostly within 8 cycles of the end
 of its previous restart, and fails on any assertion, on an unknown handshake
 flop after power-up, or if fewer than 50,000 words pass.
+
+4.1 Cell buffer
+---------------
+
+The buffer proofs run at 16 cells, three ports and the three pre-allocated
+cells of each port that the Zanzibar-TSN interface, section 4.6, gives. Cells
+0 to 8 start with the ports and cells 9 to 15 in the free list. The free list,
+the link RAM and the egress count RAM take these sizes through parameters whose
+defaults are the package sizes. Both harnesses keep their own record of where
+each cell is, and every property compares the design with that record.
+
+The free list harness (``zt_qm_free_fv``) lets the three writers request one or
+two cells in any cycle. Four returners (three readers and the walker) each hold
+a request until it is granted, and each returns only a cell that is outside the
+free list and held by no other returner. The walker harness proves this rule
+for the chains, so the two proofs together cover a cell's whole round. The
+properties are listed in the following table.
+
+======================  ==================================================================
+Property                Statement
+======================  ==================================================================
+a_alloc_free            A granted cell is free, and the second cell of a pair differs
+a_alloc_ready           No cell is granted before the free list is filled
+a_free_or_owned         After filling, a cell is in the free list exactly when no owner
+                        holds it
+a_free_once             No cell sits twice in the accumulator, the pop buffer and the
+                        live RAM words
+a_free_count            o_free_count equals the number of free cells
+======================  ==================================================================
+
+The walker harness (``zt_qm_walk_fv``) models the writers, readers and
+decisions as one request a cycle from free inputs, and drops any request that
+breaks the ownership rules: a port takes a free cell, writes the link of a cell
+it holds, returns a cell it holds, or hands a chain of one to four held cells
+whose links are written to the walker (a dropped frame) or to the egress count
+RAM with two or three copies (a multicast decision). Each reader asks for the
+count of one copy at a time, and after the last copy it hands the chain to the
+walker. The free list takes the walker's cell in any cycle. The properties are
+listed in the following table.
+
+======================  ==================================================================
+Property                Statement
+======================  ==================================================================
+a_walk_ret              The walker returns only cells of chains it was handed, each once
+a_walk_drained          With the job FIFO empty and the walker idle, no handed cell is left
+a_done_owner            A copy is reported done only to the reader that asked
+a_last_copy             o_last is raised with the last copy of a frame and with no other
+======================  ==================================================================
+
+Both proofs are bounded (8 and 9 steps, of which the first two are reset and
+filling). One step is one core cycle. The free list proof reaches one RAM word
+write and read. The walker proof reaches the copies of a multicast frame and the
+walk of a chain of one cell, but not the walk of a chain of two or more cells,
+which needs about 12 steps. A fault planted there (the walker keeping its
+current cell instead of taking the next) was not found at 9 steps. Deeper runs
+grow by a factor of three to four per step. A k-induction of the free list with
+the invariants in ``zt_qm_free_fv`` (counts, pointer distance, the word in
+flight) did not finish within 10 minutes, so the induction invariants are
+checked only as bounded properties.
+
+The simulation runs both harnesses with random requests and a reset about every
+20,000 cycles, and fails if fewer than 1,000 cells are walked back or fewer
+than 100 last copies are seen.
+

@@ -1,6 +1,18 @@
+rtl/zt_pkg.sv
+rtl/common/zt_ram_plan_pkg.sv
+rtl/common/zt_ram_col.sv
+rtl/common/zt_sram_macro.sv
+rtl/common/zt_ram_sp.sv
 rtl/common/zt_sync.sv
 rtl/common/zt_cdc_fifo.sv
 rtl/fdb/zt_fdb_rr.sv
 dv/formal/zt_cdc_fifo_fv.sv
 dv/formal/zt_fdb_rr_fv.sv
+rtl/qm/zt_qm_pkg.sv
+rtl/qm/zt_qm_rr.sv
+rtl/qm/zt_qm_free.sv
+rtl/qm/zt_qm_link.sv
+rtl/qm/zt_qm_ecnt.sv
+dv/formal/zt_qm_free_fv.sv
+dv/formal/zt_qm_walk_fv.sv
 dv/formal/tb_formal.sv

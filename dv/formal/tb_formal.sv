@@ -42,6 +42,44 @@ module tb_formal;
       .i_rd_en   (rd_en)
   );
 
+  logic       qm_rst_n = 1'b0;
+  logic [2:0] qm_alloc_req = '0;
+  logic [2:0] qm_alloc_pair = '0;
+  logic [3:0] qm_ret_go = '0;
+  logic [3:0][3:0] qm_ret_id = '0;
+  logic [2:0] qm_rd_req = '0;
+  logic [2:0][3:0] qm_rd_addr = '0;
+  logic       qm_walk_gnt = 1'b0;
+  logic [2:0] qm_act = '0;
+  logic [1:0] qm_port = '0;
+  logic [3:0] qm_a = '0;
+  logic [3:0] qm_b = '0;
+  logic [2:0] qm_n = '0;
+  logic [2:0] qm_mask = '0;
+
+  zt_qm_free_fv u_qm_free (
+      .i_clk       (wr_clk),
+      .i_rst_n     (qm_rst_n),
+      .i_alloc_req (qm_alloc_req),
+      .i_alloc_pair(qm_alloc_pair),
+      .i_ret_go    (qm_ret_go),
+      .i_ret_id    (qm_ret_id)
+  );
+
+  zt_qm_walk_fv u_qm_walk (
+      .i_clk         (wr_clk),
+      .i_rst_n       (qm_rst_n),
+      .i_link_rd_req (qm_rd_req),
+      .i_link_rd_addr(qm_rd_addr),
+      .i_walk_gnt    (qm_walk_gnt),
+      .i_act         (qm_act),
+      .i_port        (qm_port),
+      .i_a           (qm_a),
+      .i_b           (qm_b),
+      .i_n           (qm_n),
+      .i_mask        (qm_mask)
+  );
+
   zt_fdb_rr_fv u_rr (
       .i_clk   (wr_clk),
       .i_rst_n (rr_rst_n),
@@ -100,6 +138,35 @@ module tb_formal;
     rr_take   <= ($urandom_range(0, 4) != 0);
   end
 
+  // The buffer harnesses get a reset now and then, so the free list starts
+  // again from its pre-allocated cells
+  int qm_reset_left = 4;
+
+  always @(posedge wr_clk) begin
+    if (qm_reset_left > 0) begin
+      qm_reset_left <= qm_reset_left - 1;
+      qm_rst_n      <= 1'b0;
+    end else if ($urandom_range(0, 19_999) == 0) begin
+      qm_reset_left <= 3;
+      qm_rst_n      <= 1'b0;
+    end else begin
+      qm_rst_n <= 1'b1;
+    end
+    qm_alloc_req  <= 3'($urandom());
+    qm_alloc_pair <= 3'($urandom());
+    qm_ret_go     <= 4'($urandom()) & 4'($urandom());
+    qm_ret_id     <= 16'($urandom());
+    qm_rd_req     <= ($urandom_range(0, 3) == 0) ? 3'($urandom()) : '0;
+    qm_rd_addr    <= 12'($urandom());
+    qm_walk_gnt   <= ($urandom_range(0, 2) != 0);
+    qm_act        <= 3'($urandom());
+    qm_port       <= 2'($urandom());
+    qm_a          <= 4'($urandom());
+    qm_b          <= 4'($urandom());
+    qm_n          <= 3'($urandom_range(1, 4));
+    qm_mask       <= 3'($urandom());
+  end
+
   // ===========================================================================
   // Run
   // ===========================================================================
@@ -112,6 +179,14 @@ module tb_formal;
     if (u_fifo.rd_pop) begin
       pops <= pops + 1;
     end
+  end
+
+  int qm_walked = 0;
+  int qm_lasts = 0;
+
+  always @(posedge wr_clk) begin
+    if (qm_rst_n && u_qm_walk.walk_ret) qm_walked++;
+    if (qm_rst_n && u_qm_walk.copy_last) qm_lasts++;
   end
 
   always @(negedge wr_rst_n) wr_resets++;
@@ -152,6 +227,11 @@ module tb_formal;
     powered_up = 1'b1;
     repeat (CYCLES) @(posedge wr_clk);
 
+    $display("buffer harnesses: %0d cells walked back, %0d last copies", qm_walked, qm_lasts);
+    if (qm_walked < 1000 || qm_lasts < 100) begin
+      $error("buffer harnesses: %0d cells walked back, %0d last copies", qm_walked, qm_lasts);
+      $fatal(1);
+    end
     if (pops < CYCLES / 4) begin
       $error("only %0d words passed the FIFO", pops);
       $display("SUMMARY formal harnesses seed %0d cycles %0d words %0d resets %0d/%0d : FAIL",

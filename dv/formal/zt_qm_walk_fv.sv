@@ -1,0 +1,345 @@
+// =============================================================================
+// zt_qm_walk_fv.sv : chains and multicast copies return each cell once
+// =============================================================================
+
+module zt_qm_walk_fv #(
+    parameter int NB    = 3,
+    parameter int CELLS = 16,
+    parameter int CW    = $clog2(CELLS),
+    parameter int PRE   = 3 * NB,
+    parameter int MAXC  = 4
+) (
+    input logic                  i_clk,
+    input logic                  i_rst_n,
+    input logic [        NB-1:0] i_link_rd_req,
+    input logic [NB-1:0][CW-1:0] i_link_rd_addr,
+    input logic                  i_walk_gnt,
+    input logic [           2:0] i_act,
+    input logic [           1:0] i_port,
+    input logic [        CW-1:0] i_a,
+    input logic [        CW-1:0] i_b,
+    input logic [           2:0] i_n,
+    input logic [        NB-1:0] i_mask
+);
+
+  import zt_qm_pkg::job_t;
+
+  localparam int NREQ = 2 * NB;
+
+  typedef enum logic [1:0] {
+    S_FREE  = 2'd0,
+    S_POOL  = 2'd1,
+    S_FRAME = 2'd2,
+    S_WALK  = 2'd3
+  } cell_state_e;
+
+  typedef enum logic [2:0] {
+    A_NONE  = 3'd0,
+    A_ALLOC = 3'd1,
+    A_LINK  = 3'd2,
+    A_RET   = 3'd3,
+    A_JOB   = 3'd4,
+    A_SET   = 3'd5,
+    A_COPY  = 3'd6
+  } act_e;
+
+  // ===========================================================================
+  // Devices under test
+  // ===========================================================================
+
+  logic [NB-1:0]         link_wr_req_r;
+  logic [NB-1:0][CW-1:0] link_wr_addr_r;
+  logic [NB-1:0][CW-1:0] link_wr_data_r;
+  logic [NB-1:0]         link_wr_gnt;
+  job_t [NREQ-1:0]       job_r;
+  logic [NREQ-1:0]       job_gnt;
+  logic                  walk_req;
+  logic [CW-1:0]         walk_id;
+  logic                  walk_ret;
+
+  logic                  set;
+  logic [NB-1:0]         copy_req_r;
+  logic [NB-1:0][CW-1:0] copy_id_r;
+  logic [NB-1:0]         copy_gnt;
+  logic [NB-1:0]         copy_done;
+  logic                  copy_last;
+
+  // The free list may take the walker's cell in any cycle
+  assign walk_ret = walk_req && i_walk_gnt;
+
+  zt_qm_link #(
+      .NUM_BPORTS(NB),
+      .NUM_CELLS (CELLS),
+      .CELL_W    (CW),
+      .NUM_REQ   (NREQ)
+  ) u_link (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_wr_req   (link_wr_req_r),
+      .i_wr_addr  (link_wr_addr_r),
+      .i_wr_data  (link_wr_data_r),
+      .o_wr_gnt   (link_wr_gnt),
+      .i_rd_req   (i_link_rd_req),
+      .i_rd_addr  (i_link_rd_addr),
+      .o_rd_gnt   (),
+      .o_rd_data  (),
+      .i_job      (job_r),
+      .o_job_gnt  (job_gnt),
+      .o_job_push (),
+      .o_job_cells(),
+      .o_ret_req  (walk_req),
+      .o_ret_id   (walk_id),
+      .i_ret_gnt  (walk_ret)
+  );
+
+  zt_qm_ecnt #(
+      .NUM_BPORTS(NB),
+      .NUM_CELLS (CELLS),
+      .CELL_W    (CW)
+  ) u_ecnt (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_set     (set),
+      .i_set_id  (i_a),
+      .i_set_mask(i_mask),
+      .i_req     (copy_req_r),
+      .i_id      (copy_id_r),
+      .o_gnt     (copy_gnt),
+      .o_done    (copy_done),
+      .o_last    (copy_last)
+  );
+
+  // ===========================================================================
+  // Cell owners
+  // ===========================================================================
+
+  // A cell is free, held by a port (pool), in a frame whose links are final,
+  // or in a chain handed to the walker. A pool cell with a link write
+  // outstanding is locked, so no frame takes it before its link is written.
+  cell_state_e [CELLS-1:0]         state_r;
+  logic        [CELLS-1:0][CW-1:0] link_r;
+  logic        [CELLS-1:0]         linked_r;
+  logic        [CELLS-1:0][NB-1:0] copies_r;
+  logic        [CELLS-1:0][   1:0] remain_r;
+  logic        [CELLS-1:0][   2:0] frame_len_r;
+  logic        [NB-1:0]            copy_busy_r;
+  logic        [CELLS-1:0]         locked;
+
+  always_comb begin
+    locked = '0;
+    for (int p = 0; p < NB; p++) begin
+      if (link_wr_req_r[p]) begin
+        locked[link_wr_addr_r[p]] = 1'b1;
+      end
+    end
+  end
+
+  // Cells of the chain from a head, and whether a frame may take them
+  function automatic logic [MAXC-1:0][CW-1:0] chain_of(input logic [CW-1:0] head);
+    logic [MAXC-1:0][CW-1:0] ids;
+    ids[0] = head;
+    for (int i = 1; i < MAXC; i++) begin
+      ids[i] = link_r[ids[i-1]];
+    end
+    return ids;
+  endfunction
+
+  function automatic logic chain_ok(input logic [CW-1:0] head, input logic [2:0] n);
+    logic [MAXC-1:0][CW-1:0] ids;
+    logic ok;
+    ids = chain_of(head);
+    ok  = (n != '0) && (n <= 3'(MAXC));
+    for (int i = 0; i < MAXC; i++) begin
+      if (i < int'(n)) begin
+        ok = ok && (state_r[ids[i]] == S_POOL) && !locked[ids[i]];
+        if (i < int'(n) - 1) begin
+          ok = ok && linked_r[ids[i]];
+        end
+        for (int j = 0; j < i; j++) begin
+          ok = ok && (ids[i] != ids[j]);
+        end
+      end
+    end
+    return ok;
+  endfunction
+
+  function automatic logic [CELLS-1:0] members(input logic [CW-1:0] head, input logic [2:0] n);
+    logic [MAXC-1:0][CW-1:0] ids;
+    logic [CELLS-1:0] m;
+    ids = chain_of(head);
+    m   = '0;
+    for (int i = 0; i < MAXC; i++) begin
+      if (i < int'(n)) begin
+        m[ids[i]] = 1'b1;
+      end
+    end
+    return m;
+  endfunction
+
+  // ===========================================================================
+  // Environment
+  // ===========================================================================
+
+  // One new request a cycle. A request that breaks the ownership rules is
+  // dropped here, so every input sequence is legal.
+  act_e             act;
+  logic             port_ok;
+  logic             do_alloc;
+  logic             do_link;
+  logic             do_ret;
+  logic             do_job;
+  logic             do_copy;
+  logic [CELLS-1:0] new_frame;
+  logic [CELLS-1:0] to_walk;
+
+  assign act     = act_e'(i_act);
+  assign port_ok = (int'(i_port) < NB);
+
+  always_comb begin
+    do_alloc = (act == A_ALLOC) && (state_r[i_a] == S_FREE);
+    do_link  = (act == A_LINK) && port_ok && !link_wr_req_r[i_port] &&
+               (state_r[i_a] == S_POOL) && !locked[i_a];
+    do_ret   = (act == A_RET) && (state_r[i_a] == S_POOL) && !locked[i_a];
+    do_job   = (act == A_JOB) && port_ok && !job_r[i_port].valid && chain_ok(i_a, i_n);
+    set      = (act == A_SET) && ($countones(i_mask) > 1) && chain_ok(i_a, i_n);
+    do_copy  = (act == A_COPY) && port_ok && !copy_req_r[i_port] && !copy_busy_r[i_port] &&
+               !job_r[NB+int'(i_port)].valid && copies_r[i_a][i_port];
+
+    new_frame = members(i_a, i_n);
+    to_walk   = '0;
+    for (int r = 0; r < NREQ; r++) begin
+      if (job_gnt[r]) begin
+        to_walk = to_walk | members(CW'(job_r[r].head), 3'(job_r[r].cells));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int c = 0; c < CELLS; c++) begin
+        state_r[c] <= (c < PRE) ? S_POOL : S_FREE;
+      end
+      linked_r       <= '0;
+      copies_r       <= '0;
+      remain_r       <= '0;
+      frame_len_r    <= '0;
+      copy_busy_r    <= '0;
+      copy_req_r     <= '0;
+      copy_id_r      <= '0;
+      link_wr_req_r  <= '0;
+      link_wr_addr_r <= '0;
+      link_wr_data_r <= '0;
+      job_r          <= '0;
+    end else begin
+
+      // New requests
+      if (do_alloc) begin
+        state_r[i_a]  <= S_POOL;
+        linked_r[i_a] <= 1'b0;
+      end
+      if (do_link) begin
+        link_wr_req_r[i_port]  <= 1'b1;
+        link_wr_addr_r[i_port] <= i_a;
+        link_wr_data_r[i_port] <= i_b;
+      end
+      if (do_ret) begin
+        state_r[i_a] <= S_FREE;
+      end
+      if (do_job || set) begin
+        for (int c = 0; c < CELLS; c++) begin
+          if (new_frame[c]) begin
+            state_r[c] <= S_FRAME;
+          end
+        end
+      end
+      if (do_job) begin
+        job_r[i_port] <= '{valid: 1'b1, head: $bits(job_r[0].head)'(i_a), cells: $bits(job_r[0].cells)'(i_n)};
+      end
+      if (set) begin
+        copies_r[i_a]    <= i_mask;
+        remain_r[i_a]    <= 2'($countones(i_mask));
+        frame_len_r[i_a] <= i_n;
+      end
+      if (do_copy) begin
+        copy_req_r[i_port] <= 1'b1;
+        copy_id_r[i_port]  <= i_a;
+      end
+
+      // Grants
+      for (int p = 0; p < NB; p++) begin
+        if (link_wr_gnt[p]) begin
+          link_wr_req_r[p]            <= 1'b0;
+          link_r[link_wr_addr_r[p]]   <= link_wr_data_r[p];
+          linked_r[link_wr_addr_r[p]] <= 1'b1;
+        end
+        if (copy_gnt[p]) begin
+          copy_req_r[p]             <= 1'b0;
+          copy_busy_r[p]            <= 1'b1;
+          copies_r[copy_id_r[p]][p] <= 1'b0;
+        end
+        if (copy_done[p]) begin
+          copy_busy_r[p]         <= 1'b0;
+          remain_r[copy_id_r[p]] <= remain_r[copy_id_r[p]] - 2'd1;
+          if (copy_last) begin
+            job_r[NB+p] <= '{valid: 1'b1, head: $bits(job_r[0].head)'(copy_id_r[p]),
+                             cells: $bits(job_r[0].cells)'(frame_len_r[copy_id_r[p]])};
+          end
+        end
+      end
+      for (int r = 0; r < NREQ; r++) begin
+        if (job_gnt[r]) begin
+          job_r[r].valid <= 1'b0;
+        end
+      end
+      for (int c = 0; c < CELLS; c++) begin
+        if (to_walk[c]) begin
+          state_r[c] <= S_WALK;
+        end
+      end
+      if (walk_ret) begin
+        state_r[walk_id] <= S_FREE;
+      end
+    end
+  end
+
+  logic [CELLS-1:0] walking;
+
+  always_comb begin
+    for (int c = 0; c < CELLS; c++) begin
+      walking[c] = (state_r[c] == S_WALK);
+    end
+  end
+
+  // ===========================================================================
+  // Properties
+  // ===========================================================================
+
+  a_walk_ret :
+  assert property (@(posedge i_clk) !i_rst_n || !walk_req || state_r[walk_id] == S_WALK);
+
+  a_walk_drained :
+  assert property (@(posedge i_clk) !i_rst_n || u_link.act_r || u_link.count_r != '0 || walking == '0);
+
+  for (genvar p = 0; p < NB; p++) begin : g_copy
+    a_done_owner :
+    assert property (@(posedge i_clk) !i_rst_n || !copy_done[p] || copy_busy_r[p]);
+
+    a_last_copy :
+    assert property (@(posedge i_clk) !i_rst_n || !copy_done[p] || copy_last == (remain_r[copy_id_r[p]] == 2'd1));
+  end
+
+`ifdef FORMAL
+  logic init_r = 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    init_r <= 1'b0;
+  end
+
+  always_comb begin
+    if (init_r) begin
+      assume (!i_rst_n);
+    end
+  end
+`endif
+
+endmodule
