@@ -303,7 +303,10 @@ Free list ownership          abc bmc3        8 steps           PASS    make form
 (zt_qm_free_fv)
 Chain walk and multicast     abc bmc3        9 steps           PASS    make formal
 copies (zt_qm_walk_fv)
-Both harnesses, random       simulator       200,000 cycles,   PASS    make formal-sim
+Selection progress and       smtbmc          unbounded         PASS    make formal
+order (zt_gcl_sel_fv)        k-induction     (induction
+                                             depth 8)
+Every harness, random        simulator       200,000 cycles,   PASS    make formal-sim
 resets and clock phases                      seeds 1 to 3
 ===========================  ==============  ================  ======  ===============
 
@@ -392,4 +395,31 @@ checked only as bounded properties.
 The simulation runs both harnesses with random requests and a reset about every
 20,000 cycles, and fails if fewer than 1,000 cells are walked back or fewer
 than 100 last copies are seen.
+
+4.2 Transmission selection
+--------------------------
+
+The selection harness (``zt_gcl_sel_fv``) drives one port's selection with
+every input free: gate states, open times, queue and local heads, the
+configuration, the lane's request and the transmit beats. The shaper credit is
+read from the selection's own register, so each property holds for any credit
+value. No assumption is made. A class is taken as allowed when it has a head
+frame, its gate is open, STATUS.BUSY is clear, its shaper (unless the head is
+the local frame) holds a credit at or above zero, and its guard band holds by
+the rule of the Zanzibar-TSN interface, section 8.5, which the harness computes
+on its own. The properties are listed in the following table.
+
+======================  ==================================================================
+Property                Statement
+======================  ==================================================================
+a_progress              While the lane asks and a class is allowed, a grant is shown
+                        within 3 cycles (at most 2 cycles without one)
+a_grant_top             A grant names the highest class allowed in the cycle before it
+a_grant_asked           A grant follows a cycle in which the lane asked
+======================  ==================================================================
+
+The 3 cycles are the grant one cycle after the request and the two blocked
+cycles after each grant (section 8.6). The bound holds for the highest allowed
+class only, because strict priority lets higher classes hold a lower one back
+without limit.
 

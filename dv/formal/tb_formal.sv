@@ -80,6 +80,33 @@ module tb_formal;
       .i_mask        (qm_mask)
   );
 
+  logic [7:0]        sel_gates = '0;
+  logic [7:0][15:0]  sel_open_left = '0;
+  logic              sel_busy = 1'b0;
+  zt_gcl_pkg::sel_cfg_t sel_cfg = '0;
+  bit                sel_seen = 1'b0;
+  logic [2:0]        sel_ptp_tc = '0;
+  logic [7:0][12:0]  sel_qhead = '0;
+  logic [12:0]       sel_local_head = '0;
+  logic              sel_req = 1'b0;
+  logic [20:0]       sel_tx_beat = '0;
+  logic              sel_tx_ready = 1'b0;
+
+  zt_gcl_sel_fv u_sel (
+      .i_clk       (wr_clk),
+      .i_rst_n     (rr_rst_n),
+      .i_gates     (sel_gates),
+      .i_open_left (sel_open_left),
+      .i_busy      (sel_busy),
+      .i_cfg       (sel_cfg),
+      .i_ptp_tc    (sel_ptp_tc),
+      .i_qhead     (sel_qhead),
+      .i_local_head(sel_local_head),
+      .i_sel_req   (sel_req),
+      .i_tx_beat   (sel_tx_beat),
+      .i_tx_ready  (sel_tx_ready)
+  );
+
   zt_fdb_rr_fv u_rr (
       .i_clk   (wr_clk),
       .i_rst_n (rr_rst_n),
@@ -167,6 +194,30 @@ module tb_formal;
     qm_mask       <= 3'($urandom());
   end
 
+  // Selection inputs change every cycle, with open times around the guard
+  // band of the longest frames
+  always @(posedge wr_clk) begin
+    sel_gates      <= 8'($urandom());
+    for (int c = 0; c < 8; c++) begin
+      sel_open_left[c] <= 16'($urandom_range(1000, 20000));
+      sel_qhead[c]     <= {1'($urandom_range(0, 2) != 0), 1'($urandom()), 11'($urandom_range(60, 1600))};
+    end
+    sel_busy       <= ($urandom_range(0, 15) == 0);
+    sel_cfg        <= {$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(),
+                       $urandom()};
+    sel_ptp_tc     <= 3'($urandom());
+    sel_local_head <= {1'($urandom_range(0, 7) == 0), 1'b1, 11'($urandom_range(60, 200))};
+    // The lane holds its request until the grant and drops it one cycle later
+    sel_seen <= u_sel.grant.valid;
+    if (sel_seen) begin
+      sel_req <= 1'b0;
+    end else if (!sel_req) begin
+      sel_req <= ($urandom_range(0, 3) == 0);
+    end
+    sel_tx_beat    <= 21'($urandom());
+    sel_tx_ready   <= 1'($urandom());
+  end
+
   // ===========================================================================
   // Run
   // ===========================================================================
@@ -181,10 +232,12 @@ module tb_formal;
     end
   end
 
+  int sel_grants = 0;
   int qm_walked = 0;
   int qm_lasts = 0;
 
   always @(posedge wr_clk) begin
+    if (u_sel.grant.valid) sel_grants++;
     if (qm_rst_n && u_qm_walk.walk_ret) qm_walked++;
     if (qm_rst_n && u_qm_walk.copy_last) qm_lasts++;
   end
@@ -228,6 +281,11 @@ module tb_formal;
     repeat (CYCLES) @(posedge wr_clk);
 
     $display("buffer harnesses: %0d cells walked back, %0d last copies", qm_walked, qm_lasts);
+    $display("selection harness: %0d grants", sel_grants);
+    if (sel_grants < 1000) begin
+      $error("selection harness: only %0d grants", sel_grants);
+      $fatal(1);
+    end
     if (qm_walked < 1000 || qm_lasts < 100) begin
       $error("buffer harnesses: %0d cells walked back, %0d last copies", qm_walked, qm_lasts);
       $fatal(1);

@@ -1,0 +1,145 @@
+// =============================================================================
+// zt_gcl_sel_fv.sv : selection grants the top allowed class in time
+// =============================================================================
+
+module zt_gcl_sel_fv
+  import zt_pkg::*;
+  import zt_gcl_pkg::*;
+(
+    input logic                             i_clk,
+    input logic                             i_rst_n,
+    input logic     [NUM_TC-1:0]            i_gates,
+    input logic     [NUM_TC-1:0][OPEN_W-1:0] i_open_left,
+    input logic                             i_busy,
+    input sel_cfg_t                         i_cfg,
+    input logic     [TC_W-1:0]              i_ptp_tc,
+    input qhead_t   [NUM_TC-1:0]            i_qhead,
+    input qhead_t                           i_local_head,
+    input logic                             i_sel_req,
+    input tx_beat_t                         i_tx_beat,
+    input logic                             i_tx_ready
+);
+
+  localparam int WAIT_MAX = 2;
+
+  // ===========================================================================
+  // Device under test
+  // ===========================================================================
+
+  eg_grant_t grant;
+
+  zt_gcl_sel u_sel (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_gates     (i_gates),
+      .i_open_left (i_open_left),
+      .i_busy      (i_busy),
+      .i_cfg       (i_cfg),
+      .i_ptp_tc    (i_ptp_tc),
+      .i_qhead     (i_qhead),
+      .i_local_head(i_local_head),
+      .i_sel_req   (i_sel_req),
+      .o_grant     (grant),
+      .i_tx_beat   (i_tx_beat),
+      .i_tx_ready  (i_tx_ready),
+      .o_gb_hold   (),
+      .o_tx_overrun()
+  );
+
+  // ===========================================================================
+  // Allowed classes
+  // ===========================================================================
+
+  // A class is allowed when it has a head frame, its gate is open, the frame
+  // ends 1,056 ns plus 8 ns a byte of preamble and frame before the gate
+  // closes, and its shaper, if enabled, holds a credit at or above zero. The
+  // credit is read from the shaper and may take any value.
+  logic [NUM_TC-1:0] allowed;
+  logic [TC_W-1:0]   top;
+  logic              any_allowed;
+
+  always_comb begin
+    allowed = '0;
+    top     = '0;
+    for (int c = 0; c < NUM_TC; c++) begin
+      logic        local_head;
+      qhead_t      head;
+      logic [31:0] bytes;
+      logic        credit_ok;
+
+      local_head = (TC_W'(c) == i_ptp_tc) && i_local_head.valid;
+      head       = local_head ? i_local_head : i_qhead[c];
+      if (head.len_known) begin
+        bytes = 32'(head.len);
+      end else if (i_cfg.max_sdu[c] != '0) begin
+        bytes = 32'(i_cfg.max_sdu[c]);
+      end else begin
+        bytes = 32'd2000;
+      end
+      credit_ok  = !i_cfg.cbs_en[c] || local_head || !u_sel.credit_r[c][CREDIT_W-1];
+      allowed[c] = head.valid && i_gates[c] && !i_busy && credit_ok &&
+                   32'(i_open_left[c]) >= 32'd8 * (bytes + 32'd8) + 32'd1056;
+      if (allowed[c]) begin
+        top = TC_W'(c);
+      end
+    end
+    any_allowed = |allowed;
+  end
+
+  // ===========================================================================
+  // Waits
+  // ===========================================================================
+
+  // Cycles in which the port asks for a frame and some class is allowed but
+  // no grant is shown
+  logic [2:0]      wait_r;
+  logic            expect_r;
+  logic [TC_W-1:0] expect_tc_r;
+  logic            asked_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wait_r      <= '0;
+      expect_r    <= 1'b0;
+      expect_tc_r <= '0;
+      asked_r     <= 1'b0;
+    end else begin
+      if (grant.valid || !(i_sel_req && any_allowed)) begin
+        wait_r <= '0;
+      end else if (wait_r != 3'd7) begin
+        wait_r <= wait_r + 3'd1;
+      end
+      expect_r    <= any_allowed;
+      expect_tc_r <= top;
+      asked_r     <= i_sel_req;
+    end
+  end
+
+  // ===========================================================================
+  // Properties
+  // ===========================================================================
+
+  a_progress :
+  assert property (@(posedge i_clk) !i_rst_n || wait_r <= 3'(WAIT_MAX));
+
+  a_grant_top :
+  assert property (@(posedge i_clk) !i_rst_n || !grant.valid || (expect_r && grant.tc == expect_tc_r));
+
+  a_grant_asked :
+  assert property (@(posedge i_clk) !i_rst_n || !grant.valid || asked_r);
+
+`ifdef FORMAL
+  logic init_r = 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    init_r <= 1'b0;
+  end
+
+  always_comb begin
+    if (init_r) begin
+      assume (!i_rst_n);
+    end
+  end
+`endif
+
+endmodule
