@@ -383,14 +383,13 @@ a_last_copy             o_last is raised with the last copy of a frame and with 
 
 Both proofs are bounded (8 and 9 steps, of which the first two are reset and
 filling). One step is one core cycle. The free list proof reaches one RAM word
-write and read. The walker proof reaches the copies of a multicast frame and the
-walk of a chain of one cell, but not the walk of a chain of two or more cells,
-which needs about 12 steps. A fault planted there (the walker keeping its
-current cell instead of taking the next) was not found at 9 steps. Deeper runs
+write and read. The walker proof reaches the copies of a multicast frame and
+the walk of a chain of two cells that a writer hands over, but not the walk of
+a multicast frame after its last copy, which needs about 12 steps. Deeper runs
 grow by a factor of three to four per step. A k-induction of the free list with
 the invariants in ``zt_qm_free_fv`` (counts, pointer distance, the word in
-flight) did not finish within 10 minutes, so the induction invariants are
-checked only as bounded properties.
+flight) did not finish within 10 minutes, so those invariants are checked only
+as bounded properties.
 
 The simulation runs both harnesses with random requests and a reset about every
 20,000 cycles, and fails if fewer than 1,000 cells are walked back or fewer

@@ -50,8 +50,12 @@ module zt_qm_walk_fv #(
   logic [NB-1:0]         link_wr_req_r;
   logic [NB-1:0][CW-1:0] link_wr_addr_r;
   logic [NB-1:0][CW-1:0] link_wr_data_r;
+  logic [NB-1:0]         link_wr_req;
+  logic [NB-1:0][CW-1:0] link_wr_addr;
+  logic [NB-1:0][CW-1:0] link_wr_data;
   logic [NB-1:0]         link_wr_gnt;
   job_t [NREQ-1:0]       job_r;
+  job_t [NREQ-1:0]       job;
   logic [NREQ-1:0]       job_gnt;
   logic                  walk_req;
   logic [CW-1:0]         walk_id;
@@ -75,15 +79,15 @@ module zt_qm_walk_fv #(
   ) u_link (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_wr_req   (link_wr_req_r),
-      .i_wr_addr  (link_wr_addr_r),
-      .i_wr_data  (link_wr_data_r),
+      .i_wr_req   (link_wr_req),
+      .i_wr_addr  (link_wr_addr),
+      .i_wr_data  (link_wr_data),
       .o_wr_gnt   (link_wr_gnt),
       .i_rd_req   (i_link_rd_req),
       .i_rd_addr  (i_link_rd_addr),
       .o_rd_gnt   (),
       .o_rd_data  (),
-      .i_job      (job_r),
+      .i_job      (job),
       .o_job_gnt  (job_gnt),
       .o_job_push (),
       .o_job_cells(),
@@ -181,7 +185,8 @@ module zt_qm_walk_fv #(
   // ===========================================================================
 
   // One new request a cycle. A request that breaks the ownership rules is
-  // dropped here, so every input sequence is legal.
+  // dropped here, so every input sequence is legal. A new link write or job
+  // is shown in the cycle it is made and held until its grant.
   act_e             act;
   logic             port_ok;
   logic             do_alloc;
@@ -205,11 +210,26 @@ module zt_qm_walk_fv #(
     do_copy  = (act == A_COPY) && port_ok && !copy_req_r[i_port] && !copy_busy_r[i_port] &&
                !job_r[NB+int'(i_port)].valid && copies_r[i_a][i_port];
 
+    link_wr_req  = link_wr_req_r;
+    link_wr_addr = link_wr_addr_r;
+    link_wr_data = link_wr_data_r;
+    job          = job_r;
+    for (int p = 0; p < NB; p++) begin
+      if (do_link && int'(i_port) == p) begin
+        link_wr_req[p]  = 1'b1;
+        link_wr_addr[p] = i_a;
+        link_wr_data[p] = i_b;
+      end
+      if (do_job && int'(i_port) == p) begin
+        job[p] = '{valid: 1'b1, head: $bits(job_r[0].head)'(i_a), cells: $bits(job_r[0].cells)'(i_n)};
+      end
+    end
+
     new_frame = members(i_a, i_n);
     to_walk   = '0;
     for (int r = 0; r < NREQ; r++) begin
       if (job_gnt[r]) begin
-        to_walk = to_walk | members(CW'(job_r[r].head), 3'(job_r[r].cells));
+        to_walk = to_walk | members(CW'(job[r].head), 3'(job[r].cells));
       end
     end
   end
@@ -237,11 +257,6 @@ module zt_qm_walk_fv #(
         state_r[i_a]  <= S_POOL;
         linked_r[i_a] <= 1'b0;
       end
-      if (do_link) begin
-        link_wr_req_r[i_port]  <= 1'b1;
-        link_wr_addr_r[i_port] <= i_a;
-        link_wr_data_r[i_port] <= i_b;
-      end
       if (do_ret) begin
         state_r[i_a] <= S_FREE;
       end
@@ -251,9 +266,6 @@ module zt_qm_walk_fv #(
             state_r[c] <= S_FRAME;
           end
         end
-      end
-      if (do_job) begin
-        job_r[i_port] <= '{valid: 1'b1, head: $bits(job_r[0].head)'(i_a), cells: $bits(job_r[0].cells)'(i_n)};
       end
       if (set) begin
         copies_r[i_a]    <= i_mask;
@@ -266,11 +278,19 @@ module zt_qm_walk_fv #(
       end
 
       // Grants
+      link_wr_req_r  <= link_wr_req & ~link_wr_gnt;
+      link_wr_addr_r <= link_wr_addr;
+      link_wr_data_r <= link_wr_data;
+      for (int r = 0; r < NREQ; r++) begin
+        job_r[r] <= job[r];
+        if (job_gnt[r]) begin
+          job_r[r].valid <= 1'b0;
+        end
+      end
       for (int p = 0; p < NB; p++) begin
         if (link_wr_gnt[p]) begin
-          link_wr_req_r[p]            <= 1'b0;
-          link_r[link_wr_addr_r[p]]   <= link_wr_data_r[p];
-          linked_r[link_wr_addr_r[p]] <= 1'b1;
+          link_r[link_wr_addr[p]]   <= link_wr_data[p];
+          linked_r[link_wr_addr[p]] <= 1'b1;
         end
         if (copy_gnt[p]) begin
           copy_req_r[p]             <= 1'b0;
@@ -284,11 +304,6 @@ module zt_qm_walk_fv #(
             job_r[NB+p] <= '{valid: 1'b1, head: $bits(job_r[0].head)'(copy_id_r[p]),
                              cells: $bits(job_r[0].cells)'(frame_len_r[copy_id_r[p]])};
           end
-        end
-      end
-      for (int r = 0; r < NREQ; r++) begin
-        if (job_gnt[r]) begin
-          job_r[r].valid <= 1'b0;
         end
       end
       for (int c = 0; c < CELLS; c++) begin
