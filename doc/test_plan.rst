@@ -299,7 +299,7 @@ restart (zt_cdc_fifo_fv)
 Round-robin pick             smtbmc          unbounded         PASS    make formal
 (zt_fdb_rr_fv)               k-induction     (induction
                                              depth 20)
-Free list ownership          abc bmc3        8 steps           PASS    make formal
+Free list ownership          abc bmc3        9 steps           PASS    make formal
 (zt_qm_free_fv)
 Chain walk and multicast     abc bmc3        9 steps           PASS    make formal
 copies (zt_qm_walk_fv)
@@ -325,7 +325,10 @@ One step is one tick of the global clock, and a clock edge needs two steps, so
 reset, the first restart and a second reset of either side shortly after it.
 The failures of earlier versions of the exchange lay at steps 39 to 44. A
 longer run is not proven. An unbounded proof by abc pdr did not
-finish within 5 minutes and is not part of the target. The synchronizers are
+finish within 5 minutes and is not part of the target. A k-induction would
+need invariants that tie each side's request, acknowledge and pending flags to
+the flags in flight through both synchronizers and to the pointers cleared in
+a hold. These are not written yet, so the bound of 48 steps is kept. The synchronizers are
 modelled as plain flop chains, so metastability is not covered by the proof.
 
 The simulation draws every half period of both clocks between 4.5 and 8 ns,
@@ -381,9 +384,10 @@ a_done_owner            A copy is reported done only to the reader that asked
 a_last_copy             o_last is raised with the last copy of a frame and with no other
 ======================  ==================================================================
 
-Both proofs are bounded (8 and 9 steps, of which the first two are reset and
-filling). One step is one core cycle. The free list proof reaches one RAM word
-write and read. The walker proof reaches the copies of a multicast frame and
+Both proofs are bounded to 9 steps, of which the first two are reset and
+filling. One step is one core cycle. The free list proof reaches one RAM word
+write and read, and the cells of the accumulator handed out once the RAM is
+empty. The walker proof reaches the copies of a multicast frame and
 the walk of a chain of two cells that a writer hands over, but not the walk of
 a multicast frame after its last copy, which needs about 12 steps. Deeper runs
 grow by a factor of three to four per step. A k-induction of the free list with
@@ -421,4 +425,25 @@ The 3 cycles are the grant one cycle after the request and the two blocked
 cycles after each grant (section 8.6). The bound holds for the highest allowed
 class only, because strict priority lets higher classes hold a lower one back
 without limit.
+
+4.3 Deliberate test bugs
+------------------------
+
+Each proof was checked against one-line faults planted by hand in a copy of the
+tree. These are deliberate test bugs, never part of the design. The following
+table gives each fault and the outcome of its proof at the bound in the table
+of section 4.
+
+==================  ===================================================  ==========================
+Proof               Fault                                                Outcome
+==================  ===================================================  ==========================
+zt_qm_free_fv       A pair grant drops one cell from the pop buffer      a_alloc_free, step 6
+zt_qm_free_fv       A returned cell is stored at the accumulator count   a_free_or_owned, step 8
+                    from before the same cycle's grant
+zt_qm_walk_fv       The walker returns the fetched link, not its cell    a_walk_ret, step 4
+zt_qm_walk_fv       The walker keeps its cell instead of the next one    a_walk_ret, step 8
+zt_qm_walk_fv       o_last is raised when two copies are left            a_last_copy, step 6
+zt_gcl_sel_fv       The blocking after a grant never ends                a_progress, step 7
+zt_gcl_sel_fv       The guard band refuses a frame that fits exactly     a_grant_top, step 3
+==================  ===================================================  ==========================
 

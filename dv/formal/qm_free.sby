@@ -1,7 +1,7 @@
-# Free list at 16 cells and three ports, bounded to 8 steps
+# Free list at 16 cells and three ports, bounded to 9 steps
 [options]
 mode bmc
-depth 8
+depth 9
 
 [engines]
 abc bmc3
