@@ -310,6 +310,11 @@ Every harness, random        simulator       200,000 cycles,   PASS    make form
 resets and clock phases                      seeds 1 to 3
 ===========================  ==============  ================  ======  ===============
 
+In one run of ``make formal`` with FORMAL_PAR=2 the five jobs took 5 minutes
+58 seconds on two cores. The receive FIFO proof took 357 seconds of that, and the
+other four ran beside it in 223 seconds (free list 139, walker 63, round-robin
+15, selection 6).
+
 The FIFO harness drives both sides from their own clocks, each free to tick
 on any step as long as neither clock runs more than twice as fast as the
 other. Every word carries the count of words written since the write side last
