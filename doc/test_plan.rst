@@ -319,9 +319,21 @@ restart (zt_cdc_fifo_fv)
 Round-robin pick             smtbmc          unbounded         PASS    make formal
 (zt_fdb_rr_fv)               k-induction     (induction
                                              depth 20)
-Both harnesses, random       simulator       200,000 cycles,   PASS    make formal-sim
+Free list ownership          abc bmc3        9 steps           PASS    make formal
+(zt_qm_free_fv)
+Chain walk and multicast     abc bmc3        9 steps           PASS    make formal
+copies (zt_qm_walk_fv)
+Selection progress and       smtbmc          unbounded         PASS    make formal
+order (zt_gcl_sel_fv)        k-induction     (induction
+                                             depth 8)
+Every harness, random        simulator       200,000 cycles,   PASS    make formal-sim
 resets and clock phases                      seeds 1 to 3
 ===========================  ==============  ================  ======  ===============
+
+In one run of ``make formal`` with FORMAL_PAR=2 the five jobs took 5 minutes
+58 seconds on two cores. The receive FIFO proof took 357 seconds of that, and the
+other four ran beside it in 223 seconds (free list 139, walker 63, round-robin
+15, selection 6).
 
 The FIFO harness drives both sides from their own clocks, each free to tick
 on any step as long as neither clock runs more than twice as fast as the
@@ -338,10 +350,125 @@ One step is one tick of the global clock, and a clock edge needs two steps, so
 reset, the first restart and a second reset of either side shortly after it.
 The failures of earlier versions of the exchange lay at steps 39 to 44. A
 longer run is not proven. An unbounded proof by abc pdr did not
-finish within 5 minutes and is not part of the target. The synchronizers are
+finish within 5 minutes and is not part of the target. A k-induction would
+need invariants that tie each side's request, acknowledge and pending flags to
+the flags in flight through both synchronizers and to the pointers cleared in
+a hold. These are not written yet, so the bound of 48 steps is kept. The synchronizers are
 modelled as plain flop chains, so metastability is not covered by the proof.
 
 The simulation draws every half period of both clocks between 4.5 and 8 ns,
 resets each side about 1,000 times in a run, mostly within 8 cycles of the end
 of its previous restart, and fails on any assertion, on an unknown handshake
 flop after power-up, or if fewer than 50,000 words pass.
+
+4.1 Cell buffer
+---------------
+
+The buffer proofs run at 16 cells, three ports and the three pre-allocated
+cells of each port that the Zanzibar-TSN interface, section 4.6, gives. Cells
+0 to 8 start with the ports and cells 9 to 15 in the free list. The free list,
+the link RAM and the egress count RAM take these sizes through parameters whose
+defaults are the package sizes. Both harnesses keep their own record of where
+each cell is, and every property compares the design with that record.
+
+The free list harness (``zt_qm_free_fv``) lets the three writers request one or
+two cells in any cycle. Four returners (three readers and the walker) each hold
+a request until it is granted, and each returns only a cell that is outside the
+free list and held by no other returner. The walker harness proves this rule
+for the chains, so the two proofs together cover a cell's whole round. The
+properties are listed in the following table.
+
+======================  ==================================================================
+Property                Statement
+======================  ==================================================================
+a_alloc_free            A granted cell is free, and the second cell of a pair differs
+a_alloc_ready           No cell is granted before the free list is filled
+a_free_or_owned         After filling, a cell is in the free list exactly when no owner
+                        holds it
+a_free_once             No cell sits twice in the accumulator, the pop buffer and the
+                        live RAM words
+a_free_count            o_free_count equals the number of free cells
+======================  ==================================================================
+
+The walker harness (``zt_qm_walk_fv``) models the writers, readers and
+decisions as one request a cycle from free inputs, and drops any request that
+breaks the ownership rules: a port takes a free cell, writes the link of a cell
+it holds, returns a cell it holds, or hands a chain of one to four held cells
+whose links are written to the walker (a dropped frame) or to the egress count
+RAM with two or three copies (a multicast decision). Each reader asks for the
+count of one copy at a time, and after the last copy it hands the chain to the
+walker. The free list takes the walker's cell in any cycle. The properties are
+listed in the following table.
+
+======================  ==================================================================
+Property                Statement
+======================  ==================================================================
+a_walk_ret              The walker returns only cells of chains it was handed, each once
+a_walk_drained          With the job FIFO empty and the walker idle, no handed cell is left
+a_done_owner            A copy is reported done only to the reader that asked
+a_last_copy             o_last is raised with the last copy of a frame and with no other
+======================  ==================================================================
+
+Both proofs are bounded to 9 steps, of which the first two are reset and
+filling. One step is one core cycle. The free list proof reaches one RAM word
+write and read, and the cells of the accumulator handed out once the RAM is
+empty. The walker proof reaches the copies of a multicast frame and
+the walk of a chain of two cells that a writer hands over, but not the walk of
+a multicast frame after its last copy, which needs about 12 steps. Deeper runs
+grow by a factor of three to four per step. A k-induction of the free list with
+the invariants in ``zt_qm_free_fv`` (counts, pointer distance, the word in
+flight) did not finish within 10 minutes, so those invariants are checked only
+as bounded properties.
+
+The simulation runs both harnesses with random requests and a reset about every
+20,000 cycles, and fails if fewer than 1,000 cells are walked back or fewer
+than 100 last copies are seen.
+
+4.2 Transmission selection
+--------------------------
+
+The selection harness (``zt_gcl_sel_fv``) drives one port's selection with
+every input free: gate states, open times, queue and local heads, the
+configuration, the lane's request and the transmit beats. The shaper credit is
+read from the selection's own register, so each property holds for any credit
+value. No assumption is made. A class is taken as allowed when it has a head
+frame, its gate is open, STATUS.BUSY is clear, its shaper (unless the head is
+the local frame) holds a credit at or above zero, and its guard band holds by
+the rule of the Zanzibar-TSN interface, section 8.5, which the harness computes
+on its own. The properties are listed in the following table.
+
+======================  ==================================================================
+Property                Statement
+======================  ==================================================================
+a_progress              While the lane asks and a class is allowed, a grant is shown
+                        within 3 cycles (at most 2 cycles without one)
+a_grant_top             A grant names the highest class allowed in the cycle before it
+a_grant_asked           A grant follows a cycle in which the lane asked
+======================  ==================================================================
+
+The 3 cycles are the grant one cycle after the request and the two blocked
+cycles after each grant (section 8.6). The bound holds for the highest allowed
+class only, because strict priority lets higher classes hold a lower one back
+without limit.
+
+4.3 Deliberate test bugs
+------------------------
+
+Each proof was checked against one-line faults planted by hand in a copy of the
+tree. These are deliberate test bugs, never part of the design. The following
+table gives each fault and the outcome of its proof at the bound in the table
+of section 4.
+
+==================  ===================================================  ==========================
+Proof               Fault                                                Outcome
+==================  ===================================================  ==========================
+zt_qm_free_fv       A pair grant drops one cell from the pop buffer      a_alloc_free, step 6
+zt_qm_free_fv       A returned cell is stored at the accumulator count   a_free_or_owned, step 8
+                    from before the same cycle's grant
+zt_qm_walk_fv       The walker returns the fetched link, not its cell    a_walk_ret, step 4
+zt_qm_walk_fv       The walker keeps its cell instead of the next one    a_walk_ret, step 8
+zt_qm_walk_fv       o_last is raised when two copies are left            a_last_copy, step 6
+zt_gcl_sel_fv       The blocking after a grant never ends                a_progress, step 7
+zt_gcl_sel_fv       The guard band refuses a frame that fits exactly     a_grant_top, step 3
+==================  ===================================================  ==========================
+

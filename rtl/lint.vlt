@@ -7,5 +7,5 @@
 // Macro models leave the BIST port and the read delay pin unmodeled
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sram/*"
 
-// The buffer status reaches the register block on its own branch
-lint_off -rule UNUSEDSIGNAL -file "*rtl/zt_top.sv" -match "*qm_stat*"
+// Buffer manager sizes that the proofs reduce keep their package names
+lint_off -rule VARHIDDEN -file "*rtl/qm/zt_qm_*.sv"

@@ -130,7 +130,6 @@ module zt_top
   class_evt_t [NUM_PORTS-1:0]           qm_class_evt;
   qm_stat_t                             qm_stat;
   class_evt_t [NUM_PORTS-1:0]           class_evt;
-  qm_stat_t                             qm_stat;
 
   tbl_req_t                             tbl_req;
   tbl_rsp_t                             fdb_tbl_rsp;

@@ -42,6 +42,71 @@ module tb_formal;
       .i_rd_en   (rd_en)
   );
 
+  logic       qm_rst_n = 1'b0;
+  logic [2:0] qm_alloc_req = '0;
+  logic [2:0] qm_alloc_pair = '0;
+  logic [3:0] qm_ret_go = '0;
+  logic [3:0][3:0] qm_ret_id = '0;
+  logic [2:0] qm_rd_req = '0;
+  logic [2:0][3:0] qm_rd_addr = '0;
+  logic       qm_walk_gnt = 1'b0;
+  logic [2:0] qm_act = '0;
+  logic [1:0] qm_port = '0;
+  logic [3:0] qm_a = '0;
+  logic [3:0] qm_b = '0;
+  logic [2:0] qm_n = '0;
+  logic [2:0] qm_mask = '0;
+
+  zt_qm_free_fv u_qm_free (
+      .i_clk       (wr_clk),
+      .i_rst_n     (qm_rst_n),
+      .i_alloc_req (qm_alloc_req),
+      .i_alloc_pair(qm_alloc_pair),
+      .i_ret_go    (qm_ret_go),
+      .i_ret_id    (qm_ret_id)
+  );
+
+  zt_qm_walk_fv u_qm_walk (
+      .i_clk         (wr_clk),
+      .i_rst_n       (qm_rst_n),
+      .i_link_rd_req (qm_rd_req),
+      .i_link_rd_addr(qm_rd_addr),
+      .i_walk_gnt    (qm_walk_gnt),
+      .i_act         (qm_act),
+      .i_port        (qm_port),
+      .i_a           (qm_a),
+      .i_b           (qm_b),
+      .i_n           (qm_n),
+      .i_mask        (qm_mask)
+  );
+
+  logic [7:0]        sel_gates = '0;
+  logic [7:0][15:0]  sel_open_left = '0;
+  logic              sel_busy = 1'b0;
+  zt_gcl_pkg::sel_cfg_t sel_cfg = '0;
+  bit                sel_seen = 1'b0;
+  logic [2:0]        sel_ptp_tc = '0;
+  logic [7:0][12:0]  sel_qhead = '0;
+  logic [12:0]       sel_local_head = '0;
+  logic              sel_req = 1'b0;
+  logic [20:0]       sel_tx_beat = '0;
+  logic              sel_tx_ready = 1'b0;
+
+  zt_gcl_sel_fv u_sel (
+      .i_clk       (wr_clk),
+      .i_rst_n     (rr_rst_n),
+      .i_gates     (sel_gates),
+      .i_open_left (sel_open_left),
+      .i_busy      (sel_busy),
+      .i_cfg       (sel_cfg),
+      .i_ptp_tc    (sel_ptp_tc),
+      .i_qhead     (sel_qhead),
+      .i_local_head(sel_local_head),
+      .i_sel_req   (sel_req),
+      .i_tx_beat   (sel_tx_beat),
+      .i_tx_ready  (sel_tx_ready)
+  );
+
   zt_fdb_rr_fv u_rr (
       .i_clk   (wr_clk),
       .i_rst_n (rr_rst_n),
@@ -100,6 +165,59 @@ module tb_formal;
     rr_take   <= ($urandom_range(0, 4) != 0);
   end
 
+  // The buffer harnesses get a reset now and then, so the free list starts
+  // again from its pre-allocated cells
+  int qm_reset_left = 4;
+
+  always @(posedge wr_clk) begin
+    if (qm_reset_left > 0) begin
+      qm_reset_left <= qm_reset_left - 1;
+      qm_rst_n      <= 1'b0;
+    end else if ($urandom_range(0, 19_999) == 0) begin
+      qm_reset_left <= 3;
+      qm_rst_n      <= 1'b0;
+    end else begin
+      qm_rst_n <= 1'b1;
+    end
+    qm_alloc_req  <= 3'($urandom());
+    qm_alloc_pair <= 3'($urandom());
+    qm_ret_go     <= 4'($urandom()) & 4'($urandom());
+    qm_ret_id     <= 16'($urandom());
+    qm_rd_req     <= ($urandom_range(0, 3) == 0) ? 3'($urandom()) : '0;
+    qm_rd_addr    <= 12'($urandom());
+    qm_walk_gnt   <= ($urandom_range(0, 2) != 0);
+    qm_act        <= 3'($urandom());
+    qm_port       <= 2'($urandom());
+    qm_a          <= 4'($urandom());
+    qm_b          <= 4'($urandom());
+    qm_n          <= 3'($urandom_range(1, 4));
+    qm_mask       <= 3'($urandom());
+  end
+
+  // Selection inputs change every cycle, with open times around the guard
+  // band of the longest frames
+  always @(posedge wr_clk) begin
+    sel_gates      <= 8'($urandom());
+    for (int c = 0; c < 8; c++) begin
+      sel_open_left[c] <= 16'($urandom_range(1000, 20000));
+      sel_qhead[c]     <= {1'($urandom_range(0, 2) != 0), 1'($urandom()), 11'($urandom_range(60, 1600))};
+    end
+    sel_busy       <= ($urandom_range(0, 15) == 0);
+    sel_cfg        <= {$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(),
+                       $urandom()};
+    sel_ptp_tc     <= 3'($urandom());
+    sel_local_head <= {1'($urandom_range(0, 7) == 0), 1'b1, 11'($urandom_range(60, 200))};
+    // The lane holds its request until the grant and drops it one cycle later
+    sel_seen <= u_sel.grant.valid;
+    if (sel_seen) begin
+      sel_req <= 1'b0;
+    end else if (!sel_req) begin
+      sel_req <= ($urandom_range(0, 3) == 0);
+    end
+    sel_tx_beat    <= 21'($urandom());
+    sel_tx_ready   <= 1'($urandom());
+  end
+
   // ===========================================================================
   // Run
   // ===========================================================================
@@ -112,6 +230,16 @@ module tb_formal;
     if (u_fifo.rd_pop) begin
       pops <= pops + 1;
     end
+  end
+
+  int sel_grants = 0;
+  int qm_walked = 0;
+  int qm_lasts = 0;
+
+  always @(posedge wr_clk) begin
+    if (u_sel.grant.valid) sel_grants++;
+    if (qm_rst_n && u_qm_walk.walk_ret) qm_walked++;
+    if (qm_rst_n && u_qm_walk.copy_last) qm_lasts++;
   end
 
   always @(negedge wr_rst_n) wr_resets++;
@@ -152,6 +280,16 @@ module tb_formal;
     powered_up = 1'b1;
     repeat (CYCLES) @(posedge wr_clk);
 
+    $display("buffer harnesses: %0d cells walked back, %0d last copies", qm_walked, qm_lasts);
+    $display("selection harness: %0d grants", sel_grants);
+    if (sel_grants < 1000) begin
+      $error("selection harness: only %0d grants", sel_grants);
+      $fatal(1);
+    end
+    if (qm_walked < 1000 || qm_lasts < 100) begin
+      $error("buffer harnesses: %0d cells walked back, %0d last copies", qm_walked, qm_lasts);
+      $fatal(1);
+    end
     if (pops < CYCLES / 4) begin
       $error("only %0d words passed the FIFO", pops);
       $display("SUMMARY formal harnesses seed %0d cycles %0d words %0d resets %0d/%0d : FAIL",
