@@ -28,6 +28,9 @@ TESTS         += $(DV_TS_TESTS)
 # Time-triggered egress, stream filter, counter and table tests
 include dv/gcl.mk
 TESTS         += $(DV_GCL_TESTS)
+# Runt storm, pool, stream gate and octet counter tests
+include dv/release.mk
+TESTS         += $(DV_REL_TESTS)
 
 # Tests that fail on the current design, each listed in the known issues of the
 # README. They run and report, but do not fail the suite.

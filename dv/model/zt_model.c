@@ -577,7 +577,9 @@ static zt_model_frame_t *frame_new(int port, const uint8_t *data, int len)
     zt_model_frame_t *f = (zt_model_frame_t *)calloc(1, sizeof(*f));
     f->in_port = port;
     f->len = len;
-    f->data = (uint8_t *)malloc(len > 0 ? len : 1);
+    /* Runts down to one byte are classified like other frames, so the header
+     * fields past their end read as zero. */
+    f->data = (uint8_t *)calloc(len > 128 ? len : 128, 1);
     memcpy(f->data, data, len);
     if (model.num_frames == model.cap_frames) {
         model.cap_frames = model.cap_frames ? 2 * model.cap_frames : 4096;

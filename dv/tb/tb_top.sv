@@ -366,6 +366,7 @@ module tb_top;
   `include "zt_tb_tests_servo.svh"
   `include "zt_tb_tests_gcl.svh"
   `include "zt_tb_tests_psf.svh"
+  `include "zt_tb_tests_release.svh"
 
   // ===========================================================================
   // Main
@@ -404,6 +405,8 @@ module tb_top;
       run_gcl_test(test_name, found);
     if (!found)
       run_psf_test(test_name, found);
+    if (!found)
+      run_release_test(test_name, found);
     if (!found)
       tb_error($sformatf("unknown test '%s'", test_name));
     finish_test();

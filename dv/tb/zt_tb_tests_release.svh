@@ -1,0 +1,278 @@
+// =============================================================================
+// zt_tb_tests_release.svh : runt, pool, stream gate and octet tests
+// =============================================================================
+
+  // ===========================================================================
+  // Settings
+  // ===========================================================================
+
+  localparam int REG_BUF_FREE      = 'h0040;
+  localparam int REG_BUF_LOW       = 'h0044;
+  localparam int REG_QDEPTH        = 'h0600;
+  localparam int BUF_CELLS         = 2048;
+  localparam int BUF_PORT_CELLS    = 3;
+  localparam int BUF_QUEUES        = 65;
+
+  localparam int RUNT_ROUNDS       = 40;
+  localparam int RUNT_MAX          = 63;
+
+  int rel_runts_sent  [NUM_PORTS];
+  int rel_runt_length [NUM_PORTS];
+  int rel_learn_index;
+
+  // ===========================================================================
+  // Buffer status
+  // ===========================================================================
+
+  // BUF_FREE, BUF_LOW and QDEPTH are not in the model's register list, so
+  // PSLVERR is checked here
+  task automatic rel_read(input int addr, input string name, output int value, output bit ok);
+    int waits;
+    bit slverr;
+    apb_access(1'b0, addr, 0, 0, value, slverr, waits);
+    ok = !slverr;
+    if (slverr)
+      tb_error($sformatf("%s (0x%04x) read completed with PSLVERR", name, addr));
+  endtask
+
+  // Free count of an idle switch: every cell less three per ingress port and
+  // the reserves that the model holds
+  function automatic int rel_idle_free();
+    int total = BUF_CELLS - BUF_PORT_CELLS * EG_PORTS;
+    for (int q = 0; q < BUF_QUEUES; q++) begin
+      int value, mask;
+      void'(zt_model_reg_expect(REG_QCFG + 4 * q, value, mask));
+      total -= value & 'hFFF;
+    end
+    return total;
+  endfunction
+
+  // No cell held: BUF_FREE at the idle count, BUF_LOW restarted there and
+  // every QDEPTH zero
+  task automatic rel_check_idle(input string label);
+    int expected = rel_idle_free();
+    int value, low;
+    int held = 0;
+    int refused = 0;
+    bit ok;
+
+    rel_read(REG_BUF_FREE, "BUF_FREE", value, ok);
+    $display("MEASURE %s_buf_free %0d (idle count %0d)", label, value & 'hFFF, expected);
+    if (ok && (value & 'hFFF) != expected)
+      tb_error($sformatf("%s: BUF_FREE reads %0d with the switch idle, %0d expected", label, value & 'hFFF,
+                         expected));
+    rel_read(REG_BUF_LOW, "BUF_LOW", low, ok);
+    rel_read(REG_BUF_LOW, "BUF_LOW", low, ok);
+    if (ok && (low & 'hFFF) != expected)
+      tb_error($sformatf("%s: BUF_LOW reads %0d on a second read with the switch idle, %0d expected", label,
+                         low & 'hFFF, expected));
+
+    for (int q = 0; q < BUF_QUEUES; q++) begin
+      int waits;
+      bit slverr;
+      apb_access(1'b0, REG_QDEPTH + 4 * q, 0, 0, value, slverr, waits);
+      if (slverr) begin
+        refused++;
+      end else if ((value & 'h1FFF) != 0) begin
+        held++;
+        tb_error($sformatf("%s: QDEPTH[%0d] reads %0d with the switch idle", label, q, value & 'h1FFF));
+      end
+    end
+    $display("MEASURE %s_queues_charged %0d", label, held);
+    if (refused != 0)
+      tb_error($sformatf("%s: %0d of %0d QDEPTH reads completed with PSLVERR", label, refused, BUF_QUEUES));
+  endtask
+
+  // ===========================================================================
+  // runt_storm
+  // ===========================================================================
+
+  // Cut from a frame to a known station, with its own FCS where there is room
+  function automatic bytes_t rel_runt(int src, int dst, int len);
+    bytes_t full = ptp_da_mac_frame(src, dst, 64, len);
+    bytes_t data;
+    if (len <= 4) begin
+      data = new[len](full);
+      return data;
+    end
+    data = new[len - 4](full);
+    fcs_append(data);
+    return data;
+  endfunction
+
+  // One to three runts behind the frame queued last. The first always has the
+  // shortest gap and preamble that a port accepts (one idle beat, two preamble
+  // bytes). The driver never sends a gap without an idle beat, which the GMII
+  // rules forbid, so the gaps below the MAC's own limit are not reached.
+  task automatic rel_runt_burst(input int src, input int dst);
+    int count = $urandom_range(1, 3);
+    int gaps [4] = '{1, 1, 2, 6};
+    int preambles [4] = '{2, 2, 3, 7};
+    for (int i = 0; i < count; i++) begin
+      zt_rx_frame f = new();
+      f.port = src;
+      f.data = rel_runt(src, dst, rel_runt_length[src] + 1);
+      f.gap_beats = i == 0 ? 1 : gaps[$urandom_range(0, 3)];
+      f.preamble_len = i == 0 ? 2 : preambles[$urandom_range(0, 3)];
+      f.lane = $urandom_range(0, 1);
+      phy_send(f);
+      rel_runt_length[src] = (rel_runt_length[src] + 1) % RUNT_MAX;
+      rel_runts_sent[src]++;
+    end
+  endtask
+
+  // Each source address is new, so every frame queues a learn
+  task automatic rel_learn_frame(input int src, input int dst);
+    zt_rx_frame f = new();
+    bit [47:0]  sa = {8'h02, 8'h4C, 8'h45, 8'(src), 8'(rel_learn_index >> 8), 8'(rel_learn_index)};
+    f.port = src;
+    f.data = make_frame({8'h02, 8'h5A, 8'h54, 8'h00, 8'h00, 8'(dst)}, sa, $urandom_range(64, 160), -1, 0,
+                        rel_learn_index);
+    f.gap_beats = $urandom_range(6, 40);
+    f.lane = $urandom_range(0, 1);
+    phy_send(f);
+    rel_learn_index++;
+  endtask
+
+  // Answers every Delay_Req and puts runts right behind each answer
+  task automatic rel_serve_runts(zt_ts_responder r);
+    forever begin
+      zt_tx_frame request;
+      zt_rx_frame f;
+      zt_ptp_msg  msg;
+      int         requester;
+      while (r.requests.size() == 0)
+        @(posedge clk);
+      request = r.requests.pop_front();
+      msg = ptp_parse(request.data);
+      requester = request.data[msg.offset + PTP_OFFSET_SOURCE + 5];
+      ts_send(r.port, ts_delay_resp(request.data, ts_encap_name(msg), requester, request.sfd_ps), 6, 0, f);
+      r.sent.push_back(f);
+      r.answered++;
+      rel_runt_burst(r.port, requester);
+    end
+  endtask
+
+  // Traffic of one port for one grandmaster: Delay_Req toward it, Sync and
+  // Follow_Up pairs, flooded pairs from one port and new source addresses,
+  // each followed by runts
+  task automatic rel_storm_port(input int p, input int gm, inout int requests, inout int flooded);
+    for (int k = 0; k < RUNT_ROUNDS; k++) begin
+      zt_rx_frame f;
+      string      encap = PTP_ENCAPS[(k + p) % 6];
+      int         dst = (p + 1 + k % 7) % NUM_PORTS;
+      int         seq = ptp_sequence[p];
+      if (p == gm) begin
+        if (k % 2 == 0)
+          rel_learn_frame(p, dst);
+        else
+          continue;
+      end else if ((k + p) % 3 == 0) begin
+        ts_send(p, ts_frame(encap, "delay_req", gm, seq, ts_clock_of(p, 2), p + 1), $urandom_range(6, 60),
+                0, f);
+        ptp_sequence[p] = (seq + 1) & 'hFFFF;
+        requests++;
+        dst = gm;
+      end else if ((k + p) % 3 == 1) begin
+        if (p == (gm + 4) % NUM_PORTS) begin
+          ts_pair(p, -1, encap, $urandom_range(6, 60));
+          flooded++;
+        end else begin
+          ts_pair(p, dst, encap, $urandom_range(6, 60));
+        end
+      end else begin
+        rel_learn_frame(p, dst);
+      end
+      rel_runt_burst(p, dst);
+    end
+  endtask
+
+  task automatic test_runt_storm();
+    longint unsigned start = cycle;
+    int             gm_ports [2] = '{1, 6};
+    int             answered = 0;
+    int             requests = 0;
+    int             flooded = 0;
+    int             runts = 0;
+    int             count, value, low;
+    bit             ok;
+
+    tb_budget(900000);
+    ptp_pcap("runt_storm");
+    ts_setup(MODE_TWO_STEP, 100.0);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      apb_write(port_reg(p, PR_CTRL), 'h7);
+      rel_runts_sent[p] = 0;
+      rel_runt_length[p] = p * 7;
+    end
+    rel_learn_index = 0;
+    rel_check_idle("runt_storm_start");
+
+    foreach (gm_ports[g]) begin
+      int             gm = gm_ports[g];
+      zt_ts_responder master = new(gm);
+      tb_gm_port(gm);
+      add_tx_listener(master);
+      fork
+        rel_serve_runts(master);
+      join_none
+
+      for (int p = 0; p < NUM_PORTS; p++)
+        rel_storm_port(p, gm, requests, flooded);
+      tb_drain(200000);
+      while (master.requests.size() != 0)
+        @(posedge clk);
+      tb_drain(20000);
+      disable fork;
+      master.port = -1;
+      answered += master.answered;
+      rel_read(REG_BUF_LOW, "BUF_LOW", low, ok);
+      $display("MEASURE runt_storm_gm%0d_buf_low %0d", gm, low & 'hFFF);
+    end
+    tb_gm_port(TS_GM_PORT);
+
+    // Runts counted on their own port, never forwarded
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      apb_read(port_reg(p, PR_COUNTER + 4 * CNT_RX_RUNT), value);
+      runts += rel_runts_sent[p];
+      if (value != rel_runts_sent[p])
+        tb_error($sformatf("port %0d: %0d runts sent, RX_RUNT is %0d", p, rel_runts_sent[p], value));
+    end
+    $display("MEASURE runt_storm_runts %0d", runts);
+    $display("MEASURE runt_storm_learns %0d", rel_learn_index);
+    $display("MEASURE runt_storm_answered %0d of %0d Delay_Req", answered, requests);
+    ts_results("runt_storm", ts_pairs_sent + 6 * flooded + answered, 1'b0, count);
+    if (answered != requests)
+      tb_error($sformatf("%0d Delay_Req sent, %0d reached a grandmaster port and were answered", requests, answered));
+    if (count != ts_pairs_sent + 6 * flooded + answered)
+      tb_error($sformatf("%0d Follow_Up and Delay_Resp corrected, %0d pairs (%0d flooded to seven ports) and %0d Delay_Resp sent",
+                         count, ts_pairs_sent, flooded, answered));
+    ts_check_occupancy("runt_storm_end");
+    ts_check_counters();
+    tb_check_counters();
+
+    // Every cell back once idle, then a burst near the pool size that a held
+    // cell would turn into refused copies
+    tb_wait_cycles(2000);
+    rel_check_idle("runt_storm_idle");
+    ts_full_load_burst(2);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      apb_read(port_reg(p, PR_COUNTER + 4 * CNT_DROP_NO_CELL), value);
+      if (value != 0)
+        tb_error($sformatf("DROP_NO_CELL of port %0d is %0d, no copy may be refused", p, value));
+    end
+    ptp_pcap_done();
+    ptp_cycles("runt_storm", start);
+  endtask
+
+  // ===========================================================================
+  // Dispatch
+  // ===========================================================================
+
+  task automatic run_release_test(input string name, output bit found);
+    found = 1'b1;
+    case (name)
+      "runt_storm": test_runt_storm();
+      default:      found = 1'b0;
+    endcase
+  endtask
