@@ -25,14 +25,21 @@
   // ===========================================================================
 
   // BUF_FREE, BUF_LOW and QDEPTH are not in the model's register list, so
-  // PSLVERR is checked here
+  // PSLVERR is checked here, with one error for each address
+  int rel_refused [int];
+
   task automatic rel_read(input int addr, input string name, output int value, output bit ok);
     int waits;
     bit slverr;
     apb_access(1'b0, addr, 0, 0, value, slverr, waits);
     ok = !slverr;
-    if (slverr)
-      tb_error($sformatf("%s (0x%04x) read completed with PSLVERR", name, addr));
+    if (slverr) begin
+      if (!rel_refused.exists(addr)) begin
+        rel_refused[addr] = 0;
+        tb_error($sformatf("%s (0x%04x) read completed with PSLVERR", name, addr));
+      end
+      rel_refused[addr]++;
+    end
   endtask
 
   // Free count of an idle switch: every cell less three per ingress port and
@@ -266,13 +273,195 @@
   endtask
 
   // ===========================================================================
+  // dresp_pool_late
+  // ===========================================================================
+
+  // Padded IPv6 Delay_Resp with a tag into a full pool, as dresp_pool_full
+  // does, with the two-step table kept busy at the answer's lookup. Each
+  // answer goes out at a set time, and a flooded Sync and Follow_Up from the
+  // requester are placed so that the Sync's seven inserts and the Follow_Up's
+  // seven lookups fall on the same cycles as the answer's lookup at PTP byte
+  // 54. TS_CMD reads run all the while. The top level cannot see the grant
+  // cycle, so a late answer is made likely, not shown.
+  localparam realtime LATE_FOLLOW_PS = (120 - 46) * LANE_PS;
+
+  task automatic test_dresp_pool_late();
+    longint unsigned start = cycle;
+    int             requesters [2] = '{3, 5};
+    int             sources [5] = '{0, 2, 4, 6, 7};
+    int             drop_before [2];
+    int             drop_after [2];
+    int             answer_cells = (PTP_MAX_LEN + 63) / 64;
+    int             count, value, low;
+    int             requests = 0;
+    int             flooded = 0;
+    int             free_max = 0;
+    int             low_max = 0;
+    bit             ok;
+    bit             stop = 1'b0;
+    zt_ts_responder master = new(TS_GM_PORT);
+
+    tb_budget(500000);
+    ptp_pcap("dresp_pool_late");
+    ts_setup(MODE_TWO_STEP, 100.0);
+    for (int p = 0; p < NUM_PORTS; p++)
+      apb_write(REG_QCFG + 4 * (8 * p + PTP_CLASS), (2047 << 16) | (p == 3 || p == 5 ? 120 : 32));
+    foreach (sources[i]) begin
+      apb_write(port_reg(sources[i], PR_VLAN), 1);
+      apb_write(port_reg(sources[i], PR_MAX_LEN), 64);
+    end
+    foreach (requesters[i])
+      zt_model_set_lossy(requesters[i], 'h01);
+    add_tx_listener(master);
+
+    // Congestion, kept up until every answer has left
+    foreach (sources[i])
+      fork
+        automatic int src = sources[i];
+        automatic int n = 0;
+        while (!stop) begin
+          zt_rx_frame f = new();
+          int         token;
+          f.port = src;
+          f.data = ptp_da_mac_frame(src, requesters[(n + src) % 2], 64, n);
+          f.gap_beats = 6;
+          f.done = new();
+          phy_send(f);
+          f.done.get(token);
+          n++;
+        end
+      join_none
+
+    // Register commands on the table
+    fork
+      while (!stop)
+        apb_write(TS_REG_CMD, ($urandom_range(0, 63) << 2) | $urandom_range(0, 3));
+    join_none
+
+    tb_wait_cycles(30000);
+    foreach (requesters[i]) begin
+      ptp_counter(requesters[i], CNT_DROP_NO_CELL, drop_before[i]);
+      if (drop_before[i] == 0)
+        tb_error($sformatf("port %0d refused no best-effort copy, the shared pool is not full", requesters[i]));
+    end
+    rel_read(REG_BUF_LOW, "BUF_LOW", low, ok);
+
+    for (int k = 0; k < 24; k++)
+      foreach (requesters[i]) begin
+        zt_rx_frame f;
+        zt_rx_frame answer = new();
+        zt_rx_frame sync = new();
+        zt_rx_frame follow = new();
+        zt_tx_frame request;
+        int         p = requesters[i];
+        int         seq = ptp_sequence[p];
+        bit [63:0]  clock = ts_clock_of(p, 1);
+        realtime    t0;
+        longint     waited = 0;
+
+        while (rx_pending[p] != 0 || rx_pending[TS_GM_PORT] != 0)
+          @(posedge clk);
+        ts_send(p, ts_frame("ipv6_vlan", "delay_req", TS_GM_PORT, seq, ts_clock_of(p, 9), p + 1), 20, 0, f);
+        ptp_sequence[p] = (seq + 1) & 'hFFFF;
+        requests++;
+        while (master.requests.size() == 0 && waited < 20000) begin
+          @(posedge clk);
+          waited++;
+        end
+        if (master.requests.size() == 0) begin
+          tb_error($sformatf("Delay_Req %0d of port %0d never left the grandmaster port", seq, p));
+          continue;
+        end
+        request = master.requests.pop_front();
+
+        // The pool cannot take the answer, so it must come from the reserve
+        rel_read(REG_BUF_FREE, "BUF_FREE", value, ok);
+        value &= 'hFFF;
+        if (value > free_max)
+          free_max = value;
+        if (ok && value >= answer_cells)
+          tb_error($sformatf("BUF_FREE reads %0d before answer %0d, the pool could take its %0d cells", value,
+                             requests, answer_cells));
+        rel_read(REG_BUF_LOW, "BUF_LOW", low, ok);
+        low &= 'hFFF;
+        if (low > low_max)
+          low_max = low;
+        if (ok && low != 0)
+          tb_error($sformatf("BUF_LOW reads %0d before answer %0d, the pool was never empty since the last read",
+                             low, requests));
+
+        t0 = $realtime + 20 * CYCLE_PS;
+        answer.port = TS_GM_PORT;
+        answer.data = ts_delay_resp(request.data, "ipv6_vlan", p, request.sfd_ps, 400);
+        answer.start_ps = t0;
+        answer.gap_beats = 0;
+        phy_send(answer);
+        master.answered++;
+
+        sync.port = p;
+        sync.data = ts_frame("l2", "sync_two_step", -1, ptp_sequence[p], clock, p + 1);
+        sync.start_ps = t0 - 2 * CYCLE_PS;
+        sync.gap_beats = 0;
+        follow.port = p;
+        follow.data = ts_frame("l2", "follow_up", -1, ptp_sequence[p], clock, p + 1);
+        follow.start_ps = t0 + LATE_FOLLOW_PS;
+        follow.gap_beats = 0;
+        phy_send(sync);
+        phy_send(follow);
+        ptp_sequence[p] = (ptp_sequence[p] + 1) & 'hFFFF;
+        ts_pairs_sent++;
+        flooded++;
+      end
+    while (rx_pending[TS_GM_PORT] != 0)
+      @(posedge clk);
+    $display("MEASURE dresp_pool_late_buf_free_max %0d", free_max);
+    $display("MEASURE dresp_pool_late_buf_low_max %0d", low_max);
+    tb_wait_cycles(4000);
+    foreach (requesters[i]) begin
+      ptp_counter(requesters[i], CNT_DROP_NO_CELL, drop_after[i]);
+      if (drop_after[i] == drop_before[i])
+        tb_error($sformatf("port %0d refused no best-effort copy while the answers arrived", requesters[i]));
+    end
+    stop = 1'b1;
+    tb_drain(100000);
+    disable fork;
+    master.port = -1;
+
+    foreach (requesters[i]) begin
+      apb_read(port_reg(requesters[i], PR_COUNTER + 4 * (TS_CNT_DROP_CLASS + PTP_CLASS)), value);
+      $display("MEASURE dresp_pool_late_port%0d_best_effort_refused %0d ptp_refused %0d", requesters[i],
+               drop_after[i], value);
+      if (value != 0)
+        tb_error($sformatf("DROP_CLASS[%0d] of port %0d is %0d, no PTP copy may be refused", PTP_CLASS,
+                           requesters[i], value));
+    end
+    ptp_counter(TS_GM_PORT, CNT_DROP_NO_CELL, value);
+    if (value != 0)
+      tb_error($sformatf("DROP_NO_CELL of port %0d is %0d", TS_GM_PORT, value));
+    if (master.answered != requests)
+      tb_error($sformatf("%0d Delay_Req sent, %0d answered", requests, master.answered));
+    ts_results("dresp_pool_late", requests + ts_pairs_sent + 6 * flooded, 1'b0, count);
+    if (count != requests + ts_pairs_sent + 6 * flooded)
+      tb_error($sformatf("%0d Follow_Up and Delay_Resp corrected, %0d flooded pairs and %0d Delay_Req sent", count,
+                         ts_pairs_sent, requests));
+    ts_check_occupancy("dresp_pool_late_end");
+    ts_check_counters();
+    tb_check_counters();
+    tb_wait_cycles(2000);
+    rel_check_idle("dresp_pool_late_idle");
+    ptp_pcap_done();
+    ptp_cycles("dresp_pool_late", start);
+  endtask
+
+  // ===========================================================================
   // Dispatch
   // ===========================================================================
 
   task automatic run_release_test(input string name, output bit found);
     found = 1'b1;
     case (name)
-      "runt_storm": test_runt_storm();
-      default:      found = 1'b0;
+      "runt_storm":      test_runt_storm();
+      "dresp_pool_late": test_dresp_pool_late();
+      default:           found = 1'b0;
     endcase
   endtask
