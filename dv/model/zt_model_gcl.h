@@ -55,6 +55,8 @@ void zt_psf_model_filter(int index, int data0, int data1);
 void zt_psf_model_meter(int index, int data0, int data1, int data2, int data3, long long time_fs);
 void zt_psf_model_gate_states(int states, int ipv_word0, int ipv_word1, int ipv_word2, int ipv_word3);
 void zt_psf_model_unblock(int index);
+void zt_psf_model_sg_entry(int index, int states, int interval_ns);
+void zt_psf_model_sg_swap(int len, long long cycle_ns, long long swap_ns);
 void zt_psf_model_counters(int index, int *values);
 void zt_psf_model_counter_range(int index, int word, int *lo, int *hi);
 void zt_psf_model_clear(int index);

@@ -20,6 +20,11 @@
 #define CYCLE_FS          16000000LL
 #define BYTE_FS           8000000LL
 #define TOKEN             4096LL
+#define SG_ENTRIES        64
+#define SG_MIN_NS         48
+#define SG_MIN_CYCLE_NS   1000
+#define SG_STEP_NS        8
+#define SG_SEEN_NS        32
 
 /* Decision and charge cycles are known to a window. The decision follows the
  * decision byte on the wire by the receive CDC, alignment and arbitration, and
@@ -80,6 +85,16 @@ typedef struct {
     uint32_t hi;
 } psf_range_t;
 
+/* A gate list in force from start_ns, or the admin states when not running */
+typedef struct {
+    int      running;
+    int64_t  start_ns;
+    int64_t  cycle_ns;
+    int      len;
+    uint32_t states[SG_ENTRIES];
+    int64_t  interval[SG_ENTRIES];
+} psf_sched_t;
+
 static struct {
     psf_filter_t filter[FILTERS];
     psf_meter_t  meter[METERS];
@@ -89,6 +104,8 @@ static struct {
     int          charges;
     psf_range_t  counter[FILTERS][COUNTER_WORDS];
     psf_range_t  drops[ZT_MODEL_PORTS][3];
+    psf_sched_t  sched[2];        /* 0 before the last swap, 1 from it */
+    psf_sched_t  admin;
 } psf;
 
 /* ----------------------------------------------------------------------------
@@ -140,6 +157,8 @@ void zt_psf_model_gate_states(int states, int ipv_word0, int ipv_word1, int ipv_
 {
     uint32_t words[4] = {(uint32_t)ipv_word0, (uint32_t)ipv_word1, (uint32_t)ipv_word2, (uint32_t)ipv_word3};
     psf.gate_states = (uint32_t)states;
+    psf.sched[0].running = 0;
+    psf.sched[1].running = 0;
     for (int g = 0; g < GATES; g++) {
         uint32_t field = (words[g / 8] >> (4 * (g % 8))) & 0xF;
         psf.ipv[g] = (field & 8) ? (int)(field & 7) : -1;
@@ -154,6 +173,73 @@ void zt_psf_model_unblock(int index)
 int zt_psf_model_blocked(int index)
 {
     return psf.filter[index & 0xFF].blocked;
+}
+
+/* ----------------------------------------------------------------------------
+ * Stream gate schedule
+ * ---------------------------------------------------------------------------- */
+
+void zt_psf_model_sg_entry(int index, int states, int interval_ns)
+{
+    psf.admin.states[index & (SG_ENTRIES - 1)] = (uint32_t)states;
+    psf.admin.interval[index & (SG_ENTRIES - 1)] = interval_ns & 0x3FFFFFFF;
+}
+
+/* The admin list becomes the oper list at the swap time, a cycle start */
+void zt_psf_model_sg_swap(int len, long long cycle_ns, long long swap_ns)
+{
+    psf.sched[0] = psf.sched[1];
+    psf.sched[1] = psf.admin;
+    psf.sched[1].running = 1;
+    psf.sched[1].len = len < 1 ? 1 : (len > SG_ENTRIES ? SG_ENTRIES : len);
+    psf.sched[1].cycle_ns = cycle_ns < SG_MIN_CYCLE_NS ? SG_MIN_CYCLE_NS : cycle_ns;
+    psf.sched[1].start_ns = swap_ns;
+}
+
+/* Gate states of a schedule at a ToD. With stretch set, entries shorter than
+ * 48 ns last 48 ns, which the specification allows. */
+static uint32_t sched_states(const psf_sched_t *sc, int64_t t, int stretch)
+{
+    int64_t at = (t - sc->start_ns) % sc->cycle_ns;
+    int64_t end = 0;
+    if (at < 0)
+        at += sc->cycle_ns;
+    for (int i = 0; i < sc->len; i++) {
+        int64_t d = sc->interval[i];
+        if (stretch && d < SG_MIN_NS)
+            d = SG_MIN_NS;
+        end += d;
+        if (at < end || i == sc->len - 1)
+            return sc->states[i];
+    }
+    return sc->states[0];
+}
+
+static uint32_t sg_states_at(int64_t t, int stretch)
+{
+    if (psf.sched[1].running && t >= psf.sched[1].start_ns)
+        return sched_states(&psf.sched[1], t, stretch);
+    if (psf.sched[0].running && t >= psf.sched[0].start_ns)
+        return sched_states(&psf.sched[0], t, stretch);
+    return psf.gate_states;
+}
+
+/* Gate bit over the ToD span of a decision: 1 open, 0 closed, -1 either */
+static int sg_gate_over(int gate, int64_t t_lo, int64_t t_hi)
+{
+    int open = 0, closed = 0;
+    for (int stretch = 0; stretch < 2; stretch++)
+        for (int64_t t = t_lo; ; t += SG_STEP_NS) {
+            if (t > t_hi)
+                t = t_hi;
+            if ((sg_states_at(t, stretch) >> gate) & 1)
+                open = 1;
+            else
+                closed = 1;
+            if (t == t_hi)
+                break;
+        }
+    return open && closed ? -1 : open;
 }
 
 /* ----------------------------------------------------------------------------
@@ -356,8 +442,24 @@ void zt_model_psf_decide(zt_model_frame_t *f, int sh, int *must, int *may, int h
         return;
     }
 
-    /* step 3 */
-    if (!((psf.gate_states >> flt->gate) & 1)) {
+    /* step 3, the gate as it stands over the decision window */
+    int64_t tod_lo = zt_gcl_model_tod(dec_lo * CYCLE_FS) - SG_SEEN_NS;
+    int64_t tod_hi = zt_gcl_model_tod(dec_hi * CYCLE_FS);
+    int gate_open = psf.sched[1].running ? sg_gate_over(flt->gate, tod_lo, tod_hi)
+                                         : (int)((psf.gate_states >> flt->gate) & 1);
+    if (gate_open < 0) {
+        /* the meter is not modelled behind a gate edge */
+        fcount(sh, W_NOT_PASSING, 0);
+        fcount(sh, W_PASSING, 0);
+        fcount(sh, W_PASSING_SDU, 0);
+        dcount(in, 0, 0);
+        *may |= *must;
+        *must = 0;
+        if (psf.ipv[flt->gate] >= 0)
+            f->tc = psf.ipv[flt->gate];
+        return;
+    }
+    if (!gate_open) {
         fcount(sh, W_NOT_PASSING, 1);
         psf.counter[sh][W_PASSING_SDU].hi++;
         dcount(in, 0, 1);

@@ -454,6 +454,190 @@
   endtask
 
   // ===========================================================================
+  // sgate_pending
+  // ===========================================================================
+
+  import "DPI-C" function void zt_psf_model_sg_entry(input int index, input int states, input int interval_ns);
+  import "DPI-C" function void zt_psf_model_sg_swap(input int len, input longint cycle_ns, input longint swap_ns);
+
+  localparam int     SG_ADMIN_STATES = 'h104;
+  localparam int     SG_ADMIN_LEN    = 'h108;
+  localparam int     SG_ADMIN_CYCLE  = 'h10C;
+  localparam int     SG_ADMIN_NS     = 'h110;
+  localparam int     SG_ADMIN_SEC_LO = 'h114;
+  localparam int     SG_ADMIN_SEC_HI = 'h118;
+  localparam int     SG_OPER_LEN     = 'h124;
+  localparam int     SG_OPER_CYCLE   = 'h128;
+  localparam int     SG_GATE         = 4;
+  localparam int     SG_HANDLE       = 30;
+  localparam longint SG_LEAD_NS      = 120000;
+  localparam longint SG_CYCLE_NS     = 10000;
+
+  int     sg_states [$];
+  int     sg_intervals [$];
+  longint sg_base_ns;
+
+  // A write that must complete with PSLVERR while the change is pending
+  task automatic sg_refused(input int offset, input int data, input string what);
+    int rdata, waits;
+    bit slverr;
+    apb_access(1'b1, PSF_BASE + offset, data, 'hF, rdata, slverr, waits);
+    if (!slverr)
+      tb_error($sformatf("%s written while the change is pending, without PSLVERR", what));
+  endtask
+
+  task automatic sg_refused_entry(input int index, input int states, input int interval);
+    win_write(PSF_BASE + PSF_TBL_DATA, states);
+    win_write(PSF_BASE + PSF_TBL_DATA + 4, interval);
+    sg_refused(PSF_TBL_CMD, index | (TBL_SG_ADMIN << 8) | (1 << 12), $sformatf("admin entry %0d", index));
+  endtask
+
+  task automatic sg_expect(input int offset, input int mask, input int expected, input string what);
+    int value;
+    win_read(PSF_BASE + offset, value);
+    if ((value & mask) != (expected & mask))
+      tb_error($sformatf("%s reads 0x%08x, 0x%08x written before the change", what, value & mask,
+                         expected & mask));
+  endtask
+
+  // Every entry of table 2 or 3 against the list as written
+  task automatic sg_expect_list(input int table_index, input string what);
+    foreach (sg_states[i]) begin
+      int data [6];
+      psf_table(table_index, i, 1'b0, 1'b0, data);
+      if (data[0] != sg_states[i] || (data[1] & 'h3FFF_FFFF) != sg_intervals[i])
+        tb_error($sformatf("%s entry %0d reads 0x%08x for %0d ns, written 0x%08x for %0d ns", what, i, data[0],
+                           data[1] & 'h3FFF_FFFF, sg_states[i], sg_intervals[i]));
+    end
+  endtask
+
+  // Admin list, length, cycle and a base time far enough ahead that the swap
+  // falls on it, then the change request
+  task automatic sg_program(input string label);
+    int status;
+    sg_base_ns = (tod_at($realtime) + SG_LEAD_NS) / 1000 * 1000;
+    foreach (sg_states[i]) begin
+      int data [6] = '{0, 0, 0, 0, 0, 0};
+      data[0] = sg_states[i];
+      data[1] = sg_intervals[i];
+      psf_table(TBL_SG_ADMIN, i, 1'b1, 1'b0, data);
+      zt_psf_model_sg_entry(i, sg_states[i], sg_intervals[i]);
+    end
+    win_write(PSF_BASE + SG_ADMIN_LEN, sg_states.size());
+    win_write(PSF_BASE + SG_ADMIN_CYCLE, int'(SG_CYCLE_NS));
+    win_write(PSF_BASE + SG_ADMIN_NS, int'(sg_base_ns % NS_PER_S));
+    win_write(PSF_BASE + SG_ADMIN_SEC_LO, int'((sg_base_ns / NS_PER_S) & 'hFFFF_FFFF));
+    win_write(PSF_BASE + SG_ADMIN_SEC_HI, int'((sg_base_ns / NS_PER_S) >> 32));
+    win_write(PSF_BASE + PSF_SG_CTRL, 3);
+    zt_psf_model_sg_swap(sg_states.size(), SG_CYCLE_NS, sg_base_ns);
+    win_read(PSF_BASE + PSF_STATUS, status);
+    if (!status[1])
+      tb_error($sformatf("%s: STATUS.SG_PENDING clear after the change request", label));
+  endtask
+
+  // Wait for the swap at the base time, then the oper list as written
+  task automatic sg_after_swap(input string label);
+    int     value;
+    longint swap_seen;
+    int     polls = 0;
+    do begin
+      win_read(PSF_BASE + PSF_IRQ_STATUS, value);
+      polls++;
+    end while (!value[1] && tod_at($realtime) < sg_base_ns + 20000);
+    swap_seen = tod_at($realtime);
+    if (!value[1])
+      tb_error($sformatf("%s: IRQ_STATUS.SWAP not set 20 us after the base time", label));
+    else if (swap_seen < sg_base_ns)
+      tb_error($sformatf("%s: swap seen at %s, before the base time %s", label, tod_text(swap_seen),
+                         tod_text(sg_base_ns)));
+    win_write(PSF_BASE + PSF_IRQ_STATUS, 2);
+    win_read(PSF_BASE + PSF_SG_CTRL, value);
+    if (value[1])
+      tb_error($sformatf("%s: SG_CTRL.CHANGE still set after the swap", label));
+    sg_expect(SG_OPER_LEN, 'h7F, sg_states.size(), $sformatf("%s: SG_OPER_LEN", label));
+    sg_expect(SG_OPER_CYCLE, 'h3FFF_FFFF, int'(SG_CYCLE_NS), $sformatf("%s: SG_OPER_CYCLE", label));
+    sg_expect_list(TBL_SG_OPER, $sformatf("%s: oper list", label));
+    sg_expect_list(TBL_SG_ADMIN, $sformatf("%s: admin list", label));
+  endtask
+
+  // Frames of the stream from one port, paced, until a ToD
+  task automatic sg_stream(input bit [47:0] mac, input longint until_ns, inout int sent);
+    while (tod_at($realtime) < until_ns) begin
+      psf_send(2, mac, 0, 64, $urandom_range(20, 60), 0, 1'b1);
+      sent++;
+    end
+  endtask
+
+  task automatic test_sgate_pending();
+    longint unsigned start = cycle;
+    bit [47:0]       stream = 48'h0200_00CC_0501;
+    int              closed = ~(1 << SG_GATE);
+    int              sent = 0;
+    int              first [3] = '{0, 32, 16};
+    int              sgate, meter, sdu;
+
+    tb_budget(400000);
+    psf_setup();
+    psf_stream(stream, 1, 1 << 6, SG_HANDLE);
+    psf_filter(SG_HANDLE, 1'b1, 0, SG_GATE);
+    psf_gates('hFFFF_FFFF);
+
+    for (int change = 0; change < 3; change++) begin
+      string label = $sformatf("sgate_pending change %0d", change);
+      sg_states.delete();
+      sg_intervals.delete();
+      if (change == 0) begin
+        sg_states = '{'hFFFF_FFFF, closed, 'hFFFF_FFFF};
+        sg_intervals = '{3000, 4000, 3000};
+      end else begin
+        // a first entry of 32 ns or less, below the 48 ns an entry may be stretched to
+        sg_states = '{'hFFFF_FFFF, closed, 'hFFFF_FFFF};
+        sg_intervals = '{first[change], 5000 - first[change] - 1000 * change, 5000 + 1000 * change};
+      end
+      sg_program(label);
+
+      fork
+        sg_stream(stream, sg_base_ns + 3 * SG_CYCLE_NS, sent);
+        begin
+          // refused while pending, each with a value the frames would show
+          if (change == 0) begin
+            sg_refused(SG_ADMIN_STATES, closed, "SG_ADMIN_STATES");
+            sg_refused(SG_ADMIN_LEN, 1, "SG_ADMIN_LEN");
+            sg_refused(SG_ADMIN_CYCLE, 7000, "SG_ADMIN_CYCLE");
+            sg_refused(SG_ADMIN_NS, int'((sg_base_ns + 2500) % NS_PER_S), "SG_ADMIN_BASE_NS");
+            sg_refused(SG_ADMIN_SEC_LO, int'((sg_base_ns / NS_PER_S + 1) & 'hFFFF_FFFF), "SG_ADMIN_SEC_LO");
+            sg_refused(SG_ADMIN_SEC_HI, 1, "SG_ADMIN_SEC_HI");
+            sg_refused_entry(1, 'hFFFF_FFFF, 4000);
+          end
+          sg_refused_entry(0, closed, 5000);
+          sg_expect(SG_ADMIN_STATES, -1, 'hFFFF_FFFF, $sformatf("%s: SG_ADMIN_STATES", label));
+          sg_expect(SG_ADMIN_LEN, 'h7F, sg_states.size(), $sformatf("%s: SG_ADMIN_LEN", label));
+          sg_expect(SG_ADMIN_CYCLE, 'h3FFF_FFFF, int'(SG_CYCLE_NS), $sformatf("%s: SG_ADMIN_CYCLE", label));
+          sg_expect(SG_ADMIN_NS, 'h3FFF_FFFF, int'(sg_base_ns % NS_PER_S), $sformatf("%s: SG_ADMIN_BASE_NS", label));
+          sg_expect(SG_ADMIN_SEC_LO, -1, int'((sg_base_ns / NS_PER_S) & 'hFFFF_FFFF),
+                    $sformatf("%s: SG_ADMIN_SEC_LO", label));
+          sg_expect_list(TBL_SG_ADMIN, $sformatf("%s: admin list while pending", label));
+          if (tod_at($realtime) >= sg_base_ns)
+            tb_error($sformatf("%s: refused writes ran past the base time", label));
+          sg_after_swap(label);
+        end
+      join
+      tb_drain();
+    end
+
+    // Some frames must fall surely in a closed window, or the gate is untested
+    zt_psf_model_drops(2, sgate, meter, sdu);
+    $display("MEASURE sgate_pending_frames %0d", sent);
+    $display("MEASURE sgate_pending_sure_drops %0d to %0d", sgate & 'hFFFF, (sgate >> 16) & 'hFFFF);
+    if ((sgate & 'hFFFF) == 0)
+      tb_error("no frame of the stream was decided surely inside a closed window");
+    psf_check_counters(SG_HANDLE, "sgate_pending");
+    psf_check_drops(2);
+    tb_check_counters();
+    $display("MEASURE sgate_pending_cycles %0d", cycle - start);
+  endtask
+
+  // ===========================================================================
   // Dispatch
   // ===========================================================================
 
@@ -462,6 +646,7 @@
     case (name)
       "runt_storm":      test_runt_storm();
       "dresp_pool_late": test_dresp_pool_late();
+      "sgate_pending":   test_sgate_pending();
       default:           found = 1'b0;
     endcase
   endtask
