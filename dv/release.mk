@@ -2,7 +2,7 @@
 # release.mk : runt, pool, stream gate and octet counter tests
 # =============================================================================
 
-DV_REL_TESTS  := runt_storm dresp_pool_late sgate_pending
+DV_REL_TESTS  := runt_storm dresp_pool_late sgate_pending octet_counters
 DV_REL_PCAP   := runt_storm dresp_pool_late
 
 $(foreach t,$(DV_REL_PCAP),$(eval DV_PLUS_$(t) += +PTP_PCAP=$(DV_BUILD)/$(t).pcap))
@@ -11,4 +11,4 @@ $(foreach t,$(DV_REL_PCAP),$(eval SIM_PLUS_$(t) = +PTP_PCAP=$$(SIM_BUILD)/$(t).p
 $(foreach t,$(DV_REL_PCAP),$(eval SIM_POST_$(t) = $$(PTP_CHECK) $$(SIM_BUILD)/$(t).pcap))
 
 # Known failures of the current design, each in the known issues of the README
-TESTS_KNOWN_FAIL += runt_storm dresp_pool_late sgate_pending
+TESTS_KNOWN_FAIL += runt_storm dresp_pool_late sgate_pending octet_counters

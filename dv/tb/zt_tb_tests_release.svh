@@ -638,6 +638,91 @@
   endtask
 
   // ===========================================================================
+  // octet_counters
+  // ===========================================================================
+
+  localparam int PR_RX_BYTES_HI = 'hE4;
+  localparam int PR_TX_BYTES_HI = 'hE8;
+
+  class rel_byte_listener extends zt_tx_listener;
+    longint bytes [EG_PORTS];
+    virtual function void observe(zt_tx_frame f);
+      bytes[f.port] += f.data.size();
+    endfunction
+  endclass
+
+  // Low word, which latches the high word, then the high word
+  task automatic rel_octets(input int port, input int index, input int hi_offset, output longint value);
+    int low, high;
+    bit ok_low, ok_high;
+    rel_read(port_reg(port, PR_COUNTER + 4 * index), index == CNT_RX_BYTES ? "RX_BYTES" : "TX_BYTES", low, ok_low);
+    rel_read(port_reg(port, hi_offset), hi_offset == PR_RX_BYTES_HI ? "RX_BYTES_HI" : "TX_BYTES_HI", high, ok_high);
+    value = (longint'(unsigned'(high)) << 32) | longint'(unsigned'(low));
+  endtask
+
+  // RX_BYTES and TX_BYTES of every port before and after known traffic. The
+  // high words are read again after more traffic, and must keep the value
+  // latched by the last low-word read.
+  task automatic test_octet_counters();
+    longint unsigned  start = cycle;
+    rel_byte_listener listener = new();
+    longint           rx_sent [NUM_PORTS];
+    longint           rx_before [NUM_PORTS];
+    longint           tx_before [EG_PORTS];
+    longint           value;
+    int               high;
+    bit               ok;
+
+    tb_budget(200000);
+    learn_stations(1);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      rel_octets(p, CNT_RX_BYTES, PR_RX_BYTES_HI, rx_before[p]);
+      rel_octets(p, CNT_TX_BYTES, PR_TX_BYTES_HI, tx_before[p]);
+      rx_sent[p] = 0;
+    end
+    add_tx_listener(listener);
+
+    for (int i = 0; i < 24; i++)
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        zt_rx_frame f = new();
+        f.port = p;
+        f.data = make_frame(station_mac((p + 1 + i % 7) % NUM_PORTS, 0), station_mac(p, 0),
+                            $urandom_range(64, 1518), -1, 0, i);
+        f.gap_beats = $urandom_range(6, 40);
+        phy_send(f);
+        rx_sent[p] += f.data.size();
+      end
+    tb_drain(100000);
+
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      rel_octets(p, CNT_RX_BYTES, PR_RX_BYTES_HI, value);
+      if (value - rx_before[p] != rx_sent[p])
+        tb_error($sformatf("port %0d: RX_BYTES grew by %0d, %0d bytes received", p, value - rx_before[p],
+                           rx_sent[p]));
+      rel_octets(p, CNT_TX_BYTES, PR_TX_BYTES_HI, value);
+      if (value - tx_before[p] != listener.bytes[p])
+        tb_error($sformatf("port %0d: TX_BYTES grew by %0d, %0d bytes sent", p, value - tx_before[p],
+                           listener.bytes[p]));
+    end
+
+    // More traffic, then the high words alone: the latch holds, and its value is
+    // zero because no count here reaches 2^32
+    for (int p = 0; p < NUM_PORTS; p++)
+      send_eth(p, station_mac((p + 3) % NUM_PORTS, 0), station_mac(p, 0), 1518);
+    tb_drain();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      rel_read(port_reg(p, PR_RX_BYTES_HI), "RX_BYTES_HI", high, ok);
+      if (ok && high != 0)
+        tb_error($sformatf("port %0d: RX_BYTES_HI reads %0d, latched 0", p, high));
+      rel_read(port_reg(p, PR_TX_BYTES_HI), "TX_BYTES_HI", high, ok);
+      if (ok && high != 0)
+        tb_error($sformatf("port %0d: TX_BYTES_HI reads %0d, latched 0", p, high));
+    end
+    tb_check_counters();
+    $display("MEASURE octet_counters_cycles %0d", cycle - start);
+  endtask
+
+  // ===========================================================================
   // Dispatch
   // ===========================================================================
 
@@ -647,6 +732,7 @@
       "runt_storm":      test_runt_storm();
       "dresp_pool_late": test_dresp_pool_late();
       "sgate_pending":   test_sgate_pending();
+      "octet_counters":  test_octet_counters();
       default:           found = 1'b0;
     endcase
   endtask
