@@ -13,7 +13,8 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan, and a second set of cases was later found by reading
 the plan against the requirements. The following table gives each finding that
 held for the plan, its severity, the change made and the test or run that covers
-it. Every test named passes under the simulator in ``make test``.
+it. Every test named passes under the simulator in ``make test``, except
+those marked as known failures, which are listed in the README.
 
 .. list-table::
    :header-rows: 1
@@ -37,7 +38,7 @@ it. Every test named passes under the simulator in ``make test``.
      - High
      - Delay_Req leaves an entry only on the master-facing port. Delay_Resp is
        looked up once at ingress and the result travels in the descriptor.
-     - ``ts_flood_dresp``
+     - ``ts_flood_dresp``, ``runt_storm`` (known failure)
    * - R3
      - One-step mode dropped every Follow_Up, two-step mode counted a Delay_Req
        twice, and a mode switch lost a recorded correction.
@@ -57,7 +58,8 @@ it. Every test named passes under the simulator in ``make test``.
      - Medium
      - Three pre-allocated cells per ingress port, sized also for a Delay_Resp
        over IPv6 with a VLAN tag that waits for its two-step answer.
-     - ``reserved_class``, ``dresp_pool_full``, and the buffer unit test
+     - ``reserved_class``, ``dresp_pool_full``, ``dresp_pool_late`` and
+       ``runt_storm`` (both known failures), and the buffer unit test
        ``reserve``
    * - R6
      - A list of short entries kept a class open, but the guard band saw only

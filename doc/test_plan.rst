@@ -25,7 +25,9 @@ The servo tests hold every loop update to a double-precision model of the loop
 (``dv/model/zt_model_servo.c``), and a window monitor checks every frame sent on
 a MAC port against the permitted windows that the gate model
 (``dv/model/zt_model_gcl.c``) computes from the lists and the ToD.
-Stimulus frames are built with scapy (``dv/tests``). Every test checks itself
+The stream gate model (``dv/model/zt_model_psf.c``) follows the gate lists
+from their swap times and leaves undecided a frame whose decision window meets
+a gate edge. Stimulus frames are built with scapy (``dv/tests``). Every test checks itself
 and has a cycle watchdog. The models and tests were written from the interface
 specification without the RTL.
 
@@ -92,6 +94,18 @@ runt_after_dresp      534 k     336 two-step Delay_Resp on three grandmaster por
 dresp_pool_full       88 k      Padded IPv6 Delay_Resp with a VLAN tag, looked up, to two
                                 ports whose best-effort queues hold the shared pool at or
                                 near zero free cells, PTP class with a reserve (R5)
+runt_storm            586 k     Runts of 1 to 63 bytes, one to three behind each Delay_Resp,
+                                Delay_Req, Sync and Follow_Up pair and frame with a new
+                                source address on all eight ports, gaps from one idle beat
+                                and two preamble bytes up to 12 bytes and seven, two
+                                grandmaster ports in turn, then BUF_FREE, BUF_LOW and every
+                                QDEPTH idle and a burst near the pool size (R2, R5, known
+                                failure)
+dresp_pool_late       95 k      As dresp_pool_full, with each answer's lookup placed among
+                                the inserts and lookups of a flooded pair and TS_CMD reads,
+                                BUF_FREE below the cells of one answer and BUF_LOW at zero
+                                at every answer, the buffer idle at the end (R5, known
+                                failure)
 pdly_resp             132 k     Responder in one-step and two-step against an ideal
                                 initiator, turnaround, t2 and t3
 pdly_init             355 k     Initiator against ideal responders at +100 and -100 ppm,
@@ -142,6 +156,13 @@ stats                 18 k      Every port, byte, class and global counter after
 apb_tables            80 k      Every table in mid-traffic, reads set up in cycles -1 and 0
                                 of a core reset, o_pready low in reset, tables after each
                                 receive reset
+sgate_pending         32 k      Three stream gate list changes, writes of the admin list and
+                                registers refused while pending, both lists read back, first
+                                entries of 32 and 16 ns, a gated stream checked against the
+                                gate model around each swap (known failure)
+octet_counters        15 k      RX_BYTES and TX_BYTES of every port read as 64-bit values
+                                through the high-word latch, grown by exactly the bytes
+                                received and sent (known failure)
 chain_short           798 k     Two switches between the ideal grandmaster and slave, E2E
                                 one-step and P2P two-step, idle and loaded both ways, 4,096
                                 cycles per Sync
