@@ -671,8 +671,9 @@ static void decide(zt_model_frame_t *f, int vid, int hints)
         may = 0;
     }
 
+    /* A runt ends before its decision, which may be made or skipped */
     if (!must && !may && (port_reg(port, PR_CTRL) & 1))
-        count(port, CNT_DROP_DEST, 1);
+        count(port, CNT_DROP_DEST, f->err_kind != ZT_ERR_RUNT);
     else if (!must && may)
         model.counter[port][CNT_DROP_DEST].hi++;
 
