@@ -42,8 +42,9 @@
     end
   endtask
 
-  // Free count of an idle switch: every cell less three per ingress port and
-  // the reserves that the model holds
+  // BUF_FREE is taken as the free count F of the shared pool (interface
+  // specification, section 4.6). Idle, that is every cell less three per
+  // ingress port and the reserves that the model holds.
   function automatic int rel_idle_free();
     int total = BUF_CELLS - BUF_PORT_CELLS * EG_PORTS;
     for (int q = 0; q < BUF_QUEUES; q++) begin
