@@ -1,0 +1,739 @@
+// =============================================================================
+// zt_tb_tests_release.svh : runt, pool, stream gate and octet tests
+// =============================================================================
+
+  // ===========================================================================
+  // Settings
+  // ===========================================================================
+
+  localparam int REG_BUF_FREE      = 'h0040;
+  localparam int REG_BUF_LOW       = 'h0044;
+  localparam int REG_QDEPTH        = 'h0600;
+  localparam int BUF_CELLS         = 2048;
+  localparam int BUF_PORT_CELLS    = 3;
+  localparam int BUF_QUEUES        = 65;
+
+  localparam int RUNT_ROUNDS       = 40;
+  localparam int RUNT_MAX          = 63;
+
+  int rel_runts_sent  [NUM_PORTS];
+  int rel_runt_length [NUM_PORTS];
+  int rel_learn_index;
+
+  // ===========================================================================
+  // Buffer status
+  // ===========================================================================
+
+  // BUF_FREE, BUF_LOW and QDEPTH are not in the model's register list, so
+  // PSLVERR is checked here, with one error for each address
+  int rel_refused [int];
+
+  task automatic rel_read(input int addr, input string name, output int value, output bit ok);
+    int waits;
+    bit slverr;
+    apb_access(1'b0, addr, 0, 0, value, slverr, waits);
+    ok = !slverr;
+    if (slverr) begin
+      if (!rel_refused.exists(addr)) begin
+        rel_refused[addr] = 0;
+        tb_error($sformatf("%s (0x%04x) read completed with PSLVERR", name, addr));
+      end
+      rel_refused[addr]++;
+    end
+  endtask
+
+  // BUF_FREE is taken as the free count F of the shared pool (interface
+  // specification, section 4.6). Idle, that is every cell less three per
+  // ingress port and the reserves that the model holds.
+  function automatic int rel_idle_free();
+    int total = BUF_CELLS - BUF_PORT_CELLS * EG_PORTS;
+    for (int q = 0; q < BUF_QUEUES; q++) begin
+      int value, mask;
+      void'(zt_model_reg_expect(REG_QCFG + 4 * q, value, mask));
+      total -= value & 'hFFF;
+    end
+    return total;
+  endfunction
+
+  // No cell held: BUF_FREE at the idle count, BUF_LOW restarted there and
+  // every QDEPTH zero
+  task automatic rel_check_idle(input string label);
+    int expected = rel_idle_free();
+    int value, low;
+    int held = 0;
+    int refused = 0;
+    bit ok;
+
+    rel_read(REG_BUF_FREE, "BUF_FREE", value, ok);
+    $display("MEASURE %s_buf_free %0d (idle count %0d)", label, value & 'hFFF, expected);
+    if (ok && (value & 'hFFF) != expected)
+      tb_error($sformatf("%s: BUF_FREE reads %0d with the switch idle, %0d expected", label, value & 'hFFF,
+                         expected));
+    rel_read(REG_BUF_LOW, "BUF_LOW", low, ok);
+    rel_read(REG_BUF_LOW, "BUF_LOW", low, ok);
+    if (ok && (low & 'hFFF) != expected)
+      tb_error($sformatf("%s: BUF_LOW reads %0d on a second read with the switch idle, %0d expected", label,
+                         low & 'hFFF, expected));
+
+    for (int q = 0; q < BUF_QUEUES; q++) begin
+      int waits;
+      bit slverr;
+      apb_access(1'b0, REG_QDEPTH + 4 * q, 0, 0, value, slverr, waits);
+      if (slverr) begin
+        refused++;
+      end else if ((value & 'h1FFF) != 0) begin
+        held++;
+        tb_error($sformatf("%s: QDEPTH[%0d] reads %0d with the switch idle", label, q, value & 'h1FFF));
+      end
+    end
+    $display("MEASURE %s_queues_charged %0d", label, held);
+    if (refused != 0)
+      tb_error($sformatf("%s: %0d of %0d QDEPTH reads completed with PSLVERR", label, refused, BUF_QUEUES));
+  endtask
+
+  // ===========================================================================
+  // runt_storm
+  // ===========================================================================
+
+  // Cut from a frame to a known station, with its own FCS where there is room
+  function automatic bytes_t rel_runt(int src, int dst, int len);
+    bytes_t full = ptp_da_mac_frame(src, dst, 64, len);
+    bytes_t data;
+    if (len <= 4) begin
+      data = new[len](full);
+      return data;
+    end
+    data = new[len - 4](full);
+    fcs_append(data);
+    return data;
+  endfunction
+
+  // One to three runts behind the frame queued last. The first always has the
+  // shortest gap and preamble that a port accepts (one idle beat, two preamble
+  // bytes). The driver never sends a gap without an idle beat, which the GMII
+  // rules forbid, so the gaps below the MAC's own limit are not reached.
+  task automatic rel_runt_burst(input int src, input int dst);
+    int count = $urandom_range(1, 3);
+    int gaps [4] = '{1, 1, 2, 6};
+    int preambles [4] = '{2, 2, 3, 7};
+    for (int i = 0; i < count; i++) begin
+      zt_rx_frame f = new();
+      f.port = src;
+      f.data = rel_runt(src, dst, rel_runt_length[src] + 1);
+      f.gap_beats = i == 0 ? 1 : gaps[$urandom_range(0, 3)];
+      f.preamble_len = i == 0 ? 2 : preambles[$urandom_range(0, 3)];
+      f.lane = $urandom_range(0, 1);
+      phy_send(f);
+      rel_runt_length[src] = (rel_runt_length[src] + 1) % RUNT_MAX;
+      rel_runts_sent[src]++;
+    end
+  endtask
+
+  // Each source address is new, so every frame queues a learn
+  task automatic rel_learn_frame(input int src, input int dst);
+    zt_rx_frame f = new();
+    bit [47:0]  sa = {8'h02, 8'h4C, 8'h45, 8'(src), 8'(rel_learn_index >> 8), 8'(rel_learn_index)};
+    f.port = src;
+    f.data = make_frame({8'h02, 8'h5A, 8'h54, 8'h00, 8'h00, 8'(dst)}, sa, $urandom_range(64, 160), -1, 0,
+                        rel_learn_index);
+    f.gap_beats = $urandom_range(6, 40);
+    f.lane = $urandom_range(0, 1);
+    phy_send(f);
+    rel_learn_index++;
+  endtask
+
+  // Answers every Delay_Req and puts runts right behind each answer
+  task automatic rel_serve_runts(zt_ts_responder r);
+    forever begin
+      zt_tx_frame request;
+      zt_rx_frame f;
+      zt_ptp_msg  msg;
+      int         requester;
+      while (r.requests.size() == 0)
+        @(posedge clk);
+      request = r.requests.pop_front();
+      msg = ptp_parse(request.data);
+      requester = request.data[msg.offset + PTP_OFFSET_SOURCE + 5];
+      ts_send(r.port, ts_delay_resp(request.data, ts_encap_name(msg), requester, request.sfd_ps), 6, 0, f);
+      r.sent.push_back(f);
+      r.answered++;
+      rel_runt_burst(r.port, requester);
+    end
+  endtask
+
+  // Traffic of one port for one grandmaster: Delay_Req toward it, Sync and
+  // Follow_Up pairs, flooded pairs from one port and new source addresses,
+  // each followed by runts
+  task automatic rel_storm_port(input int p, input int gm, inout int requests, inout int flooded);
+    for (int k = 0; k < RUNT_ROUNDS; k++) begin
+      zt_rx_frame f;
+      string      encap = PTP_ENCAPS[(k + p) % 6];
+      int         dst = (p + 1 + k % 7) % NUM_PORTS;
+      int         seq = ptp_sequence[p];
+      if (p == gm) begin
+        if (k % 2 == 0)
+          rel_learn_frame(p, dst);
+        else
+          continue;
+      end else if ((k + p) % 3 == 0) begin
+        ts_send(p, ts_frame(encap, "delay_req", gm, seq, ts_clock_of(p, 2), p + 1), $urandom_range(6, 60),
+                0, f);
+        ptp_sequence[p] = (seq + 1) & 'hFFFF;
+        requests++;
+        dst = gm;
+      end else if ((k + p) % 3 == 1) begin
+        if (p == (gm + 4) % NUM_PORTS) begin
+          ts_pair(p, -1, encap, $urandom_range(6, 60));
+          flooded++;
+        end else begin
+          ts_pair(p, dst, encap, $urandom_range(6, 60));
+        end
+      end else begin
+        rel_learn_frame(p, dst);
+      end
+      rel_runt_burst(p, dst);
+    end
+  endtask
+
+  task automatic test_runt_storm();
+    longint unsigned start = cycle;
+    int             gm_ports [2] = '{1, 6};
+    int             answered = 0;
+    int             requests = 0;
+    int             flooded = 0;
+    int             runts = 0;
+    int             count, value, low;
+    bit             ok;
+
+    tb_budget(900000);
+    ptp_pcap("runt_storm");
+    ts_setup(MODE_TWO_STEP, 100.0);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      apb_write(port_reg(p, PR_CTRL), 'h7);
+      rel_runts_sent[p] = 0;
+      rel_runt_length[p] = p * 7;
+    end
+    rel_learn_index = 0;
+    rel_check_idle("runt_storm_start");
+
+    foreach (gm_ports[g]) begin
+      int             gm = gm_ports[g];
+      zt_ts_responder master = new(gm);
+      tb_gm_port(gm);
+      add_tx_listener(master);
+      fork
+        rel_serve_runts(master);
+      join_none
+
+      for (int p = 0; p < NUM_PORTS; p++)
+        rel_storm_port(p, gm, requests, flooded);
+      tb_drain(200000);
+      while (master.requests.size() != 0)
+        @(posedge clk);
+      tb_drain(20000);
+      disable fork;
+      master.port = -1;
+      answered += master.answered;
+      rel_read(REG_BUF_LOW, "BUF_LOW", low, ok);
+      $display("MEASURE runt_storm_gm%0d_buf_low %0d", gm, low & 'hFFF);
+    end
+    tb_gm_port(TS_GM_PORT);
+
+    // Runts counted on their own port, never forwarded
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      apb_read(port_reg(p, PR_COUNTER + 4 * CNT_RX_RUNT), value);
+      runts += rel_runts_sent[p];
+      if (value != rel_runts_sent[p])
+        tb_error($sformatf("port %0d: %0d runts sent, RX_RUNT is %0d", p, rel_runts_sent[p], value));
+    end
+    $display("MEASURE runt_storm_runts %0d", runts);
+    $display("MEASURE runt_storm_learns %0d", rel_learn_index);
+    $display("MEASURE runt_storm_answered %0d of %0d Delay_Req", answered, requests);
+    ts_results("runt_storm", ts_pairs_sent + 6 * flooded + answered, 1'b0, count);
+    if (answered != requests)
+      tb_error($sformatf("%0d Delay_Req sent, %0d reached a grandmaster port and were answered", requests, answered));
+    if (count != ts_pairs_sent + 6 * flooded + answered)
+      tb_error($sformatf("%0d Follow_Up and Delay_Resp corrected, %0d pairs (%0d flooded to seven ports) and %0d Delay_Resp sent",
+                         count, ts_pairs_sent, flooded, answered));
+    ts_check_occupancy("runt_storm_end");
+    ts_check_counters();
+    tb_check_counters();
+
+    // Every cell back once idle, then a burst near the pool size that a held
+    // cell would turn into refused copies
+    tb_wait_cycles(2000);
+    rel_check_idle("runt_storm_idle");
+    ts_full_load_burst(2);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      apb_read(port_reg(p, PR_COUNTER + 4 * CNT_DROP_NO_CELL), value);
+      if (value != 0)
+        tb_error($sformatf("DROP_NO_CELL of port %0d is %0d, no copy may be refused", p, value));
+    end
+    ptp_pcap_done();
+    ptp_cycles("runt_storm", start);
+  endtask
+
+  // ===========================================================================
+  // dresp_pool_late
+  // ===========================================================================
+
+  // Padded IPv6 Delay_Resp with a tag into a full pool, as dresp_pool_full
+  // does, with the two-step table kept busy at the answer's lookup. Each
+  // answer goes out at a set time, and a flooded Sync and Follow_Up from the
+  // requester are placed so that the Sync's seven inserts and the Follow_Up's
+  // seven lookups fall on the same cycles as the answer's lookup at PTP byte
+  // 54. TS_CMD reads run all the while. The top level cannot see the grant
+  // cycle, so a late answer is made likely, not shown.
+  localparam realtime LATE_FOLLOW_PS = (120 - 46) * LANE_PS;
+
+  task automatic test_dresp_pool_late();
+    longint unsigned start = cycle;
+    int             requesters [2] = '{3, 5};
+    int             sources [5] = '{0, 2, 4, 6, 7};
+    int             drop_before [2];
+    int             drop_after [2];
+    int             answer_cells = (PTP_MAX_LEN + 63) / 64;
+    int             count, value, low;
+    int             requests = 0;
+    int             flooded = 0;
+    int             free_max = 0;
+    int             low_max = 0;
+    bit             ok;
+    bit             stop = 1'b0;
+    zt_ts_responder master = new(TS_GM_PORT);
+
+    tb_budget(500000);
+    ptp_pcap("dresp_pool_late");
+    ts_setup(MODE_TWO_STEP, 100.0);
+    for (int p = 0; p < NUM_PORTS; p++)
+      apb_write(REG_QCFG + 4 * (8 * p + PTP_CLASS), (2047 << 16) | (p == 3 || p == 5 ? 120 : 32));
+    foreach (sources[i]) begin
+      apb_write(port_reg(sources[i], PR_VLAN), 1);
+      apb_write(port_reg(sources[i], PR_MAX_LEN), 64);
+    end
+    foreach (requesters[i])
+      zt_model_set_lossy(requesters[i], 'h01);
+    add_tx_listener(master);
+
+    // Congestion, kept up until every answer has left
+    foreach (sources[i])
+      fork
+        automatic int src = sources[i];
+        automatic int n = 0;
+        while (!stop) begin
+          zt_rx_frame f = new();
+          int         token;
+          f.port = src;
+          f.data = ptp_da_mac_frame(src, requesters[(n + src) % 2], 64, n);
+          f.gap_beats = 6;
+          f.done = new();
+          phy_send(f);
+          f.done.get(token);
+          n++;
+        end
+      join_none
+
+    // Register commands on the table
+    fork
+      while (!stop)
+        apb_write(TS_REG_CMD, ($urandom_range(0, 63) << 2) | $urandom_range(0, 3));
+    join_none
+
+    tb_wait_cycles(30000);
+    foreach (requesters[i]) begin
+      ptp_counter(requesters[i], CNT_DROP_NO_CELL, drop_before[i]);
+      if (drop_before[i] == 0)
+        tb_error($sformatf("port %0d refused no best-effort copy, the shared pool is not full", requesters[i]));
+    end
+    rel_read(REG_BUF_LOW, "BUF_LOW", low, ok);
+
+    for (int k = 0; k < 24; k++)
+      foreach (requesters[i]) begin
+        zt_rx_frame f;
+        zt_rx_frame answer = new();
+        zt_rx_frame sync = new();
+        zt_rx_frame follow = new();
+        zt_tx_frame request;
+        int         p = requesters[i];
+        int         seq = ptp_sequence[p];
+        bit [63:0]  clock = ts_clock_of(p, 1);
+        realtime    t0;
+        longint     waited = 0;
+
+        while (rx_pending[p] != 0 || rx_pending[TS_GM_PORT] != 0)
+          @(posedge clk);
+        ts_send(p, ts_frame("ipv6_vlan", "delay_req", TS_GM_PORT, seq, ts_clock_of(p, 9), p + 1), 20, 0, f);
+        ptp_sequence[p] = (seq + 1) & 'hFFFF;
+        requests++;
+        while (master.requests.size() == 0 && waited < 20000) begin
+          @(posedge clk);
+          waited++;
+        end
+        if (master.requests.size() == 0) begin
+          tb_error($sformatf("Delay_Req %0d of port %0d never left the grandmaster port", seq, p));
+          continue;
+        end
+        request = master.requests.pop_front();
+
+        // The pool cannot take the answer, so it must come from the reserve
+        rel_read(REG_BUF_FREE, "BUF_FREE", value, ok);
+        value &= 'hFFF;
+        if (value > free_max)
+          free_max = value;
+        if (ok && value >= answer_cells)
+          tb_error($sformatf("BUF_FREE reads %0d before answer %0d, the pool could take its %0d cells", value,
+                             requests, answer_cells));
+        rel_read(REG_BUF_LOW, "BUF_LOW", low, ok);
+        low &= 'hFFF;
+        if (low > low_max)
+          low_max = low;
+        if (ok && low != 0)
+          tb_error($sformatf("BUF_LOW reads %0d before answer %0d, the pool was never empty since the last read",
+                             low, requests));
+
+        t0 = $realtime + 20 * CYCLE_PS;
+        answer.port = TS_GM_PORT;
+        answer.data = ts_delay_resp(request.data, "ipv6_vlan", p, request.sfd_ps, 400);
+        answer.start_ps = t0;
+        answer.gap_beats = 0;
+        phy_send(answer);
+        master.answered++;
+
+        sync.port = p;
+        sync.data = ts_frame("l2", "sync_two_step", -1, ptp_sequence[p], clock, p + 1);
+        sync.start_ps = t0 - 2 * CYCLE_PS;
+        sync.gap_beats = 0;
+        follow.port = p;
+        follow.data = ts_frame("l2", "follow_up", -1, ptp_sequence[p], clock, p + 1);
+        follow.start_ps = t0 + LATE_FOLLOW_PS;
+        follow.gap_beats = 0;
+        phy_send(sync);
+        phy_send(follow);
+        ptp_sequence[p] = (ptp_sequence[p] + 1) & 'hFFFF;
+        ts_pairs_sent++;
+        flooded++;
+      end
+    while (rx_pending[TS_GM_PORT] != 0)
+      @(posedge clk);
+    $display("MEASURE dresp_pool_late_buf_free_max %0d", free_max);
+    $display("MEASURE dresp_pool_late_buf_low_max %0d", low_max);
+    tb_wait_cycles(4000);
+    foreach (requesters[i]) begin
+      ptp_counter(requesters[i], CNT_DROP_NO_CELL, drop_after[i]);
+      if (drop_after[i] == drop_before[i])
+        tb_error($sformatf("port %0d refused no best-effort copy while the answers arrived", requesters[i]));
+    end
+    stop = 1'b1;
+    tb_drain(100000);
+    disable fork;
+    master.port = -1;
+
+    foreach (requesters[i]) begin
+      apb_read(port_reg(requesters[i], PR_COUNTER + 4 * (TS_CNT_DROP_CLASS + PTP_CLASS)), value);
+      $display("MEASURE dresp_pool_late_port%0d_best_effort_refused %0d ptp_refused %0d", requesters[i],
+               drop_after[i], value);
+      if (value != 0)
+        tb_error($sformatf("DROP_CLASS[%0d] of port %0d is %0d, no PTP copy may be refused", PTP_CLASS,
+                           requesters[i], value));
+    end
+    ptp_counter(TS_GM_PORT, CNT_DROP_NO_CELL, value);
+    if (value != 0)
+      tb_error($sformatf("DROP_NO_CELL of port %0d is %0d", TS_GM_PORT, value));
+    if (master.answered != requests)
+      tb_error($sformatf("%0d Delay_Req sent, %0d answered", requests, master.answered));
+    ts_results("dresp_pool_late", requests + ts_pairs_sent + 6 * flooded, 1'b0, count);
+    if (count != requests + ts_pairs_sent + 6 * flooded)
+      tb_error($sformatf("%0d Follow_Up and Delay_Resp corrected, %0d flooded pairs and %0d Delay_Req sent", count,
+                         ts_pairs_sent, requests));
+    ts_check_occupancy("dresp_pool_late_end");
+    ts_check_counters();
+    tb_check_counters();
+    tb_wait_cycles(2000);
+    rel_check_idle("dresp_pool_late_idle");
+    ptp_pcap_done();
+    ptp_cycles("dresp_pool_late", start);
+  endtask
+
+  // ===========================================================================
+  // sgate_pending
+  // ===========================================================================
+
+  import "DPI-C" function void zt_psf_model_sg_entry(input int index, input int states, input int interval_ns);
+  import "DPI-C" function void zt_psf_model_sg_swap(input int len, input longint cycle_ns, input longint swap_ns);
+
+  localparam int     SG_ADMIN_STATES = 'h104;
+  localparam int     SG_ADMIN_LEN    = 'h108;
+  localparam int     SG_ADMIN_CYCLE  = 'h10C;
+  localparam int     SG_ADMIN_NS     = 'h110;
+  localparam int     SG_ADMIN_SEC_LO = 'h114;
+  localparam int     SG_ADMIN_SEC_HI = 'h118;
+  localparam int     SG_OPER_LEN     = 'h124;
+  localparam int     SG_OPER_CYCLE   = 'h128;
+  localparam int     SG_GATE         = 4;
+  localparam int     SG_HANDLE       = 30;
+  localparam longint SG_LEAD_NS      = 120000;
+  localparam longint SG_CYCLE_NS     = 10000;
+
+  int     sg_states [$];
+  int     sg_intervals [$];
+  longint sg_base_ns;
+
+  // A write that must complete with PSLVERR while the change is pending
+  task automatic sg_refused(input int offset, input int data, input string what);
+    int rdata, waits;
+    bit slverr;
+    apb_access(1'b1, PSF_BASE + offset, data, 'hF, rdata, slverr, waits);
+    if (!slverr)
+      tb_error($sformatf("%s written while the change is pending, without PSLVERR", what));
+  endtask
+
+  task automatic sg_refused_entry(input int index, input int states, input int interval);
+    win_write(PSF_BASE + PSF_TBL_DATA, states);
+    win_write(PSF_BASE + PSF_TBL_DATA + 4, interval);
+    sg_refused(PSF_TBL_CMD, index | (TBL_SG_ADMIN << 8) | (1 << 12), $sformatf("admin entry %0d", index));
+  endtask
+
+  task automatic sg_expect(input int offset, input int mask, input int expected, input string what);
+    int value;
+    win_read(PSF_BASE + offset, value);
+    if ((value & mask) != (expected & mask))
+      tb_error($sformatf("%s reads 0x%08x, 0x%08x written before the change", what, value & mask,
+                         expected & mask));
+  endtask
+
+  // Every entry of table 2 or 3 against the list as written
+  task automatic sg_expect_list(input int table_index, input string what);
+    foreach (sg_states[i]) begin
+      int data [6];
+      psf_table(table_index, i, 1'b0, 1'b0, data);
+      if (data[0] != sg_states[i] || (data[1] & 'h3FFF_FFFF) != sg_intervals[i])
+        tb_error($sformatf("%s entry %0d reads 0x%08x for %0d ns, written 0x%08x for %0d ns", what, i, data[0],
+                           data[1] & 'h3FFF_FFFF, sg_states[i], sg_intervals[i]));
+    end
+  endtask
+
+  // Admin list, length, cycle and a base time far enough ahead that the swap
+  // falls on it, then the change request
+  task automatic sg_program(input string label);
+    int status;
+    sg_base_ns = (tod_at($realtime) + SG_LEAD_NS) / 1000 * 1000;
+    foreach (sg_states[i]) begin
+      int data [6] = '{0, 0, 0, 0, 0, 0};
+      data[0] = sg_states[i];
+      data[1] = sg_intervals[i];
+      psf_table(TBL_SG_ADMIN, i, 1'b1, 1'b0, data);
+      zt_psf_model_sg_entry(i, sg_states[i], sg_intervals[i]);
+    end
+    win_write(PSF_BASE + SG_ADMIN_LEN, sg_states.size());
+    win_write(PSF_BASE + SG_ADMIN_CYCLE, int'(SG_CYCLE_NS));
+    win_write(PSF_BASE + SG_ADMIN_NS, int'(sg_base_ns % NS_PER_S));
+    win_write(PSF_BASE + SG_ADMIN_SEC_LO, int'((sg_base_ns / NS_PER_S) & 'hFFFF_FFFF));
+    win_write(PSF_BASE + SG_ADMIN_SEC_HI, int'((sg_base_ns / NS_PER_S) >> 32));
+    win_write(PSF_BASE + PSF_SG_CTRL, 3);
+    zt_psf_model_sg_swap(sg_states.size(), SG_CYCLE_NS, sg_base_ns);
+    win_read(PSF_BASE + PSF_STATUS, status);
+    if (!status[1])
+      tb_error($sformatf("%s: STATUS.SG_PENDING clear after the change request", label));
+  endtask
+
+  // Wait for the swap at the base time, then the oper list as written
+  task automatic sg_after_swap(input string label);
+    int     value;
+    longint swap_seen;
+    int     polls = 0;
+    do begin
+      win_read(PSF_BASE + PSF_IRQ_STATUS, value);
+      polls++;
+    end while (!value[1] && tod_at($realtime) < sg_base_ns + 20000);
+    swap_seen = tod_at($realtime);
+    if (!value[1])
+      tb_error($sformatf("%s: IRQ_STATUS.SWAP not set 20 us after the base time", label));
+    else if (swap_seen < sg_base_ns)
+      tb_error($sformatf("%s: swap seen at %s, before the base time %s", label, tod_text(swap_seen),
+                         tod_text(sg_base_ns)));
+    win_write(PSF_BASE + PSF_IRQ_STATUS, 2);
+    win_read(PSF_BASE + PSF_SG_CTRL, value);
+    if (value[1])
+      tb_error($sformatf("%s: SG_CTRL.CHANGE still set after the swap", label));
+    sg_expect(SG_OPER_LEN, 'h7F, sg_states.size(), $sformatf("%s: SG_OPER_LEN", label));
+    sg_expect(SG_OPER_CYCLE, 'h3FFF_FFFF, int'(SG_CYCLE_NS), $sformatf("%s: SG_OPER_CYCLE", label));
+    sg_expect_list(TBL_SG_OPER, $sformatf("%s: oper list", label));
+    sg_expect_list(TBL_SG_ADMIN, $sformatf("%s: admin list", label));
+  endtask
+
+  // Frames of the stream from one port, paced, until a ToD
+  task automatic sg_stream(input bit [47:0] mac, input longint until_ns, inout int sent);
+    while (tod_at($realtime) < until_ns) begin
+      psf_send(2, mac, 0, 64, $urandom_range(20, 60), 0, 1'b1);
+      sent++;
+    end
+  endtask
+
+  task automatic test_sgate_pending();
+    longint unsigned start = cycle;
+    bit [47:0]       stream = 48'h0200_00CC_0501;
+    int              closed = ~(1 << SG_GATE);
+    int              sent = 0;
+    int              first [3] = '{0, 32, 16};
+    int              sgate, meter, sdu;
+
+    tb_budget(400000);
+    psf_setup();
+    psf_stream(stream, 1, 1 << 6, SG_HANDLE);
+    psf_filter(SG_HANDLE, 1'b1, 0, SG_GATE);
+    psf_gates('hFFFF_FFFF);
+
+    for (int change = 0; change < 3; change++) begin
+      string label = $sformatf("sgate_pending change %0d", change);
+      sg_states.delete();
+      sg_intervals.delete();
+      if (change == 0) begin
+        sg_states = '{'hFFFF_FFFF, closed, 'hFFFF_FFFF};
+        sg_intervals = '{3000, 4000, 3000};
+      end else begin
+        // a first entry of 32 ns or less, below the 48 ns an entry may be stretched to
+        sg_states = '{'hFFFF_FFFF, closed, 'hFFFF_FFFF};
+        sg_intervals = '{first[change], 5000 - first[change] - 1000 * change, 5000 + 1000 * change};
+      end
+      sg_program(label);
+
+      fork
+        sg_stream(stream, sg_base_ns + 3 * SG_CYCLE_NS, sent);
+        begin
+          // refused while pending, each with a value the frames would show
+          if (change == 0) begin
+            sg_refused(SG_ADMIN_STATES, closed, "SG_ADMIN_STATES");
+            sg_refused(SG_ADMIN_LEN, 1, "SG_ADMIN_LEN");
+            sg_refused(SG_ADMIN_CYCLE, 7000, "SG_ADMIN_CYCLE");
+            sg_refused(SG_ADMIN_NS, int'((sg_base_ns + 2500) % NS_PER_S), "SG_ADMIN_BASE_NS");
+            sg_refused(SG_ADMIN_SEC_LO, int'((sg_base_ns / NS_PER_S + 1) & 'hFFFF_FFFF), "SG_ADMIN_SEC_LO");
+            sg_refused(SG_ADMIN_SEC_HI, 1, "SG_ADMIN_SEC_HI");
+            sg_refused_entry(1, 'hFFFF_FFFF, 4000);
+          end
+          sg_refused_entry(0, closed, 5000);
+          sg_expect(SG_ADMIN_STATES, -1, 'hFFFF_FFFF, $sformatf("%s: SG_ADMIN_STATES", label));
+          sg_expect(SG_ADMIN_LEN, 'h7F, sg_states.size(), $sformatf("%s: SG_ADMIN_LEN", label));
+          sg_expect(SG_ADMIN_CYCLE, 'h3FFF_FFFF, int'(SG_CYCLE_NS), $sformatf("%s: SG_ADMIN_CYCLE", label));
+          sg_expect(SG_ADMIN_NS, 'h3FFF_FFFF, int'(sg_base_ns % NS_PER_S), $sformatf("%s: SG_ADMIN_BASE_NS", label));
+          sg_expect(SG_ADMIN_SEC_LO, -1, int'((sg_base_ns / NS_PER_S) & 'hFFFF_FFFF),
+                    $sformatf("%s: SG_ADMIN_SEC_LO", label));
+          sg_expect_list(TBL_SG_ADMIN, $sformatf("%s: admin list while pending", label));
+          if (tod_at($realtime) >= sg_base_ns)
+            tb_error($sformatf("%s: refused writes ran past the base time", label));
+          sg_after_swap(label);
+        end
+      join
+      tb_drain();
+    end
+
+    // Some frames must fall surely in a closed window, or the gate is untested
+    zt_psf_model_drops(2, sgate, meter, sdu);
+    $display("MEASURE sgate_pending_frames %0d", sent);
+    $display("MEASURE sgate_pending_sure_drops %0d to %0d", sgate & 'hFFFF, (sgate >> 16) & 'hFFFF);
+    if ((sgate & 'hFFFF) == 0)
+      tb_error("no frame of the stream was decided surely inside a closed window");
+    psf_check_counters(SG_HANDLE, "sgate_pending");
+    psf_check_drops(2);
+    tb_check_counters();
+    $display("MEASURE sgate_pending_cycles %0d", cycle - start);
+  endtask
+
+  // ===========================================================================
+  // octet_counters
+  // ===========================================================================
+
+  localparam int PR_RX_BYTES_HI = 'hE4;
+  localparam int PR_TX_BYTES_HI = 'hE8;
+
+  class rel_byte_listener extends zt_tx_listener;
+    longint bytes [EG_PORTS];
+    virtual function void observe(zt_tx_frame f);
+      bytes[f.port] += f.data.size();
+    endfunction
+  endclass
+
+  // Low word, which latches the high word, then the high word
+  task automatic rel_octets(input int port, input int index, input int hi_offset, output longint value);
+    int low, high;
+    bit ok_low, ok_high;
+    rel_read(port_reg(port, PR_COUNTER + 4 * index), index == CNT_RX_BYTES ? "RX_BYTES" : "TX_BYTES", low, ok_low);
+    rel_read(port_reg(port, hi_offset), hi_offset == PR_RX_BYTES_HI ? "RX_BYTES_HI" : "TX_BYTES_HI", high, ok_high);
+    value = (longint'(unsigned'(high)) << 32) | longint'(unsigned'(low));
+  endtask
+
+  // RX_BYTES and TX_BYTES of every port before and after known traffic. The
+  // high words are read again after more traffic, and must keep the value
+  // latched by the last low-word read.
+  task automatic test_octet_counters();
+    longint unsigned  start = cycle;
+    rel_byte_listener listener = new();
+    longint           rx_sent [NUM_PORTS];
+    longint           rx_before [NUM_PORTS];
+    longint           tx_before [EG_PORTS];
+    longint           value;
+    int               high;
+    bit               ok;
+
+    tb_budget(200000);
+    learn_stations(1);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      rel_octets(p, CNT_RX_BYTES, PR_RX_BYTES_HI, rx_before[p]);
+      rel_octets(p, CNT_TX_BYTES, PR_TX_BYTES_HI, tx_before[p]);
+      rx_sent[p] = 0;
+    end
+    add_tx_listener(listener);
+
+    for (int i = 0; i < 24; i++)
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        zt_rx_frame f = new();
+        f.port = p;
+        f.data = make_frame(station_mac((p + 1 + i % 7) % NUM_PORTS, 0), station_mac(p, 0),
+                            $urandom_range(64, 1518), -1, 0, i);
+        f.gap_beats = $urandom_range(6, 40);
+        phy_send(f);
+        rx_sent[p] += f.data.size();
+      end
+    tb_drain(100000);
+
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      rel_octets(p, CNT_RX_BYTES, PR_RX_BYTES_HI, value);
+      if (value - rx_before[p] != rx_sent[p])
+        tb_error($sformatf("port %0d: RX_BYTES grew by %0d, %0d bytes received", p, value - rx_before[p],
+                           rx_sent[p]));
+      rel_octets(p, CNT_TX_BYTES, PR_TX_BYTES_HI, value);
+      if (value - tx_before[p] != listener.bytes[p])
+        tb_error($sformatf("port %0d: TX_BYTES grew by %0d, %0d bytes sent", p, value - tx_before[p],
+                           listener.bytes[p]));
+    end
+
+    // More traffic, then the high words alone: the latch holds, and its value is
+    // zero because no count here reaches 2^32
+    for (int p = 0; p < NUM_PORTS; p++)
+      send_eth(p, station_mac((p + 3) % NUM_PORTS, 0), station_mac(p, 0), 1518);
+    tb_drain();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      rel_read(port_reg(p, PR_RX_BYTES_HI), "RX_BYTES_HI", high, ok);
+      if (ok && high != 0)
+        tb_error($sformatf("port %0d: RX_BYTES_HI reads %0d, latched 0", p, high));
+      rel_read(port_reg(p, PR_TX_BYTES_HI), "TX_BYTES_HI", high, ok);
+      if (ok && high != 0)
+        tb_error($sformatf("port %0d: TX_BYTES_HI reads %0d, latched 0", p, high));
+    end
+    tb_check_counters();
+    $display("MEASURE octet_counters_cycles %0d", cycle - start);
+  endtask
+
+  // ===========================================================================
+  // Dispatch
+  // ===========================================================================
+
+  task automatic run_release_test(input string name, output bit found);
+    found = 1'b1;
+    case (name)
+      "runt_storm":      test_runt_storm();
+      "dresp_pool_late": test_dresp_pool_late();
+      "sgate_pending":   test_sgate_pending();
+      "octet_counters":  test_octet_counters();
+      default:           found = 1'b0;
+    endcase
+  endtask
