@@ -10,7 +10,7 @@
   localparam int REG_BUF_LOW       = 'h0044;
   localparam int REG_QDEPTH        = 'h0600;
   localparam int BUF_CELLS         = 2048;
-  localparam int BUF_PORT_CELLS    = 3;
+  localparam int BUF_PORT_CELLS    = 5;
   localparam int BUF_QUEUES        = 65;
 
   localparam int RUNT_ROUNDS       = 40;
@@ -43,7 +43,7 @@
   endtask
 
   // BUF_FREE is taken as the free count F of the shared pool (interface
-  // specification, section 4.6). Idle, that is every cell less three per
+  // specification, section 4.6). Idle, that is every cell less five per
   // ingress port and the reserves that the model holds.
   function automatic int rel_idle_free();
     int total = BUF_CELLS - BUF_PORT_CELLS * EG_PORTS;
