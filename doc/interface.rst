@@ -982,6 +982,12 @@ that the MAC takes. The queue head can be empty between the grant and the first
 beat, and the credit earned while waiting must survive that gap. A grant that
 ``zt_corr`` skips ends at the next ``sel_req``.
 
+A ``sel_req`` can come while the frame ahead is still being sent. A shaped
+class is therefore not granted in any cycle in which the MAC is still taking
+beats of its own frame, up to and including the last one. Its credit then
+includes every byte sent so far and cannot fall below zero before the next frame
+starts. The local frame is not shaped and does not wait.
+
 While the gate is closed the credit is held. A shaped class that always has
 frames waiting gets IDLE_SLOPE / 65,536 of the wire time over any interval in
 which its gate stays open, to within the wire time of one of its frames and

@@ -127,8 +127,9 @@ gcl_tod_set           287 k     A pending change across a set from zero to the p
                                 a step back by 1 s and a set before the base time (P4)
 gcl_late_change       222 k     Changes requested 1 to 24 us before their base time under
                                 saturation (P6)
-cbs_share             800 k     Shares of two shaped classes at saturation, and the credit
-                                held while the gate is closed
+cbs_share             800 k     Shares of two shaped classes at saturation, the credit
+                                held while the gate is closed, and no shaped frame started
+                                on a negative credit (seeds 1 to 5)
 qmaxsdu_trunc         8 k       Truncation at queueMaxSDU with an inverted FCS, TX_TRUNC and
                                 TX_BAD_FCS
 psf_filter            14 k      Gate closed, priority mismatch, red, oversize with a block
@@ -282,6 +283,9 @@ requests         Second change and admin writes while pending, bad offsets,
 cbs              Shaped share of 0.25 at saturation, credit held while closed
 local            Local frames and queue frames of the PTP class together
 reset            Core reset in mid-traffic and a read in the first cycle after
+held             Write of the admin entry held in the entry register before a
+                 swap, with the register window's refusal forced off, and the
+                 gates after the swap as the list was last written
 ===============  ==============================================================
 
 4 Formal proofs

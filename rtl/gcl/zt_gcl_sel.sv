@@ -47,6 +47,7 @@ module zt_gcl_sel
   logic   [NUM_TC-1:0]               band_ok;
   logic   [NUM_TC-1:0]               ready;
   logic   [NUM_TC-1:0]               eligible;
+  logic   [NUM_TC-1:0]               in_flight;
   logic   [NUM_TC-1:0][CREDIT_W-1:0] credit_r;
 
   always_comb begin
@@ -63,7 +64,8 @@ module zt_gcl_sel
       need[c] = ((NEED_W'(length[c]) + NEED_W'(PREAMBLE_LEN)) << 3) + NEED_W'(GB_START + GB_STALE);
       band_ok[c] = (i_open_left[c] >= need[c]);
       ready[c]    = cand[c].valid && i_gates[c] && !i_busy &&
-                    (!i_cfg.cbs_en[c] || !credit_r[c][CREDIT_W-1] || is_local[c]);
+                    (!i_cfg.cbs_en[c] || (!credit_r[c][CREDIT_W-1] && !in_flight[c]) ||
+                     is_local[c]);
       eligible[c] = ready[c] && band_ok[c];
     end
   end
@@ -166,6 +168,16 @@ module zt_gcl_sel
   assign beat_frame = beat_take && (i_tx_beat.sof || sending_r);
   assign beat_tc    = i_tx_beat.sof ? next_tc_r : send_tc_r;
   assign overrun    = beat_frame && !i_gates[beat_tc] && (i_tx_beat.sof || !overrun_r);
+
+  // A shaped class waits for the last beat of its own frame before its next
+  // grant. The request comes up to a frame ahead, and the bytes still to be
+  // charged would otherwise let the next frame start on negative credit.
+  always_comb begin
+    for (int c = 0; c < NUM_TC; c++) begin
+      in_flight[c] = (sending_r && send_tc_r == TC_W'(c)) ||
+                     (beat_frame && beat_tc == TC_W'(c));
+    end
+  end
 
   // Beat data and error are not needed
   /* verilator lint_off UNUSEDSIGNAL */
@@ -279,6 +291,48 @@ module zt_gcl_sel
   // No eligible class above the granted one
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     grant_nxt.valid |-> (eligible >> grant_nxt.tc) == NUM_TC'(1));
+
+  // Start of a granted frame. The MAC takes the first beat after four cycles
+  // of preamble, so the guard band's start lies three cycles before that take.
+  localparam int START_LIMIT = GB_START / 16 + PREAMBLE_LEN / 2 - 1;
+
+  logic [6:0] start_age_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      start_age_r <= '0;
+    end else if (grant_r.valid) begin
+      start_age_r <= 7'd1;
+    end else if (next_valid_r && start_age_r != '1) begin
+      start_age_r <= start_age_r + 1'b1;
+    end
+  end
+
+  // Each frame starts before the next request, so the latest grant names it
+  a_start_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    beat_take && i_tx_beat.sof |-> next_valid_r);
+
+  // Each frame starts within the guard band's 1,024 ns of its grant
+  a_start_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    beat_take && i_tx_beat.sof && next_valid_r |-> start_age_r <= 7'(START_LIMIT));
+
+  // No shaped frame starts with negative credit. Frames of the local source
+  // pass the shaper, so the source of the latest grant is kept.
+  logic next_local_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      next_local_r <= 1'b0;
+    end else if (grant_r.valid) begin
+      next_local_r <= grant_r.local_src;
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    beat_take && i_tx_beat.sof && i_cfg.cbs_en[next_tc_r] && !next_local_r
+      |-> !credit_r[next_tc_r][CREDIT_W-1]);
 `endif
 
 endmodule

@@ -57,6 +57,7 @@ module tb_gcl;
   logic [NUM_PORTS-1:0][NUM_TC-1:0]       dut_gates;
   logic [NUM_PORTS-1:0]                   dut_busy;
   logic [NUM_PORTS-1:0][NUM_TC-1:0]       dut_debt;
+  logic [NUM_PORTS-1:0][NUM_TC-1:0]       shaped;
   logic [NUM_PORTS-1:0][NUM_TC-1:0][15:0] dut_open;
   logic [NUM_PORTS-1:0][NUM_TC-1:0][15:0] open_prev;
 
@@ -65,8 +66,8 @@ module tb_gcl;
     assign dut_busy[p]  = u_dut.g_port[p].busy;
     assign dut_open[p]  = u_dut.g_port[p].open_left;
     for (genvar c = 0; c < NUM_TC; c++) begin : g_class
-      assign dut_debt[p][c] = u_dut.g_port[p].u_sel.i_cfg.cbs_en[c] &&
-                              u_dut.g_port[p].u_sel.credit_r[c][31];
+      assign shaped[p][c]   = u_dut.g_port[p].u_sel.i_cfg.cbs_en[c];
+      assign dut_debt[p][c] = shaped[p][c] && u_dut.g_port[p].u_sel.credit_r[c][31];
     end
   end
 
@@ -355,6 +356,7 @@ module tb_gcl;
   logic   [NUM_PORTS-1:0]             take_prev;
   logic   [NUM_PORTS-1:0]             busy_prev;
   logic   [NUM_PORTS-1:0][NUM_TC-1:0] debt_prev;
+  logic   [NUM_PORTS-1:0][NUM_TC-1:0] flight_prev;
   logic   [NUM_PORTS-1:0]             grant_prev;
   logic   [NUM_PORTS-1:0]             grant_prev2;
   logic   [NUM_PORTS-1:0][NUM_TC-1:0] max_sdu_set;
@@ -382,7 +384,9 @@ module tb_gcl;
       qhead_t h;
       h = (local_prev[p].valid && port_cfg[p].ptp_tc == TC_W'(c)) ? local_prev[p] : head_prev[p][c];
       if (!h.valid || busy_prev[p] || !gate_at(p, tod_prev) [c]) continue;
-      if (debt_prev[p][c] && !(local_prev[p].valid && port_cfg[p].ptp_tc == TC_W'(c))) continue;
+      if ((debt_prev[p][c] || flight_prev[p][c]) &&
+          !(local_prev[p].valid && port_cfg[p].ptp_tc == TC_W'(c)))
+        continue;
       need = need_of(p, c, h);
       left = open_left(p, c, tod_prev, tod_prev2);
       band = (left >= need);
@@ -543,6 +547,9 @@ module tb_gcl;
         take_prev[p]  = sel_req[p] && !grant[p].valid && !grant_prev[p];
         busy_prev[p]  = dut_busy[p];
         debt_prev[p]  = dut_debt[p];
+        for (int c = 0; c < NUM_TC; c++) begin
+          flight_prev[p][c] = shaped[p][c] && tx_beat[p].valid && tx_ready[p] && beat_tc[p] == c;
+        end
         open_prev[p]  = dut_open[p];
         grant_prev[p] = grant[p].valid;
       end
@@ -929,6 +936,56 @@ module tb_gcl;
     run_ns(100_000);
   endtask
 
+  // Writes that reach the list RAM at the held entry
+  int held_hits = 0;
+
+  always @(negedge clk) begin
+    if (u_dut.g_port[0].u_sched.i_list_req.valid && u_dut.g_port[0].u_sched.i_list_req.write &&
+        u_dut.g_port[0].u_sched.ent_valid_r &&
+        u_dut.g_port[0].u_sched.ram_addr ==
+          {u_dut.g_port[0].u_sched.ent_bank_r, u_dut.g_port[0].u_sched.ent_idx_r})
+      held_hits++;
+  end
+
+  // Write of the admin entry that the engine holds in its entry register. The
+  // register window refuses admin writes while the change is pending, which is
+  // the only time the engine reads the admin list, so the refusal is forced off
+  // for this one write. After the swap the gates must follow the list as last
+  // written.
+  task automatic test_held();
+    list_m       l;
+    int          index;
+    int          hits;
+    logic  [7:0] gates;
+    l = make_list(tod + 100_000, 60_000, 0, 6);
+    for (int i = 0; i < l.len; i++) begin
+      l.gates[i] = 8'($urandom());
+      l.ivl[i]   = 10_000;
+    end
+    load_admin(0, l);
+    request_change(0, l);
+    start_traffic(0, 8'hFF);
+
+    while (!(u_dut.g_port[0].u_sched.ent_valid_r &&
+             u_dut.g_port[0].u_sched.ent_bank_r != u_dut.g_port[0].u_sched.oper_bank_r &&
+             u_dut.g_port[0].u_sched.ent_idx_r != '0))
+      @(negedge clk);
+    index = int'(u_dut.g_port[0].u_sched.ent_idx_r);
+    gates = ~l.gates[index];
+
+    force u_dut.u_regs.pending = 1'b0;
+    wr(0, R_INDEX, 32'(index));
+    wr(0, R_GATES, 32'(gates));
+    hits = held_hits;
+    wr(0, R_IVL, 32'(l.ivl[index]));
+    release u_dut.u_regs.pending;
+    if (held_hits == hits) fail($sformatf("write of entry %0d missed the entry register", index));
+    next_m[0].gates[index] = gates;
+
+    run_ns(200_000);
+    if (oper_ok[0] != 1'b1) fail("no swap");
+  endtask
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -989,6 +1046,7 @@ module tb_gcl;
       "cbs":         test_cbs();
       "local":       test_local();
       "reset":       test_reset();
+      "held":        test_held();
       default:       fail({"unknown test ", test});
     endcase
     expect_no_overrun();
