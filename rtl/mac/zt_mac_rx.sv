@@ -119,15 +119,16 @@ module zt_mac_rx
   // at_max_r[k] is set when count_r + k has reached max_len, so neither lane
   // waits for a count increment before its length check.
   logic      [      3:0] count_ge;
-  logic      [      2:0] start_ge;
+  logic      [      3:0] start_ge;
   logic      [      1:0] count_added;
+  logic      [      1:0] at_idx;
   logic      [LEN_W-1:0] count_base;
 
   always_comb begin
     for (int j = 0; j < 4; j++) begin
       count_ge[j] = ((LEN_W + 1)'(count_r) + (LEN_W + 1)'(j)) >= (LEN_W + 1)'(max_len);
     end
-    for (int j = 0; j < 3; j++) begin
+    for (int j = 0; j < 4; j++) begin
       start_ge[j] = LEN_W'(j) >= max_len;
     end
   end
@@ -237,7 +238,8 @@ module zt_mac_rx
     count_added = 2'(lane_byte[0]) + 2'(lane_byte[1]);
     count_nxt   = count_base + LEN_W'(count_added);
     for (int k = 0; k < 2; k++) begin
-      at_max_nxt[k] = frame_start ? start_ge[int'(count_added)+k] : count_ge[int'(count_added)+k];
+      at_idx        = count_added + 2'(k);
+      at_max_nxt[k] = frame_start ? start_ge[at_idx] : count_ge[at_idx];
     end
 
     // The FIFO went into reset under a frame, so the frame is given up. A

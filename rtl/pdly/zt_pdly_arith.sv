@@ -26,9 +26,15 @@ module zt_pdly_arith
   // Round-robin pick
   // ===========================================================================
 
-  logic [CLIENT_W-1:0] last_r;
-  logic [CLIENT_W-1:0] pick;
-  logic                pick_valid;
+  localparam int PAD_CLIENTS = 1 << CLIENT_W;
+
+  logic       [   CLIENT_W-1:0] last_r;
+  logic       [   CLIENT_W-1:0] pick;
+  logic                         pick_valid;
+  arith_req_t [PAD_CLIENTS-1:0] req_pad;
+
+  // Requests padded to the index range, so no pick reads past the clients
+  assign req_pad = $bits(req_pad)'(i_req);
 
   always_comb begin
     pick       = last_r;
@@ -39,7 +45,7 @@ module zt_pdly_arith
       if (idx >= NUM_CLIENTS) begin
         idx = idx - NUM_CLIENTS;
       end
-      if (i_req[idx].valid) begin
+      if (req_pad[CLIENT_W'(idx)].valid) begin
         pick       = CLIENT_W'(idx);
         pick_valid = 1'b1;
       end
@@ -72,7 +78,7 @@ module zt_pdly_arith
   logic [STEPS:0]      div_round;
   logic [VALUE_W-1:0]  mag_value;
 
-  assign start_req = i_req[pick];
+  assign start_req = req_pad[pick];
   assign a_mag     = start_req.a[ARG_A_W-1] ? ARG_A_W'(-start_req.a) : ARG_A_W'(start_req.a);
   assign div_start = ACC_W'(a_mag) << DIV_HEAD;
   assign acc_shift = acc_r << 1;

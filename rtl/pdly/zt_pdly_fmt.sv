@@ -125,7 +125,11 @@ module zt_pdly_fmt
   // Frame image
   // ===========================================================================
 
+  // Words for every value of the word index, the ones past the frame zero
+  localparam int IMAGE_WORDS = 1 << $bits(widx_r);
+
   logic [IMAGE_BYTES-1:0][7:0] image;
+  logic [IMAGE_WORDS-1:0][15:0][7:0] image_words;
   logic [MAC_W-1:0]            dest;
   logic [3:0]                  msg_type;
   logic [LEN_W-1:0]            frame_len;
@@ -176,6 +180,8 @@ module zt_pdly_fmt
     end
   end
 
+  assign image_words = $bits(image_words)'(image);
+
   // ===========================================================================
   // Lane handshake
   // ===========================================================================
@@ -199,7 +205,7 @@ module zt_pdly_fmt
     o_word.sof    = (widx_r == '0);
     o_word.eof    = last_word;
     o_word.nbytes = last_word ? 5'(frame_len - LEN_W'({widx_r, 4'd0})) : 5'd16;
-    o_word.data   = image[16*widx_r+:16];
+    o_word.data   = image_words[widx_r];
     o_word.err    = FERR_NONE;
   end
 
