@@ -45,18 +45,7 @@ module zt_rst_sync #(
     end
   end
 
-`ifdef SYNTHESIS
   assign o_rst_n = copy_r;
-`else
-  // Until the chain has filled after power-up, simulation shows an unknown
-  // copy as asserted, so that no unit runs or checks itself on it. Silicon
-  // needs no such step, because the input is held for longer than the chain.
-  always_comb begin
-    for (int c = 0; c < COPIES; c++) begin
-      o_rst_n[c] = copy_r[c] === 1'b1;
-    end
-  end
-`endif
 
   // ===========================================================================
   // Assertions
