@@ -1582,10 +1582,20 @@ window unchanged. A window longer than 2^27 cycles (2.1 s), or a ratio with
 magnitude of 2^-10 or more, gives no result, and a new window starts at that
 exchange.
 
-The error of D is set by the two receive stamps t2 and t4, each within ±4 ns,
-and is within ±4 ns with a mean of zero. The arithmetic adds less than
-2^-14 ns, and the filter adds a bias of at most 2^SHIFT units of 2^-16 ns. The
-error of NRR is within (e3 + e4) / (t4 - t40), where e3 and e4 are the stamp
+The accuracy of D and MLD follows from the stamps of section 5.2, in which t2
+and t4 are each within ±4 ns of the true time and t1 and t3 are exact. The
+stamp errors e2 and e4 enter the round trip once each, so D is off by
+(e2 + e4) / 2, which is within ±4 ns. The rounding of the product with NRR
+moves D by at most half a unit and the floor of the halving by up to one more
+half unit down, so a D is within -4 ns - 0.75 units and +4 ns + 0.25 units of
+the link delay when NRR is exact. An NRR error of e adds e (t4 - t1) / 2.
+
+The filter never takes MLD above the highest D since it was loaded, and its
+floor keeps MLD at most 2^SHIFT - 1 units below the lowest D. MLD is therefore
+within -4 ns - (2^SHIFT - 0.25) units and +4 ns + 0.25 units of the link
+delay, which is -4.0003 ns to +4.0001 ns at the reset SHIFT of 4. Averaging
+narrows the spread of MLD for random stamp errors but does not tighten this
+bound. The error of NRR is within (e3 + e4) / (t4 - t40), where e3 and e4 are the stamp
 errors of t3 and t4, so 8 ns over a window of NRR_N × PD_INTERVAL cycles.
 Applied to a round trip of 20 µs an NRR error of 1e-5 moves D by 0.1 ns.
 

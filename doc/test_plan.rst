@@ -176,7 +176,10 @@ duplicated and mismatched answers. The same peer sends Pdelay_Req messages to
 the responder and computes the link delay from the answers. An ideal
 grandmaster sends Syncs, with and without Follow_Up, across rate and addend
 steps. The servo's Delay_Req, the register window and a reset in the middle of
-an exchange are also covered. The rate ratio is checked with exact stamps over
+an exchange are also covered. Every D is checked against the exact formula
+within the rounding range of the interface specification, section 10.5, and
+against the link delay within the stamp bound given there. MLD is checked
+against the filter run on both ends of the range of D. The rate ratio is checked with exact stamps over
 windows of 12,000 cycles, which is far shorter than the 0.8 s the correction
 budget needs, so its bound from stamp quantization is given by the calculation
 in the interface specification and not by a run.

@@ -45,6 +45,18 @@
     return real'(int'(v));
   endfunction
 
+  task automatic check_range(input string what, input real got, input longint lo, input longint hi);
+    checks++;
+    if (got < real'(lo) || got > real'(hi)) begin
+      fail($sformatf("%s: got %0.0f, expected %0d to %0d", what, got, lo, hi));
+    end
+  endtask
+
+  // floor(x / 2^shift) of a signed value
+  function automatic longint floor_div(input longint x, input int shift);
+    return x >>> shift;
+  endfunction
+
   task automatic check_near(input string what, input real got, input real want, input real tol);
     checks++;
     if (got - want > tol || want - got > tol) begin
@@ -219,7 +231,10 @@
     int          bad = 0;
     int          exch0;
     int          disc0;
-    real         mld_model = 0.0;
+    longint      mld_lo = 0;
+    longint      mld_hi = 0;
+    longint      d_lo;
+    longint      d_hi;
     bit          mld_have = 1'b0;
     real         nrr_want;
     real         nrr_tol;
@@ -238,8 +253,9 @@
     reg_read(port_reg(p, P_STATUS), value);
     if (value[0]) begin
       reg_read(port_reg(p, P_MLD), value);
-      mld_model = signed32(value);
-      mld_have  = 1'b1;
+      mld_lo   = longint'(signed32(value));
+      mld_hi   = mld_lo;
+      mld_have = 1'b1;
     end
     reg_write(port_reg(p, P_INTERVAL), INTERVAL);
     reg_write(port_reg(p, P_TIMEOUT), TIMEOUT);
@@ -281,19 +297,33 @@
       end
       if (!x.good) continue;
 
-      // Raw delay by the formula, then against the link itself
+      // Raw delay by the formula. The rounded product and the floored half
+      // leave D between 0.75 units below and 0.25 units above the exact value.
       d_model = (x.rtt * (1.0 + nrr_used * EPS_UNIT) - x.turn) / 2.0;
-      d_tol   = 4.0 + (nrr_valid ? nrr_tol * EPS_UNIT * x.rtt : 0.0);
+      d_tol   = nrr_valid ? nrr_tol * EPS_UNIT * x.rtt / 2.0 : 0.0;
+      d_lo    = longint'($ceil(d_model - 0.75 - d_tol));
+      d_hi    = longint'($floor(d_model + 0.25 + d_tol));
       reg_read(port_reg(p, P_DELAY), value);
-      check_near($sformatf("port %0d delay by the formula", p), signed32(value), d_model, d_tol);
+      check_range($sformatf("port %0d delay by the formula", p), signed32(value), d_lo, d_hi);
+
+      // Against the link, the stamp bound plus the arithmetic, the peer's
+      // fields rounded to a unit and the two RC stamps floored to a unit
       check_near($sformatf("port %0d delay against the link", p), signed32(value) / SUB,
-                 x.phys / SUB, peer.quant_ns + (nrr_valid ? nrr_tol * EPS_UNIT * x.rtt / SUB :
-                 (peer.ppm < 0.0 ? -peer.ppm : peer.ppm) * 1.0e-6 * (x.tt / 2.0 + peer.link_ns)) + 2.0e-3);
-      mld_model = mld_have ? mld_model + (d_model - mld_model) / real'(1 << shift) : d_model;
-      mld_have  = 1'b1;
+                 x.phys / SUB, peer.quant_ns + 1.75 / SUB +
+                 (nrr_valid ? d_tol / SUB :
+                 (peer.ppm < 0.0 ? -peer.ppm : peer.ppm) * 1.0e-6 * (x.tt / 2.0 + peer.link_ns)));
+
+      // The filter on the bounds of D, which it preserves in order
+      if (mld_have) begin
+        mld_lo = mld_lo + floor_div(d_lo - mld_lo, shift);
+        mld_hi = mld_hi + floor_div(d_hi - mld_hi, shift);
+      end else begin
+        mld_lo = d_lo;
+        mld_hi = d_hi;
+      end
+      mld_have = 1'b1;
       reg_read(port_reg(p, P_MLD), value);
-      check_near($sformatf("port %0d meanLinkDelay", p), signed32(value), mld_model,
-                 real'(1 << shift) + 8.0 + d_tol);
+      check_range($sformatf("port %0d meanLinkDelay", p), signed32(value), mld_lo, mld_hi);
       checks++;
       if (link_delay[p] != (value[31] ? 32'd0 : value)) fail("link delay output is not MLD");
       reg_read(port_reg(p, P_STATUS), value);
