@@ -415,7 +415,7 @@ module tb_gcl;
            )
            ));
       $display("dbg count %0d slots %p pop_r %b swap_at %0d", u_dut.g_port[0].u_sched.count_r,
-               u_dut.g_port[0].u_sched.slot_r, u_dut.g_port[0].u_sched.pop_r, swap_at[0]);
+               u_dut.g_port[0].u_sched.slot_r, u_dut.g_port[0].u_sched.u_open.pop_r, swap_at[0]);
     end
   endfunction
 
