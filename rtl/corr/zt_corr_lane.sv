@@ -48,54 +48,6 @@ module zt_corr_lane
 );
 
   // ===========================================================================
-  // Frame summary
-  // ===========================================================================
-
-  // Time of day and parse details stay in the descriptor
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic slot_desc_t summary(input desc_t d, input logic local_src,
-                                         input logic [TC_W-1:0] tc, input logic gm_lane);
-    /* verilator lint_on UNUSEDSIGNAL */
-    slot_desc_t s;
-    logic       edit_ok;
-    logic       edit;
-    logic       follow;
-    logic       dresp;
-    edit_ok = (d.ptp.enc != ENC_NONE) && ((d.ptp.enc != ENC_IPV6) || d.ptp.comp_ok);
-    follow  = d.ptp.ts_lookup && (d.ptp.msg_type == PTP_FOLLOW_UP);
-    dresp   = d.ptp.ts_lookup && (d.ptp.msg_type == PTP_DELAY_RESP);
-    edit    = edit_ok && (dresp ? d.ts_hit : (d.ptp.corr_en && !follow));
-    s.in_port   = d.in_port;
-    s.ts_req    = d.ts_req;
-    s.tag       = d.tag;
-    s.rc_sec    = d.rc_sec;
-    s.rc_ns     = d.rc_ns;
-    s.rc_sub    = d.rc_sub;
-    s.rr_acc    = d.rr_acc;
-    s.add_link  = d.ptp.add_link;
-    s.event_msg = d.ptp.is_ptp && !d.ptp.msg_type[3] && !d.ptp.ts_insert;
-    s.corr      = edit;
-    s.cks_zero  = edit && (d.ptp.enc == ENC_IPV4);
-    s.comp_edit = edit && (d.ptp.enc == ENC_IPV6);
-    s.comp_odd  = d.ptp.msg_len[0];
-    s.corr_pos  = POS_W'(d.ptp.ptp_off) + POS_W'(8);
-    s.cks_pos   = POS_W'(d.ptp.ptp_off) - POS_W'(2);
-    s.comp_pos  = POS_W'(d.ptp.ptp_off) + POS_W'(d.ptp.msg_len);
-    s.tc        = tc;
-    s.local_src = local_src;
-    s.edit_ok   = edit_ok;
-    s.edit_v4   = edit_ok && (d.ptp.enc == ENC_IPV4);
-    s.edit_v6   = edit_ok && (d.ptp.enc == ENC_IPV6);
-    s.two_step  = d.ptp.mode.two_step;
-    s.ts_insert = d.ptp.ts_insert && ((d.ptp.msg_type != PTP_DELAY_REQ) || gm_lane);
-    s.fu_lookup = follow;
-    s.ts_add    = d.ptp.ts_lookup;
-    s.ts_value  = d.ts_corr;
-    s.key       = d.key;
-    return s;
-  endfunction
-
-  // ===========================================================================
   // Selection and intake
   // ===========================================================================
 
@@ -185,7 +137,13 @@ module zt_corr_lane
     end
   end
 
-  assign in_summary = summary(in_desc, in_src_r, in_tc_r, i_gm_port == PORT_W'(PORT));
+  zt_corr_sum u_sum (
+    .i_desc     (in_desc),
+    .i_local_src(in_src_r),
+    .i_tc       (in_tc_r),
+    .i_gm_lane  (i_gm_port == PORT_W'(PORT)),
+    .o_summary  (in_summary)
+  );
 
   assign sof_follow = in_push && in_word.sof && in_summary.fu_lookup;
 
@@ -266,7 +224,6 @@ module zt_corr_lane
   logic                   head_valid;
   logic                   head_abort;
   logic                   head_last;
-  logic [2:0]             last_beat;
   logic [2:0]             beat_pos_r;
   logic [POS_W-1:0]       byte_pos;
   logic [1:0][7:0]        form_byte;
@@ -292,44 +249,27 @@ module zt_corr_lane
     head_desc  = slot_r[head.slot];
     head_valid = (la_count_r != '0);
     head_abort = abort_r[head.slot];
-    last_beat  = head.eof ? 3'((head.nbytes - 5'd1) >> 1) : 3'd7;
-    head_last  = (beat_pos_r == last_beat);
-    hi_valid   = !head.eof || ({1'b0, beat_pos_r, 1'b1} < head.nbytes);
-    byte_pos   = {1'b0, head.widx, beat_pos_r, 1'b0};
+  end
 
-    for (int j = 0; j < 2; j++) begin
-      logic [POS_W-1:0] at_corr;
-      logic [POS_W-1:0] at_cks;
-      logic [POS_W-1:0] at_comp;
-      logic [POS_W-1:0] at_fcs;
-      logic [POS_W-1:0] pos;
-      pos        = byte_pos + POS_W'(j);
-      at_corr    = pos - head_desc.corr_pos;
-      at_cks     = pos - head_desc.cks_pos;
-      at_comp    = pos - head_desc.comp_pos;
-      at_fcs     = pos - fcs_pos_r[head.slot];
-      in_corr[j] = head_desc.corr && (at_corr < POS_W'(8));
-      in_comp[j] = head_desc.comp_edit && (at_comp < POS_W'(2));
-      in_fcs[j]  = len_known_r[head.slot] && (at_fcs < POS_W'(4));
-      fcs_idx[j] = at_fcs[1:0];
+  zt_corr_form u_form (
+    .i_head      (head),
+    .i_head_desc (head_desc),
+    .i_beat_pos  (beat_pos_r),
+    .i_fcs_pos   (fcs_pos_r[head.slot]),
+    .i_len_known (len_known_r[head.slot]),
+    .i_new_corr  (new_corr),
+    .i_comp_new  (comp_new),
+    .o_head_last (head_last),
+    .o_hi_valid  (hi_valid),
+    .o_byte_pos  (byte_pos),
+    .o_form_byte (form_byte),
+    .o_in_corr   (in_corr),
+    .o_in_comp   (in_comp),
+    .o_in_fcs    (in_fcs),
+    .o_fcs_idx   (fcs_idx)
+  );
 
-      form_byte[j] = head.data[16*beat_pos_r+8*j +: 8];
-      if (in_corr[j]) begin
-        form_byte[j] = new_corr[8*(7-at_corr[2:0])+:8];
-      end
-      if (head_desc.cks_zero && (at_cks < POS_W'(2))) begin
-        form_byte[j] = 8'd0;
-      end
-      if (in_comp[j]) begin
-        form_byte[j] = comp_new[8*(1-at_comp[0])+:8];
-      end
-    end
-    if (!hi_valid) begin
-      in_corr[1] = 1'b0;
-      in_comp[1] = 1'b0;
-      in_fcs[1]  = 1'b0;
-    end
-
+  always_comb begin
     // A beat leaves only with its edits known. Without the end of frame in
     // hand, a byte may leave only if four more bytes are known to follow.
     fields_ready = (!(|in_corr) || (new_valid && calc_slot_r == head.slot)) &&
@@ -348,10 +288,7 @@ module zt_corr_lane
   form_beat_t form_r;
   form_beat_t form_nxt;
   tx_beat_t   beat_r;
-  tx_beat_t   beat_nxt;
   logic       beat_slot_r;
-  logic [31:0] crc_r;
-  logic [31:0] crc_nxt;
   logic       beat_consume;
   logic       beat_take;
   logic       underrun;
@@ -386,74 +323,22 @@ module zt_corr_lane
     end
   end
 
-  // FCS insertion
-  logic [31:0] crc_base;
-  logic [31:0] crc_low;
-  logic [31:0] crc_mid;
-  logic [31:0] crc_high;
-  logic [7:0]  out_low;
-  logic [7:0]  out_high;
-
-  function automatic logic [7:0] fcs_byte(input logic [31:0] crc, input logic [1:0] idx,
-                                          input logic bad);
-    logic [31:0] fcs;
-    fcs = bad ? crc : ~crc;
-    return fcs[8*idx+:8];
-  endfunction
-
-  zt_corr_crc u_crc_low (
-    .i_crc  (crc_base),
-    .i_data (form_r.data[7:0]),
-    .o_crc  (crc_low)
+  zt_corr_out u_out (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_form    (form_r),
+    .i_take    (beat_take),
+    .i_consume (beat_consume),
+    .i_underrun(underrun),
+    .o_beat    (beat_r)
   );
-
-  zt_corr_crc u_crc_high (
-    .i_crc  (crc_mid),
-    .i_data (form_r.data[15:8]),
-    .o_crc  (crc_high)
-  );
-
-  always_comb begin
-    crc_base = form_r.sof ? 32'hFFFF_FFFF : crc_r;
-    crc_mid  = form_r.fcs[0] ? crc_base : crc_low;
-    out_low  = form_r.fcs[0] ? fcs_byte(crc_base, form_r.fcs_idx0, form_r.bad) :
-                               form_r.data[7:0];
-    out_high = form_r.fcs[1] ? fcs_byte(crc_mid, form_r.fcs_idx1, form_r.bad) :
-                               form_r.data[15:8];
-
-    beat_nxt = beat_r;
-    crc_nxt  = crc_r;
-    if (beat_consume) begin
-      beat_nxt.valid = 1'b0;
-    end
-    if (beat_take) begin
-      beat_nxt.valid    = 1'b1;
-      beat_nxt.sof      = form_r.sof;
-      beat_nxt.eof      = form_r.eof;
-      beat_nxt.hi_valid = form_r.hi_valid;
-      beat_nxt.data     = {out_high, out_low};
-      beat_nxt.err      = 1'b0;
-      crc_nxt           = (form_r.fcs[1] || !form_r.hi_valid) ? crc_mid : crc_high;
-    end else if (underrun) begin
-      beat_nxt.valid    = 1'b1;
-      beat_nxt.sof      = 1'b0;
-      beat_nxt.eof      = 1'b1;
-      beat_nxt.hi_valid = 1'b1;
-      beat_nxt.data     = '0;
-      beat_nxt.err      = 1'b1;
-    end
-  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       form_r      <= '0;
-      beat_r      <= '0;
       beat_slot_r <= 1'b0;
-      crc_r       <= '1;
     end else begin
       form_r <= form_nxt;
-      beat_r <= beat_nxt;
-      crc_r  <= crc_nxt;
       if (beat_take) begin
         beat_slot_r <= form_r.slot;
       end
@@ -750,12 +635,6 @@ module zt_corr_lane
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant.valid |=> !sel_req_r)
   else $error("request held after grant");
 
-  a_beat_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_r.valid && !i_tx_ready |=> $stable(
-    beat_r
-  ))
-  else $error("transmit beat changed while waiting");
-
   a_commit_sof :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_tx_commit.valid |-> beat_r.valid && beat_r.sof)
@@ -845,44 +724,6 @@ module zt_corr_lane
       mac_stamp_r.ns,
       mac_stamp_r.sub
     );
-
-  // FCS region is the last four bytes
-  logic [2:0] fcs_count_r;
-  logic       fcs_seen_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fcs_count_r <= '0;
-      fcs_seen_r  <= 1'b0;
-    end else if (beat_take) begin
-      if (form_r.eof) begin
-        fcs_count_r <= '0;
-        fcs_seen_r  <= 1'b0;
-      end else begin
-        fcs_count_r <= fcs_count_r + 3'(form_r.fcs[0]) + 3'(form_r.fcs[1]);
-        fcs_seen_r  <= fcs_seen_r || (|form_r.fcs);
-      end
-    end else if (underrun) begin
-      fcs_count_r <= '0;
-      fcs_seen_r  <= 1'b0;
-    end
-  end
-
-  a_fcs_tail :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    beat_take && fcs_seen_r |-> form_r.fcs[0] && (form_r.fcs[1] || !form_r.hi_valid))
-  else $error("data byte after the FCS began");
-
-  a_fcs_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    beat_take && form_r.eof |->
-      fcs_count_r + 3'(form_r.fcs[0]) + 3'(form_r.fcs[1] && form_r.hi_valid) == 3'd4)
-  else $error("frame left without exactly four FCS bytes");
-
-  a_fcs_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    beat_take && form_r.fcs[0] |-> form_r.fcs_idx0 == fcs_count_r[1:0])
-  else $error("FCS bytes out of order");
 `endif
 
 endmodule
