@@ -18,6 +18,7 @@ module tb_gcl;
   localparam longint GB_FIXED = 1_056;
   localparam int BUSY_BOUND = 1_100;
   localparam int WIN_SPAN = 7;
+  localparam int LEN_NO_SDU = 2_000;
 
   logic                                   clk = 1'b0;
   logic                                   rst_n = 1'b0;
@@ -369,7 +370,7 @@ module tb_gcl;
 
   function automatic int need_of(int p, int c, qhead_t h);
     int len;
-    len = h.len_known ? int'(h.len) : (max_sdu[p][c] != 0 ? max_sdu[p][c] : MAX_FRAME);
+    len = h.len_known ? int'(h.len) : (max_sdu[p][c] != 0 ? max_sdu[p][c] : LEN_NO_SDU);
     return 8 * (len + 8) + int'(GB_FIXED);
   endfunction
 
