@@ -330,6 +330,7 @@ module zt_gcl_sel
     end
   end
 
+  a_start_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     beat_take && i_tx_beat.sof && i_cfg.cbs_en[next_tc_r] && !next_local_r
       |-> !credit_r[next_tc_r][CREDIT_W-1]);
