@@ -1586,9 +1586,9 @@ The accuracy of D and MLD follows from the stamps of section 5.2, in which t2
 and t4 are each within ±4 ns of the true time and t1 and t3 are exact. The
 stamp errors e2 and e4 enter the round trip once each, so D is off by
 (e2 + e4) / 2, which is within ±4 ns. The rounding of the product with NRR
-moves D by at most half a unit and the floor of the halving by up to one more
-half unit down, so a D is within -4 ns - 0.75 units and +4 ns + 0.25 units of
-the link delay when NRR is exact. An NRR error of e adds e (t4 - t1) / 2.
+moves D by at most a quarter unit either way and the floor of the halving by up
+to half a unit down, so a D is within -4 ns - 0.75 units and +4 ns + 0.25 units
+of the link delay when NRR is exact. An NRR error of e adds e (t4 - t1) / 2.
 
 The filter never takes MLD above the highest D since it was loaded, and its
 floor keeps MLD at most 2^SHIFT - 1 units below the lowest D. MLD is therefore
