@@ -349,6 +349,21 @@ ended there with a jabber error, and the rest of it is ignored. A frame is ended
 in the same way at the first byte received with ``rx_er``, so a PHY error before
 the decision point always drops the frame.
 
+A frame that ends before 64 bytes including FCS takes no decision. It always
+carries an error (a runt, a PHY error or a receive reset) and is counted by
+that error's counter. The parser, the stream filters and the buffer writer each
+recognize it from its length at its last beat, so the parser forms no decision
+for it, the stream filter keeps no length for it, and the buffer writer returns
+its cell at its last beat. Every frame of 64 bytes or more takes exactly one
+decision, in frame order per lane, whatever its status.
+
+The decision queues therefore hold frames of 64 bytes or more only, and such
+frames end at least 35 cycles apart on one lane (64 bytes, the MAC's minimum
+preamble, SFD and one idle beat). A lane holds three decisions in its parser,
+and the stream filter and buffer writer keep three and four frames per lane that
+have ended before their decisions, which covers a wait of 100 cycles from a
+frame's end to the buffer taking its decision.
+
 4.8 Latency
 -----------
 
@@ -777,6 +792,11 @@ Lookups of several lanes in one cycle             PTP and scheduled lookups firs
                                                   answered within 16 cycles
 Decisions of several lanes in one cycle           PTP and scheduled decisions first, the others in
                                                   round-robin order
+A frame shorter than 64 bytes ending while        It takes no decision and no queue place, and its
+decisions of its lane wait                        lookup answer, if one is due, is discarded
+                                                  (section 4.7)
+A lookup point reached while the lane's earlier   The request waits for the answer. Only a frame
+lookup is still unanswered                        behind a runt at a short gap can meet this
 A TC_MODE write and a frame in flight             The frame uses the mode sampled at its decision
 Any other configuration write and traffic         Takes effect from the next frame boundary of the
                                                   port, order with the frame in flight free
@@ -1209,12 +1229,8 @@ A Delay_Resp is looked up once per frame by its ingress lane, with PORT equal
 to its ingress port, when requestingPortIdentity has arrived (PTP byte 54). Its
 decision waits for the answer, and the hit and VALUE travel in the frame
 descriptor to every copy. Decisions of later frames of the same port wait
-behind it, so that each lane's decisions leave in frame order. A lane holds up
-to three waiting decisions, enough for the Delay_Resp and two runts of two
-bytes that end during its wait with a 12-byte gap and an 8-byte preamble.
-Shorter gaps, or runts that keep coming while the decision arbiter is busy, are
-beyond this limit. The buffer keeps up to four frames per port that have ended
-before their decision.
+behind it, so that each lane's decisions leave in frame order. Runts that end
+during the wait take no decision and no place in the queue (section 4.7).
 The host lane looks up with PORT 8, which never holds an entry. A Delay_Resp
 whose frame ends before PTP byte 54 or with an error at that point is not looked up
 and counts as a miss. An entry found by a Delay_Resp that is later dropped, or
@@ -2060,13 +2076,12 @@ A frame that passes every check leaves with its class replaced by the gate's IPV
 when the gate's IPV is enabled. Events are counted on the ingress port
 (``dec.in_port``) in the cycle after the decision.
 
-Each lane keeps, oldest first, the lengths of up to three frames that have ended
-and still wait for their decisions. At line rate one is enough, because a
-decision is requested by byte 64 of its frame. The other two hold the runts that
-can end while a Delay_Resp waits for its two-step answer, which is the limit of
-the decisions held per lane (section 9.4). The decisions of a lane come in frame
-order, so a decision is for the oldest of these frames, or for the frame being
-received when none waits. Each frame is checked and charged with its own length.
+Each lane keeps, oldest first, the lengths of up to three frames of 64 bytes or
+more that have ended and still wait for their decisions (section 4.7). A frame
+shorter than 64 bytes has no decision and is not kept. The decisions of a lane
+come in frame order, so a decision is for the oldest of these frames, or for the
+frame being received when none waits. Each frame is checked and charged with its
+own length.
 
 A frame that passes its decision before its end is counted as it arrives. When
 its length exceeds MAX_SDU (not 0) at its last beat, ``o_sdu_err`` is raised and
@@ -2319,7 +2334,8 @@ of a decision                                     cycle. A change scheduled for 
                                                   is at or after X
 The last beat of a frame in the cycle of the      The decision is for the earlier frame. The ending
 decision of an earlier frame of its lane          frame keeps its own length and waits behind any
-                                                  other ended frame for its decision
+                                                  other ended frame for its decision, unless it is
+                                                  shorter than 64 bytes and takes none
 Software clears BLOCKED in the cycle in which     The block wins, and the bit stays set
 an oversize frame sets it
 Software clears MARK_RED in the cycle in which    The mark wins, and the bit stays set

@@ -44,10 +44,7 @@ module zt_parse_lane
   // Input stage
   // ===========================================================================
 
-  // The odd-length flag of the last beat is not needed, the frame has ended
-  /* verilator lint_off UNUSEDSIGNAL */
   rx_beat_t  beat_r;
-  /* verilator lint_on UNUSEDSIGNAL */
   htx_user_t user_in_r;
 
   always_ff @(posedge i_clk) begin
@@ -414,6 +411,7 @@ module zt_parse_lane
   // ===========================================================================
 
   logic                   at_min_nxt;
+  logic                   short_end;
   logic                   trig_nxt;
   logic                   trig_r;
   logic                   trig_done_r;
@@ -423,8 +421,14 @@ module zt_parse_lane
   htx_user_t              user_r;
   logic      [CELL_W-1:0] id_r;
 
+  // A frame that ends short of MIN_FRAME takes no decision. The buffer writer
+  // applies the same length test and frees it at its end, so no decision
+  // queue ever holds a runt.
   assign at_min_nxt = count_nxt >= 7'(MIN_BEATS);
-  assign trig_nxt   = live && (first || !trig_done_r) && ((at_min_nxt && need_nxt) || beat_r.eof);
+  assign short_end  = last && (count_nxt < 7'(MIN_BEATS) ||
+                               (count_nxt == 7'(MIN_BEATS) && !beat_r.hi_valid));
+  assign trig_nxt   = live && (first || !trig_done_r) && !short_end &&
+                      ((at_min_nxt && need_nxt) || beat_r.eof);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -459,7 +463,11 @@ module zt_parse_lane
   // Forwarding lookup
   // ===========================================================================
 
+  logic                 lkp_want;
+  logic                 lkp_block;
   logic                 lkp_fire;
+  logic                 lkp_hold_r;
+  logic                 lk_stale_r;
   logic                 lkp_valid_r;
   logic                 lkp_urgent_r;
   logic     [VID_W-1:0] lkp_vid_r;
@@ -473,22 +481,38 @@ module zt_parse_lane
   logic     [ TC_W-1:0] tc_now;
   logic     [VID_W-1:0] vid_now;
 
-  assign lkp_fire   = live && !first && idx == 7'(LKP_BEAT) && !direct;
+  // A lane has one lookup out at a time. A frame whose lookup point comes
+  // while an earlier answer is still due holds its request until the answer,
+  // which only happens behind a runt at a short gap.
+  assign lkp_want   = live && !first && idx == 7'(LKP_BEAT) && !direct && !beat_r.eof;
+  assign lkp_block  = lk_out_r && !i_lkp_rsp.valid;
+  assign lkp_fire   = (lkp_want || (lkp_hold_r && !last)) && !lkp_block;
   assign l2_ptp_now = is_ptp_r || (seg_cur == SEG_TAG && rel_cur == 5'd1 && word == ET_PTP);
   assign tc_now     = (ntag_r != '0) ? pcp_r : cfg.def_tc;
 
   // A priority tag (VID 0) keeps its PCP but takes the port's VLAN
   assign vid_now    = (ntag_r != '0 && vid_r != '0) ? vid_r : cfg.pvid;
-  assign rsp_to_cur = i_lkp_rsp.valid && !pend_wait;
+  assign rsp_to_cur = i_lkp_rsp.valid && !pend_wait && !lk_stale_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       lkp_valid_r <= 1'b0;
+      lkp_hold_r  <= 1'b0;
+      lk_stale_r  <= 1'b0;
       lk_need_r   <= 1'b0;
       lk_got_r    <= 1'b0;
       lk_out_r    <= 1'b0;
     end else begin
       lkp_valid_r <= lkp_fire;
+      lkp_hold_r  <= (lkp_want || lkp_hold_r) && lkp_block && !last;
+
+      // The answer to a runt's lookup has no decision to go to
+      if (short_end && lk_need_r && !lk_got_r && !i_lkp_rsp.valid) begin
+        lk_stale_r <= 1'b1;
+      end else if (i_lkp_rsp.valid) begin
+        lk_stale_r <= 1'b0;
+      end
+
       if (first) begin
         lk_need_r <= 1'b0;
         lk_got_r  <= 1'b0;
@@ -782,7 +806,20 @@ module zt_parse_lane
 
   a_trig_by_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    last |-> trig_nxt || (!first && trig_done_r));
+    last && !short_end |-> trig_nxt || (!first && trig_done_r));
+
+  // A frame short of MIN_FRAME never has a decision
+  a_short_no_trig :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    short_end |-> !trig_nxt && (first || !trig_done_r));
+
+  // A stale answer is never taken by a frame or a waiting decision
+  a_stale_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lk_stale_r |-> !pend_wait);
+
+  // A held lookup is out before its frame's decision
+  a_hold_before_trig :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) trig_nxt |-> !lkp_hold_r);
 
   if (!IS_HOST) begin : g_mac_checks
     // The record and stamp are read after eof, so a MAC lane needs a gap

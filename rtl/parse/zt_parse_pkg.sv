@@ -28,8 +28,8 @@ package zt_parse_pkg;
   // Beat that completes DA and the first VLAN tag, byte 18
   localparam int LKP_BEAT = 8;
 
-  // Decisions held in order per lane. A Delay_Resp may wait 31 cycles for its
-  // two-step answer, in which two runts with the standard gap can end.
+  // Decisions held in order per lane. Only frames of MIN_FRAME or more take
+  // one, at least 35 cycles apart, so three cover a wait of 100 cycles.
   localparam int PEND_SLOTS = 3;
   localparam int PEND_W = $clog2(PEND_SLOTS + 1);
 

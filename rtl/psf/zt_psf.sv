@@ -298,11 +298,12 @@ module zt_psf
       ended[l]   = ended_vld_r[l][0];
 
       // The decisions of a lane come in frame order, so a decision belongs
-      // to the oldest ended frame when there is one.
+      // to the oldest ended frame when there is one. A frame short of
+      // MIN_FRAME has no decision and is not kept.
       ended_pop[l]  = take_lane && ended[l];
-      ended_push[l] = i_rx_beat[l].valid && i_rx_beat[l].eof &&
-                      (i_rx_beat[l].sof ||
-                       (in_frame_r[l] && !decided_r[l] && !(take_lane && !ended[l])));
+      ended_push[l] = i_rx_beat[l].valid && i_rx_beat[l].eof && !i_rx_beat[l].sof &&
+                      in_frame_r[l] && !decided_r[l] && !(take_lane && !ended[l]) &&
+                      len_add[l] >= LEN_W'(MIN_FRAME);
 
       // Shift out the decided frame, then append the new one
       ended_vld_nxt[l] = ended_vld_r[l];

@@ -18,7 +18,8 @@ package zt_psf_pkg;
   localparam int GEN_W = 2;
 
   // Frames of one lane that have ended before their decision, one for each
-  // decision that the parser holds per lane
+  // decision that the parser holds per lane. Frames short of MIN_FRAME take
+  // no decision and no slot.
   localparam int ENDED_SLOTS = 3;
 
   // Token arithmetic, buckets in 2^-12 bytes

@@ -409,7 +409,7 @@ module tb_psf;
       if (i + 2 >= 18 && i < 18) begin
         lkp_ev.push_back('{at: cycle + longint'(frames[s].lkp_delay), s: s});
       end
-      if ((i + 2 >= 64 && i < 64) || (b.eof && len <= 64)) begin
+      if (len >= MIN_FRAME && ((i + 2 >= 64 && i < 64) || (b.eof && len <= 64))) begin
         dec_ev.push_back('{at: cycle + longint'(frames[s].dec_delay), s: s});
       end
       @(negedge clk);
@@ -564,7 +564,7 @@ module tb_psf;
           frames[s].bytes += rx_beat[l].hi_valid ? 2 : 1;
           if (rx_beat[l].eof) begin
             frames[s].ended = 1;
-            if (!frames[s].decided) begin
+            if (!frames[s].decided && frames[s].len >= MIN_FRAME) begin
               lane_ended[l]++;
               if (lane_ended[l] > lane_ended_max[l]) lane_ended_max[l] = lane_ended[l];
             end

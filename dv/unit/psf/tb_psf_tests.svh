@@ -831,7 +831,8 @@ task automatic ended_burst(int lane, int late, int len[3], int sh[3]);
     beats                 = (len[k] + 1) / 2;
     req                   = start + ((len[k] > MIN_FRAME) ? MIN_FRAME / 2 - 1 : beats - 1);
     if (k > 0) at += 2;
-    if (at <= req) fail($sformatf("ended: decision %0d requested before its frame", k));
+    if (len[k] >= MIN_FRAME && at <= req)
+      fail($sformatf("ended: decision %0d requested before its frame", k));
     frames[s[k]].dec_delay = at - req;
     start += beats + IFG_CYCLES;
   end
@@ -842,7 +843,8 @@ task automatic ended_burst(int lane, int late, int len[3], int sh[3]);
   for (int k = 0; k < 3; k++) begin
     m_filter_t f;
     f = m_flt[sh[k]];
-    if (f.max_sdu == 0 || len[k] <= f.max_sdu) ended_spent[f.meter] += len[k];
+    if (len[k] >= MIN_FRAME && (f.max_sdu == 0 || len[k] <= f.max_sdu))
+      ended_spent[f.meter] += len[k];
   end
 endtask
 
@@ -867,15 +869,16 @@ task automatic test_ended();
   // Three lengths, each at its own maximum SDU, so that a length charged to
   // or checked against another frame's filter changes the outcome
   write_filter(60, flt(1, 1, 0, 0, 100, 1, 20, 0));
-  write_filter(61, flt(1, 1, 0, 0, 40, 1, 21, 0));
-  write_filter(62, flt(1, 1, 0, 0, 30, 1, 22, 0));
+  write_filter(61, flt(1, 1, 0, 0, 80, 1, 21, 0));
+  write_filter(62, flt(1, 1, 0, 0, 64, 1, 22, 0));
   used_sh = '{60, 61, 62};
-  len = '{100, 40, 30};
+  len = '{100, 80, 64};
   sh  = '{60, 61, 62};
   ended_burst(2, ended_last(len) + 5, len, sh);
 
   // A Delay_Resp decided 31 cycles after byte 64, then runts of two bytes
-  // and one byte. The two-byte runt is oversize and blocks its stream.
+  // and one byte. The runts take no decision, so the stream of the two-byte
+  // runt, whose filter would block it, stays unblocked.
   write_filter(64, flt(1, 1, 0, 0, 70, 1, 24, 0));
   write_filter(65, flt(1, 1, 0, 0, 1, 1, 25, 1));
   write_filter(66, flt(1, 1, 0, 0, 1, 1, 26, 0));
@@ -905,14 +908,60 @@ task automatic test_ended();
     check_buckets(m, "ended");
   end
   reg_read(R_BLOCKED + 12'd8, v);
-  if (v[2:0] != 3'b010) fail($sformatf("ended: BLOCKED of filters 64 to 66 is %03b", v[2:0]));
+  if (v[2:0] != 3'b000) fail($sformatf("ended: BLOCKED of filters 64 to 66 is %03b", v[2:0]));
 
   // The stimulus reached the cases it was made for
-  if (lane_ended_max[2] < 3 || lane_ended_max[5] < 3 || lane_ended_max[7] < 3)
+  if (lane_ended_max[2] < 3 || lane_ended_max[5] < 1 || lane_ended_max[7] < 1)
     fail($sformatf("ended: at most %0d, %0d and %0d frames ended before their decisions",
                    lane_ended_max[2], lane_ended_max[5], lane_ended_max[7]));
   if (ended_meets == 0) fail("ended: no decision met the end of a later frame");
   $display("tb_psf: ended meets %0d", ended_meets);
+endtask
+
+// ===========================================================================
+// Runts between frames that end before their decisions
+// ===========================================================================
+
+// A frame of 65 to 127 bytes, a runt of each length from 1 to 63 bytes and a
+// frame of 100 bytes on one lane, with the first decision near the end of the
+// last frame. The runt takes no decision, so each decision must be checked
+// and charged with the length of its own frame.
+task automatic test_runts();
+  logic [31:0] v;
+  int          len[3];
+  int          sh[3];
+  check_counters = 1;
+  reg_write(R_SG_STATES, 32'hFFFF_FFFF);
+  ended_spent.delete();
+  for (int m = 30; m < 33; m++) begin
+    write_meter(m, 0, 0, ENDED_CBS, 0, 1'b0, 1'b0, 1'b0);
+    ended_spent[m] = 0;
+  end
+  write_filter(72, flt(1, 1, 0, 0, 1, 1, 31, 1));
+  write_filter(73, flt(1, 1, 0, 0, 100, 1, 32, 0));
+  used_sh = '{71, 72, 73};
+  for (int r = 1; r < MIN_FRAME; r++) begin
+    len = '{MIN_FRAME + r, r, 100};
+    sh  = '{71, 72, 73};
+    write_filter(71, flt(1, 1, 0, 0, len[0], 1, 30, 0));
+    ended_burst(r % LANES, ended_last(len) + r % 7 - 3, len, sh);
+  end
+
+  for (int m = 30; m < 33; m++) begin
+    tbl_cmd(1, m, 0, 0);
+    reg_read(R_TBL_DATA + 16, v);
+    if (longint'(signed'(v)) != ENDED_CBS - ended_spent[m])
+      fail($sformatf("runts: C of meter %0d reads %0d, expected %0d", m, signed'(v),
+                     ENDED_CBS - ended_spent[m]));
+    check_buckets(m, "runts");
+  end
+  reg_read(R_BLOCKED + 12'd8, v);
+  if (v[8]) fail("runts: filter 72 blocked by a runt");
+  for (int l = 0; l < LANES; l++) begin
+    if (lane_ended_max[l] < 2)
+      fail($sformatf("runts: lane %0d had at most %0d frames ended before their decisions", l,
+                     lane_ended_max[l]));
+  end
 endtask
 
 // ===========================================================================
@@ -929,6 +978,7 @@ task automatic run_test(string name);
     "reset":     test_reset();
     "idle":      test_idle();
     "ended":     test_ended();
+    "runts":     test_runts();
     default:     fail($sformatf("unknown test %s", name));
   endcase
 endtask
