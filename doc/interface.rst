@@ -242,7 +242,10 @@ computed by zlib's ``crc32``) over eight bytes: the six DA bytes in wire order,
 then the VID as two bytes, most significant first, with the top four bits zero.
 
 The source address of every frame that ends without error, from a port with
-LEARN_EN set, whose SA is not a group address, is learned. Learning refreshes an
+LEARN_EN set, whose SA is not a group address, is learned. The error is the
+one the MAC reports, so a frame that a stream filter drops or ends for its
+maximum SDU is still learned, as the Learning Process of IEEE 802.1Q (clause
+8.7) takes its addresses ahead of stream filtering. Learning refreshes an
 existing learned entry, moves it to the new port if it has moved, and never
 changes a static entry. A new entry takes a free way. A learn into a set with no
 free way is refused and counted (LEARN_REFUSED). Host frames are never learned.
