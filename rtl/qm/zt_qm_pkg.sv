@@ -19,8 +19,8 @@ package zt_qm_pkg;
   localparam int PRE_CELLS = PREALLOC_CELLS * NUM_BPORTS;
   localparam int QIDX_W = 7;
 
-  // Frames of one writer that have ended before their decision. A Delay_Resp
-  // waiting for its two-step answer can have short frames end behind it.
+  // Frames of one writer that have ended before their decision. Frames short
+  // of MIN_FRAME take no decision and no slot.
   localparam int OLD_SLOTS = 4;
   localparam int OLD_W = $clog2(OLD_SLOTS);
 

@@ -66,6 +66,11 @@ module zt_qm_wr
 
   localparam int STAGE = 3;
 
+  // A frame's own end and a late decision of an older frame can each free a
+  // chain in one cycle, and the link walker grants one writer at a time.
+  localparam int JOB_SLOTS = 4;
+  localparam int JOB_CNT_W = $clog2(JOB_SLOTS + 1);
+
   // ===========================================================================
   // State
   // ===========================================================================
@@ -122,7 +127,8 @@ module zt_qm_wr
   desc_sof_t                              sof_data_r;
 
   rel_t                                   rel_r;
-  job_t                                   job_r;
+  job_t      [ JOB_SLOTS-1:0]             jobs_r;
+  logic      [ JOB_CNT_W-1:0]             jobs_cnt_r;
   frame_id_t                              fid_r;
   wr_fin_t                                fin_r;
   logic                                   nocell_r;
@@ -182,8 +188,8 @@ module zt_qm_wr
   // A frame is freed only after its status is recorded, so its id is not
   // reused while a reader may still look it up.
   always_comb begin
-    o_job       = job_r;
-    o_job.valid = job_r.valid && !(end_r && (end_id_r == job_r.head));
+    o_job       = jobs_r[0];
+    o_job.valid = (jobs_cnt_r != '0) && !(end_r && (end_id_r == jobs_r[0].head));
   end
   assign o_frame_id = fid_r;
   assign o_nocell   = nocell_r;
@@ -274,7 +280,8 @@ module zt_qm_wr
       sof_id_r    <= '0;
       sof_data_r  <= '0;
       rel_r       <= '0;
-      job_r       <= '0;
+      jobs_r      <= '0;
+      jobs_cnt_r  <= '0;
       fid_r       <= '0;
       fin_r       <= '0;
       nocell_r    <= 1'b0;
@@ -308,7 +315,10 @@ module zt_qm_wr
       logic                            granted_end;
       logic                            old_end;
       rel_t                            rel;
-      job_t                            job;
+      job_t                            end_job;
+      job_t                            old_job;
+      job_t  [JOB_SLOTS-1:0]           jobs;
+      logic  [JOB_CNT_W-1:0]           jobs_cnt;
 
       cur        = cur_r;
       cur_ok     = cur_ok_r;
@@ -338,7 +348,10 @@ module zt_qm_wr
       enter_fail = 1'b0;
       old_end    = 1'b0;
       rel        = rel_r;
-      job        = job_r;
+      end_job    = '0;
+      old_job    = '0;
+      jobs       = jobs_r;
+      jobs_cnt   = jobs_cnt_r;
       fid_r    <= '0;
       fin_r    <= '0;
       nocell_r <= 1'b0;
@@ -348,7 +361,11 @@ module zt_qm_wr
         rel = '0;
       end
       if (i_job_gnt) begin
-        job = '0;
+        for (int k = 0; k < JOB_SLOTS - 1; k++) begin
+          jobs[k] = jobs[k+1];
+        end
+        jobs[JOB_SLOTS-1] = '0;
+        jobs_cnt          = jobs_cnt - JOB_CNT_W'(1);
       end
       if (i_sof_gnt) begin
         sof_pend_r <= 1'b0;
@@ -530,11 +547,18 @@ module zt_qm_wr
           rel.tc     = note_cur ? i_note.tc : tc_r;
           rel.excess = (note_cur ? i_note.nmax : dnmax_r) - cells;
         end else if (dec) begin
-          job.valid  = 1'b1;
-          job.head   = id_r;
-          job.cells  = cells;
-          rel.valid  = 1'b1;
-          rel.unhold = rel.unhold + (NCELL_W + 1)'(held);
+          end_job.valid = 1'b1;
+          end_job.head  = id_r;
+          end_job.cells = cells;
+          rel.valid     = 1'b1;
+          rel.unhold    = rel.unhold + (NCELL_W + 1)'(held);
+        end else if (len < LEN_W'(MIN_FRAME)) begin
+          // A runt takes no decision and is freed at its last beat
+          end_job.valid = 1'b1;
+          end_job.head  = id_r;
+          end_job.cells = cells;
+          rel.valid     = 1'b1;
+          rel.unhold    = rel.unhold + (NCELL_W + 1)'(held);
         end else begin
           old_end = 1'b1;
         end
@@ -556,10 +580,20 @@ module zt_qm_wr
           rel.tc     = i_note.tc;
           rel.excess = i_note.nmax - old_cells;
         end else begin
-          job.valid = 1'b1;
-          job.head  = old_id_r[old_at];
-          job.cells = old_cells;
+          old_job.valid = 1'b1;
+          old_job.head  = old_id_r[old_at];
+          old_job.cells = old_cells;
         end
+      end
+
+      // Free jobs, the older frame first
+      if (old_job.valid) begin
+        jobs[jobs_cnt] = old_job;
+        jobs_cnt       = jobs_cnt + JOB_CNT_W'(1);
+      end
+      if (end_job.valid) begin
+        jobs[jobs_cnt] = end_job;
+        jobs_cnt       = jobs_cnt + JOB_CNT_W'(1);
       end
       if (old_end) begin
         old_v_r[old_put]     <= 1'b1;
@@ -596,7 +630,8 @@ module zt_qm_wr
       st_cnt_r    <= st_cnt;
       link_need_r <= link_need;
       rel_r       <= rel;
-      job_r       <= job;
+      jobs_r      <= jobs;
+      jobs_cnt_r  <= jobs_cnt;
     end
   end
 
@@ -605,6 +640,10 @@ module zt_qm_wr
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  logic [LEN_W-1:0] last_len;
+
+  assign last_len = len_r + (i_beat.hi_valid ? LEN_W'(2) : LEN_W'(1));
+
   a_stage_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (beat_v && busy_r) |-> (st_cnt_r < 2'(STAGE) || i_bank_gnt));
@@ -632,7 +671,8 @@ module zt_qm_wr
   // An undecided frame that ends always finds a free slot
   a_one_undecided :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (beat_v && i_beat.eof && busy_r && !dec_r && !note_cur) |-> (old_open != '0));
+    (beat_v && i_beat.eof && busy_r && !dec_r && !note_cur && last_len >= LEN_W'(MIN_FRAME))
+    |-> (old_open != '0));
 
   // A decision matches at most one waiting frame
   a_old_unique :
@@ -653,8 +693,16 @@ module zt_qm_wr
 
   a_job_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_job.valid && !i_job_gnt) |=> $stable(
-      job_r
+      jobs_r[0]
   ));
+
+  a_jobs_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) jobs_cnt_r <= JOB_CNT_W'(JOB_SLOTS));
+
+  // Frames short of MIN_FRAME take no decision
+  a_runt_undecided :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (beat_v && i_beat.eof && busy_r && last_len < LEN_W'(MIN_FRAME)) |-> !dec_r && !note_cur);
 
   a_link_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

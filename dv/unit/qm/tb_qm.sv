@@ -169,6 +169,9 @@ module tb_qm;
   int     sent_frames;
   int     delivered_port[  NUM_BPORTS];
   int     limit_test;
+  int     runt_test;
+  bit     dec_hold;
+  int     runt_meets;
   int     line_rate;
   int     reset_at;
 
@@ -270,11 +273,14 @@ module tb_qm;
               check_host_frame(cur_serial[l]);
             end
           end
+          // A frame that ends short of 64 bytes takes no decision
           if (!frames[cur_serial[l]].decided &&
               ((b.eof) || (!frames[cur_serial[l]].late &&
                            lane_bytes[l] >= frames[cur_serial[l]].dec_at))) begin
             frames[cur_serial[l]].decided = 1'b1;
-            dec_q.push_back(cur_serial[l]);
+            if (lane_bytes[l] >= MIN_FRAME || !b.eof) begin
+              dec_q.push_back(cur_serial[l]);
+            end
           end
         end
       end
@@ -288,7 +294,7 @@ module tb_qm;
   always @(negedge clk) begin
     if (!rst_n) begin
       dec <= '0;
-    end else if (!dec.valid && dec_q.size() != 0) begin
+    end else if (!dec.valid && !dec_hold && dec_q.size() != 0) begin
       frame_t f;
       dec_t   d;
       f         = frames[dec_q[0]];
@@ -762,6 +768,47 @@ module tb_qm;
     end
   endtask
 
+  // Runt after a frame whose decision is held. The decision is released at
+  // a sweep of eight offsets around the runt's last beat, so that in some
+  // pairs it reaches the writer in the cycle in which the runt ends, and
+  // both free a chain in that cycle.
+  task automatic runt_late_traffic();
+    for (int n = 0; n < 48; n++) begin
+      int frame;
+      int runt;
+      int beats;
+      frame = new_frame(0, 100, 1 << (1 + n % 7), 0, n < 24, FERR_NONE, 1'b1);
+      runt  = new_frame(0, 12 + 2 * (n % 20), 0, 0, 1'b1, FERR_FCS, 1'b0);
+      beats = 6 + n % 20;
+      frames[runt].sdu = 1'b0;
+      plan_q[0].push_back(frame);
+      plan_q[0].push_back(runt);
+      sent_frames += 2;
+      dec_hold = 1'b1;
+      send_beats(0, frame);
+      repeat (8) @(negedge clk);
+      fork
+        send_beats(0, runt);
+        begin
+          repeat ((beats + n % 8 > 8) ? beats + n % 8 - 8 : 0) @(negedge clk);
+          dec_hold = 1'b0;
+        end
+      join
+      dec_hold = 1'b0;
+      repeat (40) @(negedge clk);
+    end
+  endtask
+
+  // Cycles in which a late decision and a runt's end both free a chain
+  always @(posedge clk) begin
+    if (rst_n && u_dut.g_wr[0].u_wr.note_old && !u_dut.g_wr[0].u_wr.i_note.keep &&
+        u_dut.g_wr[0].u_wr.beat_v && u_dut.g_wr[0].u_wr.i_beat.eof &&
+        u_dut.g_wr[0].u_wr.busy_r &&
+        int'(u_dut.g_wr[0].u_wr.len_r) + (u_dut.g_wr[0].u_wr.i_beat.hi_valid ? 2 : 1) < MIN_FRAME) begin
+      runt_meets++;
+    end
+  end
+
   // Full-size frames from one port into a queue with a limit and then into a
   // queue that only has the shared pool left
   task automatic limit_traffic();
@@ -857,6 +904,12 @@ module tb_qm;
     if (limit_test != 0) begin
       if (lane == 0) begin
         limit_traffic();
+      end
+      return;
+    end
+    if (runt_test != 0) begin
+      if (lane == 0) begin
+        runt_late_traffic();
       end
       return;
     end
@@ -1284,6 +1337,10 @@ module tb_qm;
         block_mask   = 8'h0C;
         expect_drops = 1;
       end
+      "runt_late": begin
+        runt_test = 1;
+        host_in   = 0;
+      end
       "reset": begin
         reset_at  = 3000;
         mcast_pct = 30;
@@ -1539,6 +1596,12 @@ module tb_qm;
     end
     $display("tb_qm: %0d admissions checked against the rule, %0d differ", rule_checked,
              rule_errors);
+    if (runt_test != 0) begin
+      $display("tb_qm: %0d runt ends met a late drop decision", runt_meets);
+      if (runt_meets == 0) begin
+        fail("no runt ended in the cycle of a late drop decision");
+      end
+    end
     if (rule_checked == 0 && sent_frames != 0) begin
       fail("no admission was checked against the rule");
     end
