@@ -365,7 +365,15 @@ frames end at least 35 cycles apart on one lane (64 bytes, the MAC's minimum
 preamble, SFD and one idle beat). A lane holds three decisions in its parser,
 and the stream filter and buffer writer keep three and four frames per lane that
 have ended before their decisions, which covers a wait of 100 cycles from a
-frame's end to the buffer taking its decision.
+frame's end to the buffer taking its decision. The wait is made of the lookup
+answer (16 cycles, or 32 for a request held behind a runt), the two-step
+answer of a Delay_Resp (31 cycles, section 9.6) and the decision arbiter, which
+passes one decision every three cycles from nine lanes with PTP and scheduled
+decisions first (section 7.9). The arbiter's share of the wait is not bounded
+by the design, so the limit of 100 cycles is a condition of use rather than a
+property of the switch. A frame that found its queue full would have its
+decision matched to another frame. Each of the three queues carries an assertion
+that a frame of 64 bytes or more always finds a free place.
 
 4.8 Latency
 -----------
