@@ -42,6 +42,24 @@ module tb_formal;
       .i_rd_en   (rd_en)
   );
 
+  zt_pkg::port_cfg_t [zt_pkg::NUM_BPORTS-1:0] dec_cfg = '0;
+  zt_parse_pkg::pre_dec_t                     dec_pre = '0;
+  zt_pkg::lkp_rsp_t                           dec_lkp = '0;
+  zt_pkg::ts_lkp_rsp_t                        dec_ts = '0;
+  logic                                       dec_pre_valid = 1'b0;
+  logic                                       dec_ready = 1'b0;
+
+  zt_parse_dec_fv u_dec (
+      .i_clk       (wr_clk),
+      .i_rst_n     (rr_rst_n),
+      .i_port_cfg  (dec_cfg),
+      .i_pre_valid (dec_pre_valid),
+      .i_pre       (dec_pre),
+      .i_lkp_rsp   (dec_lkp),
+      .i_ts_lkp_rsp(dec_ts),
+      .i_dec_ready (dec_ready)
+  );
+
   zt_fdb_rr_fv u_rr (
       .i_clk   (wr_clk),
       .i_rst_n (rr_rst_n),
@@ -100,6 +118,24 @@ module tb_formal;
     rr_take   <= ($urandom_range(0, 4) != 0);
   end
 
+  // Decision queue: random records, answers and back pressure
+  longint dec_taken = 0;
+
+  always @(posedge wr_clk) begin
+    for (int i = 0; i < $bits(dec_pre); i += 32) begin
+      dec_pre[i+:32] <= $urandom();
+    end
+    dec_pre_valid <= ($urandom_range(0, 2) == 0);
+    dec_lkp       <= zt_pkg::lkp_rsp_t'({$urandom(), $urandom(), $urandom()});
+    dec_lkp.valid <= ($urandom_range(0, 5) == 0);
+    dec_ts        <= zt_pkg::ts_lkp_rsp_t'({$urandom(), $urandom(), $urandom()});
+    dec_ts.valid  <= ($urandom_range(0, 5) == 0);
+    dec_ready     <= ($urandom_range(0, 2) != 0);
+    if (rr_rst_n && u_dec.take) begin
+      dec_taken <= dec_taken + 1;
+    end
+  end
+
   // ===========================================================================
   // Run
   // ===========================================================================
@@ -152,7 +188,8 @@ module tb_formal;
     powered_up = 1'b1;
     repeat (CYCLES) @(posedge wr_clk);
 
-    if (pops < CYCLES / 4) begin
+    if (pops < CYCLES / 4 || dec_taken < CYCLES / 20) begin
+      $error("only %0d decisions left the queue", dec_taken);
       $error("only %0d words passed the FIFO", pops);
       $display("SUMMARY formal harnesses seed %0d cycles %0d words %0d resets %0d/%0d : FAIL",
                seed, CYCLES, pops, wr_resets, rd_resets);

@@ -1,0 +1,158 @@
+// =============================================================================
+// zt_parse_dec_fv.sv : frame order of one lane's decision queue
+// =============================================================================
+
+module zt_parse_dec_fv
+  import zt_pkg::*;
+  import zt_parse_pkg::*;
+(
+    input logic                       i_clk,
+    input logic                       i_rst_n,
+    input port_cfg_t [NUM_BPORTS-1:0] i_port_cfg,
+    input logic                       i_pre_valid,
+    input pre_dec_t                   i_pre,
+    input lkp_rsp_t                   i_lkp_rsp,
+    input ts_lkp_rsp_t                i_ts_lkp_rsp,
+    input logic                       i_dec_ready
+);
+
+  localparam int FLIGHT_W = PEND_W + 1;
+
+  // ===========================================================================
+  // Lane behaviour
+  // ===========================================================================
+
+  // Free inputs are masked to what a lane can present. The queue is never
+  // offered a frame while PEND_SLOTS frames are in flight (the bound of the
+  // decision queues, section 4.7), one lookup and one two-step lookup are
+  // out at a time, and each frame carries its trigger number as its id.
+  logic [  CELL_W-1:0] trig_r;
+  logic [  CELL_W-1:0] taken_r;
+  logic [FLIGHT_W-1:0] flight_r;
+  logic                ts_out_r;
+  logic                pend_wait;
+  logic                room;
+  logic                pre_valid;
+  pre_dec_t            pre;
+  ts_lkp_rsp_t         ts_rsp;
+  dec_t                dec;
+  logic                take;
+  port_evt_t           evt;
+
+  assign room      = flight_r < FLIGHT_W'(PEND_SLOTS);
+  assign pre_valid = i_pre_valid && room;
+
+  always_comb begin
+    pre         = i_pre;
+    pre.id      = trig_r;
+    pre.lk_wait = i_pre.lk_wait && !pend_wait;
+    pre.ts_wait = i_pre.ts_wait && !ts_out_r;
+    ts_rsp       = i_ts_lkp_rsp;
+    ts_rsp.valid = i_ts_lkp_rsp.valid && ts_out_r;
+  end
+
+  assign take = dec.valid && i_dec_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      trig_r   <= '0;
+      taken_r  <= '0;
+      flight_r <= '0;
+      ts_out_r <= 1'b0;
+    end else begin
+      trig_r   <= trig_r + CELL_W'(pre_valid);
+      taken_r  <= taken_r + CELL_W'(take);
+      flight_r <= flight_r + FLIGHT_W'(pre_valid) - FLIGHT_W'(take);
+      if (pre_valid && pre.ts_wait) begin
+        ts_out_r <= 1'b1;
+      end else if (ts_rsp.valid) begin
+        ts_out_r <= 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Device under test
+  // ===========================================================================
+
+  zt_parse_dec #(
+      .LANE(0)
+  ) u_dec (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_port_cfg  (i_port_cfg),
+      .i_pre_valid (pre_valid),
+      .i_pre       (pre),
+      .i_lkp_rsp   (i_lkp_rsp),
+      .i_ts_lkp_rsp(ts_rsp),
+      .o_pend_wait (pend_wait),
+      .o_dec       (dec),
+      .i_dec_ready (i_dec_ready),
+      .o_evt       (evt)
+  );
+
+  // ===========================================================================
+  // Properties
+  // ===========================================================================
+
+  // The decision offered is always the oldest frame not yet taken, so
+  // decisions leave in frame order, none is skipped and none carries the id
+  // of another frame.
+  a_dec_in_order :
+  assert property (@(posedge i_clk) !i_rst_n || !dec.valid || dec.id == taken_r);
+
+  // A decision is offered only for a frame in flight
+  a_dec_in_flight :
+  assert property (@(posedge i_clk) !i_rst_n || !dec.valid || flight_r != '0);
+
+  // Frames in flight are exactly those triggered and not taken
+  a_flight_count :
+  assert property (@(posedge i_clk) !i_rst_n || CELL_W'(flight_r) == trig_r - taken_r);
+
+  // Invariants of the queue, for the induction
+  logic [FLIGHT_W-1:0] held;
+  logic [  CELL_W-1:0] ts_count;
+
+  always_comb begin
+    held     = FLIGHT_W'(dec.valid);
+    ts_count = '0;
+    for (int k = 0; k < PEND_SLOTS; k++) begin
+      held     = held + FLIGHT_W'(u_dec.pend_valid_r[k]);
+      ts_count = ts_count + CELL_W'(u_dec.pend_valid_r[k] && u_dec.pend_r[k].ts_wait);
+    end
+  end
+
+  a_flight_held :
+  assert property (@(posedge i_clk) !i_rst_n || flight_r == held);
+
+  a_ts_out :
+  assert property (@(posedge i_clk) !i_rst_n || ts_count == CELL_W'(ts_out_r));
+
+  for (genvar k = 0; k < PEND_SLOTS; k++) begin : g_slot
+    a_slot_id :
+    assert property (@(posedge i_clk)
+      !i_rst_n || !u_dec.pend_valid_r[k] ||
+      u_dec.pend_r[k].id == taken_r + CELL_W'(dec.valid) + CELL_W'(k));
+
+    if (k > 0) begin : g_packed
+      a_slot_packed :
+      assert property (@(posedge i_clk)
+        !i_rst_n || !u_dec.pend_valid_r[k] || u_dec.pend_valid_r[k-1]);
+    end
+  end
+
+`ifdef FORMAL
+  logic init_r = 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    init_r <= 1'b0;
+  end
+
+  always_comb begin
+    if (init_r) begin
+      assume (!i_rst_n);
+    end
+  end
+`endif
+
+endmodule
