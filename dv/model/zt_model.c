@@ -773,11 +773,13 @@ int zt_model_ingress(int port, const unsigned char *data, int len, long long sfd
         }
     }
 
+    /* learning follows the MAC's error, not a stream filter's maximum SDU */
+    int mac_err = f->err_kind;
     classify(f, &vid);
     decide(f, vid, hints);
 
     /* learning */
-    if (f->err_kind == ZT_ERR_NONE && (port_reg(port, PR_CTRL) & 4) && (port_reg(port, PR_CTRL) & 1) &&
+    if (mac_err == ZT_ERR_NONE && (port_reg(port, PR_CTRL) & 4) && (port_reg(port, PR_CTRL) & 1) &&
         !(f->data[6] & 1) && !(hints & ZT_HINT_NO_DELIVERY))
         learn_queue(mac_at(f->data + 6), vid, port, end_fs);
 

@@ -481,6 +481,28 @@
     if (sb.seen_bad_fcs[4] != 0)
       tb_error($sformatf("port 4 sent %0d frames with a bad FCS, oversize frames before egress must be dropped",
                          sb.seen_bad_fcs[4]));
+
+    // a frame ended for its maximum SDU still has its source learned
+    begin
+      zt_rx_frame f = new();
+      bit [47:0]  fresh = station_mac(3, 200);
+      int         status, data;
+      f.port = 3;
+      f.data = make_frame(busy_stream, fresh, 600, 1, 0, $urandom);
+      f.gap_beats = 20;
+      phy_send(f);
+      tb_drain();
+      tb_wait_cycles(100);
+      fdb_check(fresh, 1, "source of a frame over MAX_SDU");
+      apb_write(REG_FDB_MAC_LO, fresh[31:0]);
+      apb_write(REG_FDB_MAC_HI, {4'h0, 12'd1, fresh[47:32]});
+      apb_write(REG_FDB_CMD, 2);
+      apb_read(REG_FDB_CMD, status);
+      apb_read(REG_FDB_DATA, data);
+      if (!status[30] || (data & 'h1FF) != (1 << 3))
+        tb_error($sformatf("source %012x of a frame over MAX_SDU not learned on port 3 (FOUND=%0d, mask 0x%03x)",
+                           fresh, status[30], data & 'h1FF));
+    end
     psf_check_counters(20, "after egress");
     psf_check_counters(21, "before egress");
 
