@@ -6,14 +6,14 @@ module zt_parse_dec_fv
   import zt_pkg::*;
   import zt_parse_pkg::*;
 (
-    input logic                       i_clk,
-    input logic                       i_rst_n,
-    input port_cfg_t [NUM_BPORTS-1:0] i_port_cfg,
-    input logic                       i_pre_valid,
-    input pre_dec_t                   i_pre,
-    input lkp_rsp_t                   i_lkp_rsp,
-    input ts_lkp_rsp_t                i_ts_lkp_rsp,
-    input logic                       i_dec_ready
+    input logic                         i_clk,
+    input logic                         i_rst_n,
+    input port_cfg_t   [NUM_BPORTS-1:0] i_port_cfg,
+    input logic                         i_pre_valid,
+    input pre_dec_t                     i_pre,
+    input lkp_rsp_t                     i_lkp_rsp,
+    input ts_lkp_rsp_t                  i_ts_lkp_rsp,
+    input logic                         i_dec_ready
 );
 
   localparam int FLIGHT_W = PEND_W + 1;
@@ -26,27 +26,27 @@ module zt_parse_dec_fv
   // offered a frame while PEND_SLOTS frames are in flight (the bound of the
   // decision queues, section 4.7), one lookup and one two-step lookup are
   // out at a time, and each frame carries its trigger number as its id.
-  logic [  CELL_W-1:0] trig_r;
-  logic [  CELL_W-1:0] taken_r;
-  logic [FLIGHT_W-1:0] flight_r;
-  logic                ts_out_r;
-  logic                pend_wait;
-  logic                room;
-  logic                pre_valid;
-  pre_dec_t            pre;
-  ts_lkp_rsp_t         ts_rsp;
-  dec_t                dec;
-  logic                take;
-  port_evt_t           evt;
+  logic        [  CELL_W-1:0] trig_r;
+  logic        [  CELL_W-1:0] taken_r;
+  logic        [FLIGHT_W-1:0] flight_r;
+  logic                       ts_out_r;
+  logic                       pend_wait;
+  logic                       room;
+  logic                       pre_valid;
+  pre_dec_t                   pre;
+  ts_lkp_rsp_t                ts_rsp;
+  dec_t                       dec;
+  logic                       take;
+  port_evt_t                  evt;
 
   assign room      = flight_r < FLIGHT_W'(PEND_SLOTS);
   assign pre_valid = i_pre_valid && room;
 
   always_comb begin
-    pre         = i_pre;
-    pre.id      = trig_r;
-    pre.lk_wait = i_pre.lk_wait && !pend_wait;
-    pre.ts_wait = i_pre.ts_wait && !ts_out_r;
+    pre          = i_pre;
+    pre.id       = trig_r;
+    pre.lk_wait  = i_pre.lk_wait && !pend_wait;
+    pre.ts_wait  = i_pre.ts_wait && !ts_out_r;
     ts_rsp       = i_ts_lkp_rsp;
     ts_rsp.valid = i_ts_lkp_rsp.valid && ts_out_r;
   end
