@@ -3,6 +3,7 @@ rtl/common/zt_ram_plan_pkg.sv
 rtl/common/zt_ram_col.sv
 rtl/common/zt_sram_macro.sv
 rtl/common/zt_ram_sp.sv
+rtl/parse/zt_parse_pkg.sv
 rtl/common/zt_sync.sv
 rtl/common/zt_cdc_fifo.sv
 rtl/fdb/zt_fdb_rr.sv
@@ -18,4 +19,6 @@ dv/formal/zt_qm_walk_fv.sv
 rtl/gcl/zt_gcl_pkg.sv
 rtl/gcl/zt_gcl_sel.sv
 dv/formal/zt_gcl_sel_fv.sv
+rtl/parse/zt_parse_dec.sv
+dv/formal/zt_parse_dec_fv.sv
 dv/formal/tb_formal.sv

@@ -21,8 +21,8 @@ package zt_qm_pkg;
   localparam int SUM_W = 17;
   localparam int POOL_W = 16;
 
-  // Frames of one writer that have ended before their decision. A Delay_Resp
-  // waiting for its two-step answer can have short frames end behind it.
+  // Frames of one writer that have ended before their decision. Frames short
+  // of MIN_FRAME take no decision and no slot.
   localparam int OLD_SLOTS = 4;
   localparam int OLD_W = $clog2(OLD_SLOTS);
 
