@@ -89,7 +89,7 @@ module tb_formal;
   logic [7:0][12:0]  sel_qhead = '0;
   logic [12:0]       sel_local_head = '0;
   logic              sel_req = 1'b0;
-  logic [20:0]       sel_tx_beat = '0;
+  zt_pkg::tx_beat_t  sel_tx_beat = '0;
   logic              sel_tx_ready = 1'b0;
 
   zt_gcl_sel_fv u_sel (
@@ -105,6 +105,8 @@ module tb_formal;
       .i_sel_req   (sel_req),
       .i_tx_beat   (sel_tx_beat),
       .i_tx_ready  (sel_tx_ready)
+  );
+
   zt_pkg::port_cfg_t [zt_pkg::NUM_BPORTS-1:0] dec_cfg = '0;
   zt_parse_pkg::pre_dec_t                     dec_pre = '0;
   zt_pkg::lkp_rsp_t                           dec_lkp = '0;
@@ -230,8 +232,13 @@ module tb_formal;
     end else if (!sel_req) begin
       sel_req <= ($urandom_range(0, 3) == 0);
     end
-    sel_tx_beat    <= 21'($urandom());
+    // No frame starts here, because the harness has no MAC and the start
+    // assertions of selection follow the MAC's timing
+    sel_tx_beat     <= zt_pkg::tx_beat_t'(21'($urandom()));
+    sel_tx_beat.sof <= 1'b0;
     sel_tx_ready   <= 1'($urandom());
+  end
+
   // Decision queue: random records, answers and back pressure
   longint dec_taken = 0;
 
@@ -322,10 +329,8 @@ module tb_formal;
       $error("buffer harnesses: %0d cells walked back, %0d last copies", qm_walked, qm_lasts);
       $fatal(1);
     end
-    if (pops < CYCLES / 4) begin
     if (pops < CYCLES / 4 || dec_taken < CYCLES / 20) begin
-      $error("only %0d decisions left the queue", dec_taken);
-      $error("only %0d words passed the FIFO", pops);
+      $error("only %0d words passed the FIFO and %0d decisions left the queue", pops, dec_taken);
       $display("SUMMARY formal harnesses seed %0d cycles %0d words %0d resets %0d/%0d : FAIL",
                seed, CYCLES, pops, wr_resets, rd_resets);
       $fatal(1);
