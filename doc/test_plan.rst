@@ -457,11 +457,13 @@ than 100 last copies are seen.
 
 The selection harness (``zt_gcl_sel_fv``) drives one port's selection with
 every input free: gate states, open times, queue and local heads, the
-configuration, the lane's request and the transmit beats. The shaper credit is
-read from the selection's own register, so each property holds for any credit
-value. No assumption is made. A class is taken as allowed when it has a head
-frame, its gate is open, STATUS.BUSY is clear, its shaper (unless the head is
-the local frame) holds a credit at or above zero, and its guard band holds by
+configuration, the lane's request and the transmit beats. The shaper credit and
+the flag of a shaped frame still on the wire are read from the selection's own
+registers, so each property holds for any credit value. No assumption is made.
+A class is taken as allowed when it has a head frame, its gate is open,
+STATUS.BUSY is clear, its shaper (unless the head is the local frame) holds a
+credit at or above zero with no frame of its own still being sent
+(section 8.7), and its guard band holds by
 the rule of the Zanzibar-TSN interface, section 8.5, which the harness computes
 on its own. The properties are listed in the following table.
 

@@ -76,7 +76,8 @@ module zt_gcl_sel_fv
       end else begin
         bytes = 32'd2000;
       end
-      credit_ok  = !i_cfg.cbs_en[c] || local_head || !u_sel.credit_r[c][CREDIT_W-1];
+      credit_ok  = !i_cfg.cbs_en[c] || local_head ||
+                   (!u_sel.credit_r[c][CREDIT_W-1] && !u_sel.in_flight[c]);
       allowed[c] = head.valid && i_gates[c] && !i_busy && credit_ok &&
                    32'(i_open_left[c]) >= 32'd8 * (bytes + 32'd8) + 32'd1056;
       if (allowed[c]) begin
