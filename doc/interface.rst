@@ -2097,9 +2097,15 @@ times) that is at or after both the base time and the request time plus a
 horizon of 16,400 ns. The request time is the ToD two cycles after the cycle in
 which the write of SG_CTRL is taken. A base time in the past is therefore
 allowed. A cycle time below 1,000 ns is taken as 1,000 ns, and a length of 0 as
-1. The admin list must not be written while the change is pending. Setting
-CHANGE while a change is pending restarts the calculation with the current
-admin values. Clearing ENABLE stops the list at once and drops a pending change.
+1. The change is pending from the cycle after the write of SG_CTRL is taken
+until the swap, and SG_CTRL.CHANGE reads 1 for that time. While it is pending, a
+write of the admin list (TBL_CMD table 2 with WRITE) or of SG_ADMIN_STATES,
+SG_ADMIN_LEN, SG_ADMIN_CYCLE, SG_ADMIN_BASE_NS, SG_ADMIN_SEC_LO or
+SG_ADMIN_SEC_HI completes with ``err`` set and has no effect, as for the port
+gate control lists (section 8.11). Reads are answered as usual. Setting CHANGE
+while a change is pending restarts the calculation with the admin values, which
+cannot have changed. Clearing ENABLE stops the list at once and drops a pending
+change.
 
 At the swap the admin length, cycle time and base time become the oper values,
 the admin list becomes the oper list, CHANGE clears and IRQ_STATUS.SWAP is set.
@@ -2232,7 +2238,9 @@ Offset  Name              Access  Reset       Fields
                                               2:0 class, k = 0 to 3
 0x100   SG_CTRL           RW      0           0 ENABLE, 1 CHANGE (write 1 to request, reads
                                               1 while pending)
-0x104   SG_ADMIN_STATES   RW      0xFFFFFFFF  Gate states while not running
+0x104   SG_ADMIN_STATES   RW      0xFFFFFFFF  Gate states while not running. This and the
+                                              following SG_ADMIN registers refuse writes
+                                              with err while a change is pending
 0x108   SG_ADMIN_LEN      RW      1           6:0 admin list entries, 1 to 64
 0x10C   SG_ADMIN_CYCLE    RW      1000000     29:0 admin cycle time, ns
 0x110   SG_ADMIN_BASE_NS  RW      0           29:0 admin base time nanoseconds
@@ -2255,7 +2263,8 @@ TABLE  Name              Data words
 1      Meter             DATA0: 15:0 CIR, 31:16 EIR. DATA1: 19:0 CBS. DATA2: 19:0 EBS.
                          DATA3: 0 CF, 1 DROP_YELLOW, 2 MARK_RED_EN. A read also returns
                          DATA4 and DATA5, the whole bytes of C and E (signed), as of the read
-2      Admin gate list   DATA0: gate states. DATA1: 29:0 interval, ns. INDEX 5:0
+2      Admin gate list   DATA0: gate states. DATA1: 29:0 interval, ns. INDEX 5:0. WRITE is
+                         refused with err while a change is pending
 3      Oper gate list    As table 2, read only
 4      Counters          DATA0 to DATA5, the counters of filter INDEX (section 12.6).
                          CLEAR sets them to 0 after the read. WRITE has no effect
@@ -2326,6 +2335,9 @@ Software clears MARK_RED in the cycle in which    The mark wins, and the bit sta
 a red frame sets it
 A counter read and events of that filter          Events written before the read are in it, later
                                                   ones after it. None is lost or counted twice
+Admin list or SG_ADMIN register write while a     Completes with ``err`` and has no effect. The
+change is pending                                 admin values and list stay as they were at the
+                                                  request
 CHANGE written while a change is pending          The calculation restarts with the current admin
                                                   values
 timebus.tod_set while a swap is being computed    The calculation restarts from the new ToD

@@ -253,6 +253,12 @@ sched      Gate list swap with a base time in the past and in the future,
            gates compared every cycle, and a ToD set with a change pending
 reset      Core reset during traffic, a register access in the first cycle
            after it, and traffic after INIT_DONE
+sg_admin   Writes of the admin list and of every SG_ADMIN register while a
+           change is pending, each answered with err, the registers and both
+           lists read back unchanged, and the same writes taken after the swap
+sg_short   A swap in the cycle in which the next entry of the old list is
+           read, with a first entry of 16 ns. Every gate value after the swap
+           must belong to the new list at its time or within the 48 ns stretch
 =========  ==================================================================
 
 The gate engine testbench (``make unit-gcl``) drives the ToD, the queue heads

@@ -81,6 +81,7 @@ module zt_psf
 
   logic        [ NUM_SGATES-1:0]              gates;
   logic                                       sg_pending;
+  logic                                       sg_change_pending;
   logic                                       sg_running;
   logic                                       sg_swap;
   logic        [   SGCL_IDX_W:0]              sg_oper_len;
@@ -450,6 +451,7 @@ module zt_psf
       .o_done          (sgate_done),
       .o_gates         (gates),
       .o_pending       (sg_pending),
+      .o_change_pending(sg_change_pending),
       .o_running       (sg_running),
       .o_swap          (sg_swap),
       .o_oper_len      (sg_oper_len),
@@ -489,6 +491,7 @@ module zt_psf
       .o_sg_admin_base_ns (sg_admin_base_ns),
       .i_sg_gates         (gates),
       .i_sg_pending       (sg_pending),
+      .i_sg_change_pending(sg_change_pending),
       .i_sg_running       (sg_running),
       .i_sg_swap          (sg_swap),
       .i_sg_oper_len      (sg_oper_len),

@@ -32,6 +32,7 @@ module zt_psf_reg
     output logic [      NS_W-1:0] o_sg_admin_base_ns,
     input  logic [NUM_SGATES-1:0] i_sg_gates,
     input  logic                  i_sg_pending,
+    input  logic                  i_sg_change_pending,
     input  logic                  i_sg_running,
     input  logic                  i_sg_swap,
     input  logic [  SGCL_IDX_W:0] i_sg_oper_len,
@@ -114,6 +115,7 @@ module zt_psf_reg
 
   logic                             busy_r;
   reg_rsp_t                         rsp_r;
+  logic                             sg_locked;
 
   logic                             wr;
   logic     [           31:0]       wmask;
@@ -122,6 +124,10 @@ module zt_psf_reg
   logic     [ NUM_METERS-1:0]       mark_red_clear;
 
   assign wr    = i_reg_req.valid && i_reg_req.write;
+
+  // Admin values are frozen from the CHANGE write until the swap. The request
+  // reaches the gates a cycle after the write, so it counts as pending then.
+  assign sg_locked = i_sg_change_pending || sg_change_r;
   assign wmask = strb_mask(i_reg_req.strb);
   assign w1c   = i_reg_req.wdata & wmask;
 
@@ -168,7 +174,8 @@ module zt_psf_reg
   assign cmd_write = i_reg_req.wdata[12];
   assign cmd_bad   = !i_init_done || (cmd_table > 3'(TBL_COUNTERS)) ||
                      (cmd_write && ((cmd_table == 3'(TBL_SGCL_OPER)) ||
-                                    (cmd_table == 3'(TBL_COUNTERS))));
+                                    (cmd_table == 3'(TBL_COUNTERS)) ||
+                                    ((cmd_table == 3'(TBL_SGCL_ADMIN)) && sg_locked)));
 
   always_comb begin
     cmd.valid = 1'b0;
@@ -241,7 +248,7 @@ module zt_psf_reg
 
       if (i_reg_req.valid) begin
         rsp_r.ready <= 1'b1;
-        if (wr && !readable(i_reg_req.addr)) begin
+        if (wr && (!readable(i_reg_req.addr) || (sg_admin(i_reg_req.addr) && sg_locked))) begin
           rsp_r.err <= 1'b1;
         end else if (wr) begin
           case (i_reg_req.addr)
@@ -307,6 +314,10 @@ module zt_psf_reg
     return ok;
   endfunction
 
+  function automatic logic sg_admin(input logic [11:0] addr);
+    return (addr >= A_SG_STATES) && (addr <= A_SG_SEC_HI) && (addr[1:0] == 2'd0);
+  endfunction
+
   function automatic logic [31:0] read_word(input logic [11:0] addr);
     logic [31:0] value;
     value = '0;
@@ -315,7 +326,7 @@ module zt_psf_reg
       A_IRQ_STATUS: value = 32'(irq_status_r);
       A_IRQ_ENABLE: value = 32'(irq_enable_r);
       A_TBL_CMD:    value = tbl_cmd_r;
-      A_SG_CTRL:    value = {30'd0, i_sg_pending, sg_enable_r};
+      A_SG_CTRL:    value = {30'd0, sg_locked, sg_enable_r};
       A_SG_STATES:  value = sg_states_r;
       A_SG_LEN:     value = 32'(sg_len_r);
       A_SG_CYCLE:   value = 32'(sg_cycle_r);

@@ -32,6 +32,7 @@ module zt_psf_sgate
 
     output logic [NUM_SGATES-1:0] o_gates,
     output logic                  o_pending,
+    output logic                  o_change_pending,
     output logic                  o_running,
     output logic                  o_swap,
     output logic [  SGCL_IDX_W:0] o_oper_len,
@@ -117,6 +118,10 @@ module zt_psf_sgate
   sgcl_entry_t                  next_r;
   logic                         next_ok_r;
   logic                         next_req_r;
+  logic                         swap_now;
+  logic                         advance;
+  logic                         wrap;
+  sgcl_entry_t                  first;
 
   // ===========================================================================
   // Swap time calculation
@@ -304,7 +309,9 @@ module zt_psf_sgate
         end
       end
       rd_first_r <= !init_r && first_req;
-      rd_next_r <= !init_r && !first_req && next_req_r;
+      // A read issued in the cycle of a swap fetched an entry of the list
+      // being left, so its data is dropped and the new list reads again
+      rd_next_r <= !init_r && !first_req && next_req_r && !swap_now;
       rd_cmd_r <= cmd_take && !cmd_write_r;
 
       done_r <= '0;
@@ -334,11 +341,6 @@ module zt_psf_sgate
   // ===========================================================================
   // Schedule
   // ===========================================================================
-
-  logic        swap_now;
-  logic        advance;
-  logic        wrap;
-  sgcl_entry_t first;
 
   assign swap_now = pend_r && (calc_r == CALC_IDLE) && !restart && !i_timebus.tod_set &&
                     (resync_r || pend_first_ok_r) && (now >= swap_r);
@@ -492,12 +494,13 @@ module zt_psf_sgate
     o_gates = running_r ? gates_r : i_admin_states;
   end
 
-  assign o_pending    = pend_r;
-  assign o_running    = running_r;
-  assign o_swap       = swap_now && !resync_r;
-  assign o_oper_len   = oper_len_r;
-  assign o_oper_cycle = oper_cycle_r;
-  assign o_init_done  = !init_r;
+  assign o_pending        = pend_r;
+  assign o_change_pending = pend_r && !resync_r;
+  assign o_running        = running_r;
+  assign o_swap           = swap_now && !resync_r;
+  assign o_oper_len       = oper_len_r;
+  assign o_oper_cycle     = oper_cycle_r;
+  assign o_init_done      = !init_r;
 
   // ===========================================================================
   // Assertions

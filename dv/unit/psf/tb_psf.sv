@@ -190,6 +190,7 @@ module tb_psf;
   int               seen_meter      [      LANES];
   int               seen_sdu        [      LANES];
   bit               use_sched_gates;
+  bit               sg_change_pending;
 
   function automatic void model_reset();
     for (int i = 0; i < NUM_STREAMS; i++) begin
@@ -602,7 +603,8 @@ module tb_psf;
 
       // Register writes that the model follows at once
       if (reg_req.valid && reg_req.write) begin
-        if (reg_req.addr == R_SG_STATES) m_gates = reg_req.wdata;
+        // Admin writes are refused while a change is pending
+        if (reg_req.addr == R_SG_STATES && !sg_change_pending) m_gates = reg_req.wdata;
         if (reg_req.addr >= R_SG_IPV && reg_req.addr < R_SG_IPV + 16) begin
           for (int j = 0; j < 8; j++) begin
             m_ipv[((reg_req.addr-R_SG_IPV)>>2)*8+j] = reg_req.wdata[4*j+:4];
@@ -673,6 +675,7 @@ module tb_psf;
 
   // A change is seen in the cycle after the ToD reaches it
   always @(posedge clk) begin
+    if (sg_change_pending && sg_cur.valid && tod_ns_total >= sg_cur.swap_at) sg_change_pending <= 1'b0;
     sg_gates_d <= sched_at(tod_ns_total);
     if (trace && u_dut.u_sgate.swap_now)
       $display(

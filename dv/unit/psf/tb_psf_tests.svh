@@ -489,6 +489,7 @@ task automatic request_change(longint base_ns, longint cycle_ns, int len, bit [3
   @(negedge clk);
   reg_req = '0;
   wait (reg_rsp.ready);
+  sg_change_pending = 1'b1;
   // The model list takes over from its swap time
   sg_old          = sg_cur;
   sg_cur.valid    = 1;
@@ -667,6 +668,168 @@ task automatic test_tod_set(longint base);
   @(posedge clk);
   @(posedge clk);
   gate_check_on = 1;
+endtask
+
+// ===========================================================================
+// Admin writes during a pending change
+// ===========================================================================
+
+// A write that must be refused with err
+task automatic refused(logic [11:0] addr, logic [31:0] wdata, string what);
+  logic [31:0] v;
+  bit          err;
+  reg_access(1'b1, addr, wdata, v, err);
+  if (!err) fail($sformatf("%s: write while a change is pending answered without err", what));
+endtask
+
+task automatic test_sg_admin();
+  bit [31:0] g[64];
+  bit [31:0] g_other[64];
+  longint    ivl[64];
+  longint    base;
+  logic [31:0] v;
+  bit          err;
+  use_sched_gates = 1;
+  @(negedge clk);
+  sg_cur.valid = 0;
+  sg_old.valid = 0;
+  reg_write(R_SG_STATES, 32'h0000_000F);
+  gate_check_on = 1;
+
+  for (int i = 0; i < 64; i++) begin
+    g[i]       = 32'h1 << i;
+    g_other[i] = 32'hA5A5_0000 | 32'(i);
+    ivl[i]     = 1500 + 16 * i;
+  end
+  base = tod_ns_total - 777_008;
+  program_list(5, 12_000, base, g, ivl);
+  request_change(base, 12_000, 5, g, ivl);
+
+  // Pending: every admin write is refused and changes nothing
+  reg_read(R_SG_CTRL, v);
+  if (v[1:0] != 2'b11) fail($sformatf("SG_CTRL reads %0x while a change is pending", v));
+  reg_write(R_TBL_DATA + 0, g_other[0]);
+  reg_write(R_TBL_DATA + 4, 32'(ivl[0] + 320));
+  refused(R_TBL_CMD, 32'(0) | (32'(2) << 8) | (32'(1) << 12), "admin entry 0");
+  refused(R_TBL_CMD, 32'(3) | (32'(2) << 8) | (32'(1) << 12), "admin entry 3");
+  refused(R_SG_STATES, 32'h0000_F000, "SG_ADMIN_STATES");
+  refused(R_SG_LEN, 32'd2, "SG_ADMIN_LEN");
+  refused(R_SG_CYCLE, 32'd3_000, "SG_ADMIN_CYCLE");
+  refused(R_SG_BASE_NS, 32'd5, "SG_ADMIN_BASE_NS");
+  refused(R_SG_SEC_LO, 32'd99, "SG_ADMIN_SEC_LO");
+  refused(R_SG_SEC_HI, 32'd1, "SG_ADMIN_SEC_HI");
+  reg_read(R_SG_STATES, v);
+  if (v != 32'h0000_000F) fail($sformatf("SG_ADMIN_STATES %08x after a refused write", v));
+  reg_read(R_SG_LEN, v);
+  if (v != 32'd5) fail($sformatf("SG_ADMIN_LEN %0d after a refused write", v));
+  reg_read(R_SG_CYCLE, v);
+  if (v != 32'd12_000) fail($sformatf("SG_ADMIN_CYCLE %0d after a refused write", v));
+  reg_read(R_SG_BASE_NS, v);
+  if (v != 32'(base % 1_000_000_000)) fail($sformatf("SG_ADMIN_BASE_NS %0d after a refused write", v));
+  reg_read(R_SG_SEC_LO, v);
+  if (v != 32'(base / 1_000_000_000)) fail($sformatf("SG_ADMIN_SEC_LO %0d after a refused write", v));
+  reg_read(R_SG_SEC_HI, v);
+  if (v != 0) fail($sformatf("SG_ADMIN_SEC_HI %0d after a refused write", v));
+  check_list(2, 5, g, ivl, "admin while pending");
+  if (tod_ns_total >= sg_cur.swap_at) fail("sg_admin: the swap came before the refused writes");
+
+  // The swapped list is the one written before the request
+  while (tod_ns_total < sg_cur.swap_at + 30_000) @(negedge clk);
+  reg_read(R_SG_CTRL, v);
+  if (v[1]) fail("SG_CTRL.CHANGE still set after the swap");
+  check_list(3, 5, g, ivl, "oper after refused writes");
+  check_list(2, 5, g, ivl, "admin after refused writes");
+  reg_read(R_SG_OPER + 4, v);
+  if (v != 32'd5) fail($sformatf("SG_OPER_LEN %0d", v));
+  reg_read(R_SG_OPER + 8, v);
+  if (v != 32'd12_000) fail($sformatf("SG_OPER_CYCLE %0d", v));
+
+  // After the swap the same writes are taken again
+  reg_write(R_TBL_DATA + 0, g_other[0]);
+  reg_write(R_TBL_DATA + 4, 32'(ivl[0] + 320));
+  reg_access(1'b1, R_TBL_CMD, 32'(0) | (32'(2) << 8) | (32'(1) << 12), v, err);
+  if (err) fail("admin entry 0 refused after the swap");
+  g[0]   = g_other[0];
+  ivl[0] = ivl[0] + 320;
+  check_list(2, 5, g, ivl, "admin after a write that followed the swap");
+  reg_write(R_SG_LEN, 32'd5);
+  gate_check_on = 0;
+endtask
+
+// ===========================================================================
+// Swap while the entry after the current one is being read
+// ===========================================================================
+
+// Value of the new list that may be shown at offset off from its swap. An
+// entry shorter than 48 ns may be shown until 48 ns after its start.
+function automatic bit short_allowed(bit [31:0] value, longint off, bit [31:0] g[64],
+                                     longint ivl[64], int len);
+  longint start;
+  start = 0;
+  for (int i = 0; i < len; i++) begin
+    longint stop;
+    stop = (i == len - 1) ? 64'h7FFF_FFFF_FFFF : start + ivl[i];
+    if (value == g[i] && off >= start && (off < stop || off < start + 48)) return 1;
+    start = stop;
+  end
+  return 0;
+endfunction
+
+task automatic test_sg_short();
+  bit [31:0] g_old[64];
+  bit [31:0] g_new[64];
+  longint    ivl_old[64];
+  longint    ivl_new[64];
+  longint    base;
+  longint    t_prev;
+  int        seen;
+  @(negedge clk);
+  sg_cur.valid = 0;
+  sg_old.valid = 0;
+  reg_write(R_SG_STATES, 32'hFFFF_FFFF);
+
+  // Old list: entry 1 starts 16 ns before every cycle start, so that the
+  // read of entry 2 is issued in the cycle of the swap
+  g_old   = '{default: 0};
+  ivl_old = '{default: 0};
+  g_new   = '{default: 0};
+  ivl_new = '{default: 0};
+  g_old[0] = 32'h0000_0001;
+  g_old[1] = 32'h0000_0002;
+  g_old[2] = 32'h0000_0004;
+  ivl_old[0] = 9_984;
+  ivl_old[1] = 8;
+  ivl_old[2] = 8;
+  base = (tod_ns_total / 16) * 16 - 2_000_000;
+  reg_write(R_SG_CTRL, 32'h1);
+  program_list(3, 10_000, base, g_old, ivl_old);
+  request_change(base, 10_000, 3, g_old, ivl_old);
+  while (tod_ns_total < sg_cur.swap_at + 25_000) @(negedge clk);
+
+  // New list of the same base and cycle, first entry 16 ns
+  for (int i = 0; i < 4; i++) begin
+    g_new[i]   = 32'h100 << i;
+    ivl_new[i] = (i == 0) ? 16 : 2_000;
+  end
+  program_list(4, 10_000, base, g_new, ivl_new);
+  request_change(base, 10_000, 4, g_new, ivl_new);
+
+  // Gates of each cycle against the ToD of the cycle before
+  seen = 0;
+  t_prev = tod_ns_total;
+  while (tod_ns_total < sg_cur.swap_at + 3_000) begin
+    @(posedge clk);
+    if (t_prev >= sg_cur.swap_at) begin
+      seen++;
+      if (!short_allowed(u_dut.gates, t_prev - sg_cur.swap_at, g_new, ivl_new, 4))
+        fail($sformatf("sg_short: gates %08x at %0d ns after the swap", u_dut.gates,
+                       t_prev - sg_cur.swap_at));
+    end
+    t_prev = tod_ns_total;
+  end
+  if (seen < 100) fail("sg_short: the swap was not reached");
+  reg_write(R_SG_CTRL, 32'h0);
+  sg_change_pending = 1'b0;
 endtask
 
 // ===========================================================================
@@ -929,6 +1092,8 @@ task automatic run_test(string name);
     "reset":     test_reset();
     "idle":      test_idle();
     "ended":     test_ended();
+    "sg_admin":  test_sg_admin();
+    "sg_short":  test_sg_short();
     default:     fail($sformatf("unknown test %s", name));
   endcase
 endtask
