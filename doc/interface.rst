@@ -2205,10 +2205,18 @@ Word   Name               Counts
 0      MATCHING           Frames that matched the filter
 1      PASSING            Matching frames that found the gate open
 2      NOT_PASSING        Matching frames dropped at a closed gate
-3      PASSING_SDU        Matching frames that passed the maximum SDU check at their end
+3      PASSING_SDU        Matching frames that passed a maximum SDU check (MAX_SDU not 0)
 4      NOT_PASSING_SDU    Frames dropped at step 1 or 2, or ended by o_sdu_err
 5      RED                Frames colored red
 =====  =================  ===============================================================
+
+The maximum SDU check is a filter specification of the stream filter, applied
+before the gate and the meter (IEEE 802.1Q, section 8.6.5.1). PASSING_SDU
+therefore counts a frame that passes step 2 and is then dropped at the gate or
+the meter, at its decision, and a frame that passes every step when its length
+is known, at its end or at its decision if it has already ended. A filter with
+MAX_SDU 0 has no maximum SDU check, so its frames are never counted in
+PASSING_SDU, and neither are frames of a blocked stream.
 
 Counter events wait in short queues and are added within a few cycles. A read
 through TBL_CMD returns the counts written before it and, with CLEAR, sets the

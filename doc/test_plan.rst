@@ -259,6 +259,9 @@ sg_admin   Writes of the admin list and of every SG_ADMIN register while a
 sg_short   A swap in the cycle in which the next entry of the old list is
            read, with a first entry of 16 ns. Every gate value after the swap
            must belong to the new list at its time or within the 48 ns stretch
+sdu_count  PASSING_SDU with MAX_SDU 0, with a drop at the gate and at the
+           meter, with an oversize end and with a passed check, against counts
+           worked out by hand from section 12.6
 =========  ==================================================================
 
 The gate engine testbench (``make unit-gcl``) drives the ToD, the queue heads

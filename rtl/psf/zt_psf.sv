@@ -236,11 +236,19 @@ module zt_psf
         end_cnt[l].not_passing_sdu = 1'b1;
       end
 
-      // Decision of a frame that has already ended
-      if (pass_here && ended[l]) begin
+      // Dropped at the gate or the meter after a maximum SDU check
+      if (take_here && (psf_drop != DROP_NONE) && (psf_drop != DROP_SDU) &&
+          (flt.max_sdu != '0)) begin
         end_cnt[l].valid       = 1'b1;
         end_cnt[l].sh          = i_dec.sh;
         end_cnt[l].passing_sdu = 1'b1;
+      end
+
+      // Decision of a frame that has already ended
+      if (pass_here && ended[l]) begin
+        end_cnt[l].valid       = flt.max_sdu != '0;
+        end_cnt[l].sh          = i_dec.sh;
+        end_cnt[l].passing_sdu = flt.max_sdu != '0;
         if (flt.ctl.meter_en) begin
           charge[l].valid  = 1'b1;
           charge[l].meter  = flt.ctl.meter;
@@ -256,9 +264,9 @@ module zt_psf
         end_sh                     = arm_r[l] ? arm_sh_r[l] : i_dec.sh;
         end_block                  = arm_r[l] ? arm_block_r[l] : flt.ctl.block_oversize;
         end_over                   = (end_max != '0) && (end_len > end_max);
-        end_cnt[l].valid           = 1'b1;
+        end_cnt[l].valid           = end_max != '0;
         end_cnt[l].sh              = end_sh;
-        end_cnt[l].passing_sdu     = !end_over;
+        end_cnt[l].passing_sdu     = (end_max != '0) && !end_over;
         end_cnt[l].not_passing_sdu = end_over;
         sdu_err[l]                 = end_over;
         if (end_over && end_block) begin

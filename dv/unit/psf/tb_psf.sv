@@ -532,6 +532,8 @@ module tb_psf;
           if (r.sdu_fail) m_cnt[dec_in.sh][4]++;
           else if (r.gate_open) m_cnt[dec_in.sh][1]++;
           else m_cnt[dec_in.sh][2]++;
+          // A frame dropped at the gate or the meter has passed a set maximum SDU
+          if (!r.sdu_fail && !r.pass && m_flt[dec_in.sh].max_sdu != 0) m_cnt[dec_in.sh][3]++;
           if (r.red) m_cnt[dec_in.sh][5]++;
           if (r.drop == DROP_SGATE) m_evt_sgate[frames[s].lane]++;
           if (r.drop == DROP_METER) m_evt_meter[frames[s].lane]++;
@@ -546,7 +548,7 @@ module tb_psf;
           red_now[frames[s].flt.meter]    = 1;
         end
         if (r.pass && frames[s].ended) begin
-          m_cnt[dec_in.sh][3]++;
+          if (m_flt[dec_in.sh].max_sdu != 0) m_cnt[dec_in.sh][3]++;
           if (frames[s].flt.meter_en) begin
             m_charges.push_back('{at: cycle + CHARGE_LAG, meter: frames[s].flt.meter,
                                 yellow: r.yellow, len: frames[s].len});
@@ -583,7 +585,7 @@ module tb_psf;
                   m_blocked[frames[s].sh] = 1;
                   blk_now[frames[s].sh]   = 1;
                 end
-              end else begin
+              end else if (f.max_sdu != 0) begin
                 m_cnt[frames[s].sh][3]++;
               end
               if (f.meter_en) begin

@@ -833,6 +833,44 @@ task automatic test_sg_short();
 endtask
 
 // ===========================================================================
+// PASSING_SDU against the maximum SDU, the gate and the meter
+// ===========================================================================
+
+task automatic test_sdu_count();
+  // MATCHING, PASSING, NOT_PASSING, PASSING_SDU, NOT_PASSING_SDU, RED
+  int expect_cnt[6][6] = '{
+      '{5, 5, 0, 0, 0, 0},  // MAX_SDU 0, gate open
+      '{5, 0, 5, 5, 0, 0},  // MAX_SDU set, gate closed
+      '{5, 5, 0, 5, 0, 5},  // MAX_SDU set, red at the meter
+      '{5, 0, 5, 0, 0, 0},  // MAX_SDU 0, gate closed
+      '{5, 5, 0, 0, 5, 0},  // MAX_SDU exceeded at the end
+      '{5, 5, 0, 5, 0, 0}  // MAX_SDU set, passed
+  };
+  int len[6] = '{100, 100, 100, 100, 200, 100};
+  logic [31:0] v;
+  check_counters = 0;
+  reg_write(R_SG_STATES, 32'h0000_0001);
+  write_meter(40, 0, 0, 0, 0, 1'b0, 1'b0, 1'b0);
+  write_filter(80, flt(1, 1, 0, 0, 0, 0, 0, 0));
+  write_filter(81, flt(1, 1, 0, 1, 1500, 0, 0, 0));
+  write_filter(82, flt(1, 1, 0, 0, 1500, 1, 40, 0));
+  write_filter(83, flt(1, 1, 0, 1, 0, 0, 0, 0));
+  write_filter(84, flt(1, 1, 0, 0, 150, 0, 0, 0));
+  write_filter(85, flt(1, 1, 0, 0, 1500, 0, 0, 0));
+  for (int f = 0; f < 6; f++) stream(f, 5, len[f], len[f], 80 + f, 0, 7);
+  wait_idle();
+  for (int f = 0; f < 6; f++) begin
+    tbl_cmd(4, 80 + f, 0, 1);
+    for (int k = 0; k < 6; k++) begin
+      reg_read(R_TBL_DATA + 12'(4 * k), v);
+      if (int'(v) != expect_cnt[f][k])
+        fail($sformatf("sdu_count: filter %0d counter %0d is %0d, expected %0d", 80 + f, k, v,
+                       expect_cnt[f][k]));
+    end
+  end
+endtask
+
+// ===========================================================================
 // Meters idle past the wrap of the cycle count
 // ===========================================================================
 
@@ -1094,6 +1132,7 @@ task automatic run_test(string name);
     "ended":     test_ended();
     "sg_admin":  test_sg_admin();
     "sg_short":  test_sg_short();
+    "sdu_count": test_sdu_count();
     default:     fail($sformatf("unknown test %s", name));
   endcase
 endtask
