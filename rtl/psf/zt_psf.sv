@@ -96,22 +96,61 @@ module zt_psf
 
   assign init_done = flt_init_done && meter_init_done && sgate_init_done && cnt_init_done;
 
+  // Lane length tracking, ended frames oldest first
+  logic        [ LANES-1:0]                             in_frame_r;
+  logic        [ LANES-1:0][      LEN_W-1:0]            len_r;
+  logic        [ LANES-1:0][      LEN_W-1:0]            len_add;
+  logic        [ LANES-1:0][ENDED_SLOTS-1:0]            ended_vld_r;
+  logic        [ LANES-1:0][ENDED_SLOTS-1:0][LEN_W-1:0] ended_len_r;
+  logic        [ LANES-1:0]                             ended;
+
   // ===========================================================================
   // Decision lane
   // ===========================================================================
 
-  logic [LANE_W-1:0] dec_lane;
-  logic              dec_lane_ok;
-  logic              dec_need;
-  logic              dec_hit;
-  logic              dec_stall;
-  logic              dec_take;
+  logic        [LANE_W-1:0]                             dec_lane;
+  logic                                                 dec_lane_ok;
+  logic                                                 dec_need;
+  logic                                                 dec_hit;
+  logic                                                 dec_stall;
+  logic                                                 dec_take;
 
-  assign dec_lane = i_dec.in_port;
+  logic                                                 dec_slot_ok;
+  logic        [  SH_W-1:0]                             dec_slot_sh;
+  filter_t                                              dec_slot_flt;
+  meter_view_t                                          dec_view;
+  logic                                                 dec_ended;
+  logic        [ LEN_W-1:0]                             dec_ended_len;
+  logic        [ LEN_W-1:0]                             dec_rx_len;
+
+  assign dec_lane = LANE_W'(i_dec.in_port);
   assign dec_lane_ok = (i_dec.in_port < PORT_W'(LANES));
   assign dec_need = i_dec.valid && i_dec.sh_valid && (i_dec.drop == DROP_NONE) && dec_lane_ok;
-  assign dec_hit     = slot_ok[dec_lane] && (slot_sh[dec_lane] == i_dec.sh) &&
-                       (!slot_flt[dec_lane].ctl.meter_en || view[dec_lane].loaded);
+  assign dec_hit     = dec_slot_ok && (dec_slot_sh == i_dec.sh) &&
+                       (!dec_slot_flt.ctl.meter_en || dec_view.loaded);
+
+  // Lane state of the decision, selected by compare so that a port number
+  // past the lanes reads nothing
+  always_comb begin
+    dec_slot_ok   = 1'b0;
+    dec_slot_sh   = '0;
+    dec_slot_flt  = '0;
+    dec_view      = '0;
+    dec_ended     = 1'b0;
+    dec_ended_len = '0;
+    dec_rx_len    = '0;
+    for (int l = 0; l < LANES; l++) begin
+      if (dec_lane == LANE_W'(l)) begin
+        dec_slot_ok   = slot_ok[l];
+        dec_slot_sh   = slot_sh[l];
+        dec_slot_flt  = slot_flt[l];
+        dec_view      = view[l];
+        dec_ended     = ended[l];
+        dec_ended_len = ended_len_r[l][0];
+        dec_rx_len    = len_r[l];
+      end
+    end
+  end
   assign dec_stall = (dec_need && (!dec_hit || !init_done)) || (i_dec.valid && cnt_full);
   assign o_dec_ready = i_dec_ready && !dec_stall;
   assign dec_take = i_dec.valid && o_dec_ready;
@@ -120,34 +159,26 @@ module zt_psf
   // Decision
   // ===========================================================================
 
-  filter_t                        flt;
-  logic                           match;
-  logic                           is_blocked;
-  logic                           oversize;
-  logic    [LEN_W-1:0]            dec_len;
-  logic                           gate_open;
-  logic                           red;
-  logic                           yellow;
-  logic                           meter_drop;
-  drop_e                          psf_drop;
+  filter_t             flt;
+  logic                match;
+  logic                is_blocked;
+  logic                oversize;
+  logic    [LEN_W-1:0] dec_len;
+  logic                gate_open;
+  logic                red;
+  logic                yellow;
+  logic                meter_drop;
+  drop_e               psf_drop;
 
-  // Lane length tracking, ended frames oldest first
-  logic    [LANES-1:0]                             in_frame_r;
-  logic    [LANES-1:0][      LEN_W-1:0]            len_r;
-  logic    [LANES-1:0][      LEN_W-1:0]            len_add;
-  logic    [LANES-1:0][ENDED_SLOTS-1:0]            ended_vld_r;
-  logic    [LANES-1:0][ENDED_SLOTS-1:0][LEN_W-1:0] ended_len_r;
-  logic    [LANES-1:0]                             ended;
-
-  assign flt = slot_flt[dec_lane];
+  assign flt = dec_slot_flt;
   assign match = dec_need && flt.ctl.enable && (flt.ctl.prio_any || (flt.ctl.prio == i_dec.tc));
   assign is_blocked = blocked_r[i_dec.sh];
-  assign dec_len = ended[dec_lane] ? ended_len_r[dec_lane][0] : len_r[dec_lane];
+  assign dec_len = dec_ended ? dec_ended_len : dec_rx_len;
   assign oversize = (flt.max_sdu != '0) && (dec_len > flt.max_sdu);
   assign gate_open = gates[flt.ctl.gate];
-  assign red = mark_red_r[flt.ctl.meter] || (!view[dec_lane].green && !view[dec_lane].yellow);
-  assign yellow = !view[dec_lane].green && view[dec_lane].yellow;
-  assign meter_drop = flt.ctl.meter_en && (red || (yellow && view[dec_lane].drop_yellow));
+  assign red = mark_red_r[flt.ctl.meter] || (!dec_view.green && !dec_view.yellow);
+  assign yellow = !dec_view.green && dec_view.yellow;
+  assign meter_drop = flt.ctl.meter_en && (red || (yellow && dec_view.drop_yellow));
 
   always_comb begin
     psf_drop = DROP_NONE;
@@ -208,7 +239,7 @@ module zt_psf
         blocked_set[i_dec.sh] = 1'b1;
       end
       if (!is_blocked && !oversize && gate_open && flt.ctl.meter_en && red &&
-          view[dec_lane].mark_red_en) begin
+          dec_view.mark_red_en) begin
         mark_red_set[flt.ctl.meter] = 1'b1;
       end
     end
@@ -300,15 +331,15 @@ module zt_psf
       logic [  LEN_W:0] sum;
       logic             placed;
 
-      take_lane  = dec_take && (dec_lane == LANE_W'(l));
-      bytes      = i_rx_beat[l].hi_valid ? LEN_W'(2) : LEN_W'(1);
-      sum        = (LEN_W + 1)'(len_r[l]) + (LEN_W + 1)'(bytes);
+      take_lane = dec_take && (dec_lane == LANE_W'(l));
+      bytes = i_rx_beat[l].hi_valid ? LEN_W'(2) : LEN_W'(1);
+      sum = (LEN_W + 1)'(len_r[l]) + (LEN_W + 1)'(bytes);
       len_add[l] = sum[LEN_W] ? '1 : sum[LEN_W-1:0];
-      ended[l]   = ended_vld_r[l][0];
+      ended[l] = ended_vld_r[l][0];
 
       // The decisions of a lane come in frame order, so a decision belongs
       // to the oldest ended frame when there is one.
-      ended_pop[l]  = take_lane && ended[l];
+      ended_pop[l] = take_lane && ended[l];
       ended_push[l] = i_rx_beat[l].valid && i_rx_beat[l].eof &&
                       (i_rx_beat[l].sof ||
                        (in_frame_r[l] && !decided_r[l] && !(take_lane && !ended[l])));
@@ -538,8 +569,7 @@ module zt_psf
       (ended_vld_r[l] & (ended_vld_r[l] + ENDED_SLOTS'(1))) == '0);
 
     a_armed_alone :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      arm_r[l] |-> !ended[l]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) arm_r[l] |-> !ended[l]);
 
     a_sdu_at_end :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

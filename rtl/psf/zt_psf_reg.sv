@@ -282,15 +282,20 @@ module zt_psf_reg
                 32'(sg_base_sec_r[SEC_W-1:32]), i_reg_req.wdata, i_reg_req.strb
             ));
             default: begin
+              // Words are picked by compare, so that no index passes the end
               if ((i_reg_req.addr >= A_TBL_DATA) &&
                   (i_reg_req.addr < A_TBL_DATA + 12'(4 * WORDS))) begin
-                data_r[(i_reg_req.addr-A_TBL_DATA)>>2] <=
-                    merge(data_r[(i_reg_req.addr-A_TBL_DATA)>>2], i_reg_req.wdata, i_reg_req.strb);
+                for (int w = 0; w < WORDS; w++) begin
+                  if (i_reg_req.addr[4:2] == 3'(w)) begin
+                    data_r[w] <= merge(data_r[w], i_reg_req.wdata, i_reg_req.strb);
+                  end
+                end
               end else if ((i_reg_req.addr >= A_SG_IPV) && (i_reg_req.addr < A_SG_IPV + 12'h10)) begin
-                logic [31:0] word;
-                word = merge(ipv_r[((i_reg_req.addr-A_SG_IPV)>>2)*8+:8], i_reg_req.wdata,
-                             i_reg_req.strb);
-                ipv_r[((i_reg_req.addr-A_SG_IPV)>>2)*8+:8] <= word;
+                for (int k = 0; k < NUM_SGATES / 8; k++) begin
+                  if (i_reg_req.addr[3:2] == 2'(k)) begin
+                    ipv_r[k*8+:8] <= merge(ipv_r[k*8+:8], i_reg_req.wdata, i_reg_req.strb);
+                  end
+                end
               end
             end
           endcase
@@ -337,14 +342,17 @@ module zt_psf_reg
       A_SG_OLEN:    value = 32'(i_sg_oper_len);
       A_SG_OCYCLE:  value = 32'(i_sg_oper_cycle);
       default: begin
-        if ((addr >= A_TBL_DATA) && (addr < A_TBL_DATA + 12'(4 * WORDS))) begin
-          value = data_r[(addr-A_TBL_DATA)>>2];
-        end else if ((addr >= A_BLOCKED) && (addr < A_MARK_RED)) begin
-          value = blocked_r[((addr-A_BLOCKED)>>2)*32+:32];
-        end else if ((addr >= A_MARK_RED) && (addr < A_SG_IPV)) begin
-          value = mark_red_r[((addr-A_MARK_RED)>>2)*32+:32];
-        end else if ((addr >= A_SG_IPV) && (addr < A_SG_IPV + 12'h10)) begin
-          value = ipv_r[((addr-A_SG_IPV)>>2)*8+:8];
+        for (int w = 0; w < WORDS; w++) begin
+          if (addr == A_TBL_DATA + 12'(4 * w)) value = data_r[w];
+        end
+        for (int k = 0; k < NUM_STREAMS / 32; k++) begin
+          if (addr == A_BLOCKED + 12'(4 * k)) value = blocked_r[k*32+:32];
+        end
+        for (int k = 0; k < NUM_METERS / 32; k++) begin
+          if (addr == A_MARK_RED + 12'(4 * k)) value = mark_red_r[k*32+:32];
+        end
+        for (int k = 0; k < NUM_SGATES / 8; k++) begin
+          if (addr == A_SG_IPV + 12'(4 * k)) value = ipv_r[k*8+:8];
         end
       end
     endcase

@@ -188,12 +188,13 @@ module zt_psf_sgate
           end
           CALC_MOD: begin
             logic [INTERVAL_W+1:0] shifted;
-            shifted = {rem_r, diff_r[bit_r]};
+            shifted = {rem_r, diff_r[DIFF_W-1]};
             if (shifted >= (INTERVAL_W + 2)'(cycle_r)) begin
               shifted = shifted - (INTERVAL_W + 2)'(cycle_r);
             end
-            rem_r <= (INTERVAL_W + 1)'(shifted);
-            bit_r <= bit_r - BIT_W'(1);
+            rem_r  <= (INTERVAL_W + 1)'(shifted);
+            diff_r <= diff_r << 1;
+            bit_r  <= bit_r - BIT_W'(1);
             if (bit_r == '0) begin
               calc_r <= CALC_END;
             end
