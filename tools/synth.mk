@@ -203,12 +203,6 @@ signoff-unit:
 # value) stays free, so the netlist must agree whatever value it takes. The
 # reference's findings are listed, and only a refused reference stops here.
 EQ_GOLDEN_X      ?= $(or $(EQ_GOLDEN_X_$(UNIT)),free)
-
-# The stream filters read several vectors past their end (SV-276), which
-# simulation gives as x and synthesis fills freely. With those x free the
-# proof gave no answer within 3,600 s, so they are taken as any value that
-# serves.
-EQ_GOLDEN_X_zt_psf := dont_care
 EQ_DIR           := $(SYNTH_UNIT_DIR)/eq
 EQ_NETLIST       := $(SYNTH_UNIT_DIR)/results/ihp-sg13g2/$(UNIT)/base/6_final.v
 
