@@ -475,10 +475,13 @@ module tb_psf;
         dec_taken = 1'b1;
         r = model_decide(dec_in, len, m_flt[dec_in.sh], use_sched_gates ? sched_gates() : m_gates);
         ok = (dec_out.drop == r.drop) && (int'(dec_out.tc) == r.tc);
-        if (!ok && m_flt_busy[dec_in.sh]) begin
+        // During a filter write either filter is allowed. When both give this
+        // outcome, the filter that the slot holds decides what is counted.
+        if (m_flt_busy[dec_in.sh]) begin
           r_old = model_decide(dec_in, len, m_flt_old[dec_in.sh],
                                use_sched_gates ? sched_gates() : m_gates);
-          if ((dec_out.drop == r_old.drop) && (int'(dec_out.tc) == r_old.tc)) begin
+          if ((dec_out.drop == r_old.drop) && (int'(dec_out.tc) == r_old.tc) &&
+              (!ok || (u_dut.match == r_old.match && u_dut.match != r.match))) begin
             r  = r_old;
             ok = 1;
           end
