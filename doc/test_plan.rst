@@ -262,6 +262,10 @@ sg_short   A swap in the cycle in which the next entry of the old list is
 sdu_count  PASSING_SDU with MAX_SDU 0, with a drop at the gate and at the
            meter, with an oversize end and with a passed check, against counts
            worked out by hand from section 12.6
+sg_cover   A list of 64 entries cut by its cycle time, IRQ_STATUS.SWAP,
+           length 0 and a short cycle time, list reads across a swap, a ToD
+           set while a change is pending, ENABLE cleared with a change
+           pending, and the error answers of TBL_CMD
 =========  ==================================================================
 
 The gate engine testbench (``make unit-gcl``) drives the ToD, the queue heads

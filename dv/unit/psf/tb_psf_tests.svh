@@ -833,6 +833,137 @@ task automatic test_sg_short();
 endtask
 
 // ===========================================================================
+// Stream gate list corners
+// ===========================================================================
+
+task automatic tbl_cmd_strb(int table_id, int index, logic [3:0] strb, output bit err);
+  int waited;
+  @(negedge clk);
+  reg_req       = '0;
+  reg_req.valid = 1'b1;
+  reg_req.write = 1'b1;
+  reg_req.addr  = R_TBL_CMD;
+  reg_req.wdata = 32'(index) | (32'(table_id) << 8);
+  reg_req.strb  = strb;
+  @(negedge clk);
+  reg_req = '0;
+  waited  = 1;
+  while (!reg_rsp.ready && waited <= REG_BOUND) begin
+    @(negedge clk);
+    waited++;
+  end
+  if (!reg_rsp.ready) fail("TBL_CMD with a partial strobe not answered");
+  err = reg_rsp.err;
+endtask
+
+task automatic test_sg_cover();
+  bit [31:0]   g[64];
+  bit [31:0]   g_two[64];
+  bit [31:0]   g_three[64];
+  longint      ivl[64];
+  longint      ivl_three[64];
+  longint      base;
+  logic [31:0] v;
+  bit          err;
+  int          reads_old;
+  int          reads_new;
+  use_sched_gates = 1;
+  @(negedge clk);
+  sg_cur.valid = 0;
+  sg_old.valid = 0;
+  reg_write(R_SG_STATES, 32'h0000_0F0F);
+  gate_check_on = 1;
+
+  // 64 entries of 200 ns in a cycle of 10 us, so the cycle cuts entry 50 on
+  for (int i = 0; i < 64; i++) begin
+    g[i]   = $urandom;
+    ivl[i] = 200;
+  end
+  base = tod_ns_total - 5_000_016;
+  program_list(64, 10_000, base, g, ivl);
+  request_change(base, 10_000, 64, g, ivl);
+  while (tod_ns_total < sg_cur.swap_at + 25_000) @(negedge clk);
+  check_list(3, 64, g, ivl, "oper list of 64");
+  reg_read(R_IRQ_STATUS, v);
+  if (!v[1]) fail("IRQ_STATUS.SWAP not set after a swap");
+  reg_write(R_IRQ_STATUS, 32'h2);
+  reg_read(R_IRQ_STATUS, v);
+  if (v[1]) fail("IRQ_STATUS.SWAP not cleared");
+
+  // Length 0 and a cycle of 800 ns, taken as 1 and 1,000 ns, with list
+  // reads while the swap happens
+  g_two     = g;
+  g_two[0]  = ~g[0];
+  base      = tod_ns_total - 123_456;
+  program_list(1, 800, base, g_two, ivl);
+  reg_write(R_SG_LEN, 32'd0);
+  request_change(base, 1_000, 1, g_two, ivl);
+  reads_old = 0;
+  reads_new = 0;
+  while (tod_ns_total < sg_cur.swap_at + 1_000) begin
+    longint issued;
+    issued = tod_ns_total;
+    tbl_cmd(3, 0, 0, 0);
+    reg_read(R_TBL_DATA + 0, v);
+    if (v == g[0]) reads_old++;
+    else if (v == g_two[0]) reads_new++;
+    else fail($sformatf("oper entry 0 reads %08x during the swap", v));
+    if (v == g[0] && issued > sg_cur.swap_at + 32) fail("oper entry 0 old after the swap");
+    tbl_cmd(2, 0, 0, 0);
+    reg_read(R_TBL_DATA + 0, v);
+    if (v != g_two[0]) fail($sformatf("admin entry 0 reads %08x during the swap", v));
+  end
+  if (reads_old == 0 || reads_new == 0)
+    fail($sformatf("list reads %0d old and %0d new around the swap", reads_old, reads_new));
+  reg_read(R_SG_OPER + 4, v);
+  if (v != 32'd1) fail($sformatf("SG_OPER_LEN %0d for an admin length of 0", v));
+  reg_read(R_SG_OPER + 8, v);
+  if (v != 32'd1_000) fail($sformatf("SG_OPER_CYCLE %0d for an admin cycle of 800", v));
+
+  // ToD set while a change is pending: the gates hold until the new swap
+  for (int i = 0; i < 64; i++) begin
+    g_three[i]   = 32'h0100_0000 << (i % 8);
+    ivl_three[i] = 700;
+  end
+  base = tod_ns_total + 20_000;
+  program_list(4, 3_000, base, g_three, ivl_three);
+  request_change(base, 3_000, 4, g_three, ivl_three);
+  test_tod_set(base);
+  while (tod_ns_total < sg_cur.swap_at + 10_000) @(negedge clk);
+  reg_read(R_STATUS, v);
+  if (v[2:1] != 2'b10) fail($sformatf("STATUS %0x after the swap that followed a ToD set", v));
+
+  // ENABLE cleared with a change pending: admin states at once, no swap
+  base = tod_ns_total - 40_000;
+  reg_write(R_SG_BASE_NS, 32'(base % 1_000_000_000));
+  reg_write(R_SG_SEC_LO, 32'(base / 1_000_000_000));
+  request_change(base, 3_000, 4, g_three, ivl_three);
+  gate_check_on = 0;
+  reg_write(R_SG_CTRL, 32'h0);
+  sg_cur.valid      = 0;
+  sg_old.valid      = 0;
+  sg_change_pending = 0;
+  repeat (3) @(negedge clk);
+  gate_check_on = 1;
+  repeat (1_500) @(negedge clk);
+  reg_read(R_STATUS, v);
+  if (v[2:1] != 2'b00) fail($sformatf("STATUS %0x after ENABLE was cleared", v));
+  reg_read(R_SG_CTRL, v);
+  if (v != 0) fail($sformatf("SG_CTRL %0x after ENABLE was cleared", v));
+  reg_read(R_SG_OPER, v);
+  if (v != 32'h0000_0F0F) fail($sformatf("SG_OPER_STATES %08x after ENABLE was cleared", v));
+  gate_check_on = 0;
+
+  // Error answers
+  tbl_cmd_strb(2, 0, 4'h3, err);
+  if (!err) fail("TBL_CMD with strobe 3 answered without err");
+  reg_access(1'b1, R_TBL_CMD, 32'(3) << 8 | 32'(1) << 12, v, err);
+  if (!err) fail("write of table 3 answered without err");
+  reg_access(1'b1, R_TBL_CMD, 32'(5) << 8, v, err);
+  if (!err) fail("table 5 answered without err");
+endtask
+
+// ===========================================================================
 // PASSING_SDU against the maximum SDU, the gate and the meter
 // ===========================================================================
 
@@ -1133,6 +1264,7 @@ task automatic run_test(string name);
     "sg_admin":  test_sg_admin();
     "sg_short":  test_sg_short();
     "sdu_count": test_sdu_count();
+    "sg_cover":  test_sg_cover();
     default:     fail($sformatf("unknown test %s", name));
   endcase
 endtask
