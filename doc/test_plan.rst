@@ -298,6 +298,19 @@ sched      Gate list swap with a base time in the past and in the future,
            gates compared every cycle, and a ToD set with a change pending
 reset      Core reset during traffic, a register access in the first cycle
            after it, and traffic after INIT_DONE
+sg_admin   Writes of the admin list and of every SG_ADMIN register while a
+           change is pending, each answered with err, the registers and both
+           lists read back unchanged, and the same writes taken after the swap
+sg_short   A swap in the cycle in which the next entry of the old list is
+           read, with a first entry of 16 ns. Every gate value after the swap
+           must belong to the new list at its time or within the 48 ns stretch
+sdu_count  PASSING_SDU with MAX_SDU 0, with a drop at the gate and at the
+           meter, with an oversize end and with a passed check, against counts
+           worked out by hand from section 12.6
+sg_cover   A list of 64 entries cut by its cycle time, IRQ_STATUS.SWAP,
+           length 0 and a short cycle time, list reads across a swap, a ToD
+           set while a change is pending, ENABLE cleared with a change
+           pending, and the error answers of TBL_CMD
 =========  ==================================================================
 
 The gate engine testbench (``make unit-gcl``) drives the ToD, the queue heads

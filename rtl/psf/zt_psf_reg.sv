@@ -32,6 +32,7 @@ module zt_psf_reg
     output logic [      NS_W-1:0] o_sg_admin_base_ns,
     input  logic [NUM_SGATES-1:0] i_sg_gates,
     input  logic                  i_sg_pending,
+    input  logic                  i_sg_change_pending,
     input  logic                  i_sg_running,
     input  logic                  i_sg_swap,
     input  logic [  SGCL_IDX_W:0] i_sg_oper_len,
@@ -114,6 +115,7 @@ module zt_psf_reg
 
   logic                             busy_r;
   reg_rsp_t                         rsp_r;
+  logic                             sg_locked;
 
   logic                             wr;
   logic     [           31:0]       wmask;
@@ -122,6 +124,10 @@ module zt_psf_reg
   logic     [ NUM_METERS-1:0]       mark_red_clear;
 
   assign wr    = i_reg_req.valid && i_reg_req.write;
+
+  // Admin values are frozen from the CHANGE write until the swap. The request
+  // reaches the gates a cycle after the write, so it counts as pending then.
+  assign sg_locked = i_sg_change_pending || sg_change_r;
   assign wmask = strb_mask(i_reg_req.strb);
   assign w1c   = i_reg_req.wdata & wmask;
 
@@ -168,7 +174,8 @@ module zt_psf_reg
   assign cmd_write = i_reg_req.wdata[12];
   assign cmd_bad   = !i_init_done || (cmd_table > 3'(TBL_COUNTERS)) ||
                      (cmd_write && ((cmd_table == 3'(TBL_SGCL_OPER)) ||
-                                    (cmd_table == 3'(TBL_COUNTERS))));
+                                    (cmd_table == 3'(TBL_COUNTERS)) ||
+                                    ((cmd_table == 3'(TBL_SGCL_ADMIN)) && sg_locked)));
 
   always_comb begin
     cmd.valid = 1'b0;
@@ -241,7 +248,7 @@ module zt_psf_reg
 
       if (i_reg_req.valid) begin
         rsp_r.ready <= 1'b1;
-        if (wr && !readable(i_reg_req.addr)) begin
+        if (wr && (!readable(i_reg_req.addr) || (sg_admin(i_reg_req.addr) && sg_locked))) begin
           rsp_r.err <= 1'b1;
         end else if (wr) begin
           case (i_reg_req.addr)
@@ -275,15 +282,20 @@ module zt_psf_reg
                 32'(sg_base_sec_r[SEC_W-1:32]), i_reg_req.wdata, i_reg_req.strb
             ));
             default: begin
+              // Words are picked by compare, so that no index passes the end
               if ((i_reg_req.addr >= A_TBL_DATA) &&
                   (i_reg_req.addr < A_TBL_DATA + 12'(4 * WORDS))) begin
-                data_r[(i_reg_req.addr-A_TBL_DATA)>>2] <=
-                    merge(data_r[(i_reg_req.addr-A_TBL_DATA)>>2], i_reg_req.wdata, i_reg_req.strb);
+                for (int w = 0; w < WORDS; w++) begin
+                  if (i_reg_req.addr[4:2] == 3'(w)) begin
+                    data_r[w] <= merge(data_r[w], i_reg_req.wdata, i_reg_req.strb);
+                  end
+                end
               end else if ((i_reg_req.addr >= A_SG_IPV) && (i_reg_req.addr < A_SG_IPV + 12'h10)) begin
-                logic [31:0] word;
-                word = merge(ipv_r[((i_reg_req.addr-A_SG_IPV)>>2)*8+:8], i_reg_req.wdata,
-                             i_reg_req.strb);
-                ipv_r[((i_reg_req.addr-A_SG_IPV)>>2)*8+:8] <= word;
+                for (int k = 0; k < NUM_SGATES / 8; k++) begin
+                  if (i_reg_req.addr[3:2] == 2'(k)) begin
+                    ipv_r[k*8+:8] <= merge(ipv_r[k*8+:8], i_reg_req.wdata, i_reg_req.strb);
+                  end
+                end
               end
             end
           endcase
@@ -307,6 +319,10 @@ module zt_psf_reg
     return ok;
   endfunction
 
+  function automatic logic sg_admin(input logic [11:0] addr);
+    return (addr >= A_SG_STATES) && (addr <= A_SG_SEC_HI) && (addr[1:0] == 2'd0);
+  endfunction
+
   function automatic logic [31:0] read_word(input logic [11:0] addr);
     logic [31:0] value;
     value = '0;
@@ -315,7 +331,7 @@ module zt_psf_reg
       A_IRQ_STATUS: value = 32'(irq_status_r);
       A_IRQ_ENABLE: value = 32'(irq_enable_r);
       A_TBL_CMD:    value = tbl_cmd_r;
-      A_SG_CTRL:    value = {30'd0, i_sg_pending, sg_enable_r};
+      A_SG_CTRL:    value = {30'd0, sg_locked, sg_enable_r};
       A_SG_STATES:  value = sg_states_r;
       A_SG_LEN:     value = 32'(sg_len_r);
       A_SG_CYCLE:   value = 32'(sg_cycle_r);
@@ -326,14 +342,17 @@ module zt_psf_reg
       A_SG_OLEN:    value = 32'(i_sg_oper_len);
       A_SG_OCYCLE:  value = 32'(i_sg_oper_cycle);
       default: begin
-        if ((addr >= A_TBL_DATA) && (addr < A_TBL_DATA + 12'(4 * WORDS))) begin
-          value = data_r[(addr-A_TBL_DATA)>>2];
-        end else if ((addr >= A_BLOCKED) && (addr < A_MARK_RED)) begin
-          value = blocked_r[((addr-A_BLOCKED)>>2)*32+:32];
-        end else if ((addr >= A_MARK_RED) && (addr < A_SG_IPV)) begin
-          value = mark_red_r[((addr-A_MARK_RED)>>2)*32+:32];
-        end else if ((addr >= A_SG_IPV) && (addr < A_SG_IPV + 12'h10)) begin
-          value = ipv_r[((addr-A_SG_IPV)>>2)*8+:8];
+        for (int w = 0; w < WORDS; w++) begin
+          if (addr == A_TBL_DATA + 12'(4 * w)) value = data_r[w];
+        end
+        for (int k = 0; k < NUM_STREAMS / 32; k++) begin
+          if (addr == A_BLOCKED + 12'(4 * k)) value = blocked_r[k*32+:32];
+        end
+        for (int k = 0; k < NUM_METERS / 32; k++) begin
+          if (addr == A_MARK_RED + 12'(4 * k)) value = mark_red_r[k*32+:32];
+        end
+        for (int k = 0; k < NUM_SGATES / 8; k++) begin
+          if (addr == A_SG_IPV + 12'(4 * k)) value = ipv_r[k*8+:8];
         end
       end
     endcase

@@ -190,6 +190,7 @@ module tb_psf;
   int               seen_meter      [      LANES];
   int               seen_sdu        [      LANES];
   bit               use_sched_gates;
+  bit               sg_change_pending;
 
   function automatic void model_reset();
     for (int i = 0; i < NUM_STREAMS; i++) begin
@@ -474,10 +475,13 @@ module tb_psf;
         dec_taken = 1'b1;
         r = model_decide(dec_in, len, m_flt[dec_in.sh], use_sched_gates ? sched_gates() : m_gates);
         ok = (dec_out.drop == r.drop) && (int'(dec_out.tc) == r.tc);
-        if (!ok && m_flt_busy[dec_in.sh]) begin
+        // During a filter write either filter is allowed. When both give this
+        // outcome, the filter that the slot holds decides what is counted.
+        if (m_flt_busy[dec_in.sh]) begin
           r_old = model_decide(dec_in, len, m_flt_old[dec_in.sh],
                                use_sched_gates ? sched_gates() : m_gates);
-          if ((dec_out.drop == r_old.drop) && (int'(dec_out.tc) == r_old.tc)) begin
+          if ((dec_out.drop == r_old.drop) && (int'(dec_out.tc) == r_old.tc) &&
+              (!ok || (u_dut.match == r_old.match && u_dut.match != r.match))) begin
             r  = r_old;
             ok = 1;
           end
@@ -531,6 +535,8 @@ module tb_psf;
           if (r.sdu_fail) m_cnt[dec_in.sh][4]++;
           else if (r.gate_open) m_cnt[dec_in.sh][1]++;
           else m_cnt[dec_in.sh][2]++;
+          // A frame dropped at the gate or the meter has passed a set maximum SDU
+          if (!r.sdu_fail && !r.pass && m_flt[dec_in.sh].max_sdu != 0) m_cnt[dec_in.sh][3]++;
           if (r.red) m_cnt[dec_in.sh][5]++;
           if (r.drop == DROP_SGATE) m_evt_sgate[frames[s].lane]++;
           if (r.drop == DROP_METER) m_evt_meter[frames[s].lane]++;
@@ -545,7 +551,7 @@ module tb_psf;
           red_now[frames[s].flt.meter]    = 1;
         end
         if (r.pass && frames[s].ended) begin
-          m_cnt[dec_in.sh][3]++;
+          if (m_flt[dec_in.sh].max_sdu != 0) m_cnt[dec_in.sh][3]++;
           if (frames[s].flt.meter_en) begin
             m_charges.push_back('{at: cycle + CHARGE_LAG, meter: frames[s].flt.meter,
                                 yellow: r.yellow, len: frames[s].len});
@@ -582,7 +588,7 @@ module tb_psf;
                   m_blocked[frames[s].sh] = 1;
                   blk_now[frames[s].sh]   = 1;
                 end
-              end else begin
+              end else if (f.max_sdu != 0) begin
                 m_cnt[frames[s].sh][3]++;
               end
               if (f.meter_en) begin
@@ -602,7 +608,8 @@ module tb_psf;
 
       // Register writes that the model follows at once
       if (reg_req.valid && reg_req.write) begin
-        if (reg_req.addr == R_SG_STATES) m_gates = reg_req.wdata;
+        // Admin writes are refused while a change is pending
+        if (reg_req.addr == R_SG_STATES && !sg_change_pending) m_gates = reg_req.wdata;
         if (reg_req.addr >= R_SG_IPV && reg_req.addr < R_SG_IPV + 16) begin
           for (int j = 0; j < 8; j++) begin
             m_ipv[((reg_req.addr-R_SG_IPV)>>2)*8+j] = reg_req.wdata[4*j+:4];
@@ -673,6 +680,7 @@ module tb_psf;
 
   // A change is seen in the cycle after the ToD reaches it
   always @(posedge clk) begin
+    if (sg_change_pending && sg_cur.valid && tod_ns_total >= sg_cur.swap_at) sg_change_pending <= 1'b0;
     sg_gates_d <= sched_at(tod_ns_total);
     if (trace && u_dut.u_sgate.swap_now)
       $display(
