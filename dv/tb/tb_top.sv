@@ -426,7 +426,8 @@ module tb_top;
   a_control_known :
   assert property (@(posedge clk) rst_n_q |->
     !$isunknown({tx_en, tx_er, pready, htx_tready, hrx_tvalid, pps, irq}))
-  else tb_error("a control output is unknown after reset");
+  else tb_error($sformatf("control output unknown: tx_en %b, tx_er %b, pready %b, htx_tready %b, hrx_tvalid %b, pps %b, irq %b",
+                          tx_en, tx_er, pready, htx_tready, hrx_tvalid, pps, irq));
 
   a_pslverr_known :
   assert property (@(posedge clk) rst_n_q && psel && penable && pready |-> !$isunknown(pslverr))
