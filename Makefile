@@ -84,7 +84,11 @@ unit-gcl:
 	dv/unit/gcl/run.sh $(CURDIR)/$(UNIT_BUILD)/gcl 1 2 > /dev/null
 	@echo "PASS unit gcl"
 
-unit-test: $(addprefix unit-,$(UNIT_TESTS))
+# The unit testbenches are independent, so they run side by side
+UNIT_JOBS    ?= $(shell nproc)
+
+unit-test:
+	@$(MAKE) --no-print-directory -j $(UNIT_JOBS) $(addprefix unit-,$(UNIT_TESTS))
 
 # The top-level suite runs under the simulator. The same testbench builds and
 # runs under Verilator (make test-verilator), and make coverage runs it there

@@ -16,6 +16,12 @@ UNITS=""
 WAIVER_LIMIT=2
 FAILURE='%Error|%Fatal|FAIL|[Ww]atchdog|Assertion failed'
 
+# Unit testbenches of the rows are built at -O0 and stop at their first failing
+# case. A row's run is short, so the compile time saved outweighs the slower
+# run (make unit-mac took 37 CPU-seconds at -O0 against 55 at the default).
+export UNIT_VFLAGS=${UNIT_VFLAGS--CFLAGS -O0}
+export UNIT_FAIL_FAST=${UNIT_FAIL_FAST-1}
+
 row() { awk -F'\t' -v id="$1" '$1 == id' "$TABLE"; }
 
 # Drop the copy and its build once the result is known, keeping the logs,

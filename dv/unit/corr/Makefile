@@ -13,7 +13,7 @@ TB    := $(CURDIR)/tb_corr_lane.sv
 MODEL := $(CURDIR)/corr_model.c
 
 VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
-          --top-module tb_corr_lane -CFLAGS -O1 -LDFLAGS -lz
+          --top-module tb_corr_lane -CFLAGS -O1 -LDFLAGS -lz $(UNIT_VFLAGS)
 
 .PHONY: run seeds coverage clean
 

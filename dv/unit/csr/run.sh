@@ -15,7 +15,7 @@ mkdir -p "$BUILD"
 BUILD=$(cd "$BUILD" && pwd)
 cd "$ROOT"
 
-verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+verilator --binary ${UNIT_VFLAGS:-} --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --coverage-line --x-initial unique --x-assign unique \
   -O2 --Mdir "$BUILD/obj" --top-module tb_zt_csr -o tb_zt_csr \
   -f dv/unit/csr/tb.f > "$BUILD/build.log" 2>&1 || { tail -40 "$BUILD/build.log"; exit 1; }

@@ -19,7 +19,7 @@ cd "$ROOT"
 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --coverage-line --coverage-user --x-initial unique --x-assign unique \
   -O2 --Mdir "$BUILD/obj" --top-module tb_fdb -o tb_fdb \
-  -CFLAGS -O2 -LDFLAGS -lz \
+  -CFLAGS -O2 -LDFLAGS -lz ${UNIT_VFLAGS:-} \
   rtl/zt_pkg.sv -f rtl/common/common.f -f rtl/sram/sram.f -f rtl/fdb/fdb.f \
   dv/unit/fdb/tb_fdb.sv dv/unit/fdb/zt_fdb_ref.c
 

@@ -15,7 +15,7 @@ TESTS=${GCL_TESTS:-"open basic short tiny past late ext tod tod_pending requests
 mkdir -p "$OUT"
 OUT=$(cd "$OUT" && pwd)
 cd "$ROOT"
-verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --top-module tb_gcl \
+verilator --binary ${UNIT_VFLAGS:-} --timing --assert -Wno-fatal -Wno-lint -Wno-style --top-module tb_gcl \
   -O2 -Mdir "$OUT/obj" -o tb_gcl -f dv/unit/gcl/tb_gcl.f > "$OUT/build.log" 2>&1 \
   || { tail -n 40 "$OUT/build.log"; exit 1; }
 
@@ -30,6 +30,7 @@ for seed in $SEEDS; do
       echo "FAIL gcl $test seed $seed"
       tail -n 20 "$log"
       status=1
+      [ -z "${UNIT_FAIL_FAST:-}" ] || exit 1
     fi
   done
 done

@@ -8,7 +8,7 @@ out=${1:-$root/build/unit/mac}
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
 cd "$root"
-verilator --binary --timing --assert --timescale 1ns/1fs -Wno-fatal -Wno-lint -Wno-style \
+verilator --binary ${UNIT_VFLAGS:-} --timing --assert --timescale 1ns/1fs -Wno-fatal -Wno-lint -Wno-style \
   --top-module tb -Mdir "$out" -o vtb \
   rtl/zt_pkg.sv -f rtl/common/common.f -f rtl/mac/mac.f \
   dv/unit/mac/tb_zt_mac.sv > "$out/build.log"

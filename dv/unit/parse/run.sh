@@ -9,7 +9,7 @@ out=${1:-$root/build/parse/unit}
 [ $# -gt 0 ] && shift
 seeds=${*:-1 2 3 4}
 mkdir -p "$out"
-verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
+verilator --binary ${UNIT_VFLAGS:-} --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
   --coverage-line --top-module tb_parse -Mdir "$out/obj" -o tb_parse \
   "$root/rtl/zt_pkg.sv" \
   $(sed "s|^|$root/|" "$root/rtl/parse/parse.f") \
@@ -19,6 +19,6 @@ for seed in $seeds; do
   "$out/obj/tb_parse" +verilator+seed+"$seed" +verilator+coverage+file+"$out/coverage_$seed.dat" \
     > "$out/run_$seed.log" 2>&1 || true
   echo "seed $seed: $(grep -E '^decisions' "$out/run_$seed.log")"
-  grep -q '^PASS' "$out/run_$seed.log" || { tail -n 30 "$out/run_$seed.log"; status=1; }
+  grep -q '^PASS' "$out/run_$seed.log" || { tail -n 30 "$out/run_$seed.log"; status=1; [ -z "${UNIT_FAIL_FAST:-}" ] || exit 1; }
 done
 exit $status

@@ -16,7 +16,7 @@ mkdir -p "$BUILD"
 BUILD=$(cd "$BUILD" && pwd)
 cd "$ROOT"
 
-verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+verilator --binary ${UNIT_VFLAGS:-} --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
   --coverage-line --coverage-toggle --x-initial unique --x-assign unique \
   -O2 --Mdir "$BUILD/obj" --top-module tb_pdly -o tb_pdly \
   -Idv/unit/pdly rtl/zt_pkg.sv -f rtl/pdly/pdly.f dv/unit/pdly/tb_pdly.sv \

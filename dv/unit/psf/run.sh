@@ -15,7 +15,7 @@ TESTS=${PSF_TESTS:-"filters meters line_rate regs sched reset idle ended"}
 mkdir -p "$OUT"
 OUT=$(cd "$OUT" && pwd)
 cd "$ROOT"
-verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --top-module tb_psf \
+verilator --binary ${UNIT_VFLAGS:-} --timing --assert -Wno-fatal -Wno-lint -Wno-style --top-module tb_psf \
   --timescale 1ns/1ps \
   --coverage-line --coverage-user --x-initial unique --x-assign unique -j 2 \
   -Idv/unit/psf -Mdir "$OUT/obj" -o tb_psf \
@@ -37,6 +37,7 @@ for seed in $SEEDS; do
       echo "FAIL psf $test seed $seed"
       tail -n 20 "$log"
       status=1
+      [ -z "${UNIT_FAIL_FAST:-}" ] || exit 1
     fi
   done
 done

@@ -10,12 +10,12 @@ ROOT=$(cd "$(dirname "$0")/../../.." && pwd)
 OUT=${1:-$ROOT/build/unit/qm}
 [ $# -gt 0 ] && shift
 SEEDS=${*:-1}
-TESTS="unicast multicast lockstep broadcast burst65 host_b2b errors host_long full reserve limit reset"
+TESTS=${QM_TESTS:-"unicast multicast lockstep broadcast burst65 host_b2b errors host_long full reserve limit reset"}
 
 mkdir -p "$OUT"
 OUT=$(cd "$OUT" && pwd)
 cd "$ROOT"
-verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --top-module tb_qm \
+verilator --binary ${UNIT_VFLAGS:-} --timing --assert -Wno-fatal -Wno-lint -Wno-style --top-module tb_qm \
   -Mdir "$OUT/obj" -o tb_qm -f dv/unit/qm/tb_qm.f > "$OUT/build.log" 2>&1 \
   || { tail -n 40 "$OUT/build.log"; exit 1; }
 
@@ -30,6 +30,7 @@ for seed in $SEEDS; do
       echo "FAIL qm $test seed $seed"
       tail -n 20 "$log"
       status=1
+      [ -z "${UNIT_FAIL_FAST:-}" ] || exit 1
     fi
   done
 done

@@ -15,7 +15,7 @@ BUILD=$(cd "$BUILD" && pwd)
 cd "$ROOT"
 
 verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
-  --coverage-line -O2 -CFLAGS -O2 --Mdir "$BUILD/obj" --top-module tb_servo \
+  --coverage-line -O2 -CFLAGS -O2 ${UNIT_VFLAGS:-} --Mdir "$BUILD/obj" --top-module tb_servo \
   -o tb_servo rtl/zt_pkg.sv -f rtl/common/common.f -f rtl/tod/tod.f -f rtl/servo/servo.f \
   dv/unit/servo/tb_servo.sv dv/unit/servo/servo_model.c > "$BUILD/build.log" 2>&1 \
   || { tail -40 "$BUILD/build.log"; exit 1; }
@@ -31,6 +31,7 @@ while read -r name args; do
     echo "FAIL $name"
     tail -n 15 "$name.log"
     status=1
+    [ -z "${UNIT_FAIL_FAST:-}" ] || exit 1
   fi
   mv coverage.dat "cov_$name.dat" 2>/dev/null || true
 done < "$ROOT/dv/unit/servo/$SET.list"

@@ -19,7 +19,7 @@ cd "$ROOT"
 verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
   --coverage-line --coverage-user --x-initial unique --x-assign unique \
   -O2 --Mdir "$BUILD/obj" --top-module tb_ts -o tb_ts \
-  -CFLAGS -O2 \
+  -CFLAGS -O2 ${UNIT_VFLAGS:-} \
   rtl/zt_pkg.sv -f rtl/common/common.f -f rtl/sram/sram.f \
   rtl/corr/zt_corr_pkg.sv rtl/corr/zt_corr_rr.sv rtl/corr/zt_corr_ts.sv \
   dv/unit/ts/tb_ts.sv dv/unit/ts/ts_model.c
