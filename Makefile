@@ -90,18 +90,18 @@ UNIT_JOBS    ?= $(shell nproc)
 unit-test:
 	@$(MAKE) --no-print-directory -j $(UNIT_JOBS) $(addprefix unit-,$(UNIT_TESTS))
 
-# The top-level suite runs under the simulator. The same testbench builds and
-# runs under Verilator (make test-verilator), and make coverage runs it there
-# with line and branch coverage
-test: unit-test sim-test sim-chain-test
+# The top-level suite runs once, under Verilator with line and branch coverage
+# (make coverage). The simulator runs random_init, whose random start state it
+# gives to the design alone, and the two-switch chain, which has its own top.
+test: unit-test coverage sim-run-random_init sim-chain-test
 
 test-verilator: dv-test
 
-# Long runs kept out of the per-change checks. Coverage is one of them, because
-# its build and suite under Verilator do not fit the CI time on two cores.
+# Long runs kept out of the per-change checks, and the whole top-level suite
+# under the simulator
 .PHONY: release-test unit-servo-release
 release-test: $(addprefix sim-run-,$(DV_PTP_RELEASE) $(DV_TS_RELEASE) $(CHAIN_RELEASE)) unit-servo-release \
-              coverage
+              sim-test
 
 # Servo lock at the full 128 Syncs per second
 unit-servo-release:
