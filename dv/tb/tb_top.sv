@@ -59,6 +59,15 @@ module tb_top;
   always @(posedge clk)
     cycle <= cycle + 1;
 
+  // Assertions are held off through the first clock edge. Until that edge the
+  // reset copies of the design keep their start values, and a random start
+  // state can show a unit released with random contents.
+  initial begin
+    $assertoff;
+    @(posedge clk);
+    #1 $asserton;
+  end
+
   // ===========================================================================
   // DUT
   // ===========================================================================
