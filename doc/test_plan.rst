@@ -33,7 +33,7 @@ specification without the RTL.
 =================
 
 The top-level tests are listed in the following table with their simulated
-length, as reported by the simulator runs of ``make test``.
+length, as reported by the simulator runs of ``make sim-test``.
 
 ====================  ========  ============================================================
 Test                  Cycles    Covers
@@ -68,6 +68,8 @@ tc_b2b_l2             21 k      Back-to-back untagged L2 one-step Syncs (R8)
 tc_modes              54 k      Two-step, one-step, P2P discards, uncorrected counts, two-
                                 step drops on a miss
 pps_capture           16 k      PPS edges and both capture inputs
+tod_reset_state       2 k       No capture and no capture interrupt after the start-up reset
+                                and after a later core reset
 ts_accuracy           764 k     20,000 two-step messages at +100 and -100 ppm, 17,812 Sync
                                 and Follow_Up pairs and 2,188 Delay_Req and Delay_Resp,
                                 residences to 1 ms, every copy corrected

@@ -29,6 +29,9 @@ TESTS         += $(DV_TS_TESTS)
 include dv/gcl.mk
 TESTS         += $(DV_GCL_TESTS)
 
+# Time base state after a core reset
+TESTS         += tod_reset_state
+
 # Tests that fail on the current design, each listed in the known issues of the
 # README. They run and report, but do not fail the suite.
 TESTS_KNOWN_FAIL ?=

@@ -375,6 +375,7 @@ module tb_top;
   `include "zt_tb_tests_servo.svh"
   `include "zt_tb_tests_gcl.svh"
   `include "zt_tb_tests_psf.svh"
+  `include "zt_tb_tests_tod.svh"
 
   // ===========================================================================
   // Main
@@ -413,6 +414,8 @@ module tb_top;
       run_gcl_test(test_name, found);
     if (!found)
       run_psf_test(test_name, found);
+    if (!found)
+      run_tod_test(test_name, found);
     if (!found)
       tb_error($sformatf("unknown test '%s'", test_name));
     finish_test();
