@@ -1046,6 +1046,11 @@
   // cell before their decision. The PTP class has a reserve on every port, on
   // the requesters' ports one of five frames of MAX_LEN, so each answer must
   // be admitted even with a few answers queued behind a best-effort frame.
+  // The congestion loops stop on this flag. It is kept out of the task,
+  // because Verilator gives a process forked with join_none its own copy of
+  // the task's variables, so a flag of the task never reaches the loops.
+  bit dresp_stop;
+
   task automatic test_dresp_pool_full();
     longint unsigned start = cycle;
     int             requesters [2] = '{3, 5};
@@ -1054,10 +1059,10 @@
     int             drop_after [2];
     int             count, value;
     int             requests = 0;
-    bit             stop = 1'b0;
     zt_ts_responder master = new(TS_GM_PORT);
 
     tb_budget(400000);
+    dresp_stop = 1'b0;
     ptp_pcap("dresp_pool_full");
     ts_setup(MODE_TWO_STEP, 100.0);
     for (int p = 0; p < NUM_PORTS; p++)
@@ -1080,7 +1085,7 @@
       fork
         automatic int src = sources[i];
         automatic int n = 0;
-        while (!stop) begin
+        while (!dresp_stop) begin
           zt_rx_frame f = new();
           int         token;
           f.port = src;
@@ -1126,7 +1131,7 @@
       if (drop_after[i] == drop_before[i])
         tb_error($sformatf("port %0d refused no best-effort copy while the answers arrived", requesters[i]));
     end
-    stop = 1'b1;
+    dresp_stop = 1'b1;
     tb_drain(100000);
     disable fork;
     master.port = -1;
