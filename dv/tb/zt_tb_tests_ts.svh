@@ -1047,8 +1047,9 @@
   // the requesters' ports one of five frames of MAX_LEN, so each answer must
   // be admitted even with a few answers queued behind a best-effort frame.
   // The congestion loops stop on this flag. It is kept out of the task,
-  // because Verilator gives a process forked with join_none its own copy of
-  // the task's variables, so a flag of the task never reaches the loops.
+  // because Verilator gives a process forked with join_none its own copy of a
+  // task variable that the process only reads, so a later write by the task
+  // would never reach the loops.
   bit dresp_stop;
 
   task automatic test_dresp_pool_full();
