@@ -16,9 +16,10 @@ UNITS=""
 WAIVER_LIMIT=2
 FAILURE='%Error|%Fatal|FAIL|[Ww]atchdog|Assertion failed'
 
-# Unit testbenches of the rows are built at -O0 and stop at their first failing
-# case. A row's run is short, so the compile time saved outweighs the slower
-# run (make unit-mac took 37 CPU-seconds at -O0 against 55 at the default).
+# A row that builds its unit testbench under Verilator builds it at -O0, and
+# every unit testbench stops at its first failing case. A row's run is short,
+# so the compile time saved outweighs the slower run (make unit-mac took 37
+# CPU-seconds at -O0 against 55 at the default).
 export UNIT_VFLAGS=${UNIT_VFLAGS--CFLAGS -O0}
 export UNIT_FAIL_FAST=${UNIT_FAIL_FAST-1}
 
@@ -40,9 +41,8 @@ copy_tree() {
 }
 
 # Test of one copy: no-build, timeout, killed or passed. A test built is an
-# executable in the output folder, or a simulator log in which the top-level
-# testbench has started (its TEST line), because the simulator leaves no
-# executable behind.
+# executable in the output folder, or a simulator log in which a testbench has
+# started (its TEST line), because the simulator leaves no executable behind.
 run_test() {
   local dest=$1 command=$2 status=0
   local out=$dest/out
