@@ -16,11 +16,7 @@ UNITS=""
 WAIVER_LIMIT=2
 FAILURE='%Error|%Fatal|FAIL|[Ww]atchdog|Assertion failed'
 
-# A row that builds its unit testbench under Verilator builds it at -O0, and
-# every unit testbench stops at its first failing case. A row's run is short,
-# so the compile time saved outweighs the slower run (make unit-mac took 37
-# CPU-seconds at -O0 against 55 at the default).
-export UNIT_VFLAGS=${UNIT_VFLAGS--CFLAGS -O0}
+# Every unit testbench stops at its first failing case
 export UNIT_FAIL_FAST=${UNIT_FAIL_FAST-1}
 
 row() { awk -F'\t' -v id="$1" '$1 == id' "$TABLE"; }
