@@ -59,6 +59,15 @@ module tb_top;
   always @(posedge clk)
     cycle <= cycle + 1;
 
+  // Assertions are held off through the first clock edge. Until that edge the
+  // reset copies of the design keep their start values, and a random start
+  // state can show a unit released with random contents.
+  initial begin
+    $assertoff;
+    @(posedge clk);
+    #1 $asserton;
+  end
+
   // ===========================================================================
   // DUT
   // ===========================================================================
@@ -369,6 +378,7 @@ module tb_top;
   `include "zt_tb_tests_servo.svh"
   `include "zt_tb_tests_gcl.svh"
   `include "zt_tb_tests_psf.svh"
+  `include "zt_tb_tests_tod.svh"
 
   // ===========================================================================
   // Main
@@ -407,6 +417,8 @@ module tb_top;
       run_gcl_test(test_name, found);
     if (!found)
       run_psf_test(test_name, found);
+    if (!found)
+      run_tod_test(test_name, found);
     if (!found)
       tb_error($sformatf("unknown test '%s'", test_name));
     finish_test();
