@@ -32,6 +32,9 @@ TESTS         += $(DV_GCL_TESTS)
 include dv/release.mk
 TESTS         += $(DV_REL_TESTS)
 
+# Time base state after a core reset
+TESTS         += tod_reset_state
+
 # Tests that fail on the current design, each listed in the known issues of the
 # README. They run and report, but do not fail the suite.
 TESTS_KNOWN_FAIL ?=

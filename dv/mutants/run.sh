@@ -16,6 +16,9 @@ UNITS=""
 WAIVER_LIMIT=2
 FAILURE='%Error|%Fatal|FAIL|[Ww]atchdog|Assertion failed'
 
+# Every unit testbench stops at its first failing case
+export UNIT_FAIL_FAST=${UNIT_FAIL_FAST-1}
+
 row() { awk -F'\t' -v id="$1" '$1 == id' "$TABLE"; }
 
 # Drop the copy and its build once the result is known, keeping the logs,
@@ -34,9 +37,8 @@ copy_tree() {
 }
 
 # Test of one copy: no-build, timeout, killed or passed. A test built is an
-# executable in the output folder, or a simulator log in which the top-level
-# testbench has started (its TEST line), because the simulator leaves no
-# executable behind.
+# executable in the output folder, or a simulator log in which a testbench has
+# started (its TEST line), because the simulator leaves no executable behind.
 run_test() {
   local dest=$1 command=$2 status=0
   local out=$dest/out

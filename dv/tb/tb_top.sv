@@ -59,6 +59,15 @@ module tb_top;
   always @(posedge clk)
     cycle <= cycle + 1;
 
+  // Assertions are held off through the first clock edge. Until that edge the
+  // reset copies of the design keep their start values, and a random start
+  // state can show a unit released with random contents.
+  initial begin
+    $assertoff;
+    @(posedge clk);
+    #1 $asserton;
+  end
+
   // ===========================================================================
   // DUT
   // ===========================================================================
@@ -370,6 +379,7 @@ module tb_top;
   `include "zt_tb_tests_gcl.svh"
   `include "zt_tb_tests_psf.svh"
   `include "zt_tb_tests_release.svh"
+  `include "zt_tb_tests_tod.svh"
 
   // ===========================================================================
   // Main
@@ -411,6 +421,8 @@ module tb_top;
     if (!found)
       run_release_test(test_name, found);
     if (!found)
+      run_tod_test(test_name, found);
+    if (!found)
       tb_error($sformatf("unknown test '%s'", test_name));
     finish_test();
   end
@@ -429,7 +441,8 @@ module tb_top;
   a_control_known :
   assert property (@(posedge clk) rst_n_q |->
     !$isunknown({tx_en, tx_er, pready, htx_tready, hrx_tvalid, pps, irq}))
-  else tb_error("a control output is unknown after reset");
+  else tb_error($sformatf("control output unknown: tx_en %b, tx_er %b, pready %b, htx_tready %b, hrx_tvalid %b, pps %b, irq %b",
+                          tx_en, tx_er, pready, htx_tready, hrx_tvalid, pps, irq));
 
   a_pslverr_known :
   assert property (@(posedge clk) rst_n_q && psel && penable && pready |-> !$isunknown(pslverr))
