@@ -125,7 +125,7 @@ SIM_UNIT_CASES_mac   := +phase=5.3 +phase=11.9
 
 SIM_UNIT_qm          := -f dv/unit/qm/tb_qm.f
 SIM_UNIT_CASES_qm    := $(addprefix +test=,unicast multicast lockstep broadcast burst65 host_b2b errors \
-                        host_long full reserve limit reset)
+                        host_long full reserve limit reset runt_late)
 SIM_UNIT_PASS_qm     := ^tb_qm: PASS
 
 SIM_UNIT_corr        := rtl/zt_pkg.sv $(shell cat rtl/common/common.f rtl/sram/sram.f rtl/corr/corr.f) \
@@ -138,13 +138,14 @@ SIM_UNIT_TOP_corr_top := tb_corr
 SIM_UNIT_SEEDS_corr_top := 1 2 3
 
 SIM_UNIT_gcl         := -f dv/unit/gcl/tb_gcl.f
-SIM_UNIT_CASES_gcl   := $(addprefix +test=,open basic short tiny past late ext tod tod_pending requests cbs \
+SIM_UNIT_CASES_gcl   := $(addprefix +test=,open basic short tiny past late ext tod tod_pending requests cbs held \
                         local reset)
 SIM_UNIT_PASS_gcl    := ^tb_gcl: PASS
 
 SIM_UNIT_psf         := --timescale 1ns/1ps -Idv/unit/psf rtl/zt_pkg.sv -f rtl/common/common.f \
                         -f rtl/sram/sram.f -f rtl/psf/psf.f dv/unit/psf/tb_psf.sv
-SIM_UNIT_CASES_psf   := $(addprefix +test=,filters meters line_rate regs sched reset idle ended)
+SIM_UNIT_CASES_psf   := $(addprefix +test=,filters meters line_rate regs sched reset idle ended runts \
+                        sg_admin sg_short sdu_count sg_cover)
 SIM_UNIT_PASS_psf    := ^tb_psf: PASS
 
 SIM_UNIT_fdb         := rtl/zt_pkg.sv -f rtl/common/common.f -f rtl/sram/sram.f -f rtl/fdb/fdb.f \
