@@ -1,5 +1,6 @@
 +incdir+dv/tb
 dv/tb/zt_tb_pkg.sv
+dv/tb/zt_tb_cover.sv
 dv/tb/zt_tb_gm.sv
 dv/tb/zt_tb_peer.sv
 dv/tb/zt_tb_phy.sv

@@ -159,6 +159,18 @@ package zt_tb_pkg;
     return zt_model_crc32(buffer, len);
   endfunction
 
+  // Cover points, set by the cover monitor when it is present
+  class zt_cover_hook;
+    virtual function void ingress(const ref byte unsigned data[]);
+    endfunction
+    virtual function void egress(int port, realtime first_ps, realtime end_ps);
+    endfunction
+    virtual function void apb(bit write, int addr, int wdata, int rdata, bit slverr, realtime now_ps);
+    endfunction
+  endclass
+
+  zt_cover_hook cover_hook;
+
   function automatic int model_ingress(int port, const ref byte unsigned data[], input longint sfd_fs,
                                        input longint end_fs, input int err_kind, input int err_pos,
                                        input int hints);
@@ -613,6 +625,8 @@ package zt_tb_pkg;
   bit                      sb_enabled = 1'b1;
 
   function automatic void tx_publish(zt_tx_frame f);
+    if (cover_hook != null)
+      cover_hook.egress(f.port, f.first_ps, $realtime);
     if (sb_enabled)
       sb.observe(f);
     if (tx_mbx_en[f.port])
@@ -622,6 +636,8 @@ package zt_tb_pkg;
   endfunction
 
   task automatic phy_send(zt_rx_frame f);
+    if (cover_hook != null)
+      cover_hook.ingress(f.data);
     rx_pending[f.port]++;
     rx_mbx[f.port].put(f);
   endtask
@@ -673,6 +689,8 @@ package zt_tb_pkg;
     req.done  = new();
     apb_mbx.put(req);
     req.done.get(token);
+    if (cover_hook != null)
+      cover_hook.apb(write, addr, wdata, req.rdata, req.slverr, $realtime);
     rdata  = req.rdata;
     slverr = req.slverr;
     waits  = req.waits;
