@@ -144,10 +144,13 @@ COV_TARGET     ?= 90
 COV_KNOWN_MISS ?=
 COV_EXCLUDE    := dv/coverage_exclude.tsv
 
+# Cover points of the testbench, each hit or listed with its reason
+COV_POINTS_MISS := dv/cover_known_miss.tsv
+
 .PHONY: coverage
 coverage:
 	@mkdir -p $(COV_BUILD)
-	@rm -f $(COV_BUILD)/*.dat $(COV_BUILD)/coverage.info
+	@rm -f $(COV_BUILD)/*.dat $(COV_BUILD)/coverage.info $(COV_BUILD)/targets.failed
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) dv-test DV_BUILD=$(COV_BUILD) \
 	  DV_COV="--coverage-line --coverage-user"; echo $$? > $(COV_BUILD)/suite.rc
 	@rm -f $(COV_BUILD)/data.txt; missing=""; for t in $(TESTS); do \
@@ -159,5 +162,9 @@ coverage:
 	verilator_coverage -write $(COV_BUILD)/merged.dat $$(cat $(COV_BUILD)/data.txt)
 	verilator_coverage -write-info $(COV_BUILD)/coverage.info $(COV_BUILD)/merged.dat
 	python3 dv/scripts/coverage.py $(COV_BUILD)/merged.dat --target $(COV_TARGET) \
-	  --exclude $(COV_EXCLUDE) --uncovered $(COV_BUILD)/uncovered.txt --known-miss "$(COV_KNOWN_MISS)"
+	  --exclude $(COV_EXCLUDE) --uncovered $(COV_BUILD)/uncovered.txt --known-miss "$(COV_KNOWN_MISS)" \
+	  || touch $(COV_BUILD)/targets.failed
+	python3 dv/scripts/cover_points.py $(COV_BUILD)/merged.dat --known-miss $(COV_POINTS_MISS) \
+	  || touch $(COV_BUILD)/targets.failed
+	@[ ! -e $(COV_BUILD)/targets.failed ] || { echo "FAIL coverage: line, branch or cover point target missed"; exit 1; }
 	@[ "$$(cat $(COV_BUILD)/suite.rc)" = 0 ] || { echo "FAIL coverage: tests failed under Verilator"; exit 1; }
