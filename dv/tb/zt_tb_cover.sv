@@ -563,6 +563,7 @@ module zt_tb_cover #(
   logic [NUM_PORTS-1:0] rx_rst_n_r = '0;
   logic [NUM_PORTS-1:0] rx_busy_r = '0;
   int                   quiet_r = 0;
+  bit                   core_busy_r = 1'b0;
   bit                   wait_apb_r = 1'b0;
   bit                   wait_host_r = 1'b0;
   bit [NUM_PORTS-1:0]   wait_rx_r = '0;
@@ -578,14 +579,19 @@ module zt_tb_cover #(
     rst_n_r <= i_rst_n;
     rx_rst_n_r <= i_rx_rst_n;
 
-    // Core reset
+    // Core reset, in traffic when a port was busy shortly before it or while
+    // it is held
     if (rst_n_r === 1'b1 && i_rst_n === 1'b0) begin
       c.core_reset();
-      if (quiet_r < QUIET && (&i_rx_rst_n) === 1'b1) begin
-        c.cg_reset.sample(RST_CORE_MID_TRAFFIC);
-        wait_apb_r  <= 1'b1;
-        wait_host_r <= 1'b1;
-      end
+      core_busy_r <= quiet_r < QUIET;
+    end else if (i_rst_n === 1'b0 && traffic) begin
+      core_busy_r <= 1'b1;
+    end
+    if (rst_n_r === 1'b0 && i_rst_n === 1'b1 && core_busy_r && (&i_rx_rst_n) === 1'b1) begin
+      c.cg_reset.sample(RST_CORE_MID_TRAFFIC);
+      core_busy_r <= 1'b0;
+      wait_apb_r  <= 1'b1;
+      wait_host_r <= 1'b1;
     end
 
     // First accesses after a reset in traffic
