@@ -325,3 +325,122 @@ The simulation draws every half period of both clocks between 4.5 and 8 ns,
 resets each side about 1,000 times in a run, mostly within 8 cycles of the end
 of its previous restart, and fails on any assertion, on an unknown handshake
 flop after power-up, or if fewer than 50,000 words pass.
+
+5 Cover points
+==============
+
+5.1 Sampling
+------------
+
+The cover points sit in ``dv/tb/zt_tb_cover.sv`` and see only what the
+testbench drives, monitors and reads. Each frame handed to a PHY driver is
+parsed by the cover class and sampled with the TC_MODE value last written. Each
+frame that a PHY monitor sees leave is compared with the last change time read
+from the gate registers of its port, with the ToD taken from the last read of
+TOD_NS and TOD_SEC. Every APB access is sampled after it completes, so a counter
+point is hit when a test reads that counter as non-zero and a register point
+when the test reads or writes that register. The reset points are sampled from
+the reset, valid and select signals of the testbench itself. No point reads a
+signal inside the design.
+
+Every point is a plain coverpoint or a plain cross, so that Verilator
+(``--coverage-user``) records it. ``make coverage`` merges the data of every
+test, prints the count of each point with ``dv/scripts/cover_points.py`` and
+fails if a point is never hit, unless ``dv/cover_known_miss.tsv`` lists it with
+its reason. The same covergroups run in the simulator, which writes no
+coverage data, so the counts come from Verilator alone.
+
+5.2 Points
+----------
+
+The points are listed in the following table. Each group counts in its own
+covergroup, a point is named as ``make coverage`` prints it, and the last
+column names the test written for the case.
+
+===================================  =========================================================  ====================
+Point                                Hit when                                                   Test
+===================================  =========================================================  ====================
+cg_event.x_event (64 bins)           An event message (Sync, Delay_Req, Pdelay_Req,             See 5.3
+                                     Pdelay_Resp) over L2, VLAN, IPv4 or IPv6 is sent to a
+                                     port with TC_MODE in E2E or P2P and one-step or
+                                     two-step
+cg_parse.cp_kind.ptp_event           A PTP event message is sent                                tc_modes
+cg_parse.cp_kind.ptp_general         A PTP general message is sent                              tc_modes
+cg_parse.cp_kind.other_type          A frame of another EtherType is sent                       fwd_basic
+cg_parse.cp_kind.other_ip            An IP frame that is not UDP to port 319 or 320 is sent     tc_modes
+cg_parse.cp_kind.ipv6_ext            An IPv6 frame with an extension header is sent             tc_modes
+cg_parse.cp_kind.ipv4_options        PTP over IPv4 with options is sent                         tc_modes
+cg_parse.cp_kind.ptp_version         A PTP message of a version other than 2 is sent            tc_modes
+cg_parse.cp_kind.ipv6_no_room        An IPv6 event message without room for the two            tc_modes
+                                     compensation bytes is sent
+cg_parse.cp_kind.uncorrected         PTP_UNCORRECTED is read non-zero                           tc_modes
+cg_mac.cp_kind.fcs                   RX_FCS is read non-zero                                    errors
+cg_mac.cp_kind.runt                  RX_RUNT is read non-zero                                   errors
+cg_mac.cp_kind.jabber                RX_JABBER is read non-zero                                 errors
+cg_mac.cp_kind.phy                   RX_PHY is read non-zero                                    errors
+cg_mac.cp_kind.rx_reset              RX_RESET is read non-zero                                  reset_rx
+cg_two_step.cp_kind.set_full         TS_SET_FULL is read non-zero                               ts_aging
+cg_two_step.cp_kind.aged             TS_AGED is read non-zero                                   ts_aging
+cg_two_step.cp_kind.miss             TS_MISS is read non-zero                                   ts_mcast_miss
+cg_gcl.cp_kind.at_base               A change time read back equals the admin base time         gcl_edges
+cg_gcl.cp_kind.after_base            A change time read back lies after the admin base time     gcl_base_past
+cg_gcl.cp_kind.mid_frame             A frame on the port is on the wire at its change time      gcl_swap_mid_frame
+cg_gcl.cp_kind.extension             A change time is read back for a change with a non-zero    gcl_cte
+                                     ADMIN_CYCLE_EXT
+cg_gcl.cp_kind.tod_set_pending       TIME_CMD is written while a change is pending              gcl_tod_set
+cg_gcl.cp_kind.guard_band            GB_HOLD is read non-zero                                   latency_gated
+cg_gcl.cp_kind.refused               A write of CTRL.CHANGE completes with PSLVERR              gcl_late_change
+cg_buffer.cp_kind.pool_full          DROP_NO_CELL is read non-zero on a port whose classes      mcast_reserve
+                                     all have the full LIMIT
+cg_buffer.cp_kind.queue_full         DROP_NO_CELL is read non-zero on a port with a class       gcl_swap_mid_frame
+                                     LIMIT below 2,047 cells
+cg_buffer.cp_kind.reserve            DROP_NO_CELL is read non-zero while a queue has a          mcast_reserve
+                                     RESERVE
+cg_psf.cp_kind.match                 A filter's MATCHING is read non-zero                       psf_filter
+cg_psf.cp_kind.sdu_pass              A filter's PASSING_SDU is read non-zero                    psf_filter
+cg_psf.cp_kind.sdu_drop              NOT_PASSING_SDU or DROP_SDU is read non-zero               psf_oversize
+cg_psf.cp_kind.blocked               A BLOCKED word is read non-zero                            psf_filter
+cg_psf.cp_kind.gate_open             A filter's PASSING is read non-zero                        psf_filter
+cg_psf.cp_kind.gate_closed           NOT_PASSING or DROP_SGATE is read non-zero                 psf_filter
+cg_psf.cp_kind.gate_ipv              PASSING is read non-zero after a non-zero IPV was written  psf_ipv
+cg_psf.cp_kind.meter_pass            PASSING_SDU is read non-zero on a filter with its meter    psf_meter
+                                     enabled
+cg_psf.cp_kind.meter_red             A filter's RED is read non-zero                            psf_meter
+cg_psf.cp_kind.meter_drop            DROP_METER is read non-zero                                psf_meter
+cg_reset.cp_kind.core_mid_traffic    i_rst_n is released after an assertion that came within   reset_core
+                                     16 cycles of traffic on any port or that a port was busy
+                                     during, with no receive reset asserted
+cg_reset.cp_kind.rx_mid_frame        The receive reset of one port alone falls while that       reset_rx
+                                     port receives a frame
+cg_reset.cp_kind.first_apb           The first APB access after such a core reset               reset_core
+cg_reset.cp_kind.first_host          The first host transmit beat after such a core reset       reset_core
+cg_reset.cp_kind.first_rx            The first frame on a port after such a receive reset       reset_rx
+===================================  =========================================================  ====================
+
+Each coverpoint of ``cg_event`` (message, encapsulation, mode and step) is also
+reported alone. The mode of an event message is the one written before the
+frame is handed to its driver, which can differ from the mode sampled at its
+decision when a test writes TC_MODE while the frame waits in the driver.
+
+5.3 Event messages
+------------------
+
+The bins of ``cg_event.x_event`` are named message, encapsulation, mode and
+step, for example ``sync_x_ipv6_x_p2p_x_two_step``. They are meant to be filled
+by the tests in the following table.
+
+==================  ==============================================================
+Test                Event messages sent
+==================  ==============================================================
+tc_modes            Sync and Delay_Req over every encapsulation in E2E and P2P,
+                    one-step and two-step
+ts_mcast_miss       Two-step Sync in E2E over every encapsulation
+ts_aging            Two-step Sync in E2E over L2
+psf_oversize        One-step Sync in E2E over IPv6
+pdly_resp           Pdelay_Req and Pdelay_Resp in P2P, one-step and two-step
+pdly_init           Pdelay_Resp in P2P
+==================  ==============================================================
+
+Delay_Req, Pdelay_Req and Pdelay_Resp are discarded or terminated in some modes
+(Zanzibar-TSN interface, section 6.2), so their bins count frames sent, not
+frames forwarded.
