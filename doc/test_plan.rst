@@ -426,19 +426,19 @@ decision when a test writes TC_MODE while the frame waits in the driver.
 ------------------
 
 The bins of ``cg_event.x_event`` are named message, encapsulation, mode and
-step, for example ``sync_x_ipv6_x_p2p_x_two_step``. They are meant to be filled
-by the tests in the following table.
+step, for example ``sync_x_ipv6_x_p2p_x_two_step``. The tests written to send
+event messages are listed in the following table.
 
 ==================  ==============================================================
-Test                Event messages sent
+Test                Event messages
 ==================  ==============================================================
-tc_modes            Sync and Delay_Req over every encapsulation in E2E and P2P,
-                    one-step and two-step
+tc_modes            Sync and Delay_Req over L2, VLAN, IPv4 and IPv6, in E2E
+                    one-step, E2E two-step and P2P one-step
 ts_mcast_miss       Two-step Sync in E2E over every encapsulation
 ts_aging            Two-step Sync in E2E over L2
 psf_oversize        One-step Sync in E2E over IPv6
-pdly_resp           Pdelay_Req and Pdelay_Resp in P2P, one-step and two-step
-pdly_init           Pdelay_Resp in P2P
+pdly_resp           Pdelay_Req and Pdelay_Resp from the ideal peer in P2P
+pdly_init           Pdelay_Resp from the ideal responders in P2P
 ==================  ==============================================================
 
 Delay_Req, Pdelay_Req and Pdelay_Resp are discarded or terminated in some modes
