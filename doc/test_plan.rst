@@ -382,7 +382,7 @@ cg_mac.cp_kind.rx_reset              RX_RESET is read non-zero                  
 cg_two_step.cp_kind.set_full         TS_SET_FULL is read non-zero                               ts_aging
 cg_two_step.cp_kind.aged             TS_AGED is read non-zero                                   ts_aging
 cg_two_step.cp_kind.miss             TS_MISS is read non-zero                                   ts_mcast_miss
-cg_gcl.cp_kind.at_base               A change time read back equals the admin base time         gcl_edges
+cg_gcl.cp_kind.at_base               A change time read back equals the admin base time         gcl_cte
 cg_gcl.cp_kind.after_base            A change time read back lies after the admin base time     gcl_base_past
 cg_gcl.cp_kind.mid_frame             A frame on the port is on the wire at its change time      gcl_swap_mid_frame
 cg_gcl.cp_kind.extension             A change time is read back for a change with a non-zero    gcl_cte
