@@ -109,7 +109,7 @@ module zt_mac_rx
   logic                  frame_abort;
   logic      [      7:0] lane_data;
   logic                  lane_full;
-  logic                  lane_two;
+  logic                  lane_taken;
   logic                  phy_end;
 
   // ===========================================================================
@@ -149,7 +149,7 @@ module zt_mac_rx
     frame_end   = 1'b0;
     lane_data   = '0;
     lane_full   = 1'b0;
-    lane_two    = 1'b0;
+    lane_taken  = 1'b0;
     phy_end     = 1'b0;
 
     for (int l = 0; l < 2; l++) begin
@@ -158,20 +158,20 @@ module zt_mac_rx
       // Bytes before this lane, from a frame that started in lane 0 or from
       // count_r plus a byte taken in lane 0
       if (frame_start) begin
-        lane_full = start_ge[0];
-        lane_two  = 1'b0;
+        lane_full  = start_ge[0];
+        lane_taken = 1'b0;
       end else if (lane_byte[0]) begin
-        lane_full = at_max_r[1];
-        lane_two  = |count_r;
+        lane_full  = at_max_r[1];
+        lane_taken = 1'b1;
       end else begin
-        lane_full = at_max_r[0];
-        lane_two  = |count_r[LEN_W-1:1];
+        lane_full  = at_max_r[0];
+        lane_taken = |count_r;
       end
 
       // A PHY error ends the frame in front of the errored byte, as a jabber
-      // does. An error in the preamble or the first two bytes ends it after
-      // byte 1 instead, because a shorter frame is discarded uncounted.
-      phy_end = (pin_er_r[l] || phy_nxt) && lane_two;
+      // does. An error in the preamble or the first byte keeps that byte,
+      // because a frame with no byte cannot be delivered or counted.
+      phy_end = (pin_er_r[l] || phy_nxt) && lane_taken;
       unique case (state_nxt)
         RX_WAIT: begin
           if (!pin_dv_r[l]) begin
@@ -320,7 +320,7 @@ module zt_mac_rx
     end
 
     beat_full      = (total >= 2'd2);
-    beat_new       = beat_full || (frame_end && total == 2'd1 && !first_r);
+    beat_new       = beat_full || (frame_end && total == 2'd1);
     write          = held_valid_r && (beat_new || held_last_r) && !frame_abort;
 
     pend_valid_nxt = pend_valid_r;
@@ -477,7 +477,7 @@ module zt_mac_rx
 
   a_phy_ends :
   assert property (@(posedge i_rx_clk) disable iff (!i_rx_rst_n)
-    (state_r == RX_DATA && phy_r) |-> count_r <= LEN_W'(2));
+    (state_r == RX_DATA && phy_r) |-> count_r <= LEN_W'(1));
 
   a_count_bound :
   assert property (@(posedge i_rx_clk) disable iff (!i_rx_rst_n)

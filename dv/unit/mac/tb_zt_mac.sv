@@ -287,11 +287,11 @@ module tb;
     frame.t_byte1  = -1.0;
     phy            = (er_at == -2) || (er_at >= 0 && er_at < max_len_now && er_at < len);
     frame.err      = (kind == KIND_RESET) ? FERR_RESET : expect_err(len, bad, phy, max_len_now);
-    frame.expected = expected && (len >= 2);
+    frame.expected = expected && (len >= 1);
     // A PHY error ends the frame before the errored byte, but never before
-    // byte 1, so an error in the preamble or the first two bytes leaves two
+    // byte 0, so an error in the preamble or the first byte leaves one
     cut            = max_len_now;
-    if (phy) cut = (er_at < 2) ? 2 : er_at;
+    if (phy) cut = (er_at < 1) ? 1 : er_at;
     for (int i = 0; i < len && i < cut; i++) frame.data.push_back(payload[i]);
     frames.push_back(frame);
     if (frame.expected) rx_exp_q.push_back(frame);
@@ -779,6 +779,29 @@ module tb;
     end
   endtask
 
+  // One short frame alone on an idle line, with a 7-byte preamble and a
+  // 12-byte gap, and the change of each receive event count it gives
+  task automatic lone_frame(int len, bit start_hi, int er_at, int frame_add, int runt_add,
+                            int phy_add);
+    int        start_evt[7];
+    rx_frame_c f;
+    wait_rx_done();
+    repeat (10) @(posedge clk);
+    start_evt = got_evt;
+    send_frame(len, 0, 7, start_hi, er_at, 1, KIND_NORMAL, f);
+    while (sym_q.size() > 0 && !sym_q[$].dv) void'(sym_q.pop_back());
+    for (int i = 0; i < 12; i++) sym_q.push_back(idle_sym());
+    wait_rx_done();
+    repeat (10) @(posedge clk);
+    checks++;
+    if (got_evt[0] - start_evt[0] != frame_add || got_evt[2] - start_evt[2] != runt_add ||
+        got_evt[4] - start_evt[4] != phy_add) begin
+      fail($sformatf("lone frame of %0d bytes, lane %0d, rx_er at %0d: frame %0d runt %0d phy %0d",
+                     len, start_hi, er_at, got_evt[0] - start_evt[0], got_evt[2] - start_evt[2],
+                     got_evt[4] - start_evt[4]));
+    end
+  endtask
+
   task automatic rx_directed();
     rx_frame_c f;
     rx_frame_c g;
@@ -811,6 +834,19 @@ module tb;
     send_frame(90, 0, 7, 0, -2, 1, KIND_NORMAL, f);
     send_frame(70, 1, 7, 1, 3, 1, KIND_NORMAL, f);
     wait_rx_done();
+
+    // Short frames alone on the line. A frame of 1 byte is a runt, one with
+    // rx_er on its only byte or in its preamble a PHY error, and a preamble
+    // and SFD with no byte after them is no frame.
+    for (int hi = 0; hi < 2; hi++) begin
+      lone_frame(1, 1'(hi), -1, 0, 1, 0);
+      lone_frame(2, 1'(hi), -1, 0, 1, 0);
+      lone_frame(63, 1'(hi), -1, 0, 1, 0);
+      lone_frame(0, 1'(hi), -1, 0, 0, 0);
+      lone_frame(1, 1'(hi), 0, 0, 0, 1);
+      lone_frame(1, 1'(hi), -2, 0, 0, 1);
+      lone_frame(2, 1'(hi), 1, 0, 0, 1);
+    end
 
     // PHY errors early and late, both lanes and both byte parities. The
     // bytes after the error carry a preamble and SFD, which must not start a
