@@ -369,7 +369,19 @@ Egress underrun                                         Bad FCS and o_tx_er, cou
 A frame is a jabber when it passes the port's MAX_LEN bytes including FCS. It is
 ended there with a jabber error, and the rest of it is ignored. A frame is ended
 in the same way at the first byte received with ``rx_er``, so a PHY error before
-the decision point always drops the frame.
+the decision point always drops the frame. The first byte after the SFD is kept
+even when it carries ``rx_er``, because a frame needs one byte to be counted.
+
+Each short frame is counted once, as the following table shows. A frame with
+``rx_er`` is counted as a PHY error whatever its length.
+
+==========================================================  ==================
+Frame after the SFD                                         Counter
+==========================================================  ==================
+1 to 63 bytes, no ``rx_er``                                 RX_RUNT
+``rx_er`` on a preamble byte, the SFD or any frame byte     RX_PHY
+No byte (``rx_dv`` drops right after the SFD)               None
+==========================================================  ==================
 
 A frame that ends before 64 bytes including FCS takes no decision. It always
 carries an error (a runt, a PHY error or a receive reset) and is counted by
