@@ -28,15 +28,30 @@ module zt_ram_sp #(
 
   if (USE_FLOPS) begin : g_flops
 
+    // Words past DEPTH, where the address reaches them, are never written
+    // and read as 0
+    localparam int WORDS = 1 << ADDR_W;
+
     logic [WIDTH-1:0] mem     [DEPTH];
+    logic [WIDTH-1:0] mem_of  [WORDS];
     logic [WIDTH-1:0] rdata_r;
 
+    for (genvar w = 0; w < WORDS; w++) begin : g_word
+      if (w < DEPTH) begin : g_used
+        assign mem_of[w] = mem[w];
+      end else begin : g_past
+        assign mem_of[w] = '0;
+      end
+    end
+
     always_ff @(posedge i_clk) begin
-      if (i_en && i_we) begin
-        mem[i_addr] <= (mem[i_addr] & ~i_wmask) | (i_wdata & i_wmask);
+      for (int w = 0; w < DEPTH; w++) begin
+        if (i_en && i_we && (i_addr == ADDR_W'(w))) begin
+          mem[w] <= (mem[w] & ~i_wmask) | (i_wdata & i_wmask);
+        end
       end
       if (i_en && !i_we) begin
-        rdata_r <= mem[i_addr];
+        rdata_r <= mem_of[i_addr];
       end
     end
 

@@ -193,6 +193,7 @@ module zt_corr_lane
   // ===========================================================================
 
   la_entry_t [LA_DEPTH-1:0] la_r;
+  la_entry_t [(1 << LA_PTR_W)-1:0] la_of;
   logic [LA_PTR_W-1:0]      la_wr_r;
   logic [LA_PTR_W-1:0]      la_rd_r;
   logic                     pop;
@@ -245,7 +246,11 @@ module zt_corr_lane
   logic                   comp_new_valid;
 
   always_comb begin
-    head       = la_r[la_rd_r];
+    la_of = '0;
+    for (int k = 0; k < LA_DEPTH; k++) begin
+      la_of[k] = la_r[k];
+    end
+    head       = la_of[la_rd_r];
     head_desc  = slot_r[head.slot];
     head_valid = (la_count_r != '0);
     head_abort = abort_r[head.slot];
@@ -520,8 +525,10 @@ module zt_corr_lane
 
   always_comb begin
     link_delay = '0;
-    if (calc_desc.add_link && calc_desc.in_port < PORT_W'(NUM_BPORTS)) begin
-      link_delay = i_port_cfg[calc_desc.in_port].link_delay;
+    for (int p = 0; p < NUM_BPORTS; p++) begin
+      if (calc_desc.add_link && calc_desc.in_port == PORT_W'(p)) begin
+        link_delay = i_port_cfg[p].link_delay;
+      end
     end
   end
 

@@ -27,6 +27,9 @@ module zt_gcl_calc
   localparam int MUL_STEPS = NS_W;
   localparam logic [NS_W-1:0] NS_SEC_K = NS_W'(NS_PER_SEC);
 
+  // The constant padded to the five-bit step, so no step reads past its end
+  localparam logic [31:0] MUL_K = 32'(NS_PER_SEC);
+
   typedef enum logic [2:0] {
     CALC_IDLE,
     CALC_MUL,
@@ -89,7 +92,7 @@ module zt_gcl_calc
     cycle_nxt    = cycle_r;
     bound_nxt    = bound_r;
     result_nxt   = result_r;
-    rem_shift    = {rem_r[IVL_W-1:0], dist_r[DIST_W-1-int'(step_r)]};
+    rem_shift    = {rem_r[IVL_W-1:0], dist_r[DIST_W-1]};
     offset       = '0;
 
     case (state_r)
@@ -109,7 +112,7 @@ module zt_gcl_calc
       // Seconds times 10^9, one bit of the constant per cycle
       CALC_MUL: begin
         dist_nxt = {dist_r[DIST_W-2:0], 1'b0};
-        if (NS_SEC_K[NS_W-1-int'(step_r)]) begin
+        if (MUL_K[5'(NS_W-1)-step_r[4:0]]) begin
           dist_nxt = dist_nxt + DIST_W'(dist_sec_r);
         end
         step_nxt = step_r + 1'b1;
@@ -125,9 +128,11 @@ module zt_gcl_calc
         state_nxt = CALC_REM;
       end
 
-      // Remainder by cycle time, one dividend bit per cycle
+      // Remainder by cycle time, one dividend bit per cycle, from the top of
+      // the distance as it shifts out
       CALC_REM: begin
-        rem_nxt = rem_shift;
+        dist_nxt = {dist_r[DIST_W-2:0], 1'b0};
+        rem_nxt  = rem_shift;
         if (rem_shift >= {1'b0, cycle_r}) begin
           rem_nxt = rem_shift - {1'b0, cycle_r};
         end
