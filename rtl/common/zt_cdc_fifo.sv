@@ -26,6 +26,8 @@ module zt_cdc_fifo #(
 );
 
   localparam int PTR_W = ADDR_W + 1;
+  localparam int DRAIN = 3 * (STAGES + 1);
+  localparam int DRAIN_W = $clog2(DRAIN + 1);
 
   // ===========================================================================
   // Reset handshake
@@ -37,11 +39,22 @@ module zt_cdc_fifo #(
   // side reset again soon after an exchange may still see the old ack, so req
   // rises only once ack has been seen low. A pointer is cleared only while the
   // other side is known to hold, so a running side never sees it fall to zero.
+  //
+  // Nothing in this loop has a known value at power-up, where both sides are
+  // in reset. A side in reset that also sees the other side in reset
+  // therefore drops req and clears its own synchronizers of req and ack.
+  // Dropping req can leave the answer to it on its way back, so req rises
+  // again only after DRAIN more cycles, one round trip with the other clock
+  // up to twice as slow. Both sides in reset only happens with the core in
+  // reset, so the longer restart is never seen by a frame.
   logic wr_pend_r;
   logic wr_req_r;
   logic wr_ack_r;
   logic wr_hold;
   logic wr_clear;
+  logic wr_both_down;
+  logic wr_rst_n_seen;
+  logic [DRAIN_W-1:0] wr_drain_r;
   logic wr_req_seen;
   logic wr_ack_seen;
 
@@ -50,15 +63,41 @@ module zt_cdc_fifo #(
   logic rd_ack_r;
   logic rd_hold;
   logic rd_clear;
+  logic rd_both_down;
+  logic rd_rst_n_seen;
+  logic [DRAIN_W-1:0] rd_drain_r;
   logic rd_req_seen;
   logic rd_ack_seen;
+
+  zt_sync #(
+      .WIDTH (1),
+      .STAGES(STAGES)
+  ) u_sync_rst_to_wr (
+      .i_clk  (i_wr_clk),
+      .i_rst_n(1'b1),
+      .i_d    (i_rd_rst_n),
+      .o_q    (wr_rst_n_seen)
+  );
+
+  zt_sync #(
+      .WIDTH (1),
+      .STAGES(STAGES)
+  ) u_sync_rst_to_rd (
+      .i_clk  (i_rd_clk),
+      .i_rst_n(1'b1),
+      .i_d    (i_wr_rst_n),
+      .o_q    (rd_rst_n_seen)
+  );
+
+  assign wr_both_down = !i_wr_rst_n && !wr_rst_n_seen;
+  assign rd_both_down = !i_rd_rst_n && !rd_rst_n_seen;
 
   zt_sync #(
       .WIDTH (2),
       .STAGES(STAGES)
   ) u_sync_to_wr (
       .i_clk  (i_wr_clk),
-      .i_rst_n(1'b1),
+      .i_rst_n(!wr_both_down),
       .i_d    ({rd_req_r, rd_ack_r}),
       .o_q    ({wr_req_seen, wr_ack_seen})
   );
@@ -68,46 +107,55 @@ module zt_cdc_fifo #(
       .STAGES(STAGES)
   ) u_sync_to_rd (
       .i_clk  (i_rd_clk),
-      .i_rst_n(1'b1),
+      .i_rst_n(!rd_both_down),
       .i_d    ({wr_req_r, wr_ack_r}),
       .o_q    ({rd_req_seen, rd_ack_seen})
   );
 
-  // Write side exchange. An unknown ack at power-up takes the else branch in
-  // simulation, so req starts high there too.
+  // Write side exchange
   always_ff @(posedge i_wr_clk) begin
     if (!i_wr_rst_n) begin
       wr_pend_r <= 1'b1;
-      if (wr_ack_seen && !wr_req_r) begin
+      if (wr_both_down) begin
         wr_req_r <= 1'b0;
-      end else begin
+      end else if (wr_drain_r == '0 && !wr_ack_seen) begin
         wr_req_r <= 1'b1;
       end
-    end else if (wr_pend_r && !wr_req_r && !wr_ack_seen) begin
+    end else if (wr_pend_r && !wr_req_r && wr_drain_r == '0 && !wr_ack_seen) begin
       wr_req_r <= 1'b1;
     end else if (wr_req_r && wr_ack_seen) begin
       wr_req_r  <= 1'b0;
       wr_pend_r <= 1'b0;
     end
     wr_ack_r <= wr_req_seen;
+    if (wr_both_down) begin
+      wr_drain_r <= DRAIN_W'(DRAIN);
+    end else if (wr_drain_r != '0) begin
+      wr_drain_r <= wr_drain_r - DRAIN_W'(1);
+    end
   end
 
   // Read side exchange
   always_ff @(posedge i_rd_clk) begin
     if (!i_rd_rst_n) begin
       rd_pend_r <= 1'b1;
-      if (rd_ack_seen && !rd_req_r) begin
+      if (rd_both_down) begin
         rd_req_r <= 1'b0;
-      end else begin
+      end else if (rd_drain_r == '0 && !rd_ack_seen) begin
         rd_req_r <= 1'b1;
       end
-    end else if (rd_pend_r && !rd_req_r && !rd_ack_seen) begin
+    end else if (rd_pend_r && !rd_req_r && rd_drain_r == '0 && !rd_ack_seen) begin
       rd_req_r <= 1'b1;
     end else if (rd_req_r && rd_ack_seen) begin
       rd_req_r  <= 1'b0;
       rd_pend_r <= 1'b0;
     end
     rd_ack_r <= rd_req_seen;
+    if (rd_both_down) begin
+      rd_drain_r <= DRAIN_W'(DRAIN);
+    end else if (rd_drain_r != '0) begin
+      rd_drain_r <= rd_drain_r - DRAIN_W'(1);
+    end
   end
 
   assign wr_hold   = !i_wr_rst_n || wr_pend_r || wr_req_seen;
