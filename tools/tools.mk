@@ -103,3 +103,4 @@ elab:
 	@echo "PASS elab: no latch, loop, undriven or multiply driven net"
 
 include tools/synth.mk
+include tools/gls.mk
