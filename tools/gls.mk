@@ -21,7 +21,7 @@ gls:
 	@mkdir -p $(GLS_BUILD)
 	@rm -f $(GLS_BUILD)/$(GLS_TEST).pass
 	@start=$$(date +%s); \
-	$(POPPY) sim $(GLS_FLAGS) --seed $(DV_SEED) +TEST=$(GLS_TEST) +SEED=$(DV_SEED) $(SIM_PLUS_$(GLS_TEST)) \
+	$(POPPY) sim $(GLS_FLAGS) --seed $(DV_SEED) +TEST=$(GLS_TEST) +SEED=$(DV_SEED) +PTP_PCAP=$(GLS_BUILD)/$(GLS_TEST).pcap \
 	  > $(GLS_BUILD)/$(GLS_TEST).log 2>&1; rc=$$?; \
 	echo "gls_s $$(( $$(date +%s) - start )) exit $$rc" > $(GLS_BUILD)/runtime.txt; cat $(GLS_BUILD)/runtime.txt; \
 	if [ $$rc -ne 0 ] || ! grep -q "^SUMMARY.* : PASS" $(GLS_BUILD)/$(GLS_TEST).log; then \
