@@ -1,6 +1,6 @@
 [options]
 mode bmc
-depth 48
+depth 72
 multiclock on
 
 [engines]

@@ -118,8 +118,8 @@ module tb_formal;
   always @(negedge rd_rst_n) rd_resets++;
 
   // No unknown handshake state once power-up is over
-  logic [5:0] handshake;
-  bit         powered_up = 1'b0;
+  logic [13:0] handshake;
+  bit          powered_up = 1'b0;
 
   assign handshake = {
     u_fifo.u_fifo.wr_pend_r,
@@ -127,7 +127,9 @@ module tb_formal;
     u_fifo.u_fifo.wr_ack_r,
     u_fifo.u_fifo.rd_pend_r,
     u_fifo.u_fifo.rd_req_r,
-    u_fifo.u_fifo.rd_ack_r
+    u_fifo.u_fifo.rd_ack_r,
+    u_fifo.u_fifo.wr_drain_r,
+    u_fifo.u_fifo.rd_drain_r
   };
 
   always @(posedge wr_clk) begin

@@ -15,6 +15,7 @@ module zt_cdc_fifo_fv #(
 );
 
   localparam int RESET_MIN = 4;
+  localparam int UP_BOUND = 32;
   localparam int PTR_W = $clog2(DEPTH) + 1;
 
   // ===========================================================================
@@ -226,5 +227,50 @@ module zt_cdc_fifo_fv #(
 
   a_rd_gray_step :
   assert property (@(posedge i_rd_clk) rd_busy || rd_busy_last_r || (rd_gray_change & (rd_gray_change - PTR_W'(1))) == '0);
+
+  // Restart from power-up. The design's flops start free, as in a netlist
+  // run from unknown state. Once both sides have left their power-up reset,
+  // and while neither is reset again, each busy output falls within
+  // UP_BOUND cycles of its own clock.
+  logic       wr_released_r;
+  logic       rd_released_r;
+  logic       wr_reset_again_r;
+  logic       rd_reset_again_r;
+  logic [5:0] wr_up_count_r;
+  logic [5:0] rd_up_count_r;
+  logic       first_restart;
+
+  initial begin
+    wr_released_r    = 1'b0;
+    rd_released_r    = 1'b0;
+    wr_reset_again_r = 1'b0;
+    rd_reset_again_r = 1'b0;
+    wr_up_count_r    = '0;
+    rd_up_count_r    = '0;
+  end
+
+  always_ff @(posedge i_wr_clk) begin
+    wr_released_r    <= wr_released_r || wr_rst_n_r;
+    wr_reset_again_r <= wr_reset_again_r || (wr_released_r && !wr_rst_n_r);
+    if (wr_rst_n_r && rd_rst_n_r && wr_up_count_r != 6'(UP_BOUND)) begin
+      wr_up_count_r <= wr_up_count_r + 6'd1;
+    end
+  end
+
+  always_ff @(posedge i_rd_clk) begin
+    rd_released_r    <= rd_released_r || rd_rst_n_r;
+    rd_reset_again_r <= rd_reset_again_r || (rd_released_r && !rd_rst_n_r);
+    if (wr_rst_n_r && rd_rst_n_r && rd_up_count_r != 6'(UP_BOUND)) begin
+      rd_up_count_r <= rd_up_count_r + 6'd1;
+    end
+  end
+
+  assign first_restart = !wr_reset_again_r && !rd_reset_again_r;
+
+  a_wr_busy_falls :
+  assert property (@(posedge i_wr_clk) !first_restart || wr_up_count_r != 6'(UP_BOUND) || !wr_busy);
+
+  a_rd_busy_falls :
+  assert property (@(posedge i_rd_clk) !first_restart || rd_up_count_r != 6'(UP_BOUND) || !rd_busy);
 
 endmodule

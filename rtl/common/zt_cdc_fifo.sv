@@ -291,6 +291,12 @@ module zt_cdc_fifo #(
 
   a_rd_req_pending :
   assert property (@(posedge i_rd_clk) disable iff (!i_rd_rst_n) rd_req_r |-> rd_pend_r);
+
+  a_wr_req_after_drain :
+  assert property (@(posedge i_wr_clk) !$rose(wr_req_r) || $past(wr_drain_r) == '0);
+
+  a_rd_req_after_drain :
+  assert property (@(posedge i_rd_clk) !$rose(rd_req_r) || $past(rd_drain_r) == '0);
 `endif
 
 endmodule
