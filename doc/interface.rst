@@ -174,6 +174,14 @@ reset is read after it. A domain reset again while the answer to its previous
 restart is still on its way waits for that answer to clear first, which can
 lengthen the restart by one more exchange.
 
+While both domains of port p are in reset at once, as at power-up, neither side
+requests a restart. Each side requests once the other is seen out of reset or
+it leaves reset itself, after a further 9 cycles of its own clock, so the
+restart completes within 32 cycles of each clock after both resets end. Both
+domains are in reset together only while the core is, and the port then
+receives no frame before INIT_DONE, so this later restart is not visible at the
+ports. A receive reset alone keeps the first accepting cycle of section 3.3.
+
 3.3 First cycle after reset
 ---------------------------
 

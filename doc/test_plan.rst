@@ -294,7 +294,7 @@ set, its engine and its result.
 ===========================  ==============  ================  ======  ===============
 Property                     Engine          Bound             Result  Make target
 ===========================  ==============  ================  ======  ===============
-Receive FIFO order and       abc bmc3        48 steps          PASS    make formal
+Receive FIFO order and       abc bmc3        72 steps          PASS    make formal
 restart (zt_cdc_fifo_fv)
 Round-robin pick             smtbmc          unbounded         PASS    make formal
 (zt_fdb_rr_fv)               k-induction     (induction
@@ -313,13 +313,27 @@ changes by at most one bit outside a hold. Resets follow the rules of the
 Zanzibar-TSN interface, section 3.1, and apart from those either side can be
 reset at any step.
 
+The design's flops start free, as in a run of the netlist from unknown state.
+Once both sides have left their power-up reset, and while neither is reset
+again, each busy output must fall within 32 cycles of its own clock
+(``a_wr_busy_falls``, ``a_rd_busy_falls``).
+
 One step is one tick of the global clock, and a clock edge needs two steps, so
-48 steps hold at most 24 cycles of either clock. This reaches the power-up
-reset, the first restart and a second reset of either side shortly after it.
-The failures of earlier versions of the exchange lay at steps 39 to 44. A
-longer run is not proven. An unbounded proof by abc pdr did not
-finish within 5 minutes and is not part of the target. The synchronizers are
-modelled as plain flop chains, so metastability is not covered by the proof.
+72 steps hold at most 36 cycles of either clock. Both sides are in reset
+together at power-up, so each waits the extra round trip of the interface
+specification, section 3.2, before it requests, and the first word is read at
+step 54 at the earliest. The bound was therefore raised from 48 steps, where no
+word is read at all, to 72, which reaches the power-up reset, the first restart
+and the first words after it. A second reset after traffic is not reached, and
+the busy bound of 32 cycles lies beyond the bound, so ``a_wr_busy_falls`` and
+``a_rd_busy_falls`` are checked only by the simulation. Earlier versions of the
+exchange, which forced req or ack while both sides were in reset without the
+extra round trip, failed ``a_order`` between steps 35 and 49. A longer run is
+not proven, and an unbounded proof by abc pdr did not finish within 5 minutes
+and is not part of the target. The synchronizers are modelled as plain flop
+chains, so metastability is not covered by the proof. The length of the extra
+round trip assumes that neither clock runs more than twice as fast as the
+other, as the harness does.
 
 The simulation draws every half period of both clocks between 4.5 and 8 ns,
 resets each side about 1,000 times in a run, mostly within 8 cycles of the end
