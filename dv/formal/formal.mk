@@ -5,7 +5,8 @@
 FORMAL_BUILD   ?= build/formal
 FORMAL_DIR     := dv/formal
 FORMAL_JOBS    := $(basename $(notdir $(wildcard $(FORMAL_DIR)/*.sby)))
-FORMAL_TIMEOUT ?= 900
+# The receive FIFO's 72-step proof took 650 s on a loaded machine
+FORMAL_TIMEOUT ?= 1800
 FORMAL_PAR     ?= 2
 SBY            ?= sby
 
