@@ -292,7 +292,7 @@ stored. A frame may start leaving while it is still being received.
 The buffer holds 2,048 cells of 64 bytes. Each queue has a RESERVE and a LIMIT
 in cells (QCFG registers). A queue's cells are charged first to its reserve and
 then to the shared pool, which holds the cells left after every reserve and
-six cells per ingress port (1,994 cells with every reserve at 0). A queue
+five cells per ingress port (2,003 cells with every reserve at 0). A queue
 never holds more than LIMIT cells. A class with a non-zero reserve is a
 scheduled class. Frames of other queues never take cells from a reserve.
 
@@ -318,23 +318,11 @@ Total                                                  69
 
 The ten earlier decisions are the two held in the arbiter's output and skid
 registers and one urgent decision from each of the eight other lanes, which the
-round-robin arbiter takes before returning to the lane.
-
-The port replaces each pre-allocated cell that a frame takes with a cell of
-the shared pool, as soon as the pool has a free cell for it, and the
-replacement counts against the pool until the decision of the frame that took
-the cell. A cell taken after the decision is part of the frame's charge, so its
-replacement is not counted again. A port that is storing an admitted frame is
-given its replacements ahead of other ports. A pre-allocated cell not yet
-replaced stays owed to its port and is never admitted to a queue. Frames of
+round-robin arbiter takes before returning to the lane. The port replaces each
+pre-allocated cell from the shared pool as soon as a frame takes it, and the
+cells of a frame count against the shared pool until its decision. Frames of
 other ports never take these cells. A frame still undecided when it needs a
-sixth cell is ended with an error. While the pool is empty, this can happen to
-a frame that finds the pre-allocated cells of its port not yet replaced.
-
-The sixth cell of each port is its start cell. A port whose pre-allocated cells
-are all taken while the pool has no room replaces one of them with its start
-cell, so that every frame finds a cell at its start. The start cell is
-returned to the port, counted against the pool, as soon as the pool has room.
+sixth cell is ended with an error.
 
 At its decision each copy of a frame is charged for a frame of MAX_LEN of the
 ingress port, C cells (MAX_LEN divided by 64 and rounded up). A copy to a queue
@@ -349,13 +337,12 @@ the real length when the frame ends. A copy that is refused is dropped and
 counted (DROP_NO_CELL), and the other copies of the frame are taken by the same
 rule.
 
-F is the shared pool less the charges above each queue's RESERVE, less the
-replacement cells drawn for frames before their decision, less the cells of
-dropped frames not yet returned and less four cells for the replacements that
-may be granted while the decision is read, and it is never below 0. Decisions
-are admitted one at a time, at most one every three cycles, and each sees the
-draw of every decision before it, counted once. Other changes of the charges
-and of the released and returned cells reach F a few cycles late. For a decision whose copies are admitted in cycle c, the terms
+F is the shared pool less the charges above each queue's RESERVE and less the
+cells held by frames before their decision and by dropped frames not yet
+returned, and it is never below 0. Decisions are admitted one at a time, at
+most one every three cycles, and each sees the draw of every decision before
+it, counted once. Other changes of the charges and of the held cells reach F a
+few cycles late. For a decision whose copies are admitted in cycle c, the terms
 are taken as the following table gives. Cycle c is two cycles after the buffer
 takes the decision, and the copies are queued in cycle c + 1.
 
@@ -365,9 +352,7 @@ Term                                Taken at the start of
 Q of each copy (LIMIT and D)        Cycle c − 1
 Queue charges in F                  Cycle c − 6, plus the full draw of every
                                     decision queued in cycle c − 6 or later
-Replacement cells in F              Every grant before cycle c − 1, and
-                                    four cells for cycles c − 1 and c
-Released and returned cells in F    Cycle c − 2
+Held cells in F                     Cycle c − 2
 ==================================  ===========================================
 
 4.7 Errors

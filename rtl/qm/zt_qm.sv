@@ -83,21 +83,10 @@ module zt_qm
 
   logic       [NUM_BPORTS-1:0]              alloc_req;
   logic       [NUM_BPORTS-1:0]              alloc_pair;
-  logic       [NUM_BPORTS-1:0]              alloc_kept;
-  logic       [NUM_BPORTS-1:0]              alloc_empty;
   logic       [NUM_BPORTS-1:0]              alloc_gnt;
   logic       [    CELL_W-1:0]              alloc_id;
   logic       [    CELL_W-1:0]              alloc_id2;
   logic                                     alloc_two;
-  logic       [NUM_BPORTS-1:0]              refill_req;
-  logic       [NUM_BPORTS-1:0]              refill_pair;
-  logic                                     refill_two;
-  logic                                     refill_one_ok;
-  logic                                     refill_two_ok;
-  logic       [               1:0]          refill;
-  logic       [NUM_BPORTS-1:0]              lend_req;
-  logic       [NUM_BPORTS-1:0]              lent_r;
-  logic       [NUM_BPORTS-1:0]              repay;
   logic       [  NUM_BPORTS:0]              ret_req;
   logic       [  NUM_BPORTS:0][ CELL_W-1:0] ret_id;
   logic       [  NUM_BPORTS:0]              ret_gnt;
@@ -224,12 +213,10 @@ module zt_qm
         .i_link_gnt  (link_wr_gnt[p]),
         .o_alloc_req (alloc_req[p]),
         .o_alloc_pair(alloc_pair[p]),
-        .o_alloc_kept(alloc_kept[p]),
-        .o_alloc_empty(alloc_empty[p]),
         .i_alloc_gnt (alloc_gnt[p]),
         .i_alloc_id  (alloc_id),
         .i_alloc_id2 (alloc_id2),
-        .i_alloc_two (refill_two),
+        .i_alloc_two (alloc_two),
         .o_sof_req   (sof_req[p]),
         .o_sof_id    (sof_id[p]),
         .o_sof_data  (sof_data[p]),
@@ -281,60 +268,12 @@ module zt_qm
   assign ret_req[NUM_BPORTS] = walk_ret_req;
   assign ret_id[NUM_BPORTS]  = walk_ret_id;
 
-  // ===========================================================================
-  // Spare refills
-  // ===========================================================================
-
-  // Spares are refilled only while the shared pool has room for them. A
-  // writer left with no spare at all takes one of the start cells instead,
-  // one at a time, so that the next frame finds a cell at its start. The
-  // start cell is paid back to the pool as soon as the pool has room.
-  assign lend_req    = alloc_req & alloc_empty & ~lent_r;
-  assign refill_req  = refill_one_ok ? alloc_req : lend_req;
-  assign refill_pair = refill_two_ok ? alloc_pair : '0;
-  assign refill_two  = alloc_two && refill_two_ok;
-
-  always_comb begin
-    repay = '0;
-    if (refill_one_ok && !(|alloc_gnt)) begin
-      for (int p = NUM_BPORTS - 1; p >= 0; p--) begin
-        if (lent_r[p]) begin
-          repay = '0;
-          repay[p] = 1'b1;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    if (!refill_one_ok) begin
-      refill = 2'd0;
-    end else if (|repay) begin
-      refill = 2'd1;
-    end else if (!(|alloc_gnt)) begin
-      refill = 2'd0;
-    end else if (|(alloc_gnt & refill_pair) && alloc_two) begin
-      refill = 2'd2;
-    end else begin
-      refill = 2'd1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      lent_r <= '0;
-    end else begin
-      lent_r <= (lent_r & ~repay) | (refill_one_ok ? '0 : alloc_gnt);
-    end
-  end
-
   zt_qm_free u_free (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .o_ready     (ready),
-      .i_alloc_req (refill_req),
-      .i_alloc_pair(refill_pair),
-      .i_alloc_kept(alloc_kept),
+      .i_alloc_req (alloc_req),
+      .i_alloc_pair(alloc_pair),
       .o_alloc_gnt (alloc_gnt),
       .o_alloc_id  (alloc_id),
       .o_alloc_id2 (alloc_id2),
@@ -412,9 +351,6 @@ module zt_qm
       .i_job_push    (job_push),
       .i_job_cells   (job_cells),
       .i_walk_free   (ret_gnt[NUM_BPORTS]),
-      .i_refill      (refill),
-      .o_refill_one  (refill_one_ok),
-      .o_refill_two  (refill_two_ok),
       .i_pop         (pop),
       .i_pop_tc      (pop_tc),
       .o_head        (head),
@@ -535,17 +471,9 @@ module zt_qm
   a_htx_gated :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !ready |-> !o_htx_tready);
 
-  a_start_only_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((|alloc_gnt) && !refill_one_ok) |-> ((alloc_gnt & ~lend_req) == '0));
-
-  a_repay_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|repay) |-> !(|alloc_gnt));
-
-  // A spare still owed to its port leaves its cell in the free list
   a_free_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (alloc_req == '0) |-> free_count <= (CELL_W+1)'(NUM_CELLS - PRE_CELLS));
+    free_count <= (CELL_W+1)'(NUM_CELLS - PRE_CELLS));
 `endif
 
 endmodule

@@ -38,11 +38,6 @@ module zt_qm_adm
     input logic [NCELL_W-1:0] i_job_cells,
     input logic               i_walk_free,
 
-    // Spare refills
-    input  logic [1:0] i_refill,
-    output logic       o_refill_one,
-    output logic       o_refill_two,
-
     // Readers
     input  logic       [NUM_BPORTS-1:0]             i_pop,
     input  logic       [NUM_BPORTS-1:0][  TC_W-1:0] i_pop_tc,
@@ -124,10 +119,6 @@ module zt_qm_adm
 
   logic signed [    POOL_W-1:0] pend_r;
   logic signed [    POOL_W-1:0] avail;
-  logic signed [    POOL_W+1:0] pool_room;
-  logic signed [    POOL_W+1:0] refill_room;
-  logic        [             1:0] refill_r;
-  logic        [    POOL_W-1:0] unseen;
   logic                         commit;
   logic        [NUM_BPORTS-1:0] copy;
   logic        [    CELL_W-1:0] commit_id;
@@ -141,8 +132,7 @@ module zt_qm_adm
       .i_qcfg  (i_qcfg),
       .i_charge(charge_r),
       .i_pend  (pend_r),
-      .o_avail (avail),
-      .o_room  (pool_room)
+      .o_avail (avail)
   );
 
   zt_qm_admit u_admit (
@@ -153,7 +143,6 @@ module zt_qm_adm
       .i_port_cfg    (i_port_cfg),
       .i_charge      (charge_r),
       .i_avail       (avail),
-      .i_refill_last (refill_r),
       .i_dec         (i_dec),
       .o_dec_ready   (o_dec_ready),
       .o_note        (o_note),
@@ -167,28 +156,8 @@ module zt_qm_adm
       .o_commit_id   (commit_id),
       .o_commit_port (commit_port),
       .o_commit_tc   (commit_tc),
-      .o_commit_cells(commit_cells),
-      .o_unseen      (unseen)
+      .o_commit_cells(commit_cells)
   );
-
-  // ===========================================================================
-  // Spare refills
-  // ===========================================================================
-
-  // A refill draws a cell of the shared pool in the cycle of its grant.
-  // Refills of the last cycle are not in the room yet, and a decision being
-  // admitted has left room for those of its own cycles.
-  assign refill_room  = pool_room - (POOL_W + 2)'(unseen) - (POOL_W + 2)'(refill_r);
-  assign o_refill_one = refill_room >= (POOL_W + 2)'(1);
-  assign o_refill_two = refill_room >= (POOL_W + 2)'(2);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      refill_r <= '0;
-    end else begin
-      refill_r <= i_refill;
-    end
-  end
 
   // ===========================================================================
   // Frame status RAM
@@ -262,16 +231,6 @@ module zt_qm_adm
     end
   end
 
-  // Heads by queue index, those past the last queue at 0
-  logic [QIDX_SLOTS-1:0][CELL_W-1:0] head_of;
-
-  always_comb begin
-    head_of = '0;
-    for (int q = 0; q < NQ; q++) begin
-      head_of[q] = head_r[q];
-    end
-  end
-
   zt_ram_sp #(
       .DEPTH(NUM_CELLS),
       .WIDTH(STAT_W)
@@ -279,7 +238,7 @@ module zt_qm_adm
       .i_clk  (i_clk),
       .i_en   (stat_we || stat_rd),
       .i_we   (stat_we),
-      .i_addr (stat_we ? stat_waddr : head_of[stat_rd_q]),
+      .i_addr (stat_we ? stat_waddr : head_r[stat_rd_q]),
       .i_wdata(stat_wdata),
       .i_wmask({STAT_W{1'b1}}),
       .o_rdata(stat_q)
@@ -397,25 +356,6 @@ module zt_qm_adm
   // the new frame is still stored.
   wr_fin_t [NUM_BPORTS-1:0] last_fin_r;
 
-  // Writer state by port number, the numbers past the last port empty
-  wr_fin_t  [PORT_SLOTS-1:0] fin_of;
-  wr_fin_t  [PORT_SLOTS-1:0] last_fin_of;
-  wr_prog_t [PORT_SLOTS-1:0] prog_of;
-  wr_prog_t [PORT_SLOTS-1:0] prog_end_of;
-
-  always_comb begin
-    fin_of      = '0;
-    last_fin_of = '0;
-    prog_of     = '0;
-    prog_end_of = '0;
-    for (int p = 0; p < NUM_BPORTS; p++) begin
-      fin_of[p]      = i_fin[p];
-      last_fin_of[p] = last_fin_r[p];
-      prog_of[p]     = i_prog[p];
-      prog_end_of[p] = i_prog_end[p];
-    end
-  end
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       last_fin_r <= '0;
@@ -432,8 +372,8 @@ module zt_qm_adm
   // the writer still stores it, is taken from the final status if the writer
   // has recorded it, and is read from the status RAM otherwise.
   function automatic logic in_writer(input logic [CELL_W-1:0] id, input logic [PORT_W-1:0] port,
-                                     input wr_prog_t [PORT_SLOTS-1:0] prog,
-                                     input wr_prog_t [PORT_SLOTS-1:0] prog_end);
+                                     input wr_prog_t [NUM_BPORTS-1:0] prog,
+                                     input wr_prog_t [NUM_BPORTS-1:0] prog_end);
     return (prog[port].active && (prog[port].id == id)) ||
            (prog_end[port].active && (prog_end[port].id == id));
   endfunction
@@ -458,7 +398,7 @@ module zt_qm_adm
       pend_r         <= '0;
     end else begin
       // Pending chains
-      pend_r <= pend_r + POOL_W'(i_job_push ? i_job_cells : '0) + POOL_W'(i_refill) -
+      pend_r <= pend_r + POOL_W'(i_job_push ? i_job_cells : '0) + POOL_W'(rel.hold) -
                 POOL_W'(rel.unhold) - POOL_W'(i_walk_free);
 
       stat_rd_pend_r <= stat_rd;
@@ -510,11 +450,11 @@ module zt_qm_adm
         charge_r[q] <= charge;
 
         // Snoop the final status of the head frame
-        if ((cnt_r[q] != '0) && fin_of[hport_r[q]].valid && (fin_of[hport_r[q]].id == head_r[q]) &&
+        if ((cnt_r[q] != '0) && i_fin[hport_r[q]].valid && (i_fin[hport_r[q]].id == head_r[q]) &&
             (hst_r[q] != H_WAIT)) begin
           hknown_r[q] <= 1'b1;
-          hlen_r[q]   <= fin_of[hport_r[q]].len;
-          herr_r[q]   <= fin_of[hport_r[q]].err;
+          hlen_r[q]   <= i_fin[hport_r[q]].len;
+          herr_r[q]   <= i_fin[hport_r[q]].err;
           hst_r[q]    <= H_READY;
         end else if (stat_rd_pend_r && (stat_rd_q_r == QIDX_W'(q)) && (hst_r[q] == H_STAT_WAIT)) begin
           hknown_r[q] <= 1'b1;
@@ -557,16 +497,16 @@ module zt_qm_adm
           logic stored;
           logic fin_now;
           logic fin_hit;
-          stored  = in_writer(nh_id, nh_port, prog_of, prog_end_of);
-          fin_now = fin_of[nh_port].valid && (fin_of[nh_port].id == nh_id);
+          stored  = in_writer(nh_id, nh_port, i_prog, i_prog_end);
+          fin_now = i_fin[nh_port].valid && (i_fin[nh_port].id == nh_id);
           fin_hit = !stored && (fin_now ||
-                                (last_fin_of[nh_port].valid && (last_fin_of[nh_port].id == nh_id)));
+                                (last_fin_r[nh_port].valid && (last_fin_r[nh_port].id == nh_id)));
           head_r[q]   <= nh_id;
           hport_r[q]  <= nh_port;
           hst_r[q]    <= (stored || fin_hit) ? H_READY : H_STAT;
           hknown_r[q] <= fin_hit;
-          hlen_r[q]   <= fin_now ? fin_of[nh_port].len : last_fin_of[nh_port].len;
-          herr_r[q]   <= fin_now ? fin_of[nh_port].err : last_fin_of[nh_port].err;
+          hlen_r[q]   <= fin_now ? i_fin[nh_port].len : last_fin_r[nh_port].len;
+          herr_r[q]   <= fin_now ? i_fin[nh_port].err : last_fin_r[nh_port].err;
         end
       end
     end
@@ -597,13 +537,8 @@ module zt_qm_adm
   a_one_pop_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (|(i_pop & nx_pend_r & ~nx_rd)) == 1'b0);
 
-  // Pend goes below 0 by the spares still owed to the ports
-  a_pend_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pend_r >= -POOL_W'(PRE_CELLS));
-
-  a_refill_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_refill != '0) |-> (refill_room >= (POOL_W + 2)'(i_refill)));
+  a_pend_positive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pend_r >= 0);
 
   // Charges beyond the reserves never exceed the shared pool
   logic [SUM_W-1:0] over_total;
@@ -622,8 +557,7 @@ module zt_qm_adm
 
   a_pool_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (over_total == '0) ||
-    (over_total + reserve_total <= SUM_W'(NUM_CELLS - PRE_CELLS - START_CELLS)));
+    (over_total == '0) || (over_total + reserve_total <= SUM_W'(NUM_CELLS - PRE_CELLS)));
 
   for (genvar q = 0; q < NQ; q++) begin : g_queue
     a_count_range :

@@ -13,7 +13,6 @@ module zt_qm_admit
     input port_cfg_t   [NUM_BPORTS-1:0]               i_port_cfg,
     input logic        [  NUM_QUEUES:0][CHARGE_W-1:0] i_charge,
     input logic signed [    POOL_W-1:0]               i_avail,
-    input logic        [             1:0]               i_refill_last,
 
     // Decisions
     input  dec_t                       i_dec,
@@ -31,9 +30,7 @@ module zt_qm_admit
     output logic [    CELL_W-1:0] o_commit_id,
     output logic [    PORT_W-1:0] o_commit_port,
     output logic [      TC_W-1:0] o_commit_tc,
-    output logic [   NCELL_W-1:0] o_commit_cells,
-    // Pool draws not yet in the free count
-    output logic [    POOL_W-1:0] o_unseen
+    output logic [   NCELL_W-1:0] o_commit_cells
 );
 
   localparam int HIST = 4;
@@ -46,14 +43,6 @@ module zt_qm_admit
   // ===========================================================================
 
   logic [NUM_BPORTS-1:0][NCELL_W-1:0] nmax_r;
-  logic [PORT_SLOTS-1:0][NCELL_W-1:0] nmax_of;
-
-  always_comb begin
-    nmax_of = '0;
-    for (int p = 0; p < NUM_BPORTS; p++) begin
-      nmax_of[p] = nmax_r[p];
-    end
-  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -99,7 +88,7 @@ module zt_qm_admit
   logic [NUM_BPORTS-1:0][NCELL_W-1:0] s1_draw;
 
   always_comb begin
-    s1_nmax = nmax_of[s1_r.in_port];
+    s1_nmax = nmax_r[s1_r.in_port];
     for (int p = 0; p < NUM_BPORTS; p++) begin
       logic [  QIDX_W-1:0] q;
       logic [CHARGE_W-1:0] now;
@@ -143,11 +132,8 @@ module zt_qm_admit
 
   // Draws of this cycle and the five before, not yet in the free count
   logic [POOL_W-1:0] unseen;
-  logic [POOL_W-1:0] taken;
 
-  // Refills of the last cycle and of the two to come are taken off as well
   assign unseen = POOL_W'(fresh_r) + POOL_W'(s3_v_r ? s3_draw_r : DRAW_W'(0));
-  assign taken  = unseen + POOL_W'(i_refill_last) + POOL_W'(REFILL_SLACK);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -185,7 +171,7 @@ module zt_qm_admit
         for (int k = 0; k <= NUM_BPORTS; k++) begin
           s2_mult_r[k] <= DRAW_W'(k * int'(s1_nmax));
         end
-        s2_avail_r <= (POOL_W'(i_avail) < taken) ? '0 : POOL_W'(i_avail) - taken;
+        s2_avail_r <= (POOL_W'(i_avail) < unseen) ? '0 : POOL_W'(i_avail) - unseen;
       end
 
       s3_v_r <= s2_v_r;
@@ -204,8 +190,6 @@ module zt_qm_admit
                  ((DRAW_W + 3)'(hist_r[2]) + (DRAW_W + 3)'(hist_r[3]));
     end
   end
-
-  assign o_unseen       = unseen;
 
   assign o_drop_no_cell = drop_r;
   assign o_drop_tc      = s3_r.tc;

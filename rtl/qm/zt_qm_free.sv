@@ -21,7 +21,6 @@ module zt_qm_free
     // Allocation to the writers
     input  logic [NUM_BPORTS-1:0] i_alloc_req,
     input  logic [NUM_BPORTS-1:0] i_alloc_pair,
-    input  logic [NUM_BPORTS-1:0] i_alloc_kept,
     output logic [NUM_BPORTS-1:0] o_alloc_gnt,
     output logic [    CELL_W-1:0] o_alloc_id,
     output logic [    CELL_W-1:0] o_alloc_id2,
@@ -117,24 +116,17 @@ module zt_qm_free
     from_acc    = !from_pop && !rd_pend_r && (words_r == '0) &&
                   (acc_cnt_r != '0) && (acc_cnt_r != 3'(IDS));
     can_pop = !init_r && (from_pop || from_acc);
-    o_alloc_id = from_pop ? pop_r[0] : acc_r[2'(acc_cnt_r-3'd1)];
+    o_alloc_id = from_pop ? pop_r[0] : acc_r[acc_cnt_r-3'd1];
     o_alloc_id2 = pop_r[1];
     o_alloc_two = (pop_cnt_r >= POP_W'(2));
     take_two = |(o_alloc_gnt & i_alloc_pair) && o_alloc_two;
   end
 
-  // A writer storing an admitted frame goes first, because its cells are
-  // already charged and another writer's refill could take the pool room
-  // that its own cells freed. Then a writer missing two cells goes first,
-  // because a writer missing only one still holds two and has the rest of
-  // its cell to wait.
+  // A writer missing two cells goes first, because a writer missing only one
+  // still holds two and has the rest of its cell to wait.
   logic [NUM_BPORTS-1:0] alloc_pick;
-  logic [NUM_BPORTS-1:0] kept_req;
-  logic [NUM_BPORTS-1:0] pair_req;
 
-  assign kept_req   = i_alloc_req & i_alloc_kept;
-  assign pair_req   = i_alloc_req & i_alloc_pair;
-  assign alloc_pick = (|kept_req) ? kept_req : (|pair_req) ? pair_req : i_alloc_req;
+  assign alloc_pick = (|(i_alloc_req & i_alloc_pair)) ? (i_alloc_req & i_alloc_pair) : i_alloc_req;
 
 
   zt_qm_rr #(

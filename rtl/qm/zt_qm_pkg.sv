@@ -17,18 +17,9 @@ package zt_qm_pkg;
   localparam int FREE_WORDS = NUM_CELLS / 4;
   localparam int FREE_PTR_W = $clog2(FREE_WORDS);
   localparam int PRE_CELLS = PREALLOC_CELLS * NUM_BPORTS;
-  localparam int START_CELLS = NUM_BPORTS;
-
-  // Admission keeps room for the refills of the two cycles in which it reads
-  // the free count, at most two cells each
-  localparam int REFILL_SLACK = 4;
   localparam int QIDX_W = 7;
   localparam int SUM_W = 17;
   localparam int POOL_W = 16;
-
-  // Entries that a port number can select, so that no index passes the end
-  localparam int PORT_SLOTS = 1 << PORT_W;
-  localparam int QIDX_SLOTS = 1 << QIDX_W;
 
   // Frames of one writer that have ended before their decision. Frames short
   // of MIN_FRAME take no decision and no slot.
@@ -129,6 +120,7 @@ package zt_qm_pkg;
     logic [NUM_BPORTS-1:0] mask;
     logic [TC_W-1:0]       tc;
     logic [NCELL_W-1:0]    excess;
+    logic [NCELL_W:0]      hold;
     logic [NCELL_W:0]      unhold;
   } rel_t;
 

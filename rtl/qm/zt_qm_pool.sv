@@ -11,8 +11,7 @@ module zt_qm_pool
     input  qcfg_t       [NUM_QUEUES:0]               i_qcfg,
     input  logic        [NUM_QUEUES:0][CHARGE_W-1:0] i_charge,
     input  logic signed [  POOL_W-1:0]               i_pend,
-    output logic signed [  POOL_W-1:0]               o_avail,
-    output logic signed [  POOL_W+1:0]               o_room
+    output logic signed [  POOL_W-1:0]               o_avail
 );
 
   localparam int NQ = NUM_QUEUES + 1;
@@ -37,17 +36,6 @@ module zt_qm_pool
   logic        [  SUM_W-1:0]            over_sum_r;
   logic signed [ POOL_W+1:0]            base_r;
   logic signed [ POOL_W-1:0]            avail_r;
-  logic signed [ POOL_W+1:0]            room_r;
-
-  // Reserves of every queue index, those past the last queue at 0
-  logic [QIDX_SLOTS-1:0][SUM_W-1:0] reserve_of;
-
-  always_comb begin
-    reserve_of = '0;
-    for (int q = 0; q < NQ; q++) begin
-      reserve_of[q] = SUM_W'(i_qcfg[q].reserve);
-    end
-  end
 
   function automatic logic [SUM_W-1:0] sum4(input logic [SUM_W-1:0] a, input logic [SUM_W-1:0] b,
                                             input logic [SUM_W-1:0] c, input logic [SUM_W-1:0] d);
@@ -64,7 +52,6 @@ module zt_qm_pool
       over_sum_r  <= '0;
       base_r      <= '0;
       avail_r     <= '0;
-      room_r      <= '0;
     end else begin
       logic [3:0][SUM_W-1:0] part;
       logic signed [POOL_W+1:0] avail;
@@ -72,10 +59,10 @@ module zt_qm_pool
       if (int'(rsv_idx_r) == NQ - 1) begin
         rsv_idx_r <= '0;
         rsv_acc_r <= '0;
-        rsv_sum_r <= rsv_acc_r + reserve_of[rsv_idx_r];
+        rsv_sum_r <= rsv_acc_r + SUM_W'(i_qcfg[rsv_idx_r].reserve);
       end else begin
         rsv_idx_r <= rsv_idx_r + QIDX_W'(1);
-        rsv_acc_r <= rsv_acc_r + reserve_of[rsv_idx_r];
+        rsv_acc_r <= rsv_acc_r + SUM_W'(i_qcfg[rsv_idx_r].reserve);
       end
 
       for (int g = 0; g < GROUPS; g++) begin
@@ -108,18 +95,14 @@ module zt_qm_pool
           part[0], part[1], part[2], part[3]
       ) + ((GROUPS2 > GROUP) ? over_grp2_r[GROUPS2-1] : '0);
 
-      base_r  <= (POOL_W+2)'(NUM_CELLS - PRE_CELLS - START_CELLS) - (POOL_W+2)'(rsv_sum_r) -
+      base_r  <= (POOL_W+2)'(NUM_CELLS - PRE_CELLS) - (POOL_W+2)'(rsv_sum_r) -
                  (POOL_W+2)'(over_sum_r);
-      // Spares still owed to the ports (a negative pend) are kept for their
-      // refills and never lent to the queues
-      avail = base_r - ((i_pend < 0) ? '0 : (POOL_W + 2)'(i_pend));
+      avail = base_r - (POOL_W + 2)'(i_pend);
       avail_r <= (avail < 0) ? '0 : POOL_W'(avail);
-      room_r  <= base_r - (POOL_W + 2)'(i_pend);
     end
   end
 
   assign o_avail = avail_r;
-  assign o_room  = room_r;
 
   // ===========================================================================
   // Assertions
@@ -128,7 +111,7 @@ module zt_qm_pool
 `ifndef SYNTHESIS
   a_avail_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (avail_r >= 0) && (avail_r <= POOL_W'(NUM_CELLS - PRE_CELLS - START_CELLS)));
+    (avail_r >= 0) && (avail_r <= POOL_W'(NUM_CELLS - PRE_CELLS)));
 `endif
 
 endmodule

@@ -32,8 +32,6 @@ module zt_qm_wr
     // Cell allocation
     output logic              o_alloc_req,
     output logic              o_alloc_pair,
-    output logic              o_alloc_kept,
-    output logic              o_alloc_empty,
     input  logic              i_alloc_gnt,
     input  logic [CELL_W-1:0] i_alloc_id,
     input  logic [CELL_W-1:0] i_alloc_id2,
@@ -158,15 +156,13 @@ module zt_qm_wr
   assign o_link_addr       = link_addr_r;
   assign o_link_data       = link_data_r;
 
-  // A spare taken by the frame is replaced in mid-frame, as soon as the pool
-  // has a cell, so the refills of ports in lock step spread over the whole
-  // frame instead of piling up in the gap. Each refill counts against the
-  // pool until the frame that took the spare is decided. Spares are taken
-  // from index 0 and refilled at the top.
+  // A spare taken by the frame is replaced at once, in mid-frame, so the
+  // refills of ports in lock step spread over the whole frame instead of
+  // piling up in the gap. Cells of an undecided frame are held in the pool
+  // count meanwhile, so the port never owns more than its spares outside the
+  // charges. Spares are taken from index 0 and refilled at the top.
   assign o_alloc_req       = !spare_ok_r[SPARES-1];
   assign o_alloc_pair      = !spare_ok_r[SPARES-2];
-  assign o_alloc_kept      = busy_r && dec_r && keep_r;
-  assign o_alloc_empty     = !spare_ok_r[0];
 
   assign o_sof_req         = sof_pend_r;
   assign o_sof_id          = sof_id_r;
@@ -429,6 +425,8 @@ module zt_qm_wr
           spare     = spare >> CELL_W;
           spare_ok  = spare_ok >> 1;
           held      = NCELL_W'(1);
+          rel.valid = 1'b1;
+          rel.hold  = rel.hold + (NCELL_W + 1)'(1);
           len       = '0;
           asm       = '0;
           asm_cnt   = '0;
@@ -468,13 +466,10 @@ module zt_qm_wr
             spare_ok  = spare_ok >> 1;
             cells     = cells + NCELL_W'(1);
             link_need = 1'b1;
-            // A cell taken after the decision is already in the charge, so
-            // its refill must not count against the pool
-            if (dec) begin
-              rel.valid  = 1'b1;
-              rel.unhold = rel.unhold + (NCELL_W + 1)'(1);
-            end else begin
-              held = held + NCELL_W'(1);
+            if (!dec) begin
+              held      = held + NCELL_W'(1);
+              rel.valid = 1'b1;
+              rel.hold  = rel.hold + (NCELL_W + 1)'(1);
             end
           end else begin
             enter_fail = 1'b1;

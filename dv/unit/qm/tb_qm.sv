@@ -21,8 +21,6 @@ module tb_qm;
   // sees it, which puts the frame in its fifth cell.
   localparam int LATE_DEC_BYTE = 120 + 2 * (5 + 31 + 30);
   localparam int SPARE_CELLS = (LATE_DEC_BYTE + 2 * 3) / 64 + 1;
-  // Cells outside the shared pool: the spares and one start cell per port
-  localparam int PORT_CELLS  = (SPARE_CELLS + 1) * NUM_BPORTS;
 
   string                                  test_name;
   int                                     seed;
@@ -190,11 +188,6 @@ module tb_qm;
   int     reset_at;
   int     latest_seen;
   bit     reserve_done;
-  bit     reserve_test;
-  bit     held_test;
-  bit     held_started;
-  int     reserve_short;
-  int     nocell_port    [NUM_BPORTS];
 
   function automatic int qof(int port, int tc);
     return (port == HOST_PORT) ? HOST_QUEUE : port * NUM_TC + tc;
@@ -418,7 +411,7 @@ module tb_qm;
       if (rst_n && rx_beat[l].valid && rx_beat[l].sof &&
           !(&u_dut.g_wr[l].u_wr.spare_ok_r)) begin
         short_sof++;
-        if (burst != 0 || (reserve_test && l == 0)) begin
+        if (burst != 0 || (test_name == "reserve" && l == 0)) begin
           fail($sformatf("lane %0d: start of frame with fewer than %0d cells", l, SPARE_CELLS));
         end
       end
@@ -445,24 +438,7 @@ module tb_qm;
           over += int'(u_dut.u_adm.charge_r[q]) - int'(qcfg[q].reserve);
         end
       end
-      pool_size = NUM_CELLS - PORT_CELLS - reserves;
-      // Every reserve not yet charged must stay in the free list
-      if (held_test) begin
-        int unused;
-        unused = 0;
-        for (int q = 0; q <= NUM_QUEUES; q++) begin
-          if (int'(u_dut.u_adm.charge_r[q]) < int'(qcfg[q].reserve)) begin
-            unused += int'(qcfg[q].reserve) - int'(u_dut.u_adm.charge_r[q]);
-          end
-        end
-        if (int'(u_dut.u_free.o_free_count) < unused) begin
-          reserve_short++;
-          if (reserve_short == 1) begin
-            fail($sformatf("%0d free cells for %0d unused reserve cells", u_dut.u_free.o_free_count,
-                           unused));
-          end
-        end
-      end
+      pool_size = NUM_CELLS - SPARE_CELLS * NUM_BPORTS - reserves;
       if (over > pool_peak) begin
         pool_peak = over;
       end
@@ -523,7 +499,7 @@ module tb_qm;
         int   draw;
         bit [NUM_BPORTS-1:0] admit;
         d     = rule_dec[(slot+RULE_DEPTH-2)%RULE_DEPTH];
-        free  = NUM_CELLS - PORT_CELLS - rule_over[(slot+RULE_DEPTH-6)%RULE_DEPTH] -
+        free  = NUM_CELLS - SPARE_CELLS * NUM_BPORTS - rule_over[(slot+RULE_DEPTH-6)%RULE_DEPTH] -
                 rule_held[(slot+RULE_DEPTH-2)%RULE_DEPTH];
         for (int i = 1; i <= 6; i++) begin
           free -= rule_draw[(slot+RULE_DEPTH-i)%RULE_DEPTH];
@@ -531,8 +507,6 @@ module tb_qm;
         foreach (qcfg[q]) begin
           free -= int'(qcfg[q].reserve);
         end
-        // Room kept for the refills of cycles c - 1 and c
-        free -= 4;
         if (free < 0) begin
           free = 0;
         end
@@ -585,10 +559,7 @@ module tb_qm;
         end
       end
       rule_over[slot] = over;
-      // Pend below 0 counts spares owed to the ports, which admission
-      // never sees; refills granted count at once
-      rule_held[slot] = (u_dut.u_adm.pend_r < 0) ? 0 : int'(u_dut.u_adm.pend_r);
-      rule_held[slot] += int'(u_dut.refill);
+      rule_held[slot] = int'(u_dut.u_adm.pend_r);
       rule_draw[slot] = (rule_draw_at == cycle) ? rule_next_draw : 0;
       if (dec.valid && dec_ready) begin
         rule_dec[slot]   = dec;
@@ -657,7 +628,7 @@ module tb_qm;
         end
       end
     end
-    free = NUM_CELLS - PORT_CELLS - reserves - over;
+    free = NUM_CELLS - SPARE_CELLS * NUM_BPORTS - reserves - over;
     if (free < 0) begin
       free = 0;
     end
@@ -699,7 +670,6 @@ module tb_qm;
       for (int p = 0; p < NUM_BPORTS; p++) begin
         if (u_dut.nocell[p]) begin
           nocell_seen++;
-          nocell_port[p]++;
         end
       end
       for (int p = 0; p < NUM_PORTS; p++) begin
@@ -891,12 +861,6 @@ module tb_qm;
     while (cycle < 20000) begin
       @(negedge clk);
     end
-    if (held_test) begin
-      while (!held_started) begin
-        @(negedge clk);
-      end
-      repeat (100) @(negedge clk);
-    end
     for (int n = 0; n < 12; n++) begin
       int s;
       s = new_frame(0, 1000, 1 << 1, 7, 1'b0, FERR_NONE, 1'b0);
@@ -928,25 +892,6 @@ module tb_qm;
       sent_frames++;
       send_beats(lane, s);
       repeat (10) @(negedge clk);
-    end
-  endtask
-
-  // Best-effort frames of five cells to the blocked port, decided at their
-  // end and started in step once the pool is full, so that while the
-  // reserve fills their lanes keep cells of undecided frames against an
-  // empty pool
-  task automatic held_traffic(int lane);
-    while (cycle < 15000 || u_dut.u_adm.avail != 0) begin
-      @(negedge clk);
-    end
-    held_started = 1'b1;
-    while (!reserve_done) begin
-      int s;
-      s = new_frame(lane, 5 * 64, 1 << 1, 0, 1'b0, FERR_NONE, 1'b1);
-      plan_q[lane].push_back(s);
-      sent_frames++;
-      send_beats(lane, s);
-      repeat (300) @(negedge clk);
     end
   endtask
 
@@ -1079,16 +1024,12 @@ module tb_qm;
       burst_traffic(lane);
       return;
     end
-    if (reserve_test && lane == 0) begin
+    if (test_name == "reserve" && lane == 0) begin
       reserve_traffic();
       return;
     end
-    if (reserve_test && lane == 2) begin
+    if (test_name == "reserve" && lane == 2) begin
       pool_fill_traffic(lane);
-      return;
-    end
-    if (held_test && lane >= 5 && lane < NUM_PORTS) begin
-      held_traffic(lane);
       return;
     end
     if (limit_test != 0) begin
@@ -1488,11 +1429,6 @@ module tb_qm;
     host_frames = -1;
     host_long_pct = 0;
     short_sof = 0;
-    reserve_test = 1'b0;
-    held_test = 1'b0;
-    held_started = 1'b0;
-    reserve_short = 0;
-    foreach (nocell_port[p]) nocell_port[p] = 0;
     case (test_name)
       "unicast": begin
         line_rate = 1;
@@ -1561,9 +1497,7 @@ module tb_qm;
         mcast_pct    = 20;
         expect_drops = 1;
       end
-      "reserve", "reserve_held": begin
-        reserve_test  = 1'b1;
-        held_test     = (test_name == "reserve_held");
+      "reserve": begin
         num_frames    = 60;
         min_len       = 1000;
         max_len       = 1518;
@@ -1601,7 +1535,7 @@ module tb_qm;
     end
     if (limit_test != 0) begin
       qcfg[qof(2, 0)].limit   = 12'd100;
-      qcfg[qof(7, 7)].reserve = 12'(NUM_CELLS - PORT_CELLS - 4 - 121);
+      qcfg[qof(7, 7)].reserve = 12'(NUM_CELLS - SPARE_CELLS * NUM_BPORTS - 121);
     end
     if (rsv_queue >= 0) begin
       qcfg[rsv_queue].reserve = 12'(rsv_cells);
@@ -1613,7 +1547,7 @@ module tb_qm;
       port_cfg[p].rx_en   = 1'b1;
       port_cfg[p].tx_en   = 1'b1;
     end
-    if (reserve_test) begin
+    if (test_name == "reserve") begin
       port_cfg[2].max_len = LEN_W'(64);
     end
 
@@ -1746,15 +1680,8 @@ module tb_qm;
       fail($sformatf(
            "admitted %0d and %0d frames, expected 4 and 1", delivered_port[2], delivered_port[3]));
     end
-    // Best-effort lanes of the held test may end frames for want of a spare
-    if (nocell_seen != 0 && !held_test) begin
+    if (nocell_seen != 0) begin
       fail($sformatf("%0d frames ran out of cells", nocell_seen));
-    end
-    if (reserve_short != 0) begin
-      fail($sformatf("free list short of the unused reserves in %0d cycles", reserve_short));
-    end
-    if (held_test && nocell_port[0] != 0) begin
-      fail($sformatf("%0d scheduled frames ran out of cells", nocell_port[0]));
     end
     if (expect_drops == 1 && (refused.sum() == 0)) begin
       fail("no copy was refused in a congestion test");
@@ -1771,10 +1698,10 @@ module tb_qm;
              frames[s].copies_left
              ));
       end
-      if (reserve_test && frames[s].tc == 7 && frames[s].copies_left != 0) begin
+      if (test_name == "reserve" && frames[s].tc == 7 && frames[s].copies_left != 0) begin
         fail($sformatf("scheduled frame %0d lost", s));
       end
-      if (frames[s].latest && !held_test) begin
+      if (frames[s].latest) begin
         latest_seen++;
         if (frames[s].free_at_dec != 0) begin
           fail($sformatf("frame %0d decided late with %0d free pool cells, not an empty pool", s,
@@ -1791,7 +1718,7 @@ module tb_qm;
     if (stat_checks == 0 || stat_free_checks == 0) begin
       fail("buffer status never compared");
     end
-    if (reserve_test && !held_test && latest_seen == 0) begin
+    if (test_name == "reserve" && latest_seen == 0) begin
       fail("no frame decided at the latest byte");
     end
     if (int'(u_dut.u_free.o_free_count) != NUM_CELLS - SPARE_CELLS * NUM_BPORTS) begin
