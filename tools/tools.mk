@@ -104,4 +104,76 @@ elab:
 
 include tools/synth.mk
 
-# ======================================================================include tools/gls.mk
+# =============================================================================
+# Unit testbenches in the simulator
+# =============================================================================
+
+# The mutant rows of these units run their testbenches here, because the
+# simulator builds one in seconds where Verilator takes minutes. Each unit
+# names its sources, its seeds, its cases (one plusarg each) and its pass line.
+# Each log starts with a TEST line once the testbench has elaborated, which
+# tells the mutant runner that it built.
+SIM_UNITS            := parse mac qm corr corr_top gcl psf fdb csr ts pdly
+
+SIM_UNIT_parse       := rtl/zt_pkg.sv $(shell cat rtl/parse/parse.f) dv/unit/parse/tb_parse.sv
+SIM_UNIT_SEEDS_parse := 1 2 3 4
+
+SIM_UNIT_mac         := --timescale 1ns/1fs rtl/zt_pkg.sv -f rtl/common/common.f -f rtl/mac/mac.f \
+                        dv/unit/mac/tb_zt_mac.sv
+SIM_UNIT_TOP_mac     := tb
+SIM_UNIT_CASES_mac   := +phase=5.3 +phase=11.9
+
+SIM_UNIT_qm          := -f dv/unit/qm/tb_qm.f
+SIM_UNIT_CASES_qm    := $(addprefix +test=,unicast multicast lockstep broadcast burst65 host_b2b errors \
+                        host_long full reserve limit reset runt_late)
+SIM_UNIT_PASS_qm     := ^tb_qm: PASS
+
+SIM_UNIT_corr        := rtl/zt_pkg.sv $(shell cat rtl/common/common.f rtl/sram/sram.f rtl/corr/corr.f) \
+                        dv/unit/corr/tb_corr_lane.sv dv/unit/corr/corr_model.c -sv_lib $(basename $(SIM_LIBZ))
+SIM_UNIT_TOP_corr    := tb_corr_lane
+SIM_UNIT_SEEDS_corr  := 1 2 3
+
+SIM_UNIT_corr_top    := $(subst tb_corr_lane,tb_corr,$(SIM_UNIT_corr))
+SIM_UNIT_TOP_corr_top := tb_corr
+SIM_UNIT_SEEDS_corr_top := 1 2 3
+
+SIM_UNIT_gcl         := -f dv/unit/gcl/tb_gcl.f
+SIM_UNIT_CASES_gcl   := $(addprefix +test=,open basic short tiny past late ext tod tod_pending requests cbs held \
+                        local reset)
+SIM_UNIT_PASS_gcl    := ^tb_gcl: PASS
+
+SIM_UNIT_psf         := --timescale 1ns/1ps -Idv/unit/psf rtl/zt_pkg.sv -f rtl/common/common.f \
+                        -f rtl/sram/sram.f -f rtl/psf/psf.f dv/unit/psf/tb_psf.sv
+SIM_UNIT_CASES_psf   := $(addprefix +test=,filters meters line_rate regs sched reset idle ended runts \
+                        sg_admin sg_short sdu_count sg_cover)
+SIM_UNIT_PASS_psf    := ^tb_psf: PASS
+
+SIM_UNIT_fdb         := rtl/zt_pkg.sv -f rtl/common/common.f -f rtl/sram/sram.f -f rtl/fdb/fdb.f \
+                        dv/unit/fdb/tb_fdb.sv dv/unit/fdb/zt_fdb_ref.c -sv_lib $(basename $(SIM_LIBZ))
+
+SIM_UNIT_csr         := -f dv/unit/csr/tb.f
+SIM_UNIT_TOP_csr     := tb_zt_csr
+
+SIM_UNIT_ts          := rtl/zt_pkg.sv -f rtl/common/common.f -f rtl/sram/sram.f rtl/corr/zt_corr_pkg.sv \
+                        rtl/corr/zt_corr_rr.sv rtl/corr/zt_corr_ts.sv dv/unit/ts/tb_ts.sv dv/unit/ts/ts_model.c
+
+SIM_UNIT_pdly        := -Idv/unit/pdly rtl/zt_pkg.sv -f rtl/pdly/pdly.f dv/unit/pdly/tb_pdly.sv
+SIM_UNIT_CASES_pdly  := +phase=all
+
+.PHONY: $(addprefix sim-unit-,$(SIM_UNITS))
+$(addprefix sim-unit-,$(SIM_UNITS)): sim-unit-%:
+	@mkdir -p $(SIM_BUILD)
+	@$(POPPY) elab $(SIM_UNIT_$*) --top $(or $(SIM_UNIT_TOP_$*),tb_$*) > $(SIM_BUILD)/elab_unit_$*.txt 2>&1 || \
+	  { cat $(SIM_BUILD)/elab_unit_$*.txt; echo "unit $* did not elaborate (simulator)"; exit 2; }
+	@for seed in $(or $(SIM_UNIT_SEEDS_$*),1); do for case in $(or $(SIM_UNIT_CASES_$*),+none); do \
+	  log=$(SIM_BUILD)/unit_$*_$${case#+}_$$seed.log; \
+	  echo "TEST unit $* $$case seed $$seed" > $$log; \
+	  $(POPPY) sim $(SIM_UNIT_$*) --top $(or $(SIM_UNIT_TOP_$*),tb_$*) --seed $$seed \
+	    --cache $(SIM_BUILD)/cache_unit_$* $$case +seed=$$seed >> $$log 2>&1; \
+	  rc=$$?; \
+	  if [ $$rc -ne 0 ] || ! grep -q '$(or $(SIM_UNIT_PASS_$*),^PASS)' $$log; then \
+	    echo "FAIL unit $* $$case seed $$seed (simulator, exit $$rc)"; tail -n 20 $$log; exit 1; fi; \
+	  echo "PASS unit $* $$case seed $$seed (simulator)"; \
+	done; done
+
+include tools/gls.mk
