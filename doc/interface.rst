@@ -379,20 +379,20 @@ for it, the stream filter keeps no length for it, and the buffer writer returns
 its cell at its last beat. Every frame of 64 bytes or more takes exactly one
 decision, in frame order per lane, whatever its status.
 
-The decision queues therefore hold frames of 64 bytes or more only, and such
-frames end at least 35 cycles apart on one lane (64 bytes, the MAC's minimum
-preamble, SFD and one idle beat). A lane holds three decisions in its parser,
-and the stream filter and buffer writer keep three and four frames per lane that
-have ended before their decisions, which covers a wait of 100 cycles from a
-frame's end to the buffer taking its decision. The wait is made of the lookup
-answer (16 cycles, or 32 for a request held behind a runt), the two-step
-answer of a Delay_Resp (31 cycles, section 9.6) and the decision arbiter, which
-passes one decision every three cycles from nine lanes with PTP and scheduled
-decisions first (section 7.9). The arbiter's share of the wait is not bounded
-by the design, so the limit of 100 cycles is a condition of use rather than a
-property of the switch. A frame that found its queue full would have its
-decision matched to another frame. Each of the three queues carries an assertion
-that a frame of 64 bytes or more always finds a free place.
+The decision queues therefore hold frames of 64 bytes or more only. Each lane
+may be owed at most three decisions, counted from a frame's decision point in
+the parser to its decision reaching the buffer writer. A frame that reaches its
+decision point while three are owed on its lane is dropped as a whole, however
+long the decision arbiter or the units behind it have held the earlier
+decisions. It takes no decision and no two-step lookup, the stream filter keeps
+no length for it and charges no meter or counter, the buffer writer frees its
+cells, and egress never sees it. It is counted once by DROP_NO_CELL on its
+ingress port. Its source address is still learned at a good end. The parser
+sends the drop to the stream filter and the buffer writer two cycles after the
+frame's last beat, so the drop is in frame order with the lane's decisions. The
+parser holds at most three decisions per lane, and the stream filter and buffer
+writer keep four and four ended frames per lane, one more than the owed limit
+for a dropped frame until its drop arrives.
 
 4.8 Latency
 -----------
@@ -839,6 +839,8 @@ Decisions of several lanes in one cycle           PTP and scheduled decisions fi
 A frame shorter than 64 bytes ending while        It takes no decision and no queue place, and its
 decisions of its lane wait                        lookup answer, if one is due, is discarded
                                                   (section 4.7)
+A decision point reached while three decisions    The frame is dropped and counted by DROP_NO_CELL
+of the lane are owed by the buffer                on its ingress port (section 4.7)
 A lookup point reached while the lane's earlier   The request waits for the answer. Only a frame
 lookup is still unanswered                        behind a runt at a short gap can meet this
 A TC_MODE write and a frame in flight             The frame uses the mode sampled at its decision
@@ -2136,8 +2138,10 @@ A frame that passes every check leaves with its class replaced by the gate's IPV
 when the gate's IPV is enabled. Events are counted on the ingress port
 (``dec.in_port``) in the cycle after the decision.
 
-Each lane keeps, oldest first, the lengths of up to three frames of 64 bytes or
+Each lane keeps, oldest first, the lengths of up to four frames of 64 bytes or
 more that have ended and still wait for their decisions (section 4.7). A frame
+dropped by the parser is removed when its drop arrives, and it is never checked,
+charged or counted here. A frame
 shorter than 64 bytes has no decision and is not kept. The decisions of a lane
 come in frame order, so a decision is for the oldest of these frames, or for the
 frame being received when none waits. Each frame is checked and charged with its

@@ -56,6 +56,7 @@ module zt_qm_wr
 
     // Decision outcome and follow-up
     input  dec_note_t i_note,
+    input  frame_id_t i_skip,
     output rel_t      o_rel,
     input  logic      i_rel_gnt,
     output job_t      o_job,
@@ -129,6 +130,34 @@ module zt_qm_wr
   frame_id_t                              fid_r;
   wr_fin_t                                fin_r;
   logic                                   nocell_r;
+  frame_id_t                              skip_r;
+  dec_note_t                              note_in;
+
+  // ===========================================================================
+  // Dropped frames
+  // ===========================================================================
+
+  // A frame dropped by the parser is freed as if its decision had refused
+  // every copy. Decisions reach a writer at most one in three cycles, so a
+  // drop waits here for at most one cycle.
+  always_comb begin
+    note_in = i_note;
+    if (!i_note.valid && skip_r.valid) begin
+      note_in       = '0;
+      note_in.valid = 1'b1;
+      note_in.id    = skip_r.id;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      skip_r <= '0;
+    end else if (i_skip.valid) begin
+      skip_r <= i_skip;
+    end else if (!i_note.valid) begin
+      skip_r <= '0;
+    end
+  end
 
   // ===========================================================================
   // Requests
@@ -205,8 +234,8 @@ module zt_qm_wr
   logic [  NCELL_W-1:0] old_cells;
 
   assign beat_v   = i_ready && i_beat.valid && (in_frame_r || i_beat.sof);
-  assign note_cur = i_note.valid && busy_r && (i_note.id == id_r);
-  assign note_old = i_note.valid && !note_cur && (old_hit != '0);
+  assign note_cur = note_in.valid && busy_r && (note_in.id == id_r);
+  assign note_old = note_in.valid && !note_cur && (old_hit != '0);
 
   // Ended frames waiting for their decision, found by id. A slot freed by a
   // decision can take a new frame in the same cycle.
@@ -215,7 +244,7 @@ module zt_qm_wr
     old_put   = '0;
     old_cells = '0;
     for (int k = 0; k < OLD_SLOTS; k++) begin
-      old_hit[k] = old_v_r[k] && (old_id_r[k] == i_note.id);
+      old_hit[k] = old_v_r[k] && (old_id_r[k] == note_in.id);
     end
     for (int k = OLD_SLOTS - 1; k >= 0; k--) begin
       if (old_hit[k]) begin
@@ -330,7 +359,7 @@ module zt_qm_wr
       st_cnt     = st_cnt_r;
       link_need  = link_need_r;
       dec        = dec_r || note_cur;
-      keep       = note_cur ? i_note.keep : keep_r;
+      keep       = note_cur ? note_in.keep : keep_r;
       store_end  = 1'b0;
       store_err  = FERR_NONE;
       enter_fail = 1'b0;
@@ -403,16 +432,16 @@ module zt_qm_wr
 
       // Decision for the frame being stored
       if (note_cur) begin
-        if (i_note.keep) begin
+        if (note_in.keep) begin
           rel.valid  = 1'b1;
           rel.unhold = rel.unhold + (NCELL_W + 1)'(held);
           held       = '0;
         end
         dec_r   <= 1'b1;
-        keep_r  <= i_note.keep;
-        mask_r  <= i_note.mask;
-        tc_r    <= i_note.tc;
-        dnmax_r <= i_note.nmax;
+        keep_r  <= note_in.keep;
+        mask_r  <= note_in.mask;
+        tc_r    <= note_in.tc;
+        dnmax_r <= note_in.nmax;
       end
 
       // Start of frame
@@ -458,7 +487,7 @@ module zt_qm_wr
         if ((asm_cnt == '0) && (widx[1:0] == 2'd0) && (widx != '0)) begin
           // Undecided frames stop at UNDECIDED_CELLS, kept ones at their
           // charge
-          room = dec ? (keep && (cells < (note_cur ? i_note.nmax : dnmax_r))) :
+          room = dec ? (keep && (cells < (note_cur ? note_in.nmax : dnmax_r))) :
                        (cells < NCELL_W'(UNDECIDED_CELLS));
           if (spare_ok[0] && !link_need && room) begin
             wcell     = spare[0];
@@ -517,9 +546,9 @@ module zt_qm_wr
         link_need = 1'b0;
         if (dec && keep) begin
           rel.valid  = 1'b1;
-          rel.mask   = note_cur ? i_note.mask : mask_r;
-          rel.tc     = note_cur ? i_note.tc : tc_r;
-          rel.excess = (note_cur ? i_note.nmax : dnmax_r) - cells;
+          rel.mask   = note_cur ? note_in.mask : mask_r;
+          rel.tc     = note_cur ? note_in.tc : tc_r;
+          rel.excess = (note_cur ? note_in.nmax : dnmax_r) - cells;
         end else if (dec) begin
           end_job.valid = 1'b1;
           end_job.head  = id_r;
@@ -549,10 +578,10 @@ module zt_qm_wr
         old_v_r[old_at] <= 1'b0;
         rel.valid  = 1'b1;
         rel.unhold = rel.unhold + (NCELL_W + 1)'(old_cells);
-        if (i_note.keep) begin
-          rel.mask   = i_note.mask;
-          rel.tc     = i_note.tc;
-          rel.excess = i_note.nmax - old_cells;
+        if (note_in.keep) begin
+          rel.mask   = note_in.mask;
+          rel.tc     = note_in.tc;
+          rel.excess = note_in.nmax - old_cells;
         end else begin
           old_job.valid = 1'b1;
           old_job.head  = old_id_r[old_at];
@@ -653,7 +682,7 @@ module zt_qm_wr
     (beat_v && i_beat.sof) |-> (!sof_pend_r || i_sof_gnt));
 
   a_note_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_note.valid |-> (note_cur || note_old));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) note_in.valid |-> (note_cur || note_old));
 
   a_excess_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -665,6 +694,14 @@ module zt_qm_wr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_job.valid && !i_job_gnt) |=> $stable(
       jobs_r[0]
   ));
+
+  // A drop never overtakes one still waiting, and finds its frame ended
+  a_skip_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_skip.valid |-> !skip_r.valid);
+
+  a_skip_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    skip_r.valid && !i_note.valid |-> note_old);
 
   a_jobs_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) jobs_cnt_r <= JOB_CNT_W'(JOB_SLOTS));

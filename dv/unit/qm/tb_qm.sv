@@ -95,6 +95,8 @@ module tb_qm;
       .i_qcfg      (qcfg),
       .i_port_cfg  (port_cfg),
       .i_rx_beat   (rx_beat),
+      .i_skip      ('0),
+      .o_dec_done  (),
       .i_sdu_err   (sdu_err),
       .i_rx_stamp  (rx_stamp),
       .o_host_beat (host_beat),
