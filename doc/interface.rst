@@ -311,7 +311,8 @@ Total                                                  69
 The ten earlier decisions are the two held in the arbiter's output and skid
 registers and one urgent decision from each of the eight other lanes, which the
 round-robin arbiter takes before returning to the lane. The port replaces each
-pre-allocated cell from the shared pool as soon as a frame takes it, and the
+pre-allocated cell from the shared pool as soon as a frame takes it, except the
+first cell of a frame, which is replaced once the frame reaches 64 bytes. The
 cells of a frame count against the shared pool until its decision. Frames of
 other ports never take these cells. A frame still undecided when it needs a
 sixth cell is ended with an error.
@@ -375,8 +376,10 @@ A frame that ends before 64 bytes including FCS takes no decision. It always
 carries an error (a runt, a PHY error or a receive reset) and is counted by
 that error's counter. The parser, the stream filters and the buffer writer each
 recognize it from its length at its last beat, so the parser forms no decision
-for it, the stream filter keeps no length for it, and the buffer writer returns
-its cell at its last beat. Every frame of 64 bytes or more takes exactly one
+for it and the stream filter keeps no length for it. Such a frame fills only its
+first cell, a pre-allocated one, and the buffer writer puts that cell back among
+its pre-allocated cells once the frame's status is recorded. A runt therefore
+uses neither the free list nor the link walker, whatever the rate of runts. Every frame of 64 bytes or more takes exactly one
 decision, in frame order per lane, whatever its status.
 
 The decision queues therefore hold frames of 64 bytes or more only. Each lane
@@ -393,6 +396,24 @@ frame's last beat, so the drop is in frame order with the lane's decisions. The
 parser holds at most three decisions per lane, and the stream filter and buffer
 writer keep four and four ended frames per lane, one more than the owed limit
 for a dropped frame until its drop arrives.
+
+The buffer writer hands the cells of a frame of 64 bytes or more to the link
+walker as a free job when the frame is refused by its decision or dropped by
+the parser. Each frame gives at most one job, so the jobs of a lane follow the
+frames of 64 bytes or more, which end at least 42 cycles apart (64 bytes, the
+8 bytes of preamble and SFD and the 12-byte gap, at 2 bytes per cycle). At any
+moment at most four of a lane's ended frames can still give a job, the three
+owed decisions and one dropped frame, and a fifth needs another 42 cycles.
+Every such job has at most five cells, because a frame that is refused or not
+yet decided takes no sixth cell. The writer's queue holds four jobs, which is
+enough as long as the walker accepts a job from each writer at least once in
+42 cycles while it has one. The walker takes one job per cycle in round-robin
+order from the nine writers and nine readers into a queue of eight jobs and
+returns at most one cell per cycle. The readers free the frames they have sent,
+and a reader's chain can be as long as a frame of MAX_LEN, so the 42-cycle
+acceptance is a condition of use with long frames on every egress port rather
+than a property of the switch. Each writer's queue carries an assertion that it
+never overflows.
 
 4.8 Latency
 -----------

@@ -130,6 +130,9 @@ module zt_qm_wr
   frame_id_t                              fid_r;
   wr_fin_t                                fin_r;
   logic                                   nocell_r;
+  logic                                   head_lent_r;
+  logic                                   end_runt_r;
+  logic      [           1:0]             lent;
   frame_id_t                              skip_r;
   dec_note_t                              note_in;
 
@@ -190,8 +193,13 @@ module zt_qm_wr
   // piling up in the gap. Cells of an undecided frame are held in the pool
   // count meanwhile, so the port never owns more than its spares outside the
   // charges. Spares are taken from index 0 and refilled at the top.
-  assign o_alloc_req       = !spare_ok_r[SPARES-1];
-  assign o_alloc_pair      = !spare_ok_r[SPARES-2];
+  //
+  // The head cell is not replaced until the frame reaches MIN_FRAME bytes. A
+  // runt puts its head back once its status is recorded, so runts never use
+  // the free list or the link walker and the store never overflows.
+  assign lent              = 2'(head_lent_r) + 2'(end_runt_r);
+  assign o_alloc_req       = !spare_ok_r[SPARES-1-int'(lent)];
+  assign o_alloc_pair      = !spare_ok_r[SPARES-2-int'(lent)];
 
   assign o_sof_req         = sof_pend_r;
   assign o_sof_id          = sof_id_r;
@@ -309,6 +317,8 @@ module zt_qm_wr
       fid_r       <= '0;
       fin_r       <= '0;
       nocell_r    <= 1'b0;
+      head_lent_r <= 1'b0;
+      end_runt_r  <= 1'b0;
     end else begin
       logic  [ SPARES-1:0][CELL_W-1:0] spare;
       logic  [ SPARES-1:0]             spare_ok;
@@ -335,6 +345,7 @@ module zt_qm_wr
       logic                            enter_fail;
       logic                            granted_end;
       logic                            old_end;
+      logic                            runt_end;
       rel_t                            rel;
       job_t                            end_job;
       job_t                            old_job;
@@ -364,6 +375,7 @@ module zt_qm_wr
       store_err  = FERR_NONE;
       enter_fail = 1'b0;
       old_end    = 1'b0;
+      runt_end   = 1'b0;
       rel        = rel_r;
       end_job    = '0;
       old_job    = '0;
@@ -415,7 +427,7 @@ module zt_qm_wr
           filled      = 1'b1;
           spare[k]    = i_alloc_id;
           spare_ok[k] = 1'b1;
-          if (i_alloc_two && (k + 1 < SPARES)) begin
+          if (i_alloc_two && o_alloc_pair && (k + 1 < SPARES)) begin
             spare[k+1]    = i_alloc_id2;
             spare_ok[k+1] = 1'b1;
           end
@@ -454,6 +466,7 @@ module zt_qm_wr
           spare     = spare >> CELL_W;
           spare_ok  = spare_ok >> 1;
           held      = NCELL_W'(1);
+          head_lent_r <= 1'b1;
           rel.valid = 1'b1;
           rel.hold  = rel.hold + (NCELL_W + 1)'(1);
           len       = '0;
@@ -526,6 +539,9 @@ module zt_qm_wr
             store_end = 1'b1;
             store_err = ((i_beat.err == FERR_NONE) && i_sdu_err) ? FERR_JABBER : i_beat.err;
           end
+          if (len >= LEN_W'(MIN_FRAME)) begin
+            head_lent_r <= 1'b0;
+          end
         end
       end
 
@@ -542,6 +558,7 @@ module zt_qm_wr
         end_err_r   <= store_err;
         end_words_r <= words;
         end_left_r  <= st_cnt;
+        head_lent_r <= 1'b0;
         words     = '0;
         link_need = 1'b0;
         if (dec && keep) begin
@@ -556,12 +573,10 @@ module zt_qm_wr
           rel.valid     = 1'b1;
           rel.unhold    = rel.unhold + (NCELL_W + 1)'(held);
         end else if (len < LEN_W'(MIN_FRAME)) begin
-          // A runt takes no decision and is freed at its last beat
-          end_job.valid = 1'b1;
-          end_job.head  = id_r;
-          end_job.cells = cells;
-          rel.valid     = 1'b1;
-          rel.unhold    = rel.unhold + (NCELL_W + 1)'(held);
+          // A runt takes no decision and fills only its head cell
+          runt_end   = 1'b1;
+          rel.valid  = 1'b1;
+          rel.unhold = rel.unhold + (NCELL_W + 1)'(held);
         end else begin
           old_end = 1'b1;
         end
@@ -612,6 +627,24 @@ module zt_qm_wr
         fin_r <= '{valid: 1'b1, id: end_id_r, len: end_len_r, err: end_err_r};
       end
 
+      // Runt head back to the store. It goes in at the top like a refill,
+      // because the link already written into the current cell names spare 0.
+      if (o_stat_req && i_stat_gnt && end_runt_r) begin
+        filled = 1'b0;
+        for (int k = 0; k < SPARES; k++) begin
+          if (!spare_ok[k] && !filled) begin
+            filled      = 1'b1;
+            spare[k]    = end_id_r;
+            spare_ok[k] = 1'b1;
+          end
+        end
+      end
+      if (store_end) begin
+        end_runt_r <= runt_end;
+      end else if (o_stat_req && i_stat_gnt) begin
+        end_runt_r <= 1'b0;
+      end
+
       spare_r     <= spare;
       spare_ok_r  <= spare_ok;
       wcell_r     <= wcell;
@@ -656,6 +689,15 @@ module zt_qm_wr
   a_pair_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_alloc_gnt && i_alloc_two && o_alloc_pair) |-> !spare_ok_r[SPARES-2] && !spare_ok_r[SPARES-1]);
+
+  // Spares and lent heads never exceed the store
+  a_spares_lent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'($countones(spare_ok_r)) + 32'(lent) <= SPARES);
+
+  a_runt_one_cell :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (beat_v && i_beat.eof && busy_r && last_len < LEN_W'(MIN_FRAME)) |-> (cells_r == NCELL_W'(1)));
 
   a_cell_at_sof :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (beat_v && i_beat.sof) |-> spare_ok_r[0]);
