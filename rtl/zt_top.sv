@@ -525,8 +525,10 @@ module zt_top
 
 `ifndef SYNTHESIS
   initial begin
-    assert (zt_psf_pkg::ENDED_SLOTS == zt_parse_pkg::PEND_SLOTS)
-    else $error("stream filter ended slots differ from the decisions queued per lane");
+    assert (zt_psf_pkg::ENDED_SLOTS == zt_parse_pkg::OWED_MAX + 1)
+    else $error("stream filter ended slots differ from the owed decisions and a drop per lane");
+    assert (zt_qm_pkg::OLD_SLOTS == zt_parse_pkg::OWED_MAX + 1)
+    else $error("buffer writer ended slots differ from the owed decisions and a drop per lane");
   end
 `endif
 
