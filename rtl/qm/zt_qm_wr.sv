@@ -327,6 +327,7 @@ module zt_qm_wr
       logic  [NCELL_W-1:0]             held;
       logic                            room;
       logic                            busy;
+      logic  [ CELL_W-1:0]             head;
       logic  [  LEN_W-1:0]             len;
       logic  [ WORD_W-1:0]             asm;
       logic  [        4:0]             asm_cnt;
@@ -358,6 +359,7 @@ module zt_qm_wr
       held       = held_r;
       room       = 1'b0;
       busy       = busy_r;
+      head       = id_r;
       len        = len_r;
       asm        = asm_r;
       asm_cnt    = asm_cnt_r;
@@ -461,6 +463,7 @@ module zt_qm_wr
         in_frame_r <= 1'b1;
         if (spare_ok[0]) begin
           busy = 1'b1;
+          head      = spare[0];
           id_r <= spare[0];
           wcell     = spare[0];
           spare     = spare >> CELL_W;
@@ -553,7 +556,8 @@ module zt_qm_wr
       if (store_end) begin
         busy = 1'b0;
         end_r       <= 1'b1;
-        end_id_r    <= id_r;
+        // A frame of one beat ends in the cycle of its start, before id_r
+        end_id_r    <= head;
         end_len_r   <= len;
         end_err_r   <= store_err;
         end_words_r <= words;
@@ -568,7 +572,7 @@ module zt_qm_wr
           rel.excess = (note_cur ? note_in.nmax : dnmax_r) - cells;
         end else if (dec) begin
           end_job.valid = 1'b1;
-          end_job.head  = id_r;
+          end_job.head  = head;
           end_job.cells = cells;
           rel.valid     = 1'b1;
           rel.unhold    = rel.unhold + (NCELL_W + 1)'(held);
@@ -615,7 +619,7 @@ module zt_qm_wr
       end
       if (old_end) begin
         old_v_r[old_put]     <= 1'b1;
-        old_id_r[old_put]    <= id_r;
+        old_id_r[old_put]    <= head;
         old_cells_r[old_put] <= cells;
       end
 

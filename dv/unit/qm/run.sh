@@ -11,7 +11,7 @@ OUT=${1:-$ROOT/build/unit/qm}
 [ $# -gt 0 ] && shift
 SEEDS=${*:-1}
 # Failing tests listed among the known issues of the README
-KNOWN_FAIL="runt_storm skip_hold"
+KNOWN_FAIL=""
 TESTS="unicast multicast lockstep broadcast burst65 host_b2b errors host_long full reserve limit reset runt_late runt_storm skip_hold"
 
 mkdir -p "$OUT"
