@@ -90,10 +90,17 @@ UNIT_JOBS    ?= $(shell nproc)
 unit-test:
 	@$(MAKE) --no-print-directory -j $(UNIT_JOBS) $(addprefix unit-,$(UNIT_TESTS))
 
+# In make test the unit testbenches run in the simulator, which builds each one
+# in seconds where Verilator takes minutes, except the servo's, whose lock cases
+# need Verilator's speed
+.PHONY: unit-test-sim
+unit-test-sim:
+	@$(MAKE) --no-print-directory -j $(UNIT_JOBS) $(addprefix sim-unit-,$(SIM_UNITS)) unit-servo
+
 # The top-level suite runs once, under Verilator with line and branch coverage
 # (make coverage). The simulator runs random_init, whose random start state it
 # gives to the design alone, and the two-switch chain, which has its own top.
-test: unit-test coverage sim-run-random_init sim-chain-test
+test: unit-test-sim coverage sim-run-random_init sim-chain-test
 
 test-verilator: dv-test
 
@@ -101,7 +108,7 @@ test-verilator: dv-test
 # under the simulator
 .PHONY: release-test unit-servo-release
 release-test: $(addprefix sim-run-,$(DV_PTP_RELEASE) $(DV_TS_RELEASE) $(CHAIN_RELEASE)) unit-servo-release \
-              sim-test
+              sim-test unit-test
 
 # Servo lock at the full 128 Syncs per second
 unit-servo-release:
