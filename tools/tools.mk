@@ -138,12 +138,14 @@ SIM_UNIT_TOP_corr_top := tb_corr
 SIM_UNIT_SEEDS_corr_top := 1 2 3
 
 SIM_UNIT_gcl         := -f dv/unit/gcl/tb_gcl.f
+SIM_UNIT_SEEDS_gcl   := 1 2
 SIM_UNIT_CASES_gcl   := $(addprefix +test=,open basic short tiny past late ext tod tod_pending requests cbs held \
                         local reset)
 SIM_UNIT_PASS_gcl    := ^tb_gcl: PASS
 
 SIM_UNIT_psf         := --timescale 1ns/1ps -Idv/unit/psf rtl/zt_pkg.sv -f rtl/common/common.f \
                         -f rtl/sram/sram.f -f rtl/psf/psf.f dv/unit/psf/tb_psf.sv
+SIM_UNIT_SEEDS_psf   := 1 2
 SIM_UNIT_CASES_psf   := $(addprefix +test=,filters meters line_rate regs sched reset idle ended runts \
                         sg_admin sg_short sdu_count sg_cover)
 SIM_UNIT_PASS_psf    := ^tb_psf: PASS
@@ -156,6 +158,7 @@ SIM_UNIT_TOP_csr     := tb_zt_csr
 
 SIM_UNIT_ts          := rtl/zt_pkg.sv -f rtl/common/common.f -f rtl/sram/sram.f rtl/corr/zt_corr_pkg.sv \
                         rtl/corr/zt_corr_rr.sv rtl/corr/zt_corr_ts.sv dv/unit/ts/tb_ts.sv dv/unit/ts/ts_model.c
+SIM_UNIT_SEEDS_ts    := 1 2
 
 SIM_UNIT_pdly        := -Idv/unit/pdly rtl/zt_pkg.sv -f rtl/pdly/pdly.f dv/unit/pdly/tb_pdly.sv
 SIM_UNIT_CASES_pdly  := +phase=all
