@@ -649,9 +649,10 @@ Offset  Name          Access  Reset       Fields
 0x0030  CLOCK_ID_HI   RW      0x00000000  clockIdentity bytes 0 to 3 (byte 0 in bits 31:24)
 0x0034  CNT_CTRL      RW      0x00000000  0 CLEAR_ON_READ (sections 7.7 and 7.8)
 0x0038  VERSION       RO      0x00000100  15:8 MAJOR, 7:0 MINOR of the release (1.0)
-0x0040  BUF_FREE      RO      0x00000800  11:0 free cells of the buffer (section 4.6)
-0x0044  BUF_LOW       RO      0x00000800  11:0 lowest BUF_FREE since reset or the last read
-                                          of BUF_LOW
+0x0040  BUF_FREE      RO      see text    11:0 F, the free cells of the shared pool
+                                          (section 4.6)
+0x0044  BUF_LOW       RO      0x00000800  11:0 lowest BUF_FREE since INIT_DONE or the last
+                                          read of BUF_LOW
 ======  ============  ======  ==========  ====================================================
 
 The unit interrupt bits 8 to 12 follow the level that each unit drives and are
@@ -753,6 +754,8 @@ traffic.
 QDEPTH[q] at 0x0600 + 4q (read only, reset 0) holds in 12:0 the cells charged
 to queue q, the count that admission compares with RESERVE and LIMIT
 (section 4.6). BUF_FREE and QDEPTH are sampled in the decode cycle of the read.
+BUF_FREE is defined from INIT_DONE on, when it reads the pool less every
+RESERVE, and BUF_LOW holds 0x800 until INIT_DONE.
 A read of BUF_LOW returns the lowest free count seen since reset or since the
 previous read of BUF_LOW, and restarts the mark from the free count of its
 decode cycle.

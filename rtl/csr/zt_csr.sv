@@ -585,7 +585,7 @@ module zt_csr
   // ===========================================================================
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || !i_core_ready) begin
       buf_low_r <= BUF_RESET;
     end else if (rd_dec && addr_r == A_BUF_LOW) begin
       buf_low_r <= i_qm_stat.free;
