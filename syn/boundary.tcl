@@ -1,0 +1,66 @@
+# =============================================================================
+# boundary.tcl : logic delay at each port of a synthesized unit
+# =============================================================================
+
+# Arguments come from the environment: UNIT, NETLIST, OUT and LIBS
+foreach lib $::env(LIBS) {
+  read_liberty $lib
+}
+read_verilog $::env(NETLIST)
+link_design $::env(UNIT)
+
+# -----------------------------------------------------------------------------
+# Constraints
+# -----------------------------------------------------------------------------
+
+# The unit constraints first, then every core port delay set to 0, so that the
+# slack at a port is the period less the logic between it and a register
+source [file join [file dirname [info script]] zt_unit.sdc]
+
+set period  [get_property [get_clocks core_clk] period]
+set margin  0.30
+set timed   [delete_from_list $unit_inputs $capture_inputs]
+
+set_input_delay  0 -clock core_clk $timed
+set_output_delay 0 -clock core_clk $unit_outputs
+
+# -----------------------------------------------------------------------------
+# Port delays
+# -----------------------------------------------------------------------------
+
+# One line per bus, with the worst of its bits: direction, name, logic delay
+# in ns. A bus with no timed bit is written as unconstrained.
+proc bus_name {name} {
+  regsub {\[[0-9]+\]$} $name {} bus
+  return $bus
+}
+
+set out [open $::env(OUT) w]
+foreach {direction ports} [list in $timed out $unit_outputs] {
+  array unset worst
+  foreach port $ports {
+    set bus   [bus_name [get_full_name $port]]
+    set slack [get_property $port slack_max]
+    if {![info exists worst($bus)]} {
+      set worst($bus) ""
+    }
+
+    # A bit that no cell reads or drives reports a slack of 0, so it is skipped
+    set net  [get_nets -quiet [get_full_name $port]]
+    set pins [expr {$net eq "" ? 0 : [llength [get_pins -quiet -of_objects $net]]}]
+    if {$pins > 0 && $slack ne "" && [string is double $slack] && abs($slack) < 1e20} {
+      set delay [expr {$period - $margin - $slack}]
+      if {$worst($bus) eq "" || $delay > $worst($bus)} {
+        set worst($bus) $delay
+      }
+    }
+  }
+  foreach bus [lsort [array names worst]] {
+    if {$worst($bus) eq ""} {
+      puts $out "$direction\t$bus\tunconstrained"
+    } else {
+      puts $out [format "%s\t%s\t%.3f" $direction $bus $worst($bus)]
+    }
+  }
+}
+close $out
