@@ -304,3 +304,33 @@ layout-top:
 	@$(TOP_FLOW) finish > $(LAYOUT_BUILD)/flow.log 2>&1 || \
 	  { tail -30 $(LAYOUT_BUILD)/flow.log; echo "FAIL layout-top"; exit 1; }
 	@$(call LAYOUT_CHECK,$(LAYOUT_BUILD),$(SYNTH_TOP),layout-top,$(TOP_FLOW))
+
+# -----------------------------------------------------------------------------
+# Port budget between units
+# -----------------------------------------------------------------------------
+
+# The logic delay at each port of every unit netlist of synth-unit, by
+# OpenSTA at the slow corner without wires, joined over the connections of
+# zt_top. A unit without a netlist fails the target.
+STA              ?= sta
+BOUNDARY_DIR     := build/boundary
+BOUNDARY_UNITS   := $(filter zt_%,$(SYNTH_UNITS))
+
+.PHONY: boundary
+boundary:
+	@mkdir -p $(BOUNDARY_DIR)
+	@for u in $(BOUNDARY_UNITS); do \
+	  test -s $(SYNTH_BUILD)/$$u.v || { echo "FAIL boundary: no netlist of $$u, run make synth-unit UNIT=$$u"; exit 1; }; \
+	  libs="$(SYNTH_CELL_LIB)"; \
+	  for m in $$(grep -o 'RM_IHPSG13_[A-Za-z0-9_]*' $(SYNTH_BUILD)/$$u.v | sort -u); do \
+	    libs="$$libs $(SYNTH_PDK)/sg13g2_sram/lib/$${m}_slow_1p08V_125C.lib"; \
+	  done; \
+	  rm -f $(BOUNDARY_DIR)/$$u.ports; \
+	  UNIT=$$u NETLIST=$(SYNTH_BUILD)/$$u.v OUT=$(BOUNDARY_DIR)/$$u.ports LIBS="$$libs" \
+	    $(STA) -no_init -no_splash -exit syn/boundary.tcl > $(BOUNDARY_DIR)/$$u.log 2>&1 && \
+	  test -s $(BOUNDARY_DIR)/$$u.ports || { tail -5 $(BOUNDARY_DIR)/$$u.log; echo "FAIL boundary: $$u"; exit 1; }; \
+	done
+	@python3 syn/boundary.py --ports $(BOUNDARY_DIR) > $(BOUNDARY_DIR)/boundary.tsv; rc=$$?; \
+	  cat $(BOUNDARY_DIR)/boundary.tsv; \
+	  test $$rc -eq 0 || { echo "FAIL boundary: a connection without data or over the period"; exit 1; }
+	@echo "PASS boundary: $(BOUNDARY_DIR)/boundary.tsv"
