@@ -81,16 +81,16 @@ def main():
             if out_ns is None or in_ns is None:
                 result = "unread or constant"
             elif out_ns <= args.budget and in_ns <= args.budget:
-                result = "registered both sides"
+                result = "both within budget"
             elif out_ns <= args.budget:
-                result = "registered at driver"
+                result = "driver within budget"
             elif in_ns <= args.budget:
-                result = "registered at load"
+                result = "load within budget"
             elif out_ns + in_ns <= args.usable:
-                result = "unbudgeted, fits"
+                result = "neither, fits"
             else:
-                result = "unbudgeted, too long"
-        if result in ("no data", "unbudgeted, too long"):
+                result = "neither, too long"
+        if result in ("no data", "neither, too long"):
             failed += 1
         text = lambda value: "-" if value is None else f"{value:.2f}"
         print(f"{out_unit}.{out_port}\t{in_unit}.{in_port}\t{text(out_ns)}\t{text(in_ns)}\t"
