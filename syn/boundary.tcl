@@ -17,9 +17,9 @@ link_design $::env(UNIT)
 # slack at a port is the period less the logic between it and a register
 source [file join [file dirname [info script]] zt_unit.sdc]
 
-set period  [get_property [get_clocks core_clk] period]
-set margin  0.30
-set timed   [delete_from_list $unit_inputs $capture_inputs]
+set period      [get_property [get_clocks core_clk] period]
+set uncertainty 0.30
+set timed       [delete_from_list $unit_inputs $capture_inputs]
 
 set_input_delay  0 -clock core_clk $timed
 set_output_delay 0 -clock core_clk $unit_outputs
@@ -49,7 +49,7 @@ foreach {direction ports} [list in $timed out $unit_outputs] {
     set net  [get_nets -quiet [get_full_name $port]]
     set pins [expr {$net eq "" ? 0 : [llength [get_pins -quiet -of_objects $net]]}]
     if {$pins > 0 && $slack ne "" && [string is double $slack] && abs($slack) < 1e20} {
-      set delay [expr {$period - $margin - $slack}]
+      set delay [expr {$period - $uncertainty - $slack}]
       if {$worst($bus) eq "" || $delay > $worst($bus)} {
         set worst($bus) $delay
       }
