@@ -319,8 +319,7 @@ Total                                                  69
 The ten earlier decisions are the two held in the arbiter's output and skid
 registers and one urgent decision from each of the eight other lanes, which the
 round-robin arbiter takes before returning to the lane. The port replaces each
-pre-allocated cell from the shared pool as soon as a frame takes it, except the
-first cell of a frame, which is replaced once the frame reaches 64 bytes. The
+pre-allocated cell from the shared pool as soon as a frame takes it, and the
 cells of a frame count against the shared pool until its decision. Frames of
 other ports never take these cells. A frame still undecided when it needs a
 sixth cell is ended with an error.
@@ -396,44 +395,24 @@ A frame that ends before 64 bytes including FCS takes no decision. It always
 carries an error (a runt, a PHY error or a receive reset) and is counted by
 that error's counter. The parser, the stream filters and the buffer writer each
 recognize it from its length at its last beat, so the parser forms no decision
-for it and the stream filter keeps no length for it. Such a frame fills only its
-first cell, a pre-allocated one, and the buffer writer puts that cell back among
-its pre-allocated cells once the frame's status is recorded. A runt therefore
-uses neither the free list nor the link walker, whatever the rate of runts. Every frame of 64 bytes or more takes exactly one
+for it, the stream filter keeps no length for it, and the buffer writer returns
+its cell at its last beat. Every frame of 64 bytes or more takes exactly one
 decision, in frame order per lane, whatever its status.
 
-The decision queues therefore hold frames of 64 bytes or more only. Each lane
-may be owed at most three decisions, counted from a frame's decision point in
-the parser to its decision reaching the buffer writer. A frame that reaches its
-decision point while three are owed on its lane is dropped as a whole, however
-long the decision arbiter or the units behind it have held the earlier
-decisions. It takes no decision and no two-step lookup, the stream filter keeps
-no length for it and charges no meter or counter, the buffer writer frees its
-cells, and egress never sees it. It is counted once by DROP_NO_CELL on its
-ingress port. Its source address is still learned at a good end. The parser
-sends the drop to the stream filter and the buffer writer two cycles after the
-frame's last beat, so the drop is in frame order with the lane's decisions. The
-parser holds at most three decisions per lane, and the stream filter and buffer
-writer keep four and four ended frames per lane, one more than the owed limit
-for a dropped frame until its drop arrives.
-
-The buffer writer hands the cells of a frame of 64 bytes or more to the link
-walker as a free job when the frame is refused by its decision or dropped by
-the parser. Each frame gives at most one job, so the jobs of a lane follow the
-frames of 64 bytes or more, which end at least 42 cycles apart (64 bytes, the
-8 bytes of preamble and SFD and the 12-byte gap, at 2 bytes per cycle). At any
-moment at most four of a lane's ended frames can still give a job, the three
-owed decisions and one dropped frame, and a fifth needs another 42 cycles.
-Every such job has at most five cells, because a frame that is refused or not
-yet decided takes no sixth cell. The writer's queue holds four jobs, which is
-enough as long as the walker accepts a job from each writer at least once in
-42 cycles while it has one. The walker takes one job per cycle in round-robin
-order from the nine writers and nine readers into a queue of eight jobs and
-returns at most one cell per cycle. The readers free the frames they have sent,
-and a reader's chain can be as long as a frame of MAX_LEN, so the 42-cycle
-acceptance is a condition of use with long frames on every egress port rather
-than a property of the switch. Each writer's queue carries an assertion that it
-never overflows.
+The decision queues therefore hold frames of 64 bytes or more only, and such
+frames end at least 35 cycles apart on one lane (64 bytes, the MAC's minimum
+preamble, SFD and one idle beat). A lane holds three decisions in its parser,
+and the stream filter and buffer writer keep three and four frames per lane that
+have ended before their decisions, which covers a wait of 100 cycles from a
+frame's end to the buffer taking its decision. The wait is made of the lookup
+answer (16 cycles, or 32 for a request held behind a runt), the two-step
+answer of a Delay_Resp (31 cycles, section 9.6) and the decision arbiter, which
+passes one decision every three cycles from nine lanes with PTP and scheduled
+decisions first (section 7.9). The arbiter's share of the wait is not bounded
+by the design, so the limit of 100 cycles is a condition of use rather than a
+property of the switch. A frame that found its queue full would have its
+decision matched to another frame. Each of the three queues carries an assertion
+that a frame of 64 bytes or more always finds a free place.
 
 4.8 Latency
 -----------
@@ -883,8 +862,6 @@ Decisions of several lanes in one cycle           PTP and scheduled decisions fi
 A frame shorter than 64 bytes ending while        It takes no decision and no queue place, and its
 decisions of its lane wait                        lookup answer, if one is due, is discarded
                                                   (section 4.7)
-A decision point reached while three decisions    The frame is dropped and counted by DROP_NO_CELL
-of the lane are owed by the buffer                on its ingress port (section 4.7)
 A lookup point reached while the lane's earlier   The request waits for the answer. Only a frame
 lookup is still unanswered                        behind a runt at a short gap can meet this
 A TC_MODE write and a frame in flight             The frame uses the mode sampled at its decision
@@ -2182,10 +2159,8 @@ A frame that passes every check leaves with its class replaced by the gate's IPV
 when the gate's IPV is enabled. Events are counted on the ingress port
 (``dec.in_port``) in the cycle after the decision.
 
-Each lane keeps, oldest first, the lengths of up to four frames of 64 bytes or
+Each lane keeps, oldest first, the lengths of up to three frames of 64 bytes or
 more that have ended and still wait for their decisions (section 4.7). A frame
-dropped by the parser is removed when its drop arrives, and it is never checked,
-charged or counted here. A frame
 shorter than 64 bytes has no decision and is not kept. The decisions of a lane
 come in frame order, so a decision is for the oldest of these frames, or for the
 frame being received when none waits. Each frame is checked and charged with its

@@ -137,9 +137,6 @@ module zt_top
 
   port_evt_t  [NUM_BPORTS-1:0]          mac_evt;
   port_evt_t  [NUM_BPORTS-1:0]          parse_evt;
-  frame_id_t  [NUM_BPORTS-1:0]          parse_skip;
-  logic       [NUM_BPORTS-1:0]          skip_valid;
-  logic       [NUM_BPORTS-1:0]          dec_done;
   port_evt_t  [NUM_BPORTS-1:0]          qm_evt;
   port_evt_t  [NUM_BPORTS-1:0]          corr_evt;
   port_evt_t  [NUM_BPORTS-1:0]          pdly_evt;
@@ -232,8 +229,6 @@ module zt_top
     .o_learn        (learn_req),
     .o_dec          (lane_dec),
     .i_dec_ready    (lane_dec_ready),
-    .i_dec_done     (dec_done),
-    .o_skip         (parse_skip),
     .o_ts_lkp_req   (ts_lkp_req),
     .i_ts_lkp_rsp   (ts_lkp_rsp),
     .o_ptp_rec      (ptp_rec),
@@ -257,12 +252,6 @@ module zt_top
     .o_evt          (fdb_evt)
   );
 
-  always_comb begin
-    for (int l = 0; l < NUM_BPORTS; l++) begin
-      skip_valid[l] = parse_skip[l].valid;
-    end
-  end
-
   zt_psf u_psf (
     .i_clk          (i_clk),
     .i_rst_n        (rst_n[RST_PSF]),
@@ -270,7 +259,6 @@ module zt_top
     .i_port_cfg     (port_cfg),
     .i_lkp_rsp      (lkp_rsp),
     .i_rx_beat      (rx_beat),
-    .i_skip         (skip_valid),
     .i_dec          (fdb_dec),
     .o_dec_ready    (fdb_dec_ready),
     .o_dec          (dec),
@@ -302,8 +290,6 @@ module zt_top
     .o_frame_id     (frame_id),
     .i_dec          (dec),
     .o_dec_ready    (dec_ready),
-    .i_skip         (parse_skip),
-    .o_dec_done     (dec_done),
     .i_sdu_err      (sdu_err),
     .o_qhead        (qhead),
     .i_grant        (grant),
@@ -525,10 +511,8 @@ module zt_top
 
 `ifndef SYNTHESIS
   initial begin
-    assert (zt_psf_pkg::ENDED_SLOTS == zt_parse_pkg::OWED_MAX + 1)
-    else $error("stream filter ended slots differ from the owed decisions and a drop per lane");
-    assert (zt_qm_pkg::OLD_SLOTS == zt_parse_pkg::OWED_MAX + 1)
-    else $error("buffer writer ended slots differ from the owed decisions and a drop per lane");
+    assert (zt_psf_pkg::ENDED_SLOTS == zt_parse_pkg::PEND_SLOTS)
+    else $error("stream filter ended slots differ from the decisions queued per lane");
   end
 `endif
 

@@ -345,15 +345,6 @@ task automatic test_line_rate(input int len);
     if (sb.seen_tx_er[p] != 0)
       tb_error($sformatf("port %0d sent %0d frames with tx_er", p, sb.seen_tx_er[p]));
   tb_check_counters();
-
-  // A lane at line rate never owes three decisions, so nothing is dropped
-  report_drop_no_cell();
-  for (int p = 0; p < NUM_PORTS; p++) begin
-    int value;
-    apb_read(port_reg(p, PR_COUNTER + 4 * CNT_DROP_NO_CELL), value);
-    if (value != 0)
-      tb_error($sformatf("DROP_NO_CELL of port %0d is %0d at line rate", p, value));
-  end
 endtask
 
 // =============================================================================

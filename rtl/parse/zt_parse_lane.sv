@@ -21,8 +21,6 @@ module zt_parse_lane
     output learn_req_t                  o_learn,
     output dec_t                        o_dec,
     input  logic                        i_dec_ready,
-    input  logic                        i_dec_done,
-    output frame_id_t                   o_skip,
     output ts_lkp_req_t                 o_ts_lkp_req,
     input  ts_lkp_rsp_t                 i_ts_lkp_rsp,
     output ptp_rec_t                    o_ptp_rec,
@@ -170,12 +168,6 @@ module zt_parse_lane
   logic                   trig_nxt;
   logic                   trig_r;
   logic                   trig_done_r;
-  logic                   owed_full;
-  logic                   refuse;
-  logic                   refused_r;
-  logic                   dropped;
-  logic      [PEND_W-1:0] owed_r;
-  frame_id_t              skip_r;
   logic                   ended_r;
   ferr_e                  err_r;
   logic                   direct;
@@ -191,39 +183,23 @@ module zt_parse_lane
   assign trig_nxt   = live && (first || !trig_done_r) && !short_end &&
                       ((at_min_nxt && need_nxt) || beat_r.eof);
 
-  // Frames owed a decision by the buffer. A frame that reaches its decision
-  // point with OWED_MAX owed takes no decision. Its drop goes to the stream
-  // filter and the buffer writer two cycles after its last beat, so they see
-  // it in frame order.
-  assign owed_full  = owed_r == PEND_W'(OWED_MAX);
-  assign refuse     = trig_nxt && owed_full;
-  assign dropped    = last && (refuse || (!first && refused_r));
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       in_frame_r  <= 1'b0;
       trig_r      <= 1'b0;
       trig_done_r <= 1'b0;
-      refused_r   <= 1'b0;
-      owed_r      <= '0;
-      skip_r      <= '0;
       ended_r     <= 1'b0;
       err_r       <= FERR_NONE;
     end else begin
-      trig_r <= trig_nxt && !owed_full;
-      owed_r <= owed_r + PEND_W'(trig_nxt && !owed_full) - PEND_W'(i_dec_done);
-      skip_r <= '{valid: dropped, id: dropped ? id_r : '0};
+      trig_r <= trig_nxt;
       if (live) begin
         in_frame_r  <= !beat_r.eof;
         trig_done_r <= (first ? 1'b0 : trig_done_r) || trig_nxt;
-        refused_r   <= (first ? 1'b0 : refused_r) || refuse;
         ended_r     <= beat_r.eof;
         err_r       <= beat_r.eof ? beat_r.err : FERR_NONE;
       end
     end
   end
-
-  assign o_skip = skip_r;
 
   assign direct = IS_HOST && !user_r.lookup;
 
@@ -283,9 +259,8 @@ module zt_parse_lane
       lkp_valid_r <= lkp_fire;
       lkp_hold_r  <= (lkp_want || lkp_hold_r) && lkp_block && !last;
 
-      // The answer to a runt's or a dropped frame's lookup has no decision
-      // to go to
-      if ((short_end || dropped) && lk_need_r && !lk_got_r && !i_lkp_rsp.valid) begin
+      // The answer to a runt's lookup has no decision to go to
+      if (short_end && lk_need_r && !lk_got_r && !i_lkp_rsp.valid) begin
         lk_stale_r <= 1'b1;
       end else if (i_lkp_rsp.valid) begin
         lk_stale_r <= 1'b0;
@@ -375,7 +350,6 @@ module zt_parse_lane
   logic        ts_fire;
   ts_lkp_req_t ts_req_r;
   pre_dec_t    pre;
-  port_evt_t   dec_evt;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -483,14 +457,8 @@ module zt_parse_lane
       .o_pend_wait(pend_wait),
       .o_dec      (o_dec),
       .i_dec_ready(i_dec_ready),
-      .o_evt      (dec_evt)
+      .o_evt      (o_evt)
   );
-
-  // Dropped frames count as DROP_NO_CELL on their ingress port
-  always_comb begin
-    o_evt              = dec_evt;
-    o_evt.drop_no_cell = skip_r.valid;
-  end
 
   // ===========================================================================
   // Learn and PTP record at the end of a good frame
@@ -597,21 +565,6 @@ module zt_parse_lane
   a_short_no_trig :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     short_end |-> !trig_nxt && (first || !trig_done_r));
-
-  // Every decision held here is owed, and each return has one owed
-  a_owed_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    32'(u_dec.pend_count) + 32'(o_dec.valid) <= 32'(owed_r));
-
-  a_owed_return :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dec_done |-> owed_r != '0);
-
-  // A dropped frame never reaches the decision queue
-  a_drop_no_trig :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) refuse |=> !trig_r);
-
-  a_trig_not_dropped :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) trig_r |-> !refused_r);
 
   // A stale answer is never taken by a frame or a waiting decision
   a_stale_alone :

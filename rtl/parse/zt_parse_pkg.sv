@@ -28,12 +28,10 @@ package zt_parse_pkg;
   // Beat that completes DA and the first VLAN tag, byte 18
   localparam int LKP_BEAT = 8;
 
-  // Decisions held in order per lane. A frame that reaches its decision
-  // point while OWED_MAX of its lane are still owed by the buffer is dropped
-  // there, so no decision queue holds more than OWED_MAX.
+  // Decisions held in order per lane. Only frames of MIN_FRAME or more take
+  // one, at least 35 cycles apart, so three cover a wait of 100 cycles.
   localparam int PEND_SLOTS = 3;
   localparam int PEND_W = $clog2(PEND_SLOTS + 1);
-  localparam int OWED_MAX = PEND_SLOTS;
 
   // ===========================================================================
   // Header segments

@@ -17,7 +17,6 @@ module zt_psf
     // Lookups and ingress beats of the nine lanes
     input lkp_rsp_t [NUM_BPORTS-1:0] i_lkp_rsp,
     input rx_beat_t [NUM_BPORTS-1:0] i_rx_beat,
-    input logic     [NUM_BPORTS-1:0] i_skip,
 
     // Decisions
     input  dec_t i_dec,
@@ -355,12 +354,6 @@ module zt_psf
           ended_len_nxt[l][k] = ended_len_r[l][k+1];
         end
       end
-
-      // A drop comes two cycles after its frame's last beat, when that frame
-      // is the newest ended one
-      if (i_skip[l]) begin
-        ended_vld_nxt[l] = ended_vld_nxt[l] >> 1;
-      end
       placed = 1'b0;
       for (int k = 0; k < ENDED_SLOTS; k++) begin
         if (ended_push[l] && !placed && !ended_vld_nxt[l][k]) begin
@@ -575,11 +568,6 @@ module zt_psf
     a_ended_packed :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (ended_vld_r[l] & (ended_vld_r[l] + ENDED_SLOTS'(1))) == '0);
-
-    // A dropped frame is still waiting, newest, and never decided here
-    a_skip_ended :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_skip[l] |-> ended_vld_r[l][0] && !ended_push[l] && !(ended_pop[l] && !ended_vld_r[l][1]));
 
     a_armed_alone :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) arm_r[l] |-> !ended[l]);

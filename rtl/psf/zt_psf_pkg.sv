@@ -18,10 +18,9 @@ package zt_psf_pkg;
   localparam int GEN_W = 2;
 
   // Frames of one lane that have ended before their decision, one for each
-  // decision that the buffer may owe the lane, and one for a frame dropped
-  // by the parser until its drop arrives. Frames short of MIN_FRAME take no
-  // decision and no slot.
-  localparam int ENDED_SLOTS = 4;
+  // decision that the parser holds per lane. Frames short of MIN_FRAME take
+  // no decision and no slot.
+  localparam int ENDED_SLOTS = 3;
 
   // Token arithmetic, buckets in 2^-12 bytes
   localparam int FRAC_BITS = 12;

@@ -26,8 +26,6 @@ module zt_qm
     // Decisions
     input  dec_t i_dec,
     output logic o_dec_ready,
-    input  frame_id_t [NUM_BPORTS-1:0] i_skip,
-    output logic      [NUM_BPORTS-1:0] o_dec_done,
 
     // Egress
     output qhead_t    [NUM_PORTS-1:0][NUM_TC-1:0] o_qhead,
@@ -195,14 +193,6 @@ module zt_qm
   // Writers
   // ===========================================================================
 
-  // Each decision returns its lane's credit in the parser as it reaches the
-  // writer
-  always_comb begin
-    for (int p = 0; p < NUM_BPORTS; p++) begin
-      o_dec_done[p] = note[p].valid;
-    end
-  end
-
   for (genvar p = 0; p < NUM_BPORTS; p++) begin : g_wr
     zt_qm_wr #(
         .PORT(p)
@@ -239,7 +229,6 @@ module zt_qm
         .o_prog_end  (prog_end[p]),
         .o_fin       (fin[p]),
         .i_note      (note[p]),
-        .i_skip      (i_skip[p]),
         .o_rel       (wr_rel[p]),
         .i_rel_gnt   (wr_rel_gnt[p]),
         .o_job       (job[p]),

@@ -56,7 +56,6 @@ module zt_qm_wr
 
     // Decision outcome and follow-up
     input  dec_note_t i_note,
-    input  frame_id_t i_skip,
     output rel_t      o_rel,
     input  logic      i_rel_gnt,
     output job_t      o_job,
@@ -130,37 +129,6 @@ module zt_qm_wr
   frame_id_t                              fid_r;
   wr_fin_t                                fin_r;
   logic                                   nocell_r;
-  logic                                   head_lent_r;
-  logic                                   end_runt_r;
-  logic      [           1:0]             lent;
-  frame_id_t                              skip_r;
-  dec_note_t                              note_in;
-
-  // ===========================================================================
-  // Dropped frames
-  // ===========================================================================
-
-  // A frame dropped by the parser is freed as if its decision had refused
-  // every copy. Decisions reach a writer at most one in three cycles, so a
-  // drop waits here for at most one cycle.
-  always_comb begin
-    note_in = i_note;
-    if (!i_note.valid && skip_r.valid) begin
-      note_in       = '0;
-      note_in.valid = 1'b1;
-      note_in.id    = skip_r.id;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      skip_r <= '0;
-    end else if (i_skip.valid) begin
-      skip_r <= i_skip;
-    end else if (!i_note.valid) begin
-      skip_r <= '0;
-    end
-  end
 
   // ===========================================================================
   // Requests
@@ -193,13 +161,8 @@ module zt_qm_wr
   // piling up in the gap. Cells of an undecided frame are held in the pool
   // count meanwhile, so the port never owns more than its spares outside the
   // charges. Spares are taken from index 0 and refilled at the top.
-  //
-  // The head cell is not replaced until the frame reaches MIN_FRAME bytes. A
-  // runt puts its head back once its status is recorded, so runts never use
-  // the free list or the link walker and the store never overflows.
-  assign lent              = 2'(head_lent_r) + 2'(end_runt_r);
-  assign o_alloc_req       = !spare_ok_r[SPARES-1-int'(lent)];
-  assign o_alloc_pair      = !spare_ok_r[SPARES-2-int'(lent)];
+  assign o_alloc_req       = !spare_ok_r[SPARES-1];
+  assign o_alloc_pair      = !spare_ok_r[SPARES-2];
 
   assign o_sof_req         = sof_pend_r;
   assign o_sof_id          = sof_id_r;
@@ -242,8 +205,8 @@ module zt_qm_wr
   logic [  NCELL_W-1:0] old_cells;
 
   assign beat_v   = i_ready && i_beat.valid && (in_frame_r || i_beat.sof);
-  assign note_cur = note_in.valid && busy_r && (note_in.id == id_r);
-  assign note_old = note_in.valid && !note_cur && (old_hit != '0);
+  assign note_cur = i_note.valid && busy_r && (i_note.id == id_r);
+  assign note_old = i_note.valid && !note_cur && (old_hit != '0);
 
   // Ended frames waiting for their decision, found by id. A slot freed by a
   // decision can take a new frame in the same cycle.
@@ -252,7 +215,7 @@ module zt_qm_wr
     old_put   = '0;
     old_cells = '0;
     for (int k = 0; k < OLD_SLOTS; k++) begin
-      old_hit[k] = old_v_r[k] && (old_id_r[k] == note_in.id);
+      old_hit[k] = old_v_r[k] && (old_id_r[k] == i_note.id);
     end
     for (int k = OLD_SLOTS - 1; k >= 0; k--) begin
       if (old_hit[k]) begin
@@ -317,8 +280,6 @@ module zt_qm_wr
       fid_r       <= '0;
       fin_r       <= '0;
       nocell_r    <= 1'b0;
-      head_lent_r <= 1'b0;
-      end_runt_r  <= 1'b0;
     end else begin
       logic  [ SPARES-1:0][CELL_W-1:0] spare;
       logic  [ SPARES-1:0]             spare_ok;
@@ -327,7 +288,6 @@ module zt_qm_wr
       logic  [NCELL_W-1:0]             held;
       logic                            room;
       logic                            busy;
-      logic  [ CELL_W-1:0]             head;
       logic  [  LEN_W-1:0]             len;
       logic  [ WORD_W-1:0]             asm;
       logic  [        4:0]             asm_cnt;
@@ -346,7 +306,6 @@ module zt_qm_wr
       logic                            enter_fail;
       logic                            granted_end;
       logic                            old_end;
-      logic                            runt_end;
       rel_t                            rel;
       job_t                            end_job;
       job_t                            old_job;
@@ -359,7 +318,6 @@ module zt_qm_wr
       held       = held_r;
       room       = 1'b0;
       busy       = busy_r;
-      head       = id_r;
       len        = len_r;
       asm        = asm_r;
       asm_cnt    = asm_cnt_r;
@@ -372,12 +330,11 @@ module zt_qm_wr
       st_cnt     = st_cnt_r;
       link_need  = link_need_r;
       dec        = dec_r || note_cur;
-      keep       = note_cur ? note_in.keep : keep_r;
+      keep       = note_cur ? i_note.keep : keep_r;
       store_end  = 1'b0;
       store_err  = FERR_NONE;
       enter_fail = 1'b0;
       old_end    = 1'b0;
-      runt_end   = 1'b0;
       rel        = rel_r;
       end_job    = '0;
       old_job    = '0;
@@ -429,7 +386,7 @@ module zt_qm_wr
           filled      = 1'b1;
           spare[k]    = i_alloc_id;
           spare_ok[k] = 1'b1;
-          if (i_alloc_two && o_alloc_pair && (k + 1 < SPARES)) begin
+          if (i_alloc_two && (k + 1 < SPARES)) begin
             spare[k+1]    = i_alloc_id2;
             spare_ok[k+1] = 1'b1;
           end
@@ -446,16 +403,16 @@ module zt_qm_wr
 
       // Decision for the frame being stored
       if (note_cur) begin
-        if (note_in.keep) begin
+        if (i_note.keep) begin
           rel.valid  = 1'b1;
           rel.unhold = rel.unhold + (NCELL_W + 1)'(held);
           held       = '0;
         end
         dec_r   <= 1'b1;
-        keep_r  <= note_in.keep;
-        mask_r  <= note_in.mask;
-        tc_r    <= note_in.tc;
-        dnmax_r <= note_in.nmax;
+        keep_r  <= i_note.keep;
+        mask_r  <= i_note.mask;
+        tc_r    <= i_note.tc;
+        dnmax_r <= i_note.nmax;
       end
 
       // Start of frame
@@ -463,13 +420,11 @@ module zt_qm_wr
         in_frame_r <= 1'b1;
         if (spare_ok[0]) begin
           busy = 1'b1;
-          head      = spare[0];
           id_r <= spare[0];
           wcell     = spare[0];
           spare     = spare >> CELL_W;
           spare_ok  = spare_ok >> 1;
           held      = NCELL_W'(1);
-          head_lent_r <= 1'b1;
           rel.valid = 1'b1;
           rel.hold  = rel.hold + (NCELL_W + 1)'(1);
           len       = '0;
@@ -503,7 +458,7 @@ module zt_qm_wr
         if ((asm_cnt == '0) && (widx[1:0] == 2'd0) && (widx != '0)) begin
           // Undecided frames stop at UNDECIDED_CELLS, kept ones at their
           // charge
-          room = dec ? (keep && (cells < (note_cur ? note_in.nmax : dnmax_r))) :
+          room = dec ? (keep && (cells < (note_cur ? i_note.nmax : dnmax_r))) :
                        (cells < NCELL_W'(UNDECIDED_CELLS));
           if (spare_ok[0] && !link_need && room) begin
             wcell     = spare[0];
@@ -542,9 +497,6 @@ module zt_qm_wr
             store_end = 1'b1;
             store_err = ((i_beat.err == FERR_NONE) && i_sdu_err) ? FERR_JABBER : i_beat.err;
           end
-          if (len >= LEN_W'(MIN_FRAME)) begin
-            head_lent_r <= 1'b0;
-          end
         end
       end
 
@@ -556,31 +508,31 @@ module zt_qm_wr
       if (store_end) begin
         busy = 1'b0;
         end_r       <= 1'b1;
-        // A frame of one beat ends in the cycle of its start, before id_r
-        end_id_r    <= head;
+        end_id_r    <= id_r;
         end_len_r   <= len;
         end_err_r   <= store_err;
         end_words_r <= words;
         end_left_r  <= st_cnt;
-        head_lent_r <= 1'b0;
         words     = '0;
         link_need = 1'b0;
         if (dec && keep) begin
           rel.valid  = 1'b1;
-          rel.mask   = note_cur ? note_in.mask : mask_r;
-          rel.tc     = note_cur ? note_in.tc : tc_r;
-          rel.excess = (note_cur ? note_in.nmax : dnmax_r) - cells;
+          rel.mask   = note_cur ? i_note.mask : mask_r;
+          rel.tc     = note_cur ? i_note.tc : tc_r;
+          rel.excess = (note_cur ? i_note.nmax : dnmax_r) - cells;
         end else if (dec) begin
           end_job.valid = 1'b1;
-          end_job.head  = head;
+          end_job.head  = id_r;
           end_job.cells = cells;
           rel.valid     = 1'b1;
           rel.unhold    = rel.unhold + (NCELL_W + 1)'(held);
         end else if (len < LEN_W'(MIN_FRAME)) begin
-          // A runt takes no decision and fills only its head cell
-          runt_end   = 1'b1;
-          rel.valid  = 1'b1;
-          rel.unhold = rel.unhold + (NCELL_W + 1)'(held);
+          // A runt takes no decision and is freed at its last beat
+          end_job.valid = 1'b1;
+          end_job.head  = id_r;
+          end_job.cells = cells;
+          rel.valid     = 1'b1;
+          rel.unhold    = rel.unhold + (NCELL_W + 1)'(held);
         end else begin
           old_end = 1'b1;
         end
@@ -597,10 +549,10 @@ module zt_qm_wr
         old_v_r[old_at] <= 1'b0;
         rel.valid  = 1'b1;
         rel.unhold = rel.unhold + (NCELL_W + 1)'(old_cells);
-        if (note_in.keep) begin
-          rel.mask   = note_in.mask;
-          rel.tc     = note_in.tc;
-          rel.excess = note_in.nmax - old_cells;
+        if (i_note.keep) begin
+          rel.mask   = i_note.mask;
+          rel.tc     = i_note.tc;
+          rel.excess = i_note.nmax - old_cells;
         end else begin
           old_job.valid = 1'b1;
           old_job.head  = old_id_r[old_at];
@@ -619,7 +571,7 @@ module zt_qm_wr
       end
       if (old_end) begin
         old_v_r[old_put]     <= 1'b1;
-        old_id_r[old_put]    <= head;
+        old_id_r[old_put]    <= id_r;
         old_cells_r[old_put] <= cells;
       end
 
@@ -629,24 +581,6 @@ module zt_qm_wr
           end_r <= 1'b0;
         end
         fin_r <= '{valid: 1'b1, id: end_id_r, len: end_len_r, err: end_err_r};
-      end
-
-      // Runt head back to the store. It goes in at the top like a refill,
-      // because the link already written into the current cell names spare 0.
-      if (o_stat_req && i_stat_gnt && end_runt_r) begin
-        filled = 1'b0;
-        for (int k = 0; k < SPARES; k++) begin
-          if (!spare_ok[k] && !filled) begin
-            filled      = 1'b1;
-            spare[k]    = end_id_r;
-            spare_ok[k] = 1'b1;
-          end
-        end
-      end
-      if (store_end) begin
-        end_runt_r <= runt_end;
-      end else if (o_stat_req && i_stat_gnt) begin
-        end_runt_r <= 1'b0;
       end
 
       spare_r     <= spare;
@@ -694,15 +628,6 @@ module zt_qm_wr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_alloc_gnt && i_alloc_two && o_alloc_pair) |-> !spare_ok_r[SPARES-2] && !spare_ok_r[SPARES-1]);
 
-  // Spares and lent heads never exceed the store
-  a_spares_lent :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    32'($countones(spare_ok_r)) + 32'(lent) <= SPARES);
-
-  a_runt_one_cell :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (beat_v && i_beat.eof && busy_r && last_len < LEN_W'(MIN_FRAME)) |-> (cells_r == NCELL_W'(1)));
-
   a_cell_at_sof :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (beat_v && i_beat.sof) |-> spare_ok_r[0]);
 
@@ -728,7 +653,7 @@ module zt_qm_wr
     (beat_v && i_beat.sof) |-> (!sof_pend_r || i_sof_gnt));
 
   a_note_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) note_in.valid |-> (note_cur || note_old));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_note.valid |-> (note_cur || note_old));
 
   a_excess_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -740,14 +665,6 @@ module zt_qm_wr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_job.valid && !i_job_gnt) |=> $stable(
       jobs_r[0]
   ));
-
-  // A drop never overtakes one still waiting, and finds its frame ended
-  a_skip_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_skip.valid |-> !skip_r.valid);
-
-  a_skip_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    skip_r.valid && !i_note.valid |-> note_old);
 
   a_jobs_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) jobs_cnt_r <= JOB_CNT_W'(JOB_SLOTS));

@@ -36,8 +36,6 @@ module tb_parse;
   learn_req_t [    LANES-1:0] learn;
   dec_t       [    LANES-1:0] dec;
   logic       [    LANES-1:0] dec_ready;
-  logic       [    LANES-1:0] dec_done;
-  frame_id_t  [    LANES-1:0] skip;
   ptp_rec_t   [NUM_PORTS-1:0] ptp_rec;
   port_evt_t  [    LANES-1:0] evt;
   ts_lkp_req_t [   LANES-1:0] ts_req;
@@ -57,8 +55,6 @@ module tb_parse;
       .o_learn    (learn),
       .o_dec      (dec),
       .i_dec_ready(dec_ready),
-      .i_dec_done (dec_done),
-      .o_skip     (skip),
       .o_ts_lkp_req(ts_req),
       .i_ts_lkp_rsp(ts_rsp),
       .o_ptp_rec  (ptp_rec),
@@ -72,7 +68,6 @@ module tb_parse;
   frame_id_t id_drv   [LANES];
   lkp_rsp_t  rsp_drv  [LANES];
   logic      ready_drv[LANES];
-  logic      done_drv [LANES];
   ts_lkp_rsp_t ts_drv [LANES];
 
   for (genvar l = 0; l < LANES; l++) begin : g_drv
@@ -81,7 +76,6 @@ module tb_parse;
     assign frame_id[l]  = id_drv[l];
     assign lkp_rsp[l]   = rsp_drv[l];
     assign dec_ready[l] = ready_drv[l];
-    assign dec_done[l]  = done_drv[l];
     assign ts_rsp[l]    = ts_drv[l];
   end
 
@@ -620,16 +614,6 @@ module tb_parse;
   int frames_left[LANES];
   int id_next    [LANES];
 
-  // Decisions owed by the buffer stand-in, and frames expected to be dropped
-  localparam int OWED_MAX = 3;
-  localparam int DONE_LAT = 4;
-
-  int                owed     [LANES];
-  logic [CELL_W-1:0] exp_skip [LANES][$];
-  int unsigned       done_at  [LANES][$];
-  int                skip_seen;
-  int                skip_cnt;
-
   task automatic send_frame(frame_c f);
     exp_dec_t e;
     bit       lkp;
@@ -686,12 +670,7 @@ module tb_parse;
       if (l == HOST_PORT) host_user <= b.sof ? f.user : htx_user_t'('0);
       if (k == dp_beat && len >= MIN_FRAME) begin
         e.dp_cycle = cycle;
-        if (owed[l] >= OWED_MAX) begin
-          exp_skip[l].push_back(f.id);
-        end else begin
-          owed[l]++;
-          exp_dec[l].push_back(e);
-        end
+        exp_dec[l].push_back(e);
       end
       @(negedge clk);
       beat_drv[l]  <= '0;
@@ -851,19 +830,6 @@ module tb_parse;
     end
   end
 
-  // The buffer returns each decision a few cycles after the arbiter takes it
-  always @(negedge clk) begin
-    for (int l = 0; l < LANES; l++) begin
-      if (done_at[l].size() != 0 && done_at[l][0] <= cycle) begin
-        void'(done_at[l].pop_front());
-        owed[l]--;
-        done_drv[l] <= 1'b1;
-      end else begin
-        done_drv[l] <= 1'b0;
-      end
-    end
-  end
-
   function automatic bit stalled_between(int l, int unsigned from, int unsigned upto);
     for (int unsigned c = from; c < upto; c++) begin
       if (stall_hist[l][c%256]) return 1'b1;
@@ -929,22 +895,7 @@ module tb_parse;
           end
         end
         dec_seen[l] = dec[l].valid && !dec_ready[l];
-        if (dec[l].valid && dec_ready[l]) begin
-          last_take[l] = cycle;
-          done_at[l].push_back(cycle + DONE_LAT);
-        end
-        if (evt[l].drop_no_cell) skip_cnt++;
-        if (skip[l].valid) begin
-          skip_seen++;
-          if (exp_skip[l].size() == 0) begin
-            fail($sformatf("lane %0d: unexpected drop of frame %0d", l, skip[l].id));
-          end else begin
-            logic [CELL_W-1:0] x;
-            x = exp_skip[l].pop_front();
-            if (x != skip[l].id) fail($sformatf("lane %0d: drop of frame %0d, expected %0d", l,
-                                                skip[l].id, x));
-          end
-        end
+        if (dec[l].valid && dec_ready[l]) last_take[l] = cycle;
       end
 
       for (int l = 0; l < LANES; l++) begin
@@ -1028,9 +979,6 @@ module tb_parse;
         fail($sformatf("lane %0d: %0d lookups missing", l, exp_lkp[l].size()));
       if (exp_learn[l].size() != 0)
         fail($sformatf("lane %0d: %0d learns missing", l, exp_learn[l].size()));
-      if (exp_skip[l].size() != 0)
-        fail($sformatf("lane %0d: %0d drops missing", l, exp_skip[l].size()));
-      exp_skip[l].delete();
       exp_dec[l].delete();
       exp_lkp[l].delete();
       exp_learn[l].delete();
@@ -1189,59 +1137,6 @@ module tb_parse;
     storm_on = 1'b0;
   endtask
 
-  // ===========================================================================
-  // Decisions held off far beyond any wait
-  // ===========================================================================
-
-  // Every decision is held for HOLD_CYCLES while each MAC lane receives
-  // LONG_FRAMES frames of 64 bytes or more, each behind a runt, at the
-  // MAC's minimum gap. The first OWED_MAX frames of a lane keep their
-  // decisions and the others must be dropped and counted.
-  localparam int HOLD_CYCLES = 4000;
-  localparam int LONG_FRAMES = 9;
-
-  int hold_long = 0;
-  int hold_drop = 0;
-
-  task automatic hold_lane(int l);
-    for (int n = 0; n < LONG_FRAMES; n++) begin
-      frame_c r = new();
-      frame_c g = new();
-      r.pick(l);
-      r.err = FERR_RUNT;
-      r.build();
-      while (r.bytes.size() > 1 + n % 40) void'(r.bytes.pop_back());
-      send_frame(r);
-      repeat (2) @(negedge clk);
-      g.pick(l);
-      g.build();
-      while (g.bytes.size() < MIN_FRAME) g.bytes.push_back(8'h00);
-      send_frame(g);
-      hold_long++;
-      repeat (2) @(negedge clk);
-    end
-  endtask
-
-  task automatic test_hold();
-    int skips_before = skip_cnt;
-    hold_all = 1'b1;
-    for (int l = 0; l < NUM_PORTS; l++) begin
-      automatic int lane = l;
-      fork
-        hold_lane(lane);
-      join_none
-    end
-    wait fork;
-    repeat (HOLD_CYCLES) @(negedge clk);
-    hold_all = 1'b0;
-    drain();
-    hold_drop = skip_cnt - skips_before;
-    if (hold_drop != NUM_PORTS * (LONG_FRAMES - OWED_MAX)) begin
-      fail($sformatf("%0d frames counted as dropped while held, expected %0d", hold_drop,
-                     NUM_PORTS * (LONG_FRAMES - OWED_MAX)));
-    end
-  endtask
-
   // Most decisions held by one lane
   int most_pending = 0;
 
@@ -1268,8 +1163,6 @@ module tb_parse;
       rsp_drv[l] = '0;
       ts_drv[l] = '0;
       ready_drv[l] = 1'b1;
-      done_drv[l] = 1'b0;
-      owed[l] = 0;
     end
     host_user = '0;
     configure(0);
@@ -1300,9 +1193,6 @@ module tb_parse;
     configure(0);
     test_runt_storm();
 
-    configure(0);
-    test_hold();
-
     $display("decisions %0d (full %0d), lookups %0d, two-step lookups %0d, learns %0d, records %0d, errors %0d",
              checked_dec, checked_full, checked_lkp, checked_ts, checked_learn, checked_rec, errors);
     $display("mode changes within a frame %0d, priority-tagged lookups %0d, queued decisions %0d",
@@ -1310,10 +1200,8 @@ module tb_parse;
     $display("runts behind a Delay_Resp %0d, most decisions pending in one lane %0d",
              checked_runts, most_pending);
     $display("runts at short gaps %0d, longer frames among them %0d", checked_storm, storm_long);
-    $display("frames while held %0d, dropped %0d, drops seen %0d, drops counted %0d", hold_long,
-             hold_drop, skip_seen, skip_cnt);
     if (errors != 0 || checked_full == 0 || checked_prio == 0 || most_pending < 2 ||
-        checked_storm == 0 || hold_drop == 0 || skip_seen != skip_cnt) begin
+        checked_storm == 0) begin
       $error("FAIL");
     end else begin
       $display("PASS");

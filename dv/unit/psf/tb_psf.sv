@@ -68,7 +68,6 @@ module tb_psf;
       .i_port_cfg (port_cfg),
       .i_lkp_rsp  (lkp_rsp),
       .i_rx_beat  (rx_beat),
-      .i_skip     ('0),
       .i_dec      (dec_in),
       .o_dec_ready(dec_in_ready),
       .o_dec      (dec_out),

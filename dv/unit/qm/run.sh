@@ -10,7 +10,7 @@ ROOT=$(cd "$(dirname "$0")/../../.." && pwd)
 OUT=${1:-$ROOT/build/unit/qm}
 [ $# -gt 0 ] && shift
 SEEDS=${*:-1}
-TESTS=${QM_TESTS:-"unicast multicast lockstep broadcast burst65 host_b2b errors host_long full reserve limit reset runt_late runt_storm skip_hold"}
+TESTS=${QM_TESTS:-"unicast multicast lockstep broadcast burst65 host_b2b errors host_long full reserve limit reset runt_late"}
 
 mkdir -p "$OUT"
 OUT=$(cd "$OUT" && pwd)
@@ -26,8 +26,6 @@ for seed in $SEEDS; do
     "$OUT/obj/tb_qm" +test="$test" +seed="$seed" +verilator+seed+"$seed" > "$log" 2>&1 || true
     if grep -q "^tb_qm: PASS" "$log"; then
       echo "PASS qm $test seed $seed"
-    elif [[ " $KNOWN_FAIL " == *" $test "* ]]; then
-      echo "KNOWN FAIL qm $test seed $seed"
     else
       echo "FAIL qm $test seed $seed"
       tail -n 20 "$log"

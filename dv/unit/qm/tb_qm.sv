@@ -84,7 +84,6 @@ module tb_qm;
   logic                                   hrx_tlast;
   logic      [HRX_USER_W-1:0]             hrx_tuser;
   port_evt_t [NUM_BPORTS-1:0]             evt;
-  frame_id_t [NUM_BPORTS-1:0]             skip;
   qm_stat_t                               stat;
 
   zt_qm u_dut (
@@ -96,8 +95,6 @@ module tb_qm;
       .i_qcfg      (qcfg),
       .i_port_cfg  (port_cfg),
       .i_rx_beat   (rx_beat),
-      .i_skip      (skip),
-      .o_dec_done  (),
       .i_sdu_err   (sdu_err),
       .i_rx_stamp  (rx_stamp),
       .o_host_beat (host_beat),
@@ -156,7 +153,6 @@ module tb_qm;
     int           dest;
     int           tc;
     bit           drop;
-    bit           skip;
     bit           late;
     int           dec_at;
     bit           latest;
@@ -186,11 +182,6 @@ module tb_qm;
   int     delivered_port[  NUM_BPORTS];
   int     limit_test;
   int     runt_test;
-  int     storm_test;
-  int     skip_test;
-  int     skip_meets;
-  int     skips_sent;
-  int     storm_runts;
   bit     dec_hold;
   int     runt_meets;
   int     line_rate;
@@ -220,7 +211,6 @@ module tb_qm;
     f.dest        = dest;
     f.tc          = tc;
     f.drop        = drop;
-    f.skip        = 1'b0;
     f.late        = late;
     f.dec_at      = 64;
     f.latest      = 1'b0;
@@ -293,10 +283,6 @@ module tb_qm;
             end
           end
           lane_bytes[l] += b.hi_valid ? 2 : 1;
-          if (b.eof && frames[cur_serial[l]].skip) begin
-            skip_due[l]    = cycle + 2;
-            skip_serial[l] = cur_serial[l];
-          end
           if (b.eof) begin
             frames[cur_serial[l]].ended = 1'b1;
             frames[cur_serial[l]].err = ((b.err == FERR_NONE) && sdu_err[l]) ? FERR_JABBER : b.err;
@@ -309,11 +295,8 @@ module tb_qm;
               ((b.eof) || (!frames[cur_serial[l]].late &&
                            lane_bytes[l] >= frames[cur_serial[l]].dec_at))) begin
             frames[cur_serial[l]].decided = 1'b1;
-            if ((lane_bytes[l] >= MIN_FRAME || !b.eof) && !frames[cur_serial[l]].skip) begin
+            if (lane_bytes[l] >= MIN_FRAME || !b.eof) begin
               dec_q.push_back(cur_serial[l]);
-            end else if (lane_bytes[l] < MIN_FRAME) begin
-              frames[cur_serial[l]].accepted    = 1'b1;
-              frames[cur_serial[l]].accepted_at = cycle;
             end
           end
         end
@@ -421,12 +404,7 @@ module tb_qm;
   // Pre-allocated cells at every MAC start of frame
   // ===========================================================================
 
-  // The first cell of a frame is replaced only once the frame reaches 64
-  // bytes, so behind a 64-byte frame at the minimum gap that one cell can
-  // still be on its way. Such starts are counted, and any other shortfall
-  // fails.
   int short_sof;
-  int head_late_sof;
 
   for (genvar l = 0; l < NUM_PORTS; l++) begin : g_spare
     always @(posedge clk) begin
@@ -434,12 +412,7 @@ module tb_qm;
           !(&u_dut.g_wr[l].u_wr.spare_ok_r)) begin
         short_sof++;
         if (burst != 0 || (test_name == "reserve" && l == 0)) begin
-          if ($countones(u_dut.g_wr[l].u_wr.spare_ok_r) == SPARE_CELLS - 1) begin
-            head_late_sof++;
-          end else begin
-            fail($sformatf("lane %0d: start of frame with fewer than %0d cells", l,
-                           SPARE_CELLS - 1));
-          end
+          fail($sformatf("lane %0d: start of frame with fewer than %0d cells", l, SPARE_CELLS));
         end
       end
     end
@@ -953,106 +926,6 @@ module tb_qm;
     end
   endtask
 
-  // ===========================================================================
-  // Runts at the minimum gap
-  // ===========================================================================
-
-  // Every MAC lane sends runts of 2 to 62 bytes with the 10 idle cycles of
-  // preamble and gap between them, and a few full frames among them
-  task automatic runt_storm_traffic(int lane);
-    for (int n = 0; n < 300; n++) begin
-      int s;
-      if (n % 50 == 49) begin
-        s = new_frame(lane, 64 + 2 * n % 40, pick_dest(lane, 0), 0, 1'b0, FERR_NONE, 1'b0);
-      end else begin
-        s = new_frame(lane, 2 * int'($urandom_range(1, 31)), 0, 0, 1'b1, FERR_FCS, 1'b0);
-        storm_runts++;
-      end
-      frames[s].sdu = 1'b0;
-      plan_q[lane].push_back(s);
-      sent_frames++;
-      send_beats(lane, s);
-      repeat (10) @(negedge clk);
-    end
-  endtask
-
-  // ===========================================================================
-  // Drops of frames whose decisions are held
-  // ===========================================================================
-
-  // The parser drops a frame by id two cycles after its last beat
-  longint skip_due   [NUM_BPORTS];
-  int     skip_serial[NUM_BPORTS];
-  longint release_at;
-
-  always @(negedge clk) begin
-    for (int l = 0; l < NUM_BPORTS; l++) begin
-      skip[l] = '0;
-      if (rst_n && skip_due[l] == cycle) begin
-        skip[l] = '{valid: 1'b1, id: CELL_W'(frames[skip_serial[l]].id)};
-        frames[skip_serial[l]].accepted    = 1'b1;
-        frames[skip_serial[l]].accepted_at = cycle;
-        skips_sent++;
-      end
-    end
-    if (dec_hold && release_at == cycle) begin
-      dec_hold = 1'b0;
-    end
-  end
-
-  // Each lane sends three frames with their decisions held and a fourth that
-  // is dropped, then a runt. The decisions are released at a sweep of offsets
-  // around the drop, so that some drops reach a writer with a decision of an
-  // older frame of the same lane. Half of the held decisions refuse the frame.
-  task automatic skip_hold_traffic(int lane);
-    for (int n = 0; n < 24; n++) begin
-      int held [3];
-      int dropped;
-      int runt;
-      for (int k = 0; k < 3; k++) begin
-        held[k] = new_frame(lane, int'($urandom_range(64, 120)),
-                            pick_dest(lane, int'($urandom_range(0, 3)) == 0), 0,
-                            ((n + k) % 2) == 1, FERR_NONE, 1'b0);
-      end
-      dropped = new_frame(lane, int'($urandom_range(64, 120)), pick_dest(lane, 0), 0, 1'b0,
-                          FERR_NONE, 1'b0);
-      runt    = new_frame(lane, 2 * int'($urandom_range(1, 31)), 0, 0, 1'b1, FERR_FCS, 1'b0);
-      frames[dropped].skip = 1'b1;
-      frames[runt].sdu     = 1'b0;
-      if (lane == 0) begin
-        dec_hold = 1'b1;
-      end
-      for (int k = 0; k < 3; k++) begin
-        plan_q[lane].push_back(held[k]);
-        sent_frames++;
-        send_beats(lane, held[k]);
-        repeat (10) @(negedge clk);
-      end
-      plan_q[lane].push_back(dropped);
-      plan_q[lane].push_back(runt);
-      sent_frames += 2;
-      if (lane == 0) begin
-        release_at = cycle + longint'((frames[dropped].data.size() + 1) / 2 - 8 + n % 16);
-      end
-      send_beats(lane, dropped);
-      repeat (20) @(negedge clk);
-      if (lane == 0) begin
-        dec_hold = 1'b0;
-      end
-      send_beats(lane, runt);
-      wait (!dec_hold && dec_q.size() == 0);
-      repeat (60) @(negedge clk);
-    end
-  endtask
-
-  for (genvar l = 0; l < NUM_BPORTS; l++) begin : g_skip_meet
-    always @(posedge clk) begin
-      if (rst_n && (skip[l].valid || u_dut.g_wr[l].u_wr.skip_r.valid) && u_dut.note[l].valid) begin
-        skip_meets++;
-      end
-    end
-  end
-
   // Cycles in which a late decision and a runt's end both free a chain
   always @(posedge clk) begin
     if (rst_n && u_dut.g_wr[0].u_wr.note_old && !u_dut.g_wr[0].u_wr.i_note.keep &&
@@ -1168,18 +1041,6 @@ module tb_qm;
     if (runt_test != 0) begin
       if (lane == 0) begin
         runt_late_traffic();
-      end
-      return;
-    end
-    if (storm_test != 0) begin
-      if (lane < NUM_PORTS) begin
-        runt_storm_traffic(lane);
-      end
-      return;
-    end
-    if (skip_test != 0) begin
-      if (lane < NUM_PORTS) begin
-        skip_hold_traffic(lane);
       end
       return;
     end
@@ -1614,16 +1475,6 @@ module tb_qm;
         runt_test = 1;
         host_in   = 0;
       end
-      "runt_storm": begin
-        storm_test = 1;
-        host_in    = 0;
-        ready_pct  = 100;
-      end
-      "skip_hold": begin
-        skip_test = 1;
-        host_in   = 0;
-        ready_pct = 100;
-      end
       "reset": begin
         reset_at  = 3000;
         mcast_pct = 30;
@@ -1678,10 +1529,6 @@ module tb_qm;
     grant      = '0;
     eg_ready   = '0;
     dec        = '0;
-    release_at = -1;
-    for (int l = 0; l < NUM_BPORTS; l++) begin
-      skip_due[l] = -1;
-    end
     for (int q = 0; q <= NUM_QUEUES; q++) begin
       qcfg[q].reserve = '0;
       qcfg[q].limit   = 12'd2048;
@@ -1898,10 +1745,6 @@ module tb_qm;
         test_name, seed, sent_frames, delivered, skipped, refused.sum(), max_first, max_wait,
         cycle);
     $display("tb_qm: %0d MAC starts of frame with fewer than %0d cells", short_sof, SPARE_CELLS);
-    if (head_late_sof != 0) begin
-      $display("tb_qm: KNOWN ISSUE %0d starts of frame with a head cell not yet replaced",
-               head_late_sof);
-    end
     $display("tb_qm: charges beyond the reserves peaked at %0d of %0d pool cells", pool_peak,
              pool_size);
     if (pool_excess != 0) begin
@@ -1913,18 +1756,6 @@ module tb_qm;
       $display("tb_qm: %0d runt ends met a late drop decision", runt_meets);
       if (runt_meets == 0) begin
         fail("no runt ended in the cycle of a late drop decision");
-      end
-    end
-    if (storm_test != 0) begin
-      $display("tb_qm: %0d runts at the minimum gap", storm_runts);
-    end
-    if (skip_test != 0) begin
-      $display("tb_qm: %0d frames dropped, %0d drops met a decision", skips_sent, skip_meets);
-      if (skips_sent != 24 * NUM_PORTS) begin
-        fail($sformatf("%0d drops sent, expected %0d", skips_sent, 24 * NUM_PORTS));
-      end
-      if (skip_meets == 0) begin
-        fail("no drop reached a writer with a decision");
       end
     end
     if (rule_checked == 0 && sent_frames != 0) begin
