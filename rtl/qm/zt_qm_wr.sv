@@ -286,6 +286,7 @@ module zt_qm_wr
       logic                            filled;
       logic  [ CELL_W-1:0]             wcell;
       logic  [NCELL_W-1:0]             held;
+      logic  [ CELL_W-1:0]             head;
       logic                            room;
       logic                            busy;
       logic  [  LEN_W-1:0]             len;
@@ -316,6 +317,7 @@ module zt_qm_wr
       spare_ok   = spare_ok_r;
       wcell      = wcell_r;
       held       = held_r;
+      head       = id_r;
       room       = 1'b0;
       busy       = busy_r;
       len        = len_r;
@@ -420,6 +422,7 @@ module zt_qm_wr
         in_frame_r <= 1'b1;
         if (spare_ok[0]) begin
           busy = 1'b1;
+          head      = spare[0];
           id_r <= spare[0];
           wcell     = spare[0];
           spare     = spare >> CELL_W;
@@ -508,7 +511,8 @@ module zt_qm_wr
       if (store_end) begin
         busy = 1'b0;
         end_r       <= 1'b1;
-        end_id_r    <= id_r;
+        // A frame of one beat ends in the cycle of its start, before id_r
+        end_id_r    <= head;
         end_len_r   <= len;
         end_err_r   <= store_err;
         end_words_r <= words;
@@ -522,14 +526,14 @@ module zt_qm_wr
           rel.excess = (note_cur ? i_note.nmax : dnmax_r) - cells;
         end else if (dec) begin
           end_job.valid = 1'b1;
-          end_job.head  = id_r;
+          end_job.head  = head;
           end_job.cells = cells;
           rel.valid     = 1'b1;
           rel.unhold    = rel.unhold + (NCELL_W + 1)'(held);
         end else if (len < LEN_W'(MIN_FRAME)) begin
           // A runt takes no decision and is freed at its last beat
           end_job.valid = 1'b1;
-          end_job.head  = id_r;
+          end_job.head  = head;
           end_job.cells = cells;
           rel.valid     = 1'b1;
           rel.unhold    = rel.unhold + (NCELL_W + 1)'(held);
@@ -571,7 +575,7 @@ module zt_qm_wr
       end
       if (old_end) begin
         old_v_r[old_put]     <= 1'b1;
-        old_id_r[old_put]    <= id_r;
+        old_id_r[old_put]    <= head;
         old_cells_r[old_put] <= cells;
       end
 
