@@ -9,6 +9,3 @@ $(foreach t,$(DV_REL_PCAP),$(eval DV_PLUS_$(t) += +PTP_PCAP=$(DV_BUILD)/$(t).pca
 $(foreach t,$(DV_REL_PCAP),$(eval DV_POST_$(t) := $(PTP_CHECK) $(DV_BUILD)/$(t).pcap))
 $(foreach t,$(DV_REL_PCAP),$(eval SIM_PLUS_$(t) = +PTP_PCAP=$$(SIM_BUILD)/$(t).pcap))
 $(foreach t,$(DV_REL_PCAP),$(eval SIM_POST_$(t) = $$(PTP_CHECK) $$(SIM_BUILD)/$(t).pcap))
-
-# Known failures of the current design, each in the known issues of the README
-TESTS_KNOWN_FAIL += runt_storm dresp_pool_late sgate_pending octet_counters
