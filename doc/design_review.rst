@@ -13,8 +13,8 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan, and a second set of cases was later found by reading
 the plan against the requirements. The following table gives each finding that
 held for the plan, its severity, the change made and the test or run that covers
-it. Every test named passes under the simulator in ``make test``, except
-those marked as known failures, which are listed in the README.
+it. Every test named runs in ``make test`` and passes, the top-level tests
+under Verilator and the unit tests in the simulator.
 
 .. list-table::
    :header-rows: 1
@@ -38,7 +38,7 @@ those marked as known failures, which are listed in the README.
      - High
      - Delay_Req leaves an entry only on the master-facing port. Delay_Resp is
        looked up once at ingress and the result travels in the descriptor.
-     - ``ts_flood_dresp``, ``runt_storm`` (known failure)
+     - ``ts_flood_dresp``, ``runt_storm``
    * - R3
      - One-step mode dropped every Follow_Up, two-step mode counted a Delay_Req
        twice, and a mode switch lost a recorded correction.

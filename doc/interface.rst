@@ -359,7 +359,7 @@ Held cells in F                     Cycle c − 2
 ----------
 
 Each error has one outcome, as the following table shows. Every drop is counted
-on the port named in the counter list (section 7.5).
+on the port named in the counter list (section 7.7).
 
 ======================================================  ===========================================
 Condition                                               Outcome

@@ -35,7 +35,8 @@ specification without the RTL.
 =================
 
 The top-level tests are listed in the following table with their simulated
-length, as reported by the simulator runs of ``make sim-test``.
+length, as reported by the simulator runs of ``make sim-test``. ``make test``
+runs the same tests under Verilator.
 
 ====================  ========  ============================================================
 Test                  Cycles    Covers
@@ -184,7 +185,9 @@ cycles) and ``chain_full`` (the chain at 128 Syncs per second).
 The MAC, the parser, the forwarding table, the buffer, the egress editor, the
 two-step table, the register block, the peer-delay unit, the servo, the stream
 filters and the gate engines have unit testbenches in ``dv/unit``, each with
-expected values from its own model, run by ``make unit-<unit>``.
+expected values from its own model, run under Verilator by ``make
+unit-<unit>``. ``make test`` runs them in the simulator (``make
+sim-unit-<unit>``), except the servo's, which runs under Verilator.
 
 The register block testbench (``make unit-csr``) holds the register tables of
 the interface specification, section 7, typed in, and checks reset values,
@@ -576,7 +579,7 @@ cg_parse.cp_kind.other_ip            An IP frame that is not UDP to port 319 or 
 cg_parse.cp_kind.ipv6_ext            An IPv6 frame with an extension header is sent             tc_modes
 cg_parse.cp_kind.ipv4_options        PTP over IPv4 with options is sent                         tc_modes
 cg_parse.cp_kind.ptp_version         A PTP message of a version other than 2 is sent            tc_modes
-cg_parse.cp_kind.ipv6_no_room        An IPv6 event message without room for the two            tc_modes
+cg_parse.cp_kind.ipv6_no_room        An IPv6 event message without room for the two             tc_modes
                                      compensation bytes is sent
 cg_parse.cp_kind.uncorrected         PTP_UNCORRECTED is read non-zero                           tc_modes
 cg_mac.cp_kind.fcs                   RX_FCS is read non-zero                                    errors
@@ -612,7 +615,7 @@ cg_psf.cp_kind.meter_pass            PASSING_SDU is read non-zero on a filter wi
                                      enabled
 cg_psf.cp_kind.meter_red             A filter's RED is read non-zero                            psf_meter
 cg_psf.cp_kind.meter_drop            DROP_METER is read non-zero                                psf_meter
-cg_reset.cp_kind.core_mid_traffic    i_rst_n is released after an assertion that came within   reset_core
+cg_reset.cp_kind.core_mid_traffic    i_rst_n is released after an assertion that came within    reset_core
                                      16 cycles of traffic on any port or that a port was busy
                                      during, with no receive reset asserted
 cg_reset.cp_kind.rx_mid_frame        The receive reset of one port alone falls while that       reset_rx
