@@ -286,6 +286,11 @@
   // cycle, so a late answer is made likely, not shown.
   localparam realtime LATE_FOLLOW_PS = (120 - 46) * LANE_PS;
 
+  // The congestion loops stop on this flag. It is kept out of the task,
+  // because Verilator gives a process forked with join_none its own copy of
+  // the task's variables, so a flag of the task never reaches the loops.
+  bit rel_stop;
+
   task automatic test_dresp_pool_late();
     longint unsigned start = cycle;
     int             requesters [2] = '{3, 5};
@@ -299,8 +304,9 @@
     int             free_max = 0;
     int             low_max = 0;
     bit             ok;
-    bit             stop = 1'b0;
     zt_ts_responder master = new(TS_GM_PORT);
+
+    rel_stop = 1'b0;
 
     tb_budget(500000);
     ptp_pcap("dresp_pool_late");
@@ -320,7 +326,7 @@
       fork
         automatic int src = sources[i];
         automatic int n = 0;
-        while (!stop) begin
+        while (!rel_stop) begin
           zt_rx_frame f = new();
           int         token;
           f.port = src;
@@ -335,7 +341,7 @@
 
     // Register commands on the table
     fork
-      while (!stop)
+      while (!rel_stop)
         apb_write(TS_REG_CMD, ($urandom_range(0, 63) << 2) | $urandom_range(0, 3));
     join_none
 
@@ -423,7 +429,7 @@
       if (drop_after[i] == drop_before[i])
         tb_error($sformatf("port %0d refused no best-effort copy while the answers arrived", requesters[i]));
     end
-    stop = 1'b1;
+    rel_stop = 1'b1;
     tb_drain(100000);
     disable fork;
     master.port = -1;
