@@ -20,8 +20,16 @@ module zt_fdb_arb
   // Lane pick
   // ===========================================================================
 
+  // Lanes are served in rounds. A lane is served at most once in a round, and
+  // urgency orders the lanes only within it, so a waiting lane sees at most
+  // the rest of this round and one more round of other lanes ahead of it.
   logic [LANES-1:0]  lane_valid;
   logic [LANES-1:0]  lane_urgent;
+  logic [LANES-1:0]  served_r;
+  logic [LANES-1:0]  served_nxt;
+  logic [LANES-1:0]  open_req;
+  logic              round_new;
+  logic [LANES-1:0]  eligible;
   logic [LANES-1:0]  grant;
   logic [LANE_W-1:0] grant_index;
   logic              any_valid;
@@ -35,10 +43,14 @@ module zt_fdb_arb
     end
   end
 
+  assign open_req  = lane_valid & ~served_r;
+  assign round_new = (open_req == '0);
+  assign eligible  = round_new ? lane_valid : open_req;
+
   zt_fdb_rr #(
     .N (LANES)
   ) u_rr (
-    .i_req    (lane_valid),
+    .i_req    (eligible),
     .i_urgent (lane_urgent),
     .i_last   (last_r),
     .o_any    (any_valid),
@@ -77,6 +89,12 @@ module zt_fdb_arb
     skid_nxt = skid_r;
     last_nxt = take ? grant_index : last_r;
 
+    // Round state
+    served_nxt = served_r;
+    if (take) begin
+      served_nxt = (round_new ? '0 : served_r) | grant;
+    end
+
     if (drain) begin
       if (skid_r.valid) begin
         out_nxt  = skid_r;
@@ -93,13 +111,15 @@ module zt_fdb_arb
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      out_r  <= '0;
-      skid_r <= '0;
-      last_r <= LANE_W'(LANES - 1);
+      out_r    <= '0;
+      skid_r   <= '0;
+      last_r   <= LANE_W'(LANES - 1);
+      served_r <= '0;
     end else begin
-      out_r  <= out_nxt;
-      skid_r <= skid_nxt;
-      last_r <= last_nxt;
+      out_r    <= out_nxt;
+      skid_r   <= skid_nxt;
+      last_r   <= last_nxt;
+      served_r <= served_nxt;
     end
   end
 
@@ -110,6 +130,9 @@ module zt_fdb_arb
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  localparam int ROUND_PASS = 2 * (LANES - 1);
+  localparam int PASS_W = $clog2(ROUND_PASS + 2);
+
   // Output held until taken
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     out_r.valid && !i_dec_ready |=> out_r.valid && $stable(out_r));
@@ -124,9 +147,33 @@ module zt_fdb_arb
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $onehot0(o_dec_ready) && ((o_dec_ready & ~lane_valid) == '0));
 
-  // An urgent lane is never passed over for a non-urgent one
+  // Within a round an urgent lane is never passed over for a non-urgent one
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    take && |(lane_valid & lane_urgent) |-> |(grant & lane_urgent));
+    take && |(eligible & lane_urgent) |-> |(grant & lane_urgent));
+
+  // A lane is served at most once in a round
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    take && !round_new |-> (grant & served_r) == '0);
+
+  // A waiting lane sees at most ROUND_PASS decisions of other lanes taken
+  // ahead of it, the rest of its round and one whole round
+  for (genvar l = 0; l < LANES; l++) begin : g_wait_check
+    logic [PASS_W-1:0] passed_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        passed_r <= '0;
+      end else if (!lane_valid[l] || o_dec_ready[l]) begin
+        passed_r <= '0;
+      end else if (take) begin
+        passed_r <= passed_r + PASS_W'(1);
+      end
+    end
+
+    a_lane_wait :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(passed_r) <= ROUND_PASS);
+  end
 
   // The skid entry fills only behind a stalled output
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -362,7 +362,8 @@ module tb_fdb;
   bit   dec_check_urgent = 1'b1;
   int   dec_total = 0;
 
-  task automatic dec_lane(int l, int count, int max_gap);
+  // Urgency of each decision: -1 random, 0 never, 1 always
+  task automatic dec_lane(int l, int count, int max_gap, int urgency = -1);
     dec_t dec;
     for (int i = 0; i < count; i++) begin
       repeat ($urandom_range(0, max_gap)) @(posedge clk);
@@ -372,7 +373,7 @@ module tb_fdb;
       dec.in_port = PORT_W'(l);
       dec.dest    = NUM_BPORTS'($urandom);
       dec.tc      = TC_W'($urandom);
-      dec.urgent  = ($urandom_range(0, 3) == 0);
+      dec.urgent  = (urgency < 0) ? ($urandom_range(0, 3) == 0) : (urgency > 0);
       dec.tag     = 8'(i);
       dec.sh      = SH_W'($urandom);
       dec_in_u[l] <= dec;
@@ -384,17 +385,62 @@ module tb_fdb;
     end
   endtask
 
+  // Rounds of the arbiter: a lane is served at most once in a round, urgency
+  // orders the lanes still open in it, and a new round opens when no valid
+  // lane is left open
+  localparam int ROUND_PASS = 2 * (LANES - 1);
+
+  logic [LANES-1:0] round_served = '0;
+  int               dec_passed   [LANES];
+  int               dec_most_passed = 0;
+
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (!rst_n) begin
+      round_served <= '0;
+      foreach (dec_passed[l]) dec_passed[l] = 0;
+    end else begin
+      automatic logic [LANES-1:0] valid_now;
+      automatic logic [LANES-1:0] open_now;
+      automatic logic [LANES-1:0] eligible_now;
+      automatic bit               new_round;
+      automatic bit               granted = 1'b0;
+
+      for (int l = 0; l < LANES; l++) begin
+        valid_now[l] = dec_in[l].valid;
+      end
+      open_now     = valid_now & ~round_served;
+      new_round    = (open_now == '0);
+      eligible_now = new_round ? valid_now : open_now;
+
       for (int l = 0; l < LANES; l++) begin
         if (dec_ready[l] && !dec_in[l].valid) begin
           fail($sformatf("dec lane %0d: ready without valid", l));
         end
-        if (dec_check_urgent && dec_ready[l] && !dec_in[l].urgent) begin
-          for (int k = 0; k < LANES; k++) begin
-            if (dec_in[k].valid && dec_in[k].urgent) begin
-              fail($sformatf("dec lane %0d taken before urgent lane %0d", l, k));
+        if (dec_ready[l] && dec_in[l].valid) begin
+          granted = 1'b1;
+          if (!eligible_now[l]) begin
+            fail($sformatf("dec lane %0d served twice in one round", l));
+          end
+          if (dec_check_urgent && !dec_in[l].urgent) begin
+            for (int k = 0; k < LANES; k++) begin
+              if (eligible_now[k] && dec_in[k].urgent) begin
+                fail($sformatf("dec lane %0d taken before urgent lane %0d", l, k));
+              end
             end
+          end
+          round_served <= (new_round ? '0 : round_served) | (LANES'(1) << l);
+        end
+      end
+
+      // Decisions of other lanes taken while a lane waits
+      for (int l = 0; l < LANES; l++) begin
+        if (!dec_in[l].valid || dec_ready[l]) begin
+          dec_passed[l] = 0;
+        end else if (granted) begin
+          dec_passed[l]++;
+          if (dec_passed[l] > dec_most_passed) dec_most_passed = dec_passed[l];
+          if (dec_passed[l] > ROUND_PASS) begin
+            fail($sformatf("dec lane %0d passed over %0d times", l, dec_passed[l]));
           end
         end
       end
@@ -827,6 +873,26 @@ module tb_fdb;
       wait fork;
       settle(20);
     end
+
+    // A best-effort lane among eight lanes that always hold an urgent
+    // decision is still served once in every round
+    begin
+      automatic int dec_before = dec_got[0];
+      for (int l = 0; l < LANES; l++) begin
+        automatic int lane = l;
+        fork
+          dec_lane(lane, (lane == 0) ? 10 : 60, 0, (lane == 0) ? 0 : 1);
+        join_none
+      end
+      settle(3);
+      settle(150);
+      if (dec_got[0] - dec_before < 10) begin
+        fail($sformatf("best-effort lane served %0d times in 150 cycles", dec_got[0] - dec_before));
+      end
+      wait fork;
+      settle(20);
+    end
+    $display("decisions most passed over %0d", dec_most_passed);
 
     $display("lookups checked %0d, worst latency %0d cycles", n_lookups, max_latency);
 
