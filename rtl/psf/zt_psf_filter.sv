@@ -121,13 +121,34 @@ module zt_psf_filter
       .o_rdata(flt_rdata)
   );
 
-  // Filter read returned to its lane
-  filter_t flt_row;
-  logic    flt_load;
+  // Filter read returned to its lane, whose slot state is selected by
+  // compare so that an index past the lanes reads nothing
+  filter_t             flt_row;
+  logic                flt_load;
+  logic                rd_slot_ok;
+  logic                rd_slot_req;
+  logic    [GEN_W-1:0] rd_slot_gen;
+  logic                rd_slot_hit;
 
   assign flt_row = filter_t'(flt_rdata);
-  assign flt_load = rd_lane_r && (slot_gen_r[rd_idx_r] == rd_gen_r) &&
-                    slot_req_r[rd_idx_r] == 1'b0 && !slot_ok_r[rd_idx_r];
+
+  always_comb begin
+    rd_slot_ok  = 1'b0;
+    rd_slot_req = 1'b0;
+    rd_slot_gen = '0;
+    rd_slot_hit = 1'b0;
+    for (int l = 0; l < LANES; l++) begin
+      if (rd_idx_r == LANE_W'(l)) begin
+        rd_slot_ok  = slot_ok_r[l];
+        rd_slot_req = slot_req_r[l];
+        rd_slot_gen = slot_gen_r[l];
+        rd_slot_hit = 1'b1;
+      end
+    end
+  end
+
+  assign flt_load = rd_lane_r && rd_slot_hit && (rd_slot_gen == rd_gen_r) && !rd_slot_req &&
+                    !rd_slot_ok;
 
   always_comb begin
     o_target       = '0;
@@ -268,6 +289,10 @@ module zt_psf_filter
 
   a_load_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_target));
+
+  // A read always returns to a lane
+  a_read_lane :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_lane_r |-> rd_slot_hit);
 `endif
 
 endmodule

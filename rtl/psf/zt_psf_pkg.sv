@@ -14,7 +14,7 @@ package zt_psf_pkg;
   localparam int METER_W = 8;
   localparam int SGATE_W = 5;
   localparam int SGCL_IDX_W = 6;
-  localparam int LANE_W = 4;
+  localparam int LANE_W = $clog2(NUM_BPORTS);
   localparam int GEN_W = 2;
 
   // Frames of one lane that have ended before their decision, one for each
