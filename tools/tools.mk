@@ -115,7 +115,8 @@ include tools/synth.mk
 # tells the mutant runner that it built.
 SIM_UNITS            := parse mac qm corr corr_top gcl psf fdb csr ts pdly
 
-SIM_UNIT_parse       := rtl/zt_pkg.sv $(shell cat rtl/parse/parse.f) dv/unit/parse/tb_parse.sv
+SIM_UNIT_parse       := rtl/zt_pkg.sv $(shell cat rtl/parse/parse.f) rtl/fdb/zt_fdb_rr.sv rtl/fdb/zt_fdb_arb.sv \
+                        dv/unit/parse/tb_parse.sv
 SIM_UNIT_SEEDS_parse := 1 2 3 4
 
 SIM_UNIT_mac         := --timescale 1ns/1fs rtl/zt_pkg.sv -f rtl/common/common.f -f rtl/mac/mac.f \
