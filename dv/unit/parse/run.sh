@@ -13,6 +13,7 @@ verilator --binary ${UNIT_VFLAGS:-} --timing --assert --timescale 1ns/1ps -Wno-f
   --coverage-line --top-module tb_parse -Mdir "$out/obj" -o tb_parse \
   "$root/rtl/zt_pkg.sv" \
   $(sed "s|^|$root/|" "$root/rtl/parse/parse.f") \
+  "$root/rtl/fdb/zt_fdb_rr.sv" "$root/rtl/fdb/zt_fdb_arb.sv" \
   "$root/dv/unit/parse/tb_parse.sv" > "$out/build.log" 2>&1 || { tail -n 40 "$out/build.log"; exit 1; }
 status=0
 for seed in $seeds; do

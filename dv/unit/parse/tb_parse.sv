@@ -75,9 +75,33 @@ module tb_parse;
     assign rx_stamp[l]  = stamp_drv[l];
     assign frame_id[l]  = id_drv[l];
     assign lkp_rsp[l]   = rsp_drv[l];
-    assign dec_ready[l] = ready_drv[l];
+    assign dec_ready[l] = arb_on ? arb_ready[l] : ready_drv[l];
     assign ts_rsp[l]    = ts_drv[l];
   end
+
+  // Decision arbiter of the switch, with admission taking one decision every
+  // ADMIT_GAP cycles and the stream filter's refetch stall modelled as holds
+  // of up to REFETCH_HOLD cycles. The arbiter drives the lanes' ready only
+  // while arb_on is set.
+  localparam int ADMIT_GAP = 3;
+  localparam int REFETCH_HOLD = 32;
+  localparam int ROUND_PASS = 2 * (LANES - 1);
+
+  bit               arb_on = 1'b0;
+  logic [LANES-1:0] arb_ready;
+  dec_t             arb_dec;
+  logic             admit_ready;
+
+  zt_fdb_arb #(
+      .LANES(LANES)
+  ) u_arb (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n && arb_on),
+      .i_dec      (arb_on ? dec : '0),
+      .o_dec_ready(arb_ready),
+      .o_dec      (arb_dec),
+      .i_dec_ready(admit_ready)
+  );
 
   initial clk = 1'b0;
   always #8 clk = ~clk;
@@ -1137,6 +1161,135 @@ module tb_parse;
     storm_on = 1'b0;
   endtask
 
+  // ===========================================================================
+  // Runts on every lane behind a busy arbiter
+  // ===========================================================================
+
+  // Lane 0 carries runts of every length from 1 to 63 bytes at the MAC's
+  // minimum gap, each followed by a best-effort frame of 64 bytes. Lanes 1
+  // to 7 carry urgent frames of 64 to 70 bytes, each followed by a runt of
+  // a rotating length, also at the minimum gap, and the host lane carries
+  // frames back to back. Admission takes one decision every three
+  // cycles and now and then holds for up to three refetches in a row. No
+  // lane may wait behind more than ROUND_PASS decisions of other lanes.
+  localparam int MAC_GAP = 2;
+
+  int admit_wait = 0;
+  int admit_hold = 0;
+  int busy_taken = 0;
+  int busy_passed[LANES];
+  int busy_most_passed = 0;
+  int busy_urgent = 0;
+  int checked_busy_runts = 0;
+  int checked_busy_urgent = 0;
+
+  always @(negedge clk) begin
+    if (!arb_on) begin
+      admit_ready <= 1'b0;
+      admit_wait = 0;
+      admit_hold = 0;
+    end else if (admit_hold > 0) begin
+      admit_hold--;
+      admit_ready <= 1'b0;
+    end else if (admit_wait > 0) begin
+      admit_wait--;
+      admit_ready <= 1'b0;
+    end else if ($urandom_range(0, 399) == 0) begin
+      admit_hold = $urandom_range(REFETCH_HOLD, 3 * REFETCH_HOLD);
+      admit_ready <= 1'b0;
+    end else begin
+      admit_ready <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (arb_on && rst_n) begin
+      automatic bit taken = |dec_ready;
+      if (arb_dec.valid && admit_ready) begin
+        admit_wait = ADMIT_GAP - 1;
+        busy_taken++;
+        if (arb_dec.urgent) busy_urgent++;
+      end
+      for (int l = 0; l < LANES; l++) begin
+        if (!dec[l].valid || dec_ready[l]) begin
+          busy_passed[l] = 0;
+        end else if (taken) begin
+          busy_passed[l]++;
+          if (busy_passed[l] > busy_most_passed) busy_most_passed = busy_passed[l];
+          if (busy_passed[l] == ROUND_PASS + 1) begin
+            fail($sformatf("lane %0d: passed over by %0d decisions of other lanes", l,
+                           busy_passed[l]));
+          end
+        end
+      end
+    end
+  end
+
+  task automatic busy_frame(int l, bit urgent, int len);
+    frame_c f = new();
+    f.pick(l);
+    f.ntag = 0;
+    f.kind = K_RAW;
+    f.err  = FERR_NONE;
+    f.build();
+    while (f.bytes.size() > len) void'(f.bytes.pop_back());
+    send_frame(f);
+    if (urgent) checked_busy_urgent++;
+  endtask
+
+  task automatic busy_runt(int l, int len);
+    frame_c f = new();
+    f.pick(l);
+    f.err = FERR_NONE;
+    f.build();
+    while (f.bytes.size() > len) void'(f.bytes.pop_back());
+    f.err = (len % 5 == 0) ? FERR_PHY : (len % 7 == 0) ? FERR_RESET : FERR_RUNT;
+    send_frame(f);
+    checked_busy_runts++;
+  endtask
+
+  task automatic busy_lane(int l);
+    if (l == 0) begin
+      for (int len = 1; len < MIN_FRAME; len++) begin
+        busy_runt(l, len);
+        repeat (MAC_GAP) @(negedge clk);
+        busy_frame(l, 1'b0, MIN_FRAME);
+        repeat (MAC_GAP) @(negedge clk);
+      end
+    end else if (l == HOST_PORT) begin
+      for (int n = 0; n < 120; n++) begin
+        busy_frame(l, 1'b0, MIN_FRAME);
+      end
+    end else begin
+      for (int n = 0; n < 63; n++) begin
+        busy_frame(l, 1'b1, MIN_FRAME + 2 * ((n + l) % 4));
+        repeat (MAC_GAP) @(negedge clk);
+        busy_runt(l, 1 + (n * 7 + l * 5) % (MIN_FRAME - 1));
+        repeat (MAC_GAP) @(negedge clk);
+      end
+    end
+  endtask
+
+  task automatic test_busy_arbiter();
+    // Urgent by class on lanes 1 to 8, best effort on lane 0
+    for (int l = 0; l < LANES; l++) begin
+      port_cfg[l].ptp_tc = (l == 0) ? ~port_cfg[l].def_tc : port_cfg[l].def_tc;
+      port_cfg[l].rx_en  = 1'b1;
+    end
+    storm_on = 1'b1;
+    arb_on   = 1'b1;
+    for (int l = 0; l < LANES; l++) begin
+      automatic int lane = l;
+      fork
+        busy_lane(lane);
+      join_none
+    end
+    wait fork;
+    drain();
+    arb_on   = 1'b0;
+    storm_on = 1'b0;
+  endtask
+
   // Most decisions held by one lane
   int most_pending = 0;
 
@@ -1193,6 +1346,9 @@ module tb_parse;
     configure(0);
     test_runt_storm();
 
+    configure(0);
+    test_busy_arbiter();
+
     $display("decisions %0d (full %0d), lookups %0d, two-step lookups %0d, learns %0d, records %0d, errors %0d",
              checked_dec, checked_full, checked_lkp, checked_ts, checked_learn, checked_rec, errors);
     $display("mode changes within a frame %0d, priority-tagged lookups %0d, queued decisions %0d",
@@ -1200,8 +1356,10 @@ module tb_parse;
     $display("runts behind a Delay_Resp %0d, most decisions pending in one lane %0d",
              checked_runts, most_pending);
     $display("runts at short gaps %0d, longer frames among them %0d", checked_storm, storm_long);
+    $display("busy arbiter: runts %0d, urgent frames %0d, decisions %0d (urgent %0d), most passed over %0d",
+             checked_busy_runts, checked_busy_urgent, busy_taken, busy_urgent, busy_most_passed);
     if (errors != 0 || checked_full == 0 || checked_prio == 0 || most_pending < 2 ||
-        checked_storm == 0) begin
+        checked_storm == 0 || checked_busy_runts == 0 || busy_urgent == 0) begin
       $error("FAIL");
     end else begin
       $display("PASS");
