@@ -58,7 +58,7 @@ under Verilator and the unit tests in the simulator.
      - Medium
      - Five pre-allocated cells per ingress port, sized from the latest
        decision of a Delay_Resp over IPv6 with a VLAN tag: byte 120, then at
-       most 69 cycles to the writer with the full 31-cycle two-step wait, which
+       most 93 cycles to the writer with the full 31-cycle two-step wait, which
        ends in the fifth cell (interface specification, section 4.6).
      - ``reserved_class``, ``dresp_pool_full``, ``dresp_pool_late``,
        ``runt_storm``, and the buffer unit test

@@ -302,23 +302,25 @@ them in place reaches byte 320 without a cell from the shared pool. The count
 is set by the latest decision of the worst encapsulation, a Delay_Resp over
 IPv6 with a VLAN tag, whose requestingPortIdentity ends at byte 120 (18 bytes
 of Ethernet header and tag, 40 of IPv6, 8 of UDP and 54 of PTP). Its decision
-reaches the ingress writer at most 69 cycles later, as the following table
-gives, by which time 138 more bytes have arrived at 2 bytes per cycle. The
-frame is then at byte 258, in its fifth cell.
+reaches the ingress writer at most 93 cycles later, as the following table
+gives, by which time 186 more bytes have arrived at 2 bytes per cycle. The
+frame is then at byte 306, in its fifth cell.
 
 =====================================================  ======
 Step after byte 120                                    Cycles
 =====================================================  ======
 Lane to the decision arbiter (section 4.8, planned)    5
 Two-step lookup (section 9.6)                          31
-Ten earlier decisions, one every three cycles          30
+Eighteen earlier decisions, one every three cycles     54
 Admission to the ingress writer                        3
-Total                                                  69
+Total                                                  93
 =====================================================  ======
 
-The ten earlier decisions are the two held in the arbiter's output and skid
-registers and one urgent decision from each of the eight other lanes, which the
-round-robin arbiter takes before returning to the lane. The port replaces each
+The eighteen earlier decisions are the two held in the arbiter's output and
+skid registers and at most sixteen of other lanes, which the decision arbiter
+can take ahead of a waiting lane (section 4.9). The figure holds only while no
+decision ahead is held by a stream filter refetch, as section 4.9 explains. The
+port replaces each
 pre-allocated cell from the shared pool as soon as a frame takes it, and the
 cells of a frame count against the shared pool until its decision. Frames of
 other ports never take these cells. A frame still undecided when it needs a
@@ -399,20 +401,9 @@ for it, the stream filter keeps no length for it, and the buffer writer returns
 its cell at its last beat. Every frame of 64 bytes or more takes exactly one
 decision, in frame order per lane, whatever its status.
 
-The decision queues therefore hold frames of 64 bytes or more only, and such
-frames end at least 35 cycles apart on one lane (64 bytes, the MAC's minimum
-preamble, SFD and one idle beat). A lane holds three decisions in its parser,
-and the stream filter and buffer writer keep three and four frames per lane that
-have ended before their decisions, which covers a wait of 100 cycles from a
-frame's end to the buffer taking its decision. The wait is made of the lookup
-answer (16 cycles, or 32 for a request held behind a runt), the two-step
-answer of a Delay_Resp (31 cycles, section 9.6) and the decision arbiter, which
-passes one decision every three cycles from nine lanes with PTP and scheduled
-decisions first (section 7.9). The arbiter's share of the wait is not bounded
-by the design, so the limit of 100 cycles is a condition of use rather than a
-property of the switch. A frame that found its queue full would have its
-decision matched to another frame. Each of the three queues carries an assertion
-that a frame of 64 bytes or more always finds a free place.
+The decision queues therefore hold frames of 64 bytes or more only. Their
+depths follow from the waits of section 4.9, and each queue carries an
+assertion that a frame of 64 bytes or more always finds a free place.
 
 4.8 Latency
 -----------
@@ -450,6 +441,105 @@ decision before it. The first read takes 2 more, because the word passes the
 bank request, the RAM and the output FIFO registers, and the descriptor read
 can wait a cycle for a decision write to the same RAM. The receive path takes
 2 more, while the arbitration and the transmit pipeline take 2 fewer.
+
+4.9 Ingress waits
+-----------------
+
+A receiving lane cannot be stalled, so each queue that a lane fills while its
+frames wait for a shared resource is sized from the longest wait that the
+design allows. The shared resources are the decision arbiter, the stream
+filters and admission. The waits below are counted in core cycles from a
+frame's decision point (section 4.5), and a queue's depth is the number of
+frames of one lane that can fall within its wait.
+
+Frames of 64 bytes or more end at least 32 cycles apart on one lane, because
+the host lane can send them back to back (a MAC lane adds preamble, SFD and an
+idle beat, for 35). Each of them takes one decision, at or before its last
+beat and at least 32 cycles after the decision point of the frame before it.
+Shorter frames take no decision and no place in any of these queues (section
+4.7).
+
+The decision arbiter serves the nine lanes in rounds. A lane is served at most
+once in a round, and a round ends when no lane with a decision is left that it
+has not served. PTP and scheduled decisions go first among the lanes still open
+in the round, and the others follow in round-robin order. A lane that presents
+a decision therefore sees at most 16 decisions of other lanes taken ahead of
+it, up to eight left in the current round and eight in the next. Behind them,
+the arbiter's output and skid registers hold at most two decisions. Admission
+takes one decision every three cycles (section 4.6). The stream filters add no
+cycle to a decision whose filter and meter are in its lane's slot (section
+12.1).
+
+The wait of one decision in the parser, from its decision point until the
+arbiter takes it, is given in the following table.
+
+=========================================================  ======
+Step after the decision point                              Cycles
+=========================================================  ======
+Lookup answer, at most the two-step answer (section 9.6)   31
+Decision formed in the lane's output register              1
+Sixteen decisions of other lanes and its own taken by the  51
+arbiter, one every three cycles
+Total                                                      83
+=========================================================  ======
+
+Decision points of one lane at least 32 cycles apart put at most three
+decisions within 83 cycles. A lane that stays busy keeps this bound, because
+it is served in every round and a round of at most nine decisions takes 27
+cycles, less than the 32 cycles between its decisions. The parser holds three
+pending decisions and one in its output register per lane, which hold four
+decisions, so it absorbs a further 44 cycles of wait.
+
+The wait of a frame that has ended before its decision, from its last beat
+until its decision reaches the stream filter and the ingress writer, is given
+in the following table. The stream filter sees the decision in its cycle of
+admission.
+
+=========================================================  ======
+Step after the last beat                                   Cycles
+=========================================================  ======
+Wait in the parser (table above)                           83
+Two decisions ahead in the arbiter and its own admission,  6
+less the arbiter's take already counted
+Decision at the stream filter                              89
+Admission to the ingress writer                            3
+Decision at the ingress writer                             92
+=========================================================  ======
+
+The depths that follow from these waits are given in the following table.
+Each queue asserts that a frame of 64 bytes or more always finds a free place
+(``a_slot_free`` in ``zt_parse_dec``, ``a_ended_bound`` in ``zt_psf`` and the
+writer's own check).
+
+==================================  ==========  =====  =====  ==============
+Queue, per lane                     Wait        Need   Depth  Further wait
+==================================  ==========  =====  =====  ==============
+Parser decisions                    83 cycles   3      4      44 cycles
+Stream filter, ended frames         89 cycles   3      3      7 cycles
+Ingress writer, ended frames        92 cycles   3      4      36 cycles
+==================================  ==========  =====  =====  ==============
+
+A decision whose lane slot in the stream filters does not hold its filter and
+meter is held for the refetch, at most 32 cycles (``a_stall_bound`` in
+``zt_psf``), and the hold delays every decision behind it. A slot is fetched
+again at every lookup of its lane that returns a stream handle and at every
+software write of its filter or meter, so a decision that waits behind a later
+frame of its lane can be held. The design does not bound how many decisions
+ahead of a given one are held in this way, so the waits above, and the 93
+cycles of section 4.6, hold only while no refetch hold occurs. A single hold of
+32 cycles fits the further wait of the parser and of the ingress writer, but
+not that of the stream filter's ended frames. The stream filter also holds a
+decision while its counter event queue is full, which has not been bounded.
+
+The arbiter asserts the limit of 16 decisions of other lanes for every lane
+(``a_lane_wait`` in ``zt_fdb_arb``). The forwarding table testbench (``make
+sim-unit-fdb``) checks the rounds against its own model, with a best-effort
+lane among eight lanes that always hold urgent decisions, and reached 16. The
+parser testbench (``make sim-unit-parse``) runs runts of every length on every
+MAC lane at the minimum gap, with lane 0 best effort and lanes 1 to 7 urgent,
+behind the arbiter with admission every three cycles and holds of 32 to 96
+cycles, and checks the same limit. It reached 15, and the arbiter with strict
+urgency exceeded it.
 
 5 Time base and transparent clock
 =================================
@@ -857,8 +947,10 @@ An FDB command and the switch's own lookups,      Each table operation is atomic
 learns and aging                                  then commands, then learns, then aging
 Lookups of several lanes in one cycle             PTP and scheduled lookups first. Every lookup is
                                                   answered within 16 cycles
-Decisions of several lanes in one cycle           PTP and scheduled decisions first, the others in
-                                                  round-robin order
+Decisions of several lanes in one cycle           Served in rounds, each lane at most once in a
+                                                  round. Within a round PTP and scheduled decisions
+                                                  go first, the others in round-robin order
+                                                  (section 4.9)
 A frame shorter than 64 bytes ending while        It takes no decision and no queue place, and its
 decisions of its lane wait                        lookup answer, if one is due, is discarded
                                                   (section 4.7)
@@ -2160,7 +2252,7 @@ when the gate's IPV is enabled. Events are counted on the ingress port
 (``dec.in_port``) in the cycle after the decision.
 
 Each lane keeps, oldest first, the lengths of up to three frames of 64 bytes or
-more that have ended and still wait for their decisions (section 4.7). A frame
+more that have ended and still wait for their decisions (section 4.9). A frame
 shorter than 64 bytes has no decision and is not kept. The decisions of a lane
 come in frame order, so a decision is for the oldest of these frames, or for the
 frame being received when none waits. Each frame is checked and charged with its
