@@ -570,6 +570,26 @@ module zt_parse_lane
   a_stale_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lk_stale_r |-> !pend_wait);
 
+  // Decision points of one lane at least MIN_BEATS cycles apart, which the
+  // depth of every decision queue rests on
+  localparam int SPACE_W = $clog2(MIN_BEATS + 1);
+
+  logic [SPACE_W-1:0] since_trig_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      since_trig_r <= SPACE_W'(MIN_BEATS);
+    end else if (trig_r) begin
+      since_trig_r <= SPACE_W'(1);
+    end else if (since_trig_r != SPACE_W'(MIN_BEATS)) begin
+      since_trig_r <= since_trig_r + SPACE_W'(1);
+    end
+  end
+
+  a_trig_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    trig_r |-> since_trig_r == SPACE_W'(MIN_BEATS));
+
   // A held lookup is out before its frame's decision
   a_hold_before_trig :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) trig_nxt |-> !lkp_hold_r);
