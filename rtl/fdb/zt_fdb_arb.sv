@@ -5,15 +5,15 @@
 module zt_fdb_arb
   import zt_pkg::*;
 #(
-  parameter int LANES  = NUM_BPORTS,
-  parameter int LANE_W = $clog2(LANES)
+    parameter int LANES  = NUM_BPORTS,
+    parameter int LANE_W = $clog2(LANES)
 ) (
-  input  logic             i_clk,
-  input  logic             i_rst_n,
-  input  dec_t [LANES-1:0] i_dec,
-  output logic [LANES-1:0] o_dec_ready,
-  output dec_t             o_dec,
-  input  logic             i_dec_ready
+    input  logic             i_clk,
+    input  logic             i_rst_n,
+    input  dec_t [LANES-1:0] i_dec,
+    output logic [LANES-1:0] o_dec_ready,
+    output dec_t             o_dec,
+    input  logic             i_dec_ready
 );
 
   // ===========================================================================
@@ -23,14 +23,14 @@ module zt_fdb_arb
   // Lanes are served in rounds. A lane is served at most once in a round, and
   // urgency orders the lanes only within it, so a waiting lane sees at most
   // the rest of this round and one more round of other lanes ahead of it.
-  logic [LANES-1:0]  lane_valid;
-  logic [LANES-1:0]  lane_urgent;
-  logic [LANES-1:0]  served_r;
-  logic [LANES-1:0]  served_nxt;
-  logic [LANES-1:0]  open_req;
+  logic [ LANES-1:0] lane_valid;
+  logic [ LANES-1:0] lane_urgent;
+  logic [ LANES-1:0] served_r;
+  logic [ LANES-1:0] served_nxt;
+  logic [ LANES-1:0] open_req;
   logic              round_new;
-  logic [LANES-1:0]  eligible;
-  logic [LANES-1:0]  grant;
+  logic [ LANES-1:0] eligible;
+  logic [ LANES-1:0] grant;
   logic [LANE_W-1:0] grant_index;
   logic              any_valid;
   logic [LANE_W-1:0] last_r;
@@ -48,14 +48,14 @@ module zt_fdb_arb
   assign eligible  = round_new ? lane_valid : open_req;
 
   zt_fdb_rr #(
-    .N (LANES)
+      .N(LANES)
   ) u_rr (
-    .i_req    (eligible),
-    .i_urgent (lane_urgent),
-    .i_last   (last_r),
-    .o_any    (any_valid),
-    .o_grant  (grant),
-    .o_index  (grant_index)
+      .i_req   (eligible),
+      .i_urgent(lane_urgent),
+      .i_last  (last_r),
+      .o_any   (any_valid),
+      .o_grant (grant),
+      .o_index (grant_index)
   );
 
   // ===========================================================================
@@ -85,7 +85,7 @@ module zt_fdb_arb
   end
 
   always_comb begin
-    out_nxt  = out_r;
+    out_nxt = out_r;
     skid_nxt = skid_r;
     last_nxt = take ? grant_index : last_r;
 
@@ -135,23 +135,30 @@ module zt_fdb_arb
 
   // Output held until taken
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    out_r.valid && !i_dec_ready |=> out_r.valid && $stable(out_r));
+    out_r.valid && !i_dec_ready |=> out_r.valid && $stable(
+      out_r
+  ));
 
   // Lanes hold their decision until taken
   for (genvar l = 0; l < LANES; l++) begin : g_lane_check
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_dec[l].valid && !o_dec_ready[l] |=> i_dec[l].valid && $stable(i_dec[l]));
+      i_dec[l].valid && !o_dec_ready[l] |=> i_dec[l].valid && $stable(
+        i_dec[l]
+    ));
   end
 
   // One lane taken per cycle, and only a valid one
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $onehot0(o_dec_ready) && ((o_dec_ready & ~lane_valid) == '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      o_dec_ready
+  ) && ((o_dec_ready & ~lane_valid) == '0));
 
   // Within a round an urgent lane is never passed over for a non-urgent one
+  a_urgent_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     take && |(eligible & lane_urgent) |-> |(grant & lane_urgent));
 
   // A lane is served at most once in a round
+  a_round_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     take && !round_new |-> (grant & served_r) == '0);
 
@@ -171,13 +178,11 @@ module zt_fdb_arb
     end
 
     a_lane_wait :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(passed_r) <= ROUND_PASS);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(passed_r) <= ROUND_PASS);
   end
 
   // The skid entry fills only behind a stalled output
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    skid_r.valid |-> out_r.valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_r.valid |-> out_r.valid);
 `endif
 
 endmodule
