@@ -61,6 +61,7 @@ module zt_psf
   logic        [      LANES-1:0]              target;
   logic        [      LANES-1:0]              target_en;
   logic        [      LANES-1:0][METER_W-1:0] target_meter;
+  logic        [      LANES-1:0]              refresh;
   meter_view_t [      LANES-1:0]              view;
   charge_t     [      LANES-1:0]              charge;
 
@@ -457,6 +458,7 @@ module zt_psf
       .o_target      (target),
       .o_target_en   (target_en),
       .o_target_meter(target_meter),
+      .o_refresh     (refresh),
       .i_cmd         (flt_cmd),
       .o_done        (flt_done),
       .o_init_done   (flt_init_done)
@@ -468,6 +470,7 @@ module zt_psf
       .i_target      (target),
       .i_target_en   (target_en),
       .i_target_meter(target_meter),
+      .i_refresh     (refresh),
       .o_view        (view),
       .i_charge      (charge),
       .i_cmd         (meter_cmd),

@@ -24,6 +24,7 @@ module zt_psf_filter
     output logic [NUM_BPORTS-1:0]              o_target,
     output logic [NUM_BPORTS-1:0]              o_target_en,
     output logic [NUM_BPORTS-1:0][METER_W-1:0] o_target_meter,
+    output logic [NUM_BPORTS-1:0]              o_refresh,
 
     // Software access to the filter table
     /* verilator lint_off UNUSEDSIGNAL */
@@ -163,6 +164,21 @@ module zt_psf_filter
     end
   end
 
+  // A lookup that names the stream its slot already holds keeps the slot in
+  // use and only refreshes the meter copy behind it, so that a decision of an
+  // earlier frame of the lane is not held for a refetch
+  logic [LANES-1:0] slot_keep;
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      slot_keep[l] = i_lkp_rsp[l].valid && i_lkp_rsp[l].sh_valid && slot_ok_r[l] &&
+                     (slot_sh_r[l] == i_lkp_rsp[l].sh) &&
+                     !(wr_now && (slot_sh_r[l] == cmd_index_r));
+    end
+  end
+
+  assign o_refresh = slot_keep;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       init_r     <= 1'b1;
@@ -210,7 +226,9 @@ module zt_psf_filter
         end
 
         // New stream handle from a lookup, or from a decision that missed
-        if (i_lkp_rsp[l].valid && i_lkp_rsp[l].sh_valid) begin
+        if (slot_keep[l]) begin
+          // Slot kept as it is
+        end else if (i_lkp_rsp[l].valid && i_lkp_rsp[l].sh_valid) begin
           slot_ok_r[l]  <= 1'b0;
           slot_req_r[l] <= 1'b1;
           slot_sh_r[l]  <= i_lkp_rsp[l].sh;

@@ -13,6 +13,7 @@ module zt_psf_meter
     input  logic        [NUM_BPORTS-1:0]              i_target,
     input  logic        [NUM_BPORTS-1:0]              i_target_en,
     input  logic        [NUM_BPORTS-1:0][METER_W-1:0] i_target_meter,
+    input  logic        [NUM_BPORTS-1:0]              i_refresh,
     output meter_view_t [NUM_BPORTS-1:0]              o_view,
 
     // Charges of passed frames
@@ -462,6 +463,12 @@ module zt_psf_meter
           loaded_r[l] <= 1'b0;
           want_r[l]   <= 1'b1;
           gen_r[l]    <= gen_r[l] + GEN_W'(1);
+        end
+
+        // Refresh of a loaded copy, which stays in use until the fetch returns
+        if (i_refresh[l] && used_r[l] && loaded_r[l]) begin
+          want_r[l] <= 1'b1;
+          gen_r[l]  <= gen_r[l] + GEN_W'(1);
         end
 
         if (i_target[l]) begin

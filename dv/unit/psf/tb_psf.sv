@@ -459,6 +459,7 @@ module tb_psf;
 
       // Decision
       if (dec_in.valid && !dec_in_ready && dec_out_ready) begin
+        stalls++;
         stall_run++;
         if (stall_run > STALL_BOUND) fail("decision held past its bound");
       end else begin

@@ -1180,6 +1180,32 @@ task automatic ended_burst(int lane, int late, int len[3], int sh[3]);
   end
 endtask
 
+// Three frames of one stream on a lane, each decided `gap` cycles after the
+// lookup answer of the frame behind it, so that each decision meets the
+// lookup of a later frame of its own stream
+task automatic lagging_stream(int lane, int sh, int gap);
+  int s[3];
+  int start[3];
+  int req;
+  int at;
+  int last;
+  last = 0;
+  for (int k = 0; k < 3; k++) begin
+    s[k] = new_frame(lane, 66 + 2 * k, 1'b1, sh, 0);
+    frames[s[k]].lkp_delay = 1;
+    start[k] = (k == 0) ? 0 : start[k-1] + (64 + 2 * k) / 2 + IFG_CYCLES;
+  end
+  for (int k = 0; k < 3; k++) begin
+    req = start[k] + MIN_FRAME / 2 - 1;
+    at  = (k < 2) ? start[k+1] + 9 + gap : last + 3;
+    frames[s[k]].dec_delay = at - req;
+    last = at;
+  end
+  for (int k = 0; k < 3; k++) send_frame(s[k]);
+  wait_idle();
+  for (int k = 0; k < 3; k++) ended_spent[m_flt[sh].meter] += 66 + 2 * k;
+endtask
+
 // Last beat of the third frame of a burst, counted from the first beat
 function automatic int ended_last(int len[3]);
   return (len[0] + 1) / 2 + (len[1] + 1) / 2 + (len[2] + 1) / 2 + 2 * IFG_CYCLES - 1;
@@ -1229,6 +1255,14 @@ task automatic test_ended();
   len = '{100, 16, 10};
   sh  = '{67, 68, 69};
   for (int d = -3; d <= 3; d++) ended_burst(7, ended_last(len) + d, len, sh);
+
+  // A lane of one metered stream whose decisions trail the lookups of its
+  // later frames holds no decision for a refetch
+  write_filter(70, flt(1, 1, 0, 0, 0, 1, 20, 0));
+  used_sh = '{60, 61, 62, 64, 65, 66, 67, 68, 69, 70};
+  stalls  = 0;
+  for (int gap = 0; gap <= 6; gap++) lagging_stream(3, 70, gap);
+  if (stalls != 0) fail($sformatf("ended: one stream held its decisions %0d cycles", stalls));
 
   // Buckets, exact because no meter refills
   for (int m = 20; m < 30; m++) begin
