@@ -522,11 +522,12 @@ Ingress writer, ended frames        92 cycles   3      4      36 cycles
 A decision whose lane slot in the stream filters does not hold its filter and
 meter is held for the refetch, at most 32 cycles (``a_stall_bound`` in
 ``zt_psf``), and the hold delays every decision behind it. A slot is fetched
-again at every lookup of its lane that returns a stream handle and at every
-software write of its filter or meter, so a decision that waits behind a later
-frame of its lane can be held. The design does not bound how many decisions
-ahead of a given one are held in this way, so the waits above, and the 93
-cycles of section 4.6, hold only while no refetch hold occurs. A single hold of
+again when a lookup of its lane returns another stream handle than the one it
+holds, and at every software write of its filter or meter. A lane that carries
+one stream never causes a hold, but a decision that waits behind a later frame
+of another stream on its lane can be held. The design does not bound how many
+decisions ahead of a given one are held in this way, so the waits above, and
+the 93 cycles of section 4.6, hold only while no refetch hold occurs. A single hold of
 32 cycles fits the further wait of the parser and of the ingress writer, but
 not that of the stream filter's ended frames. The stream filter also holds a
 decision while its counter event queue is full, which has not been bounded.
@@ -539,7 +540,9 @@ parser testbench (``make sim-unit-parse``) runs runts of every length on every
 MAC lane at the minimum gap, with lane 0 best effort and lanes 1 to 7 urgent,
 behind the arbiter with admission every three cycles and holds of 32 to 96
 cycles, and checks the same limit. It reached 15, and the arbiter with strict
-urgency exceeded it.
+urgency exceeded it. The stream filter testbench (``make sim-unit-psf``, case
+``ended``) decides three frames of one metered stream just after the lookups
+of the frames behind them and checks that no decision is held.
 
 5 Time base and transparent clock
 =================================
@@ -2170,9 +2173,12 @@ The decision passes through ``zt_psf`` without a register, so the unit adds no
 cycle to any frame's latency. Each ingress lane has its own prefetch slot. When
 the lookup response of a lane carries a stream handle, the slot reads that
 filter and then the filter's meter, so that at the decision the outcome is
-formed from flops alone. A decision whose slot does not hold its stream handle
-(for example because software rewrote the filter) is held for the few cycles
-that a refetch takes. A lane whose frames arrive at line rate never waits.
+formed from flops alone. A lookup that returns the stream handle the slot
+already holds leaves the slot in use and fetches only the meter copy again,
+which replaces the copy when it returns. A decision whose slot does not hold
+its stream handle (because a later frame of its lane looked up another stream,
+or because software rewrote the filter or meter) is held for the refetch, at
+most 32 cycles (section 4.9).
 
 12.2 Ports
 ----------
