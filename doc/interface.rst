@@ -448,9 +448,9 @@ can wait a cycle for a decision write to the same RAM. The receive path takes
 A receiving lane cannot be stalled, so each queue that a lane fills while its
 frames wait for a shared resource is sized from the longest wait that the
 design allows. The shared resources are the decision arbiter, the stream
-filters and admission. The waits below are counted in core cycles from a
-frame's decision point (section 4.5), and a queue's depth is the number of
-frames of one lane that can fall within its wait.
+filters and admission. The waits below are counted in core cycles, and a
+queue's depth is the number of frames of one lane that can fall within its
+wait.
 
 Frames of 64 bytes or more end at least 32 cycles apart on one lane, because
 the host lane can send them back to back (a MAC lane adds preamble, SFD and an
@@ -486,14 +486,15 @@ Total                                                      83
 Decision points of one lane at least 32 cycles apart put at most three
 decisions within 83 cycles. A lane that stays busy keeps this bound, because
 it is served in every round and a round of at most nine decisions takes 27
-cycles, less than the 32 cycles between its decisions. The parser holds three
-pending decisions and one in its output register per lane, which hold four
-decisions, so it absorbs a further 44 cycles of wait.
+cycles, less than the 32 cycles between its decisions. Each parser lane has
+three pending places and its output register, four decisions in all, so it
+absorbs a further 44 cycles of wait.
 
 The wait of a frame that has ended before its decision, from its last beat
 until its decision reaches the stream filter and the ingress writer, is given
-in the following table. The stream filter sees the decision in its cycle of
-admission.
+in the following table. A decision point comes at or before its frame's last
+beat, so the parser's wait also counts from the last beat. The stream filter
+sees the decision in its cycle of admission.
 
 =========================================================  ======
 Step after the last beat                                   Cycles
@@ -527,9 +528,9 @@ holds, and at every software write of its filter or meter. A lane that carries
 one stream never causes a hold, but a decision that waits behind a later frame
 of another stream on its lane can be held. The design does not bound how many
 decisions ahead of a given one are held in this way, so the waits above, and
-the 93 cycles of section 4.6, hold only while no refetch hold occurs. A single hold of
-32 cycles fits the further wait of the parser and of the ingress writer, but
-not that of the stream filter's ended frames. The stream filter also holds a
+the 93 cycles of section 4.6, hold only while no refetch hold occurs. A single
+hold of 32 cycles fits the further wait of the parser and of the ingress
+writer, but not that of the stream filter's ended frames. The stream filter also holds a
 decision while its counter event queue is full, which has not been bounded.
 
 The arbiter asserts the limit of 16 decisions of other lanes for every lane
