@@ -117,6 +117,7 @@ module tb_parse;
   int          checked_switch;
   bit          storm_on = 1'b0;
   bit          hold_all = 1'b0;
+  bit          host_tight = 1'b0;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -704,7 +705,7 @@ module tb_parse;
       end else begin
         id_drv[l] <= '0;
       end
-      if (l == HOST_PORT && !b.eof) begin
+      if (l == HOST_PORT && !b.eof && !host_tight) begin
         int gap = ($urandom_range(0, 3) == 0) ? $urandom_range(1, 3) : 0;
         for (int g = 0; g < gap; g++) begin
           @(negedge clk);
@@ -1169,7 +1170,7 @@ module tb_parse;
   // minimum gap, each followed by a best-effort frame of 64 bytes. Lanes 1
   // to 7 carry urgent frames of 64 to 70 bytes, each followed by a runt of
   // a rotating length, also at the minimum gap, and the host lane carries
-  // frames back to back. Admission takes one decision every three
+  // frames of 64 bytes back to back with no idle beat. Admission takes one decision every three
   // cycles and now and then holds for up to three refetches in a row. No
   // lane may wait behind more than ROUND_PASS decisions of other lanes.
   localparam int MAC_GAP = 2;
@@ -1276,8 +1277,9 @@ module tb_parse;
       port_cfg[l].ptp_tc = (l == 0) ? ~port_cfg[l].def_tc : port_cfg[l].def_tc;
       port_cfg[l].rx_en  = 1'b1;
     end
-    storm_on = 1'b1;
-    arb_on   = 1'b1;
+    storm_on   = 1'b1;
+    arb_on     = 1'b1;
+    host_tight = 1'b1;
     for (int l = 0; l < LANES; l++) begin
       automatic int lane = l;
       fork
@@ -1286,8 +1288,9 @@ module tb_parse;
     end
     wait fork;
     drain();
-    arb_on   = 1'b0;
-    storm_on = 1'b0;
+    arb_on     = 1'b0;
+    storm_on   = 1'b0;
+    host_tight = 1'b0;
   endtask
 
   // Most decisions held by one lane
