@@ -259,8 +259,10 @@ module zt_parse_lane
       lkp_valid_r <= lkp_fire;
       lkp_hold_r  <= (lkp_want || lkp_hold_r) && lkp_block && !last;
 
-      // The answer to a runt's lookup has no decision to go to
-      if (short_end && lk_need_r && !lk_got_r && !i_lkp_rsp.valid) begin
+      // The answer to a runt's lookup has no decision to go to. A runt of one
+      // beat has issued no lookup, and the flags still belong to the frame
+      // before it, whose answer may have gone to its waiting decision.
+      if (short_end && !first && lk_need_r && !lk_got_r && !i_lkp_rsp.valid) begin
         lk_stale_r <= 1'b1;
       end else if (i_lkp_rsp.valid) begin
         lk_stale_r <= 1'b0;
