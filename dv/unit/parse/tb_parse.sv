@@ -80,11 +80,11 @@ module tb_parse;
   end
 
   // Decision arbiter of the switch, with admission taking one decision every
-  // ADMIT_GAP cycles and the stream filter's refetch stall modelled as holds
-  // of up to REFETCH_HOLD cycles. The arbiter drives the lanes' ready only
-  // while arb_on is set.
+  // ADMIT_GAP cycles and holding now and then for HOLD_LEN cycles, the wait
+  // that the parser's queue absorbs beyond its bound. The arbiter drives the
+  // lanes' ready only while arb_on is set.
   localparam int ADMIT_GAP = 3;
-  localparam int REFETCH_HOLD = 32;
+  localparam int HOLD_LEN = 44;
   localparam int ROUND_PASS = 2 * (LANES - 1);
 
   bit               arb_on = 1'b0;
@@ -1166,17 +1166,21 @@ module tb_parse;
   // Runts on every lane behind a busy arbiter
   // ===========================================================================
 
-  // Lane 0 carries runts of every length from 1 to 63 bytes at the MAC's
-  // minimum gap, each followed by a best-effort frame of 64 bytes. Lanes 1
-  // to 7 carry urgent frames of 64 to 70 bytes, each followed by a runt of
-  // a rotating length, also at the minimum gap, and the host lane carries
-  // frames of 64 bytes back to back with no idle beat. Admission takes one decision every three
-  // cycles and now and then holds for up to three refetches in a row. No
-  // lane may wait behind more than ROUND_PASS decisions of other lanes.
+  // One MAC lane carries runts of every length from 1 to 63 bytes at the
+  // MAC's minimum gap, each followed by a best-effort frame of 64 bytes. The
+  // other MAC lanes carry urgent frames of 64 to 70 bytes, each followed by a
+  // runt of a rotating length, also at the minimum gap, and the host lane
+  // carries frames of 64 bytes back to back with no idle beat. Admission
+  // takes one decision every three cycles and holds for HOLD_LEN cycles as
+  // often as HOLD_SPACE allows, so that no decision meets more than one hold.
+  // No lane may wait behind more than ROUND_PASS decisions of other lanes.
   localparam int MAC_GAP = 2;
+  localparam int HOLD_SPACE = 84;
 
   int admit_wait = 0;
   int admit_hold = 0;
+  int admit_space = 0;
+  int admit_holds = 0;
   int busy_taken = 0;
   int busy_passed[LANES];
   int busy_most_passed = 0;
@@ -1185,18 +1189,22 @@ module tb_parse;
   int checked_busy_urgent = 0;
 
   always @(negedge clk) begin
+    if (admit_space > 0) admit_space--;
     if (!arb_on) begin
       admit_ready <= 1'b0;
-      admit_wait = 0;
-      admit_hold = 0;
+      admit_wait  = 0;
+      admit_hold  = 0;
+      admit_space = 0;
     end else if (admit_hold > 0) begin
       admit_hold--;
       admit_ready <= 1'b0;
     end else if (admit_wait > 0) begin
       admit_wait--;
       admit_ready <= 1'b0;
-    end else if ($urandom_range(0, 399) == 0) begin
-      admit_hold = $urandom_range(REFETCH_HOLD, 3 * REFETCH_HOLD);
+    end else if (admit_space == 0 && $urandom_range(0, 3) == 0) begin
+      admit_hold  = HOLD_LEN - 1;
+      admit_space = HOLD_LEN + HOLD_SPACE;
+      admit_holds++;
       admit_ready <= 1'b0;
     end else begin
       admit_ready <= 1'b1;
@@ -1249,8 +1257,8 @@ module tb_parse;
     checked_busy_runts++;
   endtask
 
-  task automatic busy_lane(int l);
-    if (l == 0) begin
+  task automatic busy_lane(int l, int victim);
+    if (l == victim) begin
       for (int len = 1; len < MIN_FRAME; len++) begin
         busy_runt(l, len);
         repeat (MAC_GAP) @(negedge clk);
@@ -1271,23 +1279,26 @@ module tb_parse;
     end
   endtask
 
+  // One pass for each MAC lane as the best-effort lane, the others urgent
   task automatic test_busy_arbiter();
-    // Urgent by class on lanes 1 to 8, best effort on lane 0
-    for (int l = 0; l < LANES; l++) begin
-      port_cfg[l].ptp_tc = (l == 0) ? ~port_cfg[l].def_tc : port_cfg[l].def_tc;
-      port_cfg[l].rx_en  = 1'b1;
-    end
     storm_on   = 1'b1;
     arb_on     = 1'b1;
     host_tight = 1'b1;
-    for (int l = 0; l < LANES; l++) begin
-      automatic int lane = l;
-      fork
-        busy_lane(lane);
-      join_none
+    for (int victim = 0; victim < NUM_PORTS; victim++) begin
+      for (int l = 0; l < LANES; l++) begin
+        port_cfg[l].ptp_tc = (l == victim) ? ~port_cfg[l].def_tc : port_cfg[l].def_tc;
+        port_cfg[l].rx_en  = 1'b1;
+      end
+      for (int l = 0; l < LANES; l++) begin
+        automatic int lane = l;
+        automatic int best = victim;
+        fork
+          busy_lane(lane, best);
+        join_none
+      end
+      wait fork;
+      drain();
     end
-    wait fork;
-    drain();
     arb_on     = 1'b0;
     storm_on   = 1'b0;
     host_tight = 1'b0;
@@ -1359,8 +1370,9 @@ module tb_parse;
     $display("runts behind a Delay_Resp %0d, most decisions pending in one lane %0d",
              checked_runts, most_pending);
     $display("runts at short gaps %0d, longer frames among them %0d", checked_storm, storm_long);
-    $display("busy arbiter: runts %0d, urgent frames %0d, decisions %0d (urgent %0d), most passed over %0d",
-             checked_busy_runts, checked_busy_urgent, busy_taken, busy_urgent, busy_most_passed);
+    $display("busy arbiter: runts %0d, urgent frames %0d, decisions %0d (urgent %0d), holds %0d, most passed over %0d",
+             checked_busy_runts, checked_busy_urgent, busy_taken, busy_urgent, admit_holds,
+             busy_most_passed);
     if (errors != 0 || checked_full == 0 || checked_prio == 0 || most_pending < 2 ||
         checked_storm == 0 || checked_busy_runts == 0 || busy_urgent == 0) begin
       $error("FAIL");
