@@ -538,10 +538,12 @@ The arbiter asserts the limit of 16 decisions of other lanes for every lane
 sim-unit-fdb``) checks the rounds against its own model, with a best-effort
 lane among eight lanes that always hold urgent decisions, and reached 16. The
 parser testbench (``make sim-unit-parse``) runs runts of every length on every
-MAC lane at the minimum gap, with lane 0 best effort and lanes 1 to 7 urgent,
-behind the arbiter with admission every three cycles and holds of 32 to 96
-cycles, and checks the same limit. It reached 15, and the arbiter with strict
-urgency exceeded it. The stream filter testbench (``make sim-unit-psf``, case
+MAC lane at the minimum gap behind the arbiter, once with each MAC lane as the
+best-effort lane and the others urgent, and the host lane sends frames of 64
+bytes back to back. Admission takes one decision every three cycles and holds
+for 44 cycles, so that no decision meets more than one hold. The test checks
+the same limit and the decision of every frame. It reached 16 on four seeds,
+and the arbiter with strict urgency exceeded it on each (17 to 22). The stream filter testbench (``make sim-unit-psf``, case
 ``ended``) decides three frames of one metered stream just after the lookups
 of the frames behind them and checks that no decision is held.
 
