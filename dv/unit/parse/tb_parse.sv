@@ -1177,6 +1177,10 @@ module tb_parse;
   localparam int MAC_GAP = 2;
   localparam int HOLD_SPACE = 84;
 
+  // With +long_holds, admission holds for 32 to 96 cycles at random instead,
+  // which is more than the parser's queue absorbs (a known issue)
+  bit long_holds = $test$plusargs("long_holds");
+
   int admit_wait = 0;
   int admit_hold = 0;
   int admit_space = 0;
@@ -1201,7 +1205,11 @@ module tb_parse;
     end else if (admit_wait > 0) begin
       admit_wait--;
       admit_ready <= 1'b0;
-    end else if (admit_space == 0 && $urandom_range(0, 3) == 0) begin
+    end else if (long_holds && $urandom_range(0, 399) == 0) begin
+      admit_hold = $urandom_range(32, 96);
+      admit_holds++;
+      admit_ready <= 1'b0;
+    end else if (!long_holds && admit_space == 0 && $urandom_range(0, 3) == 0) begin
       admit_hold  = HOLD_LEN - 1;
       admit_space = HOLD_LEN + HOLD_SPACE;
       admit_holds++;
