@@ -152,9 +152,13 @@ module zt_csr_cnt #(
           ram_en                   = 1'b1;
           ram_we                   = 1'b1;
           inflight_nxt             = 1'b0;
-          written_nxt[flush_idx_r] = 1'b1;
           flush_idx_nxt            = flush_idx_inc;
           state_nxt                = FL_READ;
+          for (int i = 0; i < NUM_CNT; i++) begin
+            if (flush_idx_r == IDX_W'(i)) begin
+              written_nxt[i] = 1'b1;
+            end
+          end
           for (int w = 0; w < NUM_WIDE; w++) begin
             if (flush_idx_r == IDX_W'(NUM_EVT + w)) begin
               top_nxt[w] = clear_flush ? '0 : sum_r[WIDE_CNT-1:CNT_W];

@@ -160,10 +160,11 @@ module zt_pdly_arith
 
   // The answer lasts the one cycle in which the client still requests
   always_comb begin
-    o_done            = '0;
-    o_done[owner_r]   = (state_r == S_DONE);
-    o_rsp.ovf         = ovf_r;
-    o_rsp.value       = neg_r ? -signed'(mag_value) : signed'(mag_value);
+    for (int c = 0; c < NUM_CLIENTS; c++) begin
+      o_done[c] = (state_r == S_DONE) && (owner_r == CLIENT_W'(c));
+    end
+    o_rsp.ovf   = ovf_r;
+    o_rsp.value = neg_r ? -signed'(mag_value) : signed'(mag_value);
   end
 
   // ===========================================================================
