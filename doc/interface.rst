@@ -2185,8 +2185,11 @@ The oper list starts each cycle at its cycle start with entry 0. Each entry last
 its interval, and the list is cut at the end of the cycle time. When the
 intervals add up to less than the cycle time, the last entry lasts until the
 cycle ends. A gate state changes in the cycle after the first cycle whose ToD is at
-or after the scheduled time. Intervals and the cycle time must be less than 10^9 ns, and an
-entry shorter than 48 ns may be stretched to 48 ns.
+or after the scheduled time. Intervals and the cycle time must be less than 10^9 ns. Each
+entry is shown for at least 48 ns, because the next entry is read only once an entry is in
+force. An entry shorter than 48 ns is therefore stretched to 48 ns, also when it is the
+first entry after a swap, and the entries after it start late until one of them reaches
+its scheduled end.
 
 Software writes the admin list, length, cycle time and base time and then sets
 SG_CTRL.CHANGE with ENABLE set. The change takes effect at the swap time, the
@@ -2326,7 +2329,9 @@ one read. An event still queued at the read is counted after it.
 
 The registers of the PSF window are listed in the following table. Offsets are
 relative to the window base. An access to an unlisted offset completes with
-``err`` set and has no effect.
+``err`` set and has no effect, and so does a write of a read-only register
+(STATUS, SG_OPER_STATES, SG_OPER_LEN and SG_OPER_CYCLE), as in the gate control
+window (section 8.8).
 
 ======  ================  ======  ==========  ================================================
 Offset  Name              Access  Reset       Fields
@@ -2344,9 +2349,7 @@ Offset  Name              Access  Reset       Fields
                                               2:0 class, k = 0 to 3
 0x100   SG_CTRL           RW      0           0 ENABLE, 1 CHANGE (write 1 to request, reads
                                               1 while pending)
-0x104   SG_ADMIN_STATES   RW      0xFFFFFFFF  Gate states while not running. This and the
-                                              following SG_ADMIN registers refuse writes
-                                              with err while a change is pending
+0x104   SG_ADMIN_STATES   RW      0xFFFFFFFF  Gate states while not running
 0x108   SG_ADMIN_LEN      RW      1           6:0 admin list entries, 1 to 64
 0x10C   SG_ADMIN_CYCLE    RW      1000000     29:0 admin cycle time, ns
 0x110   SG_ADMIN_BASE_NS  RW      0           29:0 admin base time nanoseconds
@@ -2369,8 +2372,7 @@ TABLE  Name              Data words
 1      Meter             DATA0: 15:0 CIR, 31:16 EIR. DATA1: 19:0 CBS. DATA2: 19:0 EBS.
                          DATA3: 0 CF, 1 DROP_YELLOW, 2 MARK_RED_EN. A read also returns
                          DATA4 and DATA5, the whole bytes of C and E (signed), as of the read
-2      Admin gate list   DATA0: gate states. DATA1: 29:0 interval, ns. INDEX 5:0. WRITE is
-                         refused with err while a change is pending
+2      Admin gate list   DATA0: gate states. DATA1: 29:0 interval, ns. INDEX 5:0
 3      Oper gate list    As table 2, read only
 4      Counters          DATA0 to DATA5, the counters of filter INDEX (section 12.6).
                          CLEAR sets them to 0 after the read. WRITE has no effect
@@ -2442,9 +2444,6 @@ Software clears MARK_RED in the cycle in which    The mark wins, and the bit sta
 a red frame sets it
 A counter read and events of that filter          Events written before the read are in it, later
                                                   ones after it. None is lost or counted twice
-Admin list or SG_ADMIN register write while a     Completes with ``err`` and has no effect. The
-change is pending                                 admin values and list stay as they were at the
-                                                  request
 CHANGE written while a change is pending          The calculation restarts with the current admin
                                                   values
 timebus.tod_set while a swap is being computed    The calculation restarts from the new ToD

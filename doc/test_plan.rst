@@ -316,6 +316,14 @@ sg_cover   A list of 64 entries cut by its cycle time, IRQ_STATUS.SWAP,
            length 0 and a short cycle time, list reads across a swap, a ToD
            set while a change is pending, ENABLE cleared with a change
            pending, and the error answers of TBL_CMD
+sg_ro      Writes of STATUS, SG_OPER_STATES, SG_OPER_LEN and SG_OPER_CYCLE
+           without a list and with one running, each answered with err and
+           read back unchanged
+sg_phase   24 swaps of random lists with a first entry of 8 to 32 ns and
+           isolated short entries in the old list, at base times that move
+           by 8 ns steps, so that the swap meets entry reads in every phase.
+           Every gate value from a cycle before each swap to a cycle after
+           it must belong to its list at its time or within the 48 ns stretch
 =========  ==================================================================
 
 The gate engine testbench (``make unit-gcl``) drives the ToD, the queue heads

@@ -118,6 +118,7 @@ module zt_psf_reg
   logic                             sg_locked;
 
   logic                             wr;
+  logic                             wr_refused;
   logic     [           31:0]       wmask;
   logic     [           31:0]       w1c;
   logic     [NUM_STREAMS-1:0]       blocked_clear;
@@ -130,6 +131,9 @@ module zt_psf_reg
   assign sg_locked = i_sg_change_pending || sg_change_r;
   assign wmask = strb_mask(i_reg_req.strb);
   assign w1c   = i_reg_req.wdata & wmask;
+
+  assign wr_refused = !readable(i_reg_req.addr) || read_only(i_reg_req.addr) ||
+                      (sg_admin(i_reg_req.addr) && sg_locked);
 
   always_comb begin
     blocked_clear  = '0;
@@ -248,7 +252,7 @@ module zt_psf_reg
 
       if (i_reg_req.valid) begin
         rsp_r.ready <= 1'b1;
-        if (wr && (!readable(i_reg_req.addr) || (sg_admin(i_reg_req.addr) && sg_locked))) begin
+        if (wr && wr_refused) begin
           rsp_r.err <= 1'b1;
         end else if (wr) begin
           case (i_reg_req.addr)
@@ -317,6 +321,11 @@ module zt_psf_reg
           ((addr >= A_SG_CTRL) && (addr <= A_SG_SEC_HI)) ||
           ((addr >= A_SG_OPER) && (addr <= A_SG_OCYCLE)));
     return ok;
+  endfunction
+
+  function automatic logic read_only(input logic [11:0] addr);
+    return (addr == A_STATUS) || (addr == A_SG_OPER) || (addr == A_SG_OLEN) ||
+           (addr == A_SG_OCYCLE);
   endfunction
 
   function automatic logic sg_admin(input logic [11:0] addr);

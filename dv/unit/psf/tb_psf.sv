@@ -878,6 +878,7 @@ module tb_psf;
   endfunction
 
   `include "tb_psf_tests.svh"
+  `include "tb_psf_sgate.svh"
 
   // ===========================================================================
   // Main
@@ -896,7 +897,8 @@ module tb_psf;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     wait_init();
-    run_test(test_name);
+    if (sgate_case(test_name)) run_sgate_test(test_name);
+    else run_test(test_name);
     wait_idle();
     final_checks();
     if (errors == 0) begin
