@@ -356,6 +356,11 @@ reset            Core reset in mid-traffic and a read in the first cycle after
 held             Write of the admin entry held in the entry register before a
                  swap, with the register window's refusal forced off, and the
                  gates after the swap as the list was last written
+held_refused     The same write as software makes it while the change is
+                 pending: LIST_INTERVAL answered with err, the list RAM and the
+                 entry register unchanged, the gates and the oper entry after
+                 the swap as first written, and a write of the admin entry of
+                 the index in use after the swap that reaches no oper entry
 ===============  ==============================================================
 
 4 Formal proofs

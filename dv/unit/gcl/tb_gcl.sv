@@ -987,6 +987,60 @@ module tb_gcl;
     if (oper_ok[0] != 1'b1) fail("no swap");
   endtask
 
+  // The same write without the force, as software would make it. While the
+  // change is pending the write of LIST_INTERVAL is refused and neither the
+  // RAM nor the entry register changes. After the swap the entry register
+  // holds oper entries only, and a write of the same admin index is taken
+  // without reaching them.
+  task automatic test_held_refused();
+    list_m       l;
+    int          index;
+    int          hits;
+    logic [31:0] value;
+    l = make_list(tod + 100_000, 60_000, 0, 6);
+    for (int i = 0; i < l.len; i++) begin
+      l.gates[i] = 8'($urandom());
+      l.ivl[i]   = 10_000;
+    end
+    load_admin(0, l);
+    request_change(0, l);
+    start_traffic(0, 8'hFF);
+
+    while (!(u_dut.g_port[0].u_sched.ent_valid_r &&
+             u_dut.g_port[0].u_sched.ent_bank_r != u_dut.g_port[0].u_sched.oper_bank_r &&
+             u_dut.g_port[0].u_sched.ent_idx_r != '0))
+      @(negedge clk);
+    index = int'(u_dut.g_port[0].u_sched.ent_idx_r);
+
+    hits = held_hits;
+    wr(0, R_INDEX, 32'(index));
+    wr(0, R_GATES, 32'(~l.gates[index]));
+    wr(0, R_IVL, 32'(l.ivl[index] + 512), 1'b1);
+    if (held_hits != hits) fail($sformatf("refused write of entry %0d reached the list RAM", index));
+    if (!u_dut.g_port[0].u_sched.ent_valid_r)
+      fail($sformatf("refused write of entry %0d dropped the entry register", index));
+
+    run_ns(200_000);
+    if (oper_ok[0] != 1'b1) fail("no swap");
+    wr(0, R_INDEX, 32'(index) | 32'h100);
+    rd(0, R_GATES, value);
+    if (value[7:0] != l.gates[index]) fail($sformatf("oper entry %0d gates %02x", index, value[7:0]));
+    rd(0, R_IVL, value);
+    if (value != 32'(l.ivl[index])) fail($sformatf("oper entry %0d interval %0d", index, value));
+
+    // After the swap, the admin entry of the index now in use
+    while (!(u_dut.g_port[0].u_sched.ent_valid_r &&
+             u_dut.g_port[0].u_sched.ent_bank_r == u_dut.g_port[0].u_sched.oper_bank_r))
+      @(negedge clk);
+    index = int'(u_dut.g_port[0].u_sched.ent_idx_r);
+    hits  = held_hits;
+    wr(0, R_INDEX, 32'(index));
+    wr(0, R_GATES, 32'(~l.gates[index]));
+    wr(0, R_IVL, 32'(l.ivl[index] + 512));
+    if (held_hits != hits) fail($sformatf("admin write of entry %0d reached the oper entry", index));
+    run_ns(100_000);
+  endtask
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -1034,21 +1088,22 @@ module tb_gcl;
     wr(0, R_MAX_SDU + 12'h0C, 1200);
 
     case (test)
-      "open":        test_open();
-      "basic":       test_basic();
-      "short":       test_short();
-      "tiny":        test_tiny();
-      "past":        test_past();
-      "late":        test_late();
-      "ext":         test_ext();
-      "tod":         test_tod();
-      "tod_pending": test_tod_pending();
-      "requests":    test_requests();
-      "cbs":         test_cbs();
-      "local":       test_local();
-      "reset":       test_reset();
-      "held":        test_held();
-      default:       fail({"unknown test ", test});
+      "open":         test_open();
+      "basic":        test_basic();
+      "short":        test_short();
+      "tiny":         test_tiny();
+      "past":         test_past();
+      "late":         test_late();
+      "ext":          test_ext();
+      "tod":          test_tod();
+      "tod_pending":  test_tod_pending();
+      "requests":     test_requests();
+      "cbs":          test_cbs();
+      "local":        test_local();
+      "reset":        test_reset();
+      "held":         test_held();
+      "held_refused": test_held_refused();
+      default:        fail({"unknown test ", test});
     endcase
     expect_no_overrun();
 
