@@ -398,9 +398,10 @@ module zt_gcl_sched
       cycle_end_nxt    = time_min(cycle_end_r, change_nxt);
     end
 
-    // Fetch, a cycle start or one entry
+    // Fetch, a cycle start or one entry. Once the new list is fetched, its
+    // cycles follow one another before the swap as after it.
     if (step && at_end) begin
-      if (change_known_r && time_ge(cycle_end_r, change_r)) begin
+      if (change_known_r && !change_fetched_r && time_ge(cycle_end_r, change_r)) begin
         fetch_bank_nxt     = !oper_bank_r;
         fetch_open_nxt     = 1'b0;
         fetch_cycle_nxt    = change_sched_r.cycle;
@@ -408,7 +409,7 @@ module zt_gcl_sched
         fetch_idx_nxt      = '0;
         cycle_end_nxt      = time_add(change_r, change_sched_r.cycle);
         change_fetched_nxt = 1'b1;
-      end else if (change_known_r && time_ge(stretch_end, change_r)) begin
+      end else if (change_known_r && !change_fetched_r && time_ge(stretch_end, change_r)) begin
         push             = !time_ge(i_now, change_r);
         push_slot.gates  = last_gates_r;
         push_slot.finish = change_r;
@@ -417,7 +418,7 @@ module zt_gcl_sched
       end else begin
         fetch_idx_nxt = '0;
         cycle_end_nxt = time_add(cycle_end_r, fetch_cycle_r);
-        if (change_known_r) begin
+        if (change_known_r && !change_fetched_r) begin
           cycle_end_nxt = time_min(cycle_end_nxt, change_r);
         end
       end
