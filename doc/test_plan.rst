@@ -346,6 +346,10 @@ tiny             Entries of 64 to 900 ns, checks that the guard band is
 past             Base time one second in the past, odd cycle time
 late             Base time nearer than the change bound (P6)
 ext              Cycle-time extension, one change stretched and one cut
+cycle_short      A new list of one 2,500 ns entry, shorter than the fetch
+                 horizon, with class 7 open through both lists and frames of
+                 400 bytes, so that the guard band stays exact before the swap
+                 only if the new list's later cycles are fetched
 tod              ToD set back by 1 s, to 0 and to a present-day time (P4)
 tod_pending      ToD set while a change is pending
 requests         Second change and admin writes while pending, bad offsets,

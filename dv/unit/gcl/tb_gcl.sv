@@ -761,6 +761,28 @@ module tb_gcl;
     run_ns(300_000);
   endtask
 
+  // A new list of one entry whose cycle is shorter than the fetch horizon,
+  // with class 7 open through both lists, so the guard band needs the new
+  // list's later cycles before the swap to stay exact
+  task automatic test_cycle_short();
+    list_m a;
+    list_m b;
+    a = random_list(tod + 60_000, 4, 5_000, 12_000);
+    for (int i = 0; i < a.len; i++) a.gates[i][7] = 1'b1;
+    load_admin(0, a);
+    request_change(0, a);
+    start_traffic(0, 8'hFF, 400);
+    run_ns(150_000);
+
+    b          = make_list(tod + 100_000, 2_500, 0, 1);
+    b.gates[0] = 8'($urandom()) | 8'h80;
+    b.ivl[0]   = 2_500;
+    load_admin(0, b);
+    request_change(0, b);
+    run_ns(200_000);
+    if (sent[0][7] == 0) fail("class 7 sent nothing");
+  endtask
+
   // Time set back by a second, then forward from zero to a present-day time
   task automatic test_tod();
     list_m l;
@@ -1103,6 +1125,7 @@ module tb_gcl;
       "reset":        test_reset();
       "held":         test_held();
       "held_refused": test_held_refused();
+      "cycle_short":  test_cycle_short();
       default:        fail({"unknown test ", test});
     endcase
     expect_no_overrun();
