@@ -927,7 +927,10 @@ module tb_gcl;
       local_q[0].push_back(f);
       @(negedge clk);
     end
-    run_ns(10_000);
+
+    // The last local frame can wait for the queue frame on the wire and the
+    // one already granted behind it, two frames of 1,522 bytes and their gaps
+    run_ns(2 * 8 * (1_522 + 20) + 2_000);
     if (local_q[0].size() != 0) fail("local frames left");
   endtask
 
