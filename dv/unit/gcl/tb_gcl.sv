@@ -432,6 +432,9 @@ module tb_gcl;
           f = queue[p][grant[p].tc].pop_front();
         end
         if (grant[p].max_sdu != LEN_W'(max_sdu[p][grant[p].tc])) fail("grant max_sdu");
+
+        // The lane ends a frame at queueMaxSDU, as zt_corr does (TX_TRUNC)
+        if (grant[p].max_sdu != '0 && f.len > int'(grant[p].max_sdu)) f.len = int'(grant[p].max_sdu);
         lane_next[p]   = 1'b1;
         next_exempt[p] = 1'b0;
         next_frame[p]  = f;
