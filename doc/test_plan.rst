@@ -316,6 +316,14 @@ sg_cover   A list of 64 entries cut by its cycle time, IRQ_STATUS.SWAP,
            length 0 and a short cycle time, list reads across a swap, a ToD
            set while a change is pending, ENABLE cleared with a change
            pending, and the error answers of TBL_CMD
+sg_ro      Writes of STATUS, SG_OPER_STATES, SG_OPER_LEN and SG_OPER_CYCLE
+           without a list and with one running, each answered with err and
+           read back unchanged
+sg_phase   24 swaps of random lists with a first entry of 8 to 32 ns and
+           isolated short entries in the old list, at base times that move
+           by 8 ns steps, so that the swap meets entry reads in every phase.
+           Every gate value from a cycle before each swap to a cycle after
+           it must belong to its list at its time or within the 48 ns stretch
 =========  ==================================================================
 
 The gate engine testbench (``make unit-gcl``) drives the ToD, the queue heads
@@ -338,6 +346,10 @@ tiny             Entries of 64 to 900 ns, checks that the guard band is
 past             Base time one second in the past, odd cycle time
 late             Base time nearer than the change bound (P6)
 ext              Cycle-time extension, one change stretched and one cut
+cycle_short      A new list of one 2,500 ns entry, shorter than the fetch
+                 horizon, with class 7 open through both lists and frames of
+                 400 bytes, so that the guard band stays exact before the swap
+                 only if the new list's later cycles are fetched
 tod              ToD set back by 1 s, to 0 and to a present-day time (P4)
 tod_pending      ToD set while a change is pending
 requests         Second change and admin writes while pending, bad offsets,
@@ -348,6 +360,11 @@ reset            Core reset in mid-traffic and a read in the first cycle after
 held             Write of the admin entry held in the entry register before a
                  swap, with the register window's refusal forced off, and the
                  gates after the swap as the list was last written
+held_refused     The same write as software makes it while the change is
+                 pending: LIST_INTERVAL answered with err, the list RAM and the
+                 entry register unchanged, the gates and the oper entry after
+                 the swap as first written, and a write of the admin entry of
+                 the index in use after the swap that reaches no oper entry
 ===============  ==============================================================
 
 4 Formal proofs

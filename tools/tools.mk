@@ -141,14 +141,14 @@ SIM_UNIT_SEEDS_corr_top := 1 2 3
 SIM_UNIT_gcl         := -f dv/unit/gcl/tb_gcl.f
 SIM_UNIT_SEEDS_gcl   := 1 2
 SIM_UNIT_CASES_gcl   := $(addprefix +test=,open basic short tiny past late ext tod tod_pending requests cbs held \
-                        local reset)
+                        held_refused cycle_short local reset)
 SIM_UNIT_PASS_gcl    := ^tb_gcl: PASS
 
 SIM_UNIT_psf         := --timescale 1ns/1ps -Idv/unit/psf rtl/zt_pkg.sv -f rtl/common/common.f \
                         -f rtl/sram/sram.f -f rtl/psf/psf.f dv/unit/psf/tb_psf.sv
 SIM_UNIT_SEEDS_psf   := 1 2
 SIM_UNIT_CASES_psf   := $(addprefix +test=,filters meters line_rate regs sched reset idle ended runts \
-                        sg_admin sg_short sdu_count sg_cover)
+                        sg_admin sg_short sdu_count sg_cover sg_ro sg_phase)
 SIM_UNIT_PASS_psf    := ^tb_psf: PASS
 
 SIM_UNIT_fdb         := rtl/zt_pkg.sv -f rtl/common/common.f -f rtl/sram/sram.f -f rtl/fdb/fdb.f \
