@@ -35,6 +35,10 @@ TESTS         += $(DV_REL_TESTS)
 # Time base state after a core reset
 TESTS         += tod_reset_state
 
+# Message actions, guard band, runt and line-rate tests
+include dv/msg.mk
+TESTS         += $(DV_MSG_TESTS)
+
 # Tests that fail on the current design, each listed in the known issues of the
 # README. They run and report, but do not fail the suite.
 TESTS_KNOWN_FAIL ?=

@@ -396,6 +396,7 @@ module tb_top;
   `include "zt_tb_tests_psf.svh"
   `include "zt_tb_tests_release.svh"
   `include "zt_tb_tests_tod.svh"
+  `include "zt_tb_tests_msg.svh"
 
   // ===========================================================================
   // Main
@@ -438,6 +439,8 @@ module tb_top;
       run_release_test(test_name, found);
     if (!found)
       run_tod_test(test_name, found);
+    if (!found)
+      run_msg_test(test_name, found);
     if (!found)
       tb_error($sformatf("unknown test '%s'", test_name));
     finish_test();
