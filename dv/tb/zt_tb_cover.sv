@@ -363,6 +363,12 @@ package zt_tb_cover_pkg;
         cg_gcl.sample(GCL_MID_FRAME);
     endfunction
 
+    // A frame that waited on an idle port through an open window of its
+    // class, as the window monitor of the gate tests finds it at the pins
+    virtual function void gate_hold(int port);
+      cg_gcl.sample(GCL_GUARD_BAND);
+    endfunction
+
     // =========================================================================
     // Register accesses
     // =========================================================================
@@ -461,7 +467,6 @@ package zt_tb_cover_pkg;
         16 : cg_psf.sample(PSF_GATE_CLOSED);
         17 : cg_psf.sample(PSF_METER_DROP);
         18 : cg_psf.sample(PSF_SDU_DROP);
-        19 : cg_gcl.sample(GCL_GUARD_BAND);
         default : ;
       endcase
     endfunction

@@ -167,6 +167,8 @@ package zt_tb_pkg;
     endfunction
     virtual function void apb(bit write, int addr, int wdata, int rdata, bit slverr, realtime now_ps);
     endfunction
+    virtual function void gate_hold(int port);
+    endfunction
   endclass
 
   zt_cover_hook cover_hook;

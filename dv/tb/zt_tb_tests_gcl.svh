@@ -280,6 +280,7 @@
     realtime     edge_max_ps = -1.0e12;
     real         credit_worst = 0.0;
     int          cbs_ports = 0;
+    int          holds [NUM_PORTS];
 
     function void observe(zt_tx_frame f);
       int          p = f.port;
@@ -342,6 +343,22 @@
             if (delay < edge_min_ps) edge_min_ps = delay;
             if (delay > edge_max_ps) edge_max_ps = delay;
           end
+        end
+      end
+      // Guard band hold: on an idle port, without a shaper, the frame waited
+      // through a whole open window of its class that began at least 1 us
+      // after its decision
+      if (!cbs_ports[p] && map_from < 0) begin
+        realtime ready_ps = e.decision_ps + 1.0e6 > last_end_ps[p] ? e.decision_ps + 1.0e6 : last_end_ps[p];
+        longint  ready_ns = zt_gcl_model_tod(to_fs(ready_ps));
+        longint  next_ns, open_ns, close_ns;
+        open_ns = zt_gcl_model_gates(p, ready_ns, next_ns) & (1 << cls) ? ready_ns :
+                  zt_gcl_model_next_edge(p, cls, ready_ns, 1);
+        close_ns = open_ns >= 0 ? zt_gcl_model_next_edge(p, cls, open_ns, 0) : -1;
+        if (open_ns >= 0 && close_ns >= 0 && close_ns - open_ns >= 200 && close_ns < start_ns) begin
+          holds[p]++;
+          if (cover_hook != null)
+            cover_hook.gate_hold(p);
         end
       end
       last_end_ps[p] = end_ps;
