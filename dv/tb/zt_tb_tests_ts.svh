@@ -1046,11 +1046,105 @@
   // cell before their decision. The PTP class has a reserve on every port, on
   // the requesters' ports one of five frames of MAX_LEN, so each answer must
   // be admitted even with a few answers queued behind a best-effort frame.
+  // The grandmaster port's reserve holds three Delay_Req charged at MAX_LEN,
+  // because the requesters' Delay_Req can meet there, and one decided before
+  // the other has ended would otherwise draw on the full pool. Class 6 has a
+  // reserve of 16 cells on every port and its gate stays closed until every
+  // such queue has filled its reserve under the full pool.
   // The congestion loops stop on this flag. It is kept out of the task,
   // because Verilator gives a process forked with join_none its own copy of a
   // task variable that the process only reads, so a later write by the task
   // would never reach the loops.
   bit dresp_stop;
+
+  localparam int POOL_SCHED_CLASS   = 6;
+  localparam int POOL_SCHED_RESERVE = 16;
+  localparam int POOL_REG_BUF_FREE  = 'h0040;
+  localparam int POOL_REG_BUF_LOW   = 'h0044;
+  localparam int POOL_REG_QDEPTH    = 'h0600;
+  localparam int POOL_GCL_PORT      = 'h2000;
+  localparam int POOL_GCL_CYCLE_NS  = 1000000;
+
+  // Gate states of every port, by a list of one entry that starts 60 us
+  // after the ToD read here
+  task automatic pool_gates(input int states);
+    int     ns, sec_lo, sec_hi;
+    longint base_ns;
+    apb_read(REG_TOD_NS, ns);
+    apb_read(REG_TOD_NS + 4, sec_lo);
+    apb_read(REG_TOD_NS + 8, sec_hi);
+    base_ns = ((longint'(sec_hi & 'hFFFF) << 32) | longint'(unsigned'(sec_lo))) * 64'd1000000000 +
+              longint'(ns & 'h3FFF_FFFF) + 60000;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      int base = POOL_GCL_PORT + 'h100 * p;
+      apb_write(base + 'h44, 0);
+      apb_write(base + 'h48, states);
+      apb_write(base + 'h4C, POOL_GCL_CYCLE_NS);
+      apb_write(base + 'h08, int'(base_ns % 64'd1000000000));
+      apb_write(base + 'h0C, int'((base_ns / 64'd1000000000) & 'hFFFF_FFFF));
+      apb_write(base + 'h10, int'((base_ns / 64'd1000000000) >> 32));
+      apb_write(base + 'h14, POOL_GCL_CYCLE_NS);
+      apb_write(base + 'h18, 0);
+      apb_write(base + 'h1C, 1);
+      apb_write(base + 'h00, 1);
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      int status;
+      int polls = 0;
+      do begin
+        tb_wait_cycles(100);
+        apb_read(POOL_GCL_PORT + 'h100 * p + 'h04, status);
+        polls++;
+      end while (status[0] && polls < 100);
+      if (status[0])
+        tb_error($sformatf("gate list change of port %0d still pending %0d cycles after its base time", p,
+                           100 * polls));
+    end
+  endtask
+
+  // Reserve of the PTP class on each port
+  function automatic int pool_reserve(int p);
+    return p == 3 || p == 5 ? 120 : p == TS_GM_PORT ? 72 : 32;
+  endfunction
+
+  // One 64-byte frame of a class to a port, from a source whose MAX_LEN is 64
+  task automatic pool_sched_frame(input int src, input int dst, input int cls, input int seq,
+                                  input realtime at_ps);
+    zt_rx_frame f = new();
+    f.port = src;
+    f.data = make_frame({8'h02, 8'h5A, 8'h54, 8'h00, 8'h00, 8'(dst)}, station_mac(src, 1), 64, 1, cls, seq);
+    f.gap_beats = 1;
+    f.start_ps = at_ps;
+    phy_send(f);
+  endtask
+
+  // Best-effort frames of class 0 at line rate until the flag is set, kept
+  // out of the task for the reason given above
+  bit pool_long_stop;
+
+  task automatic pool_long_frames(input int src, input int dst);
+    int n = 0;
+    while (!pool_long_stop) begin
+      zt_rx_frame f = new();
+      int         token;
+      f.port = src;
+      f.data = make_frame({8'h02, 8'h5A, 8'h54, 8'h00, 8'h00, 8'(dst)}, station_mac(src, 1), 1518, 1, 0, n);
+      f.gap_beats = 6;
+      f.done = new();
+      phy_send(f);
+      f.done.get(token);
+      n++;
+    end
+  endtask
+
+  task automatic pool_read(input int addr, input string name, output int value);
+    int waits;
+    bit slverr;
+    apb_access(1'b0, addr, 0, 0, value, slverr, waits);
+    if (slverr)
+      tb_error($sformatf("%s (0x%04x) read completed with PSLVERR", name, addr));
+    value &= 'h1FFF;
+  endtask
 
   task automatic test_dresp_pool_full();
     longint unsigned start = cycle;
@@ -1058,16 +1152,22 @@
     int             sources [5] = '{0, 2, 4, 6, 7};
     int             drop_before [2];
     int             drop_after [2];
-    int             count, value;
+    int             count, value, free_count, low;
     int             requests = 0;
+    int             sched_flooded = 0;
+    int             sched_sources [NUM_PORTS];
+    realtime        at_ps;
     zt_ts_responder master = new(TS_GM_PORT);
 
-    tb_budget(400000);
+    tb_budget(500000);
     dresp_stop = 1'b0;
     ptp_pcap("dresp_pool_full");
     ts_setup(MODE_TWO_STEP, 100.0);
-    for (int p = 0; p < NUM_PORTS; p++)
-      apb_write(REG_QCFG + 4 * (8 * p + PTP_CLASS), (2047 << 16) | (p == 3 || p == 5 ? 120 : 32));
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      apb_write(REG_QCFG + 4 * (8 * p + PTP_CLASS), (2047 << 16) | pool_reserve(p));
+      apb_write(REG_QCFG + 4 * (8 * p + POOL_SCHED_CLASS), (2047 << 16) | POOL_SCHED_RESERVE);
+    end
+    pool_gates('hFF & ~(1 << POOL_SCHED_CLASS));
     foreach (sources[i]) begin
       apb_write(port_reg(sources[i], PR_VLAN), 1);
       apb_write(port_reg(sources[i], PR_MAX_LEN), 64);
@@ -1098,12 +1198,15 @@
           n++;
         end
       join_none
+    pool_read(POOL_REG_BUF_LOW, "BUF_LOW", value);
     tb_wait_cycles(30000);
-    foreach (requesters[i]) begin
+    foreach (requesters[i])
       ptp_counter(requesters[i], CNT_DROP_NO_CELL, drop_before[i]);
-      if (drop_before[i] == 0)
-        tb_error($sformatf("port %0d refused no best-effort copy, the shared pool is not full", requesters[i]));
-    end
+    pool_read(POOL_REG_BUF_FREE, "BUF_FREE", free_count);
+    pool_read(POOL_REG_BUF_LOW, "BUF_LOW", low);
+    $display("MEASURE dresp_pool_full_congested_buf_free %0d buf_low %0d", free_count, low);
+    if (low != 0)
+      tb_error($sformatf("BUF_LOW is %0d after the congestion, the shared pool never filled", low));
 
     for (int k = 0; k < 24; k++)
       foreach (requesters[i]) begin
@@ -1127,11 +1230,106 @@
       @(posedge clk);
     end
     tb_wait_cycles(4000);
-    foreach (requesters[i]) begin
+    foreach (requesters[i])
       ptp_counter(requesters[i], CNT_DROP_NO_CELL, drop_after[i]);
-      if (drop_after[i] == drop_before[i])
-        tb_error($sformatf("port %0d refused no best-effort copy while the answers arrived", requesters[i]));
+    pool_read(POOL_REG_BUF_LOW, "BUF_LOW", low);
+    $display("MEASURE dresp_pool_full_answers_buf_low %0d", low);
+    if (low != 0)
+      tb_error($sformatf("BUF_LOW is %0d after the answers, the shared pool was not full while they arrived", low));
+
+    // Lookups in lock step under the full pool. IPv6 Delay_Req with a tag
+    // leave both requesters' ports together with a flooded pair from the
+    // grandmaster port, so that each answer's lookup meets the pair's
+    // Follow_Up lookups on every lane, and class 6 frames from the source
+    // ports start in the same cycle and fill that class's reserve.
+    for (int q = 0; q < NUM_PORTS; q++)
+      sched_sources[q] = sources[q % 5] == q ? sources[(q + 1) % 5] : sources[q % 5];
+    at_ps = $realtime + 200 * CYCLE_PS;
+    for (int k = 0; k < POOL_SCHED_RESERVE; k++) begin
+      for (int q = 0; q < NUM_PORTS; q++)
+        pool_sched_frame(sched_sources[q], q, POOL_SCHED_CLASS, k, at_ps + k * 300 * CYCLE_PS);
+      foreach (requesters[i]) begin
+        zt_rx_frame f = new();
+        int         p = requesters[i];
+        int         seq = ptp_sequence[p];
+        f.port = p;
+        f.data = ts_frame("ipv6_vlan", "delay_req", TS_GM_PORT, seq, ts_clock_of(p, 9), p + 1);
+        f.gap_beats = 1;
+        f.lane = k % 2;
+        f.start_ps = at_ps + k * 300 * CYCLE_PS;
+        phy_send(f);
+        ptp_sequence[p] = (seq + 1) & 'hFFFF;
+        requests++;
+      end
+      begin
+        zt_rx_frame sync = new();
+        zt_rx_frame follow = new();
+        bit [63:0]  clock = ts_clock_of(TS_GM_PORT, 1);
+        int         seq = ptp_sequence[TS_GM_PORT];
+        sync.port = TS_GM_PORT;
+        sync.data = ts_frame(PTP_ENCAPS[k % 6], "sync_two_step", -1, seq, clock, TS_GM_PORT + 1);
+        sync.start_ps = at_ps + k * 300 * CYCLE_PS;
+        follow.port = TS_GM_PORT;
+        follow.data = ts_frame(PTP_ENCAPS[k % 6], "follow_up", -1, seq, clock, TS_GM_PORT + 1);
+        phy_send(sync);
+        phy_send(follow);
+        ptp_sequence[TS_GM_PORT] = (seq + 1) & 'hFFFF;
+        ts_pairs_sent++;
+        sched_flooded++;
+      end
     end
+    while (master.answered != requests || master.requests.size() != 0) begin
+      if (cycle - start > 300000) begin
+        tb_error($sformatf("%0d of %0d Delay_Req answered", master.answered, requests));
+        break;
+      end
+      @(posedge clk);
+    end
+    tb_wait_cycles(4000);
+
+    // Every scheduled queue fills its whole reserve under the full pool. The
+    // PTP class closes too, and 64-byte frames of class 2 fill its reserve
+    // on every port, sent in lock step from the source ports while the other
+    // ports receive 1,518-byte best-effort frames that hold spares before
+    // their decisions and are then refused.
+    pool_gates('hFF & ~(1 << POOL_SCHED_CLASS) & ~(1 << PTP_CLASS));
+    at_ps = $realtime + 200 * CYCLE_PS;
+    pool_long_stop = 1'b0;
+    foreach (requesters[i])
+      fork
+        automatic int src = requesters[i];
+        automatic int dst = requesters[1 - i];
+        pool_long_frames(src, dst);
+      join_none
+    fork
+      pool_long_frames(TS_GM_PORT, requesters[0]);
+    join_none
+    for (int k = 0; k < 120; k++)
+      for (int q = 0; q < NUM_PORTS; q++)
+        if (k < pool_reserve(q))
+          pool_sched_frame(sched_sources[q], q, PTP_CLASS, k, at_ps + k * 260 * CYCLE_PS);
+    wait_sim(at_ps + 120 * 260 * CYCLE_PS + 2000 * CYCLE_PS);
+    pool_read(POOL_REG_BUF_FREE, "BUF_FREE", free_count);
+    pool_read(POOL_REG_BUF_LOW, "BUF_LOW", low);
+    $display("MEASURE dresp_pool_full_reserve_fill_buf_free %0d buf_low %0d", free_count, low);
+    if (low != 0)
+      tb_error($sformatf("BUF_LOW is %0d while the scheduled queues filled, the shared pool was not full", low));
+    for (int q = 0; q < NUM_PORTS; q++) begin
+      int classes [2] = '{PTP_CLASS, POOL_SCHED_CLASS};
+      int reserves [2];
+      reserves = '{pool_reserve(q), POOL_SCHED_RESERVE};
+      foreach (classes[j]) begin
+        int depth, refused;
+        pool_read(POOL_REG_QDEPTH + 4 * (8 * q + classes[j]), "QDEPTH", depth);
+        apb_read(port_reg(q, PR_COUNTER + 4 * (TS_CNT_DROP_CLASS + classes[j])), refused);
+        if (depth != reserves[j] || refused != 0)
+          tb_error($sformatf("class %0d of port %0d: QDEPTH %0d, DROP_CLASS %0d after %0d frames within its reserve",
+                             classes[j], q, depth, refused, reserves[j]));
+      end
+    end
+    pool_long_stop = 1'b1;
+    pool_gates('hFF);
+    tb_wait_cycles(4000);
     dresp_stop = 1'b1;
     tb_drain(100000);
     disable fork;
@@ -1148,10 +1346,10 @@
     ptp_counter(TS_GM_PORT, CNT_DROP_NO_CELL, value);
     if (value != 0)
       tb_error($sformatf("DROP_NO_CELL of port %0d is %0d", TS_GM_PORT, value));
-    ts_results("dresp_pool_full", requests + ts_pairs_sent, 1'b0, count);
-    if (count != requests + ts_pairs_sent)
-      tb_error($sformatf("%0d Follow_Up and Delay_Resp corrected, %0d pairs and %0d Delay_Req sent", count,
-                         ts_pairs_sent, requests));
+    ts_results("dresp_pool_full", requests + ts_pairs_sent + 6 * sched_flooded, 1'b0, count);
+    if (count != requests + ts_pairs_sent + 6 * sched_flooded)
+      tb_error($sformatf("%0d Follow_Up and Delay_Resp corrected, %0d pairs (%0d flooded to seven ports) and %0d Delay_Req sent",
+                         count, ts_pairs_sent, sched_flooded, requests));
     ts_check_occupancy("dresp_pool_full_end");
     ts_check_counters();
     tb_check_counters();
