@@ -70,6 +70,13 @@ tc_tod_step           34 k      A ToD step and a slew while a Sync is resident
 tc_b2b_l2             21 k      Back-to-back untagged L2 one-step Syncs (R8)
 tc_modes              54 k      Two-step, one-step, P2P discards, uncorrected counts, two-
                                 step drops on a miss
+tc_msg_cross          34 k      Sync, two-step Sync with its Follow_Up, Delay_Req with its
+                                Delay_Resp, Pdelay_Req, Pdelay_Resp and
+                                Pdelay_Resp_Follow_Up over L2, VLAN, IPv4 and IPv6, each IP
+                                form with and without a tag, in E2E and P2P, one-step and
+                                two-step: every copy against the model, PTP_DISCARDED on
+                                ingress, and the responder's answers to every Pdelay_Req in
+                                P2P with their fields
 pps_capture           16 k      PPS edges and both capture inputs
 tod_reset_state       2 k       No capture and no capture interrupt after the start-up reset
                                 and after a later core reset
@@ -94,9 +101,15 @@ runt_after_dresp      534 k     336 two-step Delay_Resp on three grandmaster por
                                 bursts of 82 frames of 1,518 bytes from two ports into
                                 one, near the pool size (85 frames overflow it) (known
                                 failure)
-dresp_pool_full       88 k      Padded IPv6 Delay_Resp with a VLAN tag, looked up, to two
+dresp_pool_full       145 k     Padded IPv6 Delay_Resp with a VLAN tag, looked up, to two
                                 ports whose best-effort queues hold the shared pool at or
-                                near zero free cells, PTP class with a reserve (R5)
+                                near zero free cells, PTP class with a reserve, BUF_LOW at
+                                zero. Then Delay_Req in lock step with flooded pairs, and
+                                the PTP class and class 6 behind closed gates filling their
+                                whole reserves (600 cells) on every port under the full
+                                pool, while 1,518-byte frames from the other ports hold
+                                spares: every QDEPTH at its reserve and no copy of either
+                                class refused (R5)
 runt_storm            586 k     Runts of 1 to 63 bytes, one to three behind each Delay_Resp,
                                 Delay_Req, Sync and Follow_Up pair and frame with a new
                                 source address on all eight ports, gaps from one idle beat
@@ -109,6 +122,15 @@ dresp_pool_late       95 k      As dresp_pool_full, with each answer's lookup pl
                                 BUF_FREE below the cells of one answer and BUF_LOW at zero
                                 at every answer, the buffer idle at the end (R5, known
                                 failure)
+runt_sweep            34 k      Every runt length from 1 to 63 bytes on all eight ports
+                                together, each after a Delay_Req or a frame with a new
+                                source address at one idle beat and two preamble bytes,
+                                Delay_Resp with runts behind them from the grandmaster
+                                port, then BUF_FREE, BUF_LOW and every QDEPTH idle (R2)
+mixed_line_rate       46 k      Syncs, an identified stream and a metered stream at line rate
+                                from seven ports, each to its own egress port, and 64-byte
+                                best-effort frames at line rate from the eighth, every frame
+                                against the model, no refused copy (R1)
 pdly_resp             132 k     Responder in one-step and two-step against an ideal
                                 initiator, turnaround, t2 and t3
 pdly_init             355 k     Initiator against ideal responders at +100 and -100 ppm,
@@ -144,6 +166,11 @@ gcl_tod_set           287 k     A pending change across a set from zero to the p
                                 a step back by 1 s and a set before the base time (P4)
 gcl_late_change       222 k     Changes requested 1 to 24 us before their base time under
                                 saturation (P6)
+gb_hold               38 k      A gate window of 3 us that a stored 1,518-byte frame cannot
+                                finish in and a 64-byte frame can: GB_HOLD against the long
+                                frames, the hold seen at the pins, every frame in its
+                                window, and CHANGE refused while pending and with
+                                ADMIN_CYCLE 0
 cbs_share             800 k     Shares of two shaped classes at saturation, the credit
                                 held while the gate is closed, and no shaped frame started
                                 on a negative credit (seeds 1 to 5)
@@ -154,6 +181,8 @@ psf_filter            14 k      Gate closed, priority mismatch, red, oversize wi
 psf_oversize          26 k      Oversize at the end before and after egress starts, and at
                                 the decision of an IPv6 Sync with a VLAN tag
 psf_meter             67 k      Four meters at their rates, with and without DROP_YELLOW
+psf_meter_pass        7 k       A metered filter with a maximum SDU under its committed rate:
+                                MATCHING and PASSING_SDU equal to the frames sent, no red
 psf_ipv               9 k       The internal priority value of a stream gate
 stats                 18 k      Every port, byte, class and global counter after mixed
                                 traffic, reads without and with CLEAR_ON_READ
@@ -547,7 +576,9 @@ frame that a PHY monitor sees leave is compared with the last change time read
 from the gate registers of its port, with the ToD taken from the last read of
 TOD_NS and TOD_SEC. Every APB access is sampled after it completes, so a counter
 point is hit when a test reads that counter as non-zero and a register point
-when the test reads or writes that register. The reset points are sampled from
+when the test reads or writes that register. The guard band point is sampled
+by the window monitor of the gate tests, from the frame times at the pins and
+the gate lists written. The reset points are sampled from
 the reset, valid and select signals of the testbench itself. No point reads a
 signal inside the design.
 
@@ -596,8 +627,11 @@ cg_gcl.cp_kind.mid_frame             A frame on the port is on the wire at its c
 cg_gcl.cp_kind.extension             A change time is read back for a change with a non-zero    gcl_cte
                                      ADMIN_CYCLE_EXT
 cg_gcl.cp_kind.tod_set_pending       TIME_CMD is written while a change is pending              gcl_tod_set
-cg_gcl.cp_kind.guard_band            GB_HOLD is read non-zero                                   latency_gated
-cg_gcl.cp_kind.refused               A write of CTRL.CHANGE completes with PSLVERR              gcl_late_change
+cg_gcl.cp_kind.guard_band            The window monitor sees a frame wait, on an idle port      gb_hold
+                                     without a shaper, through a whole open window of its
+                                     class of at least 200 ns that began 1 us or more after
+                                     its decision
+cg_gcl.cp_kind.refused               A write of CTRL.CHANGE completes with PSLVERR              gb_hold
 cg_buffer.cp_kind.pool_full          DROP_NO_CELL is read non-zero on a port whose classes      mcast_reserve
                                      all have the full LIMIT
 cg_buffer.cp_kind.queue_full         DROP_NO_CELL is read non-zero on a port with a class       gcl_swap_mid_frame
@@ -611,7 +645,7 @@ cg_psf.cp_kind.blocked               A BLOCKED word is read non-zero            
 cg_psf.cp_kind.gate_open             A filter's PASSING is read non-zero                        psf_filter
 cg_psf.cp_kind.gate_closed           NOT_PASSING or DROP_SGATE is read non-zero                 psf_filter
 cg_psf.cp_kind.gate_ipv              PASSING is read non-zero after a non-zero IPV was written  psf_ipv
-cg_psf.cp_kind.meter_pass            PASSING_SDU is read non-zero on a filter with its meter    psf_meter
+cg_psf.cp_kind.meter_pass            PASSING_SDU is read non-zero on a filter with its meter    psf_meter_pass
                                      enabled
 cg_psf.cp_kind.meter_red             A filter's RED is read non-zero                            psf_meter
 cg_psf.cp_kind.meter_drop            DROP_METER is read non-zero                                psf_meter
@@ -642,6 +676,8 @@ Test                Event messages
 ==================  ==============================================================
 tc_modes            Sync and Delay_Req over L2, VLAN, IPv4 and IPv6, in E2E
                     one-step, E2E two-step and P2P one-step
+tc_msg_cross        Every event message over every encapsulation in all four
+                    modes, which hits every bin of the cross
 ts_mcast_miss       Two-step Sync in E2E over every encapsulation
 ts_aging            Two-step Sync in E2E over L2
 psf_oversize        One-step Sync in E2E over IPv6
