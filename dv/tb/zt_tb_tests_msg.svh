@@ -31,8 +31,7 @@
   // Delay_Resps and the Pdelay responses go from the grandmaster port to the
   // slave port, the requests the other way. The model predicts every copy at
   // the pins. The counters and the responder's answers are checked here.
-  task automatic msg_cross_mode(input int mode, zt_tb_peer peer, inout int answers, inout int pairs,
-                                inout int dresps);
+  task automatic msg_cross_mode(input int mode, zt_tb_peer peer, inout int answers);
     int             gm = TS_GM_PORT;
     int             slave = MSG_SLAVE_PORT;
     bit             p2p = (mode & MODE_P2P) != 0;
@@ -58,7 +57,6 @@
       // Sync alone, then a two-step pair
       ptp_send(gm, slave, encap, "sync", mode, 6, 1'b0, 0, 0, f);
       ts_pair(gm, slave, encap, 6);
-      pairs++;
 
       // Delay_Req toward the grandmaster port, answered there when it leaves.
       // In P2P it is discarded, so a Delay_Resp is sent without it.
@@ -91,8 +89,6 @@
     tb_drain(20000);
     disable fork;
     master.port = -1;
-    if (!p2p)
-      dresps += master.answered;
 
     // Delay_Req and Delay_Resp of every encapsulation counted on ingress in P2P
     ptp_counter(slave, PTP_CNT_DISCARDED, discarded_after[0]);
@@ -110,8 +106,6 @@
   task automatic test_tc_msg_cross();
     longint unsigned start = cycle;
     int              answers = 0;
-    int              pairs = 0;
-    int              dresps = 0;
     int              count;
     zt_tb_peer       peer;
 
@@ -123,7 +117,7 @@
     add_tx_listener(peer);
 
     foreach (MSG_MODES[m])
-      msg_cross_mode(MSG_MODES[m], peer, answers, pairs, dresps);
+      msg_cross_mode(MSG_MODES[m], peer, answers);
     peer.port = -1;
 
     // Two-step pairs hit in both two-step modes and the Delay_Resps in E2E
