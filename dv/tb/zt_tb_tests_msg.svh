@@ -342,9 +342,9 @@
 
   // Ports 0 to 6 each send to the next port at line rate a mix of Syncs in
   // the PTP class, frames of an identified stream and frames of a metered
-  // stream. Port 7 sends best-effort frames of 64 bytes to port 0 at line rate.
-  // Each egress port takes exactly one ingress port, so the model expects
-  // every frame.
+  // stream. Port 7 sends untagged frames of 64 bytes in class 0 to port 0 at
+  // line rate. Each egress port takes exactly one ingress port, so the model
+  // expects every frame.
   function automatic bit [47:0] mixed_stream_mac(int p, int metered);
     return {8'h02, 8'h00, 8'h00, 8'hCD, 8'(metered), 8'(p)};
   endfunction
@@ -377,6 +377,7 @@
     tb_budget(300000);
     ptp_pcap("mixed_line_rate");
     ptp_setup(0, 100.0);
+    apb_write(port_reg(NUM_PORTS - 1, PR_VLAN), 1);
     psf_setup();
     for (int p = 0; p < NUM_PORTS - 1; p++) begin
       int dst = (p + 1) % NUM_PORTS;
