@@ -45,7 +45,8 @@ under Verilator and the unit tests in the simulator.
      - High
      - Mode table per event, lookups in both modes, drop on miss only in
        two-step mode, mode sampled per frame at the decision.
-     - ``tc_modes`` for the in-line rules, ``ts_mode_switch``
+     - ``tc_modes`` for the in-line rules, ``tc_msg_cross`` for every message
+       in every encapsulation and mode, ``ts_mode_switch``
    * - R4
      - An IPv4 Delay_Resp or Follow_Up could start leaving before its two-step
        key had arrived.
@@ -70,7 +71,7 @@ under Verilator and the unit tests in the simulator.
        10 us ahead and a 1,522-byte frame never started.
      - High
      - Close time seen through a horizon of at least one longest frame.
-     - ``gcl_short_entries``, and the gate unit test ``short``
+     - ``gcl_short_entries``, ``gb_hold``, and the gate unit test ``short``
    * - R7
      - With 65-byte frames on nine lanes the link, descriptor and statistics RAMs
        needed more than one access per cycle.
