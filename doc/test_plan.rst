@@ -128,10 +128,10 @@ runt_sweep            34 k      Every runt length from 1 to 63 bytes on all eigh
                                 Delay_Resp with runts behind them from the grandmaster
                                 port, then BUF_FREE, BUF_LOW and every QDEPTH idle (R2,
                                 known failure under Verilator)
-mixed_line_rate       46 k      Syncs, an identified stream and a metered stream at line rate
-                                from seven ports, each to its own egress port, and 64-byte
-                                best-effort frames at line rate from the eighth, every frame
-                                against the model, no refused copy (R1)
+mixed_line_rate       46 k      Syncs, an identified stream and a metered stream at line
+                                rate from seven ports, each to its own egress port, and
+                                64-byte best-effort frames at line rate from the eighth,
+                                every frame against the model, no refused copy (R1)
 pdly_resp             132 k     Responder in one-step and two-step against an ideal
                                 initiator, turnaround, t2 and t3
 pdly_init             355 k     Initiator against ideal responders at +100 and -100 ppm,
@@ -182,8 +182,9 @@ psf_filter            14 k      Gate closed, priority mismatch, red, oversize wi
 psf_oversize          26 k      Oversize at the end before and after egress starts, and at
                                 the decision of an IPv6 Sync with a VLAN tag
 psf_meter             67 k      Four meters at their rates, with and without DROP_YELLOW
-psf_meter_pass        7 k       A metered filter with a maximum SDU under its committed rate:
-                                MATCHING and PASSING_SDU equal to the frames sent, no red
+psf_meter_pass        7 k       A metered filter with a maximum SDU under its committed
+                                rate: MATCHING and PASSING_SDU equal to the frames sent, no
+                                red
 psf_ipv               9 k       The internal priority value of a stream gate
 stats                 18 k      Every port, byte, class and global counter after mixed
                                 traffic, reads without and with CLEAR_ON_READ
