@@ -5,29 +5,84 @@
 FORMAL_BUILD   ?= build/formal
 FORMAL_DIR     := dv/formal
 FORMAL_JOBS    := $(basename $(notdir $(wildcard $(FORMAL_DIR)/*.sby)))
-# The receive FIFO's 72-step proof took 650 s on a loaded machine
 FORMAL_TIMEOUT ?= 1800
 FORMAL_PAR     ?= 2
 SBY            ?= sby
 
+# Tasks of one job, as listed under [tasks] in its .sby file
+formal_tasks = $(shell sed -n '/^\[tasks\]/,/^\[options\]/{/^[a-z_]*$$/p}' $(FORMAL_DIR)/$(1).sby)
+
+# A job has a proof and a cover task, which make formal runs. Tasks whose
+# names start with deep take longer and run only in make formal-full. A
+# witness task holds one cover written as an assertion named w_*, which must
+# fail, because abc bmc3 finds a deep trace far sooner than the cover search.
+FORMAL_RUNS    := $(foreach j,$(FORMAL_JOBS),$(addprefix $(j).,$(filter proof cover witness,$(call formal_tasks,$(j)))))
+FORMAL_DEEP    := $(foreach j,$(FORMAL_JOBS),$(addprefix $(j).,$(filter deep deep_cover deep_witness,$(call formal_tasks,$(j)))))
+
+# ============================================================================
+# Targets
+# ============================================================================
+
 # Jobs run from their own folder, where the paths in the .sby files start.
-# Every job must end with PASS in its status file. A missing tool, an error,
-# an undecided proof or a time-out fails the target.
-.PHONY: formal $(addprefix formal-,$(FORMAL_JOBS))
+# Every task must end with PASS in its status file. A missing tool, an error,
+# an undecided proof, an unreached cover or a time-out fails the target, and
+# so does a job without both tasks or a cover task that reaches no cover.
+.PHONY: formal formal-full formal-summary $(addprefix formal-,$(FORMAL_RUNS) $(FORMAL_DEEP))
 formal:
 	@test -n "$(FORMAL_JOBS)" || (echo "FAIL formal: no proof jobs found"; exit 1)
-	@$(MAKE) --no-print-directory -k -j $(FORMAL_PAR) $(addprefix formal-,$(FORMAL_JOBS))
-	@echo "PASS formal: $(FORMAL_JOBS)"
+	@for j in $(FORMAL_JOBS); do \
+	  t=" $$(sed -n '/^\[tasks\]/,/^\[options\]/{/^[a-z_]*$$/p}' $(FORMAL_DIR)/$$j.sby | tr '\n' ' ') "; \
+	  has() { case "$$t" in *" $$1 "*) return 0;; esac; return 1; }; \
+	  { has proof && has cover; } || { echo "FAIL formal $$j: no proof and cover task"; exit 1; }; \
+	  { ! has deep || has deep_cover || has deep_witness; } || { echo "FAIL formal $$j: deep without its covers"; exit 1; }; \
+	done
+	@test -n "$(FORMAL_RUNS)" || (echo "FAIL formal: no proof and cover tasks found"; exit 1)
+	@rm -f $(FORMAL_BUILD)/*.time
+	@$(MAKE) --no-print-directory -k -j $(FORMAL_PAR) $(addprefix formal-,$(FORMAL_RUNS))
+	@$(MAKE) --no-print-directory formal-summary FORMAL_SUM="$(FORMAL_RUNS)"
+	@echo "PASS formal: $(FORMAL_RUNS)"
 
-$(addprefix formal-,$(FORMAL_JOBS)): formal-%:
+formal-full:
+	@test -n "$(FORMAL_DEEP)" || (echo "FAIL formal-full: no deep tasks found"; exit 1)
+	@rm -f $(FORMAL_BUILD)/*.time
+	@$(MAKE) --no-print-directory -k -j $(FORMAL_PAR) $(addprefix formal-,$(FORMAL_DEEP))
+	@$(MAKE) --no-print-directory formal-summary FORMAL_SUM="$(FORMAL_DEEP)"
+	@echo "PASS formal-full: $(FORMAL_DEEP)"
+
+# Wall and process seconds of each task, as sby reports them, and their sums
+formal-summary:
+	@cat $(addprefix $(FORMAL_BUILD)/,$(addsuffix .time,$(FORMAL_SUM))) | \
+	  awk '{ wall += $$2; cpu += $$3 } END { printf "formal: %d s wall and %d s process time summed over the tasks\n", wall, cpu }'
+
+$(addprefix formal-,$(FORMAL_RUNS) $(FORMAL_DEEP)): formal-%:
 	@command -v $(SBY) > /dev/null || (echo "FAIL formal $*: $(SBY) not found"; exit 1)
 	@mkdir -p $(FORMAL_BUILD)
-	@rm -rf $(FORMAL_BUILD)/$*
-	@start=$$(date +%s); \
-	  (cd $(FORMAL_DIR) && timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $(abspath $(FORMAL_BUILD))/$* $*.sby) \
-	  > $(FORMAL_BUILD)/$*.log 2>&1; rc=$$?; \
+	@rm -rf $(FORMAL_BUILD)/$* $(FORMAL_BUILD)/$*.time
+	@job=$(basename $*); task=$(patsubst .%,%,$(suffix $*)); log=$(FORMAL_BUILD)/$*.log; \
+	  start=$$(date +%s); \
+	  (cd $(FORMAL_DIR) && timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $(abspath $(FORMAL_BUILD))/$* $$job.sby $$task) \
+	  > $$log 2>&1; rc=$$?; \
+	  wall=$$(( $$(date +%s) - start )); \
 	  status=$$(cat $(FORMAL_BUILD)/$*/status 2>/dev/null); \
-	  if [ $$rc -ne 0 ] || [ "$${status%% *}" != "PASS" ]; then \
-	    echo "FAIL formal $* (exit $$rc, status '$${status:-none}')"; \
-	    grep -E "summary|ERROR|failed" $(FORMAL_BUILD)/$*.log | head -10; exit 1; fi; \
-	  echo "PASS formal $* ($$(( $$(date +%s) - start )) s)"
+	  case $$task in *witness) want=FAIL;; *) want=PASS;; esac; \
+	  if [ $$rc -ne 0 ] || [ "$${status%% *}" != "$$want" ]; then \
+	    echo "FAIL formal $* (exit $$rc, status '$${status:-none}', $$want expected)"; \
+	    grep -E "summary|ERROR|failed|Unreached" $$log | head -12; exit 1; fi; \
+	  cpu=$$(sed -n 's/.*summary: Elapsed process time.*(\([0-9]*\)).*/\1/p' $$log | tail -n 1); \
+	  if [ -z "$$cpu" ]; then echo "FAIL formal $*: no process time in the log"; exit 1; fi; \
+	  echo "$* $$wall $$cpu" > $(FORMAL_BUILD)/$*.time; \
+	  case $$task in \
+	    *cover) \
+	      steps=$$(sed -n 's/.*summary: *reached cover statement .* step \([0-9]*\)$$/\1/p' $$log | sort -n); \
+	      if [ -z "$$steps" ]; then echo "FAIL formal $*: no cover reached"; exit 1; fi; \
+	      echo "PASS formal $* ($$wall s, $$cpu s process, $$(echo $$steps | wc -w) covers reached by step $$(echo "$$steps" | tail -n 1))"; \
+	      sed -n 's/.*summary: *reached cover statement [^.]*\.\([^ ]*\) .* step \([0-9]*\)$$/  \1 step \2/p' $$log;; \
+	    *witness) \
+	      hits=$$(sed -n 's/.*summary: *failed assertion [^ ]*\.\([^. ]*\) .* step \([0-9]*\)$$/\1 \2/p' $$log); \
+	      if [ -z "$$hits" ] || echo "$$hits" | grep -qv '^w_'; then \
+	        echo "FAIL formal $*: no witness reached, or a property failed: $$hits"; exit 1; fi; \
+	      echo "PASS formal $* ($$wall s, $$cpu s process, witness reached)"; \
+	      echo "$$hits" | sed 's/^\([^ ]*\) \(.*\)/  \1 step \2/';; \
+	    *) \
+	      echo "PASS formal $* ($$wall s, $$cpu s process)";; \
+	  esac

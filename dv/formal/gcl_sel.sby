@@ -1,7 +1,13 @@
-# Selection progress and order of one port, unbounded by k-induction
+# Selection progress and top class of one port, unbounded by k-induction
+[tasks]
+proof
+cover
+
 [options]
-mode prove
-depth 8
+proof: mode prove
+proof: depth 8
+cover: mode cover
+cover: depth 16
 
 [engines]
 smtbmc yices

@@ -1,6 +1,13 @@
+# Decision order of one parser lane, unbounded by k-induction
+[tasks]
+proof
+cover
+
 [options]
-mode prove
-depth 12
+proof: mode prove
+proof: depth 12
+cover: mode cover
+cover: depth 24
 
 [engines]
 smtbmc bitwuzla

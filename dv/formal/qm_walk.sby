@@ -1,13 +1,31 @@
-# Link walker and egress counts at 16 cells and three ports, bounded to 9 steps
+# Link walker and egress counts at 16 cells and three ports
+[tasks]
+proof
+cover
+deep
+deep_cover
+
 [options]
-mode bmc
-depth 9
+proof: mode bmc
+cover: mode cover
+proof: depth 9
+cover: depth 9
+deep: mode bmc
+deep_cover: mode cover
+deep: depth 14
+deep_cover: depth 14
 
 [engines]
-abc bmc3
+proof: abc bmc3
+deep: abc bmc3
+cover: smtbmc yices
+deep_cover: smtbmc yices
 
 [script]
-read_slang -DFORMAL --top zt_qm_walk_fv zt_pkg.sv zt_qm_pkg.sv zt_ram_plan_pkg.sv zt_ram_sp.sv zt_qm_rr.sv zt_qm_link.sv zt_qm_ecnt.sv zt_qm_walk_fv.sv
+proof: read_slang -DFORMAL --top zt_qm_walk_fv zt_pkg.sv zt_qm_pkg.sv zt_ram_plan_pkg.sv zt_ram_sp.sv zt_qm_rr.sv zt_qm_link.sv zt_qm_ecnt.sv zt_qm_walk_fv.sv
+cover: read_slang -DFORMAL --top zt_qm_walk_fv zt_pkg.sv zt_qm_pkg.sv zt_ram_plan_pkg.sv zt_ram_sp.sv zt_qm_rr.sv zt_qm_link.sv zt_qm_ecnt.sv zt_qm_walk_fv.sv
+deep: read_slang -DFORMAL -DFORMAL_DEEP --top zt_qm_walk_fv zt_pkg.sv zt_qm_pkg.sv zt_ram_plan_pkg.sv zt_ram_sp.sv zt_qm_rr.sv zt_qm_link.sv zt_qm_ecnt.sv zt_qm_walk_fv.sv
+deep_cover: read_slang -DFORMAL -DFORMAL_DEEP --top zt_qm_walk_fv zt_pkg.sv zt_qm_pkg.sv zt_ram_plan_pkg.sv zt_ram_sp.sv zt_qm_rr.sv zt_qm_link.sv zt_qm_ecnt.sv zt_qm_walk_fv.sv
 prep -top zt_qm_walk_fv
 
 [files]

@@ -1,6 +1,13 @@
+# Round-robin pick, unbounded by k-induction
+[tasks]
+proof
+cover
+
 [options]
-mode prove
-depth 20
+proof: mode prove
+proof: depth 20
+cover: mode cover
+cover: depth 24
 
 [engines]
 smtbmc bitwuzla

@@ -273,4 +273,72 @@ module zt_cdc_fifo_fv #(
   a_rd_busy_falls :
   assert property (@(posedge i_rd_clk) !first_restart || rd_up_count_r != 6'(UP_BOUND) || !rd_busy);
 
+  // ===========================================================================
+  // Concurrent forms for the simulator
+  // ===========================================================================
+
+`ifndef FORMAL
+  s_order :
+  assert property (@(posedge i_rd_clk) rd_pop |-> rd_data == rd_seq_r);
+
+  s_valid_not_busy :
+  assert property (@(posedge i_rd_clk) rd_busy |-> !rd_valid);
+
+  s_push_not_full :
+  assert property (@(posedge i_wr_clk) wr_push |-> !wr_full);
+
+  s_wr_gray_step :
+  assert property (@(posedge i_wr_clk) disable iff (wr_busy)
+    !$past(wr_busy) |-> $countones(u_fifo.wr_gray_r ^ $past(u_fifo.wr_gray_r)) <= 1);
+
+  s_rd_gray_step :
+  assert property (@(posedge i_rd_clk) disable iff (rd_busy)
+    !$past(rd_busy) |-> $countones(u_fifo.rd_gray_r ^ $past(u_fifo.rd_gray_r)) <= 1);
+
+  s_wr_busy_falls :
+  assert property (@(posedge i_wr_clk) (first_restart && wr_up_count_r == 6'(UP_BOUND)) |-> !wr_busy);
+
+  s_rd_busy_falls :
+  assert property (@(posedge i_rd_clk) (first_restart && rd_up_count_r == 6'(UP_BOUND)) |-> !rd_busy);
+`endif
+
+  // ===========================================================================
+  // Covers
+  // ===========================================================================
+
+  // Traffic, then a hold of the read side for a reset of either side, then a
+  // word read after the new exchange
+  logic rd_traffic_r;
+  logic rd_again_r;
+  logic wr_full_seen_r;
+
+  initial begin
+    rd_traffic_r   = 1'b0;
+    rd_again_r     = 1'b0;
+    wr_full_seen_r = 1'b0;
+  end
+
+  always_ff @(posedge i_rd_clk) begin
+    rd_traffic_r <= rd_traffic_r || rd_pop;
+    rd_again_r   <= rd_again_r || (rd_traffic_r && rd_busy);
+  end
+
+  always_ff @(posedge i_wr_clk) begin
+    wr_full_seen_r <= wr_full_seen_r || (wr_full && !wr_busy);
+  end
+
+  c_first_word :
+  cover property (@(posedge i_rd_clk) rd_pop && first_restart);
+
+  c_full :
+  cover property (@(posedge i_wr_clk) wr_full && !wr_busy && first_restart);
+
+  c_drained_after_full :
+  cover property (@(posedge i_rd_clk) wr_full_seen_r && !rd_valid && !rd_busy && first_restart);
+
+`ifdef FORMAL_DEEP
+  c_restart_after_traffic :
+  cover property (@(posedge i_rd_clk) rd_pop && rd_again_r);
+`endif
+
 endmodule

@@ -112,6 +112,44 @@ module zt_fdb_rr_fv #(
     assert property (@(posedge i_clk) !i_rst_n || wait_r[i] < WAIT_W'(N));
   end
 
+  // ===========================================================================
+  // Concurrent forms for the simulator
+  // ===========================================================================
+
+`ifndef FORMAL
+  s_any :
+  assert property (@(posedge i_clk) any == (i_req != '0));
+
+  s_one_grant :
+  assert property (@(posedge i_clk) any |-> $onehot(grant));
+
+  s_no_grant :
+  assert property (@(posedge i_clk) !any |-> grant == '0);
+
+  s_grant_candidate :
+  assert property (@(posedge i_clk) (grant != '0) |-> (grant & ~candidate) == '0 && grant[index]);
+
+  s_last_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) last_r < IDX_W'(N));
+
+  for (genvar i = 0; i < N; i++) begin : g_fair_sim
+    s_fair :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (wait_r[i] != '0) |-> int'(wait_r[i]) + g_fair[i].ahead < N);
+  end
+`endif
+
+  // ===========================================================================
+  // Covers
+  // ===========================================================================
+
+  // The longest wait the fairness bound allows, and an urgent request that
+  // passes a waiting one
+  c_longest_wait :
+  cover property (@(posedge i_clk) i_rst_n && take && grant[0] && wait_r[0] == WAIT_W'(N - 1));
+
+  c_urgent_first :
+  cover property (@(posedge i_clk) i_rst_n && take && (grant & i_urgent) != '0 && (i_req & ~i_urgent) != '0);
+
 `ifdef FORMAL
   logic init_r = 1'b1;
 

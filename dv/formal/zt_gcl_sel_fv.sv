@@ -55,17 +55,22 @@ module zt_gcl_sel_fv
   // closes, and its shaper, if enabled, holds a credit at or above zero. The
   // credit is read from the shaper and may take any value.
   logic [NUM_TC-1:0] allowed;
+  logic [NUM_TC-1:0] band_short;
+  logic [NUM_TC-1:0] band_exact;
   logic [TC_W-1:0]   top;
   logic              any_allowed;
 
   always_comb begin
-    allowed = '0;
-    top     = '0;
+    allowed    = '0;
+    band_short = '0;
+    band_exact = '0;
+    top        = '0;
     for (int c = 0; c < NUM_TC; c++) begin
       logic        local_head;
       qhead_t      head;
       logic [31:0] bytes;
       logic        credit_ok;
+      logic [31:0] need;
 
       local_head = (TC_W'(c) == i_ptp_tc) && i_local_head.valid;
       head       = local_head ? i_local_head : i_qhead[c];
@@ -78,8 +83,10 @@ module zt_gcl_sel_fv
       end
       credit_ok  = !i_cfg.cbs_en[c] || local_head ||
                    (!u_sel.credit_r[c][CREDIT_W-1] && !u_sel.in_flight[c]);
-      allowed[c] = head.valid && i_gates[c] && !i_busy && credit_ok &&
-                   32'(i_open_left[c]) >= 32'd8 * (bytes + 32'd8) + 32'd1056;
+      need          = 32'd8 * (bytes + 32'd8) + 32'd1056;
+      allowed[c]    = head.valid && i_gates[c] && !i_busy && credit_ok && 32'(i_open_left[c]) >= need;
+      band_short[c] = head.valid && i_gates[c] && !i_busy && credit_ok && 32'(i_open_left[c]) < need;
+      band_exact[c] = 32'(i_open_left[c]) == need;
       if (allowed[c]) begin
         top = TC_W'(c);
       end
@@ -128,6 +135,58 @@ module zt_gcl_sel_fv
 
   a_grant_asked :
   assert property (@(posedge i_clk) !i_rst_n || !grant.valid || asked_r);
+
+  // ===========================================================================
+  // Concurrent forms for the simulator
+  // ===========================================================================
+
+`ifndef FORMAL
+  // Three cycles of asking with a class allowed and no grant fail
+  s_progress :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_sel_req && any_allowed && !grant.valid) [*3] |-> 1'b0);
+
+  s_grant_top :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    grant.valid |-> $past(any_allowed) && grant.tc == $past(top));
+
+  s_grant_asked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) grant.valid |-> $past(i_sel_req));
+`endif
+
+  // ===========================================================================
+  // Covers
+  // ===========================================================================
+
+  // The longest wait, a frame that fits its guard band exactly, a lower class
+  // sent while a higher one waits for its next window, and the local frame
+  logic exact_r;
+  logic passed_r;
+  logic local_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      exact_r  <= 1'b0;
+      passed_r <= 1'b0;
+      local_r  <= 1'b0;
+    end else begin
+      exact_r  <= any_allowed && band_exact[top];
+      passed_r <= any_allowed && (band_short >> top) > NUM_TC'(1);
+      local_r  <= any_allowed && top == i_ptp_tc && i_local_head.valid;
+    end
+  end
+
+  c_wait_bound :
+  cover property (@(posedge i_clk) i_rst_n && grant.valid && wait_r == 3'(WAIT_MAX));
+
+  c_band_exact :
+  cover property (@(posedge i_clk) i_rst_n && grant.valid && exact_r);
+
+  c_lower_passes :
+  cover property (@(posedge i_clk) i_rst_n && grant.valid && passed_r);
+
+  c_local :
+  cover property (@(posedge i_clk) i_rst_n && grant.valid && grant.local_src && local_r);
 
 `ifdef FORMAL
   logic init_r = 1'b1;

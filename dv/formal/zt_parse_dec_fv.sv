@@ -141,6 +141,55 @@ module zt_parse_dec_fv
     end
   end
 
+  // ===========================================================================
+  // Concurrent forms for the simulator
+  // ===========================================================================
+
+`ifndef FORMAL
+  s_dec_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dec.valid |-> dec.id == taken_r && flight_r != '0);
+
+  s_flight_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) CELL_W'(flight_r) == trig_r - taken_r && flight_r == held);
+
+  s_ts_out :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ts_count == CELL_W'(ts_out_r));
+
+  // A decision offered stays offered, with its frame, until it is taken
+  s_dec_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dec.valid && !i_dec_ready |=> dec.valid && $stable(dec.id));
+
+  for (genvar k = 0; k < PEND_SLOTS; k++) begin : g_slot_sim
+    s_slot_id :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      u_dec.pend_valid_r[k] |-> u_dec.pend_r[k].id == taken_r + CELL_W'(dec.valid) + CELL_W'(k));
+  end
+`endif
+
+  // ===========================================================================
+  // Covers
+  // ===========================================================================
+
+  // A full queue whose oldest frame waits for its lookup, drained to one
+  logic held_full_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_full_r <= 1'b0;
+    end else begin
+      held_full_r <= held_full_r || (flight_r == FLIGHT_W'(PEND_SLOTS) && u_dec.lk_waiting[0]);
+    end
+  end
+
+  c_queue_full :
+  cover property (@(posedge i_clk) i_rst_n && take && flight_r == FLIGHT_W'(PEND_SLOTS));
+
+  c_lookup_wait :
+  cover property (@(posedge i_clk) i_rst_n && held_full_r && take && flight_r == FLIGHT_W'(1));
+
+  c_two_step :
+  cover property (@(posedge i_clk) i_rst_n && ts_rsp.valid && u_dec.ts_waiting[1]);
+
 `ifdef FORMAL
   logic init_r = 1'b1;
 

@@ -235,6 +235,73 @@ module zt_qm_free_fv #(
                                                         u_free.pop_cnt_r == '0 && !u_free.rd_pend_r &&
                                                         owned_r == CELLS'((1 << PRE) - 1)));
 
+  // ===========================================================================
+  // Concurrent forms for the simulator
+  // ===========================================================================
+
+`ifndef FORMAL
+  s_alloc_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (alloc_gnt != '0) |-> ready && !owned_r[alloc_id]);
+
+  s_alloc_pair :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_two |-> !owned_r[alloc_id2] && alloc_id2 != alloc_id);
+
+  s_free_list :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ready |-> in_free == ~owned_r && repeated == '0 && free_count == free_cells);
+
+  s_words_ptr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !u_free.init_r |-> PTR_W'(u_free.wr_ptr_r - u_free.rd_ptr_r) == PTR_W'(u_free.words_r));
+
+  s_pend_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) u_free.rd_pend_r |-> pend_ok);
+
+  s_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !held_twice && !held_free);
+
+  // Filling ends with the first word ready to read and the pre-allocated
+  // cells held
+  s_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $fell(u_free.init_r) |-> owned_r == CELLS'((1 << PRE) - 1) && u_free.words_r == (PTR_W + 1)'((CELLS - PRE) / 4));
+`endif
+
+  // ===========================================================================
+  // Covers
+  // ===========================================================================
+
+  // A returned cell goes to the accumulator, and the pop buffer fills only
+  // from the RAM, so a returned cell handed out of the pop buffer has passed
+  // through a RAM word
+  logic [CELLS-1:0] returned_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      returned_r <= '0;
+    end else begin
+      for (int r = 0; r < NRET; r++) begin
+        if (ret_gnt[r]) begin
+          returned_r[ret_id_r[r]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  c_pair :
+  cover property (@(posedge i_clk) i_rst_n && take_two);
+
+  c_reuse_acc :
+  cover property (@(posedge i_clk) i_rst_n && alloc_gnt != '0 && !u_free.from_pop && returned_r[alloc_id]);
+
+`ifdef FORMAL_DEEP
+  c_empty :
+  cover property (@(posedge i_clk) i_rst_n && ready && free_count == '0);
+
+  c_reuse_ram :
+  cover property (@(posedge i_clk) i_rst_n && alloc_gnt != '0 && u_free.from_pop && returned_r[alloc_id]);
+`endif
+
 `ifdef FORMAL
   logic init_r = 1'b1;
 
