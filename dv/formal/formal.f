@@ -16,6 +16,7 @@ rtl/qm/zt_qm_link.sv
 rtl/qm/zt_qm_ecnt.sv
 dv/formal/zt_qm_free_fv.sv
 dv/formal/zt_qm_walk_fv.sv
+dv/formal/zt_qm_buf_fv.sv
 rtl/gcl/zt_gcl_pkg.sv
 rtl/gcl/zt_gcl_sel.sv
 dv/formal/zt_gcl_sel_fv.sv

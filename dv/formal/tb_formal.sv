@@ -56,6 +56,7 @@ module tb_formal;
   logic [3:0] qm_b = '0;
   logic [2:0] qm_n = '0;
   logic [2:0] qm_mask = '0;
+  logic [2:0] qm_buf_act = '0;
 
   zt_qm_free_fv u_qm_free (
       .i_clk       (wr_clk),
@@ -73,6 +74,21 @@ module tb_formal;
       .i_link_rd_addr(qm_rd_addr),
       .i_walk_gnt    (qm_walk_gnt),
       .i_act         (qm_act),
+      .i_port        (qm_port),
+      .i_a           (qm_a),
+      .i_b           (qm_b),
+      .i_n           (qm_n),
+      .i_mask        (qm_mask)
+  );
+
+  zt_qm_buf_fv u_qm_buf (
+      .i_clk         (wr_clk),
+      .i_rst_n       (qm_rst_n),
+      .i_alloc_req   (qm_alloc_req),
+      .i_alloc_pair  (qm_alloc_pair),
+      .i_link_rd_req (qm_rd_req),
+      .i_link_rd_addr(qm_rd_addr),
+      .i_act         (qm_buf_act),
       .i_port        (qm_port),
       .i_a           (qm_a),
       .i_b           (qm_b),
@@ -205,6 +221,7 @@ module tb_formal;
     qm_rd_addr    <= 12'($urandom());
     qm_walk_gnt   <= ($urandom_range(0, 2) != 0);
     qm_act        <= 3'($urandom());
+    qm_buf_act    <= 3'($urandom_range(0, 5));
     qm_port       <= 2'($urandom());
     qm_a          <= 4'($urandom());
     qm_b          <= 4'($urandom());
@@ -274,11 +291,13 @@ module tb_formal;
   int sel_grants = 0;
   int qm_walked = 0;
   int qm_lasts = 0;
+  int qm_rounds = 0;
 
   always @(posedge wr_clk) begin
     if (u_sel.grant.valid) sel_grants++;
     if (qm_rst_n && u_qm_walk.walk_ret) qm_walked++;
     if (qm_rst_n && u_qm_walk.copy_last) qm_lasts++;
+    if (qm_rst_n && u_qm_buf.alloc_gnt != '0 && u_qm_buf.round_r[u_qm_buf.alloc_id] == u_qm_buf.R_BACK) qm_rounds++;
   end
 
   always @(negedge wr_rst_n) wr_resets++;
@@ -321,14 +340,16 @@ module tb_formal;
     powered_up = 1'b1;
     repeat (CYCLES) @(posedge wr_clk);
 
-    $display("buffer harnesses: %0d cells walked back, %0d last copies", qm_walked, qm_lasts);
+    $display("buffer harnesses: %0d cells walked back, %0d last copies, %0d full rounds", qm_walked,
+             qm_lasts, qm_rounds);
     $display("selection harness: %0d grants", sel_grants);
     if (sel_grants < 1000) begin
       $error("selection harness: only %0d grants", sel_grants);
       $fatal(1);
     end
-    if (qm_walked < 1000 || qm_lasts < 100) begin
-      $error("buffer harnesses: %0d cells walked back, %0d last copies", qm_walked, qm_lasts);
+    if (qm_walked < 1000 || qm_lasts < 100 || qm_rounds < 10) begin
+      $error("buffer harnesses: %0d cells walked back, %0d last copies, %0d full rounds", qm_walked,
+             qm_lasts, qm_rounds);
       $fatal(1);
     end
     if (pops < CYCLES / 4 || dec_taken < CYCLES / 20) begin
