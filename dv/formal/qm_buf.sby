@@ -21,7 +21,7 @@ deep_witness: abc bmc3
 [script]
 proof: read_slang -DFORMAL --top zt_qm_buf_fv zt_pkg.sv zt_qm_pkg.sv zt_ram_plan_pkg.sv zt_ram_sp.sv zt_qm_rr.sv zt_qm_free.sv zt_qm_link.sv zt_qm_ecnt.sv zt_qm_buf_fv.sv
 cover: read_slang -DFORMAL --top zt_qm_buf_fv zt_pkg.sv zt_qm_pkg.sv zt_ram_plan_pkg.sv zt_ram_sp.sv zt_qm_rr.sv zt_qm_free.sv zt_qm_link.sv zt_qm_ecnt.sv zt_qm_buf_fv.sv
-deep_witness: read_slang -DFORMAL -DFORMAL_WITNESS --top zt_qm_buf_fv zt_pkg.sv zt_qm_pkg.sv zt_ram_plan_pkg.sv zt_ram_sp.sv zt_qm_rr.sv zt_qm_free.sv zt_qm_link.sv zt_qm_ecnt.sv zt_qm_buf_fv.sv
+deep_witness: read_slang -DFORMAL -DFORMAL_WITNESS -DFORMAL_GUIDE --top zt_qm_buf_fv zt_pkg.sv zt_qm_pkg.sv zt_ram_plan_pkg.sv zt_ram_sp.sv zt_qm_rr.sv zt_qm_free.sv zt_qm_link.sv zt_qm_ecnt.sv zt_qm_buf_fv.sv
 prep -top zt_qm_buf_fv
 deep_witness: chformal -assert -remove */a_*
 

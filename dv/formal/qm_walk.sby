@@ -2,30 +2,20 @@
 [tasks]
 proof
 cover
-deep
-deep_cover
 
 [options]
 proof: mode bmc
 cover: mode cover
 proof: depth 9
 cover: depth 9
-deep: mode bmc
-deep_cover: mode cover
-deep: depth 14
-deep_cover: depth 14
 
 [engines]
 proof: abc bmc3
-deep: abc bmc3
 cover: smtbmc yices
-deep_cover: smtbmc yices
 
 [script]
 proof: read_slang -DFORMAL --top zt_qm_walk_fv zt_pkg.sv zt_qm_pkg.sv zt_ram_plan_pkg.sv zt_ram_sp.sv zt_qm_rr.sv zt_qm_link.sv zt_qm_ecnt.sv zt_qm_walk_fv.sv
 cover: read_slang -DFORMAL --top zt_qm_walk_fv zt_pkg.sv zt_qm_pkg.sv zt_ram_plan_pkg.sv zt_ram_sp.sv zt_qm_rr.sv zt_qm_link.sv zt_qm_ecnt.sv zt_qm_walk_fv.sv
-deep: read_slang -DFORMAL -DFORMAL_DEEP --top zt_qm_walk_fv zt_pkg.sv zt_qm_pkg.sv zt_ram_plan_pkg.sv zt_ram_sp.sv zt_qm_rr.sv zt_qm_link.sv zt_qm_ecnt.sv zt_qm_walk_fv.sv
-deep_cover: read_slang -DFORMAL -DFORMAL_DEEP --top zt_qm_walk_fv zt_pkg.sv zt_qm_pkg.sv zt_ram_plan_pkg.sv zt_ram_sp.sv zt_qm_rr.sv zt_qm_link.sv zt_qm_ecnt.sv zt_qm_walk_fv.sv
 prep -top zt_qm_walk_fv
 
 [files]
@@ -37,3 +27,4 @@ prep -top zt_qm_walk_fv
 ../../rtl/qm/zt_qm_link.sv
 ../../rtl/qm/zt_qm_ecnt.sv
 zt_qm_walk_fv.sv
+

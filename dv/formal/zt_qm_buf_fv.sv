@@ -517,6 +517,19 @@ module zt_qm_buf_fv #(
   assert property (@(posedge i_clk) !(i_rst_n && alloc_gnt != '0 && round_r[alloc_id] == R_BACK));
 `endif
 
+  // The witness search narrows the inputs to one writer, two readers, no link
+  // reads and chains of up to two cells. Every trace found under these
+  // assumptions is also a trace of the free inputs.
+`ifdef FORMAL_GUIDE
+  always_comb begin
+    assume (i_alloc_req == 3'b001);
+    assume (i_link_rd_req == '0);
+    assume (i_mask == 3'b011);
+    assume (i_n <= 3'd2);
+    assume (i_port <= 2'd1);
+  end
+`endif
+
 `ifdef FORMAL
   logic init_r = 1'b1;
 

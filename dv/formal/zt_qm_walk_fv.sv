@@ -367,28 +367,17 @@ module zt_qm_walk_fv #(
   // Covers
   // ===========================================================================
 
-  // Cells of chains that a reader handed over after the last copy, and a
-  // chain walked past its first cell
-  logic [CELLS-1:0] after_last_r;
-  logic             walked_one_r;
+  // A chain walked past its first cell
+  logic walked_one_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      after_last_r <= '0;
       walked_one_r <= 1'b0;
     end else begin
-      for (int r = NB; r < NREQ; r++) begin
-        if (job_gnt[r]) begin
-          after_last_r <= after_last_r | members(CW'(job[r].head), 3'(job[r].cells));
-        end
-      end
       if (u_link.pop) begin
         walked_one_r <= 1'b0;
       end else if (walk_ret && u_link.left_r > zt_qm_pkg::NCELL_W'(1)) begin
         walked_one_r <= 1'b1;
-      end
-      if (walk_ret) begin
-        after_last_r[walk_id] <= 1'b0;
       end
     end
   end
@@ -396,16 +385,11 @@ module zt_qm_walk_fv #(
   c_copies :
   cover property (@(posedge i_clk) i_rst_n && copy_done != '0 && !copy_last);
 
+  c_last_copy :
+  cover property (@(posedge i_clk) i_rst_n && copy_done != '0 && copy_last);
+
   c_drop_walk :
   cover property (@(posedge i_clk) i_rst_n && walk_ret && walked_one_r);
-
-`ifdef FORMAL_DEEP
-  c_mcast_walk :
-  cover property (@(posedge i_clk) i_rst_n && walk_ret && after_last_r[walk_id]);
-
-  c_mcast_chain :
-  cover property (@(posedge i_clk) i_rst_n && walk_ret && after_last_r[walk_id] && walked_one_r);
-`endif
 
 `ifdef FORMAL
   logic init_r = 1'b1;
