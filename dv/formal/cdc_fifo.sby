@@ -1,35 +1,37 @@
 # Receive FIFO order and restart, bounded
 [tasks]
 proof
-cover
+witness
 deep
-deep_cover
+deep_witness
 
 [options]
 proof: mode bmc
 proof: depth 60
-cover: mode cover
-cover: depth 60
-cover: skip 52
+witness: mode bmc
+witness: depth 60
+witness: expect fail
 deep: mode bmc
 deep: depth 74
-deep_cover: mode cover
-deep_cover: depth 74
-deep_cover: skip 52
+deep_witness: mode bmc
+deep_witness: depth 74
+deep_witness: expect fail
 multiclock on
 
 [engines]
 proof: abc bmc3
+witness: abc bmc3 -S 50
 deep: abc bmc3
-cover: smtbmc yices
-deep_cover: smtbmc yices
+deep_witness: abc bmc3 -S 66
 
 [script]
 proof: read_slang -DFORMAL --top zt_cdc_fifo_fv zt_sync.sv zt_cdc_fifo.sv zt_cdc_fifo_fv.sv
-cover: read_slang -DFORMAL --top zt_cdc_fifo_fv zt_sync.sv zt_cdc_fifo.sv zt_cdc_fifo_fv.sv
+witness: read_slang -DFORMAL -DFORMAL_WITNESS --top zt_cdc_fifo_fv zt_sync.sv zt_cdc_fifo.sv zt_cdc_fifo_fv.sv
 deep: read_slang -DFORMAL --top zt_cdc_fifo_fv zt_sync.sv zt_cdc_fifo.sv zt_cdc_fifo_fv.sv
-deep_cover: read_slang -DFORMAL -DFORMAL_DEEP --top zt_cdc_fifo_fv zt_sync.sv zt_cdc_fifo.sv zt_cdc_fifo_fv.sv
+deep_witness: read_slang -DFORMAL -DFORMAL_WITNESS_DEEP --top zt_cdc_fifo_fv zt_sync.sv zt_cdc_fifo.sv zt_cdc_fifo_fv.sv
 prep -top zt_cdc_fifo_fv
+witness: chformal -assert -remove */a_*
+deep_witness: chformal -assert -remove */a_*
 
 [files]
 ../../rtl/common/zt_sync.sv

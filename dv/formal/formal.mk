@@ -12,10 +12,11 @@ SBY            ?= sby
 # Tasks of one job, as listed under [tasks] in its .sby file
 formal_tasks = $(shell sed -n '/^\[tasks\]/,/^\[options\]/{/^[a-z_]*$$/p}' $(FORMAL_DIR)/$(1).sby)
 
-# A job has a proof and a cover task, which make formal runs. Tasks whose
-# names start with deep take longer and run only in make formal-full. A
-# witness task holds one cover written as an assertion named w_*, which must
-# fail, because abc bmc3 finds a deep trace far sooner than the cover search.
+# A job has a proof task and a cover or witness task, which make formal runs.
+# Tasks whose names start with deep take longer and run only in make
+# formal-full. A witness task holds one cover written as an assertion named
+# w_*, with every other assertion removed, and the assertion must fail,
+# because abc bmc3 finds a deep trace far sooner than the cover search.
 FORMAL_RUNS    := $(foreach j,$(FORMAL_JOBS),$(addprefix $(j).,$(filter proof cover witness,$(call formal_tasks,$(j)))))
 FORMAL_DEEP    := $(foreach j,$(FORMAL_JOBS),$(addprefix $(j).,$(filter deep deep_cover deep_witness,$(call formal_tasks,$(j)))))
 
@@ -33,7 +34,7 @@ formal:
 	@for j in $(FORMAL_JOBS); do \
 	  t=" $$(sed -n '/^\[tasks\]/,/^\[options\]/{/^[a-z_]*$$/p}' $(FORMAL_DIR)/$$j.sby | tr '\n' ' ') "; \
 	  has() { case "$$t" in *" $$1 "*) return 0;; esac; return 1; }; \
-	  { has proof && has cover; } || { echo "FAIL formal $$j: no proof and cover task"; exit 1; }; \
+	  { has proof && { has cover || has witness; }; } || { echo "FAIL formal $$j: no proof and cover task"; exit 1; }; \
 	  { ! has deep || has deep_cover || has deep_witness; } || { echo "FAIL formal $$j: deep without its covers"; exit 1; }; \
 	done
 	@test -n "$(FORMAL_RUNS)" || (echo "FAIL formal: no proof and cover tasks found"; exit 1)

@@ -336,9 +336,20 @@ module zt_cdc_fifo_fv #(
   c_drained_after_full :
   cover property (@(posedge i_rd_clk) wr_full_seen_r && !rd_valid && !rd_busy && first_restart);
 
-`ifdef FORMAL_DEEP
+  // The deepest of these as an assertion that must fail. Its trace also
+  // reaches the other two, because the FIFO was full and has been read empty
+  // with no restart in between.
+`ifdef FORMAL_WITNESS
+  w_drained_after_full :
+  assert property (@(posedge i_rd_clk) !(wr_full_seen_r && !rd_valid && !rd_busy && first_restart));
+`endif
+
   c_restart_after_traffic :
   cover property (@(posedge i_rd_clk) rd_pop && rd_again_r);
+
+`ifdef FORMAL_WITNESS_DEEP
+  w_restart_after_traffic :
+  assert property (@(posedge i_rd_clk) !(rd_pop && rd_again_r));
 `endif
 
 endmodule

@@ -507,6 +507,10 @@ module zt_qm_buf_fv #(
   cover property (@(posedge i_clk) i_rst_n && alloc_gnt != '0 && round_r[alloc_id] == R_BACK);
 `endif
 
+  // The first step of that round, and a port return beside an allocation
+  c_linked :
+  cover property (@(posedge i_clk) i_rst_n && link_wr_gnt[0] && round_r[link_wr_addr[0]] == R_ALLOC);
+
   c_port_return :
   cover property (@(posedge i_clk) i_rst_n && ret_gnt[NB-1:0] != '0 && alloc_gnt != '0);
 
@@ -518,7 +522,7 @@ module zt_qm_buf_fv #(
 `endif
 
   // The witness search narrows the inputs to one writer, two readers, no link
-  // reads and chains of up to two cells. Every trace found under these
+  // reads, no port returns or dropped chains, and chains of up to two cells. Every trace found under these
   // assumptions is also a trace of the free inputs.
 `ifdef FORMAL_GUIDE
   always_comb begin
@@ -527,6 +531,7 @@ module zt_qm_buf_fv #(
     assume (i_mask == 3'b011);
     assume (i_n <= 3'd2);
     assume (i_port <= 2'd1);
+    assume (act == A_LINK || act == A_SET || act == A_COPY);
   end
 `endif
 
