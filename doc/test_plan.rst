@@ -354,32 +354,86 @@ held             Write of the admin entry held in the entry register before a
 ===============
 
 The harnesses in ``dv/formal`` are checked by SymbiYosys, and the same files run
-in the simulator with random stimulus. The following table gives each property
-set, its engine and its result.
+in the simulator with random stimulus. Each harness drives one unit, or a few
+units wired as in the buffer, through its ports, keeps its own record of what
+the unit must do and compares the unit's outputs with that record. The proof
+takes each property as an immediate assertion or a clocked assertion of one
+expression (``a_*``), and each is written again as a concurrent assertion
+(``s_*``) that only the simulator runs.
 
-===========================  ==============  ================  ======  ===============
-Property                     Engine          Bound             Result  Make target
-===========================  ==============  ================  ======  ===============
-Receive FIFO order and       abc bmc3        72 steps          PASS    make formal
-restart (zt_cdc_fifo_fv)
-Round-robin pick             smtbmc          unbounded         PASS    make formal
-(zt_fdb_rr_fv)               k-induction     (induction
-                                             depth 20)
-Free list ownership          abc bmc3        9 steps           PASS    make formal
-(zt_qm_free_fv)
-Chain walk and multicast     abc bmc3        9 steps           PASS    make formal
-copies (zt_qm_walk_fv)
-Selection progress and       smtbmc          unbounded         PASS    make formal
-order (zt_gcl_sel_fv)        k-induction     (induction
-                                             depth 8)
-Every harness, random        simulator       200,000 cycles,   PASS    make formal-sim
-resets and clock phases                      seeds 1 to 3
-===========================  ==============  ================  ======  ===============
+Each job has a proof task and a cover or witness task. The cover properties
+(``c_*``) reach the behaviour that the proof claims, and a bounded proof counts
+only to the depth at which its covers are reached, so a bounded proof runs at
+least to the step of its deepest cover. ``make formal`` runs the proof, cover
+and witness tasks.
+It fails on a missing tool, an error, an undecided proof, a time-out, an
+unreached cover or a job without both tasks, and prints the step of every cover
+and the process time of every task. ``make formal-full`` runs the deeper tasks,
+which are too long for every landing. A witness task holds one deep cover
+written as an assertion (``w_*``) that must fail, with every other assertion
+removed, because abc bmc3 finds such a trace far sooner than the cover search
+of smtbmc does. One step is one core cycle, except in the FIFO proof, where a
+clock edge takes two steps.
 
-In one run of ``make formal`` with FORMAL_PAR=2 the five jobs took 5 minutes
-58 seconds on two cores. The receive FIFO proof took 357 seconds of that, and the
-other four ran beside it in 223 seconds (free list 139, walker 63, round-robin
-15, selection 6).
+The following table gives each proof, its engine, its bound and the step at
+which its deepest cover is reached.
+
+========================================  ===========  ============  ========  ======  ================
+Proof (harness)                           Engine       Bound         Covers    Result  Make target
+========================================  ===========  ============  ========  ======  ================
+Receive FIFO order and restart            abc bmc3     60 steps      step 58   PASS    make formal
+(zt_cdc_fifo_fv)
+Receive FIFO, second restart after        abc bmc3     74 steps      step 73   PASS    make formal-full
+traffic (zt_cdc_fifo_fv)
+Round-robin pick (zt_fdb_rr_fv)           smtbmc       unbounded,    step 10   PASS    make formal
+                                          k-induction  depth 20
+Decision order of a parser lane           smtbmc       unbounded,    step 8    PASS    make formal
+(zt_parse_dec_fv)                         k-induction  depth 12
+Selection progress and top class          smtbmc       unbounded,    step 6    PASS    make formal
+(zt_gcl_sel_fv)                           k-induction  depth 8
+Free list ownership (zt_qm_free_fv)       abc bmc3     9 steps       step 8    PASS    make formal
+Free list, RAM round trip and empty       abc bmc3     11 steps      step 10   not     make formal-full
+list (zt_qm_free_fv)                                                           run
+Chain walk and multicast copies           abc bmc3     9 steps       step 8    PASS    make formal
+(zt_qm_walk_fv)
+Free list, links and egress counts        abc bmc3     7 steps       step 6    PASS    make formal
+(zt_qm_buf_fv)
+Full multicast round of a cell            abc bmc3     witness       not       FAIL    make formal-full
+(zt_qm_buf_fv)                                         only          reached
+Every harness, random resets and          simulator    200,000                 PASS    make formal-sim
+clock phases                                           cycles,
+                                                       seeds 1 to 3
+========================================  ===========  ============  ========  ======  ================
+
+In the run of ``make formal`` on revision 7b1d6de with FORMAL_PAR=2, the
+fourteen tasks took the times of the following table, as sby reports them. The
+process times add up to 374 s (6.2 minutes). The wall times are those of a
+shared machine whose load average
+stood near 80 on eight cores during the run, so they are far longer than the
+process times, and the target took 10 minutes 26 seconds of wall time.
+
+====================  ==========  ==============
+Task                  Wall (s)    Process (s)
+====================  ==========  ==============
+cdc_fifo.proof        144         43
+cdc_fifo.witness      70          22
+rr.proof              26          8
+rr.cover              4           1
+parse_dec.proof       11          4
+parse_dec.cover       8           3
+gcl_sel.proof         10          3
+gcl_sel.cover         7           2
+qm_free.proof         257         83
+qm_free.cover         13          3
+qm_walk.proof         176         57
+qm_walk.cover         129         39
+qm_buf.proof          305         97
+qm_buf.cover          24          9
+Sum                   1184        374
+====================  ==========  ==============
+
+4.1 Receive FIFO
+----------------
 
 The FIFO harness drives both sides from their own clocks, each free to tick
 on any step as long as neither clock runs more than twice as fast as the
@@ -389,54 +443,64 @@ repeated, reordered or stale word fails. The harness also checks that a word
 is never read while busy or written while full, and that each gray pointer
 changes by at most one bit outside a hold. Resets follow the rules of the
 Zanzibar-TSN interface, section 3.1, and apart from those either side can be
-reset at any step.
+reset at any step. The design's flops start free, as in a run of the netlist
+from unknown state.
 
-The design's flops start free, as in a run of the netlist from unknown state.
-Once both sides have left their power-up reset, and while neither is reset
-again, each busy output must fall within 32 cycles of its own clock
-(``a_wr_busy_falls``, ``a_rd_busy_falls``).
+The covers are listed in the following table with the step at which each is
+first reached. ``make formal`` runs ``w_drained_after_full`` as a witness, whose
+trace also reaches the first two covers, because the FIFO was full and has been
+read empty with no restart in between. ``make formal-full`` runs
+``w_restart_after_traffic`` as a witness. The steps of the first three covers
+were read from a cover run of smtbmc (107 s of process time at 60 steps, too
+long for every landing).
 
-One step is one tick of the global clock, and a clock edge needs two steps, so
-72 steps hold at most 36 cycles of either clock. Both sides are in reset
-together at power-up, so each waits the extra round trip of the interface
-specification, section 3.2, before it requests, and the first word is read at
-step 54 at the earliest. The bound was therefore raised from 48 steps, where no
-word is read at all, to 72, which reaches the power-up reset, the first restart
-and the first words after it. A second reset after traffic is not reached, and
-the busy bound of 32 cycles lies beyond the bound, so ``a_wr_busy_falls`` and
-``a_rd_busy_falls`` are checked only by the simulation. Earlier versions of the
-exchange, which forced req or ack while both sides were in reset without the
-extra round trip, failed ``a_order`` between steps 35 and 49. A longer run is
-not proven, and an unbounded proof by abc pdr did not finish within 5 minutes
-and is not part of the target. The synchronizers are modelled as plain flop
-chains, so metastability is not covered by the proof. The length of the extra
-round trip assumes that neither clock runs more than twice as fast as the
-other, as the harness does. A k-induction would need invariants that tie each
-side's request, acknowledge and pending flags to the flags in flight through
+=========================  ====  ===================================================
+Cover                      Step  Behaviour
+=========================  ====  ===================================================
+c_first_word               54    First word read after the power-up exchange
+c_full                     54    FIFO full, outside a hold
+c_drained_after_full       58    FIFO read empty again after it was full
+c_restart_after_traffic    73    Read side held again after traffic, by a reset of
+                                 either side, and a word read after that exchange
+=========================  ====  ===================================================
+
+Both sides are in reset together at power-up, so each waits the extra round
+trip of the interface specification, section 3.2, before it requests, and the
+first word cannot be read before step 54. ``make formal`` runs 60 steps, which
+reach the first three covers. ``make formal-full`` runs 74 steps, which also
+reach the second restart after traffic. A longer bound is not run, because the
+74-step run already takes 393 s of process time, and an unbounded proof by abc
+pdr did not finish within 5 minutes. A k-induction would need invariants that tie
+each side's request, acknowledge and pending flags to the flags in flight through
 both synchronizers and to the pointers cleared in a hold, and these are not
-written.
+written, so the bound is kept. Each busy output must fall within 32 cycles of its
+own clock once both sides have left their power-up reset (``a_wr_busy_falls``,
+``a_rd_busy_falls``). Those 32 cycles lie beyond both bounds, so these two
+properties are checked only by the simulation. The synchronizers are modelled as
+plain flop chains, so metastability is not covered by the proof. Earlier versions
+of the exchange, which forced req or ack while both sides were in reset without
+the extra round trip, failed ``a_order`` between steps 35 and 49.
 
 The simulation draws every half period of both clocks between 4.5 and 8 ns,
 resets each side about 1,000 times in a run, mostly within 8 cycles of the end
 of its previous restart, and fails on any assertion, on an unknown handshake
 flop after power-up, or if fewer than 50,000 words pass.
 
-4.1 Cell buffer
+4.2 Cell buffer
 ---------------
 
 The buffer proofs run at 16 cells, three ports and three pre-allocated cells
 per port, against five at full size (Zanzibar-TSN interface, section 4.6). Cells
 0 to 8 start with the ports and cells 9 to 15 in the free list. The free list,
 the link RAM and the egress count RAM take these sizes through parameters whose
-defaults are the package sizes. Both harnesses keep their own record of where
+defaults are the package sizes. Each harness keeps its own record of where
 each cell is, and every property compares the design with that record.
 
 The free list harness (``zt_qm_free_fv``) lets the three writers request one or
 two cells in any cycle. Four returners (three readers and the walker) each hold
 a request until it is granted, and each returns only a cell that is outside the
-free list and held by no other returner. The walker harness proves this rule
-for the chains, so the two proofs together cover a cell's whole round. The
-properties are listed in the following table.
+free list and held by no other returner. The properties are listed in the
+following table.
 
 ======================  ==================================================================
 Property                Statement
@@ -469,22 +533,85 @@ a_done_owner            A copy is reported done only to the reader that asked
 a_last_copy             o_last is raised with the last copy of a frame and with no other
 ======================  ==================================================================
 
-Both proofs are bounded to 9 steps, of which the first two are reset and
-filling. One step is one core cycle. The free list proof reaches one RAM word
-write and read, and the cells of the accumulator handed out once the RAM is
-empty. The walker proof reaches the copies of a multicast frame and
-the walk of a chain of two cells that a writer hands over, but not the walk of
-a multicast frame after its last copy, which needs about 12 steps. Deeper runs
-grow by a factor of three to four per step. A k-induction of the free list with
-the invariants in ``zt_qm_free_fv`` (counts, pointer distance, the word in
-flight) did not finish within 10 minutes, so those invariants are checked only
-as bounded properties.
+The buffer harness (``zt_qm_buf_fv``) wires the free list, the link RAM with
+its walker and the egress count RAM together, as the buffer does. The walker
+returns its cells through the free list's last return port, and the three ports
+return cells they hold through the others. The requests are those of the walker
+harness, and the writers ask for cells from free inputs. Every property reads
+the units' ports, apart from the walker's idle flag and job count in
+``a_walk_drained`` and its remaining cell count in ``a_walk_order``. The
+properties are those of the walker harness and the following.
 
-The simulation runs both harnesses with random requests and a reset about every
-20,000 cycles, and fails if fewer than 1,000 cells are walked back or fewer
-than 100 last copies are seen.
+======================  ==================================================================
+Property                Statement
+======================  ==================================================================
+a_alloc_free            A granted cell is free in the record, and the second cell of a
+                        pair differs, so no cell is handed out twice
+a_alloc_ready           No cell is granted before the free list is filled
+a_free_count            o_free_count equals the number of free cells in the record, so
+                        no cell is lost
+a_walk_order            Within a chain, each cell the walker returns is the one linked
+                        from the cell it returned before, so cells leave in the order
+                        they were linked
+======================  ==================================================================
 
-4.2 Transmission selection
+A cell of a multicast frame is taken out of the frame only when the reader of its
+last copy hands the chain to the walker, so ``a_walk_ret`` with ``a_last_copy``
+states that such a cell returns to the free list exactly once, after its last
+copy. The covers are listed in the following table.
+
+===============  =============  =====  ========================================================
+Harness          Cover          Step   Behaviour
+===============  =============  =====  ========================================================
+zt_qm_free_fv    c_pair         5      Two cells granted to one writer at once
+zt_qm_free_fv    c_reuse_acc    8      A returned cell granted again from the accumulator
+zt_qm_free_fv    c_reuse_ram    10     A returned cell granted again after a RAM word write and
+                                       read (make formal-full)
+zt_qm_free_fv    c_empty        10     Every cell held (make formal-full)
+zt_qm_walk_fv    c_copies       6      One copy of a multicast frame done, copies left
+zt_qm_walk_fv    c_last_copy    8      Last copy of a multicast frame done
+zt_qm_walk_fv    c_drop_walk    8      Second cell of a dropped chain walked back
+zt_qm_buf_fv     c_port_return  5      A port returns a cell while a writer is granted one
+zt_qm_buf_fv     c_linked       6      A link written on a cell allocated since reset
+zt_qm_buf_fv     w_round        none   A cell allocated, linked, copied to two ports, walked
+                                       back after its last copy and allocated again (witness,
+                                       make formal-full)
+===============  =============  =====  ========================================================
+
+Each harness is also run in the simulator with random requests and a reset
+about every 20,000 cycles. The run fails if fewer than 1,000 cells are walked
+back, fewer than 100 last copies are seen or fewer than 10 full rounds of
+``c_round`` (the round of ``w_round``) are made.
+
+Each bounded proof counts only to its covers, which limits what it shows. The
+free list proof shows its properties for 9 steps, which reach cells granted
+again from the accumulator. Its 11 steps in ``make formal-full`` also reach a RAM
+word written and read back and the list run empty (step 10 in a cover run of
+smtbmc at 20 steps), but that proof was not run for this revision. The walker
+proof shows its properties for 9 steps, which reach both copies of a multicast
+frame and the walk of a dropped chain, but not the walk of a multicast frame
+after its last copy (about 12 steps). The buffer proof shows its properties for
+7 steps only, which reach allocation, a link written on an allocated cell and
+returns from the ports. Its runs grow too fast for a longer bound: the 7-step
+run takes about 100 s of process time, and a multicast decision on a linked
+cell needs 8 steps.
+
+The witness of the full round of a cell (``w_round``) was not reached. With one
+writer, two readers and chains of up to two cells, abc bmc3 had not decided
+frame 14 after 25 minutes of process time, and a run of frames 18 to 24 had not
+ended after @BWMIN@ minutes, so ``make formal-full`` fails on this task. The
+round is made about 1,100 times in each seed of the simulation (``c_round``),
+but no formal run reaches it. That a multicast cell returns to the free list
+exactly once, after its last copy, is therefore shown by the proofs only up to
+their bounds, which do not reach a multicast walk, and beyond them by the
+simulation.
+
+A k-induction of the free list with the invariants in ``zt_qm_free_fv`` (counts,
+pointer distance, the word in flight) did not finish within 10 minutes, and abc
+pdr had not finished after 4 minutes, so those invariants are checked only as
+bounded properties.
+
+4.3 Transmission selection
 --------------------------
 
 The selection harness (``zt_gcl_sel_fv``) drives one port's selection with
@@ -509,17 +636,91 @@ a_grant_asked           A grant follows a cycle in which the lane asked
 ======================  ==================================================================
 
 The 3 cycles are the grant one cycle after the request and the two blocked
-cycles after each grant (section 8.6). The bound holds for the highest allowed
-class only, because strict priority lets higher classes hold a lower one back
-without limit.
+cycles after each grant (section 8.6). A queued frame whose gate is open and
+that passes its guard band is therefore granted within 3 cycles when its class
+is the highest one allowed. The bound holds for the highest allowed class
+only, because strict priority lets higher classes hold a lower one back
+without limit. The grant is the start as far as selection goes. The frame's
+first beat at the MAC is not part of this harness. The covers are listed in
+the following table.
 
-4.3 Deliberate test bugs
+==============  ====  ===============================================================
+Cover           Step  Behaviour
+==============  ====  ===============================================================
+c_band_exact    3     A frame granted whose guard band fits its open time exactly
+c_lower_passes  3     A lower class granted while a higher one waits for its window
+c_local         3     The local frame granted
+c_wait_bound    6     A grant after the longest wait that a_progress allows
+==============  ====  ===============================================================
+
+4.4 Decision queue of a parser lane
+-----------------------------------
+
+The decision harness (``zt_parse_dec_fv``) drives one lane's decision queue
+with free records, lookup answers, two-step answers and back pressure. The
+records are masked to what a lane can present: no frame is offered while
+three frames are in flight (the bound of the decision queues, Zanzibar-TSN
+interface, section 4.7), one lookup and one two-step lookup are out at a time,
+and each frame carries its trigger number as its id. The properties are listed
+in the following table.
+
+======================  ==================================================================
+Property                Statement
+======================  ==================================================================
+a_dec_in_order          The decision offered carries the id of the oldest frame not yet
+                        taken, so decisions leave in frame order, none is skipped and
+                        none is matched to another frame
+a_dec_in_flight         A decision is offered only for a frame in flight
+a_flight_count          The frames in flight are exactly those triggered and not taken
+a_flight_held           The queue and the output register hold every frame in flight
+a_ts_out                One entry waits for a two-step answer exactly while one is out
+a_slot_id               Each slot holds the frame that follows the one before it
+a_slot_packed           Slots are filled from slot 0
+======================  ==================================================================
+
+The proof is unbounded, by k-induction at depth 12. The covers are listed in
+the following table.
+
+=================  ====  ============================================================
+Cover              Step  Behaviour
+=================  ====  ============================================================
+c_two_step         4     A two-step answer for the second slot
+c_queue_full       5     A decision taken with three frames in flight
+c_lookup_wait      8     A full queue whose oldest frame waited for its lookup,
+                         drained to one frame
+=================  ====  ============================================================
+
+4.5 Round-robin pick
+--------------------
+
+The round-robin harness (``zt_fdb_rr_fv``) checks the pick of nine requesters
+with urgent requests first. A grant is one-hot, requested and a candidate, and
+a candidate waits fewer than nine picks. The proof is unbounded, by k-induction
+at depth 20. The cover ``c_urgent_first`` (step 2) passes a waiting request
+with an urgent one, and ``c_longest_wait`` (step 10) grants a requester after
+eight lost picks, the longest wait the bound allows.
+
+4.6 Open items
+--------------
+
+The following are not proven, and are listed with their reasons.
+
+* The decision queues of the stream filters (the ended-frame slots in
+  ``zt_psf``) have no harness. The unit has no small boundary around its queue,
+  and the harness was not written.
+* The order of frames within an egress queue (``zt_qm_adm``) is not proven.
+  ``a_walk_order`` covers the order of cells within a chain handed to the
+  walker only. The queue state is sized by the package constants, with no
+  parameters for a reduced size.
+* The properties of the buffer harnesses beyond their bounds, as given in
+  section 4.2, and the FIFO's busy bound of 32 cycles, as given in section 4.1.
+
+4.7 Deliberate test bugs
 ------------------------
 
 Each proof was checked against one-line faults planted by hand in a copy of the
 tree. These are deliberate test bugs, never part of the design. The following
-table gives each fault and the outcome of its proof at the bound in the table
-of section 4.
+table gives each fault and the outcome of its proof or of the simulation.
 
 ==================  ===================================================  ==========================
 Proof               Fault                                                Outcome
@@ -530,9 +731,18 @@ zt_qm_free_fv       A returned cell is stored at the accumulator count   a_free_
 zt_qm_walk_fv       The walker returns the fetched link, not its cell    a_walk_ret, step 4
 zt_qm_walk_fv       The walker keeps its cell instead of the next one    a_walk_ret, step 8
 zt_qm_walk_fv       o_last is raised when two copies are left            a_last_copy, step 6
+zt_qm_buf_fv        o_free_count leaves out the word on its way from     a_free_count, step 4
+                    the RAM
+zt_qm_buf_fv        The walker keeps its cell instead of the next one    a_walk_ret, a_walk_order
+                                                                         and s_walk_order in
+                                                                         make formal-sim, seed 1
 zt_gcl_sel_fv       The blocking after a grant never ends                a_progress, step 7
 zt_gcl_sel_fv       The guard band refuses a frame that fits exactly     a_grant_top, step 3
 ==================  ===================================================  ==========================
+
+The rows of zt_qm_free_fv, zt_qm_walk_fv and zt_gcl_sel_fv were run on an
+earlier revision of their harnesses, at the same bounds and without the covers,
+and were not run again.
 
 5 Cover points
 ==============
