@@ -714,6 +714,11 @@ The following are not proven, and are listed with their reasons.
   parameters for a reduced size.
 * The properties of the buffer harnesses beyond their bounds, as given in
   section 4.2, and the FIFO's busy bound of 32 cycles, as given in section 4.1.
+* The witness of a cell's full multicast round is not reached, so
+  ``make formal-full`` fails on ``qm_buf.deep_witness`` (section 4.2). The
+  11-step free list proof of ``make formal-full`` was not run.
+* A frame offered to a full decision queue of a parser lane is kept from the
+  queue by the harness, so the proof says nothing about such a frame.
 
 4.7 Deliberate test bugs
 ------------------------

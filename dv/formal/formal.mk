@@ -25,9 +25,10 @@ FORMAL_DEEP    := $(foreach j,$(FORMAL_JOBS),$(addprefix $(j).,$(filter deep dee
 # ============================================================================
 
 # Jobs run from their own folder, where the paths in the .sby files start.
-# Every task must end with PASS in its status file. A missing tool, an error,
-# an undecided proof, an unreached cover or a time-out fails the target, and
-# so does a job without both tasks or a cover task that reaches no cover.
+# Every task must end with PASS in its status file, and a witness task with
+# FAIL on w_* assertions alone. A missing tool, an error, an undecided proof,
+# an unreached cover or a time-out fails the target, and so does a job
+# without a proof and a cover task or a cover task that reaches no cover.
 .PHONY: formal formal-full formal-summary $(addprefix formal-,$(FORMAL_RUNS) $(FORMAL_DEEP))
 formal:
 	@test -n "$(FORMAL_JOBS)" || (echo "FAIL formal: no proof jobs found"; exit 1)
