@@ -398,8 +398,8 @@ Chain walk and multicast copies           abc bmc3     9 steps       step 8    P
 (zt_qm_walk_fv)
 Free list, links and egress counts        abc bmc3     7 steps       step 6    PASS    make formal
 (zt_qm_buf_fv)
-Full multicast round of a cell            abc bmc3     witness       not       FAIL    make formal-full
-(zt_qm_buf_fv)                                         only          reached
+Full multicast round of a cell            abc bmc3     witness       step 19   PASS    make formal-full
+(zt_qm_buf_fv)                                         only
 Every harness, random resets and          simulator    200,000                 PASS    make formal-sim
 clock phases                                           cycles,
                                                        seeds 1 to 3
@@ -573,7 +573,7 @@ zt_qm_walk_fv    c_last_copy    8      Last copy of a multicast frame done
 zt_qm_walk_fv    c_drop_walk    8      Second cell of a dropped chain walked back
 zt_qm_buf_fv     c_port_return  5      A port returns a cell while a writer is granted one
 zt_qm_buf_fv     c_linked       6      A link written on a cell allocated since reset
-zt_qm_buf_fv     w_round        none   A cell allocated, linked, copied to two ports, walked
+zt_qm_buf_fv     w_round        19     A cell allocated, linked, copied to two ports, walked
                                        back after its last copy and allocated again (witness,
                                        make formal-full)
 ===============  =============  =====  ========================================================
@@ -596,15 +596,16 @@ returns from the ports. Its runs grow too fast for a longer bound: the 7-step
 run takes about 100 s of process time, and a multicast decision on a linked
 cell needs 8 steps.
 
-The witness of the full round of a cell (``w_round``) was not reached. With one
-writer, two readers and chains of up to two cells, abc bmc3 had not decided
-frame 14 after 25 minutes of process time, and a run of frames 18 to 24 had not
-ended after @BWMIN@ minutes, so ``make formal-full`` fails on this task. The
-round is made about 1,100 times in each seed of the simulation (``c_round``),
-but no formal run reaches it. That a multicast cell returns to the free list
-exactly once, after its last copy, is therefore shown by the proofs only up to
-their bounds, which do not reach a multicast walk, and beyond them by the
-simulation.
+The witness of the full round of a cell (``w_round``) is reached at step 19, in
+112 s of process time. Its search follows one cell: writer 0 takes one cell at a
+time, and cell 9, the first one handed out, is linked to cell 0, decided as a
+two-cell multicast frame to ports 0 and 1, copied to both, walked back after its
+last copy and handed out again. The full round is therefore a reachable
+behaviour of the three units together, but the proof of their properties
+reaches 7 steps only. That a multicast cell returns to the free list exactly
+once, after its last copy, is shown by the proofs only up to their bounds, which
+do not reach a multicast walk, and beyond them by the simulation, where the
+round is made about 1,100 times in each seed (``c_round``).
 
 A k-induction of the free list with the invariants in ``zt_qm_free_fv`` (counts,
 pointer distance, the word in flight) did not finish within 10 minutes, and abc
@@ -714,9 +715,10 @@ The following are not proven, and are listed with their reasons.
   parameters for a reduced size.
 * The properties of the buffer harnesses beyond their bounds, as given in
   section 4.2, and the FIFO's busy bound of 32 cycles, as given in section 4.1.
-* The witness of a cell's full multicast round is not reached, so
-  ``make formal-full`` fails on ``qm_buf.deep_witness`` (section 4.2). The
-  11-step free list proof of ``make formal-full`` was not run.
+* No proof reaches the walk of a multicast frame after its last copy. The
+  witness reaches a cell's full round at step 19, and the buffer proof stops at
+  7 steps (section 4.2). The 11-step free list proof of ``make formal-full`` was
+  not run.
 * A frame offered to a full decision queue of a parser lane is kept from the
   queue by the harness, so the proof says nothing about such a frame.
 

@@ -10,13 +10,13 @@ proof: depth 7
 cover: mode cover
 cover: depth 7
 deep_witness: mode bmc
-deep_witness: depth 24
+deep_witness: depth 28
 deep_witness: expect fail
 
 [engines]
 proof: abc bmc3
 cover: smtbmc yices
-deep_witness: abc bmc3 -S 18
+deep_witness: abc bmc3 -S 16
 
 [script]
 proof: read_slang -DFORMAL --top zt_qm_buf_fv zt_pkg.sv zt_qm_pkg.sv zt_ram_plan_pkg.sv zt_ram_sp.sv zt_qm_rr.sv zt_qm_free.sv zt_qm_link.sv zt_qm_ecnt.sv zt_qm_buf_fv.sv

@@ -521,15 +521,19 @@ module zt_qm_buf_fv #(
   assert property (@(posedge i_clk) !(i_rst_n && alloc_gnt != '0 && round_r[alloc_id] == R_BACK));
 `endif
 
-  // The witness search narrows the inputs to one writer, two readers, no link
-  // reads, no port returns or dropped chains, and chains of up to two cells. Every trace found under these
-  // assumptions is also a trace of the free inputs.
+  // The witness search follows one cell through its round: writer 0 takes one
+  // cell at a time, cell 9 (the first one handed out) is linked to cell 0,
+  // decided as a two-cell multicast frame to ports 0 and 1, and copied. Every
+  // trace found under these assumptions is also a trace of the free inputs.
 `ifdef FORMAL_GUIDE
   always_comb begin
     assume (i_alloc_req == 3'b001);
+    assume (i_alloc_pair == '0);
     assume (i_link_rd_req == '0);
+    assume (i_a == CW'(PRE));
+    assume (i_b == '0);
+    assume (i_n == 3'd2);
     assume (i_mask == 3'b011);
-    assume (i_n <= 3'd2);
     assume (i_port <= 2'd1);
     assume (act == A_LINK || act == A_SET || act == A_COPY);
   end
