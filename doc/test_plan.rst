@@ -432,6 +432,12 @@ qm_buf.cover          24          9
 Sum                   1184        374
 ====================  ==========  ==============
 
+The tasks of ``make formal-full`` were run one at a time with their make
+targets rather than in one run of the target. ``cdc_fifo.deep`` took 393 s of
+process time, ``cdc_fifo.deep_witness`` 59 s and ``qm_buf.deep_witness`` 112 s,
+and all three passed. ``qm_free.deep`` and ``qm_free.deep_cover`` were not run
+to their end.
+
 4.1 Receive FIFO
 ----------------
 
