@@ -434,9 +434,9 @@ Sum                   1184        374
 
 The tasks of ``make formal-full`` were run one at a time with their make
 targets rather than in one run of the target. ``cdc_fifo.deep`` took 393 s of
-process time, ``cdc_fifo.deep_witness`` 59 s and ``qm_buf.deep_witness`` 112 s,
-and all three passed. ``qm_free.deep`` and ``qm_free.deep_cover`` were not run
-to their end.
+process time, ``cdc_fifo.deep_witness`` 59 s, ``qm_buf.deep_witness`` 112 s and
+``qm_free.deep_cover`` 6 s, and all four passed. ``qm_free.deep`` was not run to
+its end.
 
 4.1 Receive FIFO
 ----------------
@@ -592,8 +592,8 @@ back, fewer than 100 last copies are seen or fewer than 10 full rounds of
 Each bounded proof counts only to its covers, which limits what it shows. The
 free list proof shows its properties for 9 steps, which reach cells granted
 again from the accumulator. Its 11 steps in ``make formal-full`` also reach a RAM
-word written and read back and the list run empty (step 10 in a cover run of
-smtbmc at 20 steps), but that proof was not run for this revision. The walker
+word written and read back and the list run empty (step 10 in
+``qm_free.deep_cover``), but that proof was not run to its end. The walker
 proof shows its properties for 9 steps, which reach both copies of a multicast
 frame and the walk of a dropped chain, but not the walk of a multicast frame
 after its last copy (about 12 steps). The buffer proof shows its properties for
@@ -724,7 +724,7 @@ The following are not proven, and are listed with their reasons.
 * No proof reaches the walk of a multicast frame after its last copy. The
   witness reaches a cell's full round at step 19, and the buffer proof stops at
   7 steps (section 4.2). The 11-step free list proof of ``make formal-full`` was
-  not run.
+  not run to its end.
 * A frame offered to a full decision queue of a parser lane is kept from the
   queue by the harness, so the proof says nothing about such a frame.
 
