@@ -405,31 +405,31 @@ clock phases                                           cycles,
                                                        seeds 1 to 3
 ========================================  ===========  ============  ========  ======  ================
 
-In the run of ``make formal`` on revision 7b1d6de with FORMAL_PAR=2, the
+In the run of ``make formal`` on revision e9c3f0d with FORMAL_PAR=2, the
 fourteen tasks took the times of the following table, as sby reports them. The
-process times add up to 374 s (6.2 minutes). The wall times are those of a
-shared machine whose load average
-stood near 80 on eight cores during the run, so they are far longer than the
-process times, and the target took 10 minutes 26 seconds of wall time.
+process times add up to 391 s (6.5 minutes). The wall times are those of a
+shared machine whose load average stood near 80 on eight cores during the run,
+so they are far longer than the process times, and the target took about 10.5
+minutes of wall time.
 
 ====================  ==========  ==============
 Task                  Wall (s)    Process (s)
 ====================  ==========  ==============
-cdc_fifo.proof        144         43
-cdc_fifo.witness      70          22
-rr.proof              26          8
-rr.cover              4           1
-parse_dec.proof       11          4
-parse_dec.cover       8           3
-gcl_sel.proof         10          3
+cdc_fifo.proof        143         43
+cdc_fifo.witness      56          19
+rr.proof              24          8
+rr.cover              6           1
+parse_dec.proof       15          3
+parse_dec.cover       12          3
+gcl_sel.proof         10          2
 gcl_sel.cover         7           2
-qm_free.proof         257         83
+qm_free.proof         245         87
 qm_free.cover         13          3
-qm_walk.proof         176         57
-qm_walk.cover         129         39
-qm_buf.proof          305         97
-qm_buf.cover          24          9
-Sum                   1184        374
+qm_walk.proof         184         67
+qm_walk.cover         132         46
+qm_buf.proof          303         101
+qm_buf.cover          21          6
+Sum                   1171        391
 ====================  ==========  ==============
 
 The tasks of ``make formal-full`` were run one at a time with their make
