@@ -408,7 +408,7 @@ clock phases                                           cycles,
 In the run of ``make formal`` on revision e9c3f0d with FORMAL_PAR=2, the
 fourteen tasks took the times of the following table, as sby reports them. The
 process times add up to 391 s (6.5 minutes). The wall times are those of a
-shared machine whose load average stood near 80 on eight cores during the run,
+shared machine whose load average stood near 60 on eight cores during the run,
 so they are far longer than the process times, and the target took about 10.5
 minutes of wall time.
 
