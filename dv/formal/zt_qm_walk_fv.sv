@@ -89,8 +89,6 @@ module zt_qm_walk_fv #(
       .o_rd_data  (),
       .i_job      (job),
       .o_job_gnt  (job_gnt),
-      .o_job_push (),
-      .o_job_cells(),
       .o_ret_req  (walk_req),
       .o_ret_id   (walk_id),
       .i_ret_gnt  (walk_ret)
