@@ -89,8 +89,6 @@ module zt_qm_walk_fv #(
       .o_rd_data  (),
       .i_job      (job),
       .o_job_gnt  (job_gnt),
-      .o_job_push (),
-      .o_job_cells(),
       .o_ret_req  (walk_req),
       .o_ret_id   (walk_id),
       .i_ret_gnt  (walk_ret)
@@ -342,6 +340,54 @@ module zt_qm_walk_fv #(
     a_last_copy :
     assert property (@(posedge i_clk) !i_rst_n || !copy_done[p] || copy_last == (remain_r[copy_id_r[p]] == 2'd1));
   end
+
+  // ===========================================================================
+  // Concurrent forms for the simulator
+  // ===========================================================================
+
+`ifndef FORMAL
+  s_walk_ret :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_req |-> state_r[walk_id] == S_WALK);
+
+  s_walk_drained :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (!u_link.act_r && u_link.count_r == '0) |-> walking == '0);
+
+  for (genvar p = 0; p < NB; p++) begin : g_copy_sim
+    s_done_owner :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) copy_done[p] |-> copy_busy_r[p]);
+
+    s_last_copy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) copy_done[p] |-> copy_last == (remain_r[copy_id_r[p]] == 2'd1));
+  end
+`endif
+
+  // ===========================================================================
+  // Covers
+  // ===========================================================================
+
+  // A chain walked past its first cell
+  logic walked_one_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      walked_one_r <= 1'b0;
+    end else begin
+      if (u_link.pop) begin
+        walked_one_r <= 1'b0;
+      end else if (walk_ret && u_link.left_r > zt_qm_pkg::NCELL_W'(1)) begin
+        walked_one_r <= 1'b1;
+      end
+    end
+  end
+
+  c_copies :
+  cover property (@(posedge i_clk) i_rst_n && copy_done != '0 && !copy_last);
+
+  c_last_copy :
+  cover property (@(posedge i_clk) i_rst_n && copy_done != '0 && copy_last);
+
+  c_drop_walk :
+  cover property (@(posedge i_clk) i_rst_n && walk_ret && walked_one_r);
 
 `ifdef FORMAL
   logic init_r = 1'b1;
