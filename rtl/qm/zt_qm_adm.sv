@@ -231,6 +231,16 @@ module zt_qm_adm
     end
   end
 
+  // Queue heads by queue index, the indices past the last queue at 0
+  logic [QIDX_SLOTS-1:0][CELL_W-1:0] head_of;
+
+  always_comb begin
+    head_of = '0;
+    for (int q = 0; q < NQ; q++) begin
+      head_of[q] = head_r[q];
+    end
+  end
+
   zt_ram_sp #(
       .DEPTH(NUM_CELLS),
       .WIDTH(STAT_W)
@@ -238,7 +248,7 @@ module zt_qm_adm
       .i_clk  (i_clk),
       .i_en   (stat_we || stat_rd),
       .i_we   (stat_we),
-      .i_addr (stat_we ? stat_waddr : head_r[stat_rd_q]),
+      .i_addr (stat_we ? stat_waddr : head_of[stat_rd_q]),
       .i_wdata(stat_wdata),
       .i_wmask({STAT_W{1'b1}}),
       .o_rdata(stat_q)
@@ -368,12 +378,31 @@ module zt_qm_adm
     end
   end
 
+  // Writer state by port number, the numbers past the last port empty
+  wr_fin_t  [PORT_SLOTS-1:0] fin_of;
+  wr_fin_t  [PORT_SLOTS-1:0] last_fin_of;
+  wr_prog_t [PORT_SLOTS-1:0] prog_of;
+  wr_prog_t [PORT_SLOTS-1:0] prog_end_of;
+
+  always_comb begin
+    fin_of      = '0;
+    last_fin_of = '0;
+    prog_of     = '0;
+    prog_end_of = '0;
+    for (int p = 0; p < NUM_BPORTS; p++) begin
+      fin_of[p]      = i_fin[p];
+      last_fin_of[p] = last_fin_r[p];
+      prog_of[p]     = i_prog[p];
+      prog_end_of[p] = i_prog_end[p];
+    end
+  end
+
   // Head of a queue changes to frame (id, port). Its length is unknown while
   // the writer still stores it, is taken from the final status if the writer
   // has recorded it, and is read from the status RAM otherwise.
   function automatic logic in_writer(input logic [CELL_W-1:0] id, input logic [PORT_W-1:0] port,
-                                     input wr_prog_t [NUM_BPORTS-1:0] prog,
-                                     input wr_prog_t [NUM_BPORTS-1:0] prog_end);
+                                     input wr_prog_t [PORT_SLOTS-1:0] prog,
+                                     input wr_prog_t [PORT_SLOTS-1:0] prog_end);
     return (prog[port].active && (prog[port].id == id)) ||
            (prog_end[port].active && (prog_end[port].id == id));
   endfunction
@@ -450,11 +479,11 @@ module zt_qm_adm
         charge_r[q] <= charge;
 
         // Snoop the final status of the head frame
-        if ((cnt_r[q] != '0) && i_fin[hport_r[q]].valid && (i_fin[hport_r[q]].id == head_r[q]) &&
+        if ((cnt_r[q] != '0) && fin_of[hport_r[q]].valid && (fin_of[hport_r[q]].id == head_r[q]) &&
             (hst_r[q] != H_WAIT)) begin
           hknown_r[q] <= 1'b1;
-          hlen_r[q]   <= i_fin[hport_r[q]].len;
-          herr_r[q]   <= i_fin[hport_r[q]].err;
+          hlen_r[q]   <= fin_of[hport_r[q]].len;
+          herr_r[q]   <= fin_of[hport_r[q]].err;
           hst_r[q]    <= H_READY;
         end else if (stat_rd_pend_r && (stat_rd_q_r == QIDX_W'(q)) && (hst_r[q] == H_STAT_WAIT)) begin
           hknown_r[q] <= 1'b1;
@@ -497,16 +526,16 @@ module zt_qm_adm
           logic stored;
           logic fin_now;
           logic fin_hit;
-          stored  = in_writer(nh_id, nh_port, i_prog, i_prog_end);
-          fin_now = i_fin[nh_port].valid && (i_fin[nh_port].id == nh_id);
+          stored  = in_writer(nh_id, nh_port, prog_of, prog_end_of);
+          fin_now = fin_of[nh_port].valid && (fin_of[nh_port].id == nh_id);
           fin_hit = !stored && (fin_now ||
-                                (last_fin_r[nh_port].valid && (last_fin_r[nh_port].id == nh_id)));
+                                (last_fin_of[nh_port].valid && (last_fin_of[nh_port].id == nh_id)));
           head_r[q]   <= nh_id;
           hport_r[q]  <= nh_port;
           hst_r[q]    <= (stored || fin_hit) ? H_READY : H_STAT;
           hknown_r[q] <= fin_hit;
-          hlen_r[q]   <= fin_now ? i_fin[nh_port].len : last_fin_r[nh_port].len;
-          herr_r[q]   <= fin_now ? i_fin[nh_port].err : last_fin_r[nh_port].err;
+          hlen_r[q]   <= fin_now ? fin_of[nh_port].len : last_fin_of[nh_port].len;
+          herr_r[q]   <= fin_now ? fin_of[nh_port].err : last_fin_of[nh_port].err;
         end
       end
     end

@@ -43,6 +43,14 @@ module zt_qm_admit
   // ===========================================================================
 
   logic [NUM_BPORTS-1:0][NCELL_W-1:0] nmax_r;
+  logic [PORT_SLOTS-1:0][NCELL_W-1:0] nmax_of;
+
+  always_comb begin
+    nmax_of = '0;
+    for (int p = 0; p < NUM_BPORTS; p++) begin
+      nmax_of[p] = nmax_r[p];
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -88,7 +96,7 @@ module zt_qm_admit
   logic [NUM_BPORTS-1:0][NCELL_W-1:0] s1_draw;
 
   always_comb begin
-    s1_nmax = nmax_r[s1_r.in_port];
+    s1_nmax = nmax_of[s1_r.in_port];
     for (int p = 0; p < NUM_BPORTS; p++) begin
       logic [  QIDX_W-1:0] q;
       logic [CHARGE_W-1:0] now;

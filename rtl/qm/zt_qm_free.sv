@@ -116,7 +116,7 @@ module zt_qm_free
     from_acc    = !from_pop && !rd_pend_r && (words_r == '0) &&
                   (acc_cnt_r != '0) && (acc_cnt_r != 3'(IDS));
     can_pop = !init_r && (from_pop || from_acc);
-    o_alloc_id = from_pop ? pop_r[0] : acc_r[acc_cnt_r-3'd1];
+    o_alloc_id = from_pop ? pop_r[0] : acc_r[2'(acc_cnt_r-3'd1)];
     o_alloc_id2 = pop_r[1];
     o_alloc_two = (pop_cnt_r >= POP_W'(2));
     take_two = |(o_alloc_gnt & i_alloc_pair) && o_alloc_two;

@@ -21,6 +21,11 @@ package zt_qm_pkg;
   localparam int SUM_W = 17;
   localparam int POOL_W = 16;
 
+  // Entries a port number or queue index can select. Arrays read by such an
+  // index are padded to these sizes, so no read passes the end.
+  localparam int PORT_SLOTS = 1 << PORT_W;
+  localparam int QIDX_SLOTS = 1 << QIDX_W;
+
   // Frames of one writer that have ended before their decision. Frames short
   // of MIN_FRAME take no decision and no slot.
   localparam int OLD_SLOTS = 4;

@@ -37,6 +37,16 @@ module zt_qm_pool
   logic signed [ POOL_W+1:0]            base_r;
   logic signed [ POOL_W-1:0]            avail_r;
 
+  // Reserves by queue index, the indices past the last queue at 0
+  logic [QIDX_SLOTS-1:0][SUM_W-1:0] reserve_of;
+
+  always_comb begin
+    reserve_of = '0;
+    for (int q = 0; q < NQ; q++) begin
+      reserve_of[q] = SUM_W'(i_qcfg[q].reserve);
+    end
+  end
+
   function automatic logic [SUM_W-1:0] sum4(input logic [SUM_W-1:0] a, input logic [SUM_W-1:0] b,
                                             input logic [SUM_W-1:0] c, input logic [SUM_W-1:0] d);
     return (a + b) + (c + d);
@@ -59,10 +69,10 @@ module zt_qm_pool
       if (int'(rsv_idx_r) == NQ - 1) begin
         rsv_idx_r <= '0;
         rsv_acc_r <= '0;
-        rsv_sum_r <= rsv_acc_r + SUM_W'(i_qcfg[rsv_idx_r].reserve);
+        rsv_sum_r <= rsv_acc_r + reserve_of[rsv_idx_r];
       end else begin
         rsv_idx_r <= rsv_idx_r + QIDX_W'(1);
-        rsv_acc_r <= rsv_acc_r + SUM_W'(i_qcfg[rsv_idx_r].reserve);
+        rsv_acc_r <= rsv_acc_r + reserve_of[rsv_idx_r];
       end
 
       for (int g = 0; g < GROUPS; g++) begin

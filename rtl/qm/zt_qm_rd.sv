@@ -144,9 +144,25 @@ module zt_qm_rd
   logic                     start;
   logic                     head_fin;
 
+  // Writer state by port number, the numbers past the last port empty
+  wr_fin_t    [PORT_SLOTS-1:0] fin_of;
+  wr_prog_t   [PORT_SLOTS-1:0] prog_of;
+  wr_prog_t   [PORT_SLOTS-1:0] prog_end_of;
+
+  always_comb begin
+    fin_of      = '0;
+    prog_of     = '0;
+    prog_end_of = '0;
+    for (int p = 0; p < NUM_BPORTS; p++) begin
+      fin_of[p]      = i_fin[p];
+      prog_of[p]     = i_prog[p];
+      prog_end_of[p] = i_prog_end[p];
+    end
+  end
+
   always_comb begin
     head     = HOST ? i_head[0] : i_head[i_grant.tc];
-    head_fin = i_fin[head.port].valid && (i_fin[head.port].id == head.id);
+    head_fin = fin_of[head.port].valid && (fin_of[head.port].id == head.id);
     if (HOST) begin
       start = i_ready && !run_r && !hold_v_r && head.valid && (head.known || head_fin);
     end else begin
@@ -170,11 +186,11 @@ module zt_qm_rd
   logic [NCELL_W-1:0] ncells;
 
   always_comb begin
-    live_cur = i_prog[fport_r].active && (i_prog[fport_r].id == fx_r);
-    live_end = i_prog_end[fport_r].active && (i_prog_end[fport_r].id == fx_r);
+    live_cur = prog_of[fport_r].active && (prog_of[fport_r].id == fx_r);
+    live_end = prog_end_of[fport_r].active && (prog_end_of[fport_r].id == fx_r);
     live     = live_cur || live_end;
-    wcount   = live_cur ? i_prog[fport_r].words : i_prog_end[fport_r].words;
-    fin_hit  = i_fin[fport_r].valid && (i_fin[fport_r].id == fx_r);
+    wcount   = live_cur ? prog_of[fport_r].words : prog_end_of[fport_r].words;
+    fin_hit  = fin_of[fport_r].valid && (fin_of[fport_r].id == fx_r);
     nwords   = words_of(len_r);
     ncells   = cells_of(len_r);
   end
@@ -232,13 +248,13 @@ module zt_qm_rd
   logic              early;
 
   always_comb begin
-    head_cur   = i_prog[head.port].active && (i_prog[head.port].id == head.id);
-    head_end   = i_prog_end[head.port].active && (i_prog_end[head.port].id == head.id);
-    head_words = head_cur ? i_prog[head.port].words : i_prog_end[head.port].words;
+    head_cur   = prog_of[head.port].active && (prog_of[head.port].id == head.id);
+    head_end   = prog_end_of[head.port].active && (prog_end_of[head.port].id == head.id);
+    head_words = head_cur ? prog_of[head.port].words : prog_end_of[head.port].words;
     head_known = head.known || head_fin;
-    head_len   = head_fin ? i_fin[head.port].len : head.len;
+    head_len   = head_fin ? fin_of[head.port].len : head.len;
     head_skip  = (head.known && (head.err != FERR_NONE)) ||
-                 (head_fin && (i_fin[head.port].err != FERR_NONE));
+                 (head_fin && (fin_of[head.port].err != FERR_NONE));
     early      = !HOST && start && !head_skip &&
                  (head_known ? (words_of(head_len) > WIDX_W'(1)) :
                                ((head_cur || head_end) && (head_words > WIDX_W'(1)))) &&
@@ -370,10 +386,10 @@ module zt_qm_rd
         fport_r <= head.port;
         ftc_r <= HOST ? '0 : i_grant.tc;
         known_r <= head.known || head_fin;
-        len_r <= head_fin ? i_fin[head.port].len : head.len;
-        err_r <= head_fin ? i_fin[head.port].err : head.err;
+        len_r <= head_fin ? fin_of[head.port].len : head.len;
+        err_r <= head_fin ? fin_of[head.port].err : head.err;
         skip_r       <= (head.known && (head.err != FERR_NONE)) ||
-                        (head_fin && (i_fin[head.port].err != FERR_NONE));
+                        (head_fin && (fin_of[head.port].err != FERR_NONE));
         start_pend_r <= 1'b1;
         start_done_r <= 1'b0;
         k_r <= '0;
@@ -382,8 +398,8 @@ module zt_qm_rd
         nlink_ok_r <= 1'b0;
       end else if (run_r && fin_hit) begin
         known_r <= 1'b1;
-        len_r   <= i_fin[fport_r].len;
-        err_r   <= i_fin[fport_r].err;
+        len_r   <= fin_of[fport_r].len;
+        err_r   <= fin_of[fport_r].err;
       end
 
       // Descriptor, read once no earlier start word is waiting
