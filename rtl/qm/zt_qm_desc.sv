@@ -38,13 +38,26 @@ module zt_qm_desc
   logic      [CELL_W-1:0] sof_id;
   desc_sof_t              sof_data;
 
-  // Reads of both RAMs go together and wait for a decision write
+  // Reads of both RAMs go together and wait for a decision write. Every
+  // other cycle is a write slot, in which a start record goes ahead of the
+  // reads, so a record waits at most SOF_WAIT_BOUND cycles whatever the
+  // readers do.
+  logic write_slot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_slot_r <= 1'b0;
+    end else begin
+      write_slot_r <= !write_slot_r;
+    end
+  end
+
   zt_qm_rr #(
       .N(NUM_BPORTS)
   ) u_start_rr (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_en   (!i_dec_we),
+      .i_en   (!i_dec_we && !(write_slot_r && (|i_sof_req))),
       .i_req  (i_start_req),
       .o_gnt  (o_start_gnt)
   );
@@ -111,6 +124,10 @@ module zt_qm_desc
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  a_write_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (write_slot_r && (|i_sof_req)) |-> sof_we);
+
   a_one_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(rd_any && sof_we) && !(rd_any && i_dec_we));

@@ -31,6 +31,10 @@ package zt_qm_pkg;
   localparam int OLD_SLOTS = 4;
   localparam int OLD_W = $clog2(OLD_SLOTS);
 
+  // Start records are written in every other cycle at least, one writer per
+  // write by round robin
+  localparam int SOF_WAIT_BOUND = 2 * NUM_BPORTS;
+
   // Bank arbitration. A first read may pass other requests only while no
   // request at the bank has waited AGE_LIMIT cycles, which bounds every wait
   // to AGE_LIMIT + NUM_REQ - 1 cycles (see zt_qm_bank).

@@ -531,6 +531,11 @@ module zt_qm_wr
           rel.valid     = 1'b1;
           rel.unhold    = rel.unhold + (NCELL_W + 1)'(held);
         end else if (len < LEN_W'(MIN_FRAME)) begin
+          // A runt takes no decision and is never read, so its start record
+          // is dropped if still waiting. A frame of MIN_FRAME bytes or more
+          // takes longer than SOF_WAIT_BOUND cycles, so its record is always
+          // written before its end.
+          sof_pend_r <= 1'b0;
           // A runt takes no decision and is freed at its last beat
           end_job.valid = 1'b1;
           end_job.head  = head;
@@ -655,6 +660,19 @@ module zt_qm_wr
   a_sof_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (beat_v && i_beat.sof) |-> (!sof_pend_r || i_sof_gnt));
+
+  logic [WAIT_W-1:0] sof_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sof_wait_r <= '0;
+    end else begin
+      sof_wait_r <= (sof_pend_r && !i_sof_gnt) ? sof_wait_r + WAIT_W'(1) : '0;
+    end
+  end
+
+  a_sof_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sof_wait_r < WAIT_W'(SOF_WAIT_BOUND));
 
   a_note_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_note.valid |-> (note_cur || note_old));
