@@ -107,10 +107,11 @@ module zt_qm
   dec_note_t  [NUM_BPORTS-1:0]              note;
   rel_t       [NUM_BPORTS-1:0]              wr_rel;
   logic       [NUM_BPORTS-1:0]              wr_rel_gnt;
-  job_t       [   NUM_REQ-1:0]              job;
-  logic       [   NUM_REQ-1:0]              job_gnt;
-  logic                                     job_push;
-  logic       [   NCELL_W-1:0]              job_cells;
+  job_t       [NUM_BPORTS-1:0]              job;
+  logic       [NUM_BPORTS-1:0][   TC_W-1:0] job_tc;
+  logic       [NUM_BPORTS-1:0]              job_gnt;
+  walk_rel_t                                walk_rel;
+  logic       [NUM_BPORTS-1:0][STORE_W-1:0] owed;
   logic       [NUM_BPORTS-1:0]              nocell;
 
   logic                                     dec_we;
@@ -153,8 +154,8 @@ module zt_qm
   // ===========================================================================
 
   // The host stream has no gap between frames, so a new frame is taken in
-  // only once its writer holds all its spare cells and is not ending the
-  // last one.
+  // only once the free list owes its writer no cell and the writer is not
+  // ending the last frame.
   logic htx_ready;
 
   assign htx_ready = ready && i_core_ready && !(host_beat.valid && host_beat.eof) &&
@@ -231,8 +232,7 @@ module zt_qm
         .i_note      (note[p]),
         .o_rel       (wr_rel[p]),
         .i_rel_gnt   (wr_rel_gnt[p]),
-        .o_job       (job[p]),
-        .i_job_gnt   (job_gnt[p]),
+        .o_owed      (owed[p]),
         .o_nocell    (nocell[p])
     );
   end
@@ -284,7 +284,9 @@ module zt_qm
       .o_free_count(free_count)
   );
 
-  zt_qm_link u_link (
+  zt_qm_link #(
+      .NUM_JOB(NUM_BPORTS)
+  ) u_link (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_wr_req   (link_wr_req),
@@ -296,9 +298,9 @@ module zt_qm
       .o_rd_gnt   (link_rd_gnt),
       .o_rd_data  (link_rd_data),
       .i_job      (job),
+      .i_job_tc   (job_tc),
       .o_job_gnt  (job_gnt),
-      .o_job_push (job_push),
-      .o_job_cells(job_cells),
+      .o_walk_rel (walk_rel),
       .o_ret_req  (walk_ret_req),
       .o_ret_id   (walk_ret_id),
       .i_ret_gnt  (ret_gnt[NUM_BPORTS])
@@ -348,9 +350,9 @@ module zt_qm
       .i_stat_id     (stat_id),
       .i_stat_data   (stat_data),
       .o_stat_gnt    (stat_gnt),
-      .i_job_push    (job_push),
-      .i_job_cells   (job_cells),
-      .i_walk_free   (ret_gnt[NUM_BPORTS]),
+      .i_walk_rel    (walk_rel),
+      .i_free_count  (free_count),
+      .i_owed        (owed),
       .i_pop         (pop),
       .i_pop_tc      (pop_tc),
       .o_head        (head),
@@ -416,8 +418,9 @@ module zt_qm
         .i_ecnt_gnt  (ecnt_gnt[p]),
         .i_ecnt_done (ecnt_done[p]),
         .i_ecnt_last (ecnt_last),
-        .o_job       (job[NUM_BPORTS+p]),
-        .i_job_gnt   (job_gnt[NUM_BPORTS+p]),
+        .o_job       (job[p]),
+        .o_job_tc    (job_tc[p]),
+        .i_job_gnt   (job_gnt[p]),
         .o_word      (word[p]),
         .o_desc      (desc[p]),
         .i_word_ready(word_ready[p])

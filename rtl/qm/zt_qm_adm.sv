@@ -33,10 +33,14 @@ module zt_qm_adm
     input  desc_stat_t [NUM_BPORTS-1:0]             i_stat_data,
     output logic       [NUM_BPORTS-1:0]             o_stat_gnt,
 
-    // Chains pending return
-    input logic               i_job_push,
-    input logic [NCELL_W-1:0] i_job_cells,
-    input logic               i_walk_free,
+    // Chains returned by the walker
+    input walk_rel_t i_walk_rel,
+
+    // Free list and writers' stores, for the spare invariant only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [     CELL_W:0]              i_free_count,
+    input logic [NUM_BPORTS-1:0][STORE_W-1:0] i_owed,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Readers
     input  logic       [NUM_BPORTS-1:0]             i_pop,
@@ -117,7 +121,6 @@ module zt_qm_adm
   // Admission and pool
   // ===========================================================================
 
-  logic signed [    POOL_W-1:0] pend_r;
   logic signed [    POOL_W-1:0] avail;
   logic                         commit;
   logic        [NUM_BPORTS-1:0] copy;
@@ -131,7 +134,6 @@ module zt_qm_adm
       .i_rst_n (i_rst_n),
       .i_qcfg  (i_qcfg),
       .i_charge(charge_r),
-      .i_pend  (pend_r),
       .o_avail (avail)
   );
 
@@ -424,12 +426,7 @@ module zt_qm_adm
       nx_wait_r      <= '0;
       stat_rd_pend_r <= 1'b0;
       stat_rd_q_r    <= '0;
-      pend_r         <= '0;
     end else begin
-      // Pending chains
-      pend_r <= pend_r + POOL_W'(i_job_push ? i_job_cells : '0) + POOL_W'(rel.hold) -
-                POOL_W'(rel.unhold) - POOL_W'(i_walk_free);
-
       stat_rd_pend_r <= stat_rd;
       stat_rd_q_r <= stat_rd_q;
 
@@ -475,6 +472,10 @@ module zt_qm_adm
         end
         if ((q == HOST_QUEUE) || (i_rel_fin[p].tc == t)) begin
           charge = charge - CHARGE_W'(i_rel_fin[p].amount);
+        end
+        if (i_walk_rel.valid && (i_walk_rel.port == PORT_W'(p)) &&
+            ((q == HOST_QUEUE) || (i_walk_rel.tc == t))) begin
+          charge = charge - CHARGE_W'(i_walk_rel.cells);
         end
         charge_r[q] <= charge;
 
@@ -566,9 +567,6 @@ module zt_qm_adm
   a_one_pop_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (|(i_pop & nx_pend_r & ~nx_rd)) == 1'b0);
 
-  a_pend_positive :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pend_r >= 0);
-
   // Charges beyond the reserves never exceed the shared pool
   logic [SUM_W-1:0] over_total;
   logic [SUM_W-1:0] reserve_total;
@@ -587,6 +585,31 @@ module zt_qm_adm
   a_pool_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (over_total == '0) || (over_total + reserve_total <= SUM_W'(NUM_CELLS - PRE_CELLS)));
+
+  // Spare invariant: the free list always holds every unused reserve and
+  // every cell owed to the writers' stores, so neither a scheduled queue
+  // within its reserve nor a store ever finds it short. It holds for any
+  // reserves that fit beside the stores.
+  logic [SUM_W-1:0] unused_total;
+  logic [SUM_W-1:0] owed_total;
+
+  always_comb begin
+    unused_total = '0;
+    owed_total   = '0;
+    for (int q = 0; q < NQ; q++) begin
+      if (charge_r[q] < CHARGE_W'(i_qcfg[q].reserve)) begin
+        unused_total = unused_total + SUM_W'(CHARGE_W'(i_qcfg[q].reserve) - charge_r[q]);
+      end
+    end
+    for (int p = 0; p < NUM_BPORTS; p++) begin
+      owed_total = owed_total + SUM_W'(i_owed[p]);
+    end
+  end
+
+  a_spare_cover :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_ready && (reserve_total <= SUM_W'(NUM_CELLS - PRE_CELLS))) |->
+    (SUM_W'(i_free_count) >= unused_total + owed_total));
 
   for (genvar q = 0; q < NQ; q++) begin : g_queue
     a_count_range :

@@ -122,20 +122,15 @@ module zt_qm_free
     take_two = |(o_alloc_gnt & i_alloc_pair) && o_alloc_two;
   end
 
-  // A writer missing two cells goes first, because a writer missing only one
-  // still holds two and has the rest of its cell to wait.
-  logic [NUM_BPORTS-1:0] alloc_pick;
-
-  assign alloc_pick = (|(i_alloc_req & i_alloc_pair)) ? (i_alloc_req & i_alloc_pair) : i_alloc_req;
-
-
+  // Plain round robin, so every writer owed cells is served within
+  // NUM_BPORTS grants
   zt_qm_rr #(
       .N(NUM_BPORTS)
   ) u_alloc_rr (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_en   (can_pop),
-      .i_req   (alloc_pick),
+      .i_req  (i_alloc_req),
       .o_gnt  (o_alloc_gnt)
   );
 

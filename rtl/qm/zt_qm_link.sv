@@ -10,6 +10,7 @@ module zt_qm_link
     parameter int NUM_CELLS  = zt_pkg::NUM_CELLS,
     parameter int CELL_W     = zt_pkg::CELL_W,
     parameter int NUM_REQ    = zt_qm_pkg::NUM_REQ,
+    parameter int NUM_JOB    = NUM_REQ,
     parameter int JOB_DEPTH  = 8
 ) (
     input logic i_clk,
@@ -27,11 +28,13 @@ module zt_qm_link
     output logic [NUM_BPORTS-1:0]             o_rd_gnt,
     output logic [    CELL_W-1:0]             o_rd_data,
 
-    // Chains to free, writers first then readers
-    input  job_t [NUM_REQ-1:0] i_job,
-    output logic [NUM_REQ-1:0] o_job_gnt,
-    output logic               o_job_push,
-    output logic [NCELL_W-1:0] o_job_cells,
+    // Chains to free, each with the class of the queue that is charged for it
+    input  job_t [NUM_JOB-1:0]           i_job,
+    input  logic [NUM_JOB-1:0][TC_W-1:0] i_job_tc,
+    output logic [NUM_JOB-1:0]           o_job_gnt,
+
+    // Chain fully returned, with its requester and class
+    output walk_rel_t o_walk_rel,
 
     // Cells walked back to the free list
     output logic              o_ret_req,
@@ -40,6 +43,7 @@ module zt_qm_link
 );
 
   localparam int JOB_PTR_W = $clog2(JOB_DEPTH);
+  localparam int SRC_W = $clog2(NUM_JOB);
 
   // ===========================================================================
   // Link RAM access
@@ -114,8 +118,10 @@ module zt_qm_link
   // Job FIFO
   // ===========================================================================
 
-  logic [  NUM_REQ-1:0] job_req;
-  job_t [JOB_DEPTH-1:0] fifo_r;
+  logic [  NUM_JOB-1:0]            job_req;
+  job_t [JOB_DEPTH-1:0]            fifo_r;
+  logic [JOB_DEPTH-1:0][SRC_W-1:0] fifo_src_r;
+  logic [JOB_DEPTH-1:0][ TC_W-1:0] fifo_tc_r;
   logic [JOB_PTR_W-1:0] wr_ptr_r;
   logic [JOB_PTR_W-1:0] rd_ptr_r;
   logic [  JOB_PTR_W:0] count_r;
@@ -123,9 +129,11 @@ module zt_qm_link
   logic                 push;
   logic                 pop;
   job_t                 push_job;
+  logic [    SRC_W-1:0] push_src;
+  logic [     TC_W-1:0] push_tc;
 
   always_comb begin
-    for (int i = 0; i < NUM_REQ; i++) begin
+    for (int i = 0; i < NUM_JOB; i++) begin
       job_req[i] = i_job[i].valid;
     end
   end
@@ -133,7 +141,7 @@ module zt_qm_link
   assign full = (count_r == (JOB_PTR_W + 1)'(JOB_DEPTH));
 
   zt_qm_rr #(
-      .N(NUM_REQ)
+      .N(NUM_JOB)
   ) u_job_rr (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -144,31 +152,50 @@ module zt_qm_link
 
   always_comb begin
     push_job = '0;
-    for (int i = 0; i < NUM_REQ; i++) begin
+    push_src = '0;
+    push_tc  = '0;
+    for (int i = 0; i < NUM_JOB; i++) begin
       if (o_job_gnt[i]) begin
         push_job = push_job | i_job[i];
+        push_src = push_src | SRC_W'(i);
+        push_tc  = push_tc | i_job_tc[i];
       end
     end
     push = |o_job_gnt;
   end
 
-  assign o_job_push  = push;
-  assign o_job_cells = push_job.cells;
 
   // ===========================================================================
   // Walker
   // ===========================================================================
 
-  logic advance;
+  logic               advance;
+  logic [  SRC_W-1:0] src_r;
+  logic [   TC_W-1:0] tc_r;
+  logic [NCELL_W-1:0] cells_r;
 
   assign o_ret_req = act_r && ((left_r == NCELL_W'(1)) || fetched_r);
   assign o_ret_id  = cell_r;
   assign advance   = o_ret_req && i_ret_gnt;
   assign pop       = (count_r != '0) && (!act_r || (advance && (left_r == NCELL_W'(1))));
 
+  // The charge of a chain is released once its last cell is back
+  always_comb begin
+    o_walk_rel       = '0;
+    o_walk_rel.valid = advance && (left_r == NCELL_W'(1));
+    o_walk_rel.port  = PORT_W'(src_r);
+    o_walk_rel.tc    = tc_r;
+    o_walk_rel.cells = cells_r;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fifo_r      <= '0;
+      fifo_src_r  <= '0;
+      fifo_tc_r   <= '0;
+      src_r       <= '0;
+      tc_r        <= '0;
+      cells_r     <= '0;
       wr_ptr_r    <= '0;
       rd_ptr_r    <= '0;
       count_r     <= '0;
@@ -180,7 +207,9 @@ module zt_qm_link
       next_r      <= '0;
     end else begin
       if (push) begin
-        fifo_r[wr_ptr_r] <= push_job;
+        fifo_r[wr_ptr_r]     <= push_job;
+        fifo_src_r[wr_ptr_r] <= push_src;
+        fifo_tc_r[wr_ptr_r]  <= push_tc;
         wr_ptr_r         <= wr_ptr_r + JOB_PTR_W'(1);
       end
       if (pop) begin
@@ -198,6 +227,9 @@ module zt_qm_link
         act_r     <= 1'b1;
         cell_r    <= fifo_r[rd_ptr_r].head;
         left_r    <= fifo_r[rd_ptr_r].cells;
+        cells_r   <= fifo_r[rd_ptr_r].cells;
+        src_r     <= fifo_src_r[rd_ptr_r];
+        tc_r      <= fifo_tc_r[rd_ptr_r];
         fetched_r <= 1'b0;
       end else if (advance) begin
         if (left_r == NCELL_W'(1)) begin
@@ -225,7 +257,7 @@ module zt_qm_link
   a_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= (JOB_PTR_W + 1)'(JOB_DEPTH));
 
-  for (genvar i = 0; i < NUM_REQ; i++) begin : g_job
+  for (genvar i = 0; i < NUM_JOB; i++) begin : g_job
     a_job_stable :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_job[i].valid && !o_job_gnt[i]) |=> (i_job[i].valid && $stable(

@@ -16,7 +16,29 @@ package zt_qm_pkg;
   localparam int CHARGE_W = 13;
   localparam int FREE_WORDS = NUM_CELLS / 4;
   localparam int FREE_PTR_W = $clog2(FREE_WORDS);
-  localparam int PRE_CELLS = PREALLOC_CELLS * NUM_BPORTS;
+
+  // Decision wait at the writer, from a frame's decision point, or its end
+  // if that comes first, to its decision note (decision path bound, 93
+  // cycles after byte 120 and 96 after a frame's end)
+  localparam int DEC_WAIT_CYCLES = 96;
+  // Frames of MIN_FRAME bytes or more end at least this far apart on a lane
+  localparam int FRAME_CYCLES = 32;
+  // Latest decision point after the start of frame, byte 120
+  localparam int DEC_POINT_CYCLES = 60;
+  // A writer owed cells by the free list is refilled within this wait
+  localparam int REFILL_CYCLES = 32;
+
+  // Each writer's store of spare cells is a partition of its own. It holds
+  // the cells of undecided frames, the spares and the cells the free list
+  // owes it. Every frame whose cells are still in the partition has its
+  // decision point within STORE_WINDOW cycles, and a lane fills at most two
+  // cells in any 32 cycles, so those frames hold at most STORE_WINDOW / 16
+  // cells. One more covers the frame being started, one a runt waiting for
+  // its status and one the cell about to be taken.
+  localparam int STORE_WINDOW = DEC_WAIT_CYCLES + REFILL_CYCLES + DEC_POINT_CYCLES;
+  localparam int STORE_CELLS = STORE_WINDOW / 16 + 3;
+  localparam int STORE_W = $clog2(STORE_CELLS + 1);
+  localparam int PRE_CELLS = STORE_CELLS * NUM_BPORTS;
   localparam int QIDX_W = 7;
   localparam int SUM_W = 17;
   localparam int POOL_W = 16;
@@ -26,9 +48,10 @@ package zt_qm_pkg;
   localparam int PORT_SLOTS = 1 << PORT_W;
   localparam int QIDX_SLOTS = 1 << QIDX_W;
 
-  // Frames of one writer that have ended before their decision. Frames short
+  // Frames of one writer that have ended before their decision, one for
+  // every FRAME_CYCLES of the decision wait after a frame's end. Frames short
   // of MIN_FRAME take no decision and no slot.
-  localparam int OLD_SLOTS = 4;
+  localparam int OLD_SLOTS = DEC_WAIT_CYCLES / FRAME_CYCLES + 1;
   localparam int OLD_W = $clog2(OLD_SLOTS);
 
   // Start records are written in every other cycle at least, one writer per
@@ -123,14 +146,12 @@ package zt_qm_pkg;
     logic [NCELL_W-1:0]    nmax;
   } dec_note_t;
 
-  // Charge adjustments from a writer
+  // Charge reduced to the real length at the end of an admitted frame
   typedef struct packed {
     logic                  valid;
     logic [NUM_BPORTS-1:0] mask;
     logic [TC_W-1:0]       tc;
     logic [NCELL_W-1:0]    excess;
-    logic [NCELL_W:0]      hold;
-    logic [NCELL_W:0]      unhold;
   } rel_t;
 
   // Chain to be walked back to the free list
@@ -155,6 +176,14 @@ package zt_qm_pkg;
     logic [TC_W-1:0]    tc;
     logic [NCELL_W-1:0] amount;
   } rd_rel_t;
+
+  // Chain walked back to the free list, released from its queue's charge
+  typedef struct packed {
+    logic               valid;
+    logic [PORT_W-1:0]  port;
+    logic [TC_W-1:0]    tc;
+    logic [NCELL_W-1:0] cells;
+  } walk_rel_t;
 
   // ===========================================================================
   // Helpers

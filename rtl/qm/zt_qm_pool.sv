@@ -10,7 +10,6 @@ module zt_qm_pool
     input  logic                                     i_rst_n,
     input  qcfg_t       [NUM_QUEUES:0]               i_qcfg,
     input  logic        [NUM_QUEUES:0][CHARGE_W-1:0] i_charge,
-    input  logic signed [  POOL_W-1:0]               i_pend,
     output logic signed [  POOL_W-1:0]               o_avail
 );
 
@@ -64,7 +63,6 @@ module zt_qm_pool
       avail_r     <= '0;
     end else begin
       logic [3:0][SUM_W-1:0] part;
-      logic signed [POOL_W+1:0] avail;
 
       if (int'(rsv_idx_r) == NQ - 1) begin
         rsv_idx_r <= '0;
@@ -107,8 +105,7 @@ module zt_qm_pool
 
       base_r  <= (POOL_W+2)'(NUM_CELLS - PRE_CELLS) - (POOL_W+2)'(rsv_sum_r) -
                  (POOL_W+2)'(over_sum_r);
-      avail = base_r - (POOL_W + 2)'(i_pend);
-      avail_r <= (avail < 0) ? '0 : POOL_W'(avail);
+      avail_r <= (base_r < 0) ? '0 : POOL_W'(base_r);
     end
   end
 

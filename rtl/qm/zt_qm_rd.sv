@@ -58,9 +58,11 @@ module zt_qm_rd
     input  logic              i_ecnt_done,
     input  logic              i_ecnt_last,
 
-    // Chain to free
-    output job_t o_job,
-    input  logic i_job_gnt,
+    // Chain to free, charged to this port's queue of class o_job_tc until
+    // the walker has returned it
+    output job_t              o_job,
+    output logic [  TC_W-1:0] o_job_tc,
+    input  logic              i_job_gnt,
 
     // Egress words
     output eg_word_t o_word,
@@ -290,6 +292,7 @@ module zt_qm_rd
   assign o_ecnt_req = (fs_r == FS_ECNT);
   assign o_ecnt_id  = fz_id_r;
   assign o_job      = job_r;
+  assign o_job_tc   = fz_tc_r;
 
   // ===========================================================================
   // Output FIFO
@@ -548,8 +551,7 @@ module zt_qm_rd
         if (!hold_mcast_r && !hold_skip_r) begin
           fs_r <= (hold_last_r != hold_id_r) ? FS_RET_LAST : FS_RET_HEAD;
         end else begin
-          fz_rel_r <= 1'b1;
-          fs_r     <= hold_mcast_r ? FS_ECNT : FS_JOB;
+          fs_r <= hold_mcast_r ? FS_ECNT : FS_JOB;
         end
       end else begin
         case (fs_r)
@@ -568,9 +570,12 @@ module zt_qm_rd
               fs_r <= FS_ECNT_WAIT;
             end
           end
+          // Another copy still holds the cells, so only the last copy's
+          // charge waits for the walker
           FS_ECNT_WAIT: begin
             if (i_ecnt_done) begin
-              fs_r <= i_ecnt_last ? FS_JOB : FS_IDLE;
+              fs_r     <= i_ecnt_last ? FS_JOB : FS_IDLE;
+              fz_rel_r <= !i_ecnt_last;
             end
           end
           FS_JOB: begin

@@ -58,19 +58,17 @@ module zt_qm_wr
     input  dec_note_t i_note,
     output rel_t      o_rel,
     input  logic      i_rel_gnt,
-    output job_t      o_job,
-    input  logic      i_job_gnt,
+
+    // Cells the free list owes the store
+    output logic [STORE_W-1:0] o_owed,
 
     output logic o_nocell
 );
 
   localparam int STAGE = 3;
-  localparam int SPARES = PREALLOC_CELLS;
-
-  // A frame's own end and a late decision of an older frame can each free a
-  // chain in one cycle, and the link walker grants one writer at a time.
-  localparam int JOB_SLOTS = 4;
-  localparam int JOB_CNT_W = $clog2(JOB_SLOTS + 1);
+  localparam int SPARES = STORE_CELLS;
+  localparam int UNDEC = UNDECIDED_CELLS;
+  localparam int UNDEC_W = $clog2(UNDEC + 1);
 
   // ===========================================================================
   // State
@@ -80,6 +78,8 @@ module zt_qm_wr
   logic      [    SPARES-1:0]             spare_ok_r;
   logic      [    CELL_W-1:0]             wcell_r;
   logic      [   NCELL_W-1:0]             held_r;
+  logic      [     UNDEC-1:0][CELL_W-1:0] held_id_r;
+  logic      [   STORE_W-1:0]             owed_r;
 
   logic                                   in_frame_r;
   logic                                   busy_r;
@@ -111,6 +111,15 @@ module zt_qm_wr
   logic      [ OLD_SLOTS-1:0]             old_v_r;
   logic      [ OLD_SLOTS-1:0][CELL_W-1:0] old_id_r;
   logic      [ OLD_SLOTS-1:0][NCELL_W-1:0] old_cells_r;
+  logic      [ OLD_SLOTS-1:0][UNDEC-1:0][CELL_W-1:0] old_ids_r;
+
+  // Cells of a dropped frame go back to the store once its status is recorded
+  logic                                   end_back_r;
+  logic      [   UNDEC_W-1:0]             end_back_n_r;
+  logic      [     UNDEC-1:0][CELL_W-1:0] end_back_id_r;
+  logic                                   old_back_r;
+  logic      [   UNDEC_W-1:0]             old_back_n_r;
+  logic      [     UNDEC-1:0][CELL_W-1:0] old_back_id_r;
 
   logic                                   end_r;
   logic      [    CELL_W-1:0]             end_id_r;
@@ -124,8 +133,6 @@ module zt_qm_wr
   desc_sof_t                              sof_data_r;
 
   rel_t                                   rel_r;
-  job_t      [ JOB_SLOTS-1:0]             jobs_r;
-  logic      [ JOB_CNT_W-1:0]             jobs_cnt_r;
   frame_id_t                              fid_r;
   wr_fin_t                                fin_r;
   logic                                   nocell_r;
@@ -156,13 +163,14 @@ module zt_qm_wr
   assign o_link_addr       = link_addr_r;
   assign o_link_data       = link_data_r;
 
-  // A spare taken by the frame is replaced at once, in mid-frame, so the
-  // refills of ports in lock step spread over the whole frame instead of
-  // piling up in the gap. Cells of an undecided frame are held in the pool
-  // count meanwhile, so the port never owns more than its spares outside the
-  // charges. Spares are taken from index 0 and refilled at the top.
-  assign o_alloc_req       = !spare_ok_r[SPARES-1];
-  assign o_alloc_pair      = !spare_ok_r[SPARES-2];
+  // The store is refilled only for cells that have left it, either charged
+  // to a queue at their frame's decision or taken by an admitted frame. The
+  // cells of undecided frames stay in the store's partition, and those of a
+  // dropped frame come back to it. Spares are taken from index 0 and
+  // refilled at the top.
+  assign o_alloc_req       = (owed_r != '0);
+  assign o_alloc_pair      = (owed_r > STORE_W'(1));
+  assign o_owed            = owed_r;
 
   assign o_sof_req         = sof_pend_r;
   assign o_sof_id          = sof_id_r;
@@ -182,18 +190,33 @@ module zt_qm_wr
   assign o_fin             = fin_r;
 
   assign o_rel             = rel_r;
-  // A frame is freed only after its status is recorded, so its id is not
-  // reused while a reader may still look it up.
-  always_comb begin
-    o_job       = jobs_r[0];
-    o_job.valid = (jobs_cnt_r != '0) && !(end_r && (end_id_r == jobs_r[0].head));
-  end
   assign o_frame_id = fid_r;
   assign o_nocell   = nocell_r;
 
   // ===========================================================================
   // Frame storage
   // ===========================================================================
+
+  typedef struct packed {
+    logic [SPARES-1:0]             ok;
+    logic [SPARES-1:0][CELL_W-1:0] id;
+  } store_t;
+
+  // One cell back into the first missing spare
+  function automatic store_t store_back(input store_t store, input logic [CELL_W-1:0] id);
+    store_t next;
+    logic   done;
+    next = store;
+    done = 1'b0;
+    for (int k = 0; k < SPARES; k++) begin
+      if (!store.ok[k] && !done) begin
+        done          = 1'b1;
+        next.id[k]    = id;
+        next.ok[k]    = 1'b1;
+      end
+    end
+    return next;
+  endfunction
 
   logic                 beat_v;
   logic                 note_cur;
@@ -239,6 +262,8 @@ module zt_qm_wr
       spare_ok_r  <= '1;
       wcell_r     <= '0;
       held_r      <= '0;
+      held_id_r   <= '0;
+      owed_r      <= '0;
       in_frame_r  <= 1'b0;
       busy_r      <= 1'b0;
       id_r        <= '0;
@@ -265,6 +290,13 @@ module zt_qm_wr
       old_v_r     <= '0;
       old_id_r    <= '0;
       old_cells_r <= '0;
+      old_ids_r   <= '0;
+      end_back_r    <= 1'b0;
+      end_back_n_r  <= '0;
+      end_back_id_r <= '0;
+      old_back_r    <= 1'b0;
+      old_back_n_r  <= '0;
+      old_back_id_r <= '0;
       end_r       <= 1'b0;
       end_id_r    <= '0;
       end_len_r   <= '0;
@@ -275,8 +307,6 @@ module zt_qm_wr
       sof_id_r    <= '0;
       sof_data_r  <= '0;
       rel_r       <= '0;
-      jobs_r      <= '0;
-      jobs_cnt_r  <= '0;
       fid_r       <= '0;
       fin_r       <= '0;
       nocell_r    <= 1'b0;
@@ -286,6 +316,8 @@ module zt_qm_wr
       logic                            filled;
       logic  [ CELL_W-1:0]             wcell;
       logic  [NCELL_W-1:0]             held;
+      logic  [  UNDEC-1:0][CELL_W-1:0] held_id;
+      logic  [STORE_W-1:0]             owed;
       logic  [ CELL_W-1:0]             head;
       logic                            room;
       logic                            busy;
@@ -308,15 +340,14 @@ module zt_qm_wr
       logic                            granted_end;
       logic                            old_end;
       rel_t                            rel;
-      job_t                            end_job;
-      job_t                            old_job;
-      job_t  [JOB_SLOTS-1:0]           jobs;
-      logic  [JOB_CNT_W-1:0]           jobs_cnt;
+      logic                            end_back;
 
       spare      = spare_r;
       spare_ok   = spare_ok_r;
       wcell      = wcell_r;
       held       = held_r;
+      held_id    = held_id_r;
+      owed       = owed_r;
       head       = id_r;
       room       = 1'b0;
       busy       = busy_r;
@@ -338,10 +369,7 @@ module zt_qm_wr
       enter_fail = 1'b0;
       old_end    = 1'b0;
       rel        = rel_r;
-      end_job    = '0;
-      old_job    = '0;
-      jobs       = jobs_r;
-      jobs_cnt   = jobs_cnt_r;
+      end_back   = 1'b0;
       fid_r    <= '0;
       fin_r    <= '0;
       nocell_r <= 1'b0;
@@ -349,13 +377,6 @@ module zt_qm_wr
       // Handshakes of pending requests
       if (i_rel_gnt) begin
         rel = '0;
-      end
-      if (i_job_gnt) begin
-        for (int k = 0; k < JOB_SLOTS - 1; k++) begin
-          jobs[k] = jobs[k+1];
-        end
-        jobs[JOB_SLOTS-1] = '0;
-        jobs_cnt          = jobs_cnt - JOB_CNT_W'(1);
       end
       if (i_sof_gnt) begin
         sof_pend_r <= 1'b0;
@@ -388,11 +409,14 @@ module zt_qm_wr
           filled      = 1'b1;
           spare[k]    = i_alloc_id;
           spare_ok[k] = 1'b1;
-          if (i_alloc_two && (k + 1 < SPARES)) begin
+          if (i_alloc_two && o_alloc_pair && (k + 1 < SPARES)) begin
             spare[k+1]    = i_alloc_id2;
             spare_ok[k+1] = 1'b1;
           end
         end
+      end
+      if (i_alloc_gnt) begin
+        owed = owed - ((i_alloc_two && o_alloc_pair) ? STORE_W'(2) : STORE_W'(1));
       end
 
       // Link into the current cell
@@ -404,11 +428,11 @@ module zt_qm_wr
       end
 
       // Decision for the frame being stored
+      // The cells stored so far are charged to the frame's queues now
       if (note_cur) begin
         if (i_note.keep) begin
-          rel.valid  = 1'b1;
-          rel.unhold = rel.unhold + (NCELL_W + 1)'(held);
-          held       = '0;
+          owed = owed + STORE_W'(held);
+          held = '0;
         end
         dec_r   <= 1'b1;
         keep_r  <= i_note.keep;
@@ -425,11 +449,10 @@ module zt_qm_wr
           head      = spare[0];
           id_r <= spare[0];
           wcell     = spare[0];
-          spare     = spare >> CELL_W;
-          spare_ok  = spare_ok >> 1;
-          held      = NCELL_W'(1);
-          rel.valid = 1'b1;
-          rel.hold  = rel.hold + (NCELL_W + 1)'(1);
+          spare      = spare >> CELL_W;
+          spare_ok   = spare_ok >> 1;
+          held       = NCELL_W'(1);
+          held_id[0] = head;
           len       = '0;
           asm       = '0;
           asm_cnt   = '0;
@@ -469,10 +492,11 @@ module zt_qm_wr
             spare_ok  = spare_ok >> 1;
             cells     = cells + NCELL_W'(1);
             link_need = 1'b1;
-            if (!dec) begin
-              held      = held + NCELL_W'(1);
-              rel.valid = 1'b1;
-              rel.hold  = rel.hold + (NCELL_W + 1)'(1);
+            if (dec) begin
+              owed = owed + STORE_W'(1);
+            end else begin
+              held_id[held[UNDEC_W-1:0]] = wcell;
+              held = held + NCELL_W'(1);
             end
           end else begin
             enter_fail = 1'b1;
@@ -525,23 +549,14 @@ module zt_qm_wr
           rel.tc     = note_cur ? i_note.tc : tc_r;
           rel.excess = (note_cur ? i_note.nmax : dnmax_r) - cells;
         end else if (dec) begin
-          end_job.valid = 1'b1;
-          end_job.head  = head;
-          end_job.cells = cells;
-          rel.valid     = 1'b1;
-          rel.unhold    = rel.unhold + (NCELL_W + 1)'(held);
+          end_back = 1'b1;
         end else if (len < LEN_W'(MIN_FRAME)) begin
           // A runt takes no decision and is never read, so its start record
           // is dropped if still waiting. A frame of MIN_FRAME bytes or more
           // takes longer than SOF_WAIT_BOUND cycles, so its record is always
           // written before its end.
           sof_pend_r <= 1'b0;
-          // A runt takes no decision and is freed at its last beat
-          end_job.valid = 1'b1;
-          end_job.head  = head;
-          end_job.cells = cells;
-          rel.valid     = 1'b1;
-          rel.unhold    = rel.unhold + (NCELL_W + 1)'(held);
+          end_back = 1'b1;
         end else begin
           old_end = 1'b1;
         end
@@ -556,32 +571,52 @@ module zt_qm_wr
       // Decision that arrives after the end of storage
       if (note_old) begin
         old_v_r[old_at] <= 1'b0;
-        rel.valid  = 1'b1;
-        rel.unhold = rel.unhold + (NCELL_W + 1)'(old_cells);
         if (i_note.keep) begin
+          owed       = owed + STORE_W'(old_cells);
+          rel.valid  = 1'b1;
           rel.mask   = i_note.mask;
           rel.tc     = i_note.tc;
           rel.excess = i_note.nmax - old_cells;
+        end else if (end_r && (end_id_r == old_id_r[old_at])) begin
+          old_back_r    <= 1'b1;
+          old_back_n_r  <= UNDEC_W'(old_cells);
+          old_back_id_r <= old_ids_r[old_at];
         end else begin
-          old_job.valid = 1'b1;
-          old_job.head  = old_id_r[old_at];
-          old_job.cells = old_cells;
+          for (int k = 0; k < UNDEC; k++) begin
+            if (k < int'(old_cells)) begin
+              {spare_ok, spare} = store_back({spare_ok, spare}, old_ids_r[old_at][k]);
+            end
+          end
         end
-      end
-
-      // Free jobs, the older frame first
-      if (old_job.valid) begin
-        jobs[jobs_cnt] = old_job;
-        jobs_cnt       = jobs_cnt + JOB_CNT_W'(1);
-      end
-      if (end_job.valid) begin
-        jobs[jobs_cnt] = end_job;
-        jobs_cnt       = jobs_cnt + JOB_CNT_W'(1);
       end
       if (old_end) begin
         old_v_r[old_put]     <= 1'b1;
         old_id_r[old_put]    <= head;
         old_cells_r[old_put] <= cells;
+        old_ids_r[old_put]   <= held_id;
+      end
+
+      // Cells of dropped frames back to the store, after their status
+      if (old_back_r && !(end_r && (end_id_r == old_back_id_r[0]))) begin
+        old_back_r <= 1'b0;
+        for (int k = 0; k < UNDEC; k++) begin
+          if (k < int'(old_back_n_r)) begin
+            {spare_ok, spare} = store_back({spare_ok, spare}, old_back_id_r[k]);
+          end
+        end
+      end
+      if (end_back_r && o_stat_req && i_stat_gnt) begin
+        end_back_r <= 1'b0;
+        for (int k = 0; k < UNDEC; k++) begin
+          if (k < int'(end_back_n_r)) begin
+            {spare_ok, spare} = store_back({spare_ok, spare}, end_back_id_r[k]);
+          end
+        end
+      end
+      if (end_back) begin
+        end_back_r    <= 1'b1;
+        end_back_n_r  <= UNDEC_W'(cells);
+        end_back_id_r <= held_id;
       end
 
       // Status recorded
@@ -596,6 +631,8 @@ module zt_qm_wr
       spare_ok_r  <= spare_ok;
       wcell_r     <= wcell;
       held_r      <= held;
+      held_id_r   <= held_id;
+      owed_r      <= owed;
       busy_r      <= busy;
       len_r       <= len;
       asm_r       <= asm;
@@ -609,8 +646,6 @@ module zt_qm_wr
       st_cnt_r    <= st_cnt;
       link_need_r <= link_need;
       rel_r       <= rel;
-      jobs_r      <= jobs;
-      jobs_cnt_r  <= jobs_cnt;
     end
   end
 
@@ -683,13 +718,39 @@ module zt_qm_wr
       rel_r.mask
   )));
 
-  a_job_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_job.valid && !i_job_gnt) |=> $stable(
-      jobs_r[0]
-  ));
+  // Every cell of the partition is a spare, in an undecided frame, owed by
+  // the free list or waiting to come back from a dropped frame
+  int store_sum;
 
-  a_jobs_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) jobs_cnt_r <= JOB_CNT_W'(JOB_SLOTS));
+  always_comb begin
+    store_sum = $countones(spare_ok_r) + int'(held_r) + int'(owed_r) +
+                (end_back_r ? int'(end_back_n_r) : 0) + (old_back_r ? int'(old_back_n_r) : 0);
+    for (int k = 0; k < OLD_SLOTS; k++) begin
+      if (old_v_r[k]) begin
+        store_sum += int'(old_cells_r[k]);
+      end
+    end
+  end
+
+  a_store_whole :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) store_sum == SPARES);
+
+  // A frame never waits for a spare at a cell boundary
+  logic cell_due;
+  logic cell_room;
+
+  assign cell_due  = beat_v && busy_r && (asm_cnt_r == '0) && (widx_r[1:0] == 2'd0) && (widx_r != '0);
+  assign cell_room = (dec_r || note_cur) ?
+                     ((note_cur ? i_note.keep : keep_r) && (cells_r < (note_cur ? i_note.nmax : dnmax_r))) :
+                     (cells_r < NCELL_W'(UNDECIDED_CELLS));
+
+  a_store_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (cell_due && cell_room) |-> (spare_ok_r[0] || i_alloc_gnt));
+
+  a_back_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (note_old && !i_note.keep && end_r && (end_id_r == old_id_r[old_at])) |-> !old_back_r);
 
   // Frames short of MIN_FRAME take no decision
   a_runt_undecided :

@@ -17,10 +17,15 @@ module tb_qm;
 
   // Latest decision of an IPv6 Delay_Resp with a tag, as bytes stored when the
   // buffer takes it: byte 120, then 5 cycles through the lane, 31 of lookup
-  // and 30 behind ten decisions. Admission adds 3 cycles before the writer
-  // sees it, which puts the frame in its fifth cell.
-  localparam int LATE_DEC_BYTE = 120 + 2 * (5 + 31 + 30);
+  // and 54 behind eighteen decisions. Admission adds 3 cycles before the
+  // writer sees it, which puts the frame in its fifth cell.
+  localparam int LATE_DEC_BYTE = 120 + 2 * (5 + 31 + 54);
   localparam int SPARE_CELLS = (LATE_DEC_BYTE + 2 * 3) / 64 + 1;
+
+  // Cells of each writer's store: frames with a decision point in the last
+  // 96 + 32 + 60 cycles, two cells in every 32 cycles, and three more
+  localparam int STORE_CELLS = (96 + 32 + 60) / 16 + 3;
+  localparam int PART_CELLS = STORE_CELLS * NUM_BPORTS;
 
   string                                  test_name;
   int                                     seed;
@@ -156,6 +161,7 @@ module tb_qm;
     bit           late;
     int           dec_at;
     bit           latest;
+    bit           must_keep;
     int           free_at_dec;
     int           bytes_at_dec;
     bit           accepted;
@@ -188,6 +194,10 @@ module tb_qm;
   int     reset_at;
   int     latest_seen;
   bit     reserve_done;
+  bit     reserve_all;
+  int     all_done;
+  int     short_cycles;
+  int     rsv_peak       [NUM_QUEUES+1];
 
   function automatic int qof(int port, int tc);
     return (port == HOST_PORT) ? HOST_QUEUE : port * NUM_TC + tc;
@@ -214,6 +224,7 @@ module tb_qm;
     f.late        = late;
     f.dec_at      = 64;
     f.latest      = 1'b0;
+    f.must_keep   = 1'b0;
     f.free_at_dec = -1;
     f.bytes_at_dec = 0;
     f.accepted    = 1'b0;
@@ -297,6 +308,11 @@ module tb_qm;
             frames[cur_serial[l]].decided = 1'b1;
             if (lane_bytes[l] >= MIN_FRAME || !b.eof) begin
               dec_q.push_back(cur_serial[l]);
+            end else begin
+              // A runt's cell goes back to its writer and may soon hold
+              // another frame
+              frames[cur_serial[l]].accepted    = 1'b1;
+              frames[cur_serial[l]].accepted_at = cycle;
             end
           end
         end
@@ -371,6 +387,10 @@ module tb_qm;
             if (frames[s].tc == 7 && rsv_queue >= 0) begin
               fail($sformatf("scheduled frame %0d refused on port %0d", s, p));
             end
+            if (frames[s].must_keep) begin
+              fail($sformatf("scheduled frame %0d refused on port %0d within its reserve", s, p));
+            end
+
             frames[s].copies_left--;
             foreach (expect_q[q][i]) begin
               if (expect_q[q][i] == s) begin
@@ -409,10 +429,10 @@ module tb_qm;
   for (genvar l = 0; l < NUM_PORTS; l++) begin : g_spare
     always @(posedge clk) begin
       if (rst_n && rx_beat[l].valid && rx_beat[l].sof &&
-          !(&u_dut.g_wr[l].u_wr.spare_ok_r)) begin
+          $countones(u_dut.g_wr[l].u_wr.spare_ok_r) < SPARE_CELLS) begin
         short_sof++;
-        if (burst != 0 || (test_name == "reserve" && l == 0)) begin
-          fail($sformatf("lane %0d: start of frame with fewer than %0d cells", l, SPARE_CELLS));
+        if (!u_dut.g_wr[l].u_wr.spare_ok_r[0]) begin
+          fail($sformatf("lane %0d: start of frame with no spare cell", l));
         end
       end
     end
@@ -438,7 +458,7 @@ module tb_qm;
           over += int'(u_dut.u_adm.charge_r[q]) - int'(qcfg[q].reserve);
         end
       end
-      pool_size = NUM_CELLS - SPARE_CELLS * NUM_BPORTS - reserves;
+      pool_size = NUM_CELLS - PART_CELLS - reserves;
       if (over > pool_peak) begin
         pool_peak = over;
       end
@@ -453,6 +473,37 @@ module tb_qm;
   end
 
   // ===========================================================================
+  // Free list against the unused reserves
+  // ===========================================================================
+
+  // The free list must hold every reserve cell not yet charged, whatever the
+  // best-effort load, or a scheduled frame could find no cell
+  always @(posedge clk) begin
+    if (rst_n && ready) begin
+      int unused;
+      int reserves;
+      unused   = 0;
+      reserves = 0;
+      for (int q = 0; q <= NUM_QUEUES; q++) begin
+        reserves += int'(qcfg[q].reserve);
+        if (int'(u_dut.u_adm.charge_r[q]) < int'(qcfg[q].reserve)) begin
+          unused += int'(qcfg[q].reserve) - int'(u_dut.u_adm.charge_r[q]);
+        end
+        if (int'(u_dut.u_adm.charge_r[q]) > rsv_peak[q]) begin
+          rsv_peak[q] = int'(u_dut.u_adm.charge_r[q]);
+        end
+      end
+      if (reserves <= NUM_CELLS - PART_CELLS && int'(u_dut.u_free.o_free_count) < unused) begin
+        short_cycles++;
+        if (short_cycles == 1) begin
+          fail($sformatf("%0d free cells for %0d unused reserve cells", u_dut.u_free.o_free_count,
+                         unused));
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // Admission rule, cycle by cycle
   // ===========================================================================
 
@@ -462,7 +513,6 @@ module tb_qm;
   localparam int RULE_DEPTH = 16;
 
   int     rule_over      [RULE_DEPTH];
-  int     rule_held      [RULE_DEPTH];
   int     rule_draw      [RULE_DEPTH];
   int     rule_charge    [NUM_QUEUES+1];
   dec_t   rule_dec       [RULE_DEPTH];
@@ -476,7 +526,6 @@ module tb_qm;
     if (!rst_n) begin
       foreach (rule_over[i]) begin
         rule_over[i]  = 0;
-        rule_held[i]  = 0;
         rule_draw[i]  = 0;
         rule_dec_v[i] = 1'b0;
       end
@@ -499,8 +548,7 @@ module tb_qm;
         int   draw;
         bit [NUM_BPORTS-1:0] admit;
         d     = rule_dec[(slot+RULE_DEPTH-2)%RULE_DEPTH];
-        free  = NUM_CELLS - SPARE_CELLS * NUM_BPORTS - rule_over[(slot+RULE_DEPTH-6)%RULE_DEPTH] -
-                rule_held[(slot+RULE_DEPTH-2)%RULE_DEPTH];
+        free  = NUM_CELLS - PART_CELLS - rule_over[(slot+RULE_DEPTH-6)%RULE_DEPTH];
         for (int i = 1; i <= 6; i++) begin
           free -= rule_draw[(slot+RULE_DEPTH-i)%RULE_DEPTH];
         end
@@ -559,7 +607,6 @@ module tb_qm;
         end
       end
       rule_over[slot] = over;
-      rule_held[slot] = int'(u_dut.u_adm.pend_r);
       rule_draw[slot] = (rule_draw_at == cycle) ? rule_next_draw : 0;
       if (dec.valid && dec_ready) begin
         rule_dec[slot]   = dec;
@@ -628,11 +675,11 @@ module tb_qm;
         end
       end
     end
-    free = NUM_CELLS - SPARE_CELLS * NUM_BPORTS - reserves - over;
+    free = NUM_CELLS - PART_CELLS - reserves - over;
     if (free < 0) begin
       free = 0;
     end
-    if (exact && int'(u_dut.u_free.o_free_count) == NUM_CELLS - SPARE_CELLS * NUM_BPORTS - stored) begin
+    if (exact && int'(u_dut.u_free.o_free_count) == NUM_CELLS - PART_CELLS - stored) begin
       stat_free_checks++;
       if (int'(stat.free) != free) begin
         stat_errors++;
@@ -895,6 +942,57 @@ module tb_qm;
     end
   endtask
 
+  // Every MAC lane fills the pool with best effort, then the reserve of class
+  // 7 on the next port with three full frames, each followed by a best-effort
+  // frame decided only at its end, so that every lane holds undecided cells
+  // while the reserves fill. The fourth scheduled frame finds its reserve
+  // used up and an empty pool, and is refused.
+  localparam int ALL_RESERVE = 72;
+
+  task automatic all_mac_traffic(int lane);
+    int to;
+    to = (lane + 1) % NUM_PORTS;
+    while (int'(u_dut.u_adm.avail) >= 24 && cycle < 40000) begin
+      int s;
+      s = new_frame(lane, 1518, 1 << to, 0, 1'b0, FERR_NONE, 1'b0);
+      plan_q[lane].push_back(s);
+      sent_frames++;
+      send_beats(lane, s);
+      repeat (10) @(negedge clk);
+    end
+    while (u_dut.u_adm.avail != 0 && cycle < 45000) begin
+      @(negedge clk);
+    end
+    for (int n = 0; n < 4; n++) begin
+      int s;
+      s = new_frame(lane, 1536, 1 << to, 7, 1'b0, FERR_NONE, 1'b0);
+      frames[s].must_keep = (n < 3);
+      plan_q[lane].push_back(s);
+      sent_frames++;
+      send_beats(lane, s);
+      repeat (10) @(negedge clk);
+      s = new_frame(lane, 300, 1 << ((lane + 2) % NUM_PORTS), 0, 1'b0, FERR_NONE, 1'b1);
+      plan_q[lane].push_back(s);
+      sent_frames++;
+      send_beats(lane, s);
+      repeat (10) @(negedge clk);
+    end
+    all_done++;
+  endtask
+
+  // Host frames of one cell, decided at their end, that take the pool to
+  // exactly zero free cells and keep one undecided cell on the host lane
+  task automatic all_host_traffic();
+    while (all_done < NUM_PORTS) begin
+      int s;
+      s = new_frame(HOST_PORT, 60, 1 << 3, 0, 1'b0, FERR_NONE, 1'b1);
+      plan_q[HOST_PORT].push_back(s);
+      sent_frames++;
+      send_host(s);
+      repeat (20) @(negedge clk);
+    end
+  endtask
+
   // Runt after a frame whose decision is held. The decision is released at
   // a sweep of eight offsets around the runt's last beat, so that in some
   // pairs it reaches the writer in the cycle in which the runt ends, and
@@ -1035,6 +1133,14 @@ module tb_qm;
     if (limit_test != 0) begin
       if (lane == 0) begin
         limit_traffic();
+      end
+      return;
+    end
+    if (reserve_all) begin
+      if (lane == HOST_PORT) begin
+        all_host_traffic();
+      end else begin
+        all_mac_traffic(lane);
       end
       return;
     end
@@ -1429,6 +1535,10 @@ module tb_qm;
     host_frames = -1;
     host_long_pct = 0;
     short_sof = 0;
+    reserve_all = 1'b0;
+    all_done = 0;
+    short_cycles = 0;
+    foreach (rsv_peak[q]) rsv_peak[q] = 0;
     case (test_name)
       "unicast": begin
         line_rate = 1;
@@ -1497,6 +1607,14 @@ module tb_qm;
         mcast_pct    = 20;
         expect_drops = 1;
       end
+      "reserve_all": begin
+        reserve_all  = 1'b1;
+        block_until  = 70000;
+        block_mask   = 8'hFF;
+        expect_drops = 1;
+        ready_pct    = 100;
+        watchdog     = 300000;
+      end
       "reserve": begin
         num_frames    = 60;
         min_len       = 1000;
@@ -1535,11 +1653,16 @@ module tb_qm;
     end
     if (limit_test != 0) begin
       qcfg[qof(2, 0)].limit   = 12'd100;
-      qcfg[qof(7, 7)].reserve = 12'(NUM_CELLS - SPARE_CELLS * NUM_BPORTS - 121);
+      qcfg[qof(7, 7)].reserve = 12'(NUM_CELLS - PART_CELLS - 121);
     end
     if (rsv_queue >= 0) begin
       qcfg[rsv_queue].reserve = 12'(rsv_cells);
       qcfg[qof(1, 0)].limit   = 12'd4095;
+    end
+    if (reserve_all) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        qcfg[qof(p, 7)].reserve = 12'(ALL_RESERVE);
+      end
     end
     for (int p = 0; p < NUM_BPORTS; p++) begin
       port_cfg[p]         = '0;
@@ -1549,6 +1672,9 @@ module tb_qm;
     end
     if (test_name == "reserve") begin
       port_cfg[2].max_len = LEN_W'(64);
+    end
+    if (reserve_all) begin
+      port_cfg[HOST_PORT].max_len = LEN_W'(64);
     end
 
     repeat (5) @(negedge clk);
@@ -1718,14 +1844,23 @@ module tb_qm;
     if (stat_checks == 0 || stat_free_checks == 0) begin
       fail("buffer status never compared");
     end
+    if (reserve_all) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (rsv_peak[qof(p, 7)] < ALL_RESERVE) begin
+          fail($sformatf("queue of port %0d class 7 charged %0d cells at most, its reserve is %0d", p,
+                         rsv_peak[qof(p, 7)], ALL_RESERVE));
+        end
+      end
+    end
+    $display("tb_qm: free list short of the unused reserves in %0d cycles", short_cycles);
     if (test_name == "reserve" && latest_seen == 0) begin
       fail("no frame decided at the latest byte");
     end
-    if (int'(u_dut.u_free.o_free_count) != NUM_CELLS - SPARE_CELLS * NUM_BPORTS) begin
+    if (int'(u_dut.u_free.o_free_count) != NUM_CELLS - PART_CELLS) begin
       fail($sformatf(
            "%0d free cells after drain, expected %0d",
            u_dut.u_free.o_free_count,
-           NUM_CELLS - SPARE_CELLS * NUM_BPORTS
+           NUM_CELLS - PART_CELLS
            ));
     end
     for (int q = 0; q <= NUM_QUEUES; q++) begin
@@ -1736,8 +1871,10 @@ module tb_qm;
         fail($sformatf("queue %0d still holds %0d frames", q, u_dut.u_adm.cnt_r[q]));
       end
     end
-    if (u_dut.u_adm.pend_r != 0) begin
-      fail($sformatf("pending chain count %0d after drain", u_dut.u_adm.pend_r));
+    for (int p = 0; p < NUM_BPORTS; p++) begin
+      if (u_dut.owed[p] != 0) begin
+        fail($sformatf("writer %0d still owed %0d cells after drain", p, u_dut.owed[p]));
+      end
     end
 
     $display(
