@@ -116,10 +116,28 @@ module zt_qm_admit
     end
   end
 
-  // Stage 2: copies in port order, each against the pool left after a full
-  // max_len draw by every earlier copy that needs the pool
+  // Stage 2: a copy that fits its reserve with this cycle's charge is taken
+  // at once, because a release in the cycle before may not be in stage 1's
+  // draw. The other copies go in port order, each against the pool left
+  // after a full max_len draw by every earlier copy that needs the pool.
+  logic [NUM_BPORTS-1:0] s2_fit;
+  logic [NUM_BPORTS-1:0] s2_lim;
+  logic [NUM_BPORTS-1:0] s2_need;
   logic [NUM_BPORTS-1:0] s2_admit;
   logic [    DRAW_W-1:0] s2_draw_sum;
+
+  always_comb begin
+    for (int p = 0; p < NUM_BPORTS; p++) begin
+      logic [  QIDX_W-1:0] q;
+      logic [CHARGE_W-1:0] after;
+      q = qidx(p, s2_r.tc);
+      after = i_charge[q] + CHARGE_W'(s2_nmax_r);
+      s2_fit[p] = (s2_r.drop == DROP_NONE) && s2_r.dest[p] &&
+                  (after <= CHARGE_W'(i_qcfg[q].reserve)) && (after <= CHARGE_W'(i_qcfg[q].limit));
+    end
+    s2_lim  = s2_lim_r | s2_fit;
+    s2_need = s2_need_r & ~s2_fit;
+  end
 
   always_comb begin
     s2_draw_sum = '0;
@@ -127,12 +145,12 @@ module zt_qm_admit
       int k;
       k = 0;
       for (int j = 0; j < p; j++) begin
-        k = k + int'(s2_lim_r[j] && s2_need_r[j]);
+        k = k + int'(s2_lim[j] && s2_need[j]);
       end
-      s2_admit[p] = s2_lim_r[p] &&
-                    (!s2_need_r[p] ||
+      s2_admit[p] = s2_lim[p] &&
+                    (!s2_need[p] ||
                      (POOL_W'(s2_mult_r[k]) + POOL_W'(s2_draw_r[p]) <= s2_avail_r));
-      if (s2_admit[p]) begin
+      if (s2_admit[p] && s2_need[p]) begin
         s2_draw_sum = s2_draw_sum + DRAW_W'(s2_draw_r[p]);
       end
     end

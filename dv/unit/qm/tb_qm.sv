@@ -567,11 +567,18 @@ module tb_qm;
             int q;
             int rsv;
             int need;
+            bit fit;
             q    = qof(p, int'(d.tc));
             rsv  = int'(qcfg[q].reserve);
             need = ((rule_charge[q] + cells > rsv) ? rule_charge[q] + cells - rsv : 0) -
                    ((rule_charge[q] > rsv) ? rule_charge[q] - rsv : 0);
-            if (rule_charge[q] + cells <= int'(qcfg[q].limit)) begin
+            // A copy within its reserve with the charge of cycle c draws nothing
+            fit  = int'(u_dut.u_adm.charge_r[q]) + cells <= rsv &&
+                   int'(u_dut.u_adm.charge_r[q]) + cells <= int'(qcfg[q].limit);
+            if (fit) begin
+              need = 0;
+            end
+            if (fit || rule_charge[q] + cells <= int'(qcfg[q].limit)) begin
               if (need == 0 || k * cells + need <= free) begin
                 admit[p] = 1'b1;
                 draw += need;
