@@ -38,17 +38,24 @@ module zt_qm_desc
   logic      [CELL_W-1:0] sof_id;
   desc_sof_t              sof_data;
 
-  // Reads of both RAMs go together and wait for a decision write. Every
-  // other cycle is a write slot, in which a start record goes ahead of the
-  // reads, so a record waits at most SOF_WAIT_BOUND cycles whatever the
-  // readers do.
-  logic write_slot_r;
+  // Reads of both RAMs go together and wait for a decision write. Start
+  // records go ahead of the reads once a record has been refused for
+  // SOF_DENY_LIMIT cycles in a row, so each write is at most SOF_DENY_LIMIT
+  // cycles after the previous one and a record waits at most SOF_WAIT_BOUND
+  // cycles whatever the readers do. Reads keep their place otherwise, which
+  // keeps a first read off the cut-through path.
+  logic [1:0] deny_r;
+  logic       write_first;
+
+  assign write_first = (deny_r >= 2'(SOF_DENY_LIMIT));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      write_slot_r <= 1'b0;
-    end else begin
-      write_slot_r <= !write_slot_r;
+      deny_r <= '0;
+    end else if (sof_we || !(|i_sof_req)) begin
+      deny_r <= '0;
+    end else if (!write_first) begin
+      deny_r <= deny_r + 2'd1;
     end
   end
 
@@ -57,7 +64,7 @@ module zt_qm_desc
   ) u_start_rr (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_en   (!i_dec_we && !(write_slot_r && (|i_sof_req))),
+      .i_en   (!i_dec_we && !write_first),
       .i_req  (i_start_req),
       .o_gnt  (o_start_gnt)
   );
@@ -124,9 +131,9 @@ module zt_qm_desc
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  a_write_slot :
+  a_write_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (write_slot_r && (|i_sof_req)) |-> sof_we);
+    (write_first && (|i_sof_req)) |-> sof_we);
 
   a_one_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -54,9 +54,10 @@ package zt_qm_pkg;
   localparam int OLD_SLOTS = DEC_WAIT_CYCLES / FRAME_CYCLES + 1;
   localparam int OLD_W = $clog2(OLD_SLOTS);
 
-  // Start records are written in every other cycle at least, one writer per
-  // write by round robin
-  localparam int SOF_WAIT_BOUND = 2 * NUM_BPORTS;
+  // A start record is refused at most SOF_DENY_LIMIT cycles in a row, and the
+  // writers take the writes by round robin
+  localparam int SOF_DENY_LIMIT = 2;
+  localparam int SOF_WAIT_BOUND = (SOF_DENY_LIMIT + 1) * NUM_BPORTS;
 
   // Bank arbitration. A first read may pass other requests only while no
   // request at the bank has waited AGE_LIMIT cycles, which bounds every wait
