@@ -10,7 +10,7 @@
   localparam int REG_BUF_LOW       = 'h0044;
   localparam int REG_QDEPTH        = 'h0600;
   localparam int BUF_CELLS         = 2048;
-  localparam int BUF_PORT_CELLS    = 5;
+  localparam int BUF_PORT_CELLS    = 14;
   localparam int BUF_QUEUES        = 65;
 
   localparam int RUNT_ROUNDS       = 40;
@@ -43,8 +43,8 @@
   endtask
 
   // BUF_FREE is taken as the free count F of the shared pool (interface
-  // specification, section 4.6). Idle, that is every cell less five per
-  // ingress port and the reserves that the model holds.
+  // specification, section 4.6). Idle, that is every cell less the store of
+  // 14 cells of each ingress writer and the reserves that the model holds.
   function automatic int rel_idle_free();
     int total = BUF_CELLS - BUF_PORT_CELLS * EG_PORTS;
     for (int q = 0; q < BUF_QUEUES; q++) begin
