@@ -56,14 +56,15 @@ under Verilator and the unit tests in the simulator.
      - An IPv6 Sync with a VLAN tag needed a second cell before its queues were
        known and was dropped under best-effort congestion.
      - Medium
-     - Five pre-allocated cells per ingress port, sized from the latest
-       decision of a Delay_Resp over IPv6 with a VLAN tag: byte 120, then at
-       most 69 cycles to the writer with the full 31-cycle two-step wait, which
-       ends in the fifth cell (interface specification, section 4.6).
+     - A store of 14 cells per ingress writer, a partition of its own, from
+       which a frame fills up to five cells before its decision: the latest
+       decision of a Delay_Resp over IPv6 with a VLAN tag comes at most 93
+       cycles after byte 120, in the fifth cell (interface specification,
+       sections 4.6 and 4.6.1).
      - ``reserved_class``, ``dresp_pool_full``, ``dresp_pool_late``,
        ``runt_storm``, and the buffer unit test
        ``reserve``, whose scheduled frames decide at byte 64, at byte 182 and
-       at byte 252, the latest that the buffer can be given, with the shared
+       at byte 300, the latest that the buffer can be given, with the shared
        pool at zero free cells
    * - R6
      - A list of short entries kept a class open, but the guard band saw only
@@ -139,3 +140,15 @@ under Verilator and the unit tests in the simulator.
      - The swap waits for the first new-list cycle start at least one horizon
        after the change is seen.
      - ``gcl_late_change``, and the gate unit test ``late``
+   * - R12
+     - The spares that stand in for undecided frames were refilled from free
+       cells that stood for unused reserves, so a scheduled queue that filled
+       its reserve under a full pool found the free list short.
+     - High
+     - Each writer's spares are a partition of their own. A frame's cells
+       are charged to its queues at its decision, a dropped frame's cells go
+       back to the store, and the free list always holds the unused reserves
+       and the cells owed to the stores (assertion ``a_spare_cover``).
+     - The buffer unit test ``reserve_all``, in which every class 7 queue
+       fills its reserve under a full pool while undecided frames hold cells
+       on every lane, and ``reserve``

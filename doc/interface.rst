@@ -291,38 +291,47 @@ stored. A frame may start leaving while it is still being received.
 
 The buffer holds 2,048 cells of 64 bytes. Each queue has a RESERVE and a LIMIT
 in cells (QCFG registers). A queue's cells are charged first to its reserve and
-then to the shared pool, which holds the cells left after every reserve and
-five cells per ingress port (2,003 cells with every reserve at 0). A queue
-never holds more than LIMIT cells. A class with a non-zero reserve is a
-scheduled class. Frames of other queues never take cells from a reserve.
+then to the shared pool, which holds the cells left after every reserve and the
+stores of the nine ingress writers (1,922 cells with every reserve at 0). A
+queue never holds more than LIMIT cells. A class with a non-zero reserve is a
+scheduled class. Frames of other queues never take cells from a reserve. The
+reserves must add up to at most 1,922 cells, and a reserve may be raised only
+while F (below) exceeds the increase, because cells already drawn from the
+shared pool are not taken back.
 
-A frame fills at most five cells before its decision. Each ingress port holds
-five pre-allocated cells, which its frames fill first, so a frame that finds
-them in place reaches byte 320 without a cell from the shared pool. The count
-is set by the latest decision of the worst encapsulation, a Delay_Resp over
-IPv6 with a VLAN tag, whose requestingPortIdentity ends at byte 120 (18 bytes
-of Ethernet header and tag, 40 of IPv6, 8 of UDP and 54 of PTP). Its decision
-reaches the ingress writer at most 69 cycles later, as the following table
-gives, by which time 138 more bytes have arrived at 2 bytes per cycle. The
-frame is then at byte 258, in its fifth cell.
+Each ingress writer owns a store of 14 cells, a partition of the buffer apart
+from the reserves and the shared pool (section 4.6.1 gives its size). A frame
+takes its cells from its writer's store, and they stay in the store's
+partition until the frame's decision. At the decision the cells of an
+admitted frame are charged to its queues and leave the store, which the free
+list then refills. A frame that is dropped, and a runt, give their cells back
+to the store once their status is recorded. The free list always holds every
+reserve cell that no queue has charged and every cell it owes the stores, and
+admission never draws on either, so a pool filled by best-effort frames can
+take no cell from a scheduled queue within its reserve or from a store.
+
+A frame fills at most five cells before its decision, and a frame still
+undecided when it needs a sixth cell is ended with an error. The count is set
+by the latest decision of the worst encapsulation, a Delay_Resp over IPv6 with
+a VLAN tag, whose requestingPortIdentity ends at byte 120 (18 bytes of Ethernet
+header and tag, 40 of IPv6, 8 of UDP and 54 of PTP). Its decision reaches the
+ingress writer at most 93 cycles later, as the following table gives, by which
+time 186 more bytes have arrived at 2 bytes per cycle. The frame is then at
+byte 306, in its fifth cell.
 
 =====================================================  ======
 Step after byte 120                                    Cycles
 =====================================================  ======
-Lane to the decision arbiter (section 4.8, planned)    5
+Lane to the decision arbiter                           5
 Two-step lookup (section 9.6)                          31
-Ten earlier decisions, one every three cycles          30
+Eighteen earlier decisions, one every three cycles     54
 Admission to the ingress writer                        3
-Total                                                  69
+Total                                                  93
 =====================================================  ======
 
-The ten earlier decisions are the two held in the arbiter's output and skid
-registers and one urgent decision from each of the eight other lanes, which the
-round-robin arbiter takes before returning to the lane. The port replaces each
-pre-allocated cell from the shared pool as soon as a frame takes it, and the
-cells of a frame count against the shared pool until its decision. Frames of
-other ports never take these cells. A frame still undecided when it needs a
-sixth cell is ended with an error.
+The eighteen earlier decisions are the two held in the arbiter's output and skid
+registers, at most eight others left in the lane's round and eight urgent ones
+of the next round. The arbiter serves each lane at most once per round.
 
 At its decision each copy of a frame is charged for a frame of MAX_LEN of the
 ingress port, C cells (MAX_LEN divided by 64 and rounded up). A copy to a queue
@@ -332,28 +341,93 @@ pool, and it is admitted if D is 0. The copies are taken in port order (0 to
 8), and a copy with D above 0 is admitted only if k × C + D is at most F. Here
 k is the number of earlier copies of the same frame that are within their
 LIMIT and have D above 0, admitted or not, and F is the free count of the
-shared pool. An admitted copy adds C to the queue's charge, which is reduced to
-the real length when the frame ends. A copy that is refused is dropped and
-counted (DROP_NO_CELL), and the other copies of the frame are taken by the same
-rule.
+shared pool. A copy whose queue has room for Q + C within both its RESERVE and
+its LIMIT in cycle c draws nothing and is always admitted, whatever Q was in
+cycle c − 1. An admitted copy adds C to the queue's charge, which is reduced
+to the real length when the frame ends. A copy that is refused is dropped and
+counted (DROP_NO_CELL), and the other copies of the frame are taken by the
+same rule.
 
-F is the shared pool less the charges above each queue's RESERVE and less the
-cells held by frames before their decision and by dropped frames not yet
-returned, and it is never below 0. Decisions are admitted one at a time, at
-most one every three cycles, and each sees the draw of every decision before
-it, counted once. Other changes of the charges and of the held cells reach F a
-few cycles late. For a decision whose copies are admitted in cycle c, the terms
-are taken as the following table gives. Cycle c is two cycles after the buffer
-takes the decision, and the copies are queued in cycle c + 1.
+F is the shared pool less the charges above each queue's RESERVE, and it is
+never below 0. A copy stays charged until its cells are back in the free list,
+so the chain of a multicast frame's last copy, or of a skipped frame, is
+charged to its queue until the link walker has returned its last cell.
+Decisions are admitted one at a time, at most one every three cycles, and each
+sees the draw of every decision before it, counted once. Other changes of the
+charges reach F a few cycles late. For a decision whose copies are admitted in
+cycle c, the terms are taken as the following table gives. Cycle c is two
+cycles after the buffer takes the decision, and the copies are queued in cycle
+c + 1.
 
 ==================================  ===========================================
 Term                                Taken at the start of
 ==================================  ===========================================
 Q of each copy (LIMIT and D)        Cycle c − 1
+Q of a copy within its reserve      Cycle c
 Queue charges in F                  Cycle c − 6, plus the full draw of every
                                     decision queued in cycle c − 6 or later
-Held cells in F                     Cycle c − 2
 ==================================  ===========================================
+
+4.6.1 Buffer writer waits
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A GMII receiver cannot be stalled, so each queue that an ingress writer fills
+while it waits for a shared resource is sized from a wait that the design
+bounds. The writer has three such queues, and each bound is checked by an
+assertion in ``zt_qm_wr``. The writer hands no chain to the link walker, so it
+has no queue of free jobs.
+
+The following table gives the queues.
+
+===============================  =====  ============================  ========================
+Queue                            Depth  Shared resource               Assertion
+===============================  =====  ============================  ========================
+Start record                     1      Start record RAM write        ``a_sof_wait``,
+                                                                      ``a_sof_written``
+Frames ended before a decision   4      Decision (section 4.6)        ``a_one_undecided``
+Store of spare cells             14     Decision and free list        ``a_store_whole``,
+                                                                      ``a_store_ready``
+===============================  =====  ============================  ========================
+
+Start record. The record is written at the start of a frame into a RAM that
+the readers also read at the start of each frame. Reads go first, but once a
+record has been refused for two cycles in a row the records go ahead of the
+reads until one is written, so a write comes at most three cycles after the
+one before. The nine writers take the writes by round robin, so a record waits
+at most 27 cycles whatever the readers do. A frame of 64 bytes or more takes
+32 cycles to reach its 64th byte, so its record is always written before its
+end, before its decision and before the next frame starts. A runt is never
+read, so its record is dropped at its end if it is still waiting. One record
+per writer is then enough.
+
+Frames ended before a decision. A decision reaches the writer at most 96
+cycles after its frame's end (93 cycles from byte 120 of the latest frame, and
+3 through admission after a decision taken at the end). Frames of 64 bytes or
+more end at least 32 cycles apart on one lane, the host lane being the
+closest, so at most four frames have ended and wait for a decision at any
+time (ends at 0, 32, 64 and 96 cycles before). A runt takes no decision and no
+slot.
+
+Store of spare cells. The store holds the spares, the cells of undecided
+frames, the cells the free list owes it and those of a dropped frame waiting
+for its status. A cell leaves the partition only when it is charged to a queue,
+and the store is then owed a cell, which the free list grants within 32 cycles
+(one grant of up to two cells per cycle by round robin over the nine writers,
+three grants for five cells, and five cycles for the free list's RAM read). A
+frame whose cells are still in the partition therefore had its decision point
+within the last 188 cycles (96 of decision wait, 32 of refill and 60 from the
+start of frame to the latest decision point at byte 120). A lane fills at most
+two cells in any 32 cycles, because a frame of k cells (k of 2 or more) takes
+at least 32 × (k − 1) + 1 cycles, so those frames hold at most 188 / 16 = 11
+cells. One more cell covers the frame being started, one the cell of a runt
+waiting for its status and one the cell about to be taken, which gives 14. A
+frame then never waits for a spare at a cell boundary.
+
+The decision admission rate stays at one every three cycles, as the table of
+section 4.6 assumes. The decision wait is the decision path's bound and holds
+only while no decision stalls in the stream filter. The refill wait of 32
+cycles is worked out from the free list's round robin and checked by
+``a_store_ready`` in simulation, and it is not proven.
 
 4.7 Errors
 ----------
