@@ -427,8 +427,8 @@ module zt_qm_wr
         link_need = 1'b0;
       end
 
-      // Decision for the frame being stored
-      // The cells stored so far are charged to the frame's queues now
+      // Decision for the frame being stored, whose cells so far are now
+      // charged to its queues if it is kept
       if (note_cur) begin
         if (i_note.keep) begin
           owed = owed + STORE_W'(held);
