@@ -113,13 +113,12 @@ module zt_qm_wr
   logic      [ OLD_SLOTS-1:0][NCELL_W-1:0] old_cells_r;
   logic      [ OLD_SLOTS-1:0][UNDEC-1:0][CELL_W-1:0] old_ids_r;
 
-  // Cells of a dropped frame go back to the store once its status is recorded
+  // The head cell of a dropped frame goes back to the store once its status
+  // is recorded, because the head names the frame
   logic                                   end_back_r;
-  logic      [   UNDEC_W-1:0]             end_back_n_r;
-  logic      [     UNDEC-1:0][CELL_W-1:0] end_back_id_r;
+  logic      [    CELL_W-1:0]             end_back_id_r;
   logic                                   old_back_r;
-  logic      [   UNDEC_W-1:0]             old_back_n_r;
-  logic      [     UNDEC-1:0][CELL_W-1:0] old_back_id_r;
+  logic      [    CELL_W-1:0]             old_back_id_r;
 
   logic                                   end_r;
   logic      [    CELL_W-1:0]             end_id_r;
@@ -292,10 +291,8 @@ module zt_qm_wr
       old_cells_r <= '0;
       old_ids_r   <= '0;
       end_back_r    <= 1'b0;
-      end_back_n_r  <= '0;
       end_back_id_r <= '0;
       old_back_r    <= 1'b0;
-      old_back_n_r  <= '0;
       old_back_id_r <= '0;
       end_r       <= 1'b0;
       end_id_r    <= '0;
@@ -577,15 +574,17 @@ module zt_qm_wr
           rel.mask   = i_note.mask;
           rel.tc     = i_note.tc;
           rel.excess = i_note.nmax - old_cells;
-        end else if (end_r && (end_id_r == old_id_r[old_at])) begin
-          old_back_r    <= 1'b1;
-          old_back_n_r  <= UNDEC_W'(old_cells);
-          old_back_id_r <= old_ids_r[old_at];
         end else begin
-          for (int k = 0; k < UNDEC; k++) begin
+          for (int k = 1; k < UNDEC; k++) begin
             if (k < int'(old_cells)) begin
               {spare_ok, spare} = store_back({spare_ok, spare}, old_ids_r[old_at][k]);
             end
+          end
+          if (end_r && (end_id_r == old_id_r[old_at])) begin
+            old_back_r    <= 1'b1;
+            old_back_id_r <= old_id_r[old_at];
+          end else begin
+            {spare_ok, spare} = store_back({spare_ok, spare}, old_id_r[old_at]);
           end
         end
       end
@@ -596,27 +595,23 @@ module zt_qm_wr
         old_ids_r[old_put]   <= held_id;
       end
 
-      // Cells of dropped frames back to the store, after their status
-      if (old_back_r && !(end_r && (end_id_r == old_back_id_r[0]))) begin
+      // Dropped frames back to the store, the heads after their status
+      if (old_back_r && !(end_r && (end_id_r == old_back_id_r))) begin
         old_back_r <= 1'b0;
-        for (int k = 0; k < UNDEC; k++) begin
-          if (k < int'(old_back_n_r)) begin
-            {spare_ok, spare} = store_back({spare_ok, spare}, old_back_id_r[k]);
-          end
-        end
+        {spare_ok, spare} = store_back({spare_ok, spare}, old_back_id_r);
       end
       if (end_back_r && o_stat_req && i_stat_gnt) begin
         end_back_r <= 1'b0;
-        for (int k = 0; k < UNDEC; k++) begin
-          if (k < int'(end_back_n_r)) begin
-            {spare_ok, spare} = store_back({spare_ok, spare}, end_back_id_r[k]);
-          end
-        end
+        {spare_ok, spare} = store_back({spare_ok, spare}, end_back_id_r);
       end
       if (end_back) begin
+        for (int k = 1; k < UNDEC; k++) begin
+          if (k < int'(cells)) begin
+            {spare_ok, spare} = store_back({spare_ok, spare}, held_id[k]);
+          end
+        end
         end_back_r    <= 1'b1;
-        end_back_n_r  <= UNDEC_W'(cells);
-        end_back_id_r <= held_id;
+        end_back_id_r <= held_id[0];
       end
 
       // Status recorded
@@ -723,8 +718,8 @@ module zt_qm_wr
   int store_sum;
 
   always_comb begin
-    store_sum = $countones(spare_ok_r) + int'(held_r) + int'(owed_r) +
-                (end_back_r ? int'(end_back_n_r) : 0) + (old_back_r ? int'(old_back_n_r) : 0);
+    store_sum = $countones(spare_ok_r) + int'(held_r) + int'(owed_r) + int'(end_back_r) +
+                int'(old_back_r);
     for (int k = 0; k < OLD_SLOTS; k++) begin
       if (old_v_r[k]) begin
         store_sum += int'(old_cells_r[k]);
