@@ -196,6 +196,8 @@ module tb_qm;
   bit     reserve_done;
   bit     reserve_all;
   int     all_done;
+  bit     sof_storm;
+  int     eg_gap_max;
   int     short_cycles;
   int     rsv_peak       [NUM_QUEUES+1];
 
@@ -1000,6 +1002,42 @@ module tb_qm;
     end
   endtask
 
+  // Broadcast frames with a bad FCS queue up at blocked ports, whose readers
+  // then skip them back to back, each with a start record read. Meanwhile
+  // every lane starts runts and short frames at the minimum gap, whose start
+  // records must still be written in time.
+  task automatic sof_storm_traffic(int lane);
+    int bcast;
+    bcast = ((1 << NUM_PORTS) - 1) & ~(1 << lane);
+    for (int n = 0; n < 25; n++) begin
+      int s;
+      s = new_frame(lane, 64, bcast, 0, 1'b0, FERR_FCS, 1'b0);
+      plan_q[lane].push_back(s);
+      sent_frames++;
+      send_beats(lane, s);
+      repeat (3) @(negedge clk);
+    end
+    while (cycle < block_until - 10) begin
+      @(negedge clk);
+    end
+    for (int n = 0; n < 60; n++) begin
+      int s;
+      s = new_frame(lane, 12 + 2 * (n % 10), 0, 0, 1'b1, FERR_FCS, 1'b0);
+      plan_q[lane].push_back(s);
+      sent_frames++;
+      send_beats(lane, s);
+      repeat (3) @(negedge clk);
+      s = new_frame(lane, 64, 1 << ((lane + 1 + n) % NUM_PORTS), 0, 1'b0, FERR_NONE, 1'b0);
+      if (frames[s].dest == (1 << lane)) begin
+        frames[s].dest = 1 << ((lane + 2) % NUM_PORTS);
+      end
+      plan_q[lane].push_back(s);
+      sent_frames++;
+      send_beats(lane, s);
+      repeat (3) @(negedge clk);
+    end
+  endtask
+
   // Runt after a frame whose decision is held. The decision is released at
   // a sweep of eight offsets around the runt's last beat, so that in some
   // pairs it reaches the writer in the cycle in which the runt ends, and
@@ -1141,6 +1179,10 @@ module tb_qm;
       if (lane == 0) begin
         limit_traffic();
       end
+      return;
+    end
+    if (sof_storm) begin
+      sof_storm_traffic(lane);
       return;
     end
     if (reserve_all) begin
@@ -1411,7 +1453,7 @@ module tb_qm;
         if (w.eof) begin
           check_frame(p, tc, got, w.err, w.skip);
           busy = 1'b0;
-          gap  = int'($urandom_range(0, 4));
+          gap  = int'($urandom_range(0, eg_gap_max));
         end
       end
     end
@@ -1543,6 +1585,8 @@ module tb_qm;
     host_long_pct = 0;
     short_sof = 0;
     reserve_all = 1'b0;
+    sof_storm = 1'b0;
+    eg_gap_max = 4;
     all_done = 0;
     short_cycles = 0;
     foreach (rsv_peak[q]) rsv_peak[q] = 0;
@@ -1614,6 +1658,14 @@ module tb_qm;
         mcast_pct    = 20;
         expect_drops = 1;
       end
+      "sof_storm": begin
+        sof_storm   = 1'b1;
+        host_in     = 0;
+        block_until = 8000;
+        block_mask  = 8'hFF;
+        ready_pct   = 100;
+        eg_gap_max  = 0;
+      end
       "reserve_all": begin
         reserve_all  = 1'b1;
         block_until  = 70000;
@@ -1682,6 +1734,11 @@ module tb_qm;
     end
     if (reserve_all) begin
       port_cfg[HOST_PORT].max_len = LEN_W'(64);
+    end
+    if (sof_storm) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        port_cfg[p].max_len = LEN_W'(64);
+      end
     end
 
     repeat (5) @(negedge clk);
