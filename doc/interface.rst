@@ -305,7 +305,9 @@ takes its cells from its writer's store, and they stay in the store's
 partition until the frame's decision. At the decision the cells of an
 admitted frame are charged to its queues and leave the store, which the free
 list then refills. A frame that is dropped, and a runt, give their cells back
-to the store once their status is recorded. The free list always holds every
+to the store at their end, or at the decision if it comes later, and the head
+cell once their status is recorded, because the head names the frame. The free
+list always holds every
 reserve cell that no queue has charged and every cell it owes the stores, and
 admission never draws on either, so a pool filled by best-effort frames can
 take no cell from a scheduled queue within its reserve or from a store.
@@ -409,19 +411,22 @@ time (ends at 0, 32, 64 and 96 cycles before). A runt takes no decision and no
 slot.
 
 Store of spare cells. The store holds the spares, the cells of undecided
-frames, the cells the free list owes it and those of a dropped frame waiting
-for its status. A cell leaves the partition only when it is charged to a queue,
-and the store is then owed a cell, which the free list grants within 32 cycles
-(one grant of up to two cells per cycle by round robin over the nine writers,
-three grants for five cells, and five cycles for the free list's RAM read). A
-frame whose cells are still in the partition therefore had its decision point
-within the last 188 cycles (96 of decision wait, 32 of refill and 60 from the
-start of frame to the latest decision point at byte 120). A lane fills at most
-two cells in any 32 cycles, because a frame of k cells (k of 2 or more) takes
-at least 32 × (k − 1) + 1 cycles, so those frames hold at most 188 / 16 = 11
-cells. One more cell covers the frame being started, one the cell of a runt
-waiting for its status and one the cell about to be taken, which gives 14. A
-frame then never waits for a spare at a cell boundary.
+frames, the cells the free list owes it and the head cell of a dropped frame
+waiting for its status. A cell leaves the partition only when it is charged to
+a queue, and the store is then owed a cell, which the free list grants within
+32 cycles (one grant of up to two cells per cycle by round robin over the nine
+writers, three grants for five cells, and five cycles for the free list's RAM
+read). A dropped frame is cut at its next cell boundary, at most 32 cycles
+after its decision, and its cells come back then. A frame whose cells are
+still out of the spares therefore started at most 188 cycles ago (60 from the
+start of frame to the latest decision point at byte 120, 96 of decision wait
+and 32 of refill or cut). A lane fills at most two cells in any 32 cycles,
+because a frame of k cells (k of 2 or more) takes at least 32 × (k − 1) + 1
+cycles, so those frames hold at most 188 / 16 = 11 cells. One more cell covers
+the frame being started, one the head cell of the last frame that ended, if it
+was dropped and its status is not yet recorded (one frame at a time waits for
+its status), and one the cell about to be taken, which gives 14. A frame then
+never waits for a spare at a cell boundary.
 
 The decision admission rate stays at one every three cycles, as the table of
 section 4.6 assumes. The decision wait is the decision path's bound and holds
