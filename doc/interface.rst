@@ -307,10 +307,10 @@ admitted frame are charged to its queues and leave the store, which the free
 list then refills. A frame that is dropped, and a runt, give their cells back
 to the store at their end, or at the decision if it comes later, and the head
 cell once their status is recorded, because the head names the frame. The free
-list always holds every
-reserve cell that no queue has charged and every cell it owes the stores, and
-admission never draws on either, so a pool filled by best-effort frames can
-take no cell from a scheduled queue within its reserve or from a store.
+list always holds every reserve cell that no queue has charged and every cell
+it owes the stores, and admission never draws on either, so a pool filled by
+best-effort frames can take no cell from a scheduled queue within its reserve
+or from a store.
 
 A frame fills at most five cells before its decision, and a frame still
 undecided when it needs a sixth cell is ended with an error. The count is set
