@@ -31,16 +31,14 @@ package zt_pkg;
 
   // Cells a frame may fill before its decision. The latest decision is that
   // of an IPv6 Delay_Resp with a tag, whose requestingPortIdentity ends at
-  // byte 120 (18 + 40 + 8 + 54). Its decision reaches the writer at most 69
-  // cycles later: 5 through the lane, 31 of two-step lookup, 30 behind ten
-  // decisions admitted one every three cycles and 3 through admission. At
-  // 2 bytes a cycle that is byte 258, in the fifth cell. Each writer holds as
-  // many pre-allocated cells, so such a frame needs no pool cell before its
-  // decision.
+  // byte 120 (18 + 40 + 8 + 54). Its decision reaches the writer at most 93
+  // cycles later: 5 through the lane, 31 of two-step lookup, 54 behind
+  // eighteen decisions admitted one every three cycles and 3 through
+  // admission. At 2 bytes a cycle that is byte 306, in the fifth cell. The
+  // writer's store covers these cells apart from the shared pool.
   localparam int DRESP_KEY_END   = 120;
-  localparam int DEC_LATE_CYCLES = 5 + 31 + 30 + 3;
+  localparam int DEC_LATE_CYCLES = 5 + 31 + 54 + 3;
   localparam int UNDECIDED_CELLS = (DRESP_KEY_END + 2 * DEC_LATE_CYCLES) / 64 + 1;
-  localparam int PREALLOC_CELLS  = UNDECIDED_CELLS;
 
   localparam int FDB_SETS       = 1024;
   localparam int FDB_SET_W      = 10;
