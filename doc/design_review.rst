@@ -61,8 +61,8 @@ under Verilator and the unit tests in the simulator.
        decision of a Delay_Resp over IPv6 with a VLAN tag comes at most 93
        cycles after byte 120, in the fifth cell (interface specification,
        sections 4.6 and 4.6.1).
-     - ``reserved_class``, ``dresp_pool_full``, ``dresp_pool_late``,
-       ``runt_storm``, and the buffer unit test
+     - ``reserved_class``, ``dresp_pool_full``, ``dresp_pool_late``, and the
+       buffer unit test
        ``reserve``, whose scheduled frames decide at byte 64, at byte 182 and
        at byte 300, the latest that the buffer can be given, with the shared
        pool at zero free cells
