@@ -628,9 +628,9 @@ module tb_qm;
   // Buffer status against the queue model
   // ===========================================================================
 
-  // After a quiet spell every admitted copy has ended and none is being read,
-  // so each queue is charged the cells of its frames and the pool has the
-  // rest. A queue that holds an errored frame is not compared, and neither is
+  // After a quiet spell every admitted copy has ended, none is being read and
+  // the link walker is idle, so each queue is charged the cells of its frames
+  // and the pool has the rest. A queue that holds an errored frame is not compared, and neither is
   // the free count then. Dropped frames go back to the free list a cell at a
   // time, so the free count is compared only once the free list holds every
   // cell outside the queued frames.
@@ -702,7 +702,12 @@ module tb_qm;
 
   always @(posedge clk) begin
     bit busy;
-    busy = !rst_n || !ready || dec.valid || host_beat.valid || hrx_tvalid || (dec_q.size() != 0);
+    // A walked chain stays charged until the walker has returned it
+    busy = !rst_n || !ready || dec.valid || host_beat.valid || hrx_tvalid || (dec_q.size() != 0) ||
+           u_dut.u_link.act_r || (u_dut.u_link.count_r != 0);
+    for (int p = 0; p < NUM_BPORTS; p++) begin
+      busy = busy || u_dut.job[p].valid;
+    end
     for (int p = 0; p < NUM_PORTS; p++) begin
       busy = busy || rx_beat[p].valid || eg_word[p].valid || grant[p].valid;
     end
