@@ -33,10 +33,14 @@ module zt_qm_adm
     input  desc_stat_t [NUM_BPORTS-1:0]             i_stat_data,
     output logic       [NUM_BPORTS-1:0]             o_stat_gnt,
 
-    // Chains pending return
-    input logic               i_job_push,
-    input logic [NCELL_W-1:0] i_job_cells,
-    input logic               i_walk_free,
+    // Chains returned by the walker
+    input walk_rel_t i_walk_rel,
+
+    // Free list and writers' stores, for the spare invariant only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [     CELL_W:0]              i_free_count,
+    input logic [NUM_BPORTS-1:0][STORE_W-1:0] i_owed,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Readers
     input  logic       [NUM_BPORTS-1:0]             i_pop,
@@ -117,7 +121,6 @@ module zt_qm_adm
   // Admission and pool
   // ===========================================================================
 
-  logic signed [    POOL_W-1:0] pend_r;
   logic signed [    POOL_W-1:0] avail;
   logic                         commit;
   logic        [NUM_BPORTS-1:0] copy;
@@ -131,7 +134,6 @@ module zt_qm_adm
       .i_rst_n (i_rst_n),
       .i_qcfg  (i_qcfg),
       .i_charge(charge_r),
-      .i_pend  (pend_r),
       .o_avail (avail)
   );
 
@@ -231,6 +233,16 @@ module zt_qm_adm
     end
   end
 
+  // Queue heads by queue index, the indices past the last queue at 0
+  logic [QIDX_SLOTS-1:0][CELL_W-1:0] head_of;
+
+  always_comb begin
+    head_of = '0;
+    for (int q = 0; q < NQ; q++) begin
+      head_of[q] = head_r[q];
+    end
+  end
+
   zt_ram_sp #(
       .DEPTH(NUM_CELLS),
       .WIDTH(STAT_W)
@@ -238,7 +250,7 @@ module zt_qm_adm
       .i_clk  (i_clk),
       .i_en   (stat_we || stat_rd),
       .i_we   (stat_we),
-      .i_addr (stat_we ? stat_waddr : head_r[stat_rd_q]),
+      .i_addr (stat_we ? stat_waddr : head_of[stat_rd_q]),
       .i_wdata(stat_wdata),
       .i_wmask({STAT_W{1'b1}}),
       .o_rdata(stat_q)
@@ -368,12 +380,31 @@ module zt_qm_adm
     end
   end
 
+  // Writer state by port number, the numbers past the last port empty
+  wr_fin_t  [PORT_SLOTS-1:0] fin_of;
+  wr_fin_t  [PORT_SLOTS-1:0] last_fin_of;
+  wr_prog_t [PORT_SLOTS-1:0] prog_of;
+  wr_prog_t [PORT_SLOTS-1:0] prog_end_of;
+
+  always_comb begin
+    fin_of      = '0;
+    last_fin_of = '0;
+    prog_of     = '0;
+    prog_end_of = '0;
+    for (int p = 0; p < NUM_BPORTS; p++) begin
+      fin_of[p]      = i_fin[p];
+      last_fin_of[p] = last_fin_r[p];
+      prog_of[p]     = i_prog[p];
+      prog_end_of[p] = i_prog_end[p];
+    end
+  end
+
   // Head of a queue changes to frame (id, port). Its length is unknown while
   // the writer still stores it, is taken from the final status if the writer
   // has recorded it, and is read from the status RAM otherwise.
   function automatic logic in_writer(input logic [CELL_W-1:0] id, input logic [PORT_W-1:0] port,
-                                     input wr_prog_t [NUM_BPORTS-1:0] prog,
-                                     input wr_prog_t [NUM_BPORTS-1:0] prog_end);
+                                     input wr_prog_t [PORT_SLOTS-1:0] prog,
+                                     input wr_prog_t [PORT_SLOTS-1:0] prog_end);
     return (prog[port].active && (prog[port].id == id)) ||
            (prog_end[port].active && (prog_end[port].id == id));
   endfunction
@@ -395,12 +426,7 @@ module zt_qm_adm
       nx_wait_r      <= '0;
       stat_rd_pend_r <= 1'b0;
       stat_rd_q_r    <= '0;
-      pend_r         <= '0;
     end else begin
-      // Pending chains
-      pend_r <= pend_r + POOL_W'(i_job_push ? i_job_cells : '0) + POOL_W'(rel.hold) -
-                POOL_W'(rel.unhold) - POOL_W'(i_walk_free);
-
       stat_rd_pend_r <= stat_rd;
       stat_rd_q_r <= stat_rd_q;
 
@@ -447,14 +473,18 @@ module zt_qm_adm
         if ((q == HOST_QUEUE) || (i_rel_fin[p].tc == t)) begin
           charge = charge - CHARGE_W'(i_rel_fin[p].amount);
         end
+        if (i_walk_rel.valid && (i_walk_rel.port == PORT_W'(p)) &&
+            ((q == HOST_QUEUE) || (i_walk_rel.tc == t))) begin
+          charge = charge - CHARGE_W'(i_walk_rel.cells);
+        end
         charge_r[q] <= charge;
 
         // Snoop the final status of the head frame
-        if ((cnt_r[q] != '0) && i_fin[hport_r[q]].valid && (i_fin[hport_r[q]].id == head_r[q]) &&
+        if ((cnt_r[q] != '0) && fin_of[hport_r[q]].valid && (fin_of[hport_r[q]].id == head_r[q]) &&
             (hst_r[q] != H_WAIT)) begin
           hknown_r[q] <= 1'b1;
-          hlen_r[q]   <= i_fin[hport_r[q]].len;
-          herr_r[q]   <= i_fin[hport_r[q]].err;
+          hlen_r[q]   <= fin_of[hport_r[q]].len;
+          herr_r[q]   <= fin_of[hport_r[q]].err;
           hst_r[q]    <= H_READY;
         end else if (stat_rd_pend_r && (stat_rd_q_r == QIDX_W'(q)) && (hst_r[q] == H_STAT_WAIT)) begin
           hknown_r[q] <= 1'b1;
@@ -497,16 +527,16 @@ module zt_qm_adm
           logic stored;
           logic fin_now;
           logic fin_hit;
-          stored  = in_writer(nh_id, nh_port, i_prog, i_prog_end);
-          fin_now = i_fin[nh_port].valid && (i_fin[nh_port].id == nh_id);
+          stored  = in_writer(nh_id, nh_port, prog_of, prog_end_of);
+          fin_now = fin_of[nh_port].valid && (fin_of[nh_port].id == nh_id);
           fin_hit = !stored && (fin_now ||
-                                (last_fin_r[nh_port].valid && (last_fin_r[nh_port].id == nh_id)));
+                                (last_fin_of[nh_port].valid && (last_fin_of[nh_port].id == nh_id)));
           head_r[q]   <= nh_id;
           hport_r[q]  <= nh_port;
           hst_r[q]    <= (stored || fin_hit) ? H_READY : H_STAT;
           hknown_r[q] <= fin_hit;
-          hlen_r[q]   <= fin_now ? i_fin[nh_port].len : last_fin_r[nh_port].len;
-          herr_r[q]   <= fin_now ? i_fin[nh_port].err : last_fin_r[nh_port].err;
+          hlen_r[q]   <= fin_now ? fin_of[nh_port].len : last_fin_of[nh_port].len;
+          herr_r[q]   <= fin_now ? fin_of[nh_port].err : last_fin_of[nh_port].err;
         end
       end
     end
@@ -537,9 +567,6 @@ module zt_qm_adm
   a_one_pop_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (|(i_pop & nx_pend_r & ~nx_rd)) == 1'b0);
 
-  a_pend_positive :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pend_r >= 0);
-
   // Charges beyond the reserves never exceed the shared pool
   logic [SUM_W-1:0] over_total;
   logic [SUM_W-1:0] reserve_total;
@@ -558,6 +585,31 @@ module zt_qm_adm
   a_pool_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (over_total == '0) || (over_total + reserve_total <= SUM_W'(NUM_CELLS - PRE_CELLS)));
+
+  // Spare invariant: the free list always holds every unused reserve and
+  // every cell owed to the writers' stores, so neither a scheduled queue
+  // within its reserve nor a store ever finds it short. It holds for any
+  // reserves that fit beside the stores.
+  logic [SUM_W-1:0] unused_total;
+  logic [SUM_W-1:0] owed_total;
+
+  always_comb begin
+    unused_total = '0;
+    owed_total   = '0;
+    for (int q = 0; q < NQ; q++) begin
+      if (charge_r[q] < CHARGE_W'(i_qcfg[q].reserve)) begin
+        unused_total = unused_total + SUM_W'(CHARGE_W'(i_qcfg[q].reserve) - charge_r[q]);
+      end
+    end
+    for (int p = 0; p < NUM_BPORTS; p++) begin
+      owed_total = owed_total + SUM_W'(i_owed[p]);
+    end
+  end
+
+  a_spare_cover :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_ready && (reserve_total <= SUM_W'(NUM_CELLS - PRE_CELLS))) |->
+    (SUM_W'(i_free_count) >= unused_total + owed_total));
 
   for (genvar q = 0; q < NQ; q++) begin : g_queue
     a_count_range :

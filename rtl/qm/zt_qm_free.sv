@@ -116,26 +116,21 @@ module zt_qm_free
     from_acc    = !from_pop && !rd_pend_r && (words_r == '0) &&
                   (acc_cnt_r != '0) && (acc_cnt_r != 3'(IDS));
     can_pop = !init_r && (from_pop || from_acc);
-    o_alloc_id = from_pop ? pop_r[0] : acc_r[acc_cnt_r-3'd1];
+    o_alloc_id = from_pop ? pop_r[0] : acc_r[2'(acc_cnt_r-3'd1)];
     o_alloc_id2 = pop_r[1];
     o_alloc_two = (pop_cnt_r >= POP_W'(2));
     take_two = |(o_alloc_gnt & i_alloc_pair) && o_alloc_two;
   end
 
-  // A writer missing two cells goes first, because a writer missing only one
-  // still holds two and has the rest of its cell to wait.
-  logic [NUM_BPORTS-1:0] alloc_pick;
-
-  assign alloc_pick = (|(i_alloc_req & i_alloc_pair)) ? (i_alloc_req & i_alloc_pair) : i_alloc_req;
-
-
+  // Plain round robin, so every writer owed cells is served within
+  // NUM_BPORTS grants
   zt_qm_rr #(
       .N(NUM_BPORTS)
   ) u_alloc_rr (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_en   (can_pop),
-      .i_req   (alloc_pick),
+      .i_req  (i_alloc_req),
       .o_gnt  (o_alloc_gnt)
   );
 

@@ -58,9 +58,11 @@ module zt_qm_rd
     input  logic              i_ecnt_done,
     input  logic              i_ecnt_last,
 
-    // Chain to free
-    output job_t o_job,
-    input  logic i_job_gnt,
+    // Chain to free, charged to this port's queue of class o_job_tc until
+    // the walker has returned it
+    output job_t              o_job,
+    output logic [  TC_W-1:0] o_job_tc,
+    input  logic              i_job_gnt,
 
     // Egress words
     output eg_word_t o_word,
@@ -144,9 +146,25 @@ module zt_qm_rd
   logic                     start;
   logic                     head_fin;
 
+  // Writer state by port number, the numbers past the last port empty
+  wr_fin_t    [PORT_SLOTS-1:0] fin_of;
+  wr_prog_t   [PORT_SLOTS-1:0] prog_of;
+  wr_prog_t   [PORT_SLOTS-1:0] prog_end_of;
+
+  always_comb begin
+    fin_of      = '0;
+    prog_of     = '0;
+    prog_end_of = '0;
+    for (int p = 0; p < NUM_BPORTS; p++) begin
+      fin_of[p]      = i_fin[p];
+      prog_of[p]     = i_prog[p];
+      prog_end_of[p] = i_prog_end[p];
+    end
+  end
+
   always_comb begin
     head     = HOST ? i_head[0] : i_head[i_grant.tc];
-    head_fin = i_fin[head.port].valid && (i_fin[head.port].id == head.id);
+    head_fin = fin_of[head.port].valid && (fin_of[head.port].id == head.id);
     if (HOST) begin
       start = i_ready && !run_r && !hold_v_r && head.valid && (head.known || head_fin);
     end else begin
@@ -170,11 +188,11 @@ module zt_qm_rd
   logic [NCELL_W-1:0] ncells;
 
   always_comb begin
-    live_cur = i_prog[fport_r].active && (i_prog[fport_r].id == fx_r);
-    live_end = i_prog_end[fport_r].active && (i_prog_end[fport_r].id == fx_r);
+    live_cur = prog_of[fport_r].active && (prog_of[fport_r].id == fx_r);
+    live_end = prog_end_of[fport_r].active && (prog_end_of[fport_r].id == fx_r);
     live     = live_cur || live_end;
-    wcount   = live_cur ? i_prog[fport_r].words : i_prog_end[fport_r].words;
-    fin_hit  = i_fin[fport_r].valid && (i_fin[fport_r].id == fx_r);
+    wcount   = live_cur ? prog_of[fport_r].words : prog_end_of[fport_r].words;
+    fin_hit  = fin_of[fport_r].valid && (fin_of[fport_r].id == fx_r);
     nwords   = words_of(len_r);
     ncells   = cells_of(len_r);
   end
@@ -232,13 +250,13 @@ module zt_qm_rd
   logic              early;
 
   always_comb begin
-    head_cur   = i_prog[head.port].active && (i_prog[head.port].id == head.id);
-    head_end   = i_prog_end[head.port].active && (i_prog_end[head.port].id == head.id);
-    head_words = head_cur ? i_prog[head.port].words : i_prog_end[head.port].words;
+    head_cur   = prog_of[head.port].active && (prog_of[head.port].id == head.id);
+    head_end   = prog_end_of[head.port].active && (prog_end_of[head.port].id == head.id);
+    head_words = head_cur ? prog_of[head.port].words : prog_end_of[head.port].words;
     head_known = head.known || head_fin;
-    head_len   = head_fin ? i_fin[head.port].len : head.len;
+    head_len   = head_fin ? fin_of[head.port].len : head.len;
     head_skip  = (head.known && (head.err != FERR_NONE)) ||
-                 (head_fin && (i_fin[head.port].err != FERR_NONE));
+                 (head_fin && (fin_of[head.port].err != FERR_NONE));
     early      = !HOST && start && !head_skip &&
                  (head_known ? (words_of(head_len) > WIDX_W'(1)) :
                                ((head_cur || head_end) && (head_words > WIDX_W'(1)))) &&
@@ -274,6 +292,7 @@ module zt_qm_rd
   assign o_ecnt_req = (fs_r == FS_ECNT);
   assign o_ecnt_id  = fz_id_r;
   assign o_job      = job_r;
+  assign o_job_tc   = fz_tc_r;
 
   // ===========================================================================
   // Output FIFO
@@ -370,10 +389,10 @@ module zt_qm_rd
         fport_r <= head.port;
         ftc_r <= HOST ? '0 : i_grant.tc;
         known_r <= head.known || head_fin;
-        len_r <= head_fin ? i_fin[head.port].len : head.len;
-        err_r <= head_fin ? i_fin[head.port].err : head.err;
+        len_r <= head_fin ? fin_of[head.port].len : head.len;
+        err_r <= head_fin ? fin_of[head.port].err : head.err;
         skip_r       <= (head.known && (head.err != FERR_NONE)) ||
-                        (head_fin && (i_fin[head.port].err != FERR_NONE));
+                        (head_fin && (fin_of[head.port].err != FERR_NONE));
         start_pend_r <= 1'b1;
         start_done_r <= 1'b0;
         k_r <= '0;
@@ -382,8 +401,8 @@ module zt_qm_rd
         nlink_ok_r <= 1'b0;
       end else if (run_r && fin_hit) begin
         known_r <= 1'b1;
-        len_r   <= i_fin[fport_r].len;
-        err_r   <= i_fin[fport_r].err;
+        len_r   <= fin_of[fport_r].len;
+        err_r   <= fin_of[fport_r].err;
       end
 
       // Descriptor, read once no earlier start word is waiting
@@ -532,8 +551,7 @@ module zt_qm_rd
         if (!hold_mcast_r && !hold_skip_r) begin
           fs_r <= (hold_last_r != hold_id_r) ? FS_RET_LAST : FS_RET_HEAD;
         end else begin
-          fz_rel_r <= 1'b1;
-          fs_r     <= hold_mcast_r ? FS_ECNT : FS_JOB;
+          fs_r <= hold_mcast_r ? FS_ECNT : FS_JOB;
         end
       end else begin
         case (fs_r)
@@ -552,9 +570,12 @@ module zt_qm_rd
               fs_r <= FS_ECNT_WAIT;
             end
           end
+          // Another copy still holds the cells, so only the last copy's
+          // charge waits for the walker
           FS_ECNT_WAIT: begin
             if (i_ecnt_done) begin
-              fs_r <= i_ecnt_last ? FS_JOB : FS_IDLE;
+              fs_r     <= i_ecnt_last ? FS_JOB : FS_IDLE;
+              fz_rel_r <= !i_ecnt_last;
             end
           end
           FS_JOB: begin
