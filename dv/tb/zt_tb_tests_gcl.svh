@@ -481,6 +481,8 @@
     realtime         worst_ps = 0.0;
     realtime         worst_size_ps [6];
     realtime         stop_ps;
+    bit              ci_span = $test$plusargs("SPAN=ci");
+    int              probes = ci_span ? 12 : 24;
 
     tb_budget(400000);
     gcl_setup();
@@ -495,12 +497,12 @@
     wait_tod(s_ns);
 
     // 600% best effort into port 7
-    stop_ps = sim_of(s_ns + 27 * 60000);
+    stop_ps = sim_of(s_ns + longint'(probes + 3) * 60000);
     for (int p = 1; p <= 6; p++)
       gcl_flood(p, 7, p % 7, stop_ps, 64, 1518);
     tx_mbx_en[7] = 1'b1;
 
-    for (int k = 0; k < 24; k++) begin
+    for (int k = 0; k < probes; k++) begin
       longint     open_ns = s_ns + longint'(k + 2) * 60000;
       zt_rx_frame probe = new();
       zt_tx_frame out;
@@ -528,7 +530,7 @@
     $display("MEASURE latency_gated_ns %0.1f", worst_ps / 1000.0);
     wait_sim(stop_ps);
     tb_drain(200000, 2 * int'(list.cycle_ns / 16) + 3000);
-    gcl_results("latency_gated", 100);
+    gcl_results("latency_gated", ci_span ? 50 : 100);
     gcl_check_overrun_counters();
     tb_check_counters();
     $display("MEASURE latency_gated_cycles %0d", cycle - start);
@@ -544,6 +546,8 @@
     longint unsigned start = cycle;
     longint          s_ns [NUM_PORTS];
     realtime         stop_ps;
+    bit              ci_span = $test$plusargs("SPAN=ci");
+    int              span_cycles = ci_span ? 60000 : 180000;
 
     tb_budget(400000);
     gcl_setup();
@@ -562,7 +566,7 @@
     end
     wait_tod(s_ns[0]);
 
-    stop_ps = $realtime + 180000 * CYCLE_PS;
+    stop_ps = $realtime + span_cycles * CYCLE_PS;
     for (int p = 0; p < NUM_PORTS; p++) begin
       automatic int src = p;
       fork
@@ -574,7 +578,7 @@
     end
     wait_sim(stop_ps);
     tb_drain(200000);
-    gcl_results("gcl_edges", 1000, 20);
+    gcl_results("gcl_edges", ci_span ? 300 : 1000, 20);
     gcl_check_overrun_counters();
     tb_check_counters();
     $display("MEASURE gcl_edges_cycles %0d", cycle - start);
@@ -592,6 +596,8 @@
     gcl_list         open_list = new();
     longint          s_ns;
     realtime         stop_ps;
+    bit              ci_span = $test$plusargs("SPAN=ci");
+    int              swaps = ci_span ? 3 : 8;
 
     tb_budget(400000);
     gcl_setup();
@@ -602,12 +608,12 @@
     gcl_program(3, open_list, tod_at($realtime) + 60000, s_ns);
     wait_tod(s_ns);
 
-    stop_ps = $realtime + 200000 * CYCLE_PS;
+    stop_ps = $realtime + (ci_span ? 60000 : 200000) * CYCLE_PS;
     gcl_flood(1, 3, 0, stop_ps, 1400, 1518);
     gcl_flood(2, 3, 2, stop_ps, 1000, 1518);
     tb_wait_cycles(2000);
 
-    for (int k = 0; k < 8; k++) begin
+    for (int k = 0; k < swaps; k++) begin
       gcl_list list = new();
       longint  base = tod_at($realtime) + 60000 + 1013 * k;
       list.cycle_ns = 40000 + 1000 * k;
@@ -625,7 +631,7 @@
     end
     wait_sim(stop_ps);
     tb_drain(200000);
-    gcl_results("gcl_swap_mid_frame", 300);
+    gcl_results("gcl_swap_mid_frame", ci_span ? 80 : 300);
     gcl_check_overrun_counters();
     tb_check_counters();
     $display("MEASURE gcl_swap_mid_frame_cycles %0d", cycle - start);
@@ -832,6 +838,8 @@
     longint          s_ns, s_lo, s_hi, t_before;
     int              status, ns, lo, hi;
     realtime         stop_ps;
+    bit              ci_span = $test$plusargs("SPAN=ci");
+    int              list_cycles = ci_span ? 5 : 20;
 
     tb_budget(400000);
 
@@ -850,7 +858,7 @@
       tb_error("a change with a base time decades ahead is not pending");
     zt_gcl_model_unswap(1);
 
-    stop_ps = $realtime + 100000 * CYCLE_PS;
+    stop_ps = $realtime + (ci_span ? 40000 : 100000) * CYCLE_PS;
     gcl_flood(2, 1, 0, stop_ps, 64, 1518);
     gcl_flood(3, 1, 3, stop_ps, 64, 1518);
     gcl_flood(4, 1, 3, stop_ps, 64, 300);
@@ -872,19 +880,19 @@
       s_ns = s_lo;
     end
     zt_gcl_model_swap(1, s_ns);
-    wait_tod(s_ns + 20 * list.cycle_ns);
+    wait_tod(s_ns + list_cycles * list.cycle_ns);
 
     // back by one second, the running list is recomputed
     gcl_time_cmd(1 << 1 | 1 << 2, 1, 0);
     gcl_busy_after_set("back", 1);
-    wait_tod(tod_at($realtime) + 20 * list.cycle_ns);
+    wait_tod(tod_at($realtime) + list_cycles * list.cycle_ns);
 
     // a set to a time before the base, where cycles continue backward
     gcl_time_cmd(1, PRESENT_S - 100, 123456);
     gcl_busy_after_set("before_base", 1);
     wait_sim(stop_ps);
     tb_drain(200000, 2 * int'(list.cycle_ns / 16) + 3000);
-    gcl_results("gcl_tod_set", 200);
+    gcl_results("gcl_tod_set", ci_span ? 60 : 200);
     for (int p = 0; p < NUM_PORTS; p++) begin
       int value;
       apb_read(port_reg(p, PR_COUNTER + 4 * CNT_TX_OVERRUN), value);
@@ -906,6 +914,8 @@
     gcl_list         list;
     longint          s_ns;
     realtime         stop_ps;
+    bit              ci_span = $test$plusargs("SPAN=ci");
+    int              changes = ci_span ? 4 : 10;
 
     tb_budget(400000);
     gcl_setup();
@@ -915,12 +925,12 @@
     list.add(8'hFF, 30000);
     gcl_program(6, list, tod_at($realtime) + 40000, s_ns);
     wait_tod(s_ns);
-    stop_ps = $realtime + 150000 * CYCLE_PS;
+    stop_ps = $realtime + (ci_span ? 50000 : 150000) * CYCLE_PS;
     gcl_flood(0, 6, 0, stop_ps, 1400, 1518);
     gcl_flood(1, 6, 1, stop_ps, 1200, 1518);
     tb_wait_cycles(1000);
 
-    for (int k = 0; k < 10; k++) begin
+    for (int k = 0; k < changes; k++) begin
       list = new();
       list.cycle_ns = 20000 + 3000 * (k % 3);
       list.ext_ns = 1000 * (k % 4);
@@ -937,7 +947,7 @@
     gcl_program(6, list, tod_at($realtime) + 1000, s_ns);
     wait_sim(stop_ps);
     tb_drain(200000);
-    gcl_results("gcl_late_change", 200);
+    gcl_results("gcl_late_change", ci_span ? 50 : 200);
     gcl_check_overrun_counters();
     tb_check_counters();
     $display("MEASURE gcl_late_change_cycles %0d", cycle - start);
@@ -987,27 +997,34 @@
     realtime         stop_ps;
     gcl_list         list = new();
     longint          s_ns;
+    bit              ci_span = $test$plusargs("SPAN=ci");
+    int              free_cycles = ci_span ? 40000 : 80000;
+    int              gated_from = ci_span ? 2 : 10;
+    int              gated_windows = ci_span ? 8 : 30;
+    int              limit = ci_span ? 256 : 2047;
 
     tb_budget(1000000);
     gcl_setup();
     gcl_start('h40);
-    apb_write(REG_QCFG + 4 * (8 * 6 + 5), (2047 << 16) | 128);
-    apb_write(REG_QCFG + 4 * (8 * 6 + 6), (2047 << 16) | 128);
+    // The CI span also caps the flooded queues, whose backlog sets the drain
+    apb_write(REG_QCFG + 4 * (8 * 6 + 5), (limit << 16) | 128);
+    apb_write(REG_QCFG + 4 * (8 * 6 + 6), (limit << 16) | 128);
+    apb_write(REG_QCFG + 4 * (8 * 6 + 0), limit << 16);
     zt_model_set_lossy(6, 'hFF);
     gcl_set_cbs(6, 'h60, slopes);
     share.port = 6;
     add_tx_listener(share);
 
     // saturation without lists: class 6 at 20 %, class 5 at 30 %, class 0 fills
-    stop_ps = $realtime + 80000 * CYCLE_PS;
+    stop_ps = $realtime + free_cycles * CYCLE_PS;
     gcl_flood(0, 6, 6, stop_ps, 64, 1518);
     gcl_flood(1, 6, 6, stop_ps, 64, 1518);
     gcl_flood(2, 6, 5, stop_ps, 64, 1518);
     gcl_flood(3, 6, 5, stop_ps, 64, 1518);
     gcl_flood(4, 6, 0, stop_ps, 1518, 1518);
     gcl_flood(5, 6, 0, stop_ps, 1518, 1518);
-    share.from_ps = $realtime + 10000 * CYCLE_PS;
-    share.to_ps = stop_ps - 10000 * CYCLE_PS;
+    share.from_ps = $realtime + (free_cycles / 8) * CYCLE_PS;
+    share.to_ps = stop_ps - (free_cycles / 8) * CYCLE_PS;
     wait_sim(stop_ps);
     cbs_check_share(share, 6, slopes[6], (share.to_ps - share.from_ps) / 1000.0, "free");
     cbs_check_share(share, 5, slopes[5], (share.to_ps - share.from_ps) / 1000.0, "free");
@@ -1025,17 +1042,17 @@
     share = new();
     share.port = 6;
     add_tx_listener(share);
-    share.from_ps = sim_of(s_ns + 10 * 100000);
-    share.to_ps = sim_of(s_ns + 40 * 100000);
+    share.from_ps = sim_of(s_ns + longint'(gated_from) * 100000);
+    share.to_ps = sim_of(s_ns + longint'(gated_from + gated_windows) * 100000);
     stop_ps = share.to_ps + 1000 * CYCLE_PS;
     gcl_flood(2, 6, 5, stop_ps, 64, 1518);
     gcl_flood(3, 6, 5, stop_ps, 64, 1518);
     gcl_flood(4, 6, 0, stop_ps, 1518, 1518);
     wait_sim(stop_ps);
-    cbs_check_share(share, 5, slopes[5], 30 * 50000.0, "gated");
+    cbs_check_share(share, 5, slopes[5], gated_windows * 50000.0, "gated");
     tb_drain(300000, 2 * int'(list.cycle_ns / 16) + 3000);
     $display("MEASURE cbs_share_credit_bound_min_bytes %0.1f", gmon.credit_worst);
-    gcl_results("cbs_share", 500);
+    gcl_results("cbs_share", ci_span ? 200 : 500);
     gcl_check_overrun_counters();
     tb_check_counters();
     $display("MEASURE cbs_share_cycles %0d", cycle - start);

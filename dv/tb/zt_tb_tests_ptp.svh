@@ -245,7 +245,7 @@
 
   task automatic test_tc_accuracy();
     longint unsigned start = cycle;
-    int  messages = 20000;
+    int  messages = $test$plusargs("SPAN=ci") ? 4000 : 20000;
     int  count, total;
     int  count_plus, count_minus;
     int  failures;

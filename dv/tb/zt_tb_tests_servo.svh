@@ -370,7 +370,9 @@
 
   task automatic test_pdly_init();
     longint unsigned start = cycle;
-    int        interval = 8192;
+    bit        ci_span = $test$plusargs("SPAN=ci");
+    int        interval = ci_span ? 4096 : 8192;
+    int        exchanges = ci_span ? 12 : 24;
     int        shift = 2;
     int        nrr_n = 4;
     int        ports [2] = '{3, 6};
@@ -402,8 +404,8 @@
     end
 
     // Good exchanges, then the results against the model
-    pd_wait_exchanges(peers[0], 24, 400000);
-    pd_wait_exchanges(peers[1], 24, 400000);
+    pd_wait_exchanges(peers[0], exchanges, 400000);
+    pd_wait_exchanges(peers[1], exchanges, 400000);
     foreach (ports[i])
       pd_quiet(ports[i]);
     foreach (ports[i])
@@ -501,7 +503,7 @@
   task automatic test_rr_track();
     longint unsigned start = cycle;
     int           interval = 2048;
-    int           window = 32;
+    int           window = $test$plusargs("SPAN=ci") ? 8 : 32;
     real          window_ns = real'(window * interval) * 16.0;
     zt_tb_rate_gm gm;
     longint       addend;
@@ -843,11 +845,14 @@
   task automatic test_servo_lock_short();
     longint unsigned start = cycle;
     sv_request_capture capture = new();
+    bit                ci_span = $test$plusargs("SPAN=ci");
+    int                interval = ci_span ? 4096 : 8192;
+    int                syncs = ci_span ? 20 : 24;
     tb_budget(1500000);
     ptp_pcap("servo_lock_short");
     add_tx_listener(capture);
-    sv_lock_case("servo_short_e2e_plus", 1'b0, 100.0, 2000.0, 8192, 24, 16);
-    sv_lock_case("servo_short_p2p_minus", 1'b1, -100.0, -2000.0, 8192, 24, 16);
+    sv_lock_case("servo_short_e2e_plus", 1'b0, 100.0, 2000.0, interval, syncs, 16);
+    sv_lock_case("servo_short_p2p_minus", 1'b1, -100.0, -2000.0, interval, syncs, 16);
     tb_drain(20000);
     $display("MEASURE servo_lock_short_captured_requests %0d", capture.frames);
     ptp_pcap_done();
@@ -954,7 +959,8 @@
 
   task automatic test_servo_limits();
     longint unsigned start = cycle;
-    int           interval = 8192;
+    bit           ci_span = $test$plusargs("SPAN=ci");
+    int           interval = ci_span ? 4096 : 8192;
     zt_tb_rate_gm gm;
     sv_result     r = new();
     int           irq, count_before, count_after, slew;
@@ -991,7 +997,7 @@
     apb_write(SV_CMD, 1);
     zt_servo_model_rearm();
     sv_expect_status("rearm", SV_STOPPED, 0);
-    sv_run(gm, "servo_limits_rearm", interval, 20, 0.0, 1'b0, r, 1'b1);
+    sv_run(gm, "servo_limits_rearm", interval, ci_span ? 14 : 20, 0.0, 1'b0, r, 1'b1);
     if (!r.locked)
       tb_error("no lock after the rearm");
 
@@ -1016,7 +1022,7 @@
     // Software step of the ToD while locked
     zt_servo_model_enable();
     r = new();
-    sv_run(gm, "servo_limits_relock", interval, 12, 0.0, 1'b0, r, 1'b1);
+    sv_run(gm, "servo_limits_relock", interval, ci_span ? 8 : 12, 0.0, 1'b0, r, 1'b1);
     apb_write(SV_IRQ_STATUS, 'hF);
     apb_write(PTP_REG_SET_SEC_HI, 0);
     apb_write(PTP_REG_SET_SEC_LO, 0);
@@ -1032,7 +1038,7 @@
     tb_wait_cycles(2100);
     zt_servo_model_enable();
     r = new();
-    sv_run(gm, "servo_limits_after_step", interval, 20, 0.0, 1'b0, r, 1'b1);
+    sv_run(gm, "servo_limits_after_step", interval, ci_span ? 16 : 20, 0.0, 1'b0, r, 1'b1);
     if (r.lock_index < 0 || r.lock_index > 14)
       tb_error($sformatf("after the step, offset within +-50 ns from Sync %0d", r.lock_index));
 

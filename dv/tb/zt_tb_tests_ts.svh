@@ -946,6 +946,7 @@
     int             requests = 0;
     int             flooded = 0;
     int             count, value, dropped;
+    int             rounds = $test$plusargs("SPAN=ci") ? 12 : 48;
 
     tb_budget(700000);
     ptp_pcap("runt_after_dresp");
@@ -969,7 +970,7 @@
       ptp_burst((gm + 5) % NUM_PORTS, (gm + 1) % NUM_PORTS, 12);
       ptp_burst((gm + 6) % NUM_PORTS, (gm + 2) % NUM_PORTS, 12);
 
-      for (int k = 0; k < 48; k++)
+      for (int k = 0; k < rounds; k++)
         for (int p = 0; p < NUM_PORTS; p++) begin
           zt_rx_frame f;
           string      encap = PTP_ENCAPS[(k + p) % 6];
@@ -1166,7 +1167,7 @@
   task automatic run_ts_test(input string name, output bit found);
     found = 1'b1;
     case (name)
-      "ts_accuracy":      test_ts_accuracy(20000);
+      "ts_accuracy":      test_ts_accuracy($test$plusargs("SPAN=ci") ? 4000 : 20000);
       "ts_accuracy_full": test_ts_accuracy(48000);
       "ts_flood_dresp":   test_ts_flood_dresp();
       "ts_mode_switch":   test_ts_mode_switch();
