@@ -28,7 +28,7 @@ $(addprefix sim-run-,$(TESTS) $(DV_PTP_RELEASE) $(DV_TS_RELEASE)): sim-run-%:
 	@mkdir -p $(SIM_BUILD)
 	@rm -f $(SIM_BUILD)/$*.pass
 	@test -e $(SIM_LIBZ) || (echo "FAIL $*: $(SIM_LIBZ) missing"; exit 1)
-	@$(POPPY) sim $(SIM_FLAGS) --seed $(DV_SEED) $(SIM_OPTS_$*) +TEST=$* +SEED=$(DV_SEED) $(SIM_PLUS_$*) \
+	@$(POPPY) sim $(SIM_FLAGS) --seed $(DV_SEED) $(SIM_OPTS_$*) +TEST=$* +SEED=$(DV_SEED) +SPAN=$(DV_SPAN) $(SIM_PLUS_$*) \
 	  > $(SIM_BUILD)/$*.log 2>&1; rc=$$?; \
 	  if [ $$rc -ne 0 ] || ! grep -q "^SUMMARY.* : PASS" $(SIM_BUILD)/$*.log; then \
 	    echo "FAIL $* (simulator, exit $$rc)"; grep -E "ERROR|rror|ssert|SUMMARY" $(SIM_BUILD)/$*.log | head -20; exit 1; fi
@@ -178,5 +178,30 @@ $(addprefix sim-unit-,$(SIM_UNITS)): sim-unit-%:
 	    echo "FAIL unit $* $$case seed $$seed (simulator, exit $$rc)"; tail -n 20 $$log; exit 1; fi; \
 	  echo "PASS unit $* $$case seed $$seed (simulator)"; \
 	done; done
+
+# The servo's cases are the lines of a list under dv/unit/servo, each a name
+# and its plusargs. SIM_SERVO_CASES picks some of them by name, and a pick that
+# matches no line fails.
+SIM_UNIT_servo       := rtl/zt_pkg.sv -f rtl/common/common.f -f rtl/tod/tod.f -f rtl/servo/servo.f \
+                        dv/unit/servo/tb_servo.sv dv/unit/servo/servo_model.c
+SIM_SERVO_LIST       ?= dv/unit/servo/ci.list
+SIM_SERVO_CASES      ?=
+
+.PHONY: sim-unit-servo
+sim-unit-servo:
+	@mkdir -p $(SIM_BUILD)
+	@$(POPPY) elab $(SIM_UNIT_servo) --top tb_servo > $(SIM_BUILD)/elab_unit_servo.txt 2>&1 || \
+	  { cat $(SIM_BUILD)/elab_unit_servo.txt; echo "unit servo did not elaborate (simulator)"; exit 2; }
+	@grep -v -e '^[[:space:]]*#' -e '^[[:space:]]*$$' $(SIM_SERVO_LIST) | { count=0; while read -r name args; do \
+	  case " $(strip $(SIM_SERVO_CASES)) " in "  "|*" $$name "*) ;; *) continue ;; esac; \
+	  log=$(SIM_BUILD)/unit_servo_$$name.log; \
+	  echo "TEST unit servo $$name" > $$log; \
+	  $(POPPY) sim $(SIM_UNIT_servo) --top tb_servo --seed 1 --cache $(SIM_BUILD)/cache_unit_servo \
+	    +test=$${name%%.*} $$args >> $$log 2>&1 < /dev/null; \
+	  rc=$$?; \
+	  if [ $$rc -ne 0 ] || ! grep -q '^PASS' $$log; then \
+	    echo "FAIL unit servo $$name (simulator, exit $$rc)"; tail -n 20 $$log; exit 1; fi; \
+	  echo "PASS unit servo $$name (simulator)"; count=$$((count + 1)); \
+	done; [ $$count -gt 0 ] || { echo "FAIL unit servo: no case of $(SIM_SERVO_LIST) run"; exit 1; }; }
 
 include tools/gls.mk
