@@ -91,21 +91,24 @@ unit-test:
 	@$(MAKE) --no-print-directory -j $(UNIT_JOBS) $(addprefix unit-,$(UNIT_TESTS))
 
 # In make test the unit testbenches run in the simulator, which builds each one
-# in seconds where Verilator takes minutes, except the servo's, whose lock cases
-# need Verilator's speed
+# in seconds where Verilator takes minutes. The servo's lock cases run there in
+# seconds too.
 .PHONY: unit-test-sim
 unit-test-sim:
-	@$(MAKE) --no-print-directory -j $(UNIT_JOBS) $(addprefix sim-unit-,$(SIM_UNITS)) unit-servo
+	@$(MAKE) --no-print-directory -j $(UNIT_JOBS) $(addprefix sim-unit-,$(SIM_UNITS) servo)
 
 # The top-level suite runs once, under Verilator with line and branch coverage
-# (make coverage). The simulator runs random_init, whose random start state it
-# gives to the design alone, and the two-switch chain, which has its own top.
-test: unit-test-sim coverage sim-run-random_init sim-chain-test
+# (make coverage), and its long tests run their CI span. The simulator runs
+# random_init, whose random start state it gives to the design alone, and the
+# two-switch chain, which has its own top. The coverage build comes first,
+# because the suite waits on it.
+test: coverage unit-test-sim sim-run-random_init sim-chain-test
 
 test-verilator: dv-test
 
 # Long runs kept out of the per-change checks, and the whole top-level suite
-# under the simulator
+# under the simulator, which runs it faster than Verilator. Its tests run their
+# full span (DV_SPAN=full), which gives the figures of the README.
 .PHONY: release-test unit-servo-release
 release-test: $(addprefix sim-run-,$(DV_PTP_RELEASE) $(DV_TS_RELEASE) $(CHAIN_RELEASE)) unit-servo-release \
               sim-test unit-test

@@ -77,6 +77,10 @@ DV_VFLAGS     := --binary --timing --assert --top-module tb_top -j $(DV_JOBS) $(
 
 DV_PLUS_random_init := +verilator+rand+reset+2 +verilator+seed+$(DV_SEED)
 
+# Span of the long tests: full by default, and the shorter CI span in make
+# coverage. doc/test_plan.rst gives both spans of each test.
+DV_SPAN       ?= full
+
 # Line and branch coverage, for example DV_COV = --coverage-line --coverage-user
 DV_COV        ?=
 
@@ -106,7 +110,7 @@ dv-build: $(DV_BIN)
 .PHONY: $(addprefix dv-run-,$(TESTS) $(DV_PTP_RELEASE) $(DV_TS_RELEASE))
 $(addprefix dv-run-,$(TESTS) $(DV_PTP_RELEASE) $(DV_TS_RELEASE)): dv-run-%: $(DV_BIN)
 	@rm -f $(DV_BUILD)/$*.result
-	@$(DV_BIN) +TEST=$* +SEED=$(DV_SEED) $(DV_PLUS_$*) $(if $(DV_COV),+verilator+coverage+file+$(DV_BUILD)/$*.dat) \
+	@$(DV_BIN) +TEST=$* +SEED=$(DV_SEED) +SPAN=$(DV_SPAN) $(DV_PLUS_$*) $(if $(DV_COV),+verilator+coverage+file+$(DV_BUILD)/$*.dat) \
 	  > $(DV_BUILD)/$*.log 2>&1; rc=$$?; \
 	  if [ $$rc -eq 0 ] && grep -q "^SUMMARY.* : PASS" $(DV_BUILD)/$*.log \
 	    $(if $(DV_POST_$*),&& $(DV_POST_$*) >> $(DV_BUILD)/$*.log 2>&1); \
@@ -114,12 +118,17 @@ $(addprefix dv-run-,$(TESTS) $(DV_PTP_RELEASE) $(DV_TS_RELEASE)): dv-run-%: $(DV
 	  else echo FAIL > $(DV_BUILD)/$*.result; echo "FAIL $*"; \
 	    grep -E "^ERROR|%Error|SUMMARY" $(DV_BUILD)/$*.log | head -20; exit 1; fi
 
+# Tests with a CI span, longest first. They start ahead of the others, so that
+# the last test to finish is a short one.
+DV_LONG_TESTS := cbs_share ts_accuracy servo_limits tc_accuracy servo_lock_short runt_after_dresp pdly_init \
+                 rr_track gcl_tod_set gcl_swap_mid_frame latency_gated gcl_late_change gcl_edges
+
 # Every test, then a failure if any of them failed
 .PHONY: dv-test
 dv-test: $(DV_BIN)
 	@rm -f $(DV_BUILD)/failed.txt
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k -j $(DV_JOBS) \
-	  $(addprefix dv-run-,$(TESTS)) || true
+	  $(addprefix dv-run-,$(filter $(TESTS),$(DV_LONG_TESTS)) $(filter-out $(DV_LONG_TESTS),$(TESTS))) || true
 	@for t in $(TESTS); do \
 	  if grep -qx PASS $(DV_BUILD)/$$t.result 2>/dev/null; then \
 	    case " $(DV_KNOWN_FAIL) " in *" $$t "*) echo "known issue $$t now passes";; esac; \
@@ -146,6 +155,8 @@ dv-test: $(DV_BIN)
 # known issues of the README and is reported without failing. Failed tests fail
 # the target after the figures are printed.
 COV_BUILD      ?= build/coverage
+COV_SPAN       ?= ci
+COV_FLAGS      := --coverage-line --coverage-user
 COV_TARGET     ?= 90
 COV_KNOWN_MISS ?=
 COV_EXCLUDE    := dv/coverage_exclude.tsv
@@ -153,12 +164,18 @@ COV_EXCLUDE    := dv/coverage_exclude.tsv
 # Cover points of the testbench, each hit or listed with its reason
 COV_POINTS_MISS := dv/cover_known_miss.tsv
 
+# The build alone, which .ci/run starts ahead of the rest of make test
+.PHONY: coverage-build
+coverage-build:
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) dv-build DV_BUILD=$(COV_BUILD) \
+	  DV_COV="$(COV_FLAGS)"
+
 .PHONY: coverage
 coverage:
 	@mkdir -p $(COV_BUILD)
 	@rm -f $(COV_BUILD)/*.dat $(COV_BUILD)/coverage.info $(COV_BUILD)/targets.failed
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) dv-test DV_BUILD=$(COV_BUILD) \
-	  DV_COV="--coverage-line --coverage-user"; echo $$? > $(COV_BUILD)/suite.rc
+	  DV_COV="$(COV_FLAGS)" DV_SPAN=$(COV_SPAN); echo $$? > $(COV_BUILD)/suite.rc
 	@rm -f $(COV_BUILD)/data.txt; missing=""; for t in $(TESTS); do \
 	  if [ -s $(COV_BUILD)/$$t.dat ]; then echo $(COV_BUILD)/$$t.dat >> $(COV_BUILD)/data.txt; \
 	  else case " $(DV_KNOWN_FAIL) " in \
