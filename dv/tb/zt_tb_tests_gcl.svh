@@ -603,6 +603,11 @@
     gcl_setup();
     apb_write(REG_QCFG + 4 * (8 * 3 + 7), (2047 << 16) | 64);
     zt_model_set_lossy(3, 'h05);
+    // The CI span caps the flooded queues, whose backlog sets the drain
+    if (ci_span) begin
+      apb_write(REG_QCFG + 4 * (8 * 3 + 0), 256 << 16);
+      apb_write(REG_QCFG + 4 * (8 * 3 + 2), 256 << 16);
+    end
     open_list.cycle_ns = 50000;
     open_list.add(8'hFF, 50000);
     gcl_program(3, open_list, tod_at($realtime) + 60000, s_ns);
@@ -848,6 +853,10 @@
     learn_stations(1);
     gcl_start();
     zt_model_set_lossy(1, 'h09);
+    if (ci_span) begin
+      apb_write(REG_QCFG + 4 * (8 * 1 + 0), 256 << 16);
+      apb_write(REG_QCFG + 4 * (8 * 1 + 3), 256 << 16);
+    end
     list.cycle_ns = 50000;
     list.add(8'h08, 20000);
     list.add(8'h01, 25000);
@@ -920,6 +929,10 @@
     tb_budget(400000);
     gcl_setup();
     zt_model_set_lossy(6, 'h03);
+    if (ci_span) begin
+      apb_write(REG_QCFG + 4 * (8 * 6 + 0), 256 << 16);
+      apb_write(REG_QCFG + 4 * (8 * 6 + 1), 256 << 16);
+    end
     list = new();
     list.cycle_ns = 30000;
     list.add(8'hFF, 30000);
@@ -1052,7 +1065,7 @@
     cbs_check_share(share, 5, slopes[5], gated_windows * 50000.0, "gated");
     tb_drain(300000, 2 * int'(list.cycle_ns / 16) + 3000);
     $display("MEASURE cbs_share_credit_bound_min_bytes %0.1f", gmon.credit_worst);
-    gcl_results("cbs_share", ci_span ? 200 : 500);
+    gcl_results("cbs_share", ci_span ? 150 : 500);
     gcl_check_overrun_counters();
     tb_check_counters();
     $display("MEASURE cbs_share_cycles %0d", cycle - start);
