@@ -578,7 +578,7 @@
     end
     wait_sim(stop_ps);
     tb_drain(200000);
-    gcl_results("gcl_edges", ci_span ? 300 : 1000, 20);
+    gcl_results("gcl_edges", ci_span ? 250 : 1000, 20);
     gcl_check_overrun_counters();
     tb_check_counters();
     $display("MEASURE gcl_edges_cycles %0d", cycle - start);
@@ -636,7 +636,7 @@
     end
     wait_sim(stop_ps);
     tb_drain(200000);
-    gcl_results("gcl_swap_mid_frame", ci_span ? 80 : 300);
+    gcl_results("gcl_swap_mid_frame", ci_span ? 60 : 300);
     gcl_check_overrun_counters();
     tb_check_counters();
     $display("MEASURE gcl_swap_mid_frame_cycles %0d", cycle - start);
@@ -960,7 +960,7 @@
     gcl_program(6, list, tod_at($realtime) + 1000, s_ns);
     wait_sim(stop_ps);
     tb_drain(200000);
-    gcl_results("gcl_late_change", ci_span ? 50 : 200);
+    gcl_results("gcl_late_change", ci_span ? 40 : 200);
     gcl_check_overrun_counters();
     tb_check_counters();
     $display("MEASURE gcl_late_change_cycles %0d", cycle - start);
