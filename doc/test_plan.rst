@@ -36,7 +36,8 @@ specification without the RTL.
 
 The top-level tests are listed in the following table with their simulated
 length, as reported by the simulator runs of ``make sim-test``. ``make test``
-runs the same tests under Verilator.
+runs the same tests under Verilator, the long ones at their CI span (section
+2.1).
 
 ====================  ========  ============================================================
 Test                  Cycles    Covers
@@ -179,6 +180,51 @@ chain_short           798 k     Two switches between the ideal grandmaster and s
 ±100 ppm and ±10 us at 128 Syncs per second, four runs of about 20 million
 cycles) and ``chain_full`` (the chain at 128 Syncs per second).
 
+2.1 CI spans
+------------
+
+The longest tests run a shorter span when they are given ``+SPAN=ci``, which
+``make coverage`` passes (``COV_SPAN``), and so ``make test``. Without it they
+run their full span, as in ``make sim-run-<test>``, ``make dv-run-<test>`` and
+``make release-test``. The CI span keeps every check of the test. Only the
+number of messages, Syncs, windows or frames is smaller, or the Sync interval
+shorter, and in four gate tests the flooded queues are held to a LIMIT of 256
+cells, because their backlog sets the length of the drain. A minimum count of
+checked frames is lowered with the span. The line and branch coverage of ``make
+coverage`` is that of the CI span. The figures in the README for these tests
+are those of the full span, which ``make release-test`` runs in the simulator
+(``make sim-test``). The spans are given in the following table.
+
+====================  ===========================================  ===========================================
+Test                  CI span                                      Full span
+====================  ===========================================  ===========================================
+tc_accuracy           4,000 messages                               20,000 messages
+ts_accuracy           4,000 messages                               20,000 messages
+cbs_share             Shares over 30,000 of 40,000 cycles, then    Shares over 60,000 of 80,000 cycles, then
+                      over 8 gated cycles from the second, the     over 30 gated cycles from the tenth, LIMIT
+                      three flooded queues at LIMIT 256, at least  2,047, at least 500 frames checked
+                      150 frames checked
+servo_lock_short      20 Syncs a case at 4,096 cycles a Sync,      24 Syncs a case at 8,192 cycles a Sync,
+                      lock by Sync 16                              lock by Sync 16
+servo_limits          4,096 cycles a Sync, 14, 8 and 16 Syncs in   8,192 cycles a Sync, 20, 12 and 20 Syncs in
+                      its three runs                               its three runs
+runt_after_dresp      12 rounds on each grandmaster port           48 rounds on each grandmaster port
+pdly_init             12 exchanges a port at 4,096 cycles          24 exchanges a port at 8,192 cycles
+rr_track              Window of 8 Syncs                            Window of 32 Syncs
+gcl_tod_set           5 list cycles after each set, traffic for    20 list cycles after each set, traffic for
+                      40,000 cycles, the two flooded queues at     100,000 cycles, LIMIT 2,047, at least 200
+                      LIMIT 256, at least 60 frames checked        frames checked
+gcl_swap_mid_frame    3 swaps, traffic for 60,000 cycles, the two  8 swaps, traffic for 200,000 cycles, LIMIT
+                      flooded queues at LIMIT 256, at least 60     2,047, at least 300 frames checked
+                      frames checked
+latency_gated         12 probes, at least 50 frames checked        24 probes, at least 100 frames checked
+gcl_late_change       4 changes, traffic for 50,000 cycles, the    10 changes, traffic for 150,000 cycles,
+                      two flooded queues at LIMIT 256, at least    LIMIT 2,047, at least 200 frames checked
+                      40 frames checked
+gcl_edges             Traffic for 60,000 cycles, at least 250      Traffic for 180,000 cycles, at least 1,000
+                      frames checked                               frames checked
+====================  ===========================================  ===========================================
+
 3 Unit tests
 ============
 
@@ -187,7 +233,7 @@ two-step table, the register block, the peer-delay unit, the servo, the stream
 filters and the gate engines have unit testbenches in ``dv/unit``, each with
 expected values from its own model, run under Verilator by ``make
 unit-<unit>``. ``make test`` runs them in the simulator (``make
-sim-unit-<unit>``), except the servo's, which runs under Verilator.
+sim-unit-<unit>``).
 
 The register block testbench (``make unit-csr``) holds the register tables of
 the interface specification, section 7, typed in, and checks reset values,
