@@ -16,23 +16,25 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 HEADER = "# Deliberate test faults, each applied to a copy of the tree only\nid\tunit\tfile\tline\tkind\told\tnew\ttest\twaiver\n"
 
-# Unit tests, run in a copy of the tree with {out} as the build folder, the
-# files each test covers (the edit lane test leaves the port wrapper out), and
-# the folder of those files where it is not the unit's own. The time base has
-# no unit testbench, so its rows run three top-level tests.
+# Unit tests, run in the simulator in a copy of the tree with {out} as the
+# build folder, on one seed, the files each test covers (the edit lane test
+# leaves the port wrapper out), and the folder of those files where it is not
+# the unit's own. A drawn row runs every case of its testbench, and is narrowed
+# by hand to the case that kills it. The time base has no unit testbench, so
+# its rows run three top-level tests.
 TESTS = {
-    "mac":   ("dv/unit/mac/run.sh {out}", "*.sv"),
-    "parse": ("dv/unit/parse/run.sh {out}", "*.sv"),
-    "fdb":   ("dv/unit/fdb/run.sh {out} 1", "*.sv"),
-    "csr":   ("dv/unit/csr/run.sh {out} 1", "*.sv"),
-    "corr":  ("make -C dv/unit/corr seeds BUILD={out}", "zt_corr_*.sv"),
-    "qm":    ("dv/unit/qm/run.sh {out}", "*.sv"),
-    "tod": ("make -f dv/dv.mk DV_BUILD={out} DV_JOBS=2 dv-run-tc_freq_step dv-run-tc_tod_step dv-run-pps_capture", "*.sv"),
-    "ts":    ("dv/unit/ts/run.sh {out} 1", "zt_corr_ts.sv", "corr"),
-    "pdly":  ("dv/unit/pdly/run.sh {out} 1", "*.sv"),
-    "servo": ("dv/unit/servo/run.sh {out} ci", "*.sv"),
-    "gcl":   ("dv/unit/gcl/run.sh {out} 1", "*.sv"),
-    "psf":   ("dv/unit/psf/run.sh {out} 1", "*.sv"),
+    "mac":   ("make SIM_BUILD={out} sim-unit-mac", "*.sv"),
+    "parse": ("make SIM_BUILD={out} sim-unit-parse SIM_UNIT_SEEDS_parse=1", "*.sv"),
+    "fdb":   ("make SIM_BUILD={out} sim-unit-fdb", "*.sv"),
+    "csr":   ("make SIM_BUILD={out} sim-unit-csr", "*.sv"),
+    "corr":  ("make SIM_BUILD={out} sim-unit-corr SIM_UNIT_SEEDS_corr=1", "zt_corr_*.sv"),
+    "qm":    ("make SIM_BUILD={out} sim-unit-qm", "*.sv"),
+    "tod":   ("make SIM_BUILD={out} sim-run-tc_freq_step sim-run-tc_tod_step sim-run-pps_capture", "*.sv"),
+    "ts":    ("make SIM_BUILD={out} sim-unit-ts SIM_UNIT_SEEDS_ts=1", "zt_corr_ts.sv", "corr"),
+    "pdly":  ("make SIM_BUILD={out} sim-unit-pdly", "*.sv"),
+    "servo": ("make SIM_BUILD={out} sim-unit-servo", "*.sv"),
+    "gcl":   ("make SIM_BUILD={out} sim-unit-gcl SIM_UNIT_SEEDS_gcl=1", "*.sv"),
+    "psf":   ("make SIM_BUILD={out} sim-unit-psf SIM_UNIT_SEEDS_psf=1", "*.sv"),
 }
 
 
