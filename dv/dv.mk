@@ -120,8 +120,8 @@ $(addprefix dv-run-,$(TESTS) $(DV_PTP_RELEASE) $(DV_TS_RELEASE)): dv-run-%: $(DV
 
 # Tests with a CI span, longest first. They start ahead of the others, so that
 # the last test to finish is a short one.
-DV_LONG_TESTS := cbs_share ts_accuracy servo_limits tc_accuracy servo_lock_short runt_after_dresp pdly_init \
-                 rr_track gcl_tod_set gcl_swap_mid_frame latency_gated gcl_late_change gcl_edges
+DV_LONG_TESTS := runt_after_dresp ts_accuracy tc_accuracy cbs_share servo_limits latency_gated servo_lock_short \
+                 pdly_init rr_track gcl_swap_mid_frame gcl_edges gcl_late_change gcl_tod_set
 
 # Every test, then a failure if any of them failed
 .PHONY: dv-test
