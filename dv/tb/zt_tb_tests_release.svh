@@ -9,8 +9,6 @@
   localparam int REG_BUF_FREE      = 'h0040;
   localparam int REG_BUF_LOW       = 'h0044;
   localparam int REG_QDEPTH        = 'h0600;
-  localparam int BUF_CELLS         = 2048;
-  localparam int BUF_PORT_CELLS    = 14;
   localparam int BUF_QUEUES        = 65;
 
   localparam int RUNT_ROUNDS       = 40;

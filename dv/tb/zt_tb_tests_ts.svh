@@ -924,14 +924,20 @@
     end
   endtask
 
-  // Two ports send 82 frames of 1,518 bytes each to one port at line rate.
-  // The backlog peaks near 83 frames of 24 cells plus one charge of MAX_LEN,
-  // 2,016 cells of a shared pool of 2,030, so cells that were never returned
-  // show as refused copies.
+  // Buffer size and the store of each ingress writer (section 4.6)
+  localparam int BUF_CELLS         = 2048;
+  localparam int BUF_PORT_CELLS    = 14;
+  localparam int BUF_POOL_CELLS    = BUF_CELLS - BUF_PORT_CELLS * 9;
+  localparam int BURST_FRAMES      = BUF_POOL_CELLS / 24 - 3;
+
+  // Two ports send BURST_FRAMES frames of 1,518 bytes each to one port at line
+  // rate. The backlog peaks near one frame more than that, of 24 cells each,
+  // plus one charge of MAX_LEN, within about two frames of the shared pool, so
+  // cells that were never returned show as refused copies.
   task automatic ts_full_load_burst(input int dst);
     int source_a = (dst + 2) % NUM_PORTS;
     int source_b = (dst + 5) % NUM_PORTS;
-    for (int i = 0; i < 82; i++) begin
+    for (int i = 0; i < BURST_FRAMES; i++) begin
       zt_rx_frame f;
       ts_send(source_a, ptp_da_mac_frame(source_a, dst, 1518, i), 6, 0, f);
       ts_send(source_b, ptp_da_mac_frame(source_b, dst, 1518, i), 6, 0, f);
