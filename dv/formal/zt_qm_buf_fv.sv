@@ -127,7 +127,8 @@ module zt_qm_buf_fv #(
       .NUM_BPORTS(NB),
       .NUM_CELLS (CELLS),
       .CELL_W    (CW),
-      .NUM_REQ   (NREQ)
+      .NUM_REQ   (NREQ),
+      .NUM_JOB   (NREQ)
   ) u_link (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -140,7 +141,9 @@ module zt_qm_buf_fv #(
       .o_rd_gnt   (),
       .o_rd_data  (),
       .i_job      (job),
+      .i_job_tc   ('0),
       .o_job_gnt  (job_gnt),
+      .o_walk_rel (),
       .o_ret_req  (walk_req),
       .o_ret_id   (walk_id),
       .i_ret_gnt  (walk_ret)
