@@ -22,4 +22,15 @@ rtl/gcl/zt_gcl_sel.sv
 dv/formal/zt_gcl_sel_fv.sv
 rtl/parse/zt_parse_dec.sv
 dv/formal/zt_parse_dec_fv.sv
+rtl/sram/zt_sram_model.sv
+rtl/sram/RM_IHPSG13_1P_256x64_c2_bm_bist.sv
+rtl/sram/RM_IHPSG13_1P_256x32_c2_bm_bist.sv
+rtl/psf/zt_psf_pkg.sv
+rtl/psf/zt_psf_filter.sv
+rtl/psf/zt_psf_meter.sv
+rtl/psf/zt_psf_sgate.sv
+rtl/psf/zt_psf_cnt.sv
+rtl/psf/zt_psf_reg.sv
+rtl/psf/zt_psf.sv
+dv/formal/zt_psf_dec_fv.sv
 dv/formal/tb_formal.sv

@@ -28,7 +28,8 @@ FORMAL_DEEP    := $(foreach j,$(FORMAL_JOBS),$(addprefix $(j).,$(filter deep dee
 # Every task must end with PASS in its status file, and a witness task with
 # FAIL on w_* assertions alone. A missing tool, an error, an undecided proof,
 # an unreached cover or a time-out fails the target, and so does a job
-# without a proof and a cover task or a cover task that reaches no cover.
+# without a proof and a cover task, a cover task that reaches no cover or a
+# unit input left without a connection.
 .PHONY: formal formal-full formal-summary $(addprefix formal-,$(FORMAL_RUNS) $(FORMAL_DEEP))
 formal:
 	@test -n "$(FORMAL_JOBS)" || (echo "FAIL formal: no proof jobs found"; exit 1)
@@ -70,6 +71,10 @@ $(addprefix formal-,$(FORMAL_RUNS) $(FORMAL_DEEP)): formal-%:
 	  if [ $$rc -ne 0 ] || [ "$${status%% *}" != "$$want" ]; then \
 	    echo "FAIL formal $* (exit $$rc, status '$${status:-none}', $$want expected)"; \
 	    grep -E "summary|ERROR|failed|Unreached" $$log | head -12; exit 1; fi; \
+	  model=$(FORMAL_BUILD)/$*/model/design.log; \
+	  if [ ! -f $$model ] || grep -q "unconnected-input-port" $$model; then \
+	    echo "FAIL formal $*: an input of a unit is left open, or no model log"; \
+	    grep "unconnected-input-port" $$model; exit 1; fi; \
 	  cpu=$$(sed -n 's/.*summary: Elapsed process time.*(\([0-9]*\)).*/\1/p' $$log | tail -n 1); \
 	  if [ -z "$$cpu" ]; then echo "FAIL formal $*: no process time in the log"; exit 1; fi; \
 	  echo "$* $$wall $$cpu" > $(FORMAL_BUILD)/$*.time; \

@@ -141,6 +141,23 @@ module tb_formal;
       .i_dec_ready (dec_ready)
   );
 
+  zt_pkg::timebus_t                           psf_time = '0;
+  zt_pkg::rx_beat_t  [zt_pkg::NUM_BPORTS-1:0] psf_beat = '0;
+  zt_pkg::dec_t                               psf_dec = '0;
+  logic                                       psf_ready = 1'b0;
+
+  zt_psf_dec_fv u_psf (
+      .i_clk      (wr_clk),
+      .i_rst_n    (rr_rst_n),
+      .i_timebus  (psf_time),
+      .i_port_cfg (dec_cfg),
+      .i_lkp_rsp  ('0),
+      .i_rx_beat  (psf_beat),
+      .i_dec      (psf_dec),
+      .i_dec_ready(psf_ready),
+      .i_reg_req  ('0)
+  );
+
   zt_fdb_rr_fv u_rr (
       .i_clk   (wr_clk),
       .i_rst_n (rr_rst_n),
@@ -274,6 +291,45 @@ module tb_formal;
     end
   end
 
+  // Stream filter lane: frames of 1 to about 80 beats on lane 0, and
+  // decisions without a stream handle, held back in spells so that lane 0
+  // fills its queue of ended frames. A decision stays offered until it is
+  // taken, and one for the frame being received is taken at once, because
+  // that frame may still end too short to be kept.
+  int  psf_spell = 0;
+  bit  psf_hold = 1'b0;
+  int  psf_pops = 0;
+  int  psf_fills = 0;
+  bit  psf_was_full = 1'b0;
+
+  always @(posedge wr_clk) begin
+    for (int l = 0; l < zt_pkg::NUM_BPORTS; l++) begin
+      psf_beat[l]          <= '0;
+      psf_beat[l].valid    <= (l == 0) && ($urandom_range(0, 3) != 0);
+      psf_beat[l].sof      <= ($urandom_range(0, 39) == 0);
+      psf_beat[l].eof      <= ($urandom_range(0, 39) == 0);
+      psf_beat[l].hi_valid <= ($urandom_range(0, 7) != 0);
+      psf_beat[l].data     <= 16'($urandom());
+    end
+    if (psf_spell == 0) begin
+      psf_spell <= $urandom_range(50, 600);
+      psf_hold  <= ($urandom_range(0, 1) == 0);
+    end else begin
+      psf_spell <= psf_spell - 1;
+    end
+    if (!(psf_dec.valid && !u_psf.dec_ready)) begin
+      psf_dec          <= '0;
+      psf_dec.in_port  <= 4'($urandom_range(0, 9));
+      psf_dec.valid    <= !psf_hold && ($urandom_range(0, 3) == 0);
+      psf_dec.tc       <= 3'($urandom());
+      psf_dec.sh_valid <= 1'b0;
+    end
+    psf_ready <= (u_psf.count_r == '0) || ($urandom_range(0, 3) != 0);
+    if (rr_rst_n && u_psf.pop) psf_pops++;
+    psf_was_full <= rr_rst_n && u_psf.count_r == 2'd3;
+    if (rr_rst_n && u_psf.count_r == 2'd3 && !psf_was_full) psf_fills++;
+  end
+
   // ===========================================================================
   // Run
   // ===========================================================================
@@ -350,6 +406,13 @@ module tb_formal;
     if (qm_walked < 1000 || qm_lasts < 100 || qm_rounds < 10) begin
       $error("buffer harnesses: %0d cells walked back, %0d last copies, %0d full rounds", qm_walked,
              qm_lasts, qm_rounds);
+      $fatal(1);
+    end
+    $display("stream filter harness: %0d decisions of ended frames, queue full %0d times", psf_pops,
+             psf_fills);
+    if (psf_pops < 300 || psf_fills < 50) begin
+      $error("stream filter harness: %0d decisions of ended frames, queue full %0d times", psf_pops,
+             psf_fills);
       $fatal(1);
     end
     if (pops < CYCLES / 4 || dec_taken < CYCLES / 20) begin
