@@ -8,15 +8,15 @@ module zt_psf_dec_fv
 #(
     parameter int LANE = 0
 ) (
-    input logic                            i_clk,
-    input logic                            i_rst_n,
-    input timebus_t                        i_timebus,
-    input port_cfg_t      [NUM_BPORTS-1:0] i_port_cfg,
-    input lkp_rsp_t       [NUM_BPORTS-1:0] i_lkp_rsp,
-    input rx_beat_t       [NUM_BPORTS-1:0] i_rx_beat,
-    input dec_t                            i_dec,
-    input logic                            i_dec_ready,
-    input reg_req_t                        i_reg_req
+    input logic                       i_clk,
+    input logic                       i_rst_n,
+    input timebus_t                   i_timebus,
+    input port_cfg_t [NUM_BPORTS-1:0] i_port_cfg,
+    input lkp_rsp_t  [NUM_BPORTS-1:0] i_lkp_rsp,
+    input rx_beat_t  [NUM_BPORTS-1:0] i_rx_beat,
+    input dec_t                       i_dec,
+    input logic                       i_dec_ready,
+    input reg_req_t                   i_reg_req
 );
 
   localparam int COUNT_W = $clog2(ENDED_SLOTS + 1);
@@ -25,20 +25,20 @@ module zt_psf_dec_fv
   // Record of the lane
   // ===========================================================================
 
-  logic                                   in_r;
-  logic                                   decided_r;
-  logic     [      LEN_W-1:0]             len_r;
-  logic     [    COUNT_W-1:0]             count_r;
-  logic     [ENDED_SLOTS-1:0][LEN_W-1:0]  queue_r;
+  logic                                  in_r;
+  logic                                  decided_r;
+  logic     [      LEN_W-1:0]            len_r;
+  logic     [    COUNT_W-1:0]            count_r;
+  logic     [ENDED_SLOTS-1:0][LEN_W-1:0] queue_r;
 
-  logic     [      LEN_W-1:0]             bytes;
-  logic     [        LEN_W:0]             sum;
-  logic     [      LEN_W-1:0]             len_next;
-  logic                                   ending;
-  logic                                   keep;
-  logic                                   take;
-  logic                                   pop;
-  logic                                   owed;
+  logic     [      LEN_W-1:0]            bytes;
+  logic     [        LEN_W:0]            sum;
+  logic     [      LEN_W-1:0]            len_next;
+  logic                                  ending;
+  logic                                  keep;
+  logic                                  take;
+  logic                                  pop;
+  logic                                  owed;
 
   // ===========================================================================
   // Lane behaviour
@@ -50,10 +50,10 @@ module zt_psf_dec_fv
   // frame order. An undecided frame of MIN_FRAME bytes or more never ends
   // while ENDED_SLOTS ended frames wait, unless the oldest is decided in the
   // same cycle, which is the per-lane bound of the parser's decisions.
-  rx_beat_t [NUM_BPORTS-1:0] rx_beat;
-  dec_t                      dec;
-  logic                      dec_ready;
-  dec_t                      dec_out;
+  rx_beat_t [ NUM_BPORTS-1:0]            rx_beat;
+  dec_t                                  dec;
+  logic                                  dec_ready;
+  dec_t                                  dec_out;
 
   assign owed = (count_r != '0) || (in_r && !decided_r);
 
@@ -70,11 +70,11 @@ module zt_psf_dec_fv
   always_comb begin
     rx_beat = i_rx_beat;
     rx_beat[LANE].sof = !in_r;
-    bytes    = i_rx_beat[LANE].hi_valid ? LEN_W'(2) : LEN_W'(1);
-    sum      = (LEN_W + 1)'(len_r) + (LEN_W + 1)'(bytes);
+    bytes = i_rx_beat[LANE].hi_valid ? LEN_W'(2) : LEN_W'(1);
+    sum = (LEN_W + 1)'(len_r) + (LEN_W + 1)'(bytes);
     len_next = sum[LEN_W] ? '1 : sum[LEN_W-1:0];
-    ending   = i_rx_beat[LANE].valid && i_rx_beat[LANE].eof && in_r;
-    keep     = ending && !decided_r && !(take && count_r == '0) && len_next >= LEN_W'(MIN_FRAME);
+    ending = i_rx_beat[LANE].valid && i_rx_beat[LANE].eof && in_r;
+    keep = ending && !decided_r && !(take && count_r == '0) && len_next >= LEN_W'(MIN_FRAME);
     if (keep && count_r == COUNT_W'(ENDED_SLOTS) && !pop) begin
       rx_beat[LANE].valid = 1'b0;
       ending              = 1'b0;
