@@ -461,8 +461,9 @@ only to the depth at which its covers are reached, so a bounded proof runs at
 least to the step of its deepest cover. ``make formal`` runs the proof, cover
 and witness tasks.
 It fails on a missing tool, an error, an undecided proof, a time-out, an
-unreached cover or a job without both tasks, and prints the step of every cover
-and the process time of every task. ``make formal-full`` runs the deeper tasks,
+unreached cover, a job without both tasks or an input of a unit that the harness
+leaves without a connection, and prints the step of every cover and the process
+time of every task. ``make formal-full`` runs the deeper tasks,
 which are too long for every landing. A witness task holds one deep cover
 written as an assertion (``w_*``) that must fail, with every other assertion
 removed, because abc bmc3 finds such a trace far sooner than the cover search
@@ -494,6 +495,10 @@ Free list, links and egress counts        abc bmc3     7 steps       step 6    P
 (zt_qm_buf_fv)
 Full multicast round of a cell            abc bmc3     witness       step 19   PASS    make formal-full
 (zt_qm_buf_fv)                                         only
+Ended frames of a stream filter lane      smtbmc       unbounded,    step 34   PASS    make formal
+(zt_psf_dec_fv)                           k-induction  depth 4
+Queue of ended frames filled and drained  abc bmc3     witness       step 101  PASS    make formal-full
+(zt_psf_dec_fv)                                        only
 Every harness, random resets and          simulator    200,000                 PASS    make formal-sim
 clock phases                                           cycles,
                                                        seeds 1 to 3
@@ -632,6 +637,10 @@ a_walk_drained          With the job FIFO empty and the walker idle, no handed c
 a_done_owner            A copy is reported done only to the reader that asked
 a_last_copy             o_last is raised with the last copy of a frame and with no other
 ======================  ==================================================================
+
+In both harnesses the walker takes one job input for each writer and reader,
+its class input is tied to zero and its release record (``o_walk_rel``) is left
+open, so no property checks the release of a chain's charge.
 
 The buffer harness (``zt_qm_buf_fv``) wires the free list, the link RAM with
 its walker and the egress count RAM together, as the buffer does. The walker
@@ -801,14 +810,90 @@ at depth 20. The cover ``c_urgent_first`` (step 2) passes a waiting request
 with an urgent one, and ``c_longest_wait`` (step 10) grants a requester after
 eight lost picks, the longest wait the bound allows.
 
-4.6 Open items
+4.6 Ended frames of a stream filter lane
+----------------------------------------
+
+The stream filter keeps, for each lane, the frames that have ended before their
+decision, oldest first, in ENDED_SLOTS (3) slots. The harness (``zt_psf_dec_fv``)
+instantiates the whole of ``zt_psf`` and checks lane 0 against its own record of
+the lane: the frame being received, its length in bytes and whether it has been
+decided, and the lengths of the ended frames that wait. The lanes are built by one
+loop, so lane 0 stands for every lane, but the other lanes are not checked.
+
+The free inputs are masked to what a lane can present. A beat of lane 0 starts a
+frame exactly when none is open. A decision of lane 0 comes only while an ended
+frame waits or the frame being received is undecided, so decisions come in
+frame order and none is given to a frame shorter than MIN_FRAME that was not
+kept. An undecided frame of MIN_FRAME bytes or more never ends while three ended
+frames wait, unless the oldest is decided in the same cycle. This is the bound
+of the parser's decisions of one lane (Zanzibar-TSN interface, section 4.7). The
+filter, meter, stream gate, counter and register units are cut at their outputs
+for the proof, so their answers (stream handle match, meter view, gate states,
+the counter queue's full flag and the end of initialization) are free on every
+step. The properties are listed in the following table.
+
+======================  ==================================================================
+Property                Statement
+======================  ==================================================================
+a_ended_held            The slots in use are exactly those of the record, packed from
+                        slot 0, so no ended frame is lost or added
+a_ended_len             Each slot in use holds the length of its frame in the record,
+                        oldest in slot 0
+a_dec_oldest            A decision of the lane while ended frames wait is applied to the
+                        oldest one, with that frame's length
+a_dec_current           A decision of the lane while none waits is applied to the frame
+                        being received, with its length so far
+a_ended_bound           No ended frame is added to a full queue unless one leaves in the
+                        same cycle
+a_lane_state            The lane's frame flag, length and decided flag match the record
+======================  ==================================================================
+
+The proof is unbounded, by k-induction at depth 4. The covers are listed in the
+following table.
+
+===============  ====  ==============================================================
+Cover            Step  Behaviour
+===============  ====  ==============================================================
+c_kept           34    One ended frame waits for its decision
+c_full           98    Three ended frames wait, the queue's depth
+c_full_turn            At depth 3, the oldest frame is decided in the cycle in which
+                       another one ends (make formal-full)
+c_drained        101   After the queue was full, the last waiting frame is decided
+===============  ====  ==============================================================
+
+``make formal`` runs the proof and ``c_kept`` as the witness ``w_kept``. ``make
+formal-full`` runs ``c_drained`` as the witness ``w_drained`` (22 s of process
+time), and the step of ``c_full`` was read from its trace. Both witness searches
+are guided along frames of exactly MIN_FRAME bytes on lane 0, with decisions of
+lane 0 only once the queue is full. A frame of MIN_FRAME bytes takes 32 beats,
+so no trace fills the queue sooner. ``make formal-full`` also runs the four
+covers under the same guidance (``psf_dec.deep_cover``). The proof is unbounded,
+so its reach does not end at the witness, but a queue filled to its depth and
+drained in order is shown only by ``make formal-full`` and by the simulation.
+
+The proof does not cover the decision itself (the drop, the class and the
+counter events), the end checks of a frame decided before its end (``arm_r``),
+the charges to the meters or any unit behind the cut. The per-lane bound is
+taken from the parser and is not proven here, and the parser's decision queue
+proof (section 4.4) keeps a frame from a full queue, so a frame that the parser
+meets with a full queue is covered by neither proof. In the simulation the full
+filter runs with its units, decisions carry no stream handle, lane 0 alone
+receives frames of 1 to about 80 beats, and decisions are held back in spells
+so that the queue fills. The run fails if fewer than 300 decisions of ended
+frames are seen or the queue fills fewer than 50 times.
+
+4.7 Open items
 --------------
 
 The following are not proven, and are listed with their reasons.
 
-* The decision queues of the stream filters (the ended-frame slots in
-  ``zt_psf``) have no harness. The unit has no small boundary around its queue,
-  and the harness was not written.
+* The spare invariant of the buffer (``a_spare_cover``: the free list holds at
+  least the unused reserves of all queues and the cells owed to the writers'
+  stores) has no proof. The admission and the writers take their sizes from
+  the package constants, with no parameters for a reduced size, and a proof
+  at full size was not attempted.
+* Only lane 0 of the stream filter is checked, with the filter's units cut
+  (section 4.6).
 * The order of frames within an egress queue (``zt_qm_adm``) is not proven.
   ``a_walk_order`` covers the order of cells within a chain handed to the
   walker only. The queue state is sized by the package constants, with no
@@ -822,7 +907,7 @@ The following are not proven, and are listed with their reasons.
 * A frame offered to a full decision queue of a parser lane is kept from the
   queue by the harness, so the proof says nothing about such a frame.
 
-4.7 Deliberate test bugs
+4.8 Deliberate test bugs
 ------------------------
 
 Each proof was checked against one-line faults planted by hand in a copy of the
@@ -845,11 +930,17 @@ zt_qm_buf_fv        The walker keeps its cell instead of the next one    a_walk_
                                                                          make formal-sim, seed 1
 zt_gcl_sel_fv       The blocking after a grant never ends                a_progress, step 7
 zt_gcl_sel_fv       The guard band refuses a frame that fits exactly     a_grant_top, step 3
+zt_psf_dec_fv       The end of a frame decided before it is still kept   a_ended_held, induction
+                                                                         step
+zt_psf_dec_fv       The slot lengths are not shifted when the oldest     a_ended_len (slot 1),
+                    ended frame is decided                               induction step
 ==================  ===================================================  ==========================
 
 The rows of zt_qm_free_fv, zt_qm_walk_fv and zt_gcl_sel_fv were run on an
 earlier revision of their harnesses, at the same bounds and without the covers,
-and were not run again.
+and were not run again. Both faults of zt_psf_dec_fv need more than the 4 steps
+of the base case to show, so the proof ends undecided with a failed induction
+step, which fails ``make formal``.
 
 5 Cover points
 ==============

@@ -249,8 +249,13 @@ module zt_psf_dec_fv
 `endif
 
 `ifdef FORMAL_WITNESS
+`ifdef FORMAL_DEEP
   w_drained :
   assert property (@(posedge i_clk) !(i_rst_n && full_seen_r && pop && count_r == COUNT_W'(1) && !keep));
+`else
+  w_kept :
+  assert property (@(posedge i_clk) !(i_rst_n && count_r == COUNT_W'(1)));
+`endif
 `endif
 
 `ifdef FORMAL
