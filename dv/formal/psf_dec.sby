@@ -15,7 +15,7 @@ deep_witness: mode bmc
 deep_witness: depth 104
 deep_witness: expect fail
 deep_cover: mode cover
-deep_cover: depth 104
+deep_cover: depth 132
 
 [engines]
 proof: smtbmc yices
