@@ -504,38 +504,44 @@ clock phases                                           cycles,
                                                        seeds 1 to 3
 ========================================  ===========  ============  ========  ======  ================
 
-In the run of ``make formal`` on revision e9c3f0d with FORMAL_PAR=2, the
-fourteen tasks took the times of the following table, as sby reports them. The
-process times add up to 391 s (6.5 minutes). The wall times are those of a
-shared machine whose load average stood near 60 on eight cores during the run,
-so they are far longer than the process times, and the target took about 10.5
-minutes of wall time.
+In the run of ``make formal`` on revision 8345da0 with FORMAL_PAR=2, the
+sixteen tasks took the times of the following table, as sby reports them. The
+process times add up to 430 s (7.2 minutes). The wall times are those of a
+shared machine whose load average stood near 30 during the run, so they are far
+longer than the process times, and the target took about 7.5 minutes of wall
+time. The buffer proof (``qm_buf.proof``) took 101 s of process time before the
+link walker took its present interface, and takes 165 s now.
 
 ====================  ==========  ==============
 Task                  Wall (s)    Process (s)
 ====================  ==========  ==============
-cdc_fifo.proof        143         43
-cdc_fifo.witness      56          19
-rr.proof              24          8
-rr.cover              6           1
-parse_dec.proof       15          3
-parse_dec.cover       12          3
-gcl_sel.proof         10          2
-gcl_sel.cover         7           2
-qm_free.proof         245         87
-qm_free.cover         13          3
-qm_walk.proof         184         67
-qm_walk.cover         132         46
-qm_buf.proof          303         101
-qm_buf.cover          21          6
-Sum                   1171        391
+cdc_fifo.proof        74          40
+cdc_fifo.witness      33          18
+rr.proof              10          6
+rr.cover              3           1
+parse_dec.proof       8           3
+parse_dec.cover       7           2
+gcl_sel.proof         5           2
+gcl_sel.cover         6           2
+psf_dec.proof         14          5
+psf_dec.witness       21          8
+qm_free.proof         122         74
+qm_free.cover         5           3
+qm_walk.proof         69          53
+qm_walk.cover         47          40
+qm_buf.proof          250         165
+qm_buf.cover          16          8
+Sum                   690         430
 ====================  ==========  ==============
 
 The tasks of ``make formal-full`` were run one at a time with their make
-targets rather than in one run of the target. ``cdc_fifo.deep`` took 393 s of
-process time, ``cdc_fifo.deep_witness`` 59 s, ``qm_buf.deep_witness`` 112 s and
-``qm_free.deep_cover`` 6 s, and all four passed. ``qm_free.deep`` was not run to
-its end.
+targets rather than in one run of the target. On an earlier revision, before
+the buffer's change of the link walker, ``cdc_fifo.deep`` took 393 s of process
+time, ``cdc_fifo.deep_witness`` 59 s, ``qm_buf.deep_witness`` 112 s and
+``qm_free.deep_cover`` 6 s, and all four passed. They were not run again on
+this revision. ``qm_free.deep`` was not run to its end. On this revision
+``psf_dec.deep_witness`` took 22 s of process time and passed, and
+``psf_dec.deep_cover`` 169 s, and both passed.
 
 4.1 Receive FIFO
 ----------------
@@ -702,7 +708,7 @@ frame and the walk of a dropped chain, but not the walk of a multicast frame
 after its last copy (about 12 steps). The buffer proof shows its properties for
 7 steps only, which reach allocation, a link written on an allocated cell and
 returns from the ports. Its runs grow too fast for a longer bound: the 7-step
-run takes about 100 s of process time, and a multicast decision on a linked
+run takes about 165 s of process time, and a multicast decision on a linked
 cell needs 8 steps.
 
 The witness of the full round of a cell (``w_round``) is reached at step 19, in
@@ -856,20 +862,20 @@ Cover            Step  Behaviour
 ===============  ====  ==============================================================
 c_kept           34    One ended frame waits for its decision
 c_full           98    Three ended frames wait, the queue's depth
-c_full_turn            At depth 3, the oldest frame is decided in the cycle in which
+c_full_turn      129   At depth 3, the oldest frame is decided in the cycle in which
                        another one ends (make formal-full)
 c_drained        101   After the queue was full, the last waiting frame is decided
 ===============  ====  ==============================================================
 
 ``make formal`` runs the proof and ``c_kept`` as the witness ``w_kept``. ``make
 formal-full`` runs ``c_drained`` as the witness ``w_drained`` (22 s of process
-time), and the step of ``c_full`` was read from its trace. Both witness searches
-are guided along frames of exactly MIN_FRAME bytes on lane 0, with decisions of
-lane 0 only once the queue is full. A frame of MIN_FRAME bytes takes 32 beats,
-so no trace fills the queue sooner. ``make formal-full`` also runs the four
-covers under the same guidance (``psf_dec.deep_cover``). The proof is unbounded,
-so its reach does not end at the witness, but a queue filled to its depth and
-drained in order is shown only by ``make formal-full`` and by the simulation.
+time) and the four covers at 132 steps (``psf_dec.deep_cover``, 169 s), which
+give the steps of the table. The witness and cover searches are guided along
+frames of exactly MIN_FRAME bytes on lane 0, with decisions of lane 0 only once
+the queue is full. A frame of MIN_FRAME bytes takes 32 beats, so no trace fills
+the queue sooner. The proof is unbounded, so its reach does not end at a cover,
+but a queue filled to its depth and drained in order is shown only by ``make
+formal-full`` and by the simulation.
 
 The proof does not cover the decision itself (the drop, the class and the
 counter events), the end checks of a frame decided before its end (``arm_r``),
