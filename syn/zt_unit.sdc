@@ -30,7 +30,14 @@ if {[llength $rx_clock] > 0} {
 set unit_max_delay 4.0
 set unit_min_delay 0.5
 
-set capture_inputs [get_ports -quiet i_capture*]
+# Only zt_tod takes the capture pins of the chip. The capture input of zt_csr
+# carries the stamp that zt_tod registered and is timed like the others.
+set design [current_design]
+catch {set design [get_name $design]}
+set capture_inputs {}
+if {$design eq "zt_tod"} {
+  set capture_inputs [get_ports -quiet i_capture*]
+}
 set rx_inputs      [get_ports -quiet {i_rx_rst_n i_rx_data* i_rx_dv* i_rx_er*}]
 set unit_inputs    [delete_from_list [all_inputs] \
                      [concat [get_ports i_clk] $rx_clock $capture_inputs $rx_inputs]]
@@ -41,8 +48,7 @@ set_input_delay  -min $unit_min_delay -clock core_clk $unit_inputs
 set_output_delay -max $unit_max_delay -clock core_clk $unit_outputs
 set_output_delay -min $unit_min_delay -clock core_clk $unit_outputs
 
-# Capture inputs, where a unit has them, are asynchronous and pass a
-# synchronizer
+# The capture pins are asynchronous and pass a synchronizer
 if {[llength $capture_inputs] > 0} {
   set_input_delay  -max $unit_max_delay -clock core_clk $capture_inputs
   set_input_delay  -min $unit_min_delay -clock core_clk $capture_inputs
