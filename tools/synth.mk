@@ -113,6 +113,19 @@ UNIT_SDC         ?= syn/zt_unit.sdc
 SIGNOFF_TCL      ?= syn/signoff.tcl
 LAYOUT_CORNERS   := slow fast
 
+# Units whose equivalence check is too large in one piece keep these modules
+# in synthesis, with the ports of the source and each place built where it
+# stands, so that eq-unit can check module by module
+SYNTH_KEEP_zt_pdly := zt_pdly_regs zt_pdly_arith zt_pdly_port zt_pdly_fmt zt_pdly_rr
+SYNTH_KEEP_zt_csr  := zt_csr_port zt_csr_cnt zt_csr_fdb zt_csr_tsf zt_csr_win
+SYNTH_KEEP_zt_gcl  := zt_gcl_regs zt_gcl_sched zt_gcl_sel zt_gcl_calc zt_gcl_open
+SYNTH_KEEP_zt_corr := zt_corr_lane zt_corr_ts zt_corr_sum zt_corr_lkp zt_corr_form zt_corr_out \
+                      zt_corr_field zt_corr_calc zt_corr_evt
+SYNTH_KEEP_zt_qm   := zt_qm_htx zt_qm_hrx zt_qm_wr zt_qm_bank zt_qm_free zt_qm_link zt_qm_desc \
+                      zt_qm_adm zt_qm_pool zt_qm_admit zt_qm_ecnt zt_qm_rd
+SYNTH_KEEP       = $(SYNTH_KEEP_$(UNIT))
+SYNTH_KEEP_ARGS  = $(if $(SYNTH_KEEP),$(addprefix --keep ,$(SYNTH_KEEP)) --in-place)
+
 # The macros of a unit are those that its netlist instantiates
 UNIT_MACROS      = $$(grep -o 'RM_IHPSG13_[A-Za-z0-9_]*' $(SYNTH_UNIT_NETLIST) | sort -u | tr '\n' ' ')
 FLOW_ARGS        := -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
@@ -159,14 +172,14 @@ awk -v corners="$(LAYOUT_CORNERS)" ' \
 echo "PASS $(3): $$dir/results, routed, supplies joined, ports constrained, no router DRC violation, slack met at $(LAYOUT_CORNERS)"
 endef
 
-.PHONY: synth-unit layout-unit signoff-unit eq-unit pnr
+.PHONY: synth-unit layout-unit signoff-unit eq-unit eq-whole eq-split pnr
 synth-unit:
 	@mkdir -p $(SYNTH_UNIT_DIR)
 	@rm -rf $(SYNTH_UNIT_NETLIST) $(SYNTH_UNIT_DIR)/stages
 	@test -s $(UNIT_SDC) || { echo "FAIL synth-unit: $(UNIT_SDC) missing"; exit 1; }
 	@$(GATESYN) --top $(UNIT) $(addprefix --lib ,$(SYNTH_CELL_LIB) $(SYNTH_MACRO_LIBS)) --lef $(SYNTH_TECH_LEF) \
 	  $(addprefix --dont-use ,$(SYNTH_DONT_USE)) --same-polarity --no-loops --threads $(SYNTH_THREADS) \
-	  --sdc $(UNIT_SDC) --stat $(SYNTH_UNIT_DIR)/stat.txt --stages $(SYNTH_UNIT_DIR)/stages -o $(SYNTH_UNIT_NETLIST) -f $(SYNTH_RTL_F) \
+	  $(SYNTH_KEEP_ARGS) --sdc $(UNIT_SDC) --stat $(SYNTH_UNIT_DIR)/stat.txt --stages $(SYNTH_UNIT_DIR)/stages -o $(SYNTH_UNIT_NETLIST) -f $(SYNTH_RTL_F) \
 	  > $(SYNTH_UNIT_DIR)/synth.log 2>&1 || { tail -20 $(SYNTH_UNIT_DIR)/synth.log; echo "FAIL synth-unit $(UNIT)"; exit 1; }
 	@test -s $(SYNTH_UNIT_NETLIST) || { echo "FAIL synth-unit: no netlist"; exit 1; }
 	@! grep -E "^(Warning|ERROR).*($(SYNTH_FATAL))" $(SYNTH_UNIT_DIR)/synth.log || { echo "FAIL synth-unit $(UNIT)"; exit 1; }
@@ -220,7 +233,9 @@ EQ_RESET_zt_mac  := i_rst_n: 0, i_rx_rst_n: 0
 EQ_BUDGET_S      ?= 3600
 EQ_FINDINGS_OK   := wire|memory|module|file|box
 
-eq-unit:
+eq-unit: $(if $(SYNTH_KEEP),eq-split,eq-whole)
+
+eq-whole:
 	@test -s $(EQ_NETLIST) || { echo "FAIL eq-unit $(UNIT): no routed netlist, run make layout-unit first"; exit 1; }
 	@test -d $(SYNTH_UNIT_DIR)/stages || { echo "FAIL eq-unit $(UNIT): no synthesis stages"; exit 1; }
 	@rm -rf $(EQ_DIR)
@@ -260,6 +275,31 @@ eq-unit:
 	grep "Verdict:" eq.out | tail -1; \
 	test $$rc -eq 0 || { echo "FAIL eq-unit $(UNIT): exit $$rc, see $(EQ_DIR)/eq.out"; exit 1; }
 	@echo "PASS eq-unit $(UNIT): routed netlist equal to the RTL"
+
+# A unit with kept modules is proved in parts, each job as above: every kept
+# module against the RTL of its module with the parameters of its place, each
+# level with the kept modules below it as boxes, and the routed netlist against
+# the netlist of synthesis. Every part must pass.
+EQ_SPLIT_BUDGET_S ?= 1800
+
+eq-split:
+	@test -s $(EQ_NETLIST) || { echo "FAIL eq-unit $(UNIT): no routed netlist, run make layout-unit first"; exit 1; }
+	@test -s $(SYNTH_UNIT_NETLIST) || { echo "FAIL eq-unit $(UNIT): no netlist of synthesis"; exit 1; }
+	@test -d $(SYNTH_UNIT_DIR)/stages || { echo "FAIL eq-unit $(UNIT): no synthesis stages"; exit 1; }
+	@rm -rf $(EQ_DIR)
+	@libs="$(SYNTH_CELL_LIB)"; \
+	for m in $$(grep -o 'RM_IHPSG13_[A-Za-z0-9_]*' $(SYNTH_UNIT_NETLIST) | sort -u); do \
+	  libs="$$libs $(SYNTH_PDK)/sg13g2_sram/lib/$${m}_slow_1p08V_125C.lib"; \
+	done; \
+	start=$$(date +%s); \
+	python3 tools/eq_split.py --unit $(UNIT) --keep "$(SYNTH_KEEP)" --netlist $(SYNTH_UNIT_NETLIST) \
+	  --routed $(EQ_NETLIST) --stages $(SYNTH_UNIT_DIR)/stages --flist $(SYNTH_RTL_F) $$(printf -- '--lib %s ' $$libs) \
+	  $(addprefix --clock ,$(EQ_CLOCKS)) --reset "$(EQ_RESET)" --reset-cycles $(EQ_RESET_CYCLES) \
+	  --golden-x $(EQ_GOLDEN_X) --budget $(EQ_SPLIT_BUDGET_S) --threads $(SYNTH_THREADS) --out $(EQ_DIR) \
+	  --gatesyn $(GATESYN) --eqcheck $(EQCHECK); rc=$$?; \
+	echo "eq_s $$(( $$(date +%s) - start )) exit $$rc" > $(EQ_DIR)/runtime.txt; cat $(EQ_DIR)/runtime.txt; \
+	test $$rc -eq 0 || { echo "FAIL eq-unit $(UNIT): see $(EQ_DIR)/summary.tsv"; exit 1; }
+	@echo "PASS eq-unit $(UNIT): routed netlist equal to the RTL, in parts"
 
 # -----------------------------------------------------------------------------
 # Release layout
