@@ -18,7 +18,7 @@ link_design $::env(UNIT)
 source [file join [file dirname [info script]] zt_unit.sdc]
 
 set period      [get_property [get_clocks core_clk] period]
-set uncertainty 0.30
+set uncertainty $core_uncertainty
 set timed       [delete_from_list $unit_inputs $capture_inputs]
 
 set_input_delay  0 -clock core_clk $timed

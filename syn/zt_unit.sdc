@@ -6,18 +6,19 @@
 # Clocks
 # -----------------------------------------------------------------------------
 
-set core_period 16.0
-set rx_period   15.998
+set core_period      16.0
+set core_uncertainty 0.30
+set rx_period        15.998
 
 create_clock -name core_clk -period $core_period [get_ports i_clk]
-set_clock_uncertainty 0.30 [get_clocks core_clk]
+set_clock_uncertainty $core_uncertainty [get_clocks core_clk]
 
 # The MAC also has the receive clock of its port, which crosses into the core
 # through the FIFO and the stamp synchronizer only, as in the whole design
 set rx_clock [get_ports -quiet i_rx_clk]
 if {[llength $rx_clock] > 0} {
   create_clock -name rx_clk -period $rx_period $rx_clock
-  set_clock_uncertainty 0.30 [get_clocks rx_clk]
+  set_clock_uncertainty $core_uncertainty [get_clocks rx_clk]
   set_clock_groups -asynchronous -group [get_clocks core_clk] -group [get_clocks rx_clk]
 }
 
@@ -47,6 +48,28 @@ set_input_delay  -max $unit_max_delay -clock core_clk $unit_inputs
 set_input_delay  -min $unit_min_delay -clock core_clk $unit_inputs
 set_output_delay -max $unit_max_delay -clock core_clk $unit_outputs
 set_output_delay -min $unit_min_delay -clock core_clk $unit_outputs
+
+# Where neither unit of a connection registers the signal, each side gets its
+# own share of the period: the logic delay in ns that the unit may take
+# between its port and its register. The two shares of a connection and
+# unit_wire_delay fit in the period less the uncertainty, and make boundary
+# checks this for every connection.
+set unit_wire_delay 1.0
+set port_budgets {
+}
+
+set usable [expr {$core_period - $core_uncertainty}]
+foreach {budget_unit budget_port budget} $port_budgets {
+  if {$budget_unit ne $design} {
+    continue
+  }
+  set ports [get_ports -quiet $budget_port]
+  if {[string match i_* $budget_port]} {
+    set_input_delay -max [expr {$usable - $budget}] -clock core_clk $ports
+  } else {
+    set_output_delay -max [expr {$usable - $budget}] -clock core_clk $ports
+  }
+}
 
 # The capture pins are asynchronous and pass a synchronizer
 if {[llength $capture_inputs] > 0} {
