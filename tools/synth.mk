@@ -366,5 +366,5 @@ boundary:
 	done
 	@python3 syn/boundary.py --ports $(BOUNDARY_DIR) > $(BOUNDARY_DIR)/boundary.tsv; rc=$$?; \
 	  cat $(BOUNDARY_DIR)/boundary.tsv; \
-	  test $$rc -eq 0 || { echo "FAIL boundary: a connection without data or over the period"; exit 1; }
+	  test $$rc -eq 0 || { echo "FAIL boundary: see the lines above"; exit 1; }
 	@echo "PASS boundary: $(BOUNDARY_DIR)/boundary.tsv"
