@@ -296,7 +296,7 @@ class Split:
         header = header[: header.index(";")]
         ports = set(re.findall(r"[\w$]+", header.split("(", 1)[1]))
         self.job(folder, "in/ref.v", "in/net.v", self.args.unit, self.args.unit, ports)
-        cells = len(re.findall(r"^\s*sg13g2_\w+\s", text, re.M))
+        cells = count_cells(self.args.netlist, self.args.unit)
         self.check("RTL against the netlist of synthesis", folder, cells)
         return not self.failures
 
@@ -313,8 +313,23 @@ class Split:
         header = header[: header.index(";")]
         ports = set(re.findall(r"[\w$]+", header.split("(", 1)[1]))
         self.job(folder, "in/ref.v", "in/net.v", self.args.unit, self.args.unit, ports, hints=False, boxes=False)
-        cells = len(re.findall(r"^\s*sg13g2_\w+\s", text, re.M))
+        cells = count_cells(self.args.routed, self.args.unit)
         self.check("routed netlist against the netlist of synthesis", folder, cells)
+
+
+def count_cells(path, top):
+    """Library cells of a netlist, each kept module counted at every place."""
+    modules = read_modules(path)
+    own = {name: len(re.findall(r"^\s*(?:sg13g2|RM_IHPSG13)_\w+\s", text, re.M)) for name, text in modules.items()}
+    places = {name: instances(text, set(modules)) for name, text in modules.items()}
+    totals = {}
+
+    def total(name):
+        if name not in totals:
+            totals[name] = own[name] + sum(total(kind) for kind in places[name].values())
+        return totals[name]
+
+    return total(top)
 
 
 def notes_base(name):
