@@ -35,6 +35,21 @@ CHAIN_BIN      := $(CHAIN_BUILD)/obj/Vtb_chain
 CHAIN_TESTS    := chain_short
 CHAIN_RELEASE  := chain_full
 
+# Span of chain_full in Syncs at 128 per second, for each mode idle and then
+# loaded, and the modes run (both, e2e or p2p)
+CHAIN_LOCK_SYNCS    ?= 10
+CHAIN_MEASURE_SYNCS ?= 6
+CHAIN_MODES         ?= both
+CHAIN_FULL_PLUS     := +LOCK_SYNCS=$(CHAIN_LOCK_SYNCS) +MEASURE_SYNCS=$(CHAIN_MEASURE_SYNCS) +CHAIN_MODES=$(CHAIN_MODES)
+DV_PLUS_chain_full  += $(CHAIN_FULL_PLUS)
+SIM_PLUS_chain_full += $(CHAIN_FULL_PLUS)
+
+# Cases of servo_lock, by number: E2E +100 ppm, E2E -100 ppm, P2P +100 ppm,
+# P2P -100 ppm
+SERVO_LOCK_CASES    ?= 1234
+DV_PLUS_servo_lock  += +SERVO_CASES=$(SERVO_LOCK_CASES)
+SIM_PLUS_servo_lock += +SERVO_CASES=$(SERVO_LOCK_CASES)
+
 # The build rules of dv.mk follow this file, so the prerequisites are
 # expanded a second time
 .SECONDEXPANSION:
@@ -48,7 +63,7 @@ $(CHAIN_BIN): $$(DV_SOURCES) $$(DV_MODEL_LIB) $(CHAIN_TB_F) $$(shell sed -e '/^\
 dv-chain-build: $(CHAIN_BIN)
 
 $(addprefix dv-run-,$(CHAIN_TESTS) $(CHAIN_RELEASE)): dv-run-%: $(CHAIN_BIN)
-	@$(CHAIN_BIN) +TEST=$* +SEED=$(DV_SEED) > $(CHAIN_BUILD)/$*.log 2>&1; rc=$$?; \
+	@$(CHAIN_BIN) +TEST=$* +SEED=$(DV_SEED) $(DV_PLUS_$*) > $(CHAIN_BUILD)/$*.log 2>&1; rc=$$?; \
 	  if [ $$rc -eq 0 ] && grep -q "^SUMMARY.* : PASS" $(CHAIN_BUILD)/$*.log; then echo "PASS $*"; \
 	  else echo "FAIL $*"; grep -E "^ERROR|%Error|SUMMARY" $(CHAIN_BUILD)/$*.log | head -20; exit 1; fi
 	@grep -h "^MEASURE" $(CHAIN_BUILD)/$*.log || true

@@ -530,6 +530,8 @@ module tb_chain;
           if (offset_ns > sw_worst[s]) sw_worst[s] = offset_ns;
         end
       end
+      $display("PROGRESS %s Sync %0d of %0d, cycle %0d, slave offsets %0d", label, k + 1,
+               lock_syncs + measure_syncs, cycle, slave.errors.size());
       while ($realtime < next_ps)
         @(posedge clk[0]);
     end
@@ -606,9 +608,11 @@ module tb_chain;
   endtask
 
   initial begin
-    automatic int interval = 4096;
-    automatic int lock_syncs = 24;
-    automatic int measure_syncs = 24;
+    automatic int    interval = 4096;
+    automatic int    lock_syncs = 24;
+    automatic int    measure_syncs = 24;
+    automatic string modes = "both";
+    automatic int    runs;
 
     tb_pkg_init();
     sb_enabled = 1'b0;
@@ -640,7 +644,6 @@ module tb_chain;
         interval = 488281;
         lock_syncs = 48;
         measure_syncs = 128;
-        budget_cycles = 400000000;
       end
       default: begin
         tb_error($sformatf("unknown test '%s'", test_name));
@@ -648,14 +651,34 @@ module tb_chain;
       end
     endcase
 
+    // Span and modes of a release run, both modes unless one is named
+    void'($value$plusargs("LOCK_SYNCS=%d", lock_syncs));
+    void'($value$plusargs("MEASURE_SYNCS=%d", measure_syncs));
+    void'($value$plusargs("CHAIN_MODES=%s", modes));
+    if (modes != "both" && modes != "e2e" && modes != "p2p") begin
+      tb_error($sformatf("unknown CHAIN_MODES '%s'", modes));
+      finish_test();
+    end
+    if (lock_syncs < 1 || measure_syncs < 2) begin
+      tb_error($sformatf("span of %0d Syncs to lock and %0d measured too short", lock_syncs, measure_syncs));
+      finish_test();
+    end
+    runs = modes == "both" ? 4 : 2;
+    if (test_name == "chain_full")
+      budget_cycles = longint'(runs) * longint'(lock_syncs + measure_syncs + 1) * longint'(interval) + 2000000;
+    $display("MEASURE %s_span lock %0d measure %0d interval %0d modes %s", test_name, lock_syncs, measure_syncs,
+             interval, modes);
+
     repeat (20) @(posedge clk[0]);
     rst_n = 1'b1;
     core_pending = 1'b0;
     repeat (1500) @(posedge clk[0]);
     zt_model_reset(to_fs($realtime));
 
-    chain_mode({test_name, "_e2e_one_step"}, 0, interval, lock_syncs, measure_syncs);
-    chain_mode({test_name, "_p2p_two_step"}, TC_P2P | TC_TWO_STEP, interval, lock_syncs, measure_syncs);
+    if (modes != "p2p")
+      chain_mode({test_name, "_e2e_one_step"}, 0, interval, lock_syncs, measure_syncs);
+    if (modes != "e2e")
+      chain_mode({test_name, "_p2p_two_step"}, TC_P2P | TC_TWO_STEP, interval, lock_syncs, measure_syncs);
     finish_test();
   end
 

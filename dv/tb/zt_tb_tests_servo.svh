@@ -796,6 +796,7 @@
       have_prediction = 1'b1;
       r.offset_last = offset_t2;
       r.syncs = k + 1;
+      $display("PROGRESS %s Sync %0d of %0d, cycle %0d, offset %0.3f ns", label, k + 1, syncs, cycle, offset_t2);
 
       while ($realtime < slot_ps)
         @(posedge clk);
@@ -855,21 +856,24 @@
   endtask
 
   // 128 Syncs per second: 488,281 cycles per interval, default gains
-  // +SERVO_RUNS=n runs the first n of the four cases
+  // +SERVO_CASES=13 runs the first and third of the four cases
   task automatic test_servo_lock();
     longint unsigned start = cycle;
-    int interval = 488281;
-    int runs = 4;
-    void'($value$plusargs("SERVO_RUNS=%d", runs));
+    int    interval = 488281;
+    string cases = "1234";
+    void'($value$plusargs("SERVO_CASES=%s", cases));
+    $display("MEASURE servo_lock_cases %s", cases);
     tb_budget(90000000);
     ptp_pcap("servo_lock");
-    sv_lock_case("servo_e2e_plus100_plus10us", 1'b0, 100.0, 10000.0, interval, 40, 40);
-    if (runs > 1)
-      sv_lock_case("servo_e2e_minus100_minus10us", 1'b0, -100.0, -10000.0, interval, 40, 40);
-    if (runs > 2)
-      sv_lock_case("servo_p2p_plus100_minus10us", 1'b1, 100.0, -10000.0, interval, 40, 40);
-    if (runs > 3)
-      sv_lock_case("servo_p2p_minus100_plus10us", 1'b1, -100.0, 10000.0, interval, 40, 40);
+    for (int i = 0; i < cases.len(); i++) begin
+      case (cases[i])
+        "1": sv_lock_case("servo_e2e_plus100_plus10us", 1'b0, 100.0, 10000.0, interval, 40, 40);
+        "2": sv_lock_case("servo_e2e_minus100_minus10us", 1'b0, -100.0, -10000.0, interval, 40, 40);
+        "3": sv_lock_case("servo_p2p_plus100_minus10us", 1'b1, 100.0, -10000.0, interval, 40, 40);
+        "4": sv_lock_case("servo_p2p_minus100_plus10us", 1'b1, -100.0, 10000.0, interval, 40, 40);
+        default: tb_error($sformatf("unknown servo_lock case '%s'", cases.substr(i, i)));
+      endcase
+    end
     tb_drain(20000);
     ptp_pcap_done();
     ptp_cycles("servo_lock", start);
