@@ -44,7 +44,7 @@ SIM_CHAIN_FLAGS := $(addprefix -f ,$(DV_RTL_F)) -f $(CHAIN_TB_F) $(DV_C) --c-inc
 .PHONY: $(addprefix sim-run-,$(CHAIN_TESTS) $(CHAIN_RELEASE))
 $(addprefix sim-run-,$(CHAIN_TESTS) $(CHAIN_RELEASE)): sim-run-%:
 	@mkdir -p $(SIM_BUILD)
-	@$(POPPY) sim $(SIM_CHAIN_FLAGS) --seed $(DV_SEED) +TEST=$* +SEED=$(DV_SEED) > $(SIM_BUILD)/$*.log 2>&1; rc=$$?; \
+	@$(POPPY) sim $(SIM_CHAIN_FLAGS) --seed $(DV_SEED) +TEST=$* +SEED=$(DV_SEED) $(SIM_PLUS_$*) > $(SIM_BUILD)/$*.log 2>&1; rc=$$?; \
 	  if [ $$rc -ne 0 ] || ! grep -q "^SUMMARY.* : PASS" $(SIM_BUILD)/$*.log; then \
 	    echo "FAIL $* (simulator, exit $$rc)"; grep -E "ERROR|rror|ssert|SUMMARY" $(SIM_BUILD)/$*.log | head -20; exit 1; fi
 	@grep -h "^MEASURE" $(SIM_BUILD)/$*.log || true
