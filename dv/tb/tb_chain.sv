@@ -29,6 +29,13 @@ module tb_chain;
   localparam real     OFFSET_LIMIT_NS = 40.0;
   localparam real     SHIFT_LIMIT_NS  = 8.0;
 
+  // Phases of a run
+  localparam int      PHASES       = 4;
+  localparam int      PHASE_LOCK   = 0;
+  localparam int      PHASE_IDLE   = 1;
+  localparam int      PHASE_SETTLE = 2;
+  localparam int      PHASE_LOAD   = 3;
+
   // Core clocks of the two switches against the grandmaster
   localparam real     SW_PPM [SWITCHES] = '{63.0, -81.0};
 
@@ -333,7 +340,8 @@ module tb_chain;
     real         path_ns;
     bit          have_path;
     int          sequence_id;
-    real         errors [$];
+    int          phase;
+    real         errors [PHASES][$];
 
     function new(int port, bit e2e, zt_tb_rate_gm gm);
       this.port = port;
@@ -363,7 +371,7 @@ module tb_chain;
             if (have_path || !e2e) begin
               real offset_ns = ms_ns - (e2e ? path_ns : 0.0);
               real truth_ns = t2_ns - gm.gm_time(sync_rx_ps[msg.sequence_id]) / 1000.0;
-              errors.push_back(offset_ns - truth_ns);
+              errors[phase].push_back(offset_ns - truth_ns);
             end
           end
         end
@@ -477,17 +485,18 @@ module tb_chain;
   endtask
 
   // ===========================================================================
-  // One run: lock, then measure with or without background traffic
+  // One run: lock, measure idle, start the background, measure loaded
   // ===========================================================================
 
   task automatic chain_run(input string label, input int mode, input int interval, input int lock_syncs,
-                           input int measure_syncs, input bit load, output real mean_ns, output real worst_ns);
+                           input int measure_syncs);
     zt_tb_rate_gm  gm;
-    zt_tb_peer     gm_peer, slave_peer;
+    zt_tb_peer     gm_peer;
     zt_chain_slave slave;
-    real           sum = 0.0;
-    real           sw_worst [SWITCHES] = '{0.0, 0.0};
-    int            count = 0;
+    real           sw_worst [PHASES][SWITCHES];
+    real           mean_ns [PHASES];
+    real           worst_ns [PHASES];
+    int            syncs = lock_syncs + 2 * measure_syncs + 1;
 
     gm = new(GM_PORT, -1, "l2", 0.0, 9.0e12 + 2.5e6);
     gm.link_ps = 0.0;
@@ -505,66 +514,99 @@ module tb_chain;
       sw_set_tod(s, gm, s ? -1200.0 : 1500.0);
     for (int s = 0; s < SWITCHES; s++)
       sw_setup(s, mode, interval);
+    foreach (sw_worst[phase, s])
+      sw_worst[phase][s] = 0.0;
+    background_on = 1'b0;
 
-    foreach (delivered.bytes[p])
-      delivered.bytes[p] = 0;
-    load_start_ps = $realtime;
-    background_on = load;
-    if (load)
-      fork
-        background(BG_A_PORT, 2, 1);
-        background(BG_B_PORT, 1, 2);
-      join_none
-
-    for (int k = 0; k < lock_syncs + measure_syncs; k++) begin
+    // The Sync after the idle span is not counted, so that the background
+    // queues are full before the loaded span starts
+    for (int k = 0; k < syncs; k++) begin
       zt_rx_frame f;
       realtime    next_ps = $realtime + interval * CYCLE_PS;
+      int         phase;
+
+      if (k < lock_syncs)
+        phase = PHASE_LOCK;
+      else if (k < lock_syncs + measure_syncs)
+        phase = PHASE_IDLE;
+      else if (k == lock_syncs + measure_syncs)
+        phase = PHASE_SETTLE;
+      else
+        phase = PHASE_LOAD;
+
+      if (phase == PHASE_SETTLE) begin
+        foreach (delivered.bytes[p])
+          delivered.bytes[p] = 0;
+        load_start_ps = $realtime;
+        background_on = 1'b1;
+        fork
+          background(BG_A_PORT, 2, 1);
+          background(BG_B_PORT, 1, 2);
+        join_none
+      end
+
+      slave.phase = phase;
       gm.send_sync(f);
       if (!(mode & TC_P2P) && k % 4 == 2)
         slave.send_delay_req();
-      if (k >= lock_syncs) begin
+      if (phase == PHASE_IDLE || phase == PHASE_LOAD) begin
         for (int s = 0; s < SWITCHES; s++) begin
           real offset_ns;
           sw_offset(s, gm, offset_ns);
           if (offset_ns < 0.0) offset_ns = -offset_ns;
-          if (offset_ns > sw_worst[s]) sw_worst[s] = offset_ns;
+          if (offset_ns > sw_worst[phase][s]) sw_worst[phase][s] = offset_ns;
         end
       end
-      $display("PROGRESS %s Sync %0d of %0d, cycle %0d, slave offsets %0d", label, k + 1,
-               lock_syncs + measure_syncs, cycle, slave.errors.size());
+      $display("PROGRESS %s Sync %0d of %0d, cycle %0d, slave offsets %0d idle %0d loaded", label, k + 1, syncs,
+               cycle, slave.errors[PHASE_IDLE].size(), slave.errors[PHASE_LOAD].size());
       while ($realtime < next_ps)
         @(posedge clk[0]);
     end
     background_on = 1'b0;
-    $display("MEASURE %s_link_load_a_to_b %0.3f", label,
+    $display("MEASURE %s_load_link_load_a_to_b %0.3f", label,
              real'(delivered.bytes[BG_B_PORT]) * 8.0 / (($realtime - load_start_ps) / 1000.0));
-    $display("MEASURE %s_link_load_b_to_a %0.3f", label,
+    $display("MEASURE %s_load_link_load_b_to_a %0.3f", label,
              real'(delivered.bytes[BG_A_PORT]) * 8.0 / (($realtime - load_start_ps) / 1000.0));
     repeat (2000) @(posedge clk[0]);
 
-    worst_ns = 0.0;
-    foreach (slave.errors[i]) begin
-      real e = slave.errors[i];
-      if (i < lock_syncs)
+    // Slave and switch offsets of the idle and the loaded span
+    foreach (mean_ns[phase]) begin
+      string name;
+      real   sum = 0.0;
+      int    count = 0;
+
+      if (phase != PHASE_IDLE && phase != PHASE_LOAD)
         continue;
-      sum += e;
-      count++;
-      if (e < 0.0) e = -e;
-      if (e > worst_ns) worst_ns = e;
+      name = {label, phase == PHASE_IDLE ? "_idle" : "_load"};
+      worst_ns[phase] = 0.0;
+      foreach (slave.errors[phase][i]) begin
+        real e = slave.errors[phase][i];
+        sum += e;
+        count++;
+        if (e < 0.0) e = -e;
+        if (e > worst_ns[phase]) worst_ns[phase] = e;
+      end
+      mean_ns[phase] = count ? sum / count : 0.0;
+      $display("MEASURE %s_slave_offsets %0d", name, count);
+      $display("MEASURE %s_slave_offset_max_ns %0.3f", name, worst_ns[phase]);
+      $display("MEASURE %s_slave_offset_mean_ns %0.3f", name, mean_ns[phase]);
+      for (int s = 0; s < SWITCHES; s++) begin
+        $display("MEASURE %s_switch%0d_tod_offset_max_ns %0.3f", name, s, sw_worst[phase][s]);
+        if (sw_worst[phase][s] > OFFSET_LIMIT_NS)
+          tb_error($sformatf("%s: switch %0d ToD off the grandmaster by up to %0.3f ns", name, s,
+                             sw_worst[phase][s]));
+      end
+      if (count < measure_syncs / 2)
+        tb_error($sformatf("%s: the slave computed %0d offsets in %0d Syncs", name, count, measure_syncs));
+      if (worst_ns[phase] > OFFSET_LIMIT_NS)
+        tb_error($sformatf("%s: slave offset error up to %0.3f ns", name, worst_ns[phase]));
     end
-    mean_ns = count ? sum / count : 0.0;
-    $display("MEASURE %s_slave_offsets %0d", label, count);
-    $display("MEASURE %s_slave_offset_max_ns %0.3f", label, worst_ns);
-    $display("MEASURE %s_slave_offset_mean_ns %0.3f", label, mean_ns);
-    for (int s = 0; s < SWITCHES; s++) begin
-      $display("MEASURE %s_switch%0d_tod_offset_max_ns %0.3f", label, s, sw_worst[s]);
-      if (sw_worst[s] > OFFSET_LIMIT_NS)
-        tb_error($sformatf("%s: switch %0d ToD off the grandmaster by up to %0.3f ns", label, s, sw_worst[s]));
-    end
-    if (count < measure_syncs / 2)
-      tb_error($sformatf("%s: the slave computed %0d offsets in %0d Syncs", label, count, measure_syncs));
-    if (worst_ns > OFFSET_LIMIT_NS)
-      tb_error($sformatf("%s: slave offset error up to %0.3f ns", label, worst_ns));
+
+    $display("MEASURE %s_mean_shift_ns %0.3f", label, mean_ns[PHASE_LOAD] - mean_ns[PHASE_IDLE]);
+    if (mean_ns[PHASE_LOAD] - mean_ns[PHASE_IDLE] > SHIFT_LIMIT_NS ||
+        mean_ns[PHASE_IDLE] - mean_ns[PHASE_LOAD] > SHIFT_LIMIT_NS)
+      tb_error($sformatf("%s: mean slave offset moved by %0.3f ns under load", label,
+                         mean_ns[PHASE_LOAD] - mean_ns[PHASE_IDLE]));
 
     disable fork;
     gm.port = -1;
@@ -595,16 +637,6 @@ module tb_chain;
     if (tb_error_count != 0)
       $fatal(1, "test %s failed", test_name);
     $finish;
-  endtask
-
-  task automatic chain_mode(input string label, input int mode, input int interval, input int lock_syncs,
-                            input int measure_syncs);
-    real mean_idle, worst_idle, mean_load, worst_load;
-    chain_run({label, "_idle"}, mode, interval, lock_syncs, measure_syncs, 1'b0, mean_idle, worst_idle);
-    chain_run({label, "_load"}, mode, interval, lock_syncs, measure_syncs, 1'b1, mean_load, worst_load);
-    $display("MEASURE %s_mean_shift_ns %0.3f", label, mean_load - mean_idle);
-    if (mean_load - mean_idle > SHIFT_LIMIT_NS || mean_idle - mean_load > SHIFT_LIMIT_NS)
-      tb_error($sformatf("%s: mean slave offset moved by %0.3f ns under load", label, mean_load - mean_idle));
   endtask
 
   initial begin
@@ -663,9 +695,9 @@ module tb_chain;
       tb_error($sformatf("span of %0d Syncs to lock and %0d measured too short", lock_syncs, measure_syncs));
       finish_test();
     end
-    runs = modes == "both" ? 4 : 2;
+    runs = modes == "both" ? 2 : 1;
     if (test_name == "chain_full")
-      budget_cycles = longint'(runs) * longint'(lock_syncs + measure_syncs + 1) * longint'(interval) + 2000000;
+      budget_cycles = longint'(runs) * longint'(lock_syncs + 2 * measure_syncs + 2) * longint'(interval) + 2000000;
     $display("MEASURE %s_span lock %0d measure %0d interval %0d modes %s", test_name, lock_syncs, measure_syncs,
              interval, modes);
 
@@ -676,9 +708,9 @@ module tb_chain;
     zt_model_reset(to_fs($realtime));
 
     if (modes != "p2p")
-      chain_mode({test_name, "_e2e_one_step"}, 0, interval, lock_syncs, measure_syncs);
+      chain_run({test_name, "_e2e_one_step"}, 0, interval, lock_syncs, measure_syncs);
     if (modes != "e2e")
-      chain_mode({test_name, "_p2p_two_step"}, TC_P2P | TC_TWO_STEP, interval, lock_syncs, measure_syncs);
+      chain_run({test_name, "_p2p_two_step"}, TC_P2P | TC_TWO_STEP, interval, lock_syncs, measure_syncs);
     finish_test();
   end
 
