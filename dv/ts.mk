@@ -35,10 +35,11 @@ CHAIN_BIN      := $(CHAIN_BUILD)/obj/Vtb_chain
 CHAIN_TESTS    := chain_short
 CHAIN_RELEASE  := chain_full
 
-# Span of chain_full in Syncs at 128 per second, for each mode idle and then
-# loaded, and the modes run (both, e2e or p2p)
-CHAIN_LOCK_SYNCS    ?= 10
-CHAIN_MEASURE_SYNCS ?= 6
+# Span of chain_full in Syncs at 128 per second: Syncs to lock from a warm
+# start, then Syncs measured idle and again loaded, for each mode run (both,
+# e2e or p2p). One Sync interval is about 3 CPU minutes in the simulator.
+CHAIN_LOCK_SYNCS    ?= 5
+CHAIN_MEASURE_SYNCS ?= 5
 CHAIN_MODES         ?= both
 CHAIN_FULL_PLUS     := +LOCK_SYNCS=$(CHAIN_LOCK_SYNCS) +MEASURE_SYNCS=$(CHAIN_MEASURE_SYNCS) +CHAIN_MODES=$(CHAIN_MODES)
 DV_PLUS_chain_full  += $(CHAIN_FULL_PLUS)

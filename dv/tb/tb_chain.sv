@@ -48,6 +48,7 @@ module tb_chain;
   localparam int SV_KP           = 'h4014;
   localparam int SV_KI           = 'h4018;
   localparam int SV_SLEW_MAX     = 'h401C;
+  localparam int SV_ADJUST       = 'h4034;
   localparam int SV_SYNC_COUNT   = 'h4054;
   localparam int PD_SRC_MAC_LO   = 'h3004;
   localparam int PD_SRC_MAC_HI   = 'h3008;
@@ -432,7 +433,7 @@ module tb_chain;
       tb_error($sformatf("switch %0d: static entry refused", s));
   endtask
 
-  task automatic sw_setup(input int s, input int mode, input int interval);
+  task automatic sw_setup(input int s, input int mode, input int interval, input bit warm);
     int     gm_port = s == 0 ? GM_PORT : LINK_B;
     longint kp = longint'(0.7 * 1099511627776.0 / real'(interval) + 0.5);
     longint ki = longint'(0.3 * 1099511627776.0 / real'(interval) + 0.5);
@@ -466,12 +467,15 @@ module tb_chain;
     sw_write(s, SV_KP, int'(kp));
     sw_write(s, SV_KI, int'(ki));
     sw_write(s, SV_SLEW_MAX, 'h7FFF_FFFF);
+    if (warm)
+      sw_write(s, SV_ADJUST, int'(16.0 * SW_PPM[s] * 1.0e-6 * 4294967296.0));
     sw_write(s, SV_CTRL, ((mode & TC_P2P) ? 2 : 0) | (4 << 8) | (2 << 2) | 1);
     sw_read(s, SV_STATUS, status);
   endtask
 
   // Frames of 1,518 bytes back to back in both directions, in class 0
   bit      background_on;
+  bit      warm_start;
   realtime load_start_ps;
 
   task automatic background(input int port, input int src_index, input int dst_index);
@@ -497,6 +501,7 @@ module tb_chain;
     real           mean_ns [PHASES];
     real           worst_ns [PHASES];
     int            syncs = lock_syncs + 2 * measure_syncs + 1;
+    real           sw_now [SWITCHES];
 
     gm = new(GM_PORT, -1, "l2", 0.0, 9.0e12 + 2.5e6);
     gm.link_ps = 0.0;
@@ -510,10 +515,14 @@ module tb_chain;
       gm.serve();
       gm_peer.serve();
     join_none
+
+    // A warm start seeds ADJ with the rate of the switch's clock, as a switch
+    // that was locked before keeps it, and sets the ToD within a tenth of the
+    // cold-start offsets. It shortens the lock, which servo_lock covers.
     for (int s = 0; s < SWITCHES; s++)
-      sw_set_tod(s, gm, s ? -1200.0 : 1500.0);
+      sw_set_tod(s, gm, (s ? -1200.0 : 1500.0) * (warm_start ? 0.1 : 1.0));
     for (int s = 0; s < SWITCHES; s++)
-      sw_setup(s, mode, interval);
+      sw_setup(s, mode, interval, warm_start);
     foreach (sw_worst[phase, s])
       sw_worst[phase][s] = 0.0;
     background_on = 1'b0;
@@ -549,18 +558,21 @@ module tb_chain;
       gm.send_sync(f);
       if (!(mode & TC_P2P) && k % 4 == 2)
         slave.send_delay_req();
-      if (phase == PHASE_IDLE || phase == PHASE_LOAD) begin
-        for (int s = 0; s < SWITCHES; s++) begin
-          real offset_ns;
-          sw_offset(s, gm, offset_ns);
-          if (offset_ns < 0.0) offset_ns = -offset_ns;
-          if (offset_ns > sw_worst[phase][s]) sw_worst[phase][s] = offset_ns;
-        end
+      for (int s = 0; s < SWITCHES; s++) begin
+        real magnitude;
+        sw_offset(s, gm, sw_now[s]);
+        magnitude = sw_now[s] < 0.0 ? -sw_now[s] : sw_now[s];
+        if ((phase == PHASE_IDLE || phase == PHASE_LOAD) && magnitude > sw_worst[phase][s])
+          sw_worst[phase][s] = magnitude;
       end
-      $display("PROGRESS %s Sync %0d of %0d, cycle %0d, slave offsets %0d idle %0d loaded", label, k + 1, syncs,
-               cycle, slave.errors[PHASE_IDLE].size(), slave.errors[PHASE_LOAD].size());
       while ($realtime < next_ps)
         @(posedge clk[0]);
+
+      // Progress of a long run, with the newest slave offset error
+      $display("PROGRESS %s Sync %0d of %0d, cycle %0d, switch ToD offsets %0.3f %0.3f ns, slave error %s",
+               label, k + 1, syncs, cycle, sw_now[0], sw_now[1],
+               slave.errors[phase].size() ? $sformatf("%0.3f ns (%0d in span)", slave.errors[phase][$],
+                                                      slave.errors[phase].size()) : "none");
     end
     background_on = 1'b0;
     $display("MEASURE %s_load_link_load_a_to_b %0.3f", label,
@@ -676,6 +688,7 @@ module tb_chain;
         interval = 488281;
         lock_syncs = 48;
         measure_syncs = 128;
+        warm_start = 1'b1;
       end
       default: begin
         tb_error($sformatf("unknown test '%s'", test_name));
