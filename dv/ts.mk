@@ -46,10 +46,13 @@ DV_PLUS_chain_full  += $(CHAIN_FULL_PLUS)
 SIM_PLUS_chain_full += $(CHAIN_FULL_PLUS)
 
 # Cases of servo_lock, by number: E2E +100 ppm, E2E -100 ppm, P2P +100 ppm,
-# P2P -100 ppm
+# P2P -100 ppm. SERVO_LOCK_SYNCS below 40 ends each case early, so its lock is
+# held for fewer Syncs than the requirement's 40 intervals.
 SERVO_LOCK_CASES    ?= 1234
-DV_PLUS_servo_lock  += +SERVO_CASES=$(SERVO_LOCK_CASES)
-SIM_PLUS_servo_lock += +SERVO_CASES=$(SERVO_LOCK_CASES)
+SERVO_LOCK_SYNCS    ?= 40
+SERVO_LOCK_PLUS     := +SERVO_CASES=$(SERVO_LOCK_CASES) +SERVO_SYNCS=$(SERVO_LOCK_SYNCS)
+DV_PLUS_servo_lock  += $(SERVO_LOCK_PLUS)
+SIM_PLUS_servo_lock += $(SERVO_LOCK_PLUS)
 
 # The build rules of dv.mk follow this file, so the prerequisites are
 # expanded a second time

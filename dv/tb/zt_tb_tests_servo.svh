@@ -856,21 +856,24 @@
   endtask
 
   // 128 Syncs per second: 488,281 cycles per interval, default gains
-  // +SERVO_CASES=13 runs the first and third of the four cases
+  // +SERVO_CASES=13 runs the first and third of the four cases, and
+  // +SERVO_SYNCS=n ends each case after n Syncs instead of 40
   task automatic test_servo_lock();
     longint unsigned start = cycle;
     int    interval = 488281;
+    int    syncs = 40;
     string cases = "1234";
     void'($value$plusargs("SERVO_CASES=%s", cases));
-    $display("MEASURE servo_lock_cases %s", cases);
+    void'($value$plusargs("SERVO_SYNCS=%d", syncs));
+    $display("MEASURE servo_lock_cases %s syncs %0d", cases, syncs);
     tb_budget(90000000);
     ptp_pcap("servo_lock");
     for (int i = 0; i < cases.len(); i++) begin
       case (cases[i])
-        "1": sv_lock_case("servo_e2e_plus100_plus10us", 1'b0, 100.0, 10000.0, interval, 40, 40);
-        "2": sv_lock_case("servo_e2e_minus100_minus10us", 1'b0, -100.0, -10000.0, interval, 40, 40);
-        "3": sv_lock_case("servo_p2p_plus100_minus10us", 1'b1, 100.0, -10000.0, interval, 40, 40);
-        "4": sv_lock_case("servo_p2p_minus100_plus10us", 1'b1, -100.0, 10000.0, interval, 40, 40);
+        "1": sv_lock_case("servo_e2e_plus100_plus10us", 1'b0, 100.0, 10000.0, interval, syncs, 40);
+        "2": sv_lock_case("servo_e2e_minus100_minus10us", 1'b0, -100.0, -10000.0, interval, syncs, 40);
+        "3": sv_lock_case("servo_p2p_plus100_minus10us", 1'b1, 100.0, -10000.0, interval, syncs, 40);
+        "4": sv_lock_case("servo_p2p_minus100_plus10us", 1'b1, -100.0, 10000.0, interval, syncs, 40);
         default: tb_error($sformatf("unknown servo_lock case '%s'", cases.substr(i, i)));
       endcase
     end
