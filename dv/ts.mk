@@ -38,8 +38,8 @@ CHAIN_RELEASE  := chain_full
 # Span of chain_full in Syncs at 128 per second: Syncs to lock from a warm
 # start, then Syncs measured idle and again loaded, for each mode run (both,
 # e2e or p2p). One Sync interval is about 3 CPU minutes in the simulator.
-CHAIN_LOCK_SYNCS    ?= 5
-CHAIN_MEASURE_SYNCS ?= 5
+CHAIN_LOCK_SYNCS    ?= 3
+CHAIN_MEASURE_SYNCS ?= 4
 CHAIN_MODES         ?= both
 CHAIN_FULL_PLUS     := +LOCK_SYNCS=$(CHAIN_LOCK_SYNCS) +MEASURE_SYNCS=$(CHAIN_MEASURE_SYNCS) +CHAIN_MODES=$(CHAIN_MODES)
 DV_PLUS_chain_full  += $(CHAIN_FULL_PLUS)

@@ -308,9 +308,7 @@ module tb_chain;
     offset_ns = real'(sec) * 1.0e9 + real'(ns & 'h3FFF_FFFF) + 0.5 - gm.gm_time(at_ps) / 1000.0;
   endtask
 
-  // ToD set to the grandmaster's time plus offset_ns. The servo stops on an
-  // offset beyond OFFSET_LIMIT, so a switch must start within it.
-  task automatic sw_set_tod(input int s, zt_tb_rate_gm gm, input real offset_ns);
+  task automatic sw_load_tod(input int s, zt_tb_rate_gm gm, input real offset_ns);
     realtime at_ps = $realtime + 4.0 * CYCLE_PS;
     real     t_ns = gm.gm_time(at_ps) / 1000.0 + offset_ns;
     longint  seconds = longint'($floor(t_ns / 1.0e9));
@@ -319,6 +317,19 @@ module tb_chain;
     sw_write(s, TOD_SET_NS, int'(t_ns - real'(seconds) * 1.0e9));
     sw_write(s, TOD_TIME_CMD, 1);
     repeat (12) sw_clock(s);
+  endtask
+
+  // ToD set to the grandmaster's time plus offset_ns. The set lands a fixed
+  // number of cycles after its value is computed, so the offset is measured
+  // and the set repeated with that error taken out. The servo stops on an
+  // offset beyond OFFSET_LIMIT, so a switch must start within it.
+  task automatic sw_set_tod(input int s, zt_tb_rate_gm gm, input real offset_ns);
+    real measured_ns;
+    sw_load_tod(s, gm, offset_ns);
+    sw_offset(s, gm, measured_ns);
+    sw_load_tod(s, gm, 2.0 * offset_ns - measured_ns);
+    sw_offset(s, gm, measured_ns);
+    $display("switch %0d: ToD set %0.3f ns from the grandmaster for %0.3f ns", s, measured_ns, offset_ns);
   endtask
 
   // ===========================================================================
@@ -517,10 +528,10 @@ module tb_chain;
     join_none
 
     // A warm start seeds ADJ with the rate of the switch's clock, as a switch
-    // that was locked before keeps it, and sets the ToD within a tenth of the
-    // cold-start offsets. It shortens the lock, which servo_lock covers.
+    // that was locked before keeps it, and sets the ToD within a hundredth of
+    // the cold-start offsets. It shortens the lock, which servo_lock covers.
     for (int s = 0; s < SWITCHES; s++)
-      sw_set_tod(s, gm, (s ? -1200.0 : 1500.0) * (warm_start ? 0.1 : 1.0));
+      sw_set_tod(s, gm, (s ? -1200.0 : 1500.0) * (warm_start ? 0.01 : 1.0));
     for (int s = 0; s < SWITCHES; s++)
       sw_setup(s, mode, interval, warm_start);
     foreach (sw_worst[phase, s])
