@@ -167,17 +167,39 @@ sgate_pending         32 k      Three stream gate list changes, writes of the ad
 octet_counters        15 k      RX_BYTES and TX_BYTES of every port read as 64-bit values
                                 through the high-word latch, grown by exactly the bytes
                                 received and sent (known failure)
-chain_short           798 k     Two switches between the ideal grandmaster and slave, E2E
-                                one-step and P2P two-step, idle and loaded both ways, 4,096
-                                cycles per Sync
+chain_short           600 k     Two switches between the ideal grandmaster and slave, E2E
+                                one-step and P2P two-step, each locked from cold in 24 Syncs
+                                and measured over 24 Syncs idle and 24 loaded both ways,
+                                4,096 cycles per Sync
 ====================  ========  ============================================================
 
 ``chain_short`` has its own testbench top (``dv/tb/tb_chain.sv``) with two
-``zt_top`` instances. The release runs of ``make release-test`` are
-``tc_rollover`` (a seconds rollover during residence, 3.9 million cycles),
-``ts_accuracy_full`` (48,000 two-step messages), ``servo_lock`` (lock from
-±100 ppm and ±10 us at 128 Syncs per second, four runs of about 20 million
-cycles) and ``chain_full`` (the chain at 128 Syncs per second).
+``zt_top`` instances. In each mode the Sync after the idle span starts the
+background traffic and is not counted, so that the loaded span starts with
+full queues.
+
+The release runs of ``make release-test`` are given in the following table.
+The make variables in the table set their spans, and a run with a span other
+than the default is reported with its span.
+
+================  ===========  =====================================================
+Test              Cycles       Stimulus and span
+================  ===========  =====================================================
+tc_rollover       3.9 M        A seconds rollover during residence
+ts_accuracy_full               48,000 two-step messages
+servo_lock        19.5 M       Lock from ±100 ppm and ±10 us at 128 Syncs per second
+                  a case       in four cases (E2E +100 ppm and +10 us, E2E -100 ppm
+                               and -10 us, P2P +100 ppm and -10 us, P2P -100 ppm and
+                               +10 us), 40 Syncs each (``SERVO_LOCK_CASES``,
+                               ``SERVO_LOCK_SYNCS``)
+chain_full        5.9 M        The chain at 128 Syncs per second (488,281 cycles),
+                  a mode       E2E one-step and P2P two-step (``CHAIN_MODES``). Each
+                               mode starts warm, with ADJ seeded with the rate of
+                               the switch's clock and the ToD within 15 ns, locks
+                               over 3 Syncs (``CHAIN_LOCK_SYNCS``) and is measured
+                               over 4 Syncs idle and 4 loaded
+                               (``CHAIN_MEASURE_SYNCS``)
+================  ===========  =====================================================
 
 3 Unit tests
 ============
