@@ -863,11 +863,13 @@
     int    interval = 488281;
     int    syncs = 40;
     string cases = "1234";
+    sv_request_capture capture = new();
     void'($value$plusargs("SERVO_CASES=%s", cases));
     void'($value$plusargs("SERVO_SYNCS=%d", syncs));
     $display("MEASURE servo_lock_cases %s syncs %0d", cases, syncs);
     tb_budget(90000000);
     ptp_pcap("servo_lock");
+    add_tx_listener(capture);
     for (int i = 0; i < cases.len(); i++) begin
       case (cases[i])
         "1": sv_lock_case("servo_e2e_plus100_plus10us", 1'b0, 100.0, 10000.0, interval, syncs, 40);
@@ -878,6 +880,7 @@
       endcase
     end
     tb_drain(20000);
+    $display("MEASURE servo_lock_captured_requests %0d", capture.frames);
     ptp_pcap_done();
     ptp_cycles("servo_lock", start);
   endtask
