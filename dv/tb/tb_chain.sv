@@ -29,6 +29,13 @@ module tb_chain;
   localparam real     OFFSET_LIMIT_NS = 40.0;
   localparam real     SHIFT_LIMIT_NS  = 8.0;
 
+  // Phases of a run
+  localparam int      PHASES       = 4;
+  localparam int      PHASE_LOCK   = 0;
+  localparam int      PHASE_IDLE   = 1;
+  localparam int      PHASE_SETTLE = 2;
+  localparam int      PHASE_LOAD   = 3;
+
   // Core clocks of the two switches against the grandmaster
   localparam real     SW_PPM [SWITCHES] = '{63.0, -81.0};
 
@@ -41,6 +48,7 @@ module tb_chain;
   localparam int SV_KP           = 'h4014;
   localparam int SV_KI           = 'h4018;
   localparam int SV_SLEW_MAX     = 'h401C;
+  localparam int SV_ADJUST       = 'h4034;
   localparam int SV_SYNC_COUNT   = 'h4054;
   localparam int PD_SRC_MAC_LO   = 'h3004;
   localparam int PD_SRC_MAC_HI   = 'h3008;
@@ -300,9 +308,7 @@ module tb_chain;
     offset_ns = real'(sec) * 1.0e9 + real'(ns & 'h3FFF_FFFF) + 0.5 - gm.gm_time(at_ps) / 1000.0;
   endtask
 
-  // ToD set to the grandmaster's time plus offset_ns. The servo stops on an
-  // offset beyond OFFSET_LIMIT, so a switch must start within it.
-  task automatic sw_set_tod(input int s, zt_tb_rate_gm gm, input real offset_ns);
+  task automatic sw_load_tod(input int s, zt_tb_rate_gm gm, input real offset_ns);
     realtime at_ps = $realtime + 4.0 * CYCLE_PS;
     real     t_ns = gm.gm_time(at_ps) / 1000.0 + offset_ns;
     longint  seconds = longint'($floor(t_ns / 1.0e9));
@@ -311,6 +317,19 @@ module tb_chain;
     sw_write(s, TOD_SET_NS, int'(t_ns - real'(seconds) * 1.0e9));
     sw_write(s, TOD_TIME_CMD, 1);
     repeat (12) sw_clock(s);
+  endtask
+
+  // ToD set to the grandmaster's time plus offset_ns. The set lands a fixed
+  // number of cycles after its value is computed, so the offset is measured
+  // and the set repeated with that error taken out. The servo stops on an
+  // offset beyond OFFSET_LIMIT, so a switch must start within it.
+  task automatic sw_set_tod(input int s, zt_tb_rate_gm gm, input real offset_ns);
+    real measured_ns;
+    sw_load_tod(s, gm, offset_ns);
+    sw_offset(s, gm, measured_ns);
+    sw_load_tod(s, gm, 2.0 * offset_ns - measured_ns);
+    sw_offset(s, gm, measured_ns);
+    $display("switch %0d: ToD set %0.3f ns from the grandmaster for %0.3f ns", s, measured_ns, offset_ns);
   endtask
 
   // ===========================================================================
@@ -333,7 +352,8 @@ module tb_chain;
     real         path_ns;
     bit          have_path;
     int          sequence_id;
-    real         errors [$];
+    int          phase;
+    real         errors [PHASES][$];
 
     function new(int port, bit e2e, zt_tb_rate_gm gm);
       this.port = port;
@@ -363,7 +383,7 @@ module tb_chain;
             if (have_path || !e2e) begin
               real offset_ns = ms_ns - (e2e ? path_ns : 0.0);
               real truth_ns = t2_ns - gm.gm_time(sync_rx_ps[msg.sequence_id]) / 1000.0;
-              errors.push_back(offset_ns - truth_ns);
+              errors[phase].push_back(offset_ns - truth_ns);
             end
           end
         end
@@ -424,7 +444,7 @@ module tb_chain;
       tb_error($sformatf("switch %0d: static entry refused", s));
   endtask
 
-  task automatic sw_setup(input int s, input int mode, input int interval);
+  task automatic sw_setup(input int s, input int mode, input int interval, input bit warm);
     int     gm_port = s == 0 ? GM_PORT : LINK_B;
     longint kp = longint'(0.7 * 1099511627776.0 / real'(interval) + 0.5);
     longint ki = longint'(0.3 * 1099511627776.0 / real'(interval) + 0.5);
@@ -458,12 +478,15 @@ module tb_chain;
     sw_write(s, SV_KP, int'(kp));
     sw_write(s, SV_KI, int'(ki));
     sw_write(s, SV_SLEW_MAX, 'h7FFF_FFFF);
+    if (warm)
+      sw_write(s, SV_ADJUST, int'(16.0 * SW_PPM[s] * 1.0e-6 * 4294967296.0));
     sw_write(s, SV_CTRL, ((mode & TC_P2P) ? 2 : 0) | (4 << 8) | (2 << 2) | 1);
     sw_read(s, SV_STATUS, status);
   endtask
 
   // Frames of 1,518 bytes back to back in both directions, in class 0
   bit      background_on;
+  bit      warm_start;
   realtime load_start_ps;
 
   task automatic background(input int port, input int src_index, input int dst_index);
@@ -477,17 +500,19 @@ module tb_chain;
   endtask
 
   // ===========================================================================
-  // One run: lock, then measure with or without background traffic
+  // One run: lock, measure idle, start the background, measure loaded
   // ===========================================================================
 
   task automatic chain_run(input string label, input int mode, input int interval, input int lock_syncs,
-                           input int measure_syncs, input bit load, output real mean_ns, output real worst_ns);
+                           input int measure_syncs);
     zt_tb_rate_gm  gm;
-    zt_tb_peer     gm_peer, slave_peer;
+    zt_tb_peer     gm_peer;
     zt_chain_slave slave;
-    real           sum = 0.0;
-    real           sw_worst [SWITCHES] = '{0.0, 0.0};
-    int            count = 0;
+    real           sw_worst [PHASES][SWITCHES];
+    real           mean_ns [PHASES];
+    real           worst_ns [PHASES];
+    int            syncs = lock_syncs + 2 * measure_syncs + 1;
+    real           sw_now [SWITCHES];
 
     gm = new(GM_PORT, -1, "l2", 0.0, 9.0e12 + 2.5e6);
     gm.link_ps = 0.0;
@@ -501,68 +526,110 @@ module tb_chain;
       gm.serve();
       gm_peer.serve();
     join_none
-    for (int s = 0; s < SWITCHES; s++)
-      sw_set_tod(s, gm, s ? -1200.0 : 1500.0);
-    for (int s = 0; s < SWITCHES; s++)
-      sw_setup(s, mode, interval);
 
-    foreach (delivered.bytes[p])
-      delivered.bytes[p] = 0;
-    load_start_ps = $realtime;
-    background_on = load;
-    if (load)
-      fork
-        background(BG_A_PORT, 2, 1);
-        background(BG_B_PORT, 1, 2);
-      join_none
+    // A warm start seeds ADJ with the rate of the switch's clock, as a switch
+    // that was locked before keeps it, and sets the ToD within a hundredth of
+    // the cold-start offsets. It shortens the lock, which servo_lock covers.
+    for (int s = 0; s < SWITCHES; s++)
+      sw_set_tod(s, gm, (s ? -1200.0 : 1500.0) * (warm_start ? 0.01 : 1.0));
+    for (int s = 0; s < SWITCHES; s++)
+      sw_setup(s, mode, interval, warm_start);
+    foreach (sw_worst[phase, s])
+      sw_worst[phase][s] = 0.0;
+    background_on = 1'b0;
 
-    for (int k = 0; k < lock_syncs + measure_syncs; k++) begin
+    // The Sync after the idle span is not counted, so that the background
+    // queues are full before the loaded span starts
+    for (int k = 0; k < syncs; k++) begin
       zt_rx_frame f;
       realtime    next_ps = $realtime + interval * CYCLE_PS;
+      int         phase;
+
+      if (k < lock_syncs)
+        phase = PHASE_LOCK;
+      else if (k < lock_syncs + measure_syncs)
+        phase = PHASE_IDLE;
+      else if (k == lock_syncs + measure_syncs)
+        phase = PHASE_SETTLE;
+      else
+        phase = PHASE_LOAD;
+
+      if (phase == PHASE_SETTLE) begin
+        foreach (delivered.bytes[p])
+          delivered.bytes[p] = 0;
+        load_start_ps = $realtime;
+        background_on = 1'b1;
+        fork
+          background(BG_A_PORT, 2, 1);
+          background(BG_B_PORT, 1, 2);
+        join_none
+      end
+
+      slave.phase = phase;
       gm.send_sync(f);
       if (!(mode & TC_P2P) && k % 4 == 2)
         slave.send_delay_req();
-      if (k >= lock_syncs) begin
-        for (int s = 0; s < SWITCHES; s++) begin
-          real offset_ns;
-          sw_offset(s, gm, offset_ns);
-          if (offset_ns < 0.0) offset_ns = -offset_ns;
-          if (offset_ns > sw_worst[s]) sw_worst[s] = offset_ns;
-        end
+      for (int s = 0; s < SWITCHES; s++) begin
+        real magnitude;
+        sw_offset(s, gm, sw_now[s]);
+        magnitude = sw_now[s] < 0.0 ? -sw_now[s] : sw_now[s];
+        if ((phase == PHASE_IDLE || phase == PHASE_LOAD) && magnitude > sw_worst[phase][s])
+          sw_worst[phase][s] = magnitude;
       end
       while ($realtime < next_ps)
         @(posedge clk[0]);
+
+      // Progress of a long run, with the newest slave offset error
+      $display("PROGRESS %s Sync %0d of %0d, cycle %0d, switch ToD offsets %0.3f %0.3f ns, slave error %s",
+               label, k + 1, syncs, cycle, sw_now[0], sw_now[1],
+               slave.errors[phase].size() ? $sformatf("%0.3f ns (%0d in span)", slave.errors[phase][$],
+                                                      slave.errors[phase].size()) : "none");
     end
     background_on = 1'b0;
-    $display("MEASURE %s_link_load_a_to_b %0.3f", label,
+    $display("MEASURE %s_load_link_load_a_to_b %0.3f", label,
              real'(delivered.bytes[BG_B_PORT]) * 8.0 / (($realtime - load_start_ps) / 1000.0));
-    $display("MEASURE %s_link_load_b_to_a %0.3f", label,
+    $display("MEASURE %s_load_link_load_b_to_a %0.3f", label,
              real'(delivered.bytes[BG_A_PORT]) * 8.0 / (($realtime - load_start_ps) / 1000.0));
     repeat (2000) @(posedge clk[0]);
 
-    worst_ns = 0.0;
-    foreach (slave.errors[i]) begin
-      real e = slave.errors[i];
-      if (i < lock_syncs)
+    // Slave and switch offsets of the idle and the loaded span
+    foreach (mean_ns[phase]) begin
+      string name;
+      real   sum = 0.0;
+      int    count = 0;
+
+      if (phase != PHASE_IDLE && phase != PHASE_LOAD)
         continue;
-      sum += e;
-      count++;
-      if (e < 0.0) e = -e;
-      if (e > worst_ns) worst_ns = e;
+      name = {label, phase == PHASE_IDLE ? "_idle" : "_load"};
+      worst_ns[phase] = 0.0;
+      foreach (slave.errors[phase][i]) begin
+        real e = slave.errors[phase][i];
+        sum += e;
+        count++;
+        if (e < 0.0) e = -e;
+        if (e > worst_ns[phase]) worst_ns[phase] = e;
+      end
+      mean_ns[phase] = count ? sum / count : 0.0;
+      $display("MEASURE %s_slave_offsets %0d", name, count);
+      $display("MEASURE %s_slave_offset_max_ns %0.3f", name, worst_ns[phase]);
+      $display("MEASURE %s_slave_offset_mean_ns %0.3f", name, mean_ns[phase]);
+      for (int s = 0; s < SWITCHES; s++) begin
+        $display("MEASURE %s_switch%0d_tod_offset_max_ns %0.3f", name, s, sw_worst[phase][s]);
+        if (sw_worst[phase][s] > OFFSET_LIMIT_NS)
+          tb_error($sformatf("%s: switch %0d ToD off the grandmaster by up to %0.3f ns", name, s,
+                             sw_worst[phase][s]));
+      end
+      if (count < measure_syncs / 2)
+        tb_error($sformatf("%s: the slave computed %0d offsets in %0d Syncs", name, count, measure_syncs));
+      if (worst_ns[phase] > OFFSET_LIMIT_NS)
+        tb_error($sformatf("%s: slave offset error up to %0.3f ns", name, worst_ns[phase]));
     end
-    mean_ns = count ? sum / count : 0.0;
-    $display("MEASURE %s_slave_offsets %0d", label, count);
-    $display("MEASURE %s_slave_offset_max_ns %0.3f", label, worst_ns);
-    $display("MEASURE %s_slave_offset_mean_ns %0.3f", label, mean_ns);
-    for (int s = 0; s < SWITCHES; s++) begin
-      $display("MEASURE %s_switch%0d_tod_offset_max_ns %0.3f", label, s, sw_worst[s]);
-      if (sw_worst[s] > OFFSET_LIMIT_NS)
-        tb_error($sformatf("%s: switch %0d ToD off the grandmaster by up to %0.3f ns", label, s, sw_worst[s]));
-    end
-    if (count < measure_syncs / 2)
-      tb_error($sformatf("%s: the slave computed %0d offsets in %0d Syncs", label, count, measure_syncs));
-    if (worst_ns > OFFSET_LIMIT_NS)
-      tb_error($sformatf("%s: slave offset error up to %0.3f ns", label, worst_ns));
+
+    $display("MEASURE %s_mean_shift_ns %0.3f", label, mean_ns[PHASE_LOAD] - mean_ns[PHASE_IDLE]);
+    if (mean_ns[PHASE_LOAD] - mean_ns[PHASE_IDLE] > SHIFT_LIMIT_NS ||
+        mean_ns[PHASE_IDLE] - mean_ns[PHASE_LOAD] > SHIFT_LIMIT_NS)
+      tb_error($sformatf("%s: mean slave offset moved by %0.3f ns under load", label,
+                         mean_ns[PHASE_LOAD] - mean_ns[PHASE_IDLE]));
 
     disable fork;
     gm.port = -1;
@@ -595,20 +662,12 @@ module tb_chain;
     $finish;
   endtask
 
-  task automatic chain_mode(input string label, input int mode, input int interval, input int lock_syncs,
-                            input int measure_syncs);
-    real mean_idle, worst_idle, mean_load, worst_load;
-    chain_run({label, "_idle"}, mode, interval, lock_syncs, measure_syncs, 1'b0, mean_idle, worst_idle);
-    chain_run({label, "_load"}, mode, interval, lock_syncs, measure_syncs, 1'b1, mean_load, worst_load);
-    $display("MEASURE %s_mean_shift_ns %0.3f", label, mean_load - mean_idle);
-    if (mean_load - mean_idle > SHIFT_LIMIT_NS || mean_idle - mean_load > SHIFT_LIMIT_NS)
-      tb_error($sformatf("%s: mean slave offset moved by %0.3f ns under load", label, mean_load - mean_idle));
-  endtask
-
   initial begin
-    automatic int interval = 4096;
-    automatic int lock_syncs = 24;
-    automatic int measure_syncs = 24;
+    automatic int    interval = 4096;
+    automatic int    lock_syncs = 24;
+    automatic int    measure_syncs = 24;
+    automatic string modes = "both";
+    automatic int    runs;
 
     tb_pkg_init();
     sb_enabled = 1'b0;
@@ -640,7 +699,7 @@ module tb_chain;
         interval = 488281;
         lock_syncs = 48;
         measure_syncs = 128;
-        budget_cycles = 400000000;
+        warm_start = 1'b1;
       end
       default: begin
         tb_error($sformatf("unknown test '%s'", test_name));
@@ -648,14 +707,34 @@ module tb_chain;
       end
     endcase
 
+    // Span and modes of a release run, both modes unless one is named
+    void'($value$plusargs("LOCK_SYNCS=%d", lock_syncs));
+    void'($value$plusargs("MEASURE_SYNCS=%d", measure_syncs));
+    void'($value$plusargs("CHAIN_MODES=%s", modes));
+    if (modes != "both" && modes != "e2e" && modes != "p2p") begin
+      tb_error($sformatf("unknown CHAIN_MODES '%s'", modes));
+      finish_test();
+    end
+    if (lock_syncs < 1 || measure_syncs < 2) begin
+      tb_error($sformatf("span of %0d Syncs to lock and %0d measured too short", lock_syncs, measure_syncs));
+      finish_test();
+    end
+    runs = modes == "both" ? 2 : 1;
+    if (test_name == "chain_full")
+      budget_cycles = longint'(runs) * longint'(lock_syncs + 2 * measure_syncs + 2) * longint'(interval) + 2000000;
+    $display("MEASURE %s_span lock %0d measure %0d interval %0d modes %s", test_name, lock_syncs, measure_syncs,
+             interval, modes);
+
     repeat (20) @(posedge clk[0]);
     rst_n = 1'b1;
     core_pending = 1'b0;
     repeat (1500) @(posedge clk[0]);
     zt_model_reset(to_fs($realtime));
 
-    chain_mode({test_name, "_e2e_one_step"}, 0, interval, lock_syncs, measure_syncs);
-    chain_mode({test_name, "_p2p_two_step"}, TC_P2P | TC_TWO_STEP, interval, lock_syncs, measure_syncs);
+    if (modes != "p2p")
+      chain_run({test_name, "_e2e_one_step"}, 0, interval, lock_syncs, measure_syncs);
+    if (modes != "e2e")
+      chain_run({test_name, "_p2p_two_step"}, TC_P2P | TC_TWO_STEP, interval, lock_syncs, measure_syncs);
     finish_test();
   end
 
