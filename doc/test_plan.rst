@@ -186,7 +186,7 @@ than the default is reported with its span.
 Test              Cycles       Stimulus and span
 ================  ===========  =====================================================
 tc_rollover       3.9 M        A seconds rollover during residence
-ts_accuracy_full  < 3.1 M      48,000 two-step messages, within its cycle budget
+ts_accuracy_full  1.7 M        48,000 two-step messages
 servo_lock        19.5 M       Lock from ±100 ppm and ±10 us at 128 Syncs per second
                   a case       in four cases (E2E +100 ppm and +10 us, E2E -100 ppm
                                and -10 us, P2P +100 ppm and -10 us, P2P -100 ppm and
