@@ -16,21 +16,25 @@ module zt_parse_dec_fv
     input logic                         i_dec_ready
 );
 
-  localparam int FLIGHT_W = PEND_W + 1;
+  // The lane's places: its pending slots and its output register
+  localparam int DEPTH = PEND_SLOTS + 1;
+  localparam int FLIGHT_W = $clog2(DEPTH + 1);
 
   // ===========================================================================
   // Lane behaviour
   // ===========================================================================
 
-  // Free inputs are masked to what a lane can present. The queue is never
-  // offered a frame while PEND_SLOTS frames are in flight (the bound of the
-  // decision queues, section 4.7), one lookup and one two-step lookup are
-  // out at a time, and each frame carries its trigger number as its id.
+  // Free inputs are masked to what a lane can present. A frame is offered
+  // only when a place is free, which the waits of the decision queues
+  // guarantee, so the queue fills to all DEPTH places. One lookup and one
+  // two-step lookup are out at a time, and each frame carries its trigger
+  // number as its id.
   logic        [  CELL_W-1:0] trig_r;
   logic        [  CELL_W-1:0] taken_r;
   logic        [FLIGHT_W-1:0] flight_r;
   logic                       ts_out_r;
   logic                       pend_wait;
+  logic        [FLIGHT_W-1:0] pending;
   logic                       room;
   logic                       pre_valid;
   pre_dec_t                   pre;
@@ -39,7 +43,11 @@ module zt_parse_dec_fv
   logic                       take;
   port_evt_t                  evt;
 
-  assign room      = flight_r < FLIGHT_W'(PEND_SLOTS);
+  // With every pending slot taken, one frees only when the oldest pending
+  // decision, its answers in, forms into a free or taken output register
+  assign pending   = flight_r - FLIGHT_W'(dec.valid);
+  assign room      = pending < FLIGHT_W'(PEND_SLOTS) ||
+                     ((!dec.valid || i_dec_ready) && !u_dec.pend_r[0].lk_wait && !u_dec.pend_r[0].ts_wait);
   assign pre_valid = i_pre_valid && room;
 
   always_comb begin
@@ -109,6 +117,14 @@ module zt_parse_dec_fv
   a_flight_count :
   assert property (@(posedge i_clk) !i_rst_n || CELL_W'(flight_r) == trig_r - taken_r);
 
+  // A frame offered always finds its place
+  a_slot_free :
+  assert property (@(posedge i_clk)
+    !i_rst_n || !pre_valid || !u_dec.pend_valid_r[PEND_SLOTS-1] || u_dec.form);
+
+  a_flight_bound :
+  assert property (@(posedge i_clk) !i_rst_n || flight_r <= FLIGHT_W'(DEPTH));
+
   // Invariants of the queue, for the induction
   logic [FLIGHT_W-1:0] held;
   logic [  CELL_W-1:0] ts_count;
@@ -152,6 +168,10 @@ module zt_parse_dec_fv
   s_flight_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) CELL_W'(flight_r) == trig_r - taken_r && flight_r == held);
 
+  s_slot_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pre_valid |-> !u_dec.pend_valid_r[PEND_SLOTS-1] || u_dec.form);
+
   s_ts_out :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ts_count == CELL_W'(ts_out_r));
 
@@ -170,19 +190,29 @@ module zt_parse_dec_fv
   // Covers
   // ===========================================================================
 
-  // A full queue whose oldest frame waits for its lookup, drained to one
+  // Every place taken, drained in order to empty, and a full queue whose
+  // oldest frame waits for its lookup
+  logic full_r;
   logic held_full_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      full_r      <= 1'b0;
       held_full_r <= 1'b0;
     end else begin
-      held_full_r <= held_full_r || (flight_r == FLIGHT_W'(PEND_SLOTS) && u_dec.lk_waiting[0]);
+      full_r      <= full_r || flight_r == FLIGHT_W'(DEPTH);
+      held_full_r <= held_full_r || (flight_r == FLIGHT_W'(DEPTH) && u_dec.lk_waiting[0]);
     end
   end
 
   c_queue_full :
-  cover property (@(posedge i_clk) i_rst_n && take && flight_r == FLIGHT_W'(PEND_SLOTS));
+  cover property (@(posedge i_clk) i_rst_n && take && flight_r == FLIGHT_W'(DEPTH));
+
+  c_full_turn :
+  cover property (@(posedge i_clk) i_rst_n && take && pre_valid && flight_r == FLIGHT_W'(DEPTH));
+
+  c_full_drained :
+  cover property (@(posedge i_clk) i_rst_n && full_r && take && flight_r == FLIGHT_W'(1) && !pre_valid);
 
   c_lookup_wait :
   cover property (@(posedge i_clk) i_rst_n && held_full_r && take && flight_r == FLIGHT_W'(1));
