@@ -7,8 +7,10 @@ rtl/parse/zt_parse_pkg.sv
 rtl/common/zt_sync.sv
 rtl/common/zt_cdc_fifo.sv
 rtl/fdb/zt_fdb_rr.sv
+rtl/fdb/zt_fdb_arb.sv
 dv/formal/zt_cdc_fifo_fv.sv
 dv/formal/zt_fdb_rr_fv.sv
+dv/formal/zt_fdb_arb_fv.sv
 rtl/qm/zt_qm_pkg.sv
 rtl/qm/zt_qm_rr.sv
 rtl/qm/zt_qm_free.sv

@@ -166,6 +166,20 @@ module tb_formal;
       .i_take  (rr_take)
   );
 
+  logic [8:0] arb_offer = '0;
+  logic [8:0] arb_urgent = '0;
+  logic       arb_hold = 1'b0;
+  logic [3:0] arb_watch = '0;
+
+  zt_fdb_arb_fv u_arb (
+      .i_clk   (wr_clk),
+      .i_rst_n (rr_rst_n),
+      .i_offer (arb_offer),
+      .i_urgent(arb_urgent),
+      .i_hold  (arb_hold),
+      .i_watch (arb_watch)
+  );
+
   // ===========================================================================
   // Stimulus
   // ===========================================================================
@@ -214,6 +228,32 @@ module tb_formal;
     rr_req    <= 9'($urandom());
     rr_urgent <= ($urandom_range(0, 3) == 0) ? 9'($urandom()) : '0;
     rr_take   <= ($urandom_range(0, 4) != 0);
+  end
+
+  // Arbiter: lanes offer in bursts, most of them urgent, and admission holds
+  // now and then for up to 40 cycles
+  int arb_hold_left = 0;
+  int arb_served = 0;
+  int arb_passed_most = 0;
+  int arb_wait_most = 0;
+
+  always @(posedge wr_clk) begin
+    arb_offer  <= 9'($urandom()) | (($urandom_range(0, 1) == 0) ? 9'h1ff : 9'h000);
+    arb_urgent <= 9'($urandom()) & 9'($urandom()) | 9'($urandom());
+    if (arb_hold_left > 0) begin
+      arb_hold_left <= arb_hold_left - 1;
+      arb_hold      <= 1'b1;
+    end else if ($urandom_range(0, 199) == 0) begin
+      arb_hold_left <= $urandom_range(1, 40);
+      arb_hold      <= 1'b1;
+    end else begin
+      arb_hold <= 1'b0;
+    end
+    if (rr_rst_n && u_arb.served) begin
+      arb_served++;
+      if (int'(u_arb.passed_r) > arb_passed_most) arb_passed_most = int'(u_arb.passed_r);
+      if (int'(u_arb.wait_r) > arb_wait_most) arb_wait_most = int'(u_arb.wait_r);
+    end
   end
 
   // The buffer harnesses get a reset now and then, so the free list starts
@@ -391,6 +431,7 @@ module tb_formal;
     wr_reset_left = 12;
     rd_reset_left = 12;
     repeat (4) @(posedge wr_clk);
+    arb_watch = 4'($urandom_range(0, 8));
     rr_rst_n <= 1'b1;
     repeat (40) @(posedge wr_clk);
     powered_up = 1'b1;
@@ -413,6 +454,12 @@ module tb_formal;
     if (psf_pops < 300 || psf_fills < 50) begin
       $error("stream filter harness: %0d decisions of ended frames, queue full %0d times", psf_pops,
              psf_fills);
+      $fatal(1);
+    end
+    $display("arbiter harness: lane %0d served %0d times, at most %0d decisions ahead, %0d cycles waited",
+             arb_watch, arb_served, arb_passed_most, arb_wait_most);
+    if (arb_served < 1000) begin
+      $error("arbiter harness: lane %0d served only %0d times", arb_watch, arb_served);
       $fatal(1);
     end
     if (pops < CYCLES / 4 || dec_taken < CYCLES / 20) begin
