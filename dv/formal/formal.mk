@@ -10,14 +10,16 @@ FORMAL_PAR     ?= 2
 SBY            ?= sby
 
 # Tasks of one job, as listed under [tasks] in its .sby file
-formal_tasks = $(shell sed -n '/^\[tasks\]/,/^\[options\]/{/^[a-z_]*$$/p}' $(FORMAL_DIR)/$(1).sby)
+formal_tasks = $(shell sed -n '/^\[tasks\]/,/^\[options\]/{/^[a-z0-9_]*$$/p}' $(FORMAL_DIR)/$(1).sby)
 
 # A job has a proof task and a cover or witness task, which make formal runs.
 # Tasks whose names start with deep take longer and run only in make
 # formal-full. A witness task holds one cover written as an assertion named
 # w_*, with every other assertion removed, and the assertion must fail,
 # because abc bmc3 finds a deep trace far sooner than the cover search.
-FORMAL_RUNS    := $(foreach j,$(FORMAL_JOBS),$(addprefix $(j).,$(filter proof cover witness,$(call formal_tasks,$(j)))))
+# Tasks named proof_* and witness_* run the same harness again with another
+# parameter, such as the lane it follows.
+FORMAL_RUNS    := $(foreach j,$(FORMAL_JOBS),$(addprefix $(j).,$(filter proof proof_% cover witness witness_%,$(call formal_tasks,$(j)))))
 FORMAL_DEEP    := $(foreach j,$(FORMAL_JOBS),$(addprefix $(j).,$(filter deep deep_cover deep_witness,$(call formal_tasks,$(j)))))
 
 # ============================================================================
@@ -34,7 +36,7 @@ FORMAL_DEEP    := $(foreach j,$(FORMAL_JOBS),$(addprefix $(j).,$(filter deep dee
 formal:
 	@test -n "$(FORMAL_JOBS)" || (echo "FAIL formal: no proof jobs found"; exit 1)
 	@for j in $(FORMAL_JOBS); do \
-	  t=" $$(sed -n '/^\[tasks\]/,/^\[options\]/{/^[a-z_]*$$/p}' $(FORMAL_DIR)/$$j.sby | tr '\n' ' ') "; \
+	  t=" $$(sed -n '/^\[tasks\]/,/^\[options\]/{/^[a-z0-9_]*$$/p}' $(FORMAL_DIR)/$$j.sby | tr '\n' ' ') "; \
 	  has() { case "$$t" in *" $$1 "*) return 0;; esac; return 1; }; \
 	  { has proof && { has cover || has witness; }; } || { echo "FAIL formal $$j: no proof and cover task"; exit 1; }; \
 	  { ! has deep || has deep_cover || has deep_witness; } || { echo "FAIL formal $$j: deep without its covers"; exit 1; }; \
@@ -67,7 +69,7 @@ $(addprefix formal-,$(FORMAL_RUNS) $(FORMAL_DEEP)): formal-%:
 	  > $$log 2>&1; rc=$$?; \
 	  wall=$$(( $$(date +%s) - start )); \
 	  status=$$(cat $(FORMAL_BUILD)/$*/status 2>/dev/null); \
-	  case $$task in *witness) want=FAIL;; *) want=PASS;; esac; \
+	  case $$task in *witness|*witness_*) want=FAIL;; *) want=PASS;; esac; \
 	  if [ $$rc -ne 0 ] || [ "$${status%% *}" != "$$want" ]; then \
 	    echo "FAIL formal $* (exit $$rc, status '$${status:-none}', $$want expected)"; \
 	    grep -E "summary|ERROR|failed|Unreached" $$log | head -12; exit 1; fi; \
@@ -84,7 +86,7 @@ $(addprefix formal-,$(FORMAL_RUNS) $(FORMAL_DEEP)): formal-%:
 	      if [ -z "$$steps" ]; then echo "FAIL formal $*: no cover reached"; exit 1; fi; \
 	      echo "PASS formal $* ($$wall s, $$cpu s process, $$(echo $$steps | wc -w) covers reached by step $$(echo "$$steps" | tail -n 1))"; \
 	      sed -n 's/.*summary: *reached cover statement [^.]*\.\([^ ]*\) .* step \([0-9]*\)$$/  \1 step \2/p' $$log;; \
-	    *witness) \
+	    *witness|*witness_*) \
 	      hits=$$(sed -n 's/.*summary: *failed assertion [^ ]*\.\([^. ]*\) .* step \([0-9]*\)$$/\1 \2/p' $$log); \
 	      if [ -z "$$hits" ] || echo "$$hits" | grep -qv '^w_'; then \
 	        echo "FAIL formal $*: no witness reached, or a property failed: $$hits"; exit 1; fi; \

@@ -21,6 +21,10 @@ module zt_psf_dec_fv
 
   localparam int COUNT_W = $clog2(ENDED_SLOTS + 1);
 
+  // The proof runs once for each lane, with LANE set from the job. Every
+  // other lane stays free, so each run also holds with any traffic and any
+  // decisions of the lanes it does not follow.
+
   // ===========================================================================
   // Record of the lane
   // ===========================================================================
@@ -249,13 +253,8 @@ module zt_psf_dec_fv
 `endif
 
 `ifdef FORMAL_WITNESS
-`ifdef FORMAL_DEEP
   w_drained :
   assert property (@(posedge i_clk) !(i_rst_n && full_seen_r && pop && count_r == COUNT_W'(1) && !keep));
-`else
-  w_kept :
-  assert property (@(posedge i_clk) !(i_rst_n && count_r == COUNT_W'(1)));
-`endif
 `endif
 
 `ifdef FORMAL
