@@ -612,7 +612,10 @@ writer, but not that of the stream filter's ended frames. The stream filter also
 decision while its counter event queue is full, which has not been bounded.
 
 The arbiter asserts the limit of 16 decisions of other lanes for every lane
-(``a_lane_wait`` in ``zt_fdb_arb``). The forwarding table testbench (``make
+(``a_lane_wait`` in ``zt_fdb_arb``). Its proof (``make formal``) shows that
+limit for every lane, and that a lane is taken within 49 cycles of the first
+cycle in which it offers a decision while admission does not hold, which lies
+within the 51 cycles of the first table. The forwarding table testbench (``make
 sim-unit-fdb``) checks the rounds against its own model, with a best-effort
 lane among eight lanes that always hold urgent decisions, and reached 16. The
 parser testbench (``make sim-unit-parse``) runs runts of every length on every

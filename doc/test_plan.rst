@@ -489,8 +489,9 @@ time of every task. ``make formal-full`` runs the deeper tasks,
 which are too long for every landing. A witness task holds one deep cover
 written as an assertion (``w_*``) that must fail, with every other assertion
 removed, because abc bmc3 finds such a trace far sooner than the cover search
-of smtbmc does. One step is one core cycle, except in the FIFO proof, where a
-clock edge takes two steps.
+of smtbmc does. Tasks named ``proof_*`` and ``witness_*`` run a harness again
+with another parameter, such as the lane it follows. One step is one core
+cycle, except in the FIFO proof, where a clock edge takes two steps.
 
 The following table gives each proof, its engine, its bound and the step at
 which its deepest cover is reached.
@@ -504,8 +505,10 @@ Receive FIFO, second restart after        abc bmc3     74 steps      step 73   P
 traffic (zt_cdc_fifo_fv)
 Round-robin pick (zt_fdb_rr_fv)           smtbmc       unbounded,    step 10   PASS    make formal
                                           k-induction  depth 20
-Decision order of a parser lane           smtbmc       unbounded,    step 8    PASS    make formal
-(zt_parse_dec_fv)                         k-induction  depth 12
+Rounds and lane wait of the decision      smtbmc       unbounded,    step 56   PASS    make formal
+arbiter (zt_fdb_arb_fv)                   k-induction  depth 8
+Decision order of a parser lane, four     smtbmc       unbounded,    step 10   PASS    make formal
+places (zt_parse_dec_fv)                  k-induction  depth 12
 Selection progress and top class          smtbmc       unbounded,    step 6    PASS    make formal
 (zt_gcl_sel_fv)                           k-induction  depth 8
 Free list ownership (zt_qm_free_fv)       abc bmc3     9 steps       step 8    PASS    make formal
@@ -517,43 +520,61 @@ Free list, links and egress counts        abc bmc3     7 steps       step 6    P
 (zt_qm_buf_fv)
 Full multicast round of a cell            abc bmc3     witness       step 19   PASS    make formal-full
 (zt_qm_buf_fv)                                         only
-Ended frames of a stream filter lane      smtbmc       unbounded,    step 34   PASS    make formal
-(zt_psf_dec_fv)                           k-induction  depth 4
-Queue of ended frames filled and drained  abc bmc3     witness       step 101  PASS    make formal-full
-(zt_psf_dec_fv)                                        only
+Ended frames of each of the nine stream   smtbmc       unbounded,    step 101  PASS    make formal
+filter lanes (zt_psf_dec_fv)              k-induction  depth 4
+Queue of ended frames filled and drained  abc bmc3     witness       step 101  PASS    make formal
+on lanes 0 and 8 (zt_psf_dec_fv)                       only
+Every cover of the ended frames on lane   smtbmc       132 steps     step 129  PASS    make formal-full
+0 (zt_psf_dec_fv)                         cover
 Every harness, random resets and          simulator    200,000                 PASS    make formal-sim
 clock phases                                           cycles,
                                                        seeds 1 to 3
 ========================================  ===========  ============  ========  ======  ================
 
-In the run of ``make formal`` on revision 8345da0 with FORMAL_PAR=2, the
-sixteen tasks took the times of the following table, as sby reports them. The
-process times add up to 430 s (7.2 minutes). The wall times are those of a
-shared machine whose load average stood near 30 during the run, so they are far
-longer than the process times, and the target took about 7.5 minutes of wall
-time. The buffer proof (``qm_buf.proof``) took 101 s of process time before the
-link walker took its present interface, and takes 165 s now.
+In the run of ``make formal`` on revision b48a296 with FORMAL_PAR=2, the
+28 tasks took the times of the following table, as sby reports them. The
+process times add up to 419 s (7.0 minutes). The wall times are those of a
+shared machine whose load average stood near 32 during the run, so they are far
+longer than the process times, and the target took about 10.5 minutes of wall
+time. The eleven tasks added in this revision (the arbiter's three, the proofs
+of lanes 1 to 8 of the stream filter and its witness on lane 8) took 88 s of
+process time, and the stream filter's witness on lane 0, which now reaches the
+drained queue, took 16 s against 8 s before. The other sixteen tasks took 331 s
+here and 411 s in a run of the revision before on the same machine, because
+the buffer proofs vary by tens of seconds from run to run.
 
 ====================  ==========  ==============
 Task                  Wall (s)    Process (s)
 ====================  ==========  ==============
-cdc_fifo.proof        74          40
-cdc_fifo.witness      33          18
-rr.proof              10          6
-rr.cover              3           1
-parse_dec.proof       8           3
-parse_dec.cover       7           2
-gcl_sel.proof         5           2
-gcl_sel.cover         6           2
-psf_dec.proof         14          5
-psf_dec.witness       21          8
-qm_free.proof         122         74
-qm_free.cover         5           3
-qm_walk.proof         69          53
-qm_walk.cover         47          40
-qm_buf.proof          250         165
-qm_buf.cover          16          8
-Sum                   690         430
+cdc_fifo.proof        81          27
+cdc_fifo.witness      42          14
+rr.proof              17          5
+rr.cover              4           0
+arb.proof             8           2
+arb.cover             6           1
+arb.witness           114         41
+parse_dec.proof       6           2
+parse_dec.cover       13          3
+gcl_sel.proof         8           2
+gcl_sel.cover         6           1
+psf_dec.proof         16          4
+psf_dec.proof_lane1   16          4
+psf_dec.proof_lane2   14          3
+psf_dec.proof_lane3   14          4
+psf_dec.proof_lane4   13          4
+psf_dec.proof_lane5   13          3
+psf_dec.proof_lane6   14          4
+psf_dec.proof_lane7   14          4
+psf_dec.proof_lane8   13          4
+psf_dec.witness       47          16
+psf_dec.witness_lane8 36          14
+qm_free.proof         149         53
+qm_free.cover         7           2
+qm_walk.proof         119         42
+qm_walk.cover         78          32
+qm_buf.proof          346         123
+qm_buf.cover          17          5
+Sum                   1231        419
 ====================  ==========  ==============
 
 The tasks of ``make formal-full`` were run one at a time with their make
@@ -561,9 +582,10 @@ targets rather than in one run of the target. On an earlier revision, before
 the buffer's change of the link walker, ``cdc_fifo.deep`` took 393 s of process
 time, ``cdc_fifo.deep_witness`` 59 s, ``qm_buf.deep_witness`` 112 s and
 ``qm_free.deep_cover`` 6 s, and all four passed. They were not run again on
-this revision. ``qm_free.deep`` was not run to its end. On this revision
-``psf_dec.deep_witness`` took 22 s of process time and passed, and
-``psf_dec.deep_cover`` 169 s, and both passed.
+this revision. ``qm_free.deep`` was not run to its end. On the revision before
+this one ``psf_dec.deep_cover`` took 169 s of process time and passed. Its
+witness of the drained queue, then ``psf_dec.deep_witness``, now runs in ``make
+formal``.
 
 4.1 Receive FIFO
 ----------------
@@ -796,11 +818,13 @@ c_wait_bound    6     A grant after the longest wait that a_progress allows
 
 The decision harness (``zt_parse_dec_fv``) drives one lane's decision queue
 with free records, lookup answers, two-step answers and back pressure. The
-records are masked to what a lane can present: no frame is offered while
-three frames are in flight (the bound of the decision queues, Zanzibar-TSN
-interface, section 4.7), one lookup and one two-step lookup are out at a time,
-and each frame carries its trigger number as its id. The properties are listed
-in the following table.
+queue has four places, three pending slots and the output register. The
+records are masked to what a lane can present: a frame is offered only while a
+place is free, that is while fewer than three frames wait behind the output
+register or while the oldest of them forms in that cycle, which the waits of
+the Zanzibar-TSN interface, section 4.9, guarantee. One lookup and one
+two-step lookup are out at a time, and each frame carries its trigger number
+as its id. The properties are listed in the following table.
 
 ======================  ==================================================================
 Property                Statement
@@ -811,25 +835,31 @@ a_dec_in_order          The decision offered carries the id of the oldest frame 
 a_dec_in_flight         A decision is offered only for a frame in flight
 a_flight_count          The frames in flight are exactly those triggered and not taken
 a_flight_held           The queue and the output register hold every frame in flight
+a_flight_bound          At most four frames are in flight
+a_slot_free             A frame offered finds a free place (the unit's own a_slot_free)
 a_ts_out                One entry waits for a two-step answer exactly while one is out
 a_slot_id               Each slot holds the frame that follows the one before it
 a_slot_packed           Slots are filled from slot 0
 ======================  ==================================================================
 
-The proof is unbounded, by k-induction at depth 12. The covers are listed in
-the following table.
+The proof is unbounded, by k-induction at depth 12, and the cover task runs 24
+steps. The covers are listed in the following table.
 
 =================  ====  ============================================================
 Cover              Step  Behaviour
 =================  ====  ============================================================
 c_two_step         4     A two-step answer for the second slot
-c_queue_full       5     A decision taken with three frames in flight
-c_lookup_wait      8     A full queue whose oldest frame waited for its lookup,
-                         drained to one frame
+c_queue_full       6     A decision taken with all four places in use
+c_full_turn        6     A frame offered to the full queue in the cycle in which its
+                         oldest decision is taken
+c_full_drained     9     After all four places were in use, the last decision taken
+                         with no frame behind it
+c_lookup_wait      10    A full queue whose oldest pending frame waited for its
+                         lookup, drained to one frame
 =================  ====  ============================================================
 
-4.5 Round-robin pick
---------------------
+4.5 Round-robin pick and decision arbiter
+-----------------------------------------
 
 The round-robin harness (``zt_fdb_rr_fv``) checks the pick of nine requesters
 with urgent requests first. A grant is one-hot, requested and a candidate, and
@@ -838,23 +868,66 @@ at depth 20. The cover ``c_urgent_first`` (step 2) passes a waiting request
 with an urgent one, and ``c_longest_wait`` (step 10) grants a requester after
 eight lost picks, the longest wait the bound allows.
 
+The arbiter harness (``zt_fdb_arb_fv``) drives the decision arbiter of the
+forwarding table with nine lanes. Each lane offers a decision from free inputs
+and holds it, with its urgency, until the arbiter takes it. Admission takes
+one decision at most every three cycles and may hold for any number of cycles,
+as the Zanzibar-TSN interface, section 4.9, describes. One lane, chosen by a
+free value at reset, is followed: the harness counts the decisions of other
+lanes taken while it waits and the cycles it waits, less the cycles in which
+admission held a decision. The properties are listed in the following table.
+
+======================  ==================================================================
+Property                Statement
+======================  ==================================================================
+a_lane_pass             A waiting lane sees at most 16 decisions of other lanes taken
+                        ahead of it
+a_lane_wait             A waiting lane is taken within 49 cycles of the first cycle in
+                        which it offers, plus one cycle for each cycle of a hold
+a_round_once            Within a round no lane is taken twice
+a_urgent_first          Within a round an urgent lane is never passed over for one that
+                        is not urgent
+a_take_one              At most one lane is taken in a cycle, and only one that offers
+======================  ==================================================================
+
+The invariants ``a_pass_served``, ``a_pass_open``, ``a_wait_pace`` and
+``a_fresh_skid`` carry the induction. A lane that has already been served in
+the current round sees at most the lanes still open in it and then one whole
+round, eight and eight. Each of these decisions costs at most three cycles,
+because the arbiter takes from the lanes only while its skid entry is free.
+The lane's own take follows the last of them by one cycle, because a lane
+served alone in its round offers again only after the admission that freed
+the skid entry. The 49 cycles lie within the 51 that section 4.9 counts for
+the sixteen decisions and the lane's own. The proof is unbounded, by
+k-induction at depth 8.
+
+The covers ``c_urgent_pass`` (step 3, an urgent lane taken while a lane that
+is not urgent waits) and ``c_served_alone`` (step 7, a lane served alone in its
+round that offers again behind a full skid entry) run as a cover task of 12
+steps. The worst case runs as the witness ``w_worst``, in which lane 0 is taken
+after exactly 16 decisions of other lanes and 49 cycles of waiting, reached at
+step 56 of a 60-step search with admission free of holds. Both bounds are
+therefore reached. The simulation of the harness reports the most decisions
+ahead and the longest wait of the lane it follows (16 and 49 in seed 1).
+
 4.6 Ended frames of a stream filter lane
 ----------------------------------------
 
 The stream filter keeps, for each lane, the frames that have ended before their
 decision, oldest first, in ENDED_SLOTS (3) slots. The harness (``zt_psf_dec_fv``)
-instantiates the whole of ``zt_psf`` and checks lane 0 against its own record of
-the lane: the frame being received, its length in bytes and whether it has been
-decided, and the lengths of the ended frames that wait. The lanes are built by one
-loop, so lane 0 stands for every lane, but the other lanes are not checked.
+instantiates the whole of ``zt_psf`` and checks one lane (LANE) against its own
+record of the lane: the frame being received, its length in bytes and whether it
+has been decided, and the lengths of the ended frames that wait. The proof runs
+once for each of the nine lanes (``proof`` for lane 0 and ``proof_lane1`` to
+``proof_lane8``), with the other lanes free in each run.
 
-The free inputs are masked to what a lane can present. A beat of lane 0 starts a
-frame exactly when none is open. A decision of lane 0 comes only while an ended
+The free inputs are masked to what a lane can present. A beat of the lane starts a
+frame exactly when none is open. A decision of the lane comes only while an ended
 frame waits or the frame being received is undecided, so decisions come in
 frame order and none is given to a frame shorter than MIN_FRAME that was not
 kept. An undecided frame of MIN_FRAME bytes or more never ends while three ended
 frames wait, unless the oldest is decided in the same cycle. This is the bound
-of the parser's decisions of one lane (Zanzibar-TSN interface, section 4.7). The
+of the parser's decisions of one lane (Zanzibar-TSN interface, section 4.9). The
 filter, meter, stream gate, counter and register units are cut at their outputs
 for the proof, so their answers (stream handle match, meter view, gate states,
 the counter queue's full flag and the end of initialization) are free on every
@@ -876,8 +949,9 @@ a_ended_bound           No ended frame is added to a full queue unless one leave
 a_lane_state            The lane's frame flag, length and decided flag match the record
 ======================  ==================================================================
 
-The proof is unbounded, by k-induction at depth 4. The covers are listed in the
-following table.
+The proof is unbounded, by k-induction at depth 4, on every lane. The covers
+are listed in the following table, with the steps at which they are first
+reached on lane 0.
 
 ===============  ====  ==============================================================
 Cover            Step  Behaviour
@@ -889,22 +963,27 @@ c_full_turn      129   At depth 3, the oldest frame is decided in the cycle in w
 c_drained        101   After the queue was full, the last waiting frame is decided
 ===============  ====  ==============================================================
 
-``make formal`` runs the proof and ``c_kept`` as the witness ``w_kept``. ``make
-formal-full`` runs ``c_drained`` as the witness ``w_drained`` (22 s of process
-time) and the four covers at 132 steps (``psf_dec.deep_cover``, 169 s), which
-give the steps of the table. The witness and cover searches are guided along
-frames of exactly MIN_FRAME bytes on lane 0, with decisions of lane 0 only once
-the queue is full. A frame of MIN_FRAME bytes takes 32 beats, so no trace fills
-the queue sooner. The proof is unbounded, so its reach does not end at a cover,
-but a queue filled to its depth and drained in order is shown only by ``make
-formal-full`` and by the simulation.
+``make formal`` runs the nine proofs and ``c_drained`` as the witness
+``w_drained`` on lane 0 (``witness``) and on lane 8, the host lane
+(``witness_lane8``). Both reach it at step 101 of a 104-step search, and its
+trace passes through ``c_kept`` and ``c_full``. ``make formal-full`` runs the
+four covers on lane 0 at 132 steps (``psf_dec.deep_cover``), which give the
+steps of the table. The witness and cover searches are guided along frames of
+exactly MIN_FRAME bytes on the lane, with decisions of that lane only once the
+queue is full. A frame of MIN_FRAME bytes takes 32 beats, so no trace fills the
+queue sooner. Lanes 1 to 7 have no witness of their own. The lanes are built by
+one loop, in which the lane number only selects the lane's beats, the
+decisions whose ingress port it is and its own registers, so the traces of
+lanes 0 and 8 carry over to them with the lane number changed.
 
 The proof does not cover the decision itself (the drop, the class and the
 counter events), the end checks of a frame decided before its end (``arm_r``),
 the charges to the meters or any unit behind the cut. The per-lane bound is
 taken from the parser and is not proven here, and the parser's decision queue
-proof (section 4.4) keeps a frame from a full queue, so a frame that the parser
-meets with a full queue is covered by neither proof. In the simulation the full
+proof (section 4.4) offers a frame only while a place is free, so a frame that
+the parser meets with a full queue is covered by neither proof. The waits that
+keep both queues from filling are the arithmetic of the Zanzibar-TSN interface,
+section 4.9, whose arbiter term is proven in section 4.5. In the simulation the full
 filter runs with its units, decisions carry no stream handle, lane 0 alone
 receives frames of 1 to about 80 beats, and decisions are held back in spells
 so that the queue fills. The run fails if fewer than 300 decisions of ended
