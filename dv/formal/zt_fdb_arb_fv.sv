@@ -101,12 +101,12 @@ module zt_fdb_arb_fv
   // decisions of other lanes taken ahead of it and its count of cycles
   // waited, less the cycles in which admission held a decision, restart with
   // each decision it offers.
-  logic [      3:0] watch_r;
+  logic [       3:0] watch_r;
   logic [PASS_W-1:0] passed_r;
   logic [WAIT_W-1:0] wait_r;
-  logic             waiting;
-  logic             served;
-  logic             take;
+  logic              waiting;
+  logic              served;
+  logic              take;
 
   assign waiting = valid_r[watch_r];
   assign served  = dec_ready[watch_r];
@@ -187,7 +187,7 @@ module zt_fdb_arb_fv
   // free, else the admission gap left and one more. Each decision that can
   // still be taken ahead of the lane costs at most ADMIT_GAP cycles, and the
   // sum never grows.
-  logic [GAP_W:0]  to_take;
+  logic [ GAP_W:0] to_take;
   logic [PASS_W:0] left;
   logic            alone;
 
