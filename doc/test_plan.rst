@@ -893,12 +893,14 @@ a_take_one              At most one lane is taken in a cycle, and only one that 
 The invariants ``a_pass_served``, ``a_pass_open``, ``a_wait_pace`` and
 ``a_fresh_skid`` carry the induction. A lane that has already been served in
 the current round sees at most the lanes still open in it and then one whole
-round, eight and eight. Each of these decisions costs at most three cycles,
-because the arbiter takes from the lanes only while its skid entry is free.
-The lane's own take follows the last of them by one cycle, because a lane
-served alone in its round offers again only after the admission that freed
-the skid entry. The 49 cycles lie within the 51 that section 4.9 counts for
-the sixteen decisions and the lane's own. The proof is unbounded, by
+round, eight and eight. Each take costs at most three cycles, because the
+arbiter takes from the lanes only while its skid entry is free. A lane that
+meets all sixteen was served alone in its round and offers again two cycles
+after that take at the earliest, when admission's gap of three cycles has run
+out, so the first decision ahead costs it at most one cycle, and the fifteen
+others and its own take at most three each: 1 + 15 × 3 + 3 = 49. The 49 cycles lie
+within the 51 that section 4.9 counts for the sixteen decisions and the
+lane's own. The proof is unbounded, by
 k-induction at depth 8.
 
 The covers ``c_urgent_pass`` (step 3, an urgent lane taken while a lane that

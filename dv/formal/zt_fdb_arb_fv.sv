@@ -18,10 +18,11 @@ module zt_fdb_arb_fv
 
   // Decisions of other lanes that a waiting lane can see taken ahead of it,
   // the rest of its round and one whole round, and the cycles it waits when
-  // admission takes one decision every ADMIT_GAP cycles. Each decision ahead
-  // costs ADMIT_GAP cycles. The lane's own take comes one cycle after the
-  // last of them, because a lane that was just served offers again no sooner
-  // than the cycle after the skid entry last emptied.
+  // admission takes one decision every ADMIT_GAP cycles. Each take costs at
+  // most ADMIT_GAP cycles. A lane that must wait for all 16 was served alone
+  // in its round and offers again two cycles after that take at the
+  // earliest, when the admission gap has run out, so the first decision
+  // ahead costs it at most one cycle, and 15 more and its own take follow.
   localparam int ROUND_PASS = 2 * (LANES - 1);
   localparam int WAIT_BOUND = ADMIT_GAP * ROUND_PASS + 1;
   localparam int PASS_W     = $clog2(ROUND_PASS + 2);
@@ -200,8 +201,8 @@ module zt_fdb_arb_fv
   assert property (@(posedge i_clk)
     !i_rst_n || !waiting || 32'(wait_r) + 32'(to_take) + ADMIT_GAP * 32'(left) <= WAIT_BOUND);
 
-  // A lane served alone in its round offers again only after the skid entry
-  // that took its decision has had its admission
+  // A lane served alone in its round meets a full skid entry only once the
+  // admission gap has run out
   a_fresh_skid :
   assert property (@(posedge i_clk)
     !i_rst_n || !waiting || !alone || !u_arb.skid_r.valid || gap_r == '0);
