@@ -582,10 +582,10 @@ targets rather than in one run of the target. On an earlier revision, before
 the buffer's change of the link walker, ``cdc_fifo.deep`` took 393 s of process
 time, ``cdc_fifo.deep_witness`` 59 s, ``qm_buf.deep_witness`` 112 s and
 ``qm_free.deep_cover`` 6 s, and all four passed. They were not run again on
-this revision. ``qm_free.deep`` was not run to its end. On the revision before
-this one ``psf_dec.deep_cover`` took 169 s of process time and passed. Its
-witness of the drained queue, then ``psf_dec.deep_witness``, now runs in ``make
-formal``.
+this revision. ``qm_free.deep`` was not run to its end. On this revision
+``psf_dec.deep_cover`` took 148 s of process time and passed, with the steps of
+section 4.6. Its witness of the drained queue, ``psf_dec.deep_witness`` before,
+now runs in ``make formal``.
 
 4.1 Receive FIFO
 ----------------
