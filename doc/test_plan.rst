@@ -870,7 +870,9 @@ eight lost picks, the longest wait the bound allows.
 
 The arbiter harness (``zt_fdb_arb_fv``) drives the decision arbiter of the
 forwarding table with nine lanes. Each lane offers a decision from free inputs
-and holds it, with its urgency, until the arbiter takes it. Admission takes
+and holds it, with its urgency, until the arbiter takes it. Each decision
+carries its lane as its ingress port and the count of its lane's decisions
+taken before it as its id. Admission takes
 one decision at most every three cycles and may hold for any number of cycles,
 as the Zanzibar-TSN interface, section 4.9, describes. One lane, chosen by a
 free value at reset, is followed: the harness counts the decisions of other
@@ -888,10 +890,13 @@ a_round_once            Within a round no lane is taken twice
 a_urgent_first          Within a round an urgent lane is never passed over for one that
                         is not urgent
 a_take_one              At most one lane is taken in a cycle, and only one that offers
+a_out_order             The decision offered to admission is the oldest one of its lane
+                        not yet admitted, so each lane's decisions leave in order, none
+                        is lost or repeated and none carries another lane
 ======================  ==================================================================
 
-The invariants ``a_pass_served``, ``a_pass_open``, ``a_wait_pace`` and
-``a_fresh_skid`` carry the induction. A lane that has already been served in
+The invariants ``a_skid_order``, ``a_lane_count``, ``a_pass_served``,
+``a_pass_open``, ``a_wait_pace`` and ``a_fresh_skid`` carry the induction. A lane that has already been served in
 the current round sees at most the lanes still open in it and then one whole
 round, eight and eight. Each take costs at most three cycles, because the
 arbiter takes from the lanes only while its skid entry is free. A lane that
@@ -904,9 +909,10 @@ lane's own. The proof is unbounded, by
 k-induction at depth 8.
 
 The covers ``c_urgent_pass`` (step 3, an urgent lane taken while a lane that
-is not urgent waits) and ``c_served_alone`` (step 7, a lane served alone in its
-round that offers again behind a full skid entry) run as a cover task of 12
-steps. The worst case runs as the witness ``w_worst``, in which lane 0 is taken
+is not urgent waits), ``c_lane_twice`` (step 6, two decisions of one lane in
+the output and skid registers, the older one admitted) and ``c_served_alone``
+(step 7, a lane served alone in its round that offers again behind a full skid
+entry) run as a cover task of 12 steps. The worst case runs as the witness ``w_worst``, in which lane 0 is taken
 after exactly 16 decisions of other lanes and 49 cycles of waiting, reached at
 step 56 of a 60-step search with admission free of holds. Both bounds are
 therefore reached. The simulation of the harness reports the most decisions

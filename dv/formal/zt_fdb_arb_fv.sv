@@ -29,16 +29,21 @@ module zt_fdb_arb_fv
   localparam int WAIT_W     = $clog2(WAIT_BOUND + 2);
   localparam int GAP_W      = $clog2(ADMIT_GAP + 1);
   localparam int COUNT_W    = $clog2(LANES + 1);
+  localparam int SEQ_W      = 3;
 
   // ===========================================================================
   // Lanes and admission
   // ===========================================================================
 
   // Each lane offers a decision from free inputs and holds it, with its
-  // urgency, until the arbiter takes it. Admission takes one decision at most
-  // every ADMIT_GAP cycles and may hold for any number of cycles (i_hold).
-  logic [LANES-1:0] valid_r;
-  logic [LANES-1:0] urgent_r;
+  // urgency, until the arbiter takes it. A decision carries its lane as its
+  // ingress port and the count of the lane's decisions taken before it as its
+  // id. Admission takes one decision at most every ADMIT_GAP cycles and may
+  // hold for any number of cycles (i_hold).
+  logic [LANES-1:0]            valid_r;
+  logic [LANES-1:0]            urgent_r;
+  logic [LANES-1:0][SEQ_W-1:0] taken_r;
+  logic [LANES-1:0][SEQ_W-1:0] admitted_r;
   logic [GAP_W-1:0] gap_r;
   dec_t [LANES-1:0] dec;
   logic [LANES-1:0] dec_ready;
@@ -48,9 +53,11 @@ module zt_fdb_arb_fv
 
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
-      dec[l]        = '0;
-      dec[l].valid  = valid_r[l];
-      dec[l].urgent = urgent_r[l];
+      dec[l]         = '0;
+      dec[l].valid   = valid_r[l];
+      dec[l].urgent  = urgent_r[l];
+      dec[l].in_port = PORT_W'(l);
+      dec[l].id      = CELL_W'(taken_r[l]);
     end
   end
 
@@ -59,13 +66,19 @@ module zt_fdb_arb_fv
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      valid_r  <= '0;
-      urgent_r <= '0;
-      gap_r    <= '0;
+      valid_r    <= '0;
+      urgent_r   <= '0;
+      taken_r    <= '0;
+      admitted_r <= '0;
+      gap_r      <= '0;
     end else begin
       for (int l = 0; l < LANES; l++) begin
+        if (out.valid && admit && out.in_port == PORT_W'(l)) begin
+          admitted_r[l] <= admitted_r[l] + 1'b1;
+        end
         if (dec_ready[l]) begin
           valid_r[l] <= 1'b0;
+          taken_r[l] <= taken_r[l] + 1'b1;
         end else if (!valid_r[l] && i_offer[l]) begin
           valid_r[l]  <= 1'b1;
           urgent_r[l] <= i_urgent[l];
@@ -172,6 +185,33 @@ module zt_fdb_arb_fv
   assert property (@(posedge i_clk)
     !i_rst_n || ((dec_ready & (dec_ready - 1'b1)) == '0 && (dec_ready & ~valid_r) == '0));
 
+  // Decisions leave to admission in each lane's order, none lost, repeated
+  // or given another lane
+  dec_t             skid;
+  logic [SEQ_W-1:0] out_next;
+  logic [SEQ_W-1:0] skid_next;
+
+  assign skid      = u_arb.skid_r;
+  assign out_next  = admitted_r[out.in_port];
+  assign skid_next = admitted_r[skid.in_port] + SEQ_W'(out.in_port == skid.in_port);
+
+  a_out_order :
+  assert property (@(posedge i_clk)
+    !i_rst_n || !out.valid || (out.in_port < PORT_W'(LANES) && out.id == CELL_W'(out_next)));
+
+  // Decisions between a lane and admission sit in the output and skid
+  // registers, for the induction
+  a_skid_order :
+  assert property (@(posedge i_clk)
+    !i_rst_n || !skid.valid || (skid.in_port < PORT_W'(LANES) && skid.id == CELL_W'(skid_next)));
+
+  for (genvar l = 0; l < LANES; l++) begin : g_lane_count
+    a_lane_count :
+    assert property (@(posedge i_clk)
+      !i_rst_n || taken_r[l] == admitted_r[l] + SEQ_W'(out.valid && out.in_port == PORT_W'(l)) +
+                                SEQ_W'(skid.valid && skid.in_port == PORT_W'(l)));
+  end
+
   // Invariants for the induction. Before its round is open again, a lane
   // has seen no more decisions taken than lanes served in the round, and in
   // its open round no more than that plus one whole round.
@@ -235,6 +275,10 @@ module zt_fdb_arb_fv
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     take && (eligible & urgent_r) != '0 |-> (dec_ready & urgent_r) != '0);
 
+  s_out_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    out.valid |-> out.in_port < PORT_W'(LANES) && out.id == CELL_W'(out_next));
+
   s_take_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $onehot0(dec_ready) && (dec_ready & ~valid_r) == '0);
@@ -255,8 +299,13 @@ module zt_fdb_arb_fv
   cover property (@(posedge i_clk) i_rst_n && served && 32'(wait_r) == WAIT_BOUND);
 `endif
 
-  // A lane served alone in its round that offers again behind a full skid
+  // Two decisions of one lane in the output and skid registers at once, a
+  // lane served alone in its round that offers again behind a full skid
   // entry, and an urgent lane that passes a waiting one
+  c_lane_twice :
+  cover property (@(posedge i_clk)
+    i_rst_n && out.valid && skid.valid && out.in_port == skid.in_port && admit);
+
   c_served_alone :
   cover property (@(posedge i_clk) i_rst_n && waiting && alone && u_arb.skid_r.valid);
 
