@@ -531,50 +531,51 @@ clock phases                                           cycles,
                                                        seeds 1 to 3
 ========================================  ===========  ============  ========  ======  ================
 
-In the run of ``make formal`` on revision b48a296 with FORMAL_PAR=2, the
+In the run of ``make formal`` on revision e52ee9a with FORMAL_PAR=2, the
 28 tasks took the times of the following table, as sby reports them. The
-process times add up to 419 s (7.0 minutes). The wall times are those of a
-shared machine whose load average stood near 32 during the run, so they are far
-longer than the process times, and the target took about 10.5 minutes of wall
-time. The eleven tasks added in this revision (the arbiter's three, the proofs
-of lanes 1 to 8 of the stream filter and its witness on lane 8) took 88 s of
-process time, and the stream filter's witness on lane 0, which now reaches the
-drained queue, took 16 s against 8 s before. The other sixteen tasks took 331 s
-here and 411 s in a run of the revision before on the same machine, because
-the buffer proofs vary by tens of seconds from run to run.
+process times add up to 495 s (8.2 minutes). The wall times are those of a
+shared machine whose load average stood above 30 during the run, so they are
+far longer than the process times, and the target took about 12.5 minutes of
+wall time. The twelve tasks added in this revision (the arbiter's three, the
+proofs of lanes 1 to 8 of the stream filter and its witness on lane 8) took
+123 s of process time, and the stream filter's witness on lane 0, which now
+reaches the drained queue, took 18 s against 8 s before. The other fifteen tasks
+took 354 s here and 403 s in a run of the revision before on the same
+machine, because process times vary by tens of seconds from run to run on a
+loaded machine.
 
 ====================  ==========  ==============
 Task                  Wall (s)    Process (s)
 ====================  ==========  ==============
-cdc_fifo.proof        81          27
-cdc_fifo.witness      42          14
-rr.proof              17          5
-rr.cover              4           0
-arb.proof             8           2
-arb.cover             6           1
-arb.witness           114         41
-parse_dec.proof       6           2
-parse_dec.cover       13          3
-gcl_sel.proof         8           2
-gcl_sel.cover         6           1
-psf_dec.proof         16          4
-psf_dec.proof_lane1   16          4
-psf_dec.proof_lane2   14          3
-psf_dec.proof_lane3   14          4
-psf_dec.proof_lane4   13          4
-psf_dec.proof_lane5   13          3
-psf_dec.proof_lane6   14          4
-psf_dec.proof_lane7   14          4
-psf_dec.proof_lane8   13          4
-psf_dec.witness       47          16
-psf_dec.witness_lane8 36          14
-qm_free.proof         149         53
+cdc_fifo.proof        106         38
+cdc_fifo.witness      51          18
+rr.proof              12          5
+rr.cover              3           0
+arb.proof             16          4
+arb.cover             10          2
+arb.witness           173         61
+parse_dec.proof       11          3
+parse_dec.cover       14          3
+gcl_sel.proof         13          3
+gcl_sel.cover         9           2
+psf_dec.proof         18          5
+psf_dec.proof_lane1   19          5
+psf_dec.proof_lane2   17          5
+psf_dec.proof_lane3   14          5
+psf_dec.proof_lane4   17          5
+psf_dec.proof_lane5   14          4
+psf_dec.proof_lane6   15          4
+psf_dec.proof_lane7   21          6
+psf_dec.proof_lane8   19          5
+psf_dec.witness       54          18
+psf_dec.witness_lane8 51          17
+qm_free.proof         157         59
 qm_free.cover         7           2
-qm_walk.proof         119         42
-qm_walk.cover         78          32
-qm_buf.proof          346         123
-qm_buf.cover          17          5
-Sum                   1231        419
+qm_walk.proof         114         41
+qm_walk.cover         84          32
+qm_buf.proof          380         138
+qm_buf.cover          19          5
+Sum                   1438        495
 ====================  ==========  ==============
 
 The tasks of ``make formal-full`` were run one at a time with their make
