@@ -35,6 +35,25 @@ proc bus_name {name} {
   return $bus
 }
 
+# Pins of leaf cells and macros on the net of a port, through every level of
+# the hierarchy. A kept submodule's own pin is no reader or driver, and an
+# unread bit behind it would otherwise count with a slack of 0.
+proc leaf_pin_count {port} {
+  set net [get_nets -quiet [get_full_name $port]]
+  if {$net eq ""} {
+    return 0
+  }
+  set count 0
+  set pins [$net connected_pin_iterator]
+  while {[$pins has_next]} {
+    if {[[$pins next] is_leaf]} {
+      incr count
+    }
+  }
+  $pins finish
+  return $count
+}
+
 set out [open $::env(OUT) w]
 foreach {direction ports} [list in $timed out $unit_outputs] {
   array unset worst
@@ -46,8 +65,7 @@ foreach {direction ports} [list in $timed out $unit_outputs] {
     }
 
     # A bit that no cell reads or drives reports a slack of 0, so it is skipped
-    set net  [get_nets -quiet [get_full_name $port]]
-    set pins [expr {$net eq "" ? 0 : [llength [get_pins -quiet -of_objects $net]]}]
+    set pins [leaf_pin_count $port]
     if {$pins > 0 && $slack ne "" && [string is double $slack] && abs($slack) < 1e20} {
       set delay [expr {$period - $uncertainty - $slack}]
       if {$worst($bus) eq "" || $delay > $worst($bus)} {
