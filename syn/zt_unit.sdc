@@ -55,7 +55,16 @@ set_output_delay -min $unit_min_delay -clock core_clk $unit_outputs
 # unit_wire_delay fit in the period less the uncertainty, and make boundary
 # checks this for every connection.
 set unit_wire_delay 1.0
+
+# The decision ready of the forwarding table is the grant of its arbiter, and
+# a parser lane frees its output stage and pops its queue on it in the same
+# cycle, so neither side of zt_fdb.o_dec_ready to zt_parse.i_dec_ready is
+# registered. A register there would add a cycle to every decision. The two
+# shares and the wire take 5.5 + 1.0 + 6.5 = 13.0 ns, which leaves 2.7 ns of
+# the 15.7 ns usable.
 set port_budgets {
+  zt_fdb   o_dec_ready 5.5
+  zt_parse i_dec_ready 6.5
 }
 
 set usable [expr {$core_period - $core_uncertainty}]
