@@ -59,11 +59,13 @@ set unit_wire_delay 1.0
 # The decision ready of the forwarding table is the grant of its arbiter, and
 # a parser lane frees its output stage and pops its queue on it in the same
 # cycle, so neither side of zt_fdb.o_dec_ready to zt_parse.i_dec_ready is
-# registered. A register there would add a cycle to every decision. The two
-# shares and the wire take 5.5 + 1.0 + 6.5 = 13.0 ns, which leaves 2.7 ns of
-# the 15.7 ns usable.
+# registered. A register there would add a cycle to every decision. The grant
+# also follows the lanes' decisions at i_dec in the same cycle, so the share
+# of zt_fdb counts from the start of the cycle and holds the 4.0 ns of its
+# input delay. The two shares and the wire take 7.5 + 1.0 + 6.5 = 15.0 ns,
+# which leaves 0.7 ns of the 15.7 ns usable.
 set port_budgets {
-  zt_fdb   o_dec_ready 5.5
+  zt_fdb   o_dec_ready 7.5
   zt_parse i_dec_ready 6.5
 }
 
