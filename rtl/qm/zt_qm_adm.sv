@@ -5,7 +5,10 @@
 module zt_qm_adm
   import zt_pkg::*;
   import zt_qm_pkg::*;
-(
+#(
+    parameter int NUM_CELLS = zt_pkg::NUM_CELLS,
+    parameter int PRE_CELLS = zt_qm_pkg::PRE_CELLS
+) (
     input logic                       i_clk,
     input logic                       i_rst_n,
     input logic                       i_ready,
@@ -129,7 +132,10 @@ module zt_qm_adm
   logic        [      TC_W-1:0] commit_tc;
   logic        [   NCELL_W-1:0] commit_cells;
 
-  zt_qm_pool u_pool (
+  zt_qm_pool #(
+      .NUM_CELLS(NUM_CELLS),
+      .PRE_CELLS(PRE_CELLS)
+  ) u_pool (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
       .i_qcfg  (i_qcfg),
@@ -298,7 +304,9 @@ module zt_qm_adm
   // Egress count RAM
   // ===========================================================================
 
-  zt_qm_ecnt u_ecnt (
+  zt_qm_ecnt #(
+      .NUM_CELLS(NUM_CELLS)
+  ) u_ecnt (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_set     (commit && ($countones(copy) > 1)),

@@ -5,7 +5,10 @@
 module zt_qm_pool
   import zt_pkg::*;
   import zt_qm_pkg::*;
-(
+#(
+    parameter int NUM_CELLS = zt_pkg::NUM_CELLS,
+    parameter int PRE_CELLS = zt_qm_pkg::PRE_CELLS
+) (
     input  logic                                     i_clk,
     input  logic                                     i_rst_n,
     input  qcfg_t       [NUM_QUEUES:0]               i_qcfg,

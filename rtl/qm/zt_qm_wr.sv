@@ -6,7 +6,8 @@ module zt_qm_wr
   import zt_pkg::*;
   import zt_qm_pkg::*;
 #(
-    parameter int PORT = 0
+    parameter int PORT        = 0,
+    parameter int STORE_CELLS = zt_qm_pkg::STORE_CELLS
 ) (
     input logic i_clk,
     input logic i_rst_n,
