@@ -57,6 +57,7 @@ module tb_formal;
   logic [2:0] qm_n = '0;
   logic [2:0] qm_mask = '0;
   logic [2:0] qm_buf_act = '0;
+  logic [2:0] qm_tc = '0;
 
   zt_qm_free_fv u_qm_free (
       .i_clk       (wr_clk),
@@ -78,7 +79,8 @@ module tb_formal;
       .i_a           (qm_a),
       .i_b           (qm_b),
       .i_n           (qm_n),
-      .i_mask        (qm_mask)
+      .i_mask        (qm_mask),
+      .i_tc          (qm_tc)
   );
 
   zt_qm_buf_fv u_qm_buf (
@@ -93,7 +95,8 @@ module tb_formal;
       .i_a           (qm_a),
       .i_b           (qm_b),
       .i_n           (qm_n),
-      .i_mask        (qm_mask)
+      .i_mask        (qm_mask),
+      .i_tc          (qm_tc)
   );
 
   logic [7:0]        sel_gates = '0;
@@ -244,6 +247,7 @@ module tb_formal;
     qm_b          <= 4'($urandom());
     qm_n          <= 3'($urandom_range(1, 4));
     qm_mask       <= 3'($urandom());
+    qm_tc         <= 3'($urandom());
   end
 
   // Selection inputs change every cycle, with open times around the guard

@@ -7,7 +7,8 @@ module zt_qm_buf_fv #(
     parameter int CELLS = 16,
     parameter int CW    = $clog2(CELLS),
     parameter int PRE   = 3 * NB,
-    parameter int MAXC  = 4
+    parameter int MAXC  = 4,
+    parameter int JOBS  = 8
 ) (
     input logic                  i_clk,
     input logic                  i_rst_n,
@@ -20,10 +21,12 @@ module zt_qm_buf_fv #(
     input logic [        CW-1:0] i_a,
     input logic [        CW-1:0] i_b,
     input logic [           2:0] i_n,
-    input logic [        NB-1:0] i_mask
+    input logic [        NB-1:0] i_mask,
+    input logic [           2:0] i_tc
 );
 
   import zt_qm_pkg::job_t;
+  import zt_qm_pkg::walk_rel_t;
 
   localparam int NREQ = 2 * NB;
   localparam int NRET = NB + 1;
@@ -82,7 +85,10 @@ module zt_qm_buf_fv #(
   logic [NB-1:0]           link_wr_gnt;
   job_t [NREQ-1:0]         job_r;
   job_t [NREQ-1:0]         job;
+  logic [NREQ-1:0][2:0]    job_tc_r;
+  logic [NREQ-1:0][2:0]    job_tc;
   logic [NREQ-1:0]         job_gnt;
+  walk_rel_t               walk_rel;
   logic                    walk_req;
   logic [CW-1:0]           walk_id;
   logic                    walk_ret;
@@ -128,7 +134,8 @@ module zt_qm_buf_fv #(
       .NUM_CELLS (CELLS),
       .CELL_W    (CW),
       .NUM_REQ   (NREQ),
-      .NUM_JOB   (NREQ)
+      .NUM_JOB   (NREQ),
+      .JOB_DEPTH (JOBS)
   ) u_link (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -141,9 +148,9 @@ module zt_qm_buf_fv #(
       .o_rd_gnt   (),
       .o_rd_data  (),
       .i_job      (job),
-      .i_job_tc   ('0),
+      .i_job_tc   (job_tc),
       .o_job_gnt  (job_gnt),
-      .o_walk_rel (),
+      .o_walk_rel (walk_rel),
       .o_ret_req  (walk_req),
       .o_ret_id   (walk_id),
       .i_ret_gnt  (walk_ret)
@@ -181,6 +188,7 @@ module zt_qm_buf_fv #(
   logic        [CELLS-1:0][NB-1:0] copies_r;
   logic        [CELLS-1:0][   1:0] remain_r;
   logic        [CELLS-1:0][   2:0] frame_len_r;
+  logic        [CELLS-1:0][   2:0] frame_tc_r;
   logic        [NB-1:0]            copy_busy_r;
   logic        [CELLS-1:0]         locked;
 
@@ -268,6 +276,7 @@ module zt_qm_buf_fv #(
     link_wr_addr = link_wr_addr_r;
     link_wr_data = link_wr_data_r;
     job          = job_r;
+    job_tc       = job_tc_r;
     for (int p = 0; p < NB; p++) begin
       if (do_link && int'(i_port) == p) begin
         link_wr_req[p]  = 1'b1;
@@ -275,7 +284,8 @@ module zt_qm_buf_fv #(
         link_wr_data[p] = i_b;
       end
       if (do_job && int'(i_port) == p) begin
-        job[p] = '{valid: 1'b1, head: $bits(job_r[0].head)'(i_a), cells: $bits(job_r[0].cells)'(i_n)};
+        job[p]    = '{valid: 1'b1, head: $bits(job_r[0].head)'(i_a), cells: $bits(job_r[0].cells)'(i_n)};
+        job_tc[p] = i_tc;
       end
     end
 
@@ -298,6 +308,8 @@ module zt_qm_buf_fv #(
       copies_r       <= '0;
       remain_r       <= '0;
       frame_len_r    <= '0;
+      frame_tc_r     <= '0;
+      job_tc_r       <= '0;
       copy_busy_r    <= '0;
       copy_req_r     <= '0;
       copy_id_r      <= '0;
@@ -341,6 +353,7 @@ module zt_qm_buf_fv #(
         copies_r[i_a]    <= i_mask;
         remain_r[i_a]    <= 2'($countones(i_mask));
         frame_len_r[i_a] <= i_n;
+        frame_tc_r[i_a]  <= i_tc;
       end
       if (do_copy) begin
         copy_req_r[i_port] <= 1'b1;
@@ -352,7 +365,8 @@ module zt_qm_buf_fv #(
       link_wr_addr_r <= link_wr_addr;
       link_wr_data_r <= link_wr_data;
       for (int r = 0; r < NREQ; r++) begin
-        job_r[r] <= job[r];
+        job_r[r]    <= job[r];
+        job_tc_r[r] <= job_tc[r];
         if (job_gnt[r]) begin
           job_r[r].valid <= 1'b0;
         end
@@ -380,6 +394,7 @@ module zt_qm_buf_fv #(
           if (copy_last) begin
             job_r[NB+p] <= '{valid: 1'b1, head: $bits(job_r[0].head)'(copy_id_r[p]),
                              cells: $bits(job_r[0].cells)'(frame_len_r[copy_id_r[p]])};
+            job_tc_r[NB+p] <= frame_tc_r[copy_id_r[p]];
           end
         end
       end
@@ -401,20 +416,64 @@ module zt_qm_buf_fv #(
   // Counts
   // ===========================================================================
 
-  logic [CW:0]      free_cells;
-  logic [CELLS-1:0] walking;
-  logic             walk_more_r;
-  logic [CW-1:0]    walk_next_r;
+  logic [CW:0]              free_cells;
+  logic [CELLS-1:0]         walking;
+  logic                     walk_more_r;
+  logic [CW-1:0]            walk_next_r;
+  logic [CELLS-1:0]         head_r;
+  logic [CELLS-1:0][   2:0] head_len_r;
+  logic [CELLS-1:0][   2:0] head_src_r;
+  logic [CELLS-1:0][   2:0] head_tc_r;
+  logic [2:0]               cur_len_r;
+  logic [2:0]               cur_count_r;
+  logic [2:0]               cur_src_r;
+  logic [2:0]               cur_tc_r;
+  logic [2:0]               walk_len;
+  logic [2:0]               walk_count;
+  logic [2:0]               walk_src;
+  logic [2:0]               walk_tc;
 
-  // Cell the walker owes next within a chain, taken from the record when the
-  // cell before it went back
+  // Each chain handed to the walker is recorded at its head with its length,
+  // requester and class, and the record of the chain being walked is carried
+  // along until its last cell is back. Whether the walker owes a next cell is
+  // taken from its own count, which keeps the bounded run as fast as before.
+  always_comb begin
+    walk_len   = walk_more_r ? cur_len_r : head_len_r[walk_id];
+    walk_count = walk_more_r ? cur_count_r + 3'd1 : 3'd1;
+    walk_src   = walk_more_r ? cur_src_r : head_src_r[walk_id];
+    walk_tc    = walk_more_r ? cur_tc_r : head_tc_r[walk_id];
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       walk_more_r <= 1'b0;
       walk_next_r <= '0;
-    end else if (walk_ret) begin
-      walk_more_r <= u_link.left_r > zt_qm_pkg::NCELL_W'(1);
-      walk_next_r <= link_r[walk_id];
+      head_r      <= '0;
+      head_len_r  <= '0;
+      head_src_r  <= '0;
+      head_tc_r   <= '0;
+      cur_len_r   <= '0;
+      cur_count_r <= '0;
+      cur_src_r   <= '0;
+      cur_tc_r    <= '0;
+    end else begin
+      for (int r = 0; r < NREQ; r++) begin
+        if (job_gnt[r]) begin
+          head_r[CW'(job[r].head)]     <= 1'b1;
+          head_len_r[CW'(job[r].head)] <= 3'(job[r].cells);
+          head_src_r[CW'(job[r].head)] <= 3'(r);
+          head_tc_r[CW'(job[r].head)]  <= job_tc[r];
+        end
+      end
+      if (walk_ret) begin
+        head_r[walk_id] <= 1'b0;
+        walk_more_r     <= u_link.left_r > zt_qm_pkg::NCELL_W'(1);
+        walk_next_r     <= link_r[walk_id];
+        cur_len_r       <= walk_len;
+        cur_count_r     <= walk_count;
+        cur_src_r       <= walk_src;
+        cur_tc_r        <= walk_tc;
+      end
     end
   end
 
@@ -445,7 +504,7 @@ module zt_qm_buf_fv #(
   assert property (@(posedge i_clk) !i_rst_n || !ready || free_count == free_cells);
 
   // Walker and egress counts: only handed chains come back, each cell once,
-  // and a multicast chain only after its last copy
+  // in order, and a multicast chain only after its last copy
   a_walk_ret :
   assert property (@(posedge i_clk) !i_rst_n || !walk_req || state_r[walk_id] == S_WALK);
 
@@ -462,6 +521,249 @@ module zt_qm_buf_fv #(
     a_last_copy :
     assert property (@(posedge i_clk) !i_rst_n || !copy_done[p] || copy_last == (remain_r[copy_id_r[p]] == 2'd1));
   end
+
+  // ===========================================================================
+  // Invariants
+  // ===========================================================================
+
+  // Every unit state tied to the record, as an induction would need them.
+  // Only the simulator checks them, because they make a bounded run far
+  // slower and the induction with them did not finish.
+`ifndef FORMAL
+  // Slots of the free list's accumulator, pop buffer and RAM. The words from
+  // the read pointer on, with a word still on its way out, hold free cells.
+  localparam int SLOTS = 4 + 8 + 4 * WORDS;
+
+  logic [PTR_W-1:0]         first_word;
+  logic [PTR_W+1:0]         live_words;
+  logic [PTR_W-1:0]         pend_word;
+  logic                     pend_ok;
+  logic [SLOTS-1:0]         slot_live;
+  logic [SLOTS-1:0][CW-1:0] slot_id;
+  logic                     slot_free;
+  logic                     slot_apart;
+  logic [CELLS-1:0]         free_state;
+  logic [CELLS-1:0]         init_free;
+
+  always_comb begin
+    first_word = u_free.rd_ptr_r - PTR_W'(u_free.rd_pend_r);
+    live_words = (PTR_W + 2)'(u_free.words_r) + (PTR_W + 2)'(u_free.rd_pend_r);
+    pend_word  = u_free.rd_ptr_r - PTR_W'(1);
+    for (int k = 0; k < 4; k++) begin
+      slot_live[k] = (k < int'(u_free.acc_cnt_r));
+      slot_id[k]   = u_free.acc_r[k];
+    end
+    for (int k = 0; k < 8; k++) begin
+      slot_live[4+k] = (k < int'(u_free.pop_cnt_r));
+      slot_id[4+k]   = u_free.pop_r[k];
+    end
+    pend_ok = 1'b1;
+    for (int w = 0; w < WORDS; w++) begin
+      if (PTR_W'(w) == pend_word && u_free.ram_rdata != u_free.u_ram.g_flops.mem[w]) begin
+        pend_ok = 1'b0;
+      end
+      for (int k = 0; k < 4; k++) begin
+        slot_live[12+4*w+k] = ({1'b0, PTR_W'(PTR_W'(w) - first_word)} < live_words);
+        slot_id[12+4*w+k]   = u_free.u_ram.g_flops.mem[w][k*CW+:CW];
+      end
+    end
+    slot_free  = 1'b1;
+    slot_apart = 1'b1;
+    for (int i = 0; i < SLOTS; i++) begin
+      slot_free = slot_free && (!slot_live[i] || state_r[slot_id[i]] == S_FREE);
+      for (int j = i + 1; j < SLOTS; j++) begin
+        slot_apart = slot_apart && !(slot_live[i] && slot_live[j] && slot_id[i] == slot_id[j]);
+      end
+    end
+    for (int c = 0; c < CELLS; c++) begin
+      free_state[c] = (state_r[c] == S_FREE);
+      init_free[c]  = (c >= PRE);
+    end
+  end
+
+  // Chains held by the walker, by pending jobs and by undecided multicast
+  // frames. Every cell of a chain is in the state of its holder, the links
+  // between them are written, and no cell is in two chains.
+  function automatic logic chain_in(input logic [CW-1:0] head, input logic [2:0] n, input cell_state_e st);
+    logic [MAXC-1:0][CW-1:0] ids;
+    logic ok;
+    ids = chain_of(head);
+    ok  = (n != '0) && (n <= 3'(MAXC));
+    for (int i = 0; i < MAXC; i++) begin
+      if (i < int'(n)) begin
+        ok = ok && (state_r[ids[i]] == st);
+        if (i < int'(n) - 1) begin
+          ok = ok && linked_r[ids[i]];
+        end
+        for (int j = 0; j < i; j++) begin
+          ok = ok && (ids[i] != ids[j]);
+        end
+      end
+    end
+    return ok;
+  endfunction
+
+  localparam int JOB_PTR_W = $clog2(JOBS);
+
+  logic [JOBS-1:0]      fifo_live;
+  logic                 fifo_ok;
+  logic                 active_ok;
+  logic                 jobs_ok;
+  logic                 frames_ok;
+  logic [CELLS-1:0]     walk_cov;
+  logic [CELLS-1:0]     walk_twice;
+  logic [CELLS-1:0]     frame_cov;
+  logic [CELLS-1:0]     frame_twice;
+  logic [CELLS-1:0]     ret_cov;
+  logic                 ret_ok;
+  logic                 lock_ok;
+  logic                 link_ok;
+  logic [CELLS-1:0]     walk_state;
+  logic [CELLS-1:0]     frame_state;
+  logic [CELLS-1:0]     ret_state;
+
+  always_comb begin
+    fifo_ok    = (u_link.count_r <= (JOB_PTR_W + 1)'(JOBS)) &&
+                 (JOB_PTR_W'(u_link.wr_ptr_r - u_link.rd_ptr_r) == JOB_PTR_W'(u_link.count_r));
+    walk_cov   = '0;
+    walk_twice = '0;
+    for (int i = 0; i < JOBS; i++) begin
+      logic [CW-1:0] h;
+      fifo_live[i] = ({1'b0, JOB_PTR_W'(JOB_PTR_W'(i) - u_link.rd_ptr_r)} < u_link.count_r);
+      h = CW'(u_link.fifo_r[i].head);
+      if (fifo_live[i]) begin
+        fifo_ok = fifo_ok && (u_link.fifo_r[i].head == $bits(job_r[0].head)'(h)) &&
+                  (u_link.fifo_r[i].cells <= zt_qm_pkg::NCELL_W'(MAXC)) &&
+                  chain_in(h, 3'(u_link.fifo_r[i].cells), S_WALK) &&
+                  head_r[h] && (head_len_r[h] == 3'(u_link.fifo_r[i].cells)) &&
+                  (head_src_r[h] == 3'(u_link.fifo_src_r[i])) && (head_tc_r[h] == u_link.fifo_tc_r[i]) &&
+                  (u_link.fifo_src_r[i] < 3'(NREQ));
+        walk_twice = walk_twice | (walk_cov & members(h, 3'(u_link.fifo_r[i].cells)));
+        walk_cov   = walk_cov | members(h, 3'(u_link.fifo_r[i].cells));
+      end
+    end
+
+    // The chain being walked, from its next cell on
+    active_ok = 1'b1;
+    if (u_link.act_r) begin
+      active_ok = (u_link.left_r <= zt_qm_pkg::NCELL_W'(MAXC)) &&
+                  chain_in(u_link.cell_r, 3'(u_link.left_r), S_WALK) &&
+                  (!u_link.fetched_r || (u_link.left_r > 6'd1 && u_link.next_r == link_r[u_link.cell_r])) &&
+                  (!u_link.walk_pend_r || (u_link.left_r > 6'd1 && !u_link.fetched_r &&
+                                           u_link.ram_rdata == link_r[u_link.cell_r]));
+      if (walk_more_r) begin
+        active_ok = active_ok && (u_link.cell_r == walk_next_r) && (3'(u_link.cells_r) == cur_len_r) &&
+                    (u_link.cells_r <= 6'(MAXC)) && (3'(u_link.src_r) == cur_src_r) &&
+                    (u_link.src_r < 3'(NREQ)) && (u_link.tc_r == cur_tc_r) &&
+                    (cur_count_r < cur_len_r) && (3'(u_link.left_r) == cur_len_r - cur_count_r);
+      end else begin
+        active_ok = active_ok && head_r[u_link.cell_r] && (u_link.left_r == u_link.cells_r) &&
+                    (u_link.src_r < 3'(NREQ)) &&
+                    (head_len_r[u_link.cell_r] == 3'(u_link.cells_r)) &&
+                    (head_src_r[u_link.cell_r] == 3'(u_link.src_r)) && (head_tc_r[u_link.cell_r] == u_link.tc_r);
+      end
+      walk_twice = walk_twice | (walk_cov & members(u_link.cell_r, 3'(u_link.left_r)));
+      walk_cov   = walk_cov | members(u_link.cell_r, 3'(u_link.left_r));
+    end else begin
+      active_ok = !walk_more_r && !u_link.fetched_r && !u_link.walk_pend_r;
+    end
+
+    // Pending jobs and undecided multicast frames
+    jobs_ok     = 1'b1;
+    frame_cov   = '0;
+    frame_twice = '0;
+    for (int r = 0; r < NREQ; r++) begin
+      if (job_r[r].valid) begin
+        jobs_ok = jobs_ok && (job_r[r].head == $bits(job_r[r].head)'(CW'(job_r[r].head))) &&
+                  (job_r[r].cells <= zt_qm_pkg::NCELL_W'(MAXC)) &&
+                  chain_in(CW'(job_r[r].head), 3'(job_r[r].cells), S_FRAME);
+        frame_twice = frame_twice | (frame_cov & members(CW'(job_r[r].head), 3'(job_r[r].cells)));
+        frame_cov   = frame_cov | members(CW'(job_r[r].head), 3'(job_r[r].cells));
+      end
+    end
+    frames_ok = 1'b1;
+    for (int h = 0; h < CELLS; h++) begin
+      logic [2:0] held;
+      held = 3'($countones(copies_r[h]));
+      for (int p = 0; p < NB; p++) begin
+        held = held + 3'(copy_busy_r[p] && copy_id_r[p] == CW'(h));
+      end
+      frames_ok = frames_ok && (held == 3'(remain_r[h]));
+      if (remain_r[h] != '0) begin
+        frames_ok   = frames_ok && chain_in(CW'(h), frame_len_r[h], S_FRAME);
+        frame_twice = frame_twice | (frame_cov & members(CW'(h), frame_len_r[h]));
+        frame_cov   = frame_cov | members(CW'(h), frame_len_r[h]);
+      end
+    end
+
+    // Cells on their way back from a port, and pending link writes
+    ret_cov = '0;
+    ret_ok  = 1'b1;
+    for (int p = 0; p < NB; p++) begin
+      if (ret_req_r[p]) begin
+        ret_ok     = ret_ok && !ret_cov[ret_id_r[p]];
+        ret_cov[ret_id_r[p]] = 1'b1;
+      end
+    end
+    lock_ok = 1'b1;
+    for (int p = 0; p < NB; p++) begin
+      lock_ok = lock_ok && (!link_wr_req_r[p] || state_r[link_wr_addr_r[p]] == S_POOL);
+    end
+    link_ok = 1'b1;
+    for (int c = 0; c < CELLS; c++) begin
+      link_ok = link_ok && (!linked_r[c] || u_link.u_ram.g_flops.mem[c] == link_r[c]);
+      walk_state[c]  = (state_r[c] == S_WALK);
+      frame_state[c] = (state_r[c] == S_FRAME);
+      ret_state[c]   = (state_r[c] == S_RET);
+    end
+  end
+
+  // Egress count engine: the count of a frame in the RAM is its copies left,
+  // less one while a done report of a copy that was not the last is on its
+  // way to the reader
+  logic ecnt_ok;
+  logic copy_ok;
+
+  always_comb begin
+    ecnt_ok = (u_ecnt.es_r != 2'd3) && ($countones(copy_done) <= 1) && (!copy_last || copy_done != '0) &&
+              (copy_done == '0 || u_ecnt.es_r == '0);
+    for (int h = 0; h < CELLS; h++) begin
+      logic [3:0] want;
+      want = 4'(remain_r[h]);
+      for (int p = 0; p < NB; p++) begin
+        if (copy_done[p] && !copy_last && copy_id_r[p] == CW'(h)) begin
+          want = want - 4'd1;
+        end
+      end
+      if (remain_r[h] != '0) begin
+        ecnt_ok = ecnt_ok && (u_ecnt.u_ram.g_flops.mem[h] == want);
+      end
+    end
+    if (u_ecnt.es_r != '0) begin
+      ecnt_ok = ecnt_ok && ($countones(u_ecnt.owner_r) == 1) && ((u_ecnt.owner_r & copy_done) == '0) &&
+                (remain_r[u_ecnt.id_r] != '0);
+      for (int p = 0; p < NB; p++) begin
+        if (u_ecnt.owner_r[p]) begin
+          ecnt_ok = ecnt_ok && (u_ecnt.id_r == copy_id_r[p]);
+        end
+      end
+    end
+    if (u_ecnt.es_r == 2'd1) begin
+      ecnt_ok = ecnt_ok && (u_ecnt.ram_q == 4'(remain_r[u_ecnt.id_r]));
+    end
+    if (u_ecnt.es_r == 2'd2) begin
+      ecnt_ok = ecnt_ok && (remain_r[u_ecnt.id_r] > 2'd1) &&
+                (u_ecnt.value_r == 4'(remain_r[u_ecnt.id_r]) - 4'd1);
+    end
+    copy_ok = 1'b1;
+    for (int p = 0; p < NB; p++) begin
+      copy_ok = copy_ok &&
+                (copy_busy_r[p] == ((u_ecnt.es_r != '0 && u_ecnt.owner_r[p]) || copy_done[p])) &&
+                (!copy_req_r[p] || (!copy_busy_r[p] && copies_r[copy_id_r[p]][p])) &&
+                (!job_r[NB+p].valid || (!copy_req_r[p] && !copy_busy_r[p]));
+    end
+  end
+`endif
 
   // ===========================================================================
   // Concurrent forms for the simulator
@@ -487,6 +789,42 @@ module zt_qm_buf_fv #(
 
   s_walk_drained :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (!u_link.act_r && u_link.count_r == '0) |-> walking == '0);
+
+  s_walk_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (walk_req && !walk_more_r) |-> head_r[walk_id]);
+
+  // Release of a chain's charge, proved in the walker harness and simulated
+  // here, where it makes the bounded run far slower
+  s_release_when :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_rel.valid == (walk_ret && walk_count == walk_len));
+
+  s_release_cells :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    walk_rel.valid |-> walk_rel.cells == zt_qm_pkg::NCELL_W'(walk_len) && walk_rel.port == 4'(walk_src) &&
+                       walk_rel.tc == walk_tc);
+
+  s_inv_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !u_free.init_r |-> slot_free && slot_apart && live_words <= (PTR_W + 2)'(WORDS) &&
+                       PTR_W'(u_free.wr_ptr_r - u_free.rd_ptr_r) == PTR_W'(u_free.words_r) &&
+                       (!u_free.rd_pend_r || pend_ok));
+
+  s_inv_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) u_free.init_r |-> free_state == init_free);
+
+  s_inv_walk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fifo_ok && active_ok && walk_twice == '0 && walk_cov == walk_state);
+
+  s_inv_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    jobs_ok && frames_ok && frame_twice == '0 && frame_cov == frame_state);
+
+  s_inv_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ret_ok && ret_cov == ret_state && lock_ok && link_ok);
+
+  s_inv_ecnt :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ecnt_ok && copy_ok);
 
   for (genvar p = 0; p < NB; p++) begin : g_copy_sim
     s_done_owner :
@@ -528,13 +866,13 @@ module zt_qm_buf_fv #(
   // trace found under these assumptions is also a trace of the free inputs.
 `ifdef FORMAL_GUIDE
   always_comb begin
-    assume (i_alloc_req == 3'b001);
+    assume (i_alloc_req == NB'(1));
     assume (i_alloc_pair == '0);
     assume (i_link_rd_req == '0);
     assume (i_a == CW'(PRE));
     assume (i_b == '0);
     assume (i_n == 3'd2);
-    assume (i_mask == 3'b011);
+    assume (i_mask == NB'(3));
     assume (i_port <= 2'd1);
     assume (act == A_LINK || act == A_SET || act == A_COPY);
   end

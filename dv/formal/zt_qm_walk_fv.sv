@@ -19,10 +19,12 @@ module zt_qm_walk_fv #(
     input logic [        CW-1:0] i_a,
     input logic [        CW-1:0] i_b,
     input logic [           2:0] i_n,
-    input logic [        NB-1:0] i_mask
+    input logic [        NB-1:0] i_mask,
+    input logic [           2:0] i_tc
 );
 
   import zt_qm_pkg::job_t;
+  import zt_qm_pkg::walk_rel_t;
 
   localparam int NREQ = 2 * NB;
 
@@ -56,7 +58,10 @@ module zt_qm_walk_fv #(
   logic [NB-1:0]         link_wr_gnt;
   job_t [NREQ-1:0]       job_r;
   job_t [NREQ-1:0]       job;
+  logic [NREQ-1:0][2:0]  job_tc_r;
+  logic [NREQ-1:0][2:0]  job_tc;
   logic [NREQ-1:0]       job_gnt;
+  walk_rel_t             walk_rel;
   logic                  walk_req;
   logic [CW-1:0]         walk_id;
   logic                  walk_ret;
@@ -89,9 +94,9 @@ module zt_qm_walk_fv #(
       .o_rd_gnt   (),
       .o_rd_data  (),
       .i_job      (job),
-      .i_job_tc   ('0),
+      .i_job_tc   (job_tc),
       .o_job_gnt  (job_gnt),
-      .o_walk_rel (),
+      .o_walk_rel (walk_rel),
       .o_ret_req  (walk_req),
       .o_ret_id   (walk_id),
       .i_ret_gnt  (walk_ret)
@@ -127,6 +132,7 @@ module zt_qm_walk_fv #(
   logic        [CELLS-1:0][NB-1:0] copies_r;
   logic        [CELLS-1:0][   1:0] remain_r;
   logic        [CELLS-1:0][   2:0] frame_len_r;
+  logic        [CELLS-1:0][   2:0] frame_tc_r;
   logic        [NB-1:0]            copy_busy_r;
   logic        [CELLS-1:0]         locked;
 
@@ -215,6 +221,7 @@ module zt_qm_walk_fv #(
     link_wr_addr = link_wr_addr_r;
     link_wr_data = link_wr_data_r;
     job          = job_r;
+    job_tc       = job_tc_r;
     for (int p = 0; p < NB; p++) begin
       if (do_link && int'(i_port) == p) begin
         link_wr_req[p]  = 1'b1;
@@ -222,7 +229,8 @@ module zt_qm_walk_fv #(
         link_wr_data[p] = i_b;
       end
       if (do_job && int'(i_port) == p) begin
-        job[p] = '{valid: 1'b1, head: $bits(job_r[0].head)'(i_a), cells: $bits(job_r[0].cells)'(i_n)};
+        job[p]    = '{valid: 1'b1, head: $bits(job_r[0].head)'(i_a), cells: $bits(job_r[0].cells)'(i_n)};
+        job_tc[p] = i_tc;
       end
     end
 
@@ -244,6 +252,8 @@ module zt_qm_walk_fv #(
       copies_r       <= '0;
       remain_r       <= '0;
       frame_len_r    <= '0;
+      frame_tc_r     <= '0;
+      job_tc_r       <= '0;
       copy_busy_r    <= '0;
       copy_req_r     <= '0;
       copy_id_r      <= '0;
@@ -272,6 +282,7 @@ module zt_qm_walk_fv #(
         copies_r[i_a]    <= i_mask;
         remain_r[i_a]    <= 2'($countones(i_mask));
         frame_len_r[i_a] <= i_n;
+        frame_tc_r[i_a]  <= i_tc;
       end
       if (do_copy) begin
         copy_req_r[i_port] <= 1'b1;
@@ -283,7 +294,8 @@ module zt_qm_walk_fv #(
       link_wr_addr_r <= link_wr_addr;
       link_wr_data_r <= link_wr_data;
       for (int r = 0; r < NREQ; r++) begin
-        job_r[r] <= job[r];
+        job_r[r]    <= job[r];
+        job_tc_r[r] <= job_tc[r];
         if (job_gnt[r]) begin
           job_r[r].valid <= 1'b0;
         end
@@ -304,6 +316,7 @@ module zt_qm_walk_fv #(
           if (copy_last) begin
             job_r[NB+p] <= '{valid: 1'b1, head: $bits(job_r[0].head)'(copy_id_r[p]),
                              cells: $bits(job_r[0].cells)'(frame_len_r[copy_id_r[p]])};
+            job_tc_r[NB+p] <= frame_tc_r[copy_id_r[p]];
           end
         end
       end
@@ -327,6 +340,65 @@ module zt_qm_walk_fv #(
   end
 
   // ===========================================================================
+  // Chain records
+  // ===========================================================================
+
+  // Each chain handed to the walker is recorded at its head with its length,
+  // requester and class. The walker must start at a head, and the record of
+  // the chain it walks is carried along until its last cell is back.
+  logic                     walk_more_r;
+  logic [CELLS-1:0]         head_r;
+  logic [CELLS-1:0][   2:0] head_len_r;
+  logic [CELLS-1:0][   2:0] head_src_r;
+  logic [CELLS-1:0][   2:0] head_tc_r;
+  logic [2:0]               cur_len_r;
+  logic [2:0]               cur_count_r;
+  logic [2:0]               cur_src_r;
+  logic [2:0]               cur_tc_r;
+  logic [2:0]               walk_len;
+  logic [2:0]               walk_count;
+  logic [2:0]               walk_src;
+  logic [2:0]               walk_tc;
+
+  always_comb begin
+    walk_len   = walk_more_r ? cur_len_r : head_len_r[walk_id];
+    walk_count = walk_more_r ? cur_count_r + 3'd1 : 3'd1;
+    walk_src   = walk_more_r ? cur_src_r : head_src_r[walk_id];
+    walk_tc    = walk_more_r ? cur_tc_r : head_tc_r[walk_id];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      walk_more_r <= 1'b0;
+      head_r      <= '0;
+      head_len_r  <= '0;
+      head_src_r  <= '0;
+      head_tc_r   <= '0;
+      cur_len_r   <= '0;
+      cur_count_r <= '0;
+      cur_src_r   <= '0;
+      cur_tc_r    <= '0;
+    end else begin
+      for (int r = 0; r < NREQ; r++) begin
+        if (job_gnt[r]) begin
+          head_r[CW'(job[r].head)]     <= 1'b1;
+          head_len_r[CW'(job[r].head)] <= 3'(job[r].cells);
+          head_src_r[CW'(job[r].head)] <= 3'(r);
+          head_tc_r[CW'(job[r].head)]  <= job_tc[r];
+        end
+      end
+      if (walk_ret) begin
+        head_r[walk_id] <= 1'b0;
+        walk_more_r     <= walk_count < walk_len;
+        cur_len_r       <= walk_len;
+        cur_count_r     <= walk_count;
+        cur_src_r       <= walk_src;
+        cur_tc_r        <= walk_tc;
+      end
+    end
+  end
+
+  // ===========================================================================
   // Properties
   // ===========================================================================
 
@@ -335,6 +407,18 @@ module zt_qm_walk_fv #(
 
   a_walk_drained :
   assert property (@(posedge i_clk) !i_rst_n || u_link.act_r || u_link.count_r != '0 || walking == '0);
+
+  // Release of a chain's charge: once, with its last cell, for exactly the
+  // cells of the chain, to the requester and class that handed it over
+  a_walk_head :
+  assert property (@(posedge i_clk) !i_rst_n || !walk_req || walk_more_r || head_r[walk_id]);
+
+  a_release_when :
+  assert property (@(posedge i_clk) !i_rst_n || walk_rel.valid == (walk_ret && walk_count == walk_len));
+
+  a_release_cells :
+  assert property (@(posedge i_clk) !i_rst_n || !walk_rel.valid || (walk_rel.cells == zt_qm_pkg::NCELL_W'(walk_len) &&
+                                                                  walk_rel.port == 4'(walk_src) && walk_rel.tc == walk_tc));
 
   for (genvar p = 0; p < NB; p++) begin : g_copy
     a_done_owner :
@@ -354,6 +438,17 @@ module zt_qm_walk_fv #(
 
   s_walk_drained :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (!u_link.act_r && u_link.count_r == '0) |-> walking == '0);
+
+  s_walk_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (walk_req && !walk_more_r) |-> head_r[walk_id]);
+
+  s_release_when :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_rel.valid == (walk_ret && walk_count == walk_len));
+
+  s_release_cells :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    walk_rel.valid |-> walk_rel.cells == zt_qm_pkg::NCELL_W'(walk_len) && walk_rel.port == 4'(walk_src) &&
+                       walk_rel.tc == walk_tc);
 
   for (genvar p = 0; p < NB; p++) begin : g_copy_sim
     s_done_owner :
@@ -391,6 +486,9 @@ module zt_qm_walk_fv #(
 
   c_drop_walk :
   cover property (@(posedge i_clk) i_rst_n && walk_ret && walked_one_r);
+
+  c_release :
+  cover property (@(posedge i_clk) i_rst_n && walk_rel.valid && walk_rel.cells == zt_qm_pkg::NCELL_W'(2));
 
 `ifdef FORMAL
   logic init_r = 1'b1;
