@@ -17,6 +17,10 @@ rtl/qm/zt_qm_ecnt.sv
 dv/formal/zt_qm_free_fv.sv
 dv/formal/zt_qm_walk_fv.sv
 dv/formal/zt_qm_buf_fv.sv
+rtl/qm/zt_qm_pool.sv
+rtl/qm/zt_qm_admit.sv
+rtl/qm/zt_qm_adm.sv
+dv/formal/zt_qm_order_fv.sv
 rtl/gcl/zt_gcl_pkg.sv
 rtl/gcl/zt_gcl_sel.sv
 dv/formal/zt_gcl_sel_fv.sv

@@ -99,6 +99,34 @@ module tb_formal;
       .i_tc          (qm_tc)
   );
 
+  // Egress queues: commits and pops on two ports and two classes
+  logic                                       ord_rst_n = 1'b0;
+  logic                                       ord_commit = 1'b0;
+  logic [1:0]                                 ord_copy = '0;
+  logic [3:0]                                 ord_id = '0;
+  logic [1:0]                                 ord_tc = '0;
+  logic [1:0]                                 ord_pop = '0;
+  logic [1:0]                                 ord_pop_tc = '0;
+  logic [3:0]                                 ord_tag_a = '0;
+  logic [3:0]                                 ord_tag_b = '0;
+  logic                                       ord_tag_port = 1'b0;
+  logic                                       ord_tag_tc = 1'b0;
+
+  zt_qm_order_fv u_qm_order (
+      .i_clk      (wr_clk),
+      .i_rst_n    (ord_rst_n),
+      .i_commit   (ord_commit),
+      .i_copy     (ord_copy),
+      .i_id       (ord_id),
+      .i_tc_sel   (ord_tc),
+      .i_pop      (ord_pop),
+      .i_pop_tc   (ord_pop_tc),
+      .i_tag_a    (ord_tag_a),
+      .i_tag_b    (ord_tag_b),
+      .i_tag_port (ord_tag_port),
+      .i_tag_tc   (ord_tag_tc)
+  );
+
   logic [7:0]        sel_gates = '0;
   logic [7:0][15:0]  sel_open_left = '0;
   logic              sel_busy = 1'b0;
@@ -250,6 +278,31 @@ module tb_formal;
     qm_tc         <= 3'($urandom());
   end
 
+  // The queue harness picks a new tagged pair at each of its resets
+  int ord_reset_left = 4;
+
+  always @(posedge wr_clk) begin
+    if (ord_reset_left > 0) begin
+      ord_reset_left <= ord_reset_left - 1;
+      ord_rst_n      <= 1'b0;
+    end else if ($urandom_range(0, 1_999) == 0) begin
+      ord_reset_left <= 3;
+      ord_rst_n      <= 1'b0;
+    end else begin
+      ord_rst_n <= 1'b1;
+    end
+    ord_commit   <= ($urandom_range(0, 2) == 0);
+    ord_copy     <= 2'($urandom());
+    ord_id       <= 4'($urandom());
+    ord_tc       <= 2'($urandom());
+    ord_pop      <= 2'($urandom()) & 2'($urandom());
+    ord_pop_tc   <= 2'($urandom());
+    ord_tag_a    <= 4'($urandom());
+    ord_tag_b    <= 4'($urandom());
+    ord_tag_port <= 1'($urandom());
+    ord_tag_tc   <= 1'($urandom());
+  end
+
   // Selection inputs change every cycle, with open times around the guard
   // band of the longest frames
   always @(posedge wr_clk) begin
@@ -352,12 +405,14 @@ module tb_formal;
   int qm_walked = 0;
   int qm_lasts = 0;
   int qm_rounds = 0;
+  int ord_pairs = 0;
 
   always @(posedge wr_clk) begin
     if (u_sel.grant.valid) sel_grants++;
     if (qm_rst_n && u_qm_walk.walk_ret) qm_walked++;
     if (qm_rst_n && u_qm_walk.copy_last) qm_lasts++;
     if (qm_rst_n && u_qm_buf.alloc_gnt != '0 && u_qm_buf.round_r[u_qm_buf.alloc_id] == u_qm_buf.R_BACK) qm_rounds++;
+    if (ord_rst_n && u_qm_order.pop_tag && u_qm_order.pop_id == u_qm_order.tag_b_r && u_qm_order.b_next_r) ord_pairs++;
   end
 
   always @(negedge wr_rst_n) wr_resets++;
@@ -403,6 +458,11 @@ module tb_formal;
     $display("buffer harnesses: %0d cells walked back, %0d last copies, %0d full rounds", qm_walked,
              qm_lasts, qm_rounds);
     $display("selection harness: %0d grants", sel_grants);
+    $display("queue harness: %0d tagged pairs left in order", ord_pairs);
+    if (ord_pairs < 20) begin
+      $error("queue harness: only %0d tagged pairs left in order", ord_pairs);
+      $fatal(1);
+    end
     if (sel_grants < 1000) begin
       $error("selection harness: only %0d grants", sel_grants);
       $fatal(1);
