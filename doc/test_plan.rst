@@ -511,7 +511,8 @@ Selection progress and top class          smtbmc       unbounded,    step 6    P
 Free list ownership (zt_qm_free_fv)       abc bmc3     9 steps       step 8    PASS    make formal
 Free list, RAM round trip and empty       abc bmc3     11 steps      step 10   not     make formal-full
 list (zt_qm_free_fv)                                                           run
-Chain walk and multicast copies           abc bmc3     9 steps       step 8    PASS    make formal
+Chain walk, multicast copies and the      abc bmc3     9 steps       step 8    PASS    make formal
+release of a chain's charge
 (zt_qm_walk_fv)
 Free list, links and egress counts        abc bmc3     7 steps       step 6    PASS    make formal
 (zt_qm_buf_fv)
@@ -526,34 +527,37 @@ clock phases                                           cycles,
                                                        seeds 1 to 3
 ========================================  ===========  ============  ========  ======  ================
 
-In the run of ``make formal`` on revision 8345da0 with FORMAL_PAR=2, the
+In the run of ``make formal`` on revision ee8d387 with FORMAL_PAR=2, the
 sixteen tasks took the times of the following table, as sby reports them. The
-process times add up to 430 s (7.2 minutes). The wall times are those of a
-shared machine whose load average stood near 30 during the run, so they are far
-longer than the process times, and the target took about 7.5 minutes of wall
-time. The buffer proof (``qm_buf.proof``) took 101 s of process time before the
-link walker took its present interface, and takes 165 s now.
+process times add up to 468 s (7.8 minutes), against 430 s on revision 8345da0
+before the release properties of the walker were added. The wall times are
+those of a shared machine whose load average stood near 25 during the run, so
+they are far longer than the process times, and the target took about 13
+minutes of wall time. The walker proof (``qm_walk.proof``) took 53 s of process
+time before the release properties and takes 171 s now. The buffer proof
+(``qm_buf.proof``) took 165 s on revision 8345da0 and 127 s in this run (98 s
+in a run of its own).
 
 ====================  ==========  ==============
 Task                  Wall (s)    Process (s)
 ====================  ==========  ==============
-cdc_fifo.proof        74          40
-cdc_fifo.witness      33          18
-rr.proof              10          6
-rr.cover              3           1
-parse_dec.proof       8           3
-parse_dec.cover       7           2
-gcl_sel.proof         5           2
-gcl_sel.cover         6           2
-psf_dec.proof         14          5
-psf_dec.witness       21          8
-qm_free.proof         122         74
-qm_free.cover         5           3
-qm_walk.proof         69          53
-qm_walk.cover         47          40
-qm_buf.proof          250         165
-qm_buf.cover          16          8
-Sum                   690         430
+cdc_fifo.proof        160         31
+cdc_fifo.witness      59          14
+rr.proof              14          5
+rr.cover              3           0
+parse_dec.proof       15          2
+parse_dec.cover       13          1
+gcl_sel.proof         22          2
+gcl_sel.cover         12          1
+psf_dec.proof         31          4
+psf_dec.witness       46          7
+qm_free.proof         141         58
+qm_free.cover         6           2
+qm_walk.proof         315         171
+qm_walk.cover         85          37
+qm_buf.proof          332         127
+qm_buf.cover          21          6
+Sum                   1275        468
 ====================  ==========  ==============
 
 The tasks of ``make formal-full`` were run one at a time with their make
@@ -563,7 +567,9 @@ time, ``cdc_fifo.deep_witness`` 59 s, ``qm_buf.deep_witness`` 112 s and
 ``qm_free.deep_cover`` 6 s, and all four passed. They were not run again on
 this revision. ``qm_free.deep`` was not run to its end. On this revision
 ``psf_dec.deep_witness`` took 22 s of process time and passed, and
-``psf_dec.deep_cover`` 169 s, and both passed.
+``psf_dec.deep_cover`` 169 s, and both passed. On revision ee8d387
+``qm_buf.deep_witness`` took 78 s of process time and passed, with ``w_round``
+reached at step 19. The other deep tasks were not run on that revision.
 
 4.1 Receive FIFO
 ----------------
@@ -626,8 +632,9 @@ The buffer proofs run at 16 cells, three ports and three pre-allocated cells
 per port, against five at full size (Zanzibar-TSN interface, section 4.6). Cells
 0 to 8 start with the ports and cells 9 to 15 in the free list. The free list,
 the link RAM and the egress count RAM take these sizes through parameters whose
-defaults are the package sizes. Each harness keeps its own record of where
-each cell is, and every property compares the design with that record.
+defaults are the package sizes, and so do admission and its pool (NUM_CELLS,
+PRE_CELLS) and the writer (STORE_CELLS). Each harness keeps its own record of
+where each cell is, and every property compares the design with that record.
 
 The free list harness (``zt_qm_free_fv``) lets the three writers request one or
 two cells in any cycle. Four returners (three readers and the walker) each hold
@@ -664,11 +671,20 @@ a_walk_ret              The walker returns only cells of chains it was handed, e
 a_walk_drained          With the job FIFO empty and the walker idle, no handed cell is left
 a_done_owner            A copy is reported done only to the reader that asked
 a_last_copy             o_last is raised with the last copy of a frame and with no other
+a_walk_head             The walker starts every chain at the head cell of a chain it was
+                        handed
+a_release_when          The release record (``o_walk_rel``) is raised exactly when the
+                        last cell of a chain goes back, so once for each chain
+a_release_cells         The released charge equals the cells of the chain, and the
+                        record names the requester and class that handed it over
 ======================  ==================================================================
 
-In both harnesses the walker takes one job input for each writer and reader,
-its class input is tied to zero and its release record (``o_walk_rel``) is left
-open, so no property checks the release of a chain's charge.
+The walker takes one job input for each writer and reader. Every job carries a
+class from a free input, a multicast chain the class of its decision, and the
+harness records the length, requester and class of each chain at its head when
+the walker takes the job. The release properties compare ``o_walk_rel`` with
+that record, which is counted along the chain as its cells go back. They raise
+the walker proof from about 35 s to 171 s of process time.
 
 The buffer harness (``zt_qm_buf_fv``) wires the free list, the link RAM with
 its walker and the egress count RAM together, as the buffer does. The walker
@@ -677,7 +693,8 @@ return cells they hold through the others. The requests are those of the walker
 harness, and the writers ask for cells from free inputs. Every property reads
 the units' ports, apart from the walker's idle flag and job count in
 ``a_walk_drained`` and its remaining cell count in ``a_walk_order``. The
-properties are those of the walker harness and the following.
+properties are those of the walker harness, without the release properties,
+and the following.
 
 ======================  ==================================================================
 Property                Statement
@@ -708,6 +725,7 @@ zt_qm_free_fv    c_empty        10     Every cell held (make formal-full)
 zt_qm_walk_fv    c_copies       6      One copy of a multicast frame done, copies left
 zt_qm_walk_fv    c_last_copy    8      Last copy of a multicast frame done
 zt_qm_walk_fv    c_drop_walk    8      Second cell of a dropped chain walked back
+zt_qm_walk_fv    c_release      8      Charge of a two-cell chain released with its last cell
 zt_qm_buf_fv     c_port_return  5      A port returns a cell while a writer is granted one
 zt_qm_buf_fv     c_linked       6      A link written on a cell allocated since reset
 zt_qm_buf_fv     w_round        19     A cell allocated, linked, copied to two ports, walked
@@ -718,23 +736,67 @@ zt_qm_buf_fv     w_round        19     A cell allocated, linked, copied to two p
 Each harness is also run in the simulator with random requests and a reset
 about every 20,000 cycles. The run fails if fewer than 1,000 cells are walked
 back, fewer than 100 last copies are seen or fewer than 10 full rounds of
-``c_round`` (the round of ``w_round``) are made.
+``c_round`` (the round of ``w_round``) are made. In seeds 1 to 3 the buffer
+harness made 1,208, 1,205 and 1,149 rounds, with every ``s_inv_*`` invariant
+holding.
+
+The buffer harness also states, for the simulator only (``s_inv_*``), the
+invariants that tie every unit's state to the record, as a k-induction would
+need them. They are listed in the following table.
+
+======================  ==================================================================
+Invariant               Statement
+======================  ==================================================================
+s_inv_free              Every live slot of the accumulator, the pop buffer and the RAM
+                        words (with a word in flight) holds a free cell, no two live
+                        slots hold the same cell, the counts and pointers are in range
+                        and the word in flight is the RAM word it was read from
+s_inv_init              While the free list fills, the free cells are those after the
+                        pre-allocated ones
+s_inv_walk              Every job in the walker's FIFO and the rest of the chain being
+                        walked are chains of cells handed to the walker, with written
+                        links, matching the record at their heads, and together they
+                        hold exactly the cells handed to the walker, each once
+s_inv_frame             Pending jobs and undecided multicast frames hold exactly the
+                        cells in frames, each once, and the copies left of a frame
+                        equal its copies not yet asked for plus those being counted
+s_inv_port              Cells on their way back from a port and cells with a link write
+                        pending are held by exactly one request, and the link RAM holds
+                        every link the record has written
+s_inv_ecnt              The egress count RAM holds the copies left of every undecided
+                        frame, less one while a done report that was not the last is on
+                        its way, and the count engine serves a reader that waits for it
+======================  ==================================================================
+
+A k-induction of ``zt_qm_buf_fv`` with these invariants as assertions (smtbmc
+with yices, one step) was tried at 16 cells and three ports, and at 8 cells, two
+ports, chains of three and a job FIFO of four. Neither finished within 10
+minutes. Split into groups, each proved with the others assumed at 8 cells, the
+egress count group closed in 7 s and the port group in about 2 minutes once
+the RAMs were mapped to flops, while the free list, walker and frame groups had
+not finished after 6 minutes. With bitwuzla and boolector the port group had not
+finished after 2 minutes either. So the invariants are not part of any proof,
+and the buffer's properties beyond the bounds below rest on the simulation.
 
 Each bounded proof counts only to its covers, which limits what it shows. The
 free list proof shows its properties for 9 steps, which reach cells granted
-again from the accumulator. Its 11 steps in ``make formal-full`` also reach a RAM
-word written and read back and the list run empty (step 10 in
-``qm_free.deep_cover``), but that proof was not run to its end. The walker
-proof shows its properties for 9 steps, which reach both copies of a multicast
-frame and the walk of a dropped chain, but not the walk of a multicast frame
-after its last copy (about 12 steps). The buffer proof shows its properties for
-7 steps only, which reach allocation, a link written on an allocated cell and
-returns from the ports. Its runs grow too fast for a longer bound: the 7-step
-run takes about 165 s of process time, and a multicast decision on a linked
-cell needs 8 steps.
+again from the accumulator. Its 11 steps in ``make formal-full`` also reach a
+RAM word written and read back and the list run empty (step 10 in
+``qm_free.deep_cover``), but that proof was not run to its end. The walker proof
+shows its properties for 9 steps, which reach both copies of a multicast frame,
+the walk of a dropped chain and the release of its charge, but not the walk of a
+multicast frame after its last copy (about 12 steps). The release properties are
+therefore proved for chains of dropped frames only. The buffer proof shows its
+properties for 7 steps only, which reach allocation, a link written on an
+allocated cell and returns from the ports. Its runs grow too fast for a longer
+bound: the 7-step run takes 98 to 127 s of process time, and a multicast
+decision on a linked cell needs 8 steps. A 20-step bounded run at 8 cells and
+two ports, with the invariants above as assertions, had checked 5 steps after 3
+minutes and was stopped.
 
 The witness of the full round of a cell (``w_round``) is reached at step 19, in
-112 s of process time. Its search follows one cell: writer 0 takes one cell at a
+78 s of process time. At 8 cells and two ports the same round is reached at
+step 19 as well. Its search follows one cell: writer 0 takes one cell at a
 time, and cell 9, the first one handed out, is linked to cell 0, decided as a
 two-cell multicast frame to ports 0 and 1, copied to both, walked back after its
 last copy and handed out again. The full round is therefore a reachable
@@ -742,12 +804,54 @@ behaviour of the three units together, but the proof of their properties
 reaches 7 steps only. That a multicast cell returns to the free list exactly
 once, after its last copy, is shown by the proofs only up to their bounds, which
 do not reach a multicast walk, and beyond them by the simulation, where the
-round is made about 1,100 times in each seed (``c_round``).
+round is made 1,149 to 1,208 times in each seed (``c_round``).
 
 A k-induction of the free list with the invariants in ``zt_qm_free_fv`` (counts,
 pointer distance, the word in flight) did not finish within 10 minutes, and abc
 pdr had not finished after 4 minutes, so those invariants are checked only as
-bounded properties.
+bounded properties. abc pdr on the buffer harness at 8 cells, with its
+invariants as assertions, had not finished after 3 minutes either.
+
+The spare invariant of admission (``a_spare_cover``, the free list holds every
+unused reserve and every cell owed to a writer's store) is in no proof. Its
+proof at a reduced size needs the writers, admission and the free list together,
+and it is not written. It is checked by the buffer unit cases ``reserve_all``
+and ``sof_storm``.
+
+The queue harness (``zt_qm_order_fv``) drives admission's queues
+(``zt_qm_adm``) at 16 cells, with its next-frame RAMs, status RAM and egress
+count RAM at that size, and runs in the simulator only. Admission's commit nets
+are forced from the harness, so every queue update comes from it. A frame is
+committed to the queues of ports 0 and 1, classes 0 and 1, and only while no
+queue of its ports holds its id or has just sent it and still reads the next
+frame. A reader pops only a valid head, at least two cycles after its last pop
+and never while a next-frame read of its port is pending. No writer is active
+and no status is written, so every new head becomes valid through a status
+read. Two frames A and B and one queue are picked at each reset, and B is behind
+A when it was committed to that queue while A was in it. The properties are
+listed in the following table.
+
+======================  ==================================================================
+Property                Statement
+======================  ==================================================================
+s_order                 B never leaves the queue while A, committed before it, is still
+                        in it
+s_pop_member            Every frame that leaves a queue was committed to it and has not
+                        left it since
+s_count                 Each queue's frame count equals the frames of the record in it
+======================  ==================================================================
+
+The harness is reset about every 2,000 cycles, and the run fails if fewer than
+20 pairs leave in order (``c_order``). Seeds 1 to 3 saw 64, 67 and 87. The same
+harness was run by abc bmc3 with admission's decision unit and pool cut at
+their outputs and the commit bound by assumptions. It had checked 9 steps after
+632 s without reaching B's departure right after A's. Admission keeps its 65
+queues and 9 next-frame RAMs at this size (3,922 flops in the model), which
+makes each step slow. So no proof of the order within a queue is kept, and the order rests on
+this simulation. The first bounded run also found an error of the harness, which
+counted B behind A when A left in the cycle B was committed. Cells within a
+frame are not part of this harness. Their order is proved for the walker
+(``a_walk_order``) and not for the readers, which follow the same links.
 
 4.3 Transmission selection
 --------------------------
