@@ -920,12 +920,17 @@
     end
   endtask
 
+  // The o_pready watch stops on this flag. It is kept out of the task,
+  // because Verilator gives a process forked with join_none its own copy of a
+  // task variable that the process only reads, so the watch of one reset
+  // would never see the task end it and would run on through the next.
+  bit apb_probe_done;
+
   // Core reset with an APB read whose setup phase falls in cycle setup_cycle
   // (-1 or 0) after the reset ends, and o_pready watched during the reset
   task automatic apb_reset_probe(input int setup_cycle);
     int      rdata, waits;
     bit      slverr;
-    bit      done = 1'b0;
     bit      read_done = 1'b0;
     int      reset_edges = 0;
 
@@ -935,8 +940,9 @@
     rst_n <= 1'b0;
     sb.flush();
     sb.clear_counts();
+    apb_probe_done = 1'b0;
     fork
-      while (!done) begin
+      while (!apb_probe_done) begin
         @(posedge clk);
         if (!rst_n) begin
           reset_edges++;
@@ -970,7 +976,7 @@
     zt_model_reset(to_fs($realtime));
     for (int k = 0; k < 2 * APB_RESET_WAITS && !read_done; k++)
       @(posedge clk);
-    done = 1'b1;
+    apb_probe_done = 1'b1;
     if (!read_done)
       tb_error($sformatf("ID read with setup in cycle %0d not complete %0d cycles after reset", setup_cycle,
                          2 * APB_RESET_WAITS));
