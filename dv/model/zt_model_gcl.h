@@ -57,6 +57,11 @@ void zt_psf_model_gate_states(int states, int ipv_word0, int ipv_word1, int ipv_
 void zt_psf_model_unblock(int index);
 void zt_psf_model_sg_entry(int index, int states, int interval_ns);
 void zt_psf_model_sg_swap(int len, long long cycle_ns, long long swap_ns);
+void zt_psf_model_decision_late(int cycles);
+void zt_psf_model_plan_filter(int index, int data0, int data1, long long from_fs, long long to_fs);
+void zt_psf_model_plan_meter(int index, int data0, int data1, int data2, int data3, long long from_fs,
+                             long long to_fs);
+void zt_psf_model_plan_gates(int states, long long from_fs, long long to_fs);
 void zt_psf_model_counters(int index, int *values);
 void zt_psf_model_counter_range(int index, int word, int *lo, int *hi);
 void zt_psf_model_clear(int index);

@@ -45,6 +45,11 @@
 #define W_NOT_PASSING_SDU 4
 #define W_RED             5
 
+#define MAX_PLANS         256
+#define PLAN_FILTER       0
+#define PLAN_METER        1
+#define PLAN_GATES        2
+
 #define GREEN             0
 #define YELLOW            1
 #define RED               2
@@ -85,6 +90,19 @@ typedef struct {
     uint32_t hi;
 } psf_range_t;
 
+/* A table write announced ahead of its command. It may be in force from the
+ * cycle "from" (the start of the access) and is surely in force from the
+ * cycle after "to" (the cycle in which the access completes). */
+typedef struct {
+    int          kind;
+    int          index;
+    int64_t      from;
+    int64_t      to;
+    psf_filter_t filter;
+    psf_meter_t  meter;
+    uint32_t     states;
+} psf_plan_t;
+
 /* A gate list in force from start_ns, or the admin states when not running */
 typedef struct {
     int      running;
@@ -106,6 +124,9 @@ static struct {
     psf_range_t  drops[ZT_MODEL_PORTS][3];
     psf_sched_t  sched[2];        /* 0 before the last swap, 1 from it */
     psf_sched_t  admin;
+    psf_plan_t   plan[MAX_PLANS];
+    int          plans;
+    int64_t      decision_late;
 } psf;
 
 /* ----------------------------------------------------------------------------
@@ -116,12 +137,18 @@ void zt_model_psf_reset(void)
 {
     memset(&psf, 0, sizeof(psf));
     psf.gate_states = 0xFFFFFFFFu;
+    psf.decision_late = DECISION_LATE;
 }
 
-void zt_psf_model_filter(int index, int data0, int data1)
+/* Latest decision cycle after the decision byte, for tests whose decisions
+ * may wait longer than the default allows */
+void zt_psf_model_decision_late(int cycles)
 {
-    psf_filter_t *f = &psf.filter[index & 0xFF];
-    int blocked = f->blocked;
+    psf.decision_late = cycles > DECISION_LATE ? cycles : DECISION_LATE;
+}
+
+static void filter_decode(psf_filter_t *f, int data0, int data1)
+{
     f->enable = data0 & 1;
     f->prio_any = (data0 >> 1) & 1;
     f->prio = (data0 >> 2) & 7;
@@ -130,12 +157,10 @@ void zt_psf_model_filter(int index, int data0, int data1)
     f->meter = (data0 >> 11) & 0xFF;
     f->block_oversize = (data0 >> 19) & 1;
     f->max_sdu = data1 & 0x7FF;
-    f->blocked = blocked;
 }
 
-void zt_psf_model_meter(int index, int data0, int data1, int data2, int data3, long long time_fs)
+static void meter_decode(psf_meter_t *m, int data0, int data1, int data2, int data3)
 {
-    psf_meter_t *m = &psf.meter[index & 0xFF];
     m->cir = data0 & 0xFFFF;
     m->eir = ((uint32_t)data0 >> 16) & 0xFFFF;
     m->cbs = data1 & 0xFFFFF;
@@ -143,14 +168,102 @@ void zt_psf_model_meter(int index, int data0, int data1, int data2, int data3, l
     m->cf = data3 & 1;
     m->drop_yellow = (data3 >> 1) & 1;
     m->mark_red_en = (data3 >> 2) & 1;
-    m->written_cycle = time_fs / CYCLE_FS + 1;
+}
 
-    /* a write resets both buckets, so earlier charges are gone */
+/* A meter write resets both buckets, so the charges written before it are
+ * gone. Charges that may come after it are kept. */
+static void meter_forget(int index, int64_t before)
+{
     int kept = 0;
     for (int i = 0; i < psf.charges; i++)
-        if (psf.charge[i].meter != (index & 0xFF))
+        if (psf.charge[i].meter != index || psf.charge[i].early >= before)
             psf.charge[kept++] = psf.charge[i];
     psf.charges = kept;
+}
+
+void zt_psf_model_filter(int index, int data0, int data1)
+{
+    filter_decode(&psf.filter[index & 0xFF], data0, data1);
+}
+
+void zt_psf_model_meter(int index, int data0, int data1, int data2, int data3, long long time_fs)
+{
+    psf_meter_t *m = &psf.meter[index & 0xFF];
+    meter_decode(m, data0, data1, data2, data3);
+    m->written_cycle = time_fs / CYCLE_FS + 1;
+    meter_forget(index & 0xFF, INT64_MAX);
+}
+
+/* ----------------------------------------------------------------------------
+ * Planned writes
+ *
+ * A test that rewrites tables under traffic announces each write before the
+ * frames whose decisions it may reach are modelled, with the window in which
+ * its access will run. A decision in the window may see the old or the new
+ * entry (interface specification, section 12.9).
+ * ---------------------------------------------------------------------------- */
+
+static psf_plan_t *plan_new(int kind, int index, long long from_fs, long long to_fs)
+{
+    if (psf.plans == MAX_PLANS) {
+        fprintf(stderr, "zt_model_psf: more than %d planned writes pending\n", MAX_PLANS);
+        return NULL;
+    }
+    psf_plan_t *p = &psf.plan[psf.plans++];
+    memset(p, 0, sizeof(*p));
+    p->kind = kind;
+    p->index = index & 0xFF;
+    p->from = from_fs / CYCLE_FS;
+    p->to = to_fs / CYCLE_FS + 1;
+    return p;
+}
+
+void zt_psf_model_plan_filter(int index, int data0, int data1, long long from_fs, long long to_fs)
+{
+    psf_plan_t *p = plan_new(PLAN_FILTER, index, from_fs, to_fs);
+    if (p)
+        filter_decode(&p->filter, data0, data1);
+}
+
+void zt_psf_model_plan_meter(int index, int data0, int data1, int data2, int data3, long long from_fs,
+                             long long to_fs)
+{
+    psf_plan_t *p = plan_new(PLAN_METER, index, from_fs, to_fs);
+    if (p) {
+        meter_decode(&p->meter, data0, data1, data2, data3);
+        p->meter.written_cycle = p->to + 1;
+    }
+}
+
+void zt_psf_model_plan_gates(int states, long long from_fs, long long to_fs)
+{
+    psf_plan_t *p = plan_new(PLAN_GATES, 0, from_fs, to_fs);
+    if (p)
+        p->states = (uint32_t)states;
+}
+
+/* Writes surely in force before a cycle become the base state */
+static void plan_fold(int64_t before)
+{
+    int kept = 0;
+    for (int i = 0; i < psf.plans; i++) {
+        psf_plan_t *p = &psf.plan[i];
+        if (p->to + 1 >= before) {
+            psf.plan[kept++] = *p;
+            continue;
+        }
+        if (p->kind == PLAN_FILTER) {
+            int blocked = psf.filter[p->index].blocked;
+            psf.filter[p->index] = p->filter;
+            psf.filter[p->index].blocked = blocked;
+        } else if (p->kind == PLAN_METER) {
+            psf.meter[p->index] = p->meter;
+            meter_forget(p->index, p->from);
+        } else {
+            psf.gate_states = p->states;
+        }
+    }
+    psf.plans = kept;
 }
 
 void zt_psf_model_gate_states(int states, int ipv_word0, int ipv_word1, int ipv_word2, int ipv_word3)
@@ -325,15 +438,20 @@ static int cmp_time(const void *a, const void *b)
     return x < y ? -1 : (x > y);
 }
 
-static void meter_state(int index, int64_t at, int high, int64_t *c, int64_t *e)
+/* Buckets of meter index under the entry m, written in cycle m->written_cycle.
+ * A charge that may come before a planned write from its first cycle on is
+ * taken by the low trajectory only. */
+static void meter_state_of(int index, const psf_meter_t *m, int64_t from, int64_t at, int high, int64_t *c,
+                           int64_t *e)
 {
-    const psf_meter_t *m = &psf.meter[index];
-    int64_t events[MAX_CHARGES][3];
+    static int64_t events[MAX_CHARGES][3];
     int n = 0;
 
     for (int i = 0; i < psf.charges; i++) {
         const psf_charge_t *ch = &psf.charge[i];
         if (ch->meter != index)
+            continue;
+        if (high ? ch->early < m->written_cycle : ch->late < from)
             continue;
         if (high) {
             if (!ch->certain || ch->early > at)
@@ -365,6 +483,11 @@ static void meter_state(int index, int64_t at, int high, int64_t *c, int64_t *e)
     meter_refill(m, c, e, at - t);
 }
 
+static void meter_state(int index, int64_t at, int high, int64_t *c, int64_t *e)
+{
+    meter_state_of(index, &psf.meter[index], psf.meter[index].written_cycle, at, high, c, e);
+}
+
 static int color_of(int64_t c, int64_t e)
 {
     if (c >= TOKEN)
@@ -372,6 +495,213 @@ static int color_of(int64_t c, int64_t e)
     if (e >= TOKEN)
         return YELLOW;
     return RED;
+}
+
+/* ----------------------------------------------------------------------------
+ * Decision under planned writes
+ *
+ * Every entry that may be in force over the decision window is tried, and the
+ * frame is certain only where all agree. Planned filters are taken without
+ * their maximum SDU, which the tests that plan writes keep at 0.
+ * ---------------------------------------------------------------------------- */
+
+#define MAX_VERSIONS      8
+#define MAX_OUTCOMES      256
+
+typedef struct {
+    int word[COUNTER_WORDS];
+    int drop[3];
+    int pass;
+    int meter;            /* meter charged, -1 none */
+    int bucket;
+} psf_out_t;
+
+/* Entries of a table entry that may be in force in cycles lo to hi: -1 for
+ * the base entry, else the index of its plan */
+static int versions_of(int kind, int index, int64_t lo, int64_t hi, int *which)
+{
+    int n = 0;
+    int prev = -1;
+    int64_t prev_from = INT64_MIN;
+    for (int i = 0; i <= psf.plans; i++) {
+        int last = i == psf.plans;
+        const psf_plan_t *p = last ? NULL : &psf.plan[i];
+        if (!last && (p->kind != kind || (kind != PLAN_GATES && p->index != index)))
+            continue;
+        int64_t until = last ? INT64_MAX : p->to;
+        if (prev_from <= hi && until >= lo && n < MAX_VERSIONS)
+            which[n++] = prev;
+        if (last)
+            break;
+        prev = i;
+        prev_from = p->from;
+    }
+    return n;
+}
+
+static void out_add(psf_out_t *list, int *n, const psf_out_t *o)
+{
+    if (*n < MAX_OUTCOMES)
+        list[(*n)++] = *o;
+}
+
+static int psf_decide_planned(zt_model_frame_t *f, int sh, int64_t lo, int64_t hi, int *must, int *may)
+{
+    static psf_out_t out[MAX_OUTCOMES];
+    int fv[MAX_VERSIONS], gv[MAX_VERSIONS], mv[MAX_VERSIONS];
+    int nf = versions_of(PLAN_FILTER, sh, lo, hi, fv);
+    int ng = versions_of(PLAN_GATES, 0, lo, hi, gv);
+    int planned = nf > 1 || ng > 1 || fv[0] >= 0 || gv[0] >= 0;
+    int n = 0;
+
+    for (int i = 0; i < nf && !planned; i++) {
+        const psf_filter_t *flt = fv[i] < 0 ? &psf.filter[sh] : &psf.plan[fv[i]].filter;
+        int nm = versions_of(PLAN_METER, flt->meter, lo, hi, mv);
+        if (flt->meter_en && (nm > 1 || mv[0] >= 0))
+            planned = 1;
+    }
+    if (!planned)
+        return 0;
+
+    int64_t tod_lo = zt_gcl_model_tod(lo * CYCLE_FS) - SG_SEEN_NS;
+    int64_t tod_hi = zt_gcl_model_tod(hi * CYCLE_FS);
+    for (int i = 0; i < nf; i++) {
+        const psf_filter_t *flt = fv[i] < 0 ? &psf.filter[sh] : &psf.plan[fv[i]].filter;
+        psf_out_t o;
+        memset(&o, 0, sizeof(o));
+        o.meter = -1;
+        if (!flt->enable || (!flt->prio_any && flt->prio != f->tc)) {
+            o.pass = 1;
+            out_add(out, &n, &o);
+            continue;
+        }
+        o.word[W_MATCHING] = 1;
+        if (psf.filter[sh].blocked) {
+            o.word[W_NOT_PASSING_SDU] = 1;
+            o.drop[2] = 1;
+            out_add(out, &n, &o);
+            if (psf.filter[sh].blocked == 2) {
+                memset(&o, 0, sizeof(o));
+                o.meter = -1;
+                o.word[W_MATCHING] = 1;
+            } else {
+                continue;
+            }
+        }
+        for (int j = 0; j < ng; j++) {
+            uint32_t states = gv[j] < 0 ? psf.gate_states : psf.plan[gv[j]].states;
+            int open_set[2];
+            int opens = 1;
+            if (psf.sched[1].running) {
+                int g = sg_gate_over(flt->gate, tod_lo, tod_hi);
+                open_set[0] = g < 0 ? 0 : g;
+                open_set[1] = 1;
+                opens = g < 0 ? 2 : 1;
+            } else {
+                open_set[0] = (int)((states >> flt->gate) & 1);
+            }
+            for (int k = 0; k < opens; k++) {
+                psf_out_t og = o;
+                if (!open_set[k]) {
+                    og.word[W_NOT_PASSING] = 1;
+                    og.drop[0] = 1;
+                    out_add(out, &n, &og);
+                    continue;
+                }
+                og.word[W_PASSING] = 1;
+                if (!flt->meter_en) {
+                    og.pass = 1;
+                    out_add(out, &n, &og);
+                    continue;
+                }
+                int nm = versions_of(PLAN_METER, flt->meter, lo, hi, mv);
+                for (int v = 0; v < nm; v++) {
+                    const psf_meter_t *m = mv[v] < 0 ? &psf.meter[flt->meter] : &psf.plan[mv[v]].meter;
+                    int64_t from = mv[v] < 0 ? m->written_cycle : psf.plan[mv[v]].from;
+                    int64_t c, e;
+                    int colors[2];
+                    meter_state_of(flt->meter, m, from, hi, 1, &c, &e);
+                    colors[0] = color_of(c, e);
+                    meter_state_of(flt->meter, m, from, lo, 0, &c, &e);
+                    colors[1] = color_of(c, e);
+                    for (int w = 0; w < 2; w++) {
+                        psf_out_t om = og;
+                        int color = colors[w];
+                        if (w == 1 && colors[1] == colors[0])
+                            break;
+                        if (color == RED)
+                            om.word[W_RED] = 1;
+                        if (color == RED || (color == YELLOW && m->drop_yellow)) {
+                            om.drop[1] = 1;
+                        } else {
+                            om.pass = 1;
+                            om.meter = flt->meter;
+                            om.bucket = color == GREEN ? 0 : 1;
+                        }
+                        out_add(out, &n, &om);
+                    }
+                }
+            }
+        }
+    }
+
+    /* counters over every outcome, low bound the least and high bound the most */
+    int in = f->in_port;
+    int passes = 0;
+    int certain_charge = 1;
+    for (int w = 0; w < COUNTER_WORDS; w++) {
+        int least = 1, most = 0;
+        for (int i = 0; i < n; i++) {
+            least = out[i].word[w] < least ? out[i].word[w] : least;
+            most = out[i].word[w] > most ? out[i].word[w] : most;
+        }
+        psf.counter[sh][w].lo += (uint32_t)least;
+        psf.counter[sh][w].hi += (uint32_t)most;
+    }
+    for (int k = 0; k < 3; k++) {
+        int least = 1, most = 0;
+        for (int i = 0; i < n; i++) {
+            least = out[i].drop[k] < least ? out[i].drop[k] : least;
+            most = out[i].drop[k] > most ? out[i].drop[k] : most;
+        }
+        psf.drops[in][k].lo += (uint32_t)least;
+        psf.drops[in][k].hi += (uint32_t)most;
+    }
+    for (int i = 0; i < n; i++) {
+        passes += out[i].pass;
+        if (out[i].meter != out[0].meter || out[i].bucket != out[0].bucket || !out[i].pass)
+            certain_charge = 0;
+    }
+
+    /* charges of the passing outcomes, each certain only when all agree */
+    int64_t end = f->end_fs / CYCLE_FS + 8;
+    for (int i = 0; i < n; i++) {
+        int seen = 0;
+        if (out[i].meter < 0)
+            continue;
+        for (int j = 0; j < i; j++)
+            if (out[j].meter == out[i].meter && out[j].bucket == out[i].bucket)
+                seen = 1;
+        if (seen || psf.charges == MAX_CHARGES)
+            continue;
+        psf_charge_t *ch = &psf.charge[psf.charges++];
+        ch->meter = out[i].meter;
+        ch->bucket = out[i].bucket;
+        ch->amount = TOKEN * f->len;
+        ch->early = (end > lo ? end : lo) + CHARGE_EARLY;
+        ch->late = (end > hi ? end : hi) + CHARGE_LATE;
+        ch->certain = certain_charge;
+    }
+
+    if (passes == 0) {
+        *must = 0;
+        *may = 0;
+        f->drop = 1;
+    } else if (passes < n) {
+        *may |= *must;
+        *must = 0;
+    }
+    return 1;
 }
 
 /* ----------------------------------------------------------------------------
@@ -403,14 +733,18 @@ void zt_model_psf_decide(zt_model_frame_t *f, int sh, int *must, int *may, int h
     if (!(*must | *may))
         return;
 
+    int dbyte = decision_byte(f);
+    int64_t dec_lo = (f->sfd_fs + (int64_t)dbyte * BYTE_FS) / CYCLE_FS;
+    int64_t dec_hi = dec_lo + psf.decision_late;
+    plan_fold(dec_lo - 64);
+    if (psf.plans != 0 && psf_decide_planned(f, sh, dec_lo, dec_hi, must, may))
+        return;
+
     psf_filter_t *flt = &psf.filter[sh];
     if (!flt->enable || (!flt->prio_any && flt->prio != f->tc))
         return;
 
     int in = f->in_port;
-    int dbyte = decision_byte(f);
-    int64_t dec_lo = (f->sfd_fs + (int64_t)dbyte * BYTE_FS) / CYCLE_FS;
-    int64_t dec_hi = dec_lo + DECISION_LATE;
     int drop = 0;
     int sure = 1;
 
