@@ -2,7 +2,7 @@
 # release.mk : runt, pool, stream gate and octet counter tests
 # =============================================================================
 
-DV_REL_TESTS  := runt_storm dresp_pool_late sgate_pending octet_counters
+DV_REL_TESTS  := runt_storm dresp_pool_late sgate_pending octet_counters psf_churn sg_short_run qcfg_reserve_full
 DV_REL_PCAP   := runt_storm dresp_pool_late
 
 $(foreach t,$(DV_REL_PCAP),$(eval DV_PLUS_$(t) += +PTP_PCAP=$(DV_BUILD)/$(t).pcap))

@@ -481,6 +481,7 @@
   int     sg_states [$];
   int     sg_intervals [$];
   longint sg_base_ns;
+  longint sg_cycle_ns = SG_CYCLE_NS;
 
   // A write that must complete with PSLVERR while the change is pending
   task automatic sg_refused(input int offset, input int data, input string what);
@@ -529,12 +530,12 @@
       zt_psf_model_sg_entry(i, sg_states[i], sg_intervals[i]);
     end
     win_write(PSF_BASE + SG_ADMIN_LEN, sg_states.size());
-    win_write(PSF_BASE + SG_ADMIN_CYCLE, int'(SG_CYCLE_NS));
+    win_write(PSF_BASE + SG_ADMIN_CYCLE, int'(sg_cycle_ns));
     win_write(PSF_BASE + SG_ADMIN_NS, int'(sg_base_ns % NS_PER_S));
     win_write(PSF_BASE + SG_ADMIN_SEC_LO, int'((sg_base_ns / NS_PER_S) & 'hFFFF_FFFF));
     win_write(PSF_BASE + SG_ADMIN_SEC_HI, int'((sg_base_ns / NS_PER_S) >> 32));
     win_write(PSF_BASE + PSF_SG_CTRL, 3);
-    zt_psf_model_sg_swap(sg_states.size(), SG_CYCLE_NS, sg_base_ns);
+    zt_psf_model_sg_swap(sg_states.size(), sg_cycle_ns, sg_base_ns);
     win_read(PSF_BASE + PSF_STATUS, status);
     if (!status[1])
       tb_error($sformatf("%s: STATUS.SG_PENDING clear after the change request", label));
@@ -560,7 +561,7 @@
     if (value[1])
       tb_error($sformatf("%s: SG_CTRL.CHANGE still set after the swap", label));
     sg_expect(SG_OPER_LEN, 'h7F, sg_states.size(), $sformatf("%s: SG_OPER_LEN", label));
-    sg_expect(SG_OPER_CYCLE, 'h3FFF_FFFF, int'(SG_CYCLE_NS), $sformatf("%s: SG_OPER_CYCLE", label));
+    sg_expect(SG_OPER_CYCLE, 'h3FFF_FFFF, int'(sg_cycle_ns), $sformatf("%s: SG_OPER_CYCLE", label));
     sg_expect_list(TBL_SG_OPER, $sformatf("%s: oper list", label));
     sg_expect_list(TBL_SG_ADMIN, $sformatf("%s: admin list", label));
   endtask
@@ -728,6 +729,638 @@
   endtask
 
   // ===========================================================================
+  // sg_short_run
+  // ===========================================================================
+
+  // A stream gate list with a run of eight entries of 48 to 64 ns between a
+  // long open entry and a long closed one, and one stream of 64-byte frames
+  // whose SFDs step through every phase of the 1,600 ns cycle. The cycle in
+  // which a decision checks the gate is not visible at the pins, so one
+  // offset K from a frame's SFD to its check is fitted, and every frame must
+  // then agree with the entry in force at its check. The offsets tried span
+  // one list cycle of 100 clock cycles, since a whole cycle more fits alike.
+  // The receive crossing
+  // puts the check in one of two adjacent cycles, so a frame is counted only
+  // where both give the same entry. An entry is in force from the cycle
+  // after the first cycle whose ToD is at or after its scheduled start
+  // (interface specification, section 12.4), and no entry of the run is
+  // stretched, so the entries late in the run must sit exactly as far from
+  // the edges of the long entries as the list says. A delay that added up
+  // along the run would leave no offset that fits.
+
+  localparam longint SGR_CYCLE_NS  = 1600;
+  localparam int     SGR_GATE      = 6;
+  localparam int     SGR_HANDLE    = 60;
+  localparam int     SGR_SRC       = 2;
+  localparam int     SGR_DST       = 5;
+  localparam int     SGR_K_MAX     = 99;
+  localparam int     SGR_SHORT     = 8;
+  localparam int     SGR_MIN_SURE  = 2;
+  localparam int     SGR_RUN_NS [SGR_SHORT] = '{48, 48, 56, 48, 64, 50, 48, 62};
+
+  class sgr_listener extends zt_tx_listener;
+    bit seen [int];
+    virtual function void observe(zt_tx_frame f);
+      if (f.port != SGR_DST || f.data.size() < 22 || f.data[3] != 8'hCC || f.data[4] != 8'h06)
+        return;
+      seen[{f.data[18], f.data[19], f.data[20], f.data[21]}] = 1'b1;
+    endfunction
+  endclass
+
+  // Entry of the list at a ToD, and its gate bit
+  function automatic int sgr_entry(longint tod_ns);
+    longint at = (tod_ns - sg_base_ns) % sg_cycle_ns;
+    longint end_ns = 0;
+    if (at < 0)
+      at += sg_cycle_ns;
+    foreach (sg_intervals[i]) begin
+      end_ns += sg_intervals[i];
+      if (at < end_ns)
+        return i;
+    end
+    return sg_intervals.size() - 1;
+  endfunction
+
+  // Entry seen by a check in the cycle that ends at the first edge at or
+  // after t_ps plus k cycles: the entry in force at the ToD of the cycle before
+  function automatic int sgr_seen(realtime t_ps, int k);
+    realtime at_ps = edge_at_or_after(t_ps) + k * CYCLE_PS;
+    return sgr_entry(tod_at(at_ps - CYCLE_PS));
+  endfunction
+
+  task automatic test_sg_short_run();
+    longint unsigned start = cycle;
+    bit [47:0]       stream = 48'h0200_00CC_0601;
+    int              closed = ~(1 << SGR_GATE);
+    int              frames = $test$plusargs("SPAN=ci") ? 400 : 1600;
+    sgr_listener     listener = new();
+    int              errors [SGR_K_MAX + 1];
+    int              best = 0;
+    int              near_best = 0;
+    int              sure [SGR_SHORT + 2];
+    int              passed = 0;
+    zt_rx_frame      sent [$];
+
+    tb_budget(frames * 40 + 100000);
+    psf_setup();
+    psf_stream(stream, 1, 1 << SGR_DST, SGR_HANDLE);
+    psf_filter(SGR_HANDLE, 1'b1, 0, SGR_GATE);
+    psf_gates('hFFFF_FFFF);
+    add_tx_listener(listener);
+
+    // Long open entry, the run, then closed to the end of the cycle
+    sg_cycle_ns = SGR_CYCLE_NS;
+    sg_states.delete();
+    sg_intervals.delete();
+    sg_states.push_back('hFFFF_FFFF);
+    sg_intervals.push_back(600);
+    foreach (SGR_RUN_NS[i]) begin
+      sg_states.push_back(i % 2 == 0 ? closed : 'hFFFF_FFFF);
+      sg_intervals.push_back(SGR_RUN_NS[i]);
+    end
+    sg_states.push_back(closed);
+    sg_intervals.push_back(int'(SGR_CYCLE_NS) - 600 - SGR_RUN_NS.sum());
+    sg_program("sg_short_run");
+    sg_after_swap("sg_short_run");
+
+    // The stream, 37 beats a frame, which is prime to the 100 cycles of the list
+    for (int i = 0; i < frames; i++) begin
+      zt_rx_frame f = new();
+      f.port = SGR_SRC;
+      f.data = make_frame(stream, station_mac(SGR_SRC, 0), 64, 1, 0, i);
+      f.gap_beats = 1;
+      sent.push_back(f);
+      phy_send(f);
+    end
+    tb_drain(frames * 40 + 20000);
+
+    // The offset with the fewest frames against the list, which must have none
+    for (int k = 0; k <= SGR_K_MAX; k++) begin
+      errors[k] = 0;
+      foreach (sent[i]) begin
+        int a = sgr_seen(sent[i].sfd_ps, k);
+        int b = sgr_seen(sent[i].sfd_ps, k + 1);
+        if (a == b && sg_states[a][SGR_GATE] != listener.seen.exists(i))
+          errors[k]++;
+      end
+      if (errors[k] < errors[best])
+        best = k;
+    end
+    near_best = frames;
+    for (int k = 0; k <= SGR_K_MAX; k++)
+      if ((k - best + SGR_K_MAX + 1) % (SGR_K_MAX + 1) > 2 && (best - k + SGR_K_MAX + 1) % (SGR_K_MAX + 1) > 2 &&
+          errors[k] < near_best)
+        near_best = errors[k];
+    foreach (sure[e])
+      sure[e] = 0;
+    foreach (sent[i]) begin
+      int a = sgr_seen(sent[i].sfd_ps, best);
+      if (a == sgr_seen(sent[i].sfd_ps, best + 1))
+        sure[a]++;
+      if (listener.seen.exists(i))
+        passed++;
+    end
+    $display("MEASURE sg_short_run_offset %0d cycles, %0d frames against the list, %0d at %0d cycles, %0d at %0d cycles",
+             best, errors[best], best > 0 ? errors[best - 1] : -1, best - 1, best < SGR_K_MAX ? errors[best + 1] : -1,
+             best + 1);
+    $display("MEASURE sg_short_run_frames %0d passed %0d", frames, passed);
+    for (int e = 0; e < SGR_SHORT + 2; e++)
+      $display("MEASURE sg_short_run_entry %0d of %0d ns, %0d frames checked surely inside it", e, sg_intervals[e],
+               sure[e]);
+
+    // The same frames against a run whose entries each start one cycle later
+    // than the one before must leave no fitting offset, or the test could not
+    // see a delay that adds up
+    begin
+      int     kept [$] = sg_intervals;
+      int     shifted_best = frames;
+      for (int e = 1; e <= SGR_SHORT; e++)
+        sg_intervals[e] += 16;
+      sg_intervals[SGR_SHORT + 1] -= 16 * SGR_SHORT;
+      for (int k = 0; k <= SGR_K_MAX; k++) begin
+        int count = 0;
+        foreach (sent[i]) begin
+          int a = sgr_seen(sent[i].sfd_ps, k);
+          if (a == sgr_seen(sent[i].sfd_ps, k + 1) && sg_states[a][SGR_GATE] != listener.seen.exists(i))
+            count++;
+        end
+        if (count < shifted_best)
+          shifted_best = count;
+      end
+      sg_intervals = kept;
+      $display("MEASURE sg_short_run_added_delay_best_fit %0d frames against a run delayed a cycle an entry",
+               shifted_best);
+      if (shifted_best == 0)
+        tb_error("a run whose delays add up a cycle an entry fits the frames as well, so the test cannot see it");
+    end
+    if (errors[best] != 0)
+      for (int i = 0, shown = 0; i < sent.size() && shown < 12; i++) begin
+        int a = sgr_seen(sent[i].sfd_ps, best);
+        int b = sgr_seen(sent[i].sfd_ps, best + 1);
+        if (a == b && sg_states[a][SGR_GATE] != listener.seen.exists(i)) begin
+          tb_error($sformatf("frame %0d (SFD at ToD %s) checked in entry %0d (%0d ns, gate %s) at offset %0d, %s",
+                             i, tod_text(tod_at(sent[i].sfd_ps)), a, sg_intervals[a],
+                             sg_states[a][SGR_GATE] ? "open" : "closed", best,
+                             listener.seen.exists(i) ? "passed" : "dropped"));
+          shown++;
+        end
+      end
+    if (errors[best] != 0)
+      tb_error($sformatf("no offset from SFD to check fits every frame, %0d frames against the list at the best",
+                         errors[best]));
+    if (near_best == 0)
+      tb_error("offsets three cycles or more from the best fit every frame too, so the list is not resolved");
+    for (int e = 1; e <= SGR_SHORT; e++)
+      if (sure[e] < SGR_MIN_SURE)
+        tb_error($sformatf("entry %0d of the run (%0d ns) has %0d frames checked surely inside it, %0d needed", e,
+                           sg_intervals[e], sure[e], SGR_MIN_SURE));
+    psf_check_counters(SGR_HANDLE, "sg_short_run");
+    psf_check_drops(SGR_SRC);
+    tb_check_counters();
+    $display("MEASURE sg_short_run_cycles %0d", cycle - start);
+  endtask
+
+  // ===========================================================================
+  // psf_churn
+  // ===========================================================================
+
+  // Every port sends 64-byte frames at the least gap that the MAC accepts,
+  // alternating between its two streams on every frame, with runts of the
+  // other stream between them. Software rewrites the filters, meters and gate
+  // states in use all the while. Each write is announced to the model before
+  // the frames that it may reach, with the window of its access, because a
+  // decision during the access may use the old or the new entry (interface
+  // specification, section 12.9). Only the frames whose decision window meets
+  // that access are accepted with either outcome. The window of a decision
+  // runs from the decision point to 128 cycles after it, past the 96 cycles
+  // that the stream filter's queue of ended frames absorbs (section 4.9), so a
+  // decision that comes later can only follow an overflow of that queue.
+
+  import "DPI-C" function void zt_psf_model_decision_late(input int cycles);
+  import "DPI-C" function void zt_psf_model_plan_filter(input int index, input int data0, input int data1,
+                                                        input longint from_fs, input longint to_fs);
+  import "DPI-C" function void zt_psf_model_plan_meter(input int index, input int data0, input int data1,
+                                                       input int data2, input int data3, input longint from_fs,
+                                                       input longint to_fs);
+  import "DPI-C" function void zt_psf_model_plan_gates(input int states, input longint from_fs,
+                                                       input longint to_fs);
+
+  localparam int CHURN_STREAMS   = 16;
+  localparam int CHURN_HANDLE    = 16;
+  localparam int CHURN_RED_METER = 255;
+  localparam int CHURN_SHUT_GATE = 31;
+  localparam int CHURN_LEAD      = 256;
+  localparam int CHURN_ACCESS    = 40;
+  localparam int CHURN_SPACING   = 96;
+  localparam int CHURN_LATE      = 128;
+  localparam int CHURN_GREEN_CIR = 'hFFFF;
+  localparam int CHURN_GREEN_CBS = 100000;
+
+  // Filter variants: open, shut gate, a class that the frames do not carry,
+  // and the meter that never has a token
+  localparam int CHURN_OPEN      = 0;
+  localparam int CHURN_SHUT      = 1;
+  localparam int CHURN_MISS      = 2;
+  localparam int CHURN_RED       = 3;
+
+  // The traffic loops stop on this flag, kept out of the task for the reason
+  // given at rel_stop
+  bit churn_stop;
+
+  int churn_frames  [NUM_PORTS];
+  int churn_runts   [NUM_PORTS];
+  int churn_variant [CHURN_STREAMS];
+  bit churn_red     [CHURN_STREAMS];
+  int churn_gates;
+  int churn_writes  [3];
+
+  // Stream s is stream s / 8 of port s % 8, to the next port or the one after
+  function automatic bit [47:0] churn_mac(int s);
+    return {8'h02, 8'h00, 8'hC5, 8'h00, 8'(s / 8), 8'(s % 8)};
+  endfunction
+
+  function automatic int churn_dest(int s);
+    return (s % 8 + 1 + s / 8) % NUM_PORTS;
+  endfunction
+
+  function automatic int churn_filter_word(int s, int variant);
+    int gate = variant == CHURN_SHUT ? CHURN_SHUT_GATE : s;
+    int meter = variant == CHURN_RED ? CHURN_RED_METER : CHURN_HANDLE + s;
+    int prio = variant == CHURN_MISS ? (7 << 2) : 2;
+    return 1 | prio | (gate << 5) | (1 << 10) | (meter << 11);
+  endfunction
+
+  function automatic int churn_meter_word(bit red, int w);
+    case (w)
+      0:       return red ? 0 : CHURN_GREEN_CIR;
+      1:       return red ? 0 : CHURN_GREEN_CBS;
+      default: return 0;
+    endcase
+  endfunction
+
+  // Line rate with two frames queued, so that the driver never idles between them
+  task automatic churn_traffic(input int p);
+    zt_rx_frame prev = null;
+    int         token;
+    int         n = 0;
+    while (!churn_stop) begin
+      zt_rx_frame f = new();
+      int         s = p + 8 * (n % 2);
+      f.port = p;
+      f.data = make_frame(churn_mac(s), station_mac(p, 0), 64, 1, 0, n);
+      f.gap_beats = 1;
+      f.preamble_len = 2;
+      f.done = new();
+      phy_send(f);
+      churn_frames[p]++;
+      if (n % 2 == 1) begin
+        zt_rx_frame r = new();
+        bytes_t     full = make_frame(churn_mac(p + 8 * ((n + 1) % 2)), station_mac(p, 0), 64, 1, 0, n);
+        r.port = p;
+        r.data = new[$urandom_range(18, 59)](full);
+        fcs_append(r.data);
+        r.gap_beats = 1;
+        r.preamble_len = 2;
+        phy_send(r);
+        churn_runts[p]++;
+      end
+      if (prev != null)
+        prev.done.get(token);
+      prev = f;
+      n++;
+    end
+    if (prev != null)
+      prev.done.get(token);
+  endtask
+
+  // One write of a filter, a meter or the gate states, announced to the model
+  // CHURN_LEAD cycles ahead of its access. The writes are planned every
+  // CHURN_SPACING cycles, so that the lead of one overlaps the access of the
+  // one before, and each write's data words go out between the two commands.
+  class churn_op;
+    int      kind;
+    int      addr;
+    int      data;
+    int      words [$];
+    realtime from_ps;
+  endclass
+
+  function automatic churn_op churn_plan(input int kind);
+    churn_op op = new();
+    int      s = $urandom_range(0, CHURN_STREAMS - 1);
+    op.kind = kind;
+    op.from_ps = edge_at_or_after($realtime + CHURN_LEAD * CYCLE_PS);
+    if (kind == 0) begin
+      int variant = $urandom_range(0, 9);
+      if (variant >= 6)
+        variant = churn_variant[s];
+      else if (variant >= 3)
+        variant = CHURN_OPEN;
+      else
+        variant++;
+      churn_variant[s] = variant;
+      op.words = '{churn_filter_word(s, variant), 0};
+      op.addr = PSF_BASE + PSF_TBL_CMD;
+      op.data = (CHURN_HANDLE + s) | (TBL_FILTER << 8) | (1 << 12);
+      zt_psf_model_plan_filter(CHURN_HANDLE + s, op.words[0], 0, to_fs(op.from_ps),
+                               to_fs(op.from_ps + CHURN_ACCESS * CYCLE_PS));
+    end else if (kind == 1) begin
+      if ($urandom_range(0, 2) != 0)
+        churn_red[s] = !churn_red[s];
+      for (int w = 0; w < 6; w++)
+        op.words.push_back(churn_meter_word(churn_red[s], w));
+      op.addr = PSF_BASE + PSF_TBL_CMD;
+      op.data = (CHURN_HANDLE + s) | (TBL_METER << 8) | (1 << 12);
+      zt_psf_model_plan_meter(CHURN_HANDLE + s, op.words[0], op.words[1], 0, 0, to_fs(op.from_ps),
+                              to_fs(op.from_ps + CHURN_ACCESS * CYCLE_PS));
+    end else begin
+      if ($urandom_range(0, 3) != 0)
+        churn_gates ^= 1 << s;
+      op.addr = PSF_BASE + PSF_SG_STATES;
+      op.data = churn_gates;
+      zt_psf_model_plan_gates(churn_gates, to_fs(op.from_ps), to_fs(op.from_ps + CHURN_ACCESS * CYCLE_PS));
+    end
+    return op;
+  endfunction
+
+  task automatic churn_issue(churn_op op);
+    int rdata, waits;
+    bit slverr;
+    foreach (op.words[w])
+      win_write(PSF_BASE + PSF_TBL_DATA + 4 * w, op.words[w]);
+    if ($realtime > op.from_ps)
+      tb_error($sformatf("churn write to 0x%04x ready %0d cycles after its planned start", op.addr,
+                         int'(($realtime - op.from_ps) / CYCLE_PS)));
+    wait_until_ps(op.from_ps);
+    apb_access(1'b1, op.addr, op.data, 'hF, rdata, slverr, waits);
+    churn_writes[op.kind]++;
+    if (slverr)
+      tb_error($sformatf("churn write of 0x%08x to 0x%04x completed with PSLVERR", op.data, op.addr));
+    if ($realtime > op.from_ps + CHURN_ACCESS * CYCLE_PS)
+      tb_error($sformatf("churn write to 0x%04x completed %0d cycles after its start, %0d allowed", op.addr,
+                         int'(($realtime - op.from_ps) / CYCLE_PS), CHURN_ACCESS));
+  endtask
+
+  task automatic test_psf_churn();
+    longint unsigned start = cycle;
+    int              cycles = $test$plusargs("SPAN=ci") ? 10000 : 60000;
+    int              kind;
+    realtime         stop_ps;
+    int              sure_gate = 0;
+    int              sure_meter = 0;
+    int              passed = 0;
+    int              runts = 0;
+    int              value;
+
+    void'($value$plusargs("CHURN_CYCLES=%d", cycles));
+    tb_budget(cycles + 200000);
+    churn_stop = 1'b0;
+    psf_setup();
+    zt_psf_model_decision_late(CHURN_LATE);
+    for (int s = 0; s < CHURN_STREAMS; s++) begin
+      churn_variant[s] = CHURN_OPEN;
+      churn_red[s] = 1'b0;
+      psf_stream(churn_mac(s), 1, 1 << churn_dest(s), CHURN_HANDLE + s);
+      psf_filter(CHURN_HANDLE + s, 1'b1, 0, s, 1'b1, CHURN_HANDLE + s);
+      psf_meter(CHURN_HANDLE + s, CHURN_GREEN_CIR, 0, CHURN_GREEN_CBS, 0);
+    end
+    psf_meter(CHURN_RED_METER, 0, 0, 0, 0);
+    churn_gates = ~(1 << CHURN_SHUT_GATE);
+    psf_gates(churn_gates);
+    foreach (churn_writes[k])
+      churn_writes[k] = 0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      churn_frames[p] = 0;
+      churn_runts[p] = 0;
+    end
+    rel_check_idle("psf_churn_start");
+
+    for (int p = 0; p < NUM_PORTS; p++)
+      fork
+        automatic int port = p;
+        churn_traffic(port);
+      join_none
+    stop_ps = $realtime + cycles * CYCLE_PS;
+    tb_wait_cycles(300);
+    begin
+      churn_op ops [$];
+      while ($realtime < stop_ps || ops.size() != 0) begin
+        // Filters and meters, whose writes refetch the slots, four times as
+        // often as the gate states
+        kind = $urandom_range(0, 8);
+        if ($realtime < stop_ps)
+          ops.push_back(churn_plan(kind == 8 ? 2 : kind % 2));
+        fork
+          tb_wait_cycles(CHURN_SPACING);
+          if (ops.size() != 0 && ops[0].from_ps <= $realtime + CHURN_SPACING * CYCLE_PS)
+            churn_issue(ops.pop_front());
+        join
+      end
+    end
+    churn_stop = 1'b1;
+    tb_drain(100000);
+    disable fork;
+
+    // Filter and port counters, then every cell back
+    for (int s = 0; s < CHURN_STREAMS; s++) begin
+      int lo, hi;
+      zt_psf_model_counter_range(CHURN_HANDLE + s, 1, lo, hi);
+      passed += lo;
+      psf_check_counters(CHURN_HANDLE + s, "psf_churn");
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      int sgate, meter, sdu;
+      zt_psf_model_drops(p, sgate, meter, sdu);
+      sure_gate += sgate & 'hFFFF;
+      sure_meter += meter & 'hFFFF;
+      runts += churn_runts[p];
+      psf_check_drops(p);
+      apb_read(port_reg(p, PR_COUNTER + 4 * CNT_DROP_NO_CELL), value);
+      if (value != 0)
+        tb_error($sformatf("DROP_NO_CELL of port %0d is %0d, no copy may be refused below line rate", p, value));
+    end
+    tb_check_counters();
+    tb_wait_cycles(2000);
+    rel_check_idle("psf_churn_idle");
+
+    $display("MEASURE psf_churn_frames %0d runts %0d", churn_frames.sum(), runts);
+    $display("MEASURE psf_churn_writes filters %0d meters %0d gates %0d", churn_writes[0], churn_writes[1],
+             churn_writes[2]);
+    $display("MEASURE psf_churn_sure passing %0d gate_drops %0d meter_drops %0d", passed, sure_gate, sure_meter);
+    if (passed == 0 || sure_gate == 0 || sure_meter == 0)
+      tb_error("the rewrites left no frame surely passed, surely stopped at a gate or surely stopped by a meter");
+    $display("MEASURE psf_churn_cycles %0d", cycle - start);
+  endtask
+
+  // ===========================================================================
+  // qcfg_reserve_full
+  // ===========================================================================
+
+  // The interface specification allows a reserve to be raised only while F
+  // exceeds the increase (section 4.6), and says that reserves should change
+  // only while the switch carries no traffic (section 7.6), but not what the
+  // design does with a raise that breaks the rule. The test takes the outcome
+  // that keeps every other reserve whole: the write may be taken at once,
+  // later or not at all, but the queue whose reserve was raised must not take
+  // cells that belong to the reserve of another queue. A reserve parked on an
+  // unused queue shrinks the shared pool, so that a few frames fill it. The
+  // gates of the classes used stay closed, so nothing leaves while the pool is
+  // full. Queue B (port 2, class 5) holds part of its reserve when the
+  // reserve of queue A (port 3, class 6) is raised past F, then A receives a
+  // reserve's worth of frames and B the rest of its own, all of which must be
+  // admitted. Once the switch is idle, the raised reserve must be in force.
+
+  localparam int QRF_PARK_QUEUE  = 8 * 7 + 7;
+  localparam int QRF_PARK        = 1500;
+  localparam int QRF_PORT_B      = 2;
+  localparam int QRF_CLASS_B     = 5;
+  localparam int QRF_RESERVE_B   = 40;
+  localparam int QRF_EARLY_B     = 10;
+  localparam int QRF_PORT_A      = 3;
+  localparam int QRF_CLASS_A     = 6;
+  localparam int QRF_RESERVE_A   = 40;
+  localparam int QRF_SCHED_SRC   = 4;
+  localparam int QRF_CLOSED      = 'hFF & ~1 & ~(1 << 5) & ~(1 << 6);
+
+  int qrf_sources [5] = '{0, 1, 5, 6, 7};
+
+  function automatic int qrf_queue(int port, int cls);
+    return 8 * port + cls;
+  endfunction
+
+  // 64-byte frames of a class from the source whose MAX_LEN is 64, one cell each
+  task automatic qrf_small(input int dst, input int cls, input int count, input int seq);
+    for (int i = 0; i < count; i++) begin
+      zt_rx_frame f = new();
+      f.port = QRF_SCHED_SRC;
+      f.data = make_frame(station_mac(dst, 0), station_mac(QRF_SCHED_SRC, 0), 64, 1, cls, seq + i);
+      f.gap_beats = 6;
+      phy_send(f);
+    end
+    while (rx_pending[QRF_SCHED_SRC] != 0)
+      @(posedge clk);
+    tb_wait_cycles(200);
+  endtask
+
+  // Frames of 1,518 bytes from every best-effort source into the closed
+  // class 0 of both ports, then small ones until no cell is left
+  task automatic qrf_fill(input string label);
+    int value, low;
+    bit ok;
+    foreach (qrf_sources[i])
+      for (int k = 0; k < 5; k++) begin
+        zt_rx_frame f = new();
+        f.port = qrf_sources[i];
+        f.data = make_frame(station_mac(k % 2 == 0 ? QRF_PORT_B : QRF_PORT_A, 0), station_mac(qrf_sources[i], 0),
+                            1518, 1, 0, k);
+        f.gap_beats = 6;
+        phy_send(f);
+      end
+    foreach (qrf_sources[i])
+      while (rx_pending[qrf_sources[i]] != 0)
+        @(posedge clk);
+    tb_wait_cycles(200);
+    qrf_small(QRF_PORT_B, 0, 30, 1000);
+    rel_read(REG_BUF_LOW, "BUF_LOW", low, ok);
+    rel_read(REG_BUF_FREE, "BUF_FREE", value, ok);
+    $display("MEASURE %s_buf_free %0d buf_low %0d", label, value & 'hFFF, low & 'hFFF);
+    if ((low & 'hFFF) != 0)
+      tb_error($sformatf("%s: BUF_LOW reads %0d after the fill, the shared pool never emptied", label, low & 'hFFF));
+  endtask
+
+  task automatic qrf_depth(input int port, input int cls, input int expected, input string what);
+    int depth, refused;
+    bit ok;
+    rel_read(REG_QDEPTH + 4 * qrf_queue(port, cls), "QDEPTH", depth, ok);
+    apb_read(port_reg(port, PR_COUNTER + 4 * (CNT_DROP_CLASS + cls)), refused);
+    $display("MEASURE qcfg_reserve_full_%s depth %0d refused %0d", what, depth & 'h1FFF, refused);
+    if ((depth & 'h1FFF) != expected || refused != 0)
+      tb_error($sformatf("%s: class %0d of port %0d has QDEPTH %0d and DROP_CLASS %0d, %0d frames within its reserve sent",
+                         what, cls, port, depth & 'h1FFF, refused, expected));
+  endtask
+
+  task automatic test_qcfg_reserve_full();
+    longint unsigned start = cycle;
+    int              free_before, free_after, low, value, qcfg, depth_a;
+    bit              ok, taken;
+
+    tb_budget(200000);
+    tod_set(PRESENT_S, 0);
+    tod_reference();
+    learn_stations(1);
+    foreach (qrf_sources[i])
+      apb_write(port_reg(qrf_sources[i], PR_MAX_LEN), 1518);
+    apb_write(port_reg(QRF_SCHED_SRC, PR_MAX_LEN), 64);
+    apb_write(REG_QCFG + 4 * QRF_PARK_QUEUE, (2047 << 16) | QRF_PARK);
+    apb_write(REG_QCFG + 4 * qrf_queue(QRF_PORT_B, QRF_CLASS_B), (2047 << 16) | QRF_RESERVE_B);
+    zt_model_set_lossy(QRF_PORT_B, 'h01);
+    zt_model_set_lossy(QRF_PORT_A, 'h01 | (1 << QRF_CLASS_A));
+    pool_gates(QRF_CLOSED);
+    tb_wait_cycles(500);
+    rel_check_idle("qcfg_reserve_full_start");
+
+    // The pool full, and B holding part of its reserve
+    qrf_fill("qcfg_reserve_full_fill");
+    qrf_small(QRF_PORT_B, QRF_CLASS_B, QRF_EARLY_B, 0);
+    qrf_depth(QRF_PORT_B, QRF_CLASS_B, QRF_EARLY_B, "b_before_raise");
+
+    // The raise that the rule forbids
+    rel_read(REG_BUF_FREE, "BUF_FREE", free_before, ok);
+    free_before &= 'hFFF;
+    if (free_before >= QRF_RESERVE_A)
+      tb_error($sformatf("BUF_FREE reads %0d before the raise, which the rule would allow", free_before));
+    apb_write(REG_QCFG + 4 * qrf_queue(QRF_PORT_A, QRF_CLASS_A), (2047 << 16) | QRF_RESERVE_A);
+    apb_read(REG_QCFG + 4 * qrf_queue(QRF_PORT_A, QRF_CLASS_A), qcfg);
+    taken = (qcfg & 'hFFF) == QRF_RESERVE_A;
+    rel_read(REG_BUF_FREE, "BUF_FREE", free_after, ok);
+    free_after &= 'hFFF;
+    $display("MEASURE qcfg_reserve_full_raise buf_free %0d before %0d after, QCFG reads 0x%08x", free_before,
+             free_after, qcfg);
+    if (free_after > free_before)
+      tb_error($sformatf("BUF_FREE reads %0d after the raise and %0d before it, F can only fall", free_after,
+                         free_before));
+    if (!taken) begin
+      if ((qcfg & 'hFFF) != 0 || ((qcfg >> 16) & 'hFFF) != 2047)
+        tb_error($sformatf("QCFG of the raised queue reads 0x%08x, neither the old nor the new value", qcfg));
+      zt_model_apb_write(REG_QCFG + 4 * qrf_queue(QRF_PORT_A, QRF_CLASS_A), qcfg, 'hF, to_fs($realtime));
+    end
+
+    // A takes up to a reserve of frames, then B the rest of its reserve
+    qrf_small(QRF_PORT_A, QRF_CLASS_A, QRF_RESERVE_A, 100);
+    rel_read(REG_QDEPTH + 4 * qrf_queue(QRF_PORT_A, QRF_CLASS_A), "QDEPTH", depth_a, ok);
+    $display("MEASURE qcfg_reserve_full_a_after_raise depth %0d of %0d sent", depth_a & 'h1FFF, QRF_RESERVE_A);
+    qrf_small(QRF_PORT_B, QRF_CLASS_B, QRF_RESERVE_B - QRF_EARLY_B, QRF_EARLY_B);
+    qrf_depth(QRF_PORT_B, QRF_CLASS_B, QRF_RESERVE_B, "b_after_raise");
+    rel_read(REG_BUF_FREE, "BUF_FREE", value, ok);
+    rel_read(REG_BUF_LOW, "BUF_LOW", low, ok);
+    $display("MEASURE qcfg_reserve_full_full buf_free %0d buf_low %0d", value & 'hFFF, low & 'hFFF);
+    if ((value & 'hFFF) > free_before || (low & 'hFFF) > free_before)
+      tb_error($sformatf("BUF_FREE %0d and BUF_LOW %0d with the pool still full, %0d before the raise",
+                         value & 'hFFF, low & 'hFFF, free_before));
+
+    // Every queue drains, and the idle count holds the reserve in force
+    pool_gates('hFF);
+    tb_drain(100000);
+    tb_wait_cycles(2000);
+    rel_check_idle("qcfg_reserve_full_drained");
+
+    // With the pool full again, A now takes its whole reserve
+    if (taken) begin
+      zt_model_set_lossy(QRF_PORT_A, 'h01);
+      pool_gates(QRF_CLOSED);
+      qrf_fill("qcfg_reserve_full_refill");
+      qrf_small(QRF_PORT_A, QRF_CLASS_A, QRF_RESERVE_A, 200);
+      qrf_depth(QRF_PORT_A, QRF_CLASS_A, QRF_RESERVE_A, "a_in_force");
+      pool_gates('hFF);
+      tb_drain(100000);
+      tb_wait_cycles(2000);
+      rel_check_idle("qcfg_reserve_full_idle");
+    end
+    tb_check_counters();
+    $display("MEASURE qcfg_reserve_full_cycles %0d", cycle - start);
+  endtask
+
+  // ===========================================================================
   // Dispatch
   // ===========================================================================
 
@@ -738,6 +1371,9 @@
       "dresp_pool_late": test_dresp_pool_late();
       "sgate_pending":   test_sgate_pending();
       "octet_counters":  test_octet_counters();
+      "psf_churn":       test_psf_churn();
+      "sg_short_run":    test_sg_short_run();
+      "qcfg_reserve_full": test_qcfg_reserve_full();
       default:           found = 1'b0;
     endcase
   endtask
