@@ -27,7 +27,9 @@ a MAC port against the permitted windows that the gate model
 (``dv/model/zt_model_gcl.c``) computes from the lists and the ToD.
 The stream gate model (``dv/model/zt_model_psf.c``) follows the gate lists
 from their swap times and leaves undecided a frame whose decision window meets
-a gate edge. Stimulus frames are built with scapy (``dv/tests``). Every test checks itself
+a gate edge. A test that rewrites filters, meters or gate states under traffic
+announces each write with the window of its access, and the model leaves
+undecided only the frames whose decision windows meet that window. Stimulus frames are built with scapy (``dv/tests``). Every test checks itself
 and has a cycle watchdog. The models and tests were written from the interface
 specification without the RTL.
 
@@ -199,6 +201,25 @@ sgate_pending         32 k      Three stream gate list changes, writes of the ad
 octet_counters        15 k      RX_BYTES and TX_BYTES of every port read as 64-bit values
                                 through the high-word latch, grown by exactly the bytes
                                 received and sent (known failure)
+psf_churn             71 k      64-byte frames at the least gap on every port, alternating
+                                between two streams on every frame with runts of the other
+                                stream between them, while filters, meters and gate states
+                                in use are rewritten every 96 cycles: every frame against
+                                the model, which takes each write in the window of its
+                                access, the six counters of 16 filters, DROP_SGATE,
+                                DROP_METER, no copy refused and BUF_FREE, BUF_LOW and every
+                                QDEPTH idle at the end (known failure)
+sg_short_run          70 k      A stream gate list with a run of eight entries of 48 to
+                                64 ns, one stream stepped through every phase of the cycle:
+                                one offset from SFD to check fits every frame, every entry
+                                of the run checked by frames surely inside it, and a run
+                                delayed a cycle an entry left without a fit
+qcfg_reserve_full     65 k      A reserve raised past F with the shared pool full and the
+                                classes behind closed gates: another queue then takes its
+                                whole reserve with no copy refused, BUF_FREE never above its
+                                value before the raise, the idle counts with the new
+                                reserve, and the raised reserve filled under a full pool
+                                once in force (known failure)
 chain_short           600 k     Two switches between the ideal grandmaster and slave, E2E
                                 one-step and P2P two-step, each locked from cold in 24 Syncs
                                 and measured over 24 Syncs idle and 24 loaded both ways,
@@ -276,6 +297,8 @@ gcl_late_change       4 changes, traffic for 50,000 cycles, the    10 changes, t
                       40 frames checked
 gcl_edges             Traffic for 60,000 cycles, at least 250      Traffic for 180,000 cycles, at least 1,000
                       frames checked                               frames checked
+psf_churn             Traffic and rewrites for 10,000 cycles       Traffic and rewrites for 60,000 cycles
+sg_short_run          400 frames                                   1,600 frames
 ====================  ===========================================  ===========================================
 
 3 Unit tests

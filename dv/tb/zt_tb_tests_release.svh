@@ -739,14 +739,14 @@
   // offset K from a frame's SFD to its check is fitted, and every frame must
   // then agree with the entry in force at its check. The offsets tried span
   // one list cycle of 100 clock cycles, since a whole cycle more fits alike.
-  // The receive crossing
-  // puts the check in one of two adjacent cycles, so a frame is counted only
-  // where both give the same entry. An entry is in force from the cycle
-  // after the first cycle whose ToD is at or after its scheduled start
-  // (interface specification, section 12.4), and no entry of the run is
-  // stretched, so the entries late in the run must sit exactly as far from
-  // the edges of the long entries as the list says. A delay that added up
-  // along the run would leave no offset that fits.
+  // The receive crossing puts the check in one of two adjacent cycles, so a
+  // frame is counted only where both give the same entry. An entry is in
+  // force from the cycle after the first cycle whose ToD is at or after its
+  // scheduled start (interface specification, section 12.4), and no entry of
+  // the run is stretched, so the entries late in the run must sit exactly as
+  // far from the edges of the long entries as the list says. A delay that
+  // added up along the run would leave no offset that fits. A delay common to
+  // every entry goes into the offset and is not seen.
 
   localparam longint SGR_CYCLE_NS  = 1600;
   localparam int     SGR_GATE      = 6;
@@ -932,9 +932,10 @@
   // decision during the access may use the old or the new entry (interface
   // specification, section 12.9). Only the frames whose decision window meets
   // that access are accepted with either outcome. The window of a decision
-  // runs from the decision point to 128 cycles after it, past the 96 cycles
-  // that the stream filter's queue of ended frames absorbs (section 4.9), so a
-  // decision that comes later can only follow an overflow of that queue.
+  // runs from the decision point to 128 cycles after it, which covers the
+  // wait of section 4.9 and one refetch hold of 32 cycles. The specification
+  // does not bound how many holds can come ahead of one decision, so a
+  // decision that waits behind several can be judged against the wrong entry.
 
   import "DPI-C" function void zt_psf_model_decision_late(input int cycles);
   import "DPI-C" function void zt_psf_model_plan_filter(input int index, input int data0, input int data1,
