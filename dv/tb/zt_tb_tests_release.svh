@@ -1146,15 +1146,22 @@
     begin
       churn_op ops [$];
       while ($realtime < stop_ps || ops.size() != 0) begin
+        churn_op due = null;
+
         // Filters and meters, whose writes refetch the slots, four times as
         // often as the gate states
         kind = $urandom_range(0, 8);
         if ($realtime < stop_ps)
           ops.push_back(churn_plan(kind == 8 ? 2 : kind % 2));
+
+        // The write due next is taken here, so that the forked branch only
+        // reads it
+        if (ops.size() != 0 && ops[0].from_ps <= $realtime + CHURN_SPACING * CYCLE_PS)
+          due = ops.pop_front();
         fork
           tb_wait_cycles(CHURN_SPACING);
-          if (ops.size() != 0 && ops[0].from_ps <= $realtime + CHURN_SPACING * CYCLE_PS)
-            churn_issue(ops.pop_front());
+          if (due != null)
+            churn_issue(due);
         join
       end
     end
