@@ -333,8 +333,9 @@ Total                                                  93
 
 The eighteen earlier decisions are the two held in the arbiter's output and
 skid registers and at most sixteen of other lanes, which the decision arbiter
-can take ahead of a waiting lane (section 4.9). The figure holds only while no
-decision ahead is held by a stream filter refetch, as section 4.9 explains.
+can take ahead of a waiting lane (section 4.9). The figure assumes that the
+stream filters hold no decision ahead, which section 4.9 states with its
+remaining exceptions.
 
 At its decision each copy of a frame is charged for a frame of MAX_LEN of the
 ingress port, C cells (MAX_LEN divided by 64 and rounded up). A copy to a queue
@@ -545,8 +546,8 @@ a decision therefore sees at most 16 decisions of other lanes taken ahead of
 it, up to eight left in the current round and eight in the next. Behind them,
 the arbiter's output and skid registers hold at most two decisions. Admission
 takes one decision every three cycles (section 4.6). The stream filters add no
-cycle to a decision whose filter and meter are in its lane's slot (section
-12.1).
+cycle to a decision whose filter and meter are in one of its lane's two slots
+(section 12.1), which the end of this section states.
 
 The wait of one decision in the parser, from its decision point until the
 arbiter takes it, is given in the following table.
@@ -598,18 +599,36 @@ Stream filter, ended frames         89 cycles   3      3      7 cycles
 Ingress writer, ended frames        92 cycles   3      4      36 cycles
 ==================================  ==========  =====  =====  ==============
 
-A decision whose lane slot in the stream filters does not hold its filter and
-meter is held for the refetch, at most 32 cycles (``a_stall_bound`` in
-``zt_psf``), and the hold delays every decision behind it. A slot is fetched
-again when a lookup of its lane returns another stream handle than the one it
-holds, and at every software write of its filter or meter. A lane that carries
-one stream never causes a hold, but a decision that waits behind a later frame
-of another stream on its lane can be held. The design does not bound how many
-decisions ahead of a given one are held in this way, so the waits above, and
-the 93 cycles of section 4.6, hold only while no refetch hold occurs. A single
-hold of 32 cycles fits the further wait of the parser and of the ingress
-writer, but not that of the stream filter's ended frames. The stream filter also holds a
-decision while its counter event queue is full, which has not been bounded.
+The stream filters keep two slots per lane, each with a filter and a copy of
+its meter. A lookup that names a stream held by one of the lane's slots keeps
+that slot, and a lookup of another stream loads the slot that the lane looked
+up least recently. Software writes of a filter that keep its METER_EN and
+METER, and every meter write, are copied into the slots that hold them in the
+cycle of the RAM write. The stream filters therefore add no wait to the
+decisions of a lane whose frames between one frame's lookup and its decision
+name at most two streams, whatever software writes at the same time. This
+assumes that the slot loaded at a lookup is ready by the frame's decision,
+which has not been bounded against the decision's earliest time. The
+following cases still hold a decision for a refetch, for at most 32 cycles
+each (``a_stall_bound`` in ``zt_psf``):
+
+- Two streams other than the frame's own are looked up on its lane after the
+  last lookup of its own stream and before its decision.
+- The lookup of the frame gave no stream handle, but its decision carries one.
+- Software changes METER_EN or METER of a filter that a slot holds.
+
+The number of such holds ahead of one decision is not bounded, so the waits
+above, and the 93 cycles of section 4.6, hold only for lanes that carry at
+most two streams and while software keeps the meter of every filter in use.
+A single hold of 32 cycles fits the further wait of the parser and of the
+ingress writer, but not that of the stream filter's ended frames.
+
+The stream filter also holds a decision while its counter event queue (eight
+events) has one place or none left. The queue gets one event per decision and
+adds one every two cycles, less two cycles for each counter read, and a
+counter read takes at least six cycles from one TBL_CMD write to the next, so
+at admission's rate of one decision every three cycles the queue does not
+grow. This is worked out here and not asserted or proven.
 
 The arbiter asserts the limit of 16 decisions of other lanes for every lane
 (``a_lane_wait`` in ``zt_fdb_arb``). The forwarding table testbench (``make
@@ -621,9 +640,15 @@ best-effort lane and the others urgent, and the host lane sends frames of 64
 bytes back to back. Admission takes one decision every three cycles and holds
 for 44 cycles, so that no decision meets more than one hold. The test checks
 the same limit and the decision of every frame. It reached 16 on four seeds,
-and the arbiter with strict urgency exceeded it on each (17 to 22). The stream filter testbench (``make sim-unit-psf``, case
-``ended``) decides three frames of one metered stream just after the lookups
-of the frames behind them and checks that no decision is held.
+and the arbiter with strict urgency exceeded it on each (17 to 22). The stream
+filter testbench (``make sim-unit-psf``) checks that no decision is held in
+two cases. Case ``ended`` decides three frames of one metered stream just after
+the lookups of the frames behind them. Case ``alternate`` sends 60 frames on
+each of three lanes at the minimum spacing, alternating two metered streams,
+with each decision after the lookup of the frame behind it, while software
+rewrites both filters (gate and MAX_SDU) and both meters (CBS) in a loop. It
+took 180 decisions with no held cycle on seeds 1 and 2, and the stream filters
+of the earlier single slot held them for 1,584 cycles on seed 1.
 
 5 Time base and transparent clock
 =================================
@@ -2251,15 +2276,21 @@ decision. A frame without a stream handle, or whose decision already carries a
 drop cause, passes unchanged.
 
 The decision passes through ``zt_psf`` without a register, so the unit adds no
-cycle to any frame's latency. Each ingress lane has its own prefetch slot. When
-the lookup response of a lane carries a stream handle, the slot reads that
+cycle to any frame's latency. Each ingress lane has two prefetch slots. When
+the lookup response of a lane carries a stream handle, a slot reads that
 filter and then the filter's meter, so that at the decision the outcome is
-formed from flops alone. A lookup that returns the stream handle the slot
-already holds leaves the slot in use and fetches only the meter copy again,
-which replaces the copy when it returns. A decision whose slot does not hold
-its stream handle (because a later frame of its lane looked up another stream,
-or because software rewrote the filter or meter) is held for the refetch, at
-most 32 cycles (section 4.9).
+formed from flops alone. The decision uses the slot of its lane that holds its
+stream handle. A lookup that returns a stream handle that a slot of the lane
+already holds leaves that slot in use and fetches only the meter copy again,
+which replaces the copy when it returns. A lookup of another stream loads the
+slot that the lane looked up least recently.
+
+A software write of a filter is copied into the slots that hold it, and a
+meter write into the meter copies that hold the meter, in the cycle of the RAM
+write. A filter write that changes METER_EN or METER reloads the slot instead.
+A decision whose lane has no slot loaded with its stream handle is held for
+the load, at most 32 cycles, and section 4.9 gives the cases in which that can
+happen.
 
 12.2 Ports
 ----------
@@ -2290,8 +2321,9 @@ A decision is taken in the cycle in which ``i_dec.valid``, ``i_dec_ready`` and
 ``o_dec_ready`` are all high. Every check of this section uses the state of that
 cycle. ``o_dec`` is ``i_dec`` with ``drop`` and ``tc`` possibly changed.
 ``o_dec.valid`` and ``o_dec_ready`` are held low while the decision waits for
-its slot or while the counter queue is full. A stream handle whose slot is
-loaded is never held.
+its slot, before INIT_DONE, or while the counter queue is full. A decision
+whose stream handle is loaded in a slot of its lane is held only for the
+counter queue.
 
 ``o_sdu_err[p]`` is high in the cycle of the last beat of a frame on lane p that
 passed its decision and whose length, FCS included, exceeds the maximum SDU of
@@ -2600,11 +2632,15 @@ Requests                                          Outcome
 Software writes a filter while a frame of its     A decision during the command uses the old or the
 stream is between lookup and decision             new filter, and from the cycle after the access
                                                   completes the new one. Slots that hold the stream
-                                                  are refetched, and the decision waits for the
-                                                  refetch. The maximum SDU checked at the frame's
-                                                  end is the one its decision used
-Software writes a meter while frames are          The write resets both buckets. Charges written
-metered                                           before it are lost, later ones apply
+                                                  take the new filter in the cycle of the RAM write,
+                                                  unless METER_EN or METER changes, which refetches
+                                                  them and holds the decision for the refetch. The
+                                                  maximum SDU checked at the frame's end is the one
+                                                  its decision used
+Software writes a meter while frames are          The write resets both buckets, in the RAM and in
+metered                                           every slot copy of the meter, in one cycle.
+                                                  Charges written before it are lost, later ones
+                                                  apply
 A charge written in the cycle of another          The decision does not see the charge. It sees it
 frame's decision on the same meter                from the next cycle
 Several charges of one meter, or of several       Every charge is written exactly once, within

@@ -55,14 +55,14 @@ module zt_psf
   logic        [      SEC_W-1:0]              sg_admin_base_sec;
   logic        [       NS_W-1:0]              sg_admin_base_ns;
 
-  logic        [      LANES-1:0]              slot_ok;
-  logic        [      LANES-1:0][   SH_W-1:0] slot_sh;
-  filter_t     [      LANES-1:0]              slot_flt;
-  logic        [      LANES-1:0]              target;
-  logic        [      LANES-1:0]              target_en;
-  logic        [      LANES-1:0][METER_W-1:0] target_meter;
-  logic        [      LANES-1:0]              refresh;
-  meter_view_t [      LANES-1:0]              view;
+  logic        [  NUM_SLOTS-1:0]              slot_ok;
+  logic        [  NUM_SLOTS-1:0][   SH_W-1:0] slot_sh;
+  filter_t     [  NUM_SLOTS-1:0]              slot_flt;
+  logic        [  NUM_SLOTS-1:0]              target;
+  logic        [  NUM_SLOTS-1:0]              target_en;
+  logic        [  NUM_SLOTS-1:0][METER_W-1:0] target_meter;
+  logic        [  NUM_SLOTS-1:0]              refresh;
+  meter_view_t [  NUM_SLOTS-1:0]              view;
   charge_t     [      LANES-1:0]              charge;
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -117,7 +117,6 @@ module zt_psf
   logic                                                 dec_take;
 
   logic                                                 dec_slot_ok;
-  logic        [  SH_W-1:0]                             dec_slot_sh;
   filter_t                                              dec_slot_flt;
   meter_view_t                                          dec_view;
   logic                                                 dec_ended;
@@ -127,14 +126,13 @@ module zt_psf
   assign dec_lane = LANE_W'(i_dec.in_port);
   assign dec_lane_ok = (i_dec.in_port < PORT_W'(LANES));
   assign dec_need = i_dec.valid && i_dec.sh_valid && (i_dec.drop == DROP_NONE) && dec_lane_ok;
-  assign dec_hit     = dec_slot_ok && (dec_slot_sh == i_dec.sh) &&
-                       (!dec_slot_flt.ctl.meter_en || dec_view.loaded);
+  assign dec_hit = dec_slot_ok && (!dec_slot_flt.ctl.meter_en || dec_view.loaded);
 
   // Lane state of the decision, selected by compare so that a port number
-  // past the lanes reads nothing
+  // past the lanes reads nothing. The slot is the one of the lane that holds
+  // the decision's stream handle, and there is at most one.
   always_comb begin
     dec_slot_ok   = 1'b0;
-    dec_slot_sh   = '0;
     dec_slot_flt  = '0;
     dec_view      = '0;
     dec_ended     = 1'b0;
@@ -142,13 +140,16 @@ module zt_psf
     dec_rx_len    = '0;
     for (int l = 0; l < LANES; l++) begin
       if (dec_lane == LANE_W'(l)) begin
-        dec_slot_ok   = slot_ok[l];
-        dec_slot_sh   = slot_sh[l];
-        dec_slot_flt  = slot_flt[l];
-        dec_view      = view[l];
         dec_ended     = ended[l];
         dec_ended_len = ended_len_r[l][0];
         dec_rx_len    = len_r[l];
+        for (int k = 0; k < LANE_SLOTS; k++) begin
+          if (slot_ok[l*LANE_SLOTS+k] && (slot_sh[l*LANE_SLOTS+k] == i_dec.sh)) begin
+            dec_slot_ok  = 1'b1;
+            dec_slot_flt = slot_flt[l*LANE_SLOTS+k];
+            dec_view     = view[l*LANE_SLOTS+k];
+          end
+        end
       end
     end
   end
@@ -284,7 +285,7 @@ module zt_psf
         if (flt.ctl.meter_en) begin
           charge[l].valid  = 1'b1;
           charge[l].meter  = flt.ctl.meter;
-          charge[l].yellow = !view[l].green;
+          charge[l].yellow = !dec_view.green;
           charge[l].len    = ended_len_r[l][0];
         end
       end
@@ -307,7 +308,7 @@ module zt_psf
         if (arm_r[l] ? arm_meter_r[l] : flt.ctl.meter_en) begin
           charge[l].valid  = 1'b1;
           charge[l].meter  = arm_r[l] ? arm_meter_idx_r[l] : flt.ctl.meter;
-          charge[l].yellow = arm_r[l] ? arm_yellow_r[l] : !view[l].green;
+          charge[l].yellow = arm_r[l] ? arm_yellow_r[l] : !dec_view.green;
           charge[l].len    = end_len;
         end
       end
@@ -410,7 +411,7 @@ module zt_psf
             arm_block_r[l]     <= flt.ctl.block_oversize;
             arm_meter_r[l]     <= flt.ctl.meter_en;
             arm_meter_idx_r[l] <= flt.ctl.meter;
-            arm_yellow_r[l]    <= !view[l].green;
+            arm_yellow_r[l]    <= !dec_view.green;
           end
           evt_r[l].drop_sgate <= match && (psf_drop == DROP_SGATE);
           evt_r[l].drop_meter <= match && (psf_drop == DROP_METER);
@@ -578,6 +579,12 @@ module zt_psf
     a_sdu_at_end :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_sdu_err[l] |-> i_rx_beat[l].valid && i_rx_beat[l].eof);
+
+    // Decision taken while both slots of its lane hold other streams
+    c_two_slots :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      dec_take && dec_need && (dec_lane == LANE_W'(l)) && slot_ok[l*LANE_SLOTS] &&
+      slot_ok[l*LANE_SLOTS+1] && (slot_sh[l*LANE_SLOTS] != slot_sh[l*LANE_SLOTS+1]));
   end
 
   a_stall_bound :

@@ -15,16 +15,16 @@ module zt_psf_filter
     input logic     [    LANE_W-1:0] i_dec_lane,
     input logic     [      SH_W-1:0] i_dec_sh,
 
-    // Slot contents
-    output logic    [NUM_BPORTS-1:0]           o_slot_ok,
-    output logic    [NUM_BPORTS-1:0][SH_W-1:0] o_slot_sh,
-    output filter_t [NUM_BPORTS-1:0]           o_slot_flt,
+    // Slot contents, LANE_SLOTS slots per lane
+    output logic    [NUM_SLOTS-1:0]           o_slot_ok,
+    output logic    [NUM_SLOTS-1:0][SH_W-1:0] o_slot_sh,
+    output filter_t [NUM_SLOTS-1:0]           o_slot_flt,
 
     // Meter of each newly loaded slot
-    output logic [NUM_BPORTS-1:0]              o_target,
-    output logic [NUM_BPORTS-1:0]              o_target_en,
-    output logic [NUM_BPORTS-1:0][METER_W-1:0] o_target_meter,
-    output logic [NUM_BPORTS-1:0]              o_refresh,
+    output logic [NUM_SLOTS-1:0]              o_target,
+    output logic [NUM_SLOTS-1:0]              o_target_en,
+    output logic [NUM_SLOTS-1:0][METER_W-1:0] o_target_meter,
+    output logic [NUM_SLOTS-1:0]              o_refresh,
 
     // Software access to the filter table
     /* verilator lint_off UNUSEDSIGNAL */
@@ -42,32 +42,34 @@ module zt_psf_filter
   // Lane slots
   // ===========================================================================
 
-  logic    [   LANES-1:0]            slot_ok_r;
-  logic    [   LANES-1:0]            slot_req_r;
-  logic    [   LANES-1:0][ SH_W-1:0] slot_sh_r;
-  logic    [   LANES-1:0][GEN_W-1:0] slot_gen_r;
-  filter_t [   LANES-1:0]            slot_flt_r;
+  logic    [NUM_SLOTS-1:0]            slot_used_r;
+  logic    [NUM_SLOTS-1:0]            slot_ok_r;
+  logic    [NUM_SLOTS-1:0]            slot_req_r;
+  logic    [NUM_SLOTS-1:0][ SH_W-1:0] slot_sh_r;
+  logic    [NUM_SLOTS-1:0][GEN_W-1:0] slot_gen_r;
+  filter_t [NUM_SLOTS-1:0]            slot_flt_r;
+  logic    [    LANES-1:0]            recent_r;
 
-  // Filter RAM: init, software, then lane reads
-  logic                              init_r;
-  logic    [    SH_W-1:0]            init_idx_r;
-  logic                              flt_en;
-  logic                              flt_we;
-  logic    [    SH_W-1:0]            flt_addr;
-  filter_t                           flt_wdata;
-  logic    [FILTER_W-1:0]            flt_rdata;
-  logic                              rd_lane_r;
-  logic    [  LANE_W-1:0]            rd_idx_r;
-  logic    [   GEN_W-1:0]            rd_gen_r;
-  logic                              rd_cmd_r;
-  logic                              cmd_pend_r;
-  logic                              cmd_write_r;
-  logic    [    SH_W-1:0]            cmd_index_r;
-  logic    [         1:0][     31:0] cmd_data_r;
-  logic                              cmd_take;
-  logic    [   LANES-1:0]            lane_take;
-  logic                              wr_now;
-  filter_t                           cmd_row;
+  // Filter RAM: init, software, then slot reads
+  logic                               init_r;
+  logic    [     SH_W-1:0]            init_idx_r;
+  logic                               flt_en;
+  logic                               flt_we;
+  logic    [     SH_W-1:0]            flt_addr;
+  filter_t                            flt_wdata;
+  logic    [ FILTER_W-1:0]            flt_rdata;
+  logic                               rd_slot_r;
+  logic    [   SLOT_W-1:0]            rd_idx_r;
+  logic    [    GEN_W-1:0]            rd_gen_r;
+  logic                               rd_cmd_r;
+  logic                               cmd_pend_r;
+  logic                               cmd_write_r;
+  logic    [     SH_W-1:0]            cmd_index_r;
+  logic    [          1:0][     31:0] cmd_data_r;
+  logic                               cmd_take;
+  logic    [NUM_SLOTS-1:0]            slot_take;
+  logic                               wr_now;
+  filter_t                            cmd_row;
 
   assign cmd_row.ctl.enable         = cmd_data_r[0][0];
   assign cmd_row.ctl.prio_any       = cmd_data_r[0][1];
@@ -84,7 +86,7 @@ module zt_psf_filter
     flt_addr  = '0;
     flt_wdata = '0;
     cmd_take  = 1'b0;
-    lane_take = '0;
+    slot_take = '0;
     if (init_r) begin
       flt_en   = 1'b1;
       flt_we   = 1'b1;
@@ -96,14 +98,14 @@ module zt_psf_filter
       flt_wdata = cmd_row;
       cmd_take  = 1'b1;
     end else begin
-      for (int l = LANES - 1; l >= 0; l--) begin
-        if (slot_req_r[l]) begin
-          flt_addr     = slot_sh_r[l];
-          lane_take    = '0;
-          lane_take[l] = 1'b1;
+      for (int c = NUM_SLOTS - 1; c >= 0; c--) begin
+        if (slot_req_r[c]) begin
+          flt_addr     = slot_sh_r[c];
+          slot_take    = '0;
+          slot_take[c] = 1'b1;
         end
       end
-      flt_en = (lane_take != '0);
+      flt_en = (slot_take != '0);
     end
   end
 
@@ -122,8 +124,8 @@ module zt_psf_filter
       .o_rdata(flt_rdata)
   );
 
-  // Filter read returned to its lane, whose slot state is selected by
-  // compare so that an index past the lanes reads nothing
+  // Filter read returned to its slot, whose state is selected by compare so
+  // that an index past the slots reads nothing
   filter_t             flt_row;
   logic                flt_load;
   logic                rd_slot_ok;
@@ -138,42 +140,85 @@ module zt_psf_filter
     rd_slot_req = 1'b0;
     rd_slot_gen = '0;
     rd_slot_hit = 1'b0;
-    for (int l = 0; l < LANES; l++) begin
-      if (rd_idx_r == LANE_W'(l)) begin
-        rd_slot_ok  = slot_ok_r[l];
-        rd_slot_req = slot_req_r[l];
-        rd_slot_gen = slot_gen_r[l];
+    for (int c = 0; c < NUM_SLOTS; c++) begin
+      if (rd_idx_r == SLOT_W'(c)) begin
+        rd_slot_ok  = slot_ok_r[c];
+        rd_slot_req = slot_req_r[c];
+        rd_slot_gen = slot_gen_r[c];
         rd_slot_hit = 1'b1;
       end
     end
   end
 
-  assign flt_load = rd_lane_r && rd_slot_hit && (rd_slot_gen == rd_gen_r) && !rd_slot_req &&
+  assign flt_load = rd_slot_r && rd_slot_hit && (rd_slot_gen == rd_gen_r) && !rd_slot_req &&
                     !rd_slot_ok;
+
+  // A write that keeps the meter of a loaded filter is copied into its slots.
+  // A write that changes METER_EN or METER reloads them, because the meter
+  // copy behind the slot must be fetched again.
+  logic [NUM_SLOTS-1:0] wr_hit;
+  logic [NUM_SLOTS-1:0] wr_copy;
+
+  always_comb begin
+    for (int c = 0; c < NUM_SLOTS; c++) begin
+      wr_hit[c] = wr_now && slot_used_r[c] && (slot_sh_r[c] == cmd_index_r);
+      wr_copy[c] = wr_hit[c] && slot_ok_r[c] &&
+                   (cmd_row.ctl.meter_en == slot_flt_r[c].ctl.meter_en) &&
+                   (!cmd_row.ctl.meter_en || (cmd_row.ctl.meter == slot_flt_r[c].ctl.meter));
+    end
+  end
 
   always_comb begin
     o_target       = '0;
     o_target_en    = '0;
     o_target_meter = '0;
-    for (int l = 0; l < LANES; l++) begin
-      if (flt_load && (rd_idx_r == LANE_W'(l))) begin
-        o_target[l]       = 1'b1;
-        o_target_en[l]    = flt_row.ctl.meter_en;
-        o_target_meter[l] = flt_row.ctl.meter;
+    for (int c = 0; c < NUM_SLOTS; c++) begin
+      if (flt_load && (rd_idx_r == SLOT_W'(c))) begin
+        o_target[c]       = 1'b1;
+        o_target_en[c]    = flt_row.ctl.meter_en;
+        o_target_meter[c] = flt_row.ctl.meter;
       end
     end
   end
 
-  // A lookup that names the stream its slot already holds keeps the slot in
-  // use and only refreshes the meter copy behind it, so that a decision of an
-  // earlier frame of the lane is not held for a refetch
-  logic [LANES-1:0] slot_keep;
+  // Slot pick per lane. A lookup that names a stream that one of the lane's
+  // slots holds keeps that slot and only refreshes the meter copy behind it.
+  // Another stream loads the slot looked up least recently, so the slot of an
+  // earlier undecided frame of the lane survives one other stream handle.
+  logic [    LANES-1:0]                 lkp_new;
+  logic [    LANES-1:0]                 dec_miss;
+  logic [    LANES-1:0][LANE_SLOTS-1:0] lkp_same;
+  logic [    LANES-1:0][LANE_SLOTS-1:0] dec_same;
+  logic [NUM_SLOTS-1:0]                 slot_keep;
+  logic [NUM_SLOTS-1:0]                 slot_load;
+  logic [NUM_SLOTS-1:0][      SH_W-1:0] slot_load_sh;
 
   always_comb begin
+    slot_keep    = '0;
+    slot_load    = '0;
+    slot_load_sh = '0;
     for (int l = 0; l < LANES; l++) begin
-      slot_keep[l] = i_lkp_rsp[l].valid && i_lkp_rsp[l].sh_valid && slot_ok_r[l] &&
-                     (slot_sh_r[l] == i_lkp_rsp[l].sh) &&
-                     !(wr_now && (slot_sh_r[l] == cmd_index_r));
+      logic lkp_sh;
+      logic victim;
+
+      lkp_sh = i_lkp_rsp[l].valid && i_lkp_rsp[l].sh_valid;
+      for (int k = 0; k < LANE_SLOTS; k++) begin
+        lkp_same[l][k] = slot_used_r[l*LANE_SLOTS+k] &&
+                         (slot_sh_r[l*LANE_SLOTS+k] == i_lkp_rsp[l].sh);
+        dec_same[l][k] = slot_used_r[l*LANE_SLOTS+k] && (slot_sh_r[l*LANE_SLOTS+k] == i_dec_sh);
+      end
+      lkp_new[l]  = lkp_sh && (lkp_same[l] == '0);
+      dec_miss[l] = !lkp_sh && i_dec_need && (i_dec_lane == LANE_W'(l)) && (dec_same[l] == '0);
+      victim      = !recent_r[l];
+
+      for (int k = 0; k < LANE_SLOTS; k++) begin
+        slot_keep[l*LANE_SLOTS+k] = lkp_sh && lkp_same[l][k] && slot_ok_r[l*LANE_SLOTS+k] &&
+                                    !wr_hit[l*LANE_SLOTS+k];
+        if ((lkp_new[l] || dec_miss[l]) && (victim == k[0])) begin
+          slot_load[l*LANE_SLOTS+k]    = 1'b1;
+          slot_load_sh[l*LANE_SLOTS+k] = lkp_new[l] ? i_lkp_rsp[l].sh : i_dec_sh;
+        end
+      end
     end
   end
 
@@ -181,16 +226,18 @@ module zt_psf_filter
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      init_r     <= 1'b1;
-      init_idx_r <= '0;
-      slot_ok_r  <= '0;
-      slot_req_r <= '0;
-      slot_sh_r  <= '0;
-      slot_gen_r <= '0;
-      slot_flt_r <= '0;
-      rd_lane_r  <= 1'b0;
-      rd_idx_r   <= '0;
-      rd_gen_r   <= '0;
+      init_r      <= 1'b1;
+      init_idx_r  <= '0;
+      slot_used_r <= '0;
+      slot_ok_r   <= '0;
+      slot_req_r  <= '0;
+      slot_sh_r   <= '0;
+      slot_gen_r  <= '0;
+      slot_flt_r  <= '0;
+      recent_r    <= '0;
+      rd_slot_r   <= 1'b0;
+      rd_idx_r    <= '0;
+      rd_gen_r    <= '0;
     end else begin
       if (init_r) begin
         init_idx_r <= init_idx_r + SH_W'(1);
@@ -199,45 +246,51 @@ module zt_psf_filter
         end
       end
 
-      rd_lane_r <= (lane_take != '0);
+      rd_slot_r <= (slot_take != '0);
       rd_idx_r  <= '0;
       rd_gen_r  <= '0;
-      for (int l = 0; l < LANES; l++) begin
-        if (lane_take[l]) begin
-          rd_idx_r <= LANE_W'(l);
-          rd_gen_r <= slot_gen_r[l];
+      for (int c = 0; c < NUM_SLOTS; c++) begin
+        if (slot_take[c]) begin
+          rd_idx_r <= SLOT_W'(c);
+          rd_gen_r <= slot_gen_r[c];
         end
       end
 
+      // Slot of the latest lookup, or of a decision that missed
       for (int l = 0; l < LANES; l++) begin
-        if (lane_take[l]) begin
-          slot_req_r[l] <= 1'b0;
+        for (int k = 0; k < LANE_SLOTS; k++) begin
+          if ((i_lkp_rsp[l].valid && i_lkp_rsp[l].sh_valid && lkp_same[l][k]) ||
+              slot_load[l*LANE_SLOTS+k]) begin
+            recent_r[l] <= k[0];
+          end
         end
-        if (flt_load && (rd_idx_r == LANE_W'(l))) begin
-          slot_ok_r[l]  <= 1'b1;
-          slot_flt_r[l] <= flt_row;
+      end
+
+      for (int c = 0; c < NUM_SLOTS; c++) begin
+        if (slot_take[c]) begin
+          slot_req_r[c] <= 1'b0;
+        end
+        if (flt_load && (rd_idx_r == SLOT_W'(c))) begin
+          slot_ok_r[c]  <= 1'b1;
+          slot_flt_r[c] <= flt_row;
         end
 
-        // A rewritten filter is read again by every lane that holds it
-        if (wr_now && (slot_sh_r[l] == cmd_index_r)) begin
-          slot_ok_r[l]  <= 1'b0;
-          slot_req_r[l] <= 1'b1;
-          slot_gen_r[l] <= slot_gen_r[l] + GEN_W'(1);
+        // Rewritten filter
+        if (wr_copy[c]) begin
+          slot_flt_r[c] <= cmd_row;
+        end else if (wr_hit[c]) begin
+          slot_ok_r[c]  <= 1'b0;
+          slot_req_r[c] <= 1'b1;
+          slot_gen_r[c] <= slot_gen_r[c] + GEN_W'(1);
         end
 
         // New stream handle from a lookup, or from a decision that missed
-        if (slot_keep[l]) begin
-          // Slot kept as it is
-        end else if (i_lkp_rsp[l].valid && i_lkp_rsp[l].sh_valid) begin
-          slot_ok_r[l]  <= 1'b0;
-          slot_req_r[l] <= 1'b1;
-          slot_sh_r[l]  <= i_lkp_rsp[l].sh;
-          slot_gen_r[l] <= slot_gen_r[l] + GEN_W'(1);
-        end else if (i_dec_need && (i_dec_lane == LANE_W'(l)) && (slot_sh_r[l] != i_dec_sh)) begin
-          slot_ok_r[l]  <= 1'b0;
-          slot_req_r[l] <= 1'b1;
-          slot_sh_r[l]  <= i_dec_sh;
-          slot_gen_r[l] <= slot_gen_r[l] + GEN_W'(1);
+        if (slot_load[c]) begin
+          slot_used_r[c] <= 1'b1;
+          slot_ok_r[c]   <= 1'b0;
+          slot_req_r[c]  <= 1'b1;
+          slot_sh_r[c]   <= slot_load_sh[c];
+          slot_gen_r[c]  <= slot_gen_r[c] + GEN_W'(1);
         end
       end
     end
@@ -309,8 +362,16 @@ module zt_psf_filter
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_target));
 
   // A read always returns to a lane
-  a_read_lane :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_lane_r |-> rd_slot_hit);
+  a_read_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_slot_r |-> rd_slot_hit);
+
+  // A stream handle sits in at most one slot of a lane
+  for (genvar l = 0; l < LANES; l++) begin : g_check
+    a_slot_unique :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(slot_used_r[l*LANE_SLOTS] && slot_used_r[l*LANE_SLOTS+1] &&
+        (slot_sh_r[l*LANE_SLOTS] == slot_sh_r[l*LANE_SLOTS+1])));
+  end
 `endif
 
 endmodule

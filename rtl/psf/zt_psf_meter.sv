@@ -1,5 +1,5 @@
 // =============================================================================
-// zt_psf_meter.sv : flow meter buckets, charges and lane copies
+// zt_psf_meter.sv : flow meter buckets, charges and slot copies
 // =============================================================================
 
 module zt_psf_meter
@@ -9,12 +9,12 @@ module zt_psf_meter
     input logic i_clk,
     input logic i_rst_n,
 
-    // Lane slots
-    input  logic        [NUM_BPORTS-1:0]              i_target,
-    input  logic        [NUM_BPORTS-1:0]              i_target_en,
-    input  logic        [NUM_BPORTS-1:0][METER_W-1:0] i_target_meter,
-    input  logic        [NUM_BPORTS-1:0]              i_refresh,
-    output meter_view_t [NUM_BPORTS-1:0]              o_view,
+    // Filter slots
+    input  logic        [NUM_SLOTS-1:0]              i_target,
+    input  logic        [NUM_SLOTS-1:0]              i_target_en,
+    input  logic        [NUM_SLOTS-1:0][METER_W-1:0] i_target_meter,
+    input  logic        [NUM_SLOTS-1:0]              i_refresh,
+    output meter_view_t [NUM_SLOTS-1:0]              o_view,
 
     // Charges of passed frames
     input charge_t [NUM_BPORTS-1:0] i_charge,
@@ -46,7 +46,7 @@ module zt_psf_meter
   typedef struct packed {
     op_e                kind;
     logic [METER_W-1:0] meter;
-    logic [LANE_W-1:0]  lane;
+    logic [SLOT_W-1:0]  slot;
     logic [GEN_W-1:0]   gen;
     logic               yellow;
     logic [LEN_W-1:0]   len;
@@ -96,16 +96,16 @@ module zt_psf_meter
   end
 
   // ===========================================================================
-  // Lane copies
+  // Slot copies
   // ===========================================================================
 
-  logic       [      LANES-1:0]              used_r;
-  logic       [      LANES-1:0]              want_r;
-  logic       [      LANES-1:0]              loaded_r;
-  logic       [      LANES-1:0][METER_W-1:0] meter_r;
-  logic       [      LANES-1:0][  GEN_W-1:0] gen_r;
-  meter_cfg_t [      LANES-1:0]              cfg_r;
-  bucket_t    [      LANES-1:0]              bucket_r;
+  logic       [  NUM_SLOTS-1:0]              used_r;
+  logic       [  NUM_SLOTS-1:0]              want_r;
+  logic       [  NUM_SLOTS-1:0]              loaded_r;
+  logic       [  NUM_SLOTS-1:0][METER_W-1:0] meter_r;
+  logic       [  NUM_SLOTS-1:0][  GEN_W-1:0] gen_r;
+  meter_cfg_t [  NUM_SLOTS-1:0]              cfg_r;
+  bucket_t    [  NUM_SLOTS-1:0]              bucket_r;
 
   // ===========================================================================
   // Pending charges, two per lane
@@ -159,14 +159,14 @@ module zt_psf_meter
   endfunction
 
   // Issue pick
-  op_t                      issue;
-  logic [  LANES-1:0]       charge_take;
-  logic [  LANES-1:0]       fetch_take;
-  logic                     cmd_take;
-  logic                     cmd_pend_r;
-  logic                     cmd_write_r;
-  logic [METER_W-1:0]       cmd_index_r;
-  logic [        3:0][31:0] cmd_data_r;
+  op_t                        issue;
+  logic [    LANES-1:0]       charge_take;
+  logic [NUM_SLOTS-1:0]       fetch_take;
+  logic                       cmd_take;
+  logic                       cmd_pend_r;
+  logic                       cmd_write_r;
+  logic [  METER_W-1:0]       cmd_index_r;
+  logic [          3:0][31:0] cmd_data_r;
 
   always_comb begin
     issue       = '0;
@@ -187,7 +187,6 @@ module zt_psf_meter
           if (pend_r[l][0].valid && !blocked(pend_r[l][0].meter, flight_wr, flight_meter)) begin
             issue.kind     = OP_CHARGE;
             issue.meter    = pend_r[l][0].meter;
-            issue.lane     = LANE_W'(l);
             issue.yellow   = pend_r[l][0].yellow;
             issue.len      = pend_r[l][0].len;
             charge_take    = '0;
@@ -195,14 +194,14 @@ module zt_psf_meter
           end
         end
         if (charge_take == '0) begin
-          for (int l = LANES - 1; l >= 0; l--) begin
-            if (want_r[l] && !blocked(meter_r[l], flight_wr, flight_meter)) begin
+          for (int c = NUM_SLOTS - 1; c >= 0; c--) begin
+            if (want_r[c] && !blocked(meter_r[c], flight_wr, flight_meter)) begin
               issue.kind    = OP_FETCH;
-              issue.meter   = meter_r[l];
-              issue.lane    = LANE_W'(l);
-              issue.gen     = gen_r[l];
+              issue.meter   = meter_r[c];
+              issue.slot    = SLOT_W'(c);
+              issue.gen     = gen_r[c];
               fetch_take    = '0;
-              fetch_take[l] = 1'b1;
+              fetch_take[c] = 1'b1;
             end
           end
         end
@@ -416,7 +415,7 @@ module zt_psf_meter
   end
 
   // ===========================================================================
-  // Lane copies: load, charge, tick
+  // Slot copies: load, write, charge, tick
   // ===========================================================================
 
   always_ff @(posedge i_clk) begin
@@ -429,66 +428,70 @@ module zt_psf_meter
       cfg_r    <= '0;
       bucket_r <= '0;
     end else begin
-      for (int l = 0; l < LANES; l++) begin
+      for (int c = 0; c < NUM_SLOTS; c++) begin
         logic [LEN_W-1:0] take_c;
         logic [LEN_W-1:0] take_e;
         logic             hit;
 
-        hit    = used_r[l] && loaded_r[l] && (meter_r[l] == s3_r.meter);
+        hit    = used_r[c] && loaded_r[c] && (meter_r[c] == s3_r.meter);
         take_c = (hit && (s3_r.kind == OP_CHARGE) && !s3_r.yellow) ? s3_r.len : '0;
         take_e = (hit && (s3_r.kind == OP_CHARGE) && s3_r.yellow) ? s3_r.len : '0;
-        bucket_r[l] <= refill(
-            bucket_r[l],
-            cfg_r[l].cbs,
-            cfg_r[l].ebs,
-            cfg_r[l].cf,
-            REFILL_W'(cfg_r[l].cir),
-            REFILL_W'(cfg_r[l].eir),
+        bucket_r[c] <= refill(
+            bucket_r[c],
+            cfg_r[c].cbs,
+            cfg_r[c].ebs,
+            cfg_r[c].cf,
+            REFILL_W'(cfg_r[c].cir),
+            REFILL_W'(cfg_r[c].eir),
             take_c,
             take_e
         );
 
-        if (fetch_take[l]) begin
-          want_r[l] <= 1'b0;
+        if (fetch_take[c]) begin
+          want_r[c] <= 1'b0;
         end
 
-        if ((s3_r.kind == OP_FETCH) && (s3_r.lane == LANE_W'(l)) && (s3_r.gen == gen_r[l])) begin
-          loaded_r[l] <= 1'b1;
-          cfg_r[l]    <= s3_cfg_r;
-          bucket_r[l] <= s3_now;
-        end
-
-        // A rewritten meter is fetched again by every lane that holds it
-        if ((s3_r.kind == OP_WRITE) && used_r[l] && (meter_r[l] == s3_r.meter)) begin
-          loaded_r[l] <= 1'b0;
-          want_r[l]   <= 1'b1;
-          gen_r[l]    <= gen_r[l] + GEN_W'(1);
+        if ((s3_r.kind == OP_FETCH) && (s3_r.slot == SLOT_W'(c)) && (s3_r.gen == gen_r[c])) begin
+          loaded_r[c] <= 1'b1;
+          cfg_r[c]    <= s3_cfg_r;
+          bucket_r[c] <= s3_now;
         end
 
         // Refresh of a loaded copy, which stays in use until the fetch returns
-        if (i_refresh[l] && used_r[l] && loaded_r[l]) begin
-          want_r[l] <= 1'b1;
-          gen_r[l]  <= gen_r[l] + GEN_W'(1);
+        if (i_refresh[c] && used_r[c] && loaded_r[c]) begin
+          want_r[c] <= 1'b1;
+          gen_r[c]  <= gen_r[c] + GEN_W'(1);
         end
 
-        if (i_target[l]) begin
-          used_r[l]   <= i_target_en[l];
-          loaded_r[l] <= 1'b0;
-          want_r[l]   <= i_target_en[l];
-          meter_r[l]  <= i_target_meter[l];
-          gen_r[l]    <= gen_r[l] + GEN_W'(1);
+        // A rewritten meter is copied into every slot that holds it, in the
+        // cycle of its RAM write, so that no decision waits for a fetch. A
+        // fetch in flight read the old row and is dropped.
+        if ((s3_r.kind == OP_WRITE) && used_r[c] && (meter_r[c] == s3_r.meter)) begin
+          loaded_r[c] <= 1'b1;
+          want_r[c]   <= 1'b0;
+          cfg_r[c]    <= wr_row.cfg;
+          bucket_r[c] <= wr_row.bucket;
+          gen_r[c]    <= gen_r[c] + GEN_W'(1);
+        end
+
+        if (i_target[c]) begin
+          used_r[c]   <= i_target_en[c];
+          loaded_r[c] <= 1'b0;
+          want_r[c]   <= i_target_en[c];
+          meter_r[c]  <= i_target_meter[c];
+          gen_r[c]    <= gen_r[c] + GEN_W'(1);
         end
       end
     end
   end
 
   always_comb begin
-    for (int l = 0; l < LANES; l++) begin
-      o_view[l].loaded      = loaded_r[l];
-      o_view[l].green       = (bucket_r[l].c >= BUCKET_W'(ONE_BYTE));
-      o_view[l].yellow      = (bucket_r[l].e >= BUCKET_W'(ONE_BYTE));
-      o_view[l].drop_yellow = cfg_r[l].drop_yellow;
-      o_view[l].mark_red_en = cfg_r[l].mark_red_en;
+    for (int c = 0; c < NUM_SLOTS; c++) begin
+      o_view[c].loaded      = loaded_r[c];
+      o_view[c].green       = (bucket_r[c].c >= BUCKET_W'(ONE_BYTE));
+      o_view[c].yellow      = (bucket_r[c].e >= BUCKET_W'(ONE_BYTE));
+      o_view[c].drop_yellow = cfg_r[c].drop_yellow;
+      o_view[c].mark_red_en = cfg_r[c].mark_red_en;
     end
   end
 

@@ -22,6 +22,14 @@ package zt_psf_pkg;
   // no decision and no slot.
   localparam int ENDED_SLOTS = 3;
 
+  // Filter and meter slots of each lane. The lookup of a new stream handle
+  // loads the slot that the lane looked up least recently, so the slot of an
+  // undecided frame is kept while the later frames of its lane carry at most
+  // one other stream handle.
+  localparam int LANE_SLOTS = 2;
+  localparam int NUM_SLOTS = NUM_BPORTS * LANE_SLOTS;
+  localparam int SLOT_W = $clog2(NUM_SLOTS);
+
   // Token arithmetic, buckets in 2^-12 bytes
   localparam int FRAC_BITS = 12;
   localparam int RATE_W = 16;

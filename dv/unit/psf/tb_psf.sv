@@ -880,6 +880,7 @@ module tb_psf;
 
   `include "tb_psf_tests.svh"
   `include "tb_psf_sgate.svh"
+  `include "tb_psf_alternate.svh"
 
   // ===========================================================================
   // Main

@@ -1349,6 +1349,7 @@ task automatic run_test(string name);
     "sg_short":  test_sg_short();
     "sdu_count": test_sdu_count();
     "sg_cover":  test_sg_cover();
+    "alternate": test_alternate();
     default:     fail($sformatf("unknown test %s", name));
   endcase
 endtask
