@@ -4,6 +4,22 @@
 
 bit alt_active;
 int alt_frames;
+int alt_two_slots;
+
+// Decisions taken while both slots of their lane hold loaded streams, counted
+// from a thread of this case alone so that the other cases keep their random
+// streams
+task automatic alt_count_slots();
+  while (alt_active) begin
+    @(posedge clk);
+    if (dec_in.valid && dec_in_ready && u_dut.dec_need) begin
+      int c;
+      c = zt_psf_pkg::LANE_SLOTS * int'(dec_in.in_port);
+      if (u_dut.slot_ok[c] && u_dut.slot_ok[c+1] && (u_dut.slot_sh[c] != u_dut.slot_sh[c+1]))
+        alt_two_slots++;
+    end
+  end
+endtask
 
 // Frames of 64 to 100 bytes at the minimum spacing, alternating two stream
 // handles. Each decision comes after the lookup of the frame behind it, which
@@ -45,11 +61,13 @@ task automatic test_alternate();
   write_filter(81, flt(1, 1, 0, 1, 1518, 1, 41, 0));
   used_sh = '{80, 81};
 
-  stalls     = 0;
-  alt_frames = 0;
+  stalls        = 0;
+  alt_frames    = 0;
+  alt_two_slots = 0;
   alt_active = 1;
   fork
     alt_rewrites(80, 81, 40, 41);
+    alt_count_slots();
   join_none
   for (int l = 0; l < LANES; l += 4) begin
     automatic int ll = l;
@@ -65,7 +83,10 @@ task automatic test_alternate();
 
   if (alt_frames != 180) fail($sformatf("alternate: %0d frames sent", alt_frames));
   if (stalls != 0) fail($sformatf("alternate: decisions held %0d cycles", stalls));
-  $display("tb_psf: alternate frames %0d held cycles %0d", alt_frames, stalls);
+  if (alt_two_slots < 100)
+    fail($sformatf("alternate: only %0d decisions met two loaded slots", alt_two_slots));
+  $display("tb_psf: alternate frames %0d held cycles %0d two slots %0d", alt_frames, stalls,
+           alt_two_slots);
 endtask
 
 // A decision of the case is never held once it is presented
