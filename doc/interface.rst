@@ -618,17 +618,19 @@ each (``a_stall_bound`` in ``zt_psf``):
 - Software changes METER_EN or METER of a filter that a slot holds.
 
 The number of such holds ahead of one decision is not bounded, so the waits
-above, and the 93 cycles of section 4.6, hold only for lanes that carry at
-most two streams and while software keeps the meter of every filter in use.
+above, and the 93 cycles of section 4.6, hold only where none of these cases
+arises.
 A single hold of 32 cycles fits the further wait of the parser and of the
 ingress writer, but not that of the stream filter's ended frames.
 
 The stream filter also holds a decision while its counter event queue (eight
-events) has one place or none left. The queue gets one event per decision and
-adds one every two cycles, less two cycles for each counter read, and a
-counter read takes at least six cycles from one TBL_CMD write to the next, so
-at admission's rate of one decision every three cycles the queue does not
-grow. This is worked out here and not asserted or proven.
+events) has one place or none left. The queue gets at most one event per
+decision and passes one to its RAM every two cycles, apart from the two
+cycles of each counter read, which software issues one at a time. At
+admission's rate of one decision every three cycles it is therefore not
+expected to fill. The assertion ``a_cnt_no_hold`` in ``zt_psf`` checks in simulation that
+no decision is held for the counter queue while decisions have come at most
+one every three cycles since reset. It is not proven.
 
 The arbiter asserts the limit of 16 decisions of other lanes for every lane
 (``a_lane_wait`` in ``zt_fdb_arb``). The forwarding table testbench (``make

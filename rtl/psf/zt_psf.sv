@@ -590,6 +590,27 @@ module zt_psf
   a_stall_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     dec_stall && init_done |-> ##[0:32] !dec_stall);
+
+  // While decisions have come at most one every three cycles since reset, as
+  // admission takes them, the counter queue never holds one
+  logic [1:0] take_since_r;
+  logic       rate_kept_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      take_since_r <= 2'd3;
+      rate_kept_r  <= 1'b1;
+    end else begin
+      take_since_r <= dec_take ? 2'd1 : ((take_since_r == 2'd3) ? 2'd3 : take_since_r + 2'd1);
+      if (dec_take && (take_since_r != 2'd3)) begin
+        rate_kept_r <= 1'b0;
+      end
+    end
+  end
+
+  a_cnt_no_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rate_kept_r && i_dec.valid |-> !cnt_full);
 `endif
 
 endmodule

@@ -25,7 +25,7 @@ package zt_psf_pkg;
   // Filter and meter slots of each lane. The lookup of a new stream handle
   // loads the slot that the lane looked up least recently, so the slot of an
   // undecided frame is kept while the later frames of its lane carry at most
-  // one other stream handle.
+  // one other stream handle. The slot pick is written for two slots.
   localparam int LANE_SLOTS = 2;
   localparam int NUM_SLOTS = NUM_BPORTS * LANE_SLOTS;
   localparam int SLOT_W = $clog2(NUM_SLOTS);
