@@ -199,17 +199,39 @@ sgate_pending         32 k      Three stream gate list changes, writes of the ad
 octet_counters        15 k      RX_BYTES and TX_BYTES of every port read as 64-bit values
                                 through the high-word latch, grown by exactly the bytes
                                 received and sent (known failure)
-chain_short           798 k     Two switches between the ideal grandmaster and slave, E2E
-                                one-step and P2P two-step, idle and loaded both ways, 4,096
-                                cycles per Sync
+chain_short           600 k     Two switches between the ideal grandmaster and slave, E2E
+                                one-step and P2P two-step, each locked from cold in 24 Syncs
+                                and measured over 24 Syncs idle and 24 loaded both ways,
+                                4,096 cycles per Sync
 ====================  ========  ============================================================
 
 ``chain_short`` has its own testbench top (``dv/tb/tb_chain.sv``) with two
-``zt_top`` instances. The release runs of ``make release-test`` are
-``tc_rollover`` (a seconds rollover during residence, 3.9 million cycles),
-``ts_accuracy_full`` (48,000 two-step messages), ``servo_lock`` (lock from
-±100 ppm and ±10 us at 128 Syncs per second, four runs of about 20 million
-cycles) and ``chain_full`` (the chain at 128 Syncs per second).
+``zt_top`` instances. In each mode the Sync after the idle span starts the
+background traffic and is not counted, so that the loaded span starts with
+full queues.
+
+The release runs of ``make release-test`` are given in the following table.
+The make variables in the table set their spans, and a run with a span other
+than the default is reported with its span.
+
+================  ===========  =====================================================
+Test              Cycles       Stimulus and span
+================  ===========  =====================================================
+tc_rollover       3.9 M        A seconds rollover during residence
+ts_accuracy_full  1.7 M        48,000 two-step messages
+servo_lock        19.5 M       Lock from ±100 ppm and ±10 us at 128 Syncs per second
+                  a case       in four cases (E2E +100 ppm and +10 us, E2E -100 ppm
+                               and -10 us, P2P +100 ppm and -10 us, P2P -100 ppm and
+                               +10 us), 40 Syncs each (``SERVO_LOCK_CASES``,
+                               ``SERVO_LOCK_SYNCS``)
+chain_full        5.9 M        The chain at 128 Syncs per second (488,281 cycles),
+                  a mode       E2E one-step and P2P two-step (``CHAIN_MODES``). Each
+                               mode starts warm, with ADJ seeded with the rate of
+                               the switch's clock and the ToD within 15 ns, locks
+                               over 3 Syncs (``CHAIN_LOCK_SYNCS``) and is measured
+                               over 4 Syncs idle and 4 loaded
+                               (``CHAIN_MEASURE_SYNCS``)
+================  ===========  =====================================================
 
 2.1 CI spans
 ------------
@@ -461,8 +483,9 @@ only to the depth at which its covers are reached, so a bounded proof runs at
 least to the step of its deepest cover. ``make formal`` runs the proof, cover
 and witness tasks.
 It fails on a missing tool, an error, an undecided proof, a time-out, an
-unreached cover or a job without both tasks, and prints the step of every cover
-and the process time of every task. ``make formal-full`` runs the deeper tasks,
+unreached cover, a job without both tasks or an input of a unit that the harness
+leaves without a connection, and prints the step of every cover and the process
+time of every task. ``make formal-full`` runs the deeper tasks,
 which are too long for every landing. A witness task holds one deep cover
 written as an assertion (``w_*``) that must fail, with every other assertion
 removed, because abc bmc3 finds such a trace far sooner than the cover search
@@ -494,43 +517,53 @@ Free list, links and egress counts        abc bmc3     7 steps       step 6    P
 (zt_qm_buf_fv)
 Full multicast round of a cell            abc bmc3     witness       step 19   PASS    make formal-full
 (zt_qm_buf_fv)                                         only
+Ended frames of a stream filter lane      smtbmc       unbounded,    step 34   PASS    make formal
+(zt_psf_dec_fv)                           k-induction  depth 4
+Queue of ended frames filled and drained  abc bmc3     witness       step 101  PASS    make formal-full
+(zt_psf_dec_fv)                                        only
 Every harness, random resets and          simulator    200,000                 PASS    make formal-sim
 clock phases                                           cycles,
                                                        seeds 1 to 3
 ========================================  ===========  ============  ========  ======  ================
 
-In the run of ``make formal`` on revision e9c3f0d with FORMAL_PAR=2, the
-fourteen tasks took the times of the following table, as sby reports them. The
-process times add up to 391 s (6.5 minutes). The wall times are those of a
-shared machine whose load average stood near 60 on eight cores during the run,
-so they are far longer than the process times, and the target took about 10.5
-minutes of wall time.
+In the run of ``make formal`` on revision 8345da0 with FORMAL_PAR=2, the
+sixteen tasks took the times of the following table, as sby reports them. The
+process times add up to 430 s (7.2 minutes). The wall times are those of a
+shared machine whose load average stood near 30 during the run, so they are far
+longer than the process times, and the target took about 7.5 minutes of wall
+time. The buffer proof (``qm_buf.proof``) took 101 s of process time before the
+link walker took its present interface, and takes 165 s now.
 
 ====================  ==========  ==============
 Task                  Wall (s)    Process (s)
 ====================  ==========  ==============
-cdc_fifo.proof        143         43
-cdc_fifo.witness      56          19
-rr.proof              24          8
-rr.cover              6           1
-parse_dec.proof       15          3
-parse_dec.cover       12          3
-gcl_sel.proof         10          2
-gcl_sel.cover         7           2
-qm_free.proof         245         87
-qm_free.cover         13          3
-qm_walk.proof         184         67
-qm_walk.cover         132         46
-qm_buf.proof          303         101
-qm_buf.cover          21          6
-Sum                   1171        391
+cdc_fifo.proof        74          40
+cdc_fifo.witness      33          18
+rr.proof              10          6
+rr.cover              3           1
+parse_dec.proof       8           3
+parse_dec.cover       7           2
+gcl_sel.proof         5           2
+gcl_sel.cover         6           2
+psf_dec.proof         14          5
+psf_dec.witness       21          8
+qm_free.proof         122         74
+qm_free.cover         5           3
+qm_walk.proof         69          53
+qm_walk.cover         47          40
+qm_buf.proof          250         165
+qm_buf.cover          16          8
+Sum                   690         430
 ====================  ==========  ==============
 
 The tasks of ``make formal-full`` were run one at a time with their make
-targets rather than in one run of the target. ``cdc_fifo.deep`` took 393 s of
-process time, ``cdc_fifo.deep_witness`` 59 s, ``qm_buf.deep_witness`` 112 s and
-``qm_free.deep_cover`` 6 s, and all four passed. ``qm_free.deep`` was not run to
-its end.
+targets rather than in one run of the target. On an earlier revision, before
+the buffer's change of the link walker, ``cdc_fifo.deep`` took 393 s of process
+time, ``cdc_fifo.deep_witness`` 59 s, ``qm_buf.deep_witness`` 112 s and
+``qm_free.deep_cover`` 6 s, and all four passed. They were not run again on
+this revision. ``qm_free.deep`` was not run to its end. On this revision
+``psf_dec.deep_witness`` took 22 s of process time and passed, and
+``psf_dec.deep_cover`` 169 s, and both passed.
 
 4.1 Receive FIFO
 ----------------
@@ -633,6 +666,10 @@ a_done_owner            A copy is reported done only to the reader that asked
 a_last_copy             o_last is raised with the last copy of a frame and with no other
 ======================  ==================================================================
 
+In both harnesses the walker takes one job input for each writer and reader,
+its class input is tied to zero and its release record (``o_walk_rel``) is left
+open, so no property checks the release of a chain's charge.
+
 The buffer harness (``zt_qm_buf_fv``) wires the free list, the link RAM with
 its walker and the egress count RAM together, as the buffer does. The walker
 returns its cells through the free list's last return port, and the three ports
@@ -693,7 +730,7 @@ frame and the walk of a dropped chain, but not the walk of a multicast frame
 after its last copy (about 12 steps). The buffer proof shows its properties for
 7 steps only, which reach allocation, a link written on an allocated cell and
 returns from the ports. Its runs grow too fast for a longer bound: the 7-step
-run takes about 100 s of process time, and a multicast decision on a linked
+run takes about 165 s of process time, and a multicast decision on a linked
 cell needs 8 steps.
 
 The witness of the full round of a cell (``w_round``) is reached at step 19, in
@@ -801,14 +838,90 @@ at depth 20. The cover ``c_urgent_first`` (step 2) passes a waiting request
 with an urgent one, and ``c_longest_wait`` (step 10) grants a requester after
 eight lost picks, the longest wait the bound allows.
 
-4.6 Open items
+4.6 Ended frames of a stream filter lane
+----------------------------------------
+
+The stream filter keeps, for each lane, the frames that have ended before their
+decision, oldest first, in ENDED_SLOTS (3) slots. The harness (``zt_psf_dec_fv``)
+instantiates the whole of ``zt_psf`` and checks lane 0 against its own record of
+the lane: the frame being received, its length in bytes and whether it has been
+decided, and the lengths of the ended frames that wait. The lanes are built by one
+loop, so lane 0 stands for every lane, but the other lanes are not checked.
+
+The free inputs are masked to what a lane can present. A beat of lane 0 starts a
+frame exactly when none is open. A decision of lane 0 comes only while an ended
+frame waits or the frame being received is undecided, so decisions come in
+frame order and none is given to a frame shorter than MIN_FRAME that was not
+kept. An undecided frame of MIN_FRAME bytes or more never ends while three ended
+frames wait, unless the oldest is decided in the same cycle. This is the bound
+of the parser's decisions of one lane (Zanzibar-TSN interface, section 4.7). The
+filter, meter, stream gate, counter and register units are cut at their outputs
+for the proof, so their answers (stream handle match, meter view, gate states,
+the counter queue's full flag and the end of initialization) are free on every
+step. The properties are listed in the following table.
+
+======================  ==================================================================
+Property                Statement
+======================  ==================================================================
+a_ended_held            The slots in use are exactly those of the record, packed from
+                        slot 0, so no ended frame is lost or added
+a_ended_len             Each slot in use holds the length of its frame in the record,
+                        oldest in slot 0
+a_dec_oldest            A decision of the lane while ended frames wait is applied to the
+                        oldest one, with that frame's length
+a_dec_current           A decision of the lane while none waits is applied to the frame
+                        being received, with its length so far
+a_ended_bound           No ended frame is added to a full queue unless one leaves in the
+                        same cycle
+a_lane_state            The lane's frame flag, length and decided flag match the record
+======================  ==================================================================
+
+The proof is unbounded, by k-induction at depth 4. The covers are listed in the
+following table.
+
+===============  ====  ==============================================================
+Cover            Step  Behaviour
+===============  ====  ==============================================================
+c_kept           34    One ended frame waits for its decision
+c_full           98    Three ended frames wait, the queue's depth
+c_full_turn      129   At depth 3, the oldest frame is decided in the cycle in which
+                       another one ends (make formal-full)
+c_drained        101   After the queue was full, the last waiting frame is decided
+===============  ====  ==============================================================
+
+``make formal`` runs the proof and ``c_kept`` as the witness ``w_kept``. ``make
+formal-full`` runs ``c_drained`` as the witness ``w_drained`` (22 s of process
+time) and the four covers at 132 steps (``psf_dec.deep_cover``, 169 s), which
+give the steps of the table. The witness and cover searches are guided along
+frames of exactly MIN_FRAME bytes on lane 0, with decisions of lane 0 only once
+the queue is full. A frame of MIN_FRAME bytes takes 32 beats, so no trace fills
+the queue sooner. The proof is unbounded, so its reach does not end at a cover,
+but a queue filled to its depth and drained in order is shown only by ``make
+formal-full`` and by the simulation.
+
+The proof does not cover the decision itself (the drop, the class and the
+counter events), the end checks of a frame decided before its end (``arm_r``),
+the charges to the meters or any unit behind the cut. The per-lane bound is
+taken from the parser and is not proven here, and the parser's decision queue
+proof (section 4.4) keeps a frame from a full queue, so a frame that the parser
+meets with a full queue is covered by neither proof. In the simulation the full
+filter runs with its units, decisions carry no stream handle, lane 0 alone
+receives frames of 1 to about 80 beats, and decisions are held back in spells
+so that the queue fills. The run fails if fewer than 300 decisions of ended
+frames are seen or the queue fills fewer than 50 times.
+
+4.7 Open items
 --------------
 
 The following are not proven, and are listed with their reasons.
 
-* The decision queues of the stream filters (the ended-frame slots in
-  ``zt_psf``) have no harness. The unit has no small boundary around its queue,
-  and the harness was not written.
+* The spare invariant of the buffer (``a_spare_cover``: the free list holds at
+  least the unused reserves of all queues and the cells owed to the writers'
+  stores) has no proof. The admission and the writers take their sizes from
+  the package constants, with no parameters for a reduced size, and a proof
+  at full size was not attempted.
+* Only lane 0 of the stream filter is checked, with the filter's units cut
+  (section 4.6).
 * The order of frames within an egress queue (``zt_qm_adm``) is not proven.
   ``a_walk_order`` covers the order of cells within a chain handed to the
   walker only. The queue state is sized by the package constants, with no
@@ -822,7 +935,7 @@ The following are not proven, and are listed with their reasons.
 * A frame offered to a full decision queue of a parser lane is kept from the
   queue by the harness, so the proof says nothing about such a frame.
 
-4.7 Deliberate test bugs
+4.8 Deliberate test bugs
 ------------------------
 
 Each proof was checked against one-line faults planted by hand in a copy of the
@@ -845,11 +958,17 @@ zt_qm_buf_fv        The walker keeps its cell instead of the next one    a_walk_
                                                                          make formal-sim, seed 1
 zt_gcl_sel_fv       The blocking after a grant never ends                a_progress, step 7
 zt_gcl_sel_fv       The guard band refuses a frame that fits exactly     a_grant_top, step 3
+zt_psf_dec_fv       The end of a frame decided before it is still kept   a_ended_held, induction
+                                                                         step
+zt_psf_dec_fv       The slot lengths are not shifted when the oldest     a_ended_len (slot 1),
+                    ended frame is decided                               induction step
 ==================  ===================================================  ==========================
 
 The rows of zt_qm_free_fv, zt_qm_walk_fv and zt_gcl_sel_fv were run on an
 earlier revision of their harnesses, at the same bounds and without the covers,
-and were not run again.
+and were not run again. Both faults of zt_psf_dec_fv need more than the 4 steps
+of the base case to show, so the proof ends undecided with a failed induction
+step, which fails ``make formal``.
 
 5 Cover points
 ==============
