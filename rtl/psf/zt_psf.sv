@@ -55,6 +55,7 @@ module zt_psf
   logic        [      SEC_W-1:0]              sg_admin_base_sec;
   logic        [       NS_W-1:0]              sg_admin_base_ns;
 
+  logic        [  NUM_SLOTS-1:0]              slot_used;
   logic        [  NUM_SLOTS-1:0]              slot_ok;
   logic        [  NUM_SLOTS-1:0][   SH_W-1:0] slot_sh;
   filter_t     [  NUM_SLOTS-1:0]              slot_flt;
@@ -62,6 +63,12 @@ module zt_psf
   logic        [  NUM_SLOTS-1:0]              target_en;
   logic        [  NUM_SLOTS-1:0][METER_W-1:0] target_meter;
   logic        [  NUM_SLOTS-1:0]              refresh;
+  logic                                       stage;
+  logic        [    METER_W-1:0]              stage_meter;
+  logic                                       stage_ready;
+  logic                                       commit;
+  logic        [  NUM_SLOTS-1:0]              commit_slots;
+  logic                                       commit_en;
   meter_view_t [  NUM_SLOTS-1:0]              view;
   charge_t     [      LANES-1:0]              charge;
 
@@ -453,6 +460,7 @@ module zt_psf
       .i_dec_need    (dec_need),
       .i_dec_lane    (dec_lane),
       .i_dec_sh      (i_dec.sh),
+      .o_slot_used   (slot_used),
       .o_slot_ok     (slot_ok),
       .o_slot_sh     (slot_sh),
       .o_slot_flt    (slot_flt),
@@ -460,6 +468,12 @@ module zt_psf
       .o_target_en   (target_en),
       .o_target_meter(target_meter),
       .o_refresh     (refresh),
+      .o_stage       (stage),
+      .o_stage_meter (stage_meter),
+      .i_stage_ready (stage_ready),
+      .o_commit      (commit),
+      .o_commit_slots(commit_slots),
+      .o_commit_en   (commit_en),
       .i_cmd         (flt_cmd),
       .o_done        (flt_done),
       .o_init_done   (flt_init_done)
@@ -473,6 +487,12 @@ module zt_psf
       .i_target_meter(target_meter),
       .i_refresh     (refresh),
       .o_view        (view),
+      .i_stage       (stage),
+      .i_stage_meter (stage_meter),
+      .o_stage_ready (stage_ready),
+      .i_commit      (commit),
+      .i_commit_slots(commit_slots),
+      .i_commit_en   (commit_en),
       .i_charge      (charge),
       .i_cmd         (meter_cmd),
       .o_done        (meter_done),
@@ -580,16 +600,38 @@ module zt_psf
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_sdu_err[l] |-> i_rx_beat[l].valid && i_rx_beat[l].eof);
 
-    // Decision taken while both slots of its lane hold other streams
-    c_two_slots :
+    // Decision taken while every slot of its lane holds a loaded stream
+    c_full_lane :
     cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      dec_take && dec_need && (dec_lane == LANE_W'(l)) && slot_ok[l*LANE_SLOTS] &&
-      slot_ok[l*LANE_SLOTS+1] && (slot_sh[l*LANE_SLOTS] != slot_sh[l*LANE_SLOTS+1]));
+      dec_take && dec_need && (dec_lane == LANE_W'(l)) &&
+      (slot_ok[l*LANE_SLOTS+:LANE_SLOTS] == '1));
+  end
+
+  // A slot is ready within LOAD_CYCLES of its load, so a decision that waits
+  // for its slot waits no longer
+  localparam int WAIT_W = 6;
+
+  for (genvar c = 0; c < NUM_SLOTS; c++) begin : g_slot
+    logic                     ready;
+    logic [WAIT_W-1:0] wait_r;
+
+    assign ready = slot_ok[c] && (!slot_flt[c].ctl.meter_en || view[c].loaded);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || !init_done || !slot_used[c] || ready) begin
+        wait_r <= '0;
+      end else if (wait_r != '1) begin
+        wait_r <= wait_r + 1'b1;
+      end
+    end
+
+    a_load_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(wait_r) <= LOAD_CYCLES);
   end
 
   a_stall_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    dec_stall && init_done |-> ##[0:32] !dec_stall);
+    dec_stall && init_done |-> ##[0:LOAD_CYCLES] !dec_stall);
 
   // While decisions have come at most one every three cycles since reset, as
   // admission takes them, the counter queue never holds one
@@ -611,6 +653,10 @@ module zt_psf
   a_cnt_no_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     rate_kept_r && i_dec.valid |-> !cnt_full);
+
+  a_cnt_depth :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rate_kept_r |-> (u_cnt.count_r <= 3));
 `endif
 
 endmodule

@@ -148,14 +148,16 @@ module zt_psf_cnt
   logic                   a_take_cmd;
   logic                   b_take_cmd;
 
-  // A counter read and clear goes ahead of the queued events
+  // A counter read and clear goes ahead of the decision events while fewer
+  // than two wait. Decisions come at most one every three cycles and an
+  // update takes two, so the queue then never holds more than three.
   always_comb begin
     a_pick_sh  = '0;
     a_pick_inc = '0;
     a_take_cmd = 1'b0;
     dec_pop    = 1'b0;
     if (!init_r && !a_wr_r) begin
-      if (cmd_a_r) begin
+      if (cmd_a_r && (count_r < (FIFO_A + 1)'(2))) begin
         a_take_cmd = 1'b1;
         a_pick_sh  = cmd_index_r;
       end else if (count_r != '0) begin

@@ -16,6 +16,7 @@ module zt_psf_filter
     input logic     [      SH_W-1:0] i_dec_sh,
 
     // Slot contents, LANE_SLOTS slots per lane
+    output logic    [NUM_SLOTS-1:0]           o_slot_used,
     output logic    [NUM_SLOTS-1:0]           o_slot_ok,
     output logic    [NUM_SLOTS-1:0][SH_W-1:0] o_slot_sh,
     output filter_t [NUM_SLOTS-1:0]           o_slot_flt,
@@ -25,6 +26,14 @@ module zt_psf_filter
     output logic [NUM_SLOTS-1:0]              o_target_en,
     output logic [NUM_SLOTS-1:0][METER_W-1:0] o_target_meter,
     output logic [NUM_SLOTS-1:0]              o_refresh,
+
+    // Staged meter copy of a filter write, then its commit into the slots
+    output logic                              o_stage,
+    output logic [  METER_W-1:0]              o_stage_meter,
+    input  logic                              i_stage_ready,
+    output logic                              o_commit,
+    output logic [NUM_SLOTS-1:0]              o_commit_slots,
+    output logic                              o_commit_en,
 
     // Software access to the filter table
     /* verilator lint_off UNUSEDSIGNAL */
@@ -48,7 +57,7 @@ module zt_psf_filter
   logic    [NUM_SLOTS-1:0][ SH_W-1:0] slot_sh_r;
   logic    [NUM_SLOTS-1:0][GEN_W-1:0] slot_gen_r;
   filter_t [NUM_SLOTS-1:0]            slot_flt_r;
-  logic    [    LANES-1:0]            recent_r;
+  logic    [NUM_SLOTS-1:0][AGE_W-1:0] slot_age_r;
 
   // Filter RAM: init, software, then slot reads
   logic                               init_r;
@@ -67,9 +76,13 @@ module zt_psf_filter
   logic    [     SH_W-1:0]            cmd_index_r;
   logic    [          1:0][     31:0] cmd_data_r;
   logic                               cmd_take;
+  logic                               cmd_ready;
+  logic                               stage_sent_r;
   logic    [NUM_SLOTS-1:0]            slot_take;
   logic                               wr_now;
   filter_t                            cmd_row;
+  logic    [NUM_SLOTS-1:0]            commit_hit;
+  logic    [NUM_SLOTS-1:0]            slot_load;
 
   assign cmd_row.ctl.enable         = cmd_data_r[0][0];
   assign cmd_row.ctl.prio_any       = cmd_data_r[0][1];
@@ -91,7 +104,7 @@ module zt_psf_filter
       flt_en   = 1'b1;
       flt_we   = 1'b1;
       flt_addr = init_idx_r;
-    end else if (cmd_pend_r) begin
+    end else if (cmd_pend_r && cmd_ready) begin
       flt_en    = 1'b1;
       flt_we    = cmd_write_r;
       flt_addr  = cmd_index_r;
@@ -132,6 +145,7 @@ module zt_psf_filter
   logic                rd_slot_req;
   logic    [GEN_W-1:0] rd_slot_gen;
   logic                rd_slot_hit;
+  logic                rd_slot_commit;
 
   assign flt_row = filter_t'(flt_rdata);
 
@@ -140,8 +154,10 @@ module zt_psf_filter
     rd_slot_req = 1'b0;
     rd_slot_gen = '0;
     rd_slot_hit = 1'b0;
+    rd_slot_commit = 1'b0;
     for (int c = 0; c < NUM_SLOTS; c++) begin
       if (rd_idx_r == SLOT_W'(c)) begin
+        rd_slot_commit = commit_hit[c];
         rd_slot_ok  = slot_ok_r[c];
         rd_slot_req = slot_req_r[c];
         rd_slot_gen = slot_gen_r[c];
@@ -150,23 +166,27 @@ module zt_psf_filter
     end
   end
 
-  assign flt_load = rd_slot_r && rd_slot_hit && (rd_slot_gen == rd_gen_r) && !rd_slot_req &&
-                    !rd_slot_ok;
+  // A filter write is committed to the RAM and to every slot that holds its
+  // stream in one cycle. A write with METER_EN first stages a copy of its
+  // meter, which the commit hands to those slots, so that no slot reloads.
 
-  // A write that keeps the meter of a loaded filter is copied into its slots.
-  // A write that changes METER_EN or METER reloads them, because the meter
-  // copy behind the slot must be fetched again.
-  logic [NUM_SLOTS-1:0] wr_hit;
-  logic [NUM_SLOTS-1:0] wr_copy;
+  assign cmd_ready = !cmd_write_r || !cmd_row.ctl.meter_en || (stage_sent_r && i_stage_ready);
+  assign o_stage = cmd_pend_r && cmd_write_r && cmd_row.ctl.meter_en && !stage_sent_r;
+  assign o_stage_meter = cmd_row.ctl.meter;
 
   always_comb begin
     for (int c = 0; c < NUM_SLOTS; c++) begin
-      wr_hit[c] = wr_now && slot_used_r[c] && (slot_sh_r[c] == cmd_index_r);
-      wr_copy[c] = wr_hit[c] && slot_ok_r[c] &&
-                   (cmd_row.ctl.meter_en == slot_flt_r[c].ctl.meter_en) &&
-                   (!cmd_row.ctl.meter_en || (cmd_row.ctl.meter == slot_flt_r[c].ctl.meter));
+      commit_hit[c] = wr_now && slot_used_r[c] && (slot_sh_r[c] == cmd_index_r);
     end
   end
+
+  assign o_commit       = wr_now;
+  assign o_commit_slots = commit_hit & ~slot_load;
+  assign o_commit_en    = cmd_row.ctl.meter_en;
+
+  // A read that returns in the cycle of a commit to its slot is stale
+  assign flt_load = rd_slot_r && rd_slot_hit && (rd_slot_gen == rd_gen_r) && !rd_slot_req &&
+                    !rd_slot_ok && !rd_slot_commit;
 
   always_comb begin
     o_target       = '0;
@@ -182,47 +202,66 @@ module zt_psf_filter
   end
 
   // Slot pick per lane. A lookup that names a stream that one of the lane's
-  // slots holds keeps that slot and only refreshes the meter copy behind it.
-  // Another stream loads the slot looked up least recently, so the slot of an
-  // earlier undecided frame of the lane survives one other stream handle.
+  // slots holds keeps that slot and only refreshes the meter copy behind it,
+  // which stays in use until the fetch returns. Another stream loads the slot looked up least
+  // recently, so the slots of the lane's undecided frames are kept.
+  logic [    LANES-1:0]                 lkp_sh;
   logic [    LANES-1:0]                 lkp_new;
   logic [    LANES-1:0]                 dec_miss;
   logic [    LANES-1:0][LANE_SLOTS-1:0] lkp_same;
   logic [    LANES-1:0][LANE_SLOTS-1:0] dec_same;
-  logic [NUM_SLOTS-1:0]                 slot_keep;
-  logic [NUM_SLOTS-1:0]                 slot_load;
+  logic [    LANES-1:0][LANE_SLOTS-1:0] victim;
+  logic [    LANES-1:0][LANE_SLOTS-1:0] touch;
   logic [NUM_SLOTS-1:0][      SH_W-1:0] slot_load_sh;
+  logic [NUM_SLOTS-1:0][     AGE_W-1:0] slot_age_nxt;
 
   always_comb begin
-    slot_keep    = '0;
     slot_load    = '0;
     slot_load_sh = '0;
+    o_refresh    = '0;
+    slot_age_nxt = slot_age_r;
     for (int l = 0; l < LANES; l++) begin
-      logic lkp_sh;
-      logic victim;
+      logic [AGE_W-1:0] touch_age;
 
-      lkp_sh = i_lkp_rsp[l].valid && i_lkp_rsp[l].sh_valid;
+      lkp_sh[l] = i_lkp_rsp[l].valid && i_lkp_rsp[l].sh_valid;
       for (int k = 0; k < LANE_SLOTS; k++) begin
         lkp_same[l][k] = slot_used_r[l*LANE_SLOTS+k] &&
                          (slot_sh_r[l*LANE_SLOTS+k] == i_lkp_rsp[l].sh);
         dec_same[l][k] = slot_used_r[l*LANE_SLOTS+k] && (slot_sh_r[l*LANE_SLOTS+k] == i_dec_sh);
+        victim[l][k]   = (slot_age_r[l*LANE_SLOTS+k] == AGE_W'(LANE_SLOTS - 1));
       end
-      lkp_new[l]  = lkp_sh && (lkp_same[l] == '0);
-      dec_miss[l] = !lkp_sh && i_dec_need && (i_dec_lane == LANE_W'(l)) && (dec_same[l] == '0);
-      victim      = !recent_r[l];
+      lkp_new[l]  = lkp_sh[l] && (lkp_same[l] == '0);
+      dec_miss[l] = !lkp_sh[l] && i_dec_need && (i_dec_lane == LANE_W'(l)) && (dec_same[l] == '0);
 
       for (int k = 0; k < LANE_SLOTS; k++) begin
-        slot_keep[l*LANE_SLOTS+k] = lkp_sh && lkp_same[l][k] && slot_ok_r[l*LANE_SLOTS+k] &&
-                                    !wr_hit[l*LANE_SLOTS+k];
-        if ((lkp_new[l] || dec_miss[l]) && (victim == k[0])) begin
+        o_refresh[l*LANE_SLOTS+k] = lkp_sh[l] && lkp_same[l][k] && slot_ok_r[l*LANE_SLOTS+k];
+        if ((lkp_new[l] || dec_miss[l]) && victim[l][k]) begin
           slot_load[l*LANE_SLOTS+k]    = 1'b1;
           slot_load_sh[l*LANE_SLOTS+k] = lkp_new[l] ? i_lkp_rsp[l].sh : i_dec_sh;
         end
       end
+
+      // Ages: the touched slot becomes the youngest, and the slots younger
+      // than it age by one
+      touch[l] = lkp_sh[l] ? (lkp_new[l] ? victim[l] : lkp_same[l]) :
+                 (dec_miss[l] ? victim[l] : '0);
+      touch_age = '0;
+      for (int k = 0; k < LANE_SLOTS; k++) begin
+        if (touch[l][k]) begin
+          touch_age = slot_age_r[l*LANE_SLOTS+k];
+        end
+      end
+      if (touch[l] != '0) begin
+        for (int k = 0; k < LANE_SLOTS; k++) begin
+          if (touch[l][k]) begin
+            slot_age_nxt[l*LANE_SLOTS+k] = '0;
+          end else if (slot_age_r[l*LANE_SLOTS+k] < touch_age) begin
+            slot_age_nxt[l*LANE_SLOTS+k] = slot_age_r[l*LANE_SLOTS+k] + AGE_W'(1);
+          end
+        end
+      end
     end
   end
-
-  assign o_refresh = slot_keep;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -234,10 +273,12 @@ module zt_psf_filter
       slot_sh_r   <= '0;
       slot_gen_r  <= '0;
       slot_flt_r  <= '0;
-      recent_r    <= '0;
-      rd_slot_r   <= 1'b0;
-      rd_idx_r    <= '0;
-      rd_gen_r    <= '0;
+      for (int c = 0; c < NUM_SLOTS; c++) begin
+        slot_age_r[c] <= AGE_W'(c % LANE_SLOTS);
+      end
+      rd_slot_r <= 1'b0;
+      rd_idx_r  <= '0;
+      rd_gen_r  <= '0;
     end else begin
       if (init_r) begin
         init_idx_r <= init_idx_r + SH_W'(1);
@@ -256,15 +297,7 @@ module zt_psf_filter
         end
       end
 
-      // Slot of the latest lookup, or of a decision that missed
-      for (int l = 0; l < LANES; l++) begin
-        for (int k = 0; k < LANE_SLOTS; k++) begin
-          if ((i_lkp_rsp[l].valid && i_lkp_rsp[l].sh_valid && lkp_same[l][k]) ||
-              slot_load[l*LANE_SLOTS+k]) begin
-            recent_r[l] <= k[0];
-          end
-        end
-      end
+      slot_age_r <= slot_age_nxt;
 
       for (int c = 0; c < NUM_SLOTS; c++) begin
         if (slot_take[c]) begin
@@ -275,12 +308,11 @@ module zt_psf_filter
           slot_flt_r[c] <= flt_row;
         end
 
-        // Rewritten filter
-        if (wr_copy[c]) begin
+        // Committed filter write, also into a slot still loading
+        if (commit_hit[c]) begin
+          slot_ok_r[c]  <= 1'b1;
+          slot_req_r[c] <= 1'b0;
           slot_flt_r[c] <= cmd_row;
-        end else if (wr_hit[c]) begin
-          slot_ok_r[c]  <= 1'b0;
-          slot_req_r[c] <= 1'b1;
           slot_gen_r[c] <= slot_gen_r[c] + GEN_W'(1);
         end
 
@@ -296,6 +328,7 @@ module zt_psf_filter
     end
   end
 
+  assign o_slot_used = slot_used_r;
   assign o_slot_ok   = slot_ok_r;
   assign o_slot_sh   = slot_sh_r;
   assign o_slot_flt  = slot_flt_r;
@@ -309,17 +342,22 @@ module zt_psf_filter
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cmd_pend_r  <= 1'b0;
-      cmd_write_r <= 1'b0;
-      cmd_index_r <= '0;
-      cmd_data_r  <= '0;
-      rd_cmd_r    <= 1'b0;
-      done_r      <= '0;
+      cmd_pend_r   <= 1'b0;
+      cmd_write_r  <= 1'b0;
+      cmd_index_r  <= '0;
+      cmd_data_r   <= '0;
+      stage_sent_r <= 1'b0;
+      rd_cmd_r     <= 1'b0;
+      done_r       <= '0;
     end else begin
       rd_cmd_r <= cmd_take && !cmd_write_r;
       done_r   <= '0;
+      if (o_stage) begin
+        stage_sent_r <= 1'b1;
+      end
       if (i_cmd.valid) begin
-        cmd_pend_r  <= 1'b1;
+        stage_sent_r <= 1'b0;
+        cmd_pend_r   <= 1'b1;
         cmd_write_r <= i_cmd.write;
         cmd_index_r <= i_cmd.index;
         cmd_data_r  <= i_cmd.data[1:0];
@@ -365,13 +403,27 @@ module zt_psf_filter
   a_read_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_slot_r |-> rd_slot_hit);
 
-  // A stream handle sits in at most one slot of a lane
+  // A stream handle sits in at most one slot of a lane, and the ages of a
+  // lane's slots are distinct
   for (genvar l = 0; l < LANES; l++) begin : g_check
-    a_slot_unique :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(slot_used_r[l*LANE_SLOTS] && slot_used_r[l*LANE_SLOTS+1] &&
-        (slot_sh_r[l*LANE_SLOTS] == slot_sh_r[l*LANE_SLOTS+1])));
+    for (genvar j = 0; j < LANE_SLOTS; j++) begin : g_pair
+      for (genvar k = j + 1; k < LANE_SLOTS; k++) begin : g_other
+        a_slot_unique :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          !(slot_used_r[l*LANE_SLOTS+j] && slot_used_r[l*LANE_SLOTS+k] &&
+            (slot_sh_r[l*LANE_SLOTS+j] == slot_sh_r[l*LANE_SLOTS+k])));
+
+        a_age_distinct :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          slot_age_r[l*LANE_SLOTS+j] != slot_age_r[l*LANE_SLOTS+k]);
+      end
+    end
   end
+
+  // A staged write commits only with its meter copy loaded
+  a_commit_staged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wr_now && cmd_row.ctl.meter_en |-> stage_sent_r && i_stage_ready);
 `endif
 
 endmodule

@@ -16,6 +16,14 @@ module zt_psf_meter
     input  logic        [NUM_SLOTS-1:0]              i_refresh,
     output meter_view_t [NUM_SLOTS-1:0]              o_view,
 
+    // Staged copy of a filter write, handed to its slots at the commit
+    input  logic                                     i_stage,
+    input  logic        [  METER_W-1:0]              i_stage_meter,
+    output logic                                     o_stage_ready,
+    input  logic                                     i_commit,
+    input  logic        [NUM_SLOTS-1:0]              i_commit_slots,
+    input  logic                                     i_commit_en,
+
     // Charges of passed frames
     input charge_t [NUM_BPORTS-1:0] i_charge,
 
@@ -46,7 +54,7 @@ module zt_psf_meter
   typedef struct packed {
     op_e                kind;
     logic [METER_W-1:0] meter;
-    logic [SLOT_W-1:0]  slot;
+    logic [COPY_W-1:0]  slot;
     logic [GEN_W-1:0]   gen;
     logic               yellow;
     logic [LEN_W-1:0]   len;
@@ -99,13 +107,13 @@ module zt_psf_meter
   // Slot copies
   // ===========================================================================
 
-  logic       [  NUM_SLOTS-1:0]              used_r;
-  logic       [  NUM_SLOTS-1:0]              want_r;
-  logic       [  NUM_SLOTS-1:0]              loaded_r;
-  logic       [  NUM_SLOTS-1:0][METER_W-1:0] meter_r;
-  logic       [  NUM_SLOTS-1:0][  GEN_W-1:0] gen_r;
-  meter_cfg_t [  NUM_SLOTS-1:0]              cfg_r;
-  bucket_t    [  NUM_SLOTS-1:0]              bucket_r;
+  logic       [COPIES-1:0]              used_r;
+  logic       [COPIES-1:0]              want_r;
+  logic       [COPIES-1:0]              loaded_r;
+  logic       [COPIES-1:0][METER_W-1:0] meter_r;
+  logic       [COPIES-1:0][  GEN_W-1:0] gen_r;
+  meter_cfg_t [COPIES-1:0]              cfg_r;
+  bucket_t    [COPIES-1:0]              bucket_r;
 
   // ===========================================================================
   // Pending charges, two per lane
@@ -158,53 +166,117 @@ module zt_psf_meter
     return hit;
   endfunction
 
-  // Issue pick
-  op_t                        issue;
-  logic [    LANES-1:0]       charge_take;
-  logic [NUM_SLOTS-1:0]       fetch_take;
-  logic                       cmd_take;
-  logic                       cmd_pend_r;
-  logic                       cmd_write_r;
-  logic [  METER_W-1:0]       cmd_index_r;
-  logic [          3:0][31:0] cmd_data_r;
+  // Issue pick. A lane whose charge queue is full goes first, so that no
+  // charge is lost. The fetch of a copy that is not yet loaded comes next,
+  // so that a slot is ready soon after its lookup. Charges and software
+  // commands then take turns, and a refresh of a loaded copy comes last.
+  // Charges are taken round robin over the lanes.
+  op_t                       issue;
+  logic [   LANES-1:0]       charge_take;
+  logic [  COPIES-1:0]       fetch_take;
+  logic                      cmd_take;
+  logic                      cmd_pend_r;
+  logic                      cmd_write_r;
+  logic [ METER_W-1:0]       cmd_index_r;
+  logic [         3:0][31:0] cmd_data_r;
+  logic                      cmd_turn_r;
+  logic [  LANE_W-1:0]       charge_last_r;
+  logic [   LANES-1:0]       charge_ok;
+  logic [   LANES-1:0]       charge_full;
+  logic [  COPIES-1:0]       fetch_ok;
+  logic [  COPIES-1:0]       fetch_new;
+  logic                      cmd_ok;
 
   always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      charge_ok[l]   = pend_r[l][0].valid && !blocked(pend_r[l][0].meter, flight_wr, flight_meter);
+      charge_full[l] = charge_ok[l] && pend_r[l][DEPTH-1].valid;
+    end
+    for (int c = 0; c < COPIES; c++) begin
+      fetch_ok[c]  = want_r[c] && !blocked(meter_r[c], flight_wr, flight_meter);
+      fetch_new[c] = fetch_ok[c] && !loaded_r[c];
+    end
+    cmd_ok = cmd_pend_r && !blocked(cmd_index_r, flight_wr, flight_meter);
+  end
+
+  // Lane after the last one served, then onwards
+  function automatic logic [LANES-1:0] rr_pick(input logic [LANES-1:0] req,
+                                               input logic [LANE_W-1:0] last);
+    logic [LANES-1:0] pick;
+    logic             found;
+    pick  = '0;
+    found = 1'b0;
+    for (int step = 1; step <= LANES; step++) begin
+      logic [LANE_W:0] lane;
+      lane = (LANE_W + 1)'(last) + (LANE_W + 1)'(step);
+      if (lane >= (LANE_W + 1)'(LANES)) begin
+        lane = lane - (LANE_W + 1)'(LANES);
+      end
+      for (int l = 0; l < LANES; l++) begin
+        if ((lane == (LANE_W + 1)'(l)) && req[l] && !found) begin
+          pick[l] = 1'b1;
+          found   = 1'b1;
+        end
+      end
+    end
+    return pick;
+  endfunction
+
+  function automatic logic [COPIES-1:0] first_of(input logic [COPIES-1:0] req);
+    logic [COPIES-1:0] pick;
+    pick = '0;
+    for (int c = COPIES - 1; c >= 0; c--) begin
+      if (req[c]) begin
+        pick    = '0;
+        pick[c] = 1'b1;
+      end
+    end
+    return pick;
+  endfunction
+
+  always_comb begin
+    logic [LANES-1:0] charge_set;
+
     issue       = '0;
     charge_take = '0;
     fetch_take  = '0;
     cmd_take    = 1'b0;
+    charge_set  = '0;
 
     if (!port_busy) begin
       if (init_r) begin
         issue.kind  = OP_INIT;
         issue.meter = init_idx_r;
-      end else if (cmd_pend_r && !blocked(cmd_index_r, flight_wr, flight_meter)) begin
+      end else if (charge_full != '0) begin
+        charge_set = charge_full;
+      end else if (fetch_new != '0) begin
+        fetch_take = first_of(fetch_new);
+      end else if (cmd_ok && (cmd_turn_r || (charge_ok == '0))) begin
         issue.kind  = cmd_write_r ? OP_WRITE : OP_READ;
         issue.meter = cmd_index_r;
         cmd_take    = 1'b1;
+      end else if (charge_ok != '0) begin
+        charge_set = charge_ok;
       end else begin
-        for (int l = LANES - 1; l >= 0; l--) begin
-          if (pend_r[l][0].valid && !blocked(pend_r[l][0].meter, flight_wr, flight_meter)) begin
-            issue.kind     = OP_CHARGE;
-            issue.meter    = pend_r[l][0].meter;
-            issue.yellow   = pend_r[l][0].yellow;
-            issue.len      = pend_r[l][0].len;
-            charge_take    = '0;
-            charge_take[l] = 1'b1;
-          end
-        end
-        if (charge_take == '0) begin
-          for (int c = NUM_SLOTS - 1; c >= 0; c--) begin
-            if (want_r[c] && !blocked(meter_r[c], flight_wr, flight_meter)) begin
-              issue.kind    = OP_FETCH;
-              issue.meter   = meter_r[c];
-              issue.slot    = SLOT_W'(c);
-              issue.gen     = gen_r[c];
-              fetch_take    = '0;
-              fetch_take[c] = 1'b1;
-            end
-          end
-        end
+        fetch_take = first_of(fetch_ok);
+      end
+    end
+
+    charge_take = rr_pick(charge_set, charge_last_r);
+    for (int l = 0; l < LANES; l++) begin
+      if (charge_take[l]) begin
+        issue.kind   = OP_CHARGE;
+        issue.meter  = pend_r[l][0].meter;
+        issue.yellow = pend_r[l][0].yellow;
+        issue.len    = pend_r[l][0].len;
+      end
+    end
+    for (int c = 0; c < COPIES; c++) begin
+      if (fetch_take[c]) begin
+        issue.kind  = OP_FETCH;
+        issue.meter = meter_r[c];
+        issue.slot  = COPY_W'(c);
+        issue.gen   = gen_r[c];
       end
     end
   end
@@ -356,9 +428,21 @@ module zt_psf_meter
       cmd_write_r <= 1'b0;
       cmd_index_r <= '0;
       cmd_data_r  <= '0;
+      cmd_turn_r  <= 1'b0;
+      charge_last_r <= '0;
       done_r      <= '0;
     end else begin
       done_r <= '0;
+      for (int l = 0; l < LANES; l++) begin
+        if (charge_take[l]) begin
+          charge_last_r <= LANE_W'(l);
+        end
+      end
+      if (cmd_take) begin
+        cmd_turn_r <= 1'b0;
+      end else if ((charge_take != '0) && cmd_ok) begin
+        cmd_turn_r <= 1'b1;
+      end
       if (i_cmd.valid) begin
         cmd_pend_r  <= 1'b1;
         cmd_write_r <= i_cmd.write;
@@ -415,8 +499,32 @@ module zt_psf_meter
   end
 
   // ===========================================================================
-  // Slot copies: load, write, charge, tick
+  // Copies: load, write, charge, tick, stage and commit
   // ===========================================================================
+
+  bucket_t [COPIES-1:0] bucket_nxt;
+
+  always_comb begin
+    for (int c = 0; c < COPIES; c++) begin
+      logic [LEN_W-1:0] take_c;
+      logic [LEN_W-1:0] take_e;
+      logic             hit;
+
+      hit    = used_r[c] && loaded_r[c] && (meter_r[c] == s3_r.meter);
+      take_c = (hit && (s3_r.kind == OP_CHARGE) && !s3_r.yellow) ? s3_r.len : '0;
+      take_e = (hit && (s3_r.kind == OP_CHARGE) && s3_r.yellow) ? s3_r.len : '0;
+      bucket_nxt[c] = refill(
+          bucket_r[c],
+          cfg_r[c].cbs,
+          cfg_r[c].ebs,
+          cfg_r[c].cf,
+          REFILL_W'(cfg_r[c].cir),
+          REFILL_W'(cfg_r[c].eir),
+          take_c,
+          take_e
+      );
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -428,42 +536,20 @@ module zt_psf_meter
       cfg_r    <= '0;
       bucket_r <= '0;
     end else begin
-      for (int c = 0; c < NUM_SLOTS; c++) begin
-        logic [LEN_W-1:0] take_c;
-        logic [LEN_W-1:0] take_e;
-        logic             hit;
-
-        hit    = used_r[c] && loaded_r[c] && (meter_r[c] == s3_r.meter);
-        take_c = (hit && (s3_r.kind == OP_CHARGE) && !s3_r.yellow) ? s3_r.len : '0;
-        take_e = (hit && (s3_r.kind == OP_CHARGE) && s3_r.yellow) ? s3_r.len : '0;
-        bucket_r[c] <= refill(
-            bucket_r[c],
-            cfg_r[c].cbs,
-            cfg_r[c].ebs,
-            cfg_r[c].cf,
-            REFILL_W'(cfg_r[c].cir),
-            REFILL_W'(cfg_r[c].eir),
-            take_c,
-            take_e
-        );
+      for (int c = 0; c < COPIES; c++) begin
+        bucket_r[c] <= bucket_nxt[c];
 
         if (fetch_take[c]) begin
           want_r[c] <= 1'b0;
         end
 
-        if ((s3_r.kind == OP_FETCH) && (s3_r.slot == SLOT_W'(c)) && (s3_r.gen == gen_r[c])) begin
+        if ((s3_r.kind == OP_FETCH) && (s3_r.slot == COPY_W'(c)) && (s3_r.gen == gen_r[c])) begin
           loaded_r[c] <= 1'b1;
           cfg_r[c]    <= s3_cfg_r;
           bucket_r[c] <= s3_now;
         end
 
-        // Refresh of a loaded copy, which stays in use until the fetch returns
-        if (i_refresh[c] && used_r[c] && loaded_r[c]) begin
-          want_r[c] <= 1'b1;
-          gen_r[c]  <= gen_r[c] + GEN_W'(1);
-        end
-
-        // A rewritten meter is copied into every slot that holds it, in the
+        // A rewritten meter is copied into every copy that holds it, in the
         // cycle of its RAM write, so that no decision waits for a fetch. A
         // fetch in flight read the old row and is dropped.
         if ((s3_r.kind == OP_WRITE) && used_r[c] && (meter_r[c] == s3_r.meter)) begin
@@ -473,6 +559,14 @@ module zt_psf_meter
           bucket_r[c] <= wr_row.bucket;
           gen_r[c]    <= gen_r[c] + GEN_W'(1);
         end
+      end
+
+      for (int c = 0; c < NUM_SLOTS; c++) begin
+        // Refresh of a loaded copy, which stays in use until the fetch returns
+        if (i_refresh[c] && used_r[c] && loaded_r[c]) begin
+          want_r[c] <= 1'b1;
+          gen_r[c]  <= gen_r[c] + GEN_W'(1);
+        end
 
         if (i_target[c]) begin
           used_r[c]   <= i_target_en[c];
@@ -481,9 +575,34 @@ module zt_psf_meter
           meter_r[c]  <= i_target_meter[c];
           gen_r[c]    <= gen_r[c] + GEN_W'(1);
         end
+
+        // Commit of a filter write: the slot takes the staged copy as it
+        // stands after this cycle, or none without METER_EN
+        if (i_commit && i_commit_slots[c]) begin
+          used_r[c]   <= i_commit_en;
+          loaded_r[c] <= i_commit_en;
+          want_r[c]   <= 1'b0;
+          meter_r[c]  <= meter_r[STAGE];
+          cfg_r[c]    <= cfg_r[STAGE];
+          bucket_r[c] <= bucket_nxt[STAGE];
+          gen_r[c]    <= gen_r[c] + GEN_W'(1);
+        end
+      end
+
+      if (i_stage) begin
+        used_r[STAGE]   <= 1'b1;
+        loaded_r[STAGE] <= 1'b0;
+        want_r[STAGE]   <= 1'b1;
+        meter_r[STAGE]  <= i_stage_meter;
+        gen_r[STAGE]    <= gen_r[STAGE] + GEN_W'(1);
+      end else if (i_commit) begin
+        used_r[STAGE]   <= 1'b0;
+        loaded_r[STAGE] <= 1'b0;
       end
     end
   end
+
+  assign o_stage_ready = loaded_r[STAGE];
 
   always_comb begin
     for (int c = 0; c < NUM_SLOTS; c++) begin

@@ -22,13 +22,24 @@ package zt_psf_pkg;
   // no decision and no slot.
   localparam int ENDED_SLOTS = 3;
 
-  // Filter and meter slots of each lane. The lookup of a new stream handle
-  // loads the slot that the lane looked up least recently, so the slot of an
-  // undecided frame is kept while the later frames of its lane carry at most
-  // one other stream handle. The slot pick is written for two slots.
-  localparam int LANE_SLOTS = 2;
+  // Filter and meter slots of each lane. A decision reaches the filters at
+  // most 89 cycles after its frame's decision point, and frames of 64 bytes
+  // or more start 32 cycles apart, so the frames of one lane that are looked
+  // up and not yet decided span at most four stream handles. The lookup of a
+  // new handle loads the slot looked up least recently.
+  localparam int LANE_SLOTS = 4;
+  localparam int AGE_W = $clog2(LANE_SLOTS);
+
+  // Cycles from the lookup of a new stream handle until its slot holds the
+  // filter and the meter copy (interface specification, section 4.9)
+  localparam int LOAD_CYCLES = 16;
   localparam int NUM_SLOTS = NUM_BPORTS * LANE_SLOTS;
   localparam int SLOT_W = $clog2(NUM_SLOTS);
+
+  // Meter copies: one behind each slot and one that stages a filter write
+  localparam int COPIES = NUM_SLOTS + 1;
+  localparam int STAGE = NUM_SLOTS;
+  localparam int COPY_W = $clog2(COPIES);
 
   // Token arithmetic, buckets in 2^-12 bytes
   localparam int FRAC_BITS = 12;

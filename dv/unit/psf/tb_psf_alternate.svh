@@ -14,9 +14,13 @@ task automatic alt_count_slots();
     @(posedge clk);
     if (dec_in.valid && dec_in_ready && u_dut.dec_need) begin
       int c;
+      int n;
       c = zt_psf_pkg::LANE_SLOTS * int'(dec_in.in_port);
-      if (u_dut.slot_ok[c] && u_dut.slot_ok[c+1] && (u_dut.slot_sh[c] != u_dut.slot_sh[c+1]))
-        alt_two_slots++;
+      n = 0;
+      for (int k = 0; k < zt_psf_pkg::LANE_SLOTS; k++) begin
+        if (u_dut.slot_ok[c+k] && (u_dut.slot_sh[c+k] == 80 || u_dut.slot_sh[c+k] == 81)) n++;
+      end
+      if (n == 2) alt_two_slots++;
     end
   end
 endtask
