@@ -612,7 +612,7 @@ module zt_psf
   localparam int WAIT_W = 6;
 
   for (genvar c = 0; c < NUM_SLOTS; c++) begin : g_slot
-    logic                     ready;
+    logic              ready;
     logic [WAIT_W-1:0] wait_r;
 
     assign ready = slot_ok[c] && (!slot_flt[c].ctl.meter_en || view[c].loaded);
@@ -655,8 +655,7 @@ module zt_psf
     rate_kept_r && i_dec.valid |-> !cnt_full);
 
   a_cnt_depth :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rate_kept_r |-> (u_cnt.count_r <= 3));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rate_kept_r |-> (u_cnt.count_r <= 3));
 `endif
 
 endmodule

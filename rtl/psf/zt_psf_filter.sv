@@ -28,12 +28,12 @@ module zt_psf_filter
     output logic [NUM_SLOTS-1:0]              o_refresh,
 
     // Staged meter copy of a filter write, then its commit into the slots
-    output logic                              o_stage,
-    output logic [  METER_W-1:0]              o_stage_meter,
-    input  logic                              i_stage_ready,
-    output logic                              o_commit,
-    output logic [NUM_SLOTS-1:0]              o_commit_slots,
-    output logic                              o_commit_en,
+    output logic                 o_stage,
+    output logic [  METER_W-1:0] o_stage_meter,
+    input  logic                 i_stage_ready,
+    output logic                 o_commit,
+    output logic [NUM_SLOTS-1:0] o_commit_slots,
+    output logic                 o_commit_en,
 
     // Software access to the filter table
     /* verilator lint_off UNUSEDSIGNAL */
@@ -59,7 +59,8 @@ module zt_psf_filter
   filter_t [NUM_SLOTS-1:0]            slot_flt_r;
   logic    [NUM_SLOTS-1:0][AGE_W-1:0] slot_age_r;
 
-  // Filter RAM: init, software, then slot reads
+  // Filter RAM: init, software, then slot reads. A slot loaded by a lookup
+  // reads in the cycle of the lookup answer when the port is free.
   logic                               init_r;
   logic    [     SH_W-1:0]            init_idx_r;
   logic                               flt_en;
@@ -83,6 +84,7 @@ module zt_psf_filter
   filter_t                            cmd_row;
   logic    [NUM_SLOTS-1:0]            commit_hit;
   logic    [NUM_SLOTS-1:0]            slot_load;
+  logic    [NUM_SLOTS-1:0][ SH_W-1:0] slot_load_sh;
 
   assign cmd_row.ctl.enable         = cmd_data_r[0][0];
   assign cmd_row.ctl.prio_any       = cmd_data_r[0][1];
@@ -112,8 +114,8 @@ module zt_psf_filter
       cmd_take  = 1'b1;
     end else begin
       for (int c = NUM_SLOTS - 1; c >= 0; c--) begin
-        if (slot_req_r[c]) begin
-          flt_addr     = slot_sh_r[c];
+        if (slot_load[c] || slot_req_r[c]) begin
+          flt_addr     = slot_load[c] ? slot_load_sh[c] : slot_sh_r[c];
           slot_take    = '0;
           slot_take[c] = 1'b1;
         end
@@ -150,7 +152,7 @@ module zt_psf_filter
   assign flt_row = filter_t'(flt_rdata);
 
   always_comb begin
-    rd_slot_ok  = 1'b0;
+    rd_slot_ok = 1'b0;
     rd_slot_req = 1'b0;
     rd_slot_gen = '0;
     rd_slot_hit = 1'b0;
@@ -158,7 +160,7 @@ module zt_psf_filter
     for (int c = 0; c < NUM_SLOTS; c++) begin
       if (rd_idx_r == SLOT_W'(c)) begin
         rd_slot_commit = commit_hit[c];
-        rd_slot_ok  = slot_ok_r[c];
+        rd_slot_ok = slot_ok_r[c];
         rd_slot_req = slot_req_r[c];
         rd_slot_gen = slot_gen_r[c];
         rd_slot_hit = 1'b1;
@@ -180,9 +182,9 @@ module zt_psf_filter
     end
   end
 
-  assign o_commit       = wr_now;
+  assign o_commit = wr_now;
   assign o_commit_slots = commit_hit & ~slot_load;
-  assign o_commit_en    = cmd_row.ctl.meter_en;
+  assign o_commit_en = cmd_row.ctl.meter_en;
 
   // A read that returns in the cycle of a commit to its slot is stale
   assign flt_load = rd_slot_r && rd_slot_hit && (rd_slot_gen == rd_gen_r) && !rd_slot_req &&
@@ -212,7 +214,6 @@ module zt_psf_filter
   logic [    LANES-1:0][LANE_SLOTS-1:0] dec_same;
   logic [    LANES-1:0][LANE_SLOTS-1:0] victim;
   logic [    LANES-1:0][LANE_SLOTS-1:0] touch;
-  logic [NUM_SLOTS-1:0][      SH_W-1:0] slot_load_sh;
   logic [NUM_SLOTS-1:0][     AGE_W-1:0] slot_age_nxt;
 
   always_comb begin
@@ -228,7 +229,7 @@ module zt_psf_filter
         lkp_same[l][k] = slot_used_r[l*LANE_SLOTS+k] &&
                          (slot_sh_r[l*LANE_SLOTS+k] == i_lkp_rsp[l].sh);
         dec_same[l][k] = slot_used_r[l*LANE_SLOTS+k] && (slot_sh_r[l*LANE_SLOTS+k] == i_dec_sh);
-        victim[l][k]   = (slot_age_r[l*LANE_SLOTS+k] == AGE_W'(LANE_SLOTS - 1));
+        victim[l][k] = (slot_age_r[l*LANE_SLOTS+k] == AGE_W'(LANE_SLOTS - 1));
       end
       lkp_new[l]  = lkp_sh[l] && (lkp_same[l] == '0);
       dec_miss[l] = !lkp_sh[l] && i_dec_need && (i_dec_lane == LANE_W'(l)) && (dec_same[l] == '0);
@@ -293,16 +294,13 @@ module zt_psf_filter
       for (int c = 0; c < NUM_SLOTS; c++) begin
         if (slot_take[c]) begin
           rd_idx_r <= SLOT_W'(c);
-          rd_gen_r <= slot_gen_r[c];
+          rd_gen_r <= slot_load[c] ? slot_gen_r[c] + GEN_W'(1) : slot_gen_r[c];
         end
       end
 
       slot_age_r <= slot_age_nxt;
 
       for (int c = 0; c < NUM_SLOTS; c++) begin
-        if (slot_take[c]) begin
-          slot_req_r[c] <= 1'b0;
-        end
         if (flt_load && (rd_idx_r == SLOT_W'(c))) begin
           slot_ok_r[c]  <= 1'b1;
           slot_flt_r[c] <= flt_row;
@@ -323,6 +321,9 @@ module zt_psf_filter
           slot_req_r[c]  <= 1'b1;
           slot_sh_r[c]   <= slot_load_sh[c];
           slot_gen_r[c]  <= slot_gen_r[c] + GEN_W'(1);
+        end
+        if (slot_take[c]) begin
+          slot_req_r[c] <= 1'b0;
         end
       end
     end
@@ -358,9 +359,9 @@ module zt_psf_filter
       if (i_cmd.valid) begin
         stage_sent_r <= 1'b0;
         cmd_pend_r   <= 1'b1;
-        cmd_write_r <= i_cmd.write;
-        cmd_index_r <= i_cmd.index;
-        cmd_data_r  <= i_cmd.data[1:0];
+        cmd_write_r  <= i_cmd.write;
+        cmd_index_r  <= i_cmd.index;
+        cmd_data_r   <= i_cmd.data[1:0];
       end else if (cmd_take) begin
         cmd_pend_r <= 1'b0;
         if (cmd_write_r) begin

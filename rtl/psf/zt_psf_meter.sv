@@ -17,12 +17,12 @@ module zt_psf_meter
     output meter_view_t [NUM_SLOTS-1:0]              o_view,
 
     // Staged copy of a filter write, handed to its slots at the commit
-    input  logic                                     i_stage,
-    input  logic        [  METER_W-1:0]              i_stage_meter,
-    output logic                                     o_stage_ready,
-    input  logic                                     i_commit,
-    input  logic        [NUM_SLOTS-1:0]              i_commit_slots,
-    input  logic                                     i_commit_en,
+    input  logic                 i_stage,
+    input  logic [  METER_W-1:0] i_stage_meter,
+    output logic                 o_stage_ready,
+    input  logic                 i_commit,
+    input  logic [NUM_SLOTS-1:0] i_commit_slots,
+    input  logic                 i_commit_en,
 
     // Charges of passed frames
     input charge_t [NUM_BPORTS-1:0] i_charge,
@@ -38,7 +38,7 @@ module zt_psf_meter
 );
 
   localparam int LANES = NUM_BPORTS;
-  localparam int DEPTH = 2;
+  localparam int DEPTH = 4;
   localparam int WIDE_W = REFILL_W + 4;
   localparam int ONE_BYTE = 1 << FRAC_BITS;
 
@@ -107,13 +107,13 @@ module zt_psf_meter
   // Slot copies
   // ===========================================================================
 
-  logic       [COPIES-1:0]              used_r;
-  logic       [COPIES-1:0]              want_r;
-  logic       [COPIES-1:0]              loaded_r;
-  logic       [COPIES-1:0][METER_W-1:0] meter_r;
-  logic       [COPIES-1:0][  GEN_W-1:0] gen_r;
-  meter_cfg_t [COPIES-1:0]              cfg_r;
-  bucket_t    [COPIES-1:0]              bucket_r;
+  logic       [     COPIES-1:0]              used_r;
+  logic       [     COPIES-1:0]              want_r;
+  logic       [     COPIES-1:0]              loaded_r;
+  logic       [     COPIES-1:0][METER_W-1:0] meter_r;
+  logic       [     COPIES-1:0][  GEN_W-1:0] gen_r;
+  meter_cfg_t [     COPIES-1:0]              cfg_r;
+  bucket_t    [     COPIES-1:0]              bucket_r;
 
   // ===========================================================================
   // Pending charges, two per lane
@@ -166,35 +166,62 @@ module zt_psf_meter
     return hit;
   endfunction
 
-  // Issue pick. A lane whose charge queue is full goes first, so that no
-  // charge is lost. The fetch of a copy that is not yet loaded comes next,
-  // so that a slot is ready soon after its lookup. Charges and software
-  // commands then take turns, and a refresh of a loaded copy comes last.
-  // Charges are taken round robin over the lanes.
-  op_t                       issue;
-  logic [   LANES-1:0]       charge_take;
-  logic [  COPIES-1:0]       fetch_take;
-  logic                      cmd_take;
-  logic                      cmd_pend_r;
-  logic                      cmd_write_r;
-  logic [ METER_W-1:0]       cmd_index_r;
-  logic [         3:0][31:0] cmd_data_r;
-  logic                      cmd_turn_r;
-  logic [  LANE_W-1:0]       charge_last_r;
-  logic [   LANES-1:0]       charge_ok;
-  logic [   LANES-1:0]       charge_full;
-  logic [  COPIES-1:0]       fetch_ok;
-  logic [  COPIES-1:0]       fetch_new;
-  logic                      cmd_ok;
+  // A copy loaded in this cycle may fetch at once, so that the fetch leaves
+  // in the cycle after the filter read
+  logic [COPIES-1:0]              want_now;
+  logic [COPIES-1:0]              loaded_now;
+  logic [COPIES-1:0][METER_W-1:0] meter_now;
+  logic [COPIES-1:0][  GEN_W-1:0] gen_now;
+
+  always_comb begin
+    want_now   = want_r;
+    loaded_now = loaded_r;
+    meter_now  = meter_r;
+    gen_now    = gen_r;
+    for (int c = 0; c < NUM_SLOTS; c++) begin
+      if (i_target[c]) begin
+        want_now[c]   = i_target_en[c];
+        loaded_now[c] = 1'b0;
+        meter_now[c]  = i_target_meter[c];
+        gen_now[c]    = gen_r[c] + GEN_W'(1);
+      end
+    end
+    if (i_stage) begin
+      want_now[STAGE]   = 1'b1;
+      loaded_now[STAGE] = 1'b0;
+      meter_now[STAGE]  = i_stage_meter;
+      gen_now[STAGE]    = gen_r[STAGE] + GEN_W'(1);
+    end
+  end
+
+  // Issue pick. A lane with one free place left in its charge queue goes
+  // first, so that no charge is lost. The fetch of a copy that is not yet
+  // loaded comes next, so that a slot is ready soon after its lookup. Charges
+  // follow, round robin over the lanes, then software commands, and a refresh
+  // of a loaded copy comes last.
+  op_t                      issue;
+  logic [  LANES-1:0]       charge_take;
+  logic [ COPIES-1:0]       fetch_take;
+  logic                     cmd_take;
+  logic                     cmd_pend_r;
+  logic                     cmd_write_r;
+  logic [METER_W-1:0]       cmd_index_r;
+  logic [        3:0][31:0] cmd_data_r;
+  logic [ LANE_W-1:0]       charge_last_r;
+  logic [  LANES-1:0]       charge_ok;
+  logic [  LANES-1:0]       charge_full;
+  logic [ COPIES-1:0]       fetch_ok;
+  logic [ COPIES-1:0]       fetch_new;
+  logic                     cmd_ok;
 
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
       charge_ok[l]   = pend_r[l][0].valid && !blocked(pend_r[l][0].meter, flight_wr, flight_meter);
-      charge_full[l] = charge_ok[l] && pend_r[l][DEPTH-1].valid;
+      charge_full[l] = charge_ok[l] && pend_r[l][DEPTH-2].valid;
     end
     for (int c = 0; c < COPIES; c++) begin
-      fetch_ok[c]  = want_r[c] && !blocked(meter_r[c], flight_wr, flight_meter);
-      fetch_new[c] = fetch_ok[c] && !loaded_r[c];
+      fetch_ok[c]  = want_now[c] && !blocked(meter_now[c], flight_wr, flight_meter);
+      fetch_new[c] = fetch_ok[c] && !loaded_now[c];
     end
     cmd_ok = cmd_pend_r && !blocked(cmd_index_r, flight_wr, flight_meter);
   end
@@ -251,12 +278,12 @@ module zt_psf_meter
         charge_set = charge_full;
       end else if (fetch_new != '0) begin
         fetch_take = first_of(fetch_new);
-      end else if (cmd_ok && (cmd_turn_r || (charge_ok == '0))) begin
+      end else if (charge_ok != '0) begin
+        charge_set = charge_ok;
+      end else if (cmd_ok) begin
         issue.kind  = cmd_write_r ? OP_WRITE : OP_READ;
         issue.meter = cmd_index_r;
         cmd_take    = 1'b1;
-      end else if (charge_ok != '0) begin
-        charge_set = charge_ok;
       end else begin
         fetch_take = first_of(fetch_ok);
       end
@@ -274,9 +301,9 @@ module zt_psf_meter
     for (int c = 0; c < COPIES; c++) begin
       if (fetch_take[c]) begin
         issue.kind  = OP_FETCH;
-        issue.meter = meter_r[c];
+        issue.meter = meter_now[c];
         issue.slot  = COPY_W'(c);
-        issue.gen   = gen_r[c];
+        issue.gen   = gen_now[c];
       end
     end
   end
@@ -404,15 +431,15 @@ module zt_psf_meter
       // A fetch targets the cycle after its stage 3, a charge its stage 3
       row     = meter_row_t'(ram_rdata);
       elapsed = cycle_r + ((s1_r.kind == OP_FETCH) ? STAMP_W'(3) : STAMP_W'(2)) - row.stamp;
-      s2_cfg_r     <= (s1_r.kind == OP_NONE) ? '0 : row.cfg;
-      s2_bucket_r  <= (s1_r.kind == OP_NONE) ? '0 : row.bucket;
+      s2_cfg_r <= (s1_r.kind == OP_NONE) ? '0 : row.cfg;
+      s2_bucket_r <= (s1_r.kind == OP_NONE) ? '0 : row.bucket;
       s2_elapsed_r <= ((elapsed[STAMP_W-1:ELAPSED_W] != '0) || (age_r[s1_r.meter] == AGE_OLD)) ?
                       '1 : elapsed[ELAPSED_W-1:0];
 
-      s3_cfg_r     <= s2_cfg_r;
-      s3_bucket_r  <= s2_bucket_r;
-      s3_add_c_r   <= REFILL_W'(s2_elapsed_r) * REFILL_W'(s2_cfg_r.cir);
-      s3_add_e_r   <= REFILL_W'(s2_elapsed_r) * REFILL_W'(s2_cfg_r.eir);
+      s3_cfg_r <= s2_cfg_r;
+      s3_bucket_r <= s2_bucket_r;
+      s3_add_c_r <= REFILL_W'(s2_elapsed_r) * REFILL_W'(s2_cfg_r.cir);
+      s3_add_e_r <= REFILL_W'(s2_elapsed_r) * REFILL_W'(s2_cfg_r.eir);
     end
   end
 
@@ -424,24 +451,18 @@ module zt_psf_meter
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cmd_pend_r  <= 1'b0;
-      cmd_write_r <= 1'b0;
-      cmd_index_r <= '0;
-      cmd_data_r  <= '0;
-      cmd_turn_r  <= 1'b0;
+      cmd_pend_r    <= 1'b0;
+      cmd_write_r   <= 1'b0;
+      cmd_index_r   <= '0;
+      cmd_data_r    <= '0;
       charge_last_r <= '0;
-      done_r      <= '0;
+      done_r        <= '0;
     end else begin
       done_r <= '0;
       for (int l = 0; l < LANES; l++) begin
         if (charge_take[l]) begin
           charge_last_r <= LANE_W'(l);
         end
-      end
-      if (cmd_take) begin
-        cmd_turn_r <= 1'b0;
-      end else if ((charge_take != '0) && cmd_ok) begin
-        cmd_turn_r <= 1'b1;
       end
       if (i_cmd.valid) begin
         cmd_pend_r  <= 1'b1;
@@ -481,16 +502,19 @@ module zt_psf_meter
     end else begin
       for (int l = 0; l < LANES; l++) begin
         charge_t [DEPTH-1:0] q;
+        logic                placed;
         q = pend_r[l];
         if (charge_take[l]) begin
-          q[0] = q[1];
-          q[1] = '0;
+          for (int k = 0; k < DEPTH - 1; k++) begin
+            q[k] = q[k+1];
+          end
+          q[DEPTH-1] = '0;
         end
-        if (i_charge[l].valid) begin
-          if (!q[0].valid) begin
-            q[0] = i_charge[l];
-          end else begin
-            q[1] = i_charge[l];
+        placed = 1'b0;
+        for (int k = 0; k < DEPTH; k++) begin
+          if (i_charge[l].valid && !placed && !q[k].valid) begin
+            q[k]   = i_charge[l];
+            placed = 1'b1;
           end
         end
         pend_r[l] <= q;
@@ -510,18 +534,18 @@ module zt_psf_meter
       logic [LEN_W-1:0] take_e;
       logic             hit;
 
-      hit    = used_r[c] && loaded_r[c] && (meter_r[c] == s3_r.meter);
+      hit = used_r[c] && loaded_r[c] && (meter_r[c] == s3_r.meter);
       take_c = (hit && (s3_r.kind == OP_CHARGE) && !s3_r.yellow) ? s3_r.len : '0;
       take_e = (hit && (s3_r.kind == OP_CHARGE) && s3_r.yellow) ? s3_r.len : '0;
       bucket_nxt[c] = refill(
-          bucket_r[c],
-          cfg_r[c].cbs,
-          cfg_r[c].ebs,
-          cfg_r[c].cf,
-          REFILL_W'(cfg_r[c].cir),
-          REFILL_W'(cfg_r[c].eir),
-          take_c,
-          take_e
+        bucket_r[c],
+        cfg_r[c].cbs,
+        cfg_r[c].ebs,
+        cfg_r[c].cf,
+        REFILL_W'(cfg_r[c].cir),
+        REFILL_W'(cfg_r[c].eir),
+        take_c,
+        take_e
       );
     end
   end
@@ -538,10 +562,6 @@ module zt_psf_meter
     end else begin
       for (int c = 0; c < COPIES; c++) begin
         bucket_r[c] <= bucket_nxt[c];
-
-        if (fetch_take[c]) begin
-          want_r[c] <= 1'b0;
-        end
 
         if ((s3_r.kind == OP_FETCH) && (s3_r.slot == COPY_W'(c)) && (s3_r.gen == gen_r[c])) begin
           loaded_r[c] <= 1'b1;
@@ -598,6 +618,12 @@ module zt_psf_meter
       end else if (i_commit) begin
         used_r[STAGE]   <= 1'b0;
         loaded_r[STAGE] <= 1'b0;
+      end
+
+      for (int c = 0; c < COPIES; c++) begin
+        if (fetch_take[c]) begin
+          want_r[c] <= 1'b0;
+        end
       end
     end
   end

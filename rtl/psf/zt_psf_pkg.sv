@@ -17,10 +17,12 @@ package zt_psf_pkg;
   localparam int LANE_W = $clog2(NUM_BPORTS);
   localparam int GEN_W = 2;
 
-  // Frames of one lane that have ended before their decision, one for each
-  // decision that the parser holds per lane. Frames short of MIN_FRAME take
-  // no decision and no slot.
-  localparam int ENDED_SLOTS = 3;
+  // Frames of one lane that have ended before their decision. A decision
+  // reaches the filters at most 99 cycles after its frame's last beat, and
+  // the frames of a lane end at least 32 cycles apart (interface
+  // specification, section 4.9). Frames short of MIN_FRAME take no decision
+  // and no slot.
+  localparam int ENDED_SLOTS = 4;
 
   // Filter and meter slots of each lane. A decision reaches the filters at
   // most 89 cycles after its frame's decision point, and frames of 64 bytes
@@ -32,7 +34,7 @@ package zt_psf_pkg;
 
   // Cycles from the lookup of a new stream handle until its slot holds the
   // filter and the meter copy (interface specification, section 4.9)
-  localparam int LOAD_CYCLES = 16;
+  localparam int LOAD_CYCLES = 12;
   localparam int NUM_SLOTS = NUM_BPORTS * LANE_SLOTS;
   localparam int SLOT_W = $clog2(NUM_SLOTS);
 
