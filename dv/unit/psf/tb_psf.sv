@@ -310,6 +310,7 @@ module tb_psf;
     drop_e     pre_drop;
     int        lkp_delay;
     int        dec_delay;
+    int        gap;
     int        bytes;
     bit        ended;
     bit        decided;
@@ -365,20 +366,25 @@ module tb_psf;
     return d;
   endfunction
 
+  // The forwarding table answers one lookup a cycle, so a lookup that falls
+  // due with others waits for the cycles after them
   always @(negedge clk) begin
+    int pick;
     for (int l = 0; l < LANES; l++) drv_lkp[l] = '0;
+    pick = -1;
     for (int i = 0; i < lkp_ev.size(); i++) begin
-      if (lkp_ev[i].at <= cycle) begin
-        int s;
-        s                                = lkp_ev[i].s;
-        drv_lkp[frames[s].lane]          = '0;
-        drv_lkp[frames[s].lane].valid    = 1'b1;
-        drv_lkp[frames[s].lane].hit      = 1'b1;
-        drv_lkp[frames[s].lane].sh_valid = frames[s].sh_valid && !frames[s].lkp_none;
-        drv_lkp[frames[s].lane].sh       = SH_W'(frames[s].sh);
-      end
+      if (lkp_ev[i].at <= cycle && (pick < 0 || lkp_ev[i].at < lkp_ev[pick].at)) pick = i;
     end
-    for (int i = lkp_ev.size() - 1; i >= 0; i--) if (lkp_ev[i].at <= cycle) lkp_ev.delete(i);
+    if (pick >= 0) begin
+      int s;
+      s                                = lkp_ev[pick].s;
+      drv_lkp[frames[s].lane]          = '0;
+      drv_lkp[frames[s].lane].valid    = 1'b1;
+      drv_lkp[frames[s].lane].hit      = 1'b1;
+      drv_lkp[frames[s].lane].sh_valid = frames[s].sh_valid && !frames[s].lkp_none;
+      drv_lkp[frames[s].lane].sh       = SH_W'(frames[s].sh);
+      lkp_ev.delete(pick);
+    end
     for (int i = 0; i < dec_ev.size(); i++) begin
       if (dec_ev[i].at <= cycle) begin
         dec_q.push_back(dec_of(dec_ev[i].s));
@@ -416,7 +422,7 @@ module tb_psf;
       @(negedge clk);
     end
     drv_beat[l] = '0;
-    repeat (IFG_CYCLES) @(negedge clk);
+    repeat (frames[s].gap) @(negedge clk);
     lane_busy[l]--;
   endtask
 
@@ -797,6 +803,7 @@ module tb_psf;
         pre_drop: DROP_NONE,
         lkp_delay: int'($urandom_range(1, 12)),
         dec_delay: int'($urandom_range(1, 3)),
+        gap: IFG_CYCLES,
         bytes: 0,
         ended: 0,
         decided: 0,
@@ -881,6 +888,7 @@ module tb_psf;
   `include "tb_psf_tests.svh"
   `include "tb_psf_sgate.svh"
   `include "tb_psf_alternate.svh"
+  `include "tb_psf_churn.svh"
 
   // ===========================================================================
   // Main

@@ -56,23 +56,36 @@ endtask
 // Short entries around a swap
 // ===========================================================================
 
-// Whether a list may show a value at time t. An entry shorter than 48 ns may
-// be shown up to 48 ns after its start, also across the end of its cycle.
+// Whether a list may show a value at time t. An entry is in force from the
+// first ToD at or after its scheduled start, and it is shown for at least
+// 48 ns from then, so an entry after a stretched one starts late and is
+// itself shown for at least 48 ns from its late start. The entries after it
+// start late until one of them reaches its scheduled end. The cycle before
+// the one of t is followed too, because its last entry may reach into it.
+function automatic longint sg_grid(longint t);
+  return ((t + 15) / 16) * 16;
+endfunction
+
 function automatic bit sg_may_show(m_sched_t m, bit [31:0] value, longint t);
-  longint off;
-  longint start;
-  off = (t - m.swap_at) % m.cycle_ns;
+  longint cycles;
+  cycles = (t - m.swap_at) / m.cycle_ns;
   for (int back = 0; back < 2; back++) begin
-    longint at;
-    at = off + back * m.cycle_ns;
-    if (back == 1 && t - m.cycle_ns < m.swap_at) break;
-    start = 0;
+    longint base;
+    longint sched;
+    longint shown;
+    base = m.swap_at + (cycles - back) * m.cycle_ns;
+    if (base < m.swap_at) break;
+    sched = base;
+    shown = sg_grid(base);
     for (int i = 0; i < m.len; i++) begin
       longint stop;
-      stop = (i == m.len - 1) ? m.cycle_ns : start + m.ivl[i];
-      if (back == 1) stop = start + m.ivl[i];
-      if (value == m.gates[i] && at >= start && (at < stop || at < start + 48)) return 1;
-      start = start + m.ivl[i];
+      longint next;
+      stop  = (i == m.len - 1) ? base + m.cycle_ns : sched + m.ivl[i];
+      next  = sg_grid(stop);
+      if (next < shown + 48) next = shown + 48;
+      if (value == m.gates[i] && t >= shown && t < next) return 1;
+      sched = stop;
+      shown = next;
     end
   end
   return 0;

@@ -1350,6 +1350,7 @@ task automatic run_test(string name);
     "sdu_count": test_sdu_count();
     "sg_cover":  test_sg_cover();
     "alternate": test_alternate();
+    "churn":     test_churn();
     default:     fail($sformatf("unknown test %s", name));
   endcase
 endtask
