@@ -28,7 +28,7 @@ module zt_psf_cnt
   localparam int LANES = NUM_BPORTS;
   localparam int FIFO_D = 8;
   localparam int FIFO_A = $clog2(FIFO_D);
-  localparam int QUEUE_D = 2;
+  localparam int QUEUE_D = 4;
   localparam int DEC_W = 4 * CNT_W;
   localparam int END_W = 2 * CNT_W;
 
@@ -87,8 +87,11 @@ module zt_psf_cnt
   // End events, two per lane
   // ===========================================================================
 
-  cnt_evt_t [LANES-1:0][QUEUE_D-1:0] queue_r;
-  logic     [LANES-1:0]              end_pop;
+  cnt_evt_t [ LANES-1:0][QUEUE_D-1:0] queue_r;
+  logic     [ LANES-1:0]              end_pop;
+  logic     [ LANES-1:0]              end_rr;
+  logic     [ LANES-1:0]              end_deep;
+  logic     [LANE_W-1:0]              end_last_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -96,16 +99,19 @@ module zt_psf_cnt
     end else begin
       for (int l = 0; l < LANES; l++) begin
         cnt_evt_t [QUEUE_D-1:0] q;
+        logic                   placed;
         q = queue_r[l];
         if (end_pop[l]) begin
-          q[0] = q[1];
-          q[1] = '0;
+          for (int k = 0; k < QUEUE_D - 1; k++) begin
+            q[k] = q[k+1];
+          end
+          q[QUEUE_D-1] = '0;
         end
-        if (i_end_evt[l].valid) begin
-          if (!q[0].valid) begin
-            q[0] = i_end_evt[l];
-          end else begin
-            q[1] = i_end_evt[l];
+        placed = 1'b0;
+        for (int k = 0; k < QUEUE_D; k++) begin
+          if (i_end_evt[l].valid && !placed && !q[k].valid) begin
+            q[k]   = i_end_evt[l];
+            placed = 1'b1;
           end
         end
         queue_r[l] <= q;
@@ -172,22 +178,58 @@ module zt_psf_cnt
       end
     end
 
+    // End events round robin over the lanes, ahead of a counter read while
+    // a lane has two or more waiting
     b_pick_sh  = '0;
     b_pick_inc = '0;
     b_take_cmd = 1'b0;
     end_pop    = '0;
     if (!init_r && !b_wr_r) begin
-      if (cmd_b_r) begin
+      if (cmd_b_r && (end_deep == '0)) begin
         b_take_cmd = 1'b1;
         b_pick_sh  = cmd_index_r;
       end else begin
-        for (int l = LANES - 1; l >= 0; l--) begin
-          if (queue_r[l][0].valid) begin
+        end_pop = end_rr;
+        for (int l = 0; l < LANES; l++) begin
+          if (end_rr[l]) begin
             b_pick_sh  = queue_r[l][0].sh;
             b_pick_inc = {queue_r[l][0].not_passing_sdu, queue_r[l][0].passing_sdu};
-            end_pop    = '0;
-            end_pop[l] = 1'b1;
           end
+        end
+      end
+    end
+  end
+
+  // Lane after the last one served, then onwards
+  always_comb begin
+    logic found;
+    end_rr = '0;
+    found  = 1'b0;
+    for (int l = 0; l < LANES; l++) begin
+      end_deep[l] = queue_r[l][1].valid;
+    end
+    for (int step = 1; step <= LANES; step++) begin
+      logic [LANE_W:0] lane;
+      lane = (LANE_W + 1)'(end_last_r) + (LANE_W + 1)'(step);
+      if (lane >= (LANE_W + 1)'(LANES)) begin
+        lane = lane - (LANE_W + 1)'(LANES);
+      end
+      for (int l = 0; l < LANES; l++) begin
+        if ((lane == (LANE_W + 1)'(l)) && queue_r[l][0].valid && !found) begin
+          end_rr[l] = 1'b1;
+          found     = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      end_last_r <= '0;
+    end else begin
+      for (int l = 0; l < LANES; l++) begin
+        if (end_pop[l]) begin
+          end_last_r <= LANE_W'(l);
         end
       end
     end
