@@ -84,6 +84,26 @@ unit-gcl:
 	dv/unit/gcl/run.sh $(CURDIR)/$(UNIT_BUILD)/gcl 1 2 > /dev/null
 	@echo "PASS unit gcl"
 
+# Line and branch coverage of the stream filter unit from its own testbench
+# under Verilator, every case on six seeds, reported apart from the top-level
+# figure of make coverage
+PSF_COV_BUILD  ?= build/unit/psf_cov
+PSF_COV_SEEDS  ?= 1 2 3 4 5 6
+
+.PHONY: coverage-unit-psf
+coverage-unit-psf:
+	@mkdir -p $(PSF_COV_BUILD)
+	@rm -f $(PSF_COV_BUILD)/*.dat $(PSF_COV_BUILD)/unit.failed
+	@dv/unit/psf/run.sh $(CURDIR)/$(PSF_COV_BUILD) $(PSF_COV_SEEDS) > $(PSF_COV_BUILD)/run.log 2>&1 || \
+	  touch $(PSF_COV_BUILD)/unit.failed
+	@grep -c "^PASS" $(PSF_COV_BUILD)/run.log | sed 's/$$/ unit runs passed/'
+	@grep "^FAIL" $(PSF_COV_BUILD)/run.log || true
+	@ls $(PSF_COV_BUILD)/coverage_*.dat > /dev/null 2>&1 || { echo "FAIL coverage-unit-psf: no coverage data"; exit 1; }
+	verilator_coverage -write $(PSF_COV_BUILD)/merged.dat $(PSF_COV_BUILD)/coverage_*.dat
+	python3 dv/scripts/coverage.py $(PSF_COV_BUILD)/merged.dat --unit psf --target $(COV_TARGET) \
+	  --exclude $(COV_EXCLUDE) --uncovered $(PSF_COV_BUILD)/uncovered.txt
+	@[ ! -e $(PSF_COV_BUILD)/unit.failed ] || { echo "FAIL coverage-unit-psf: unit cases failed"; exit 1; }
+
 # The unit testbenches are independent, so they run side by side
 UNIT_JOBS    ?= $(shell nproc)
 

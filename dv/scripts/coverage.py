@@ -100,11 +100,14 @@ def main():
     parser.add_argument("--root", type=pathlib.Path, default=pathlib.Path("."))
     parser.add_argument("--known-miss", default="", help="measures allowed below target: line, branch")
     parser.add_argument("--uncovered", type=pathlib.Path, help="list of missed lines and branches")
+    parser.add_argument("--unit", help="count the files of this unit of rtl/ alone")
     args = parser.parse_args()
 
     if not args.data.is_file():
         fail(f"no file {args.data}")
     exclusions = read_exclusions(args.exclude, args.root) if args.exclude else []
+    if args.unit:
+        exclusions = [entry for entry in exclusions if unit_of(entry["file"]) == args.unit]
 
     # Merge over instances
     line_hits = collections.defaultdict(int)
@@ -112,7 +115,7 @@ def main():
     user_points = 0
     for fields, count in read_points(args.data):
         name = fields["f"]
-        if not name.startswith("rtl/"):
+        if not name.startswith("rtl/") or (args.unit and unit_of(name) != args.unit):
             continue
         kind = fields.get("t", "")
         if kind == "line":
@@ -129,7 +132,7 @@ def main():
             fail(f"point of unknown kind '{kind}' in {name}:{fields['l']}")
 
     if not line_hits or not branch_hits:
-        fail("no line or branch point of rtl/ in the data")
+        fail(f"no line or branch point of rtl/{args.unit or ''} in the data")
     for entry in exclusions:
         if entry["hits"] == 0:
             fail(f"exclusion {entry['file']}:{entry['first']}-{entry['last']} matches no point")
