@@ -205,8 +205,9 @@ module zt_psf_filter
 
   // Slot pick per lane. A lookup that names a stream that one of the lane's
   // slots holds keeps that slot and only refreshes the meter copy behind it,
-  // which stays in use until the fetch returns. Another stream loads the slot looked up least
-  // recently, so the slots of the lane's undecided frames are kept.
+  // which stays in use until the fetch returns. Another stream loads the slot
+  // looked up least recently, so the slots of the lane's undecided frames are
+  // kept.
   logic [    LANES-1:0]                 lkp_sh;
   logic [    LANES-1:0]                 lkp_new;
   logic [    LANES-1:0]                 dec_miss;

@@ -596,7 +596,7 @@ module zt_psf_meter
           gen_r[c]    <= gen_r[c] + GEN_W'(1);
         end
 
-        // Commit of a filter write: the slot takes the staged copy as it
+        // The slot of a committed filter write takes the staged copy as it
         // stands after this cycle, or none without METER_EN
         if (i_commit && i_commit_slots[c]) begin
           used_r[c]   <= i_commit_en;
