@@ -12,10 +12,10 @@ witness: mode bmc
 witness: depth 36
 witness: expect fail
 deep_witness: mode bmc
-deep_witness: depth 104
+deep_witness: depth 136
 deep_witness: expect fail
 deep_cover: mode cover
-deep_cover: depth 132
+deep_cover: depth 164
 
 [engines]
 proof: smtbmc yices

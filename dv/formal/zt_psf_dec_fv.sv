@@ -150,6 +150,11 @@ module zt_psf_dec_fv
 
   assign held = ENDED_SLOTS'((1 << count_r) - 1);
 
+  // The record never counts past the queue's depth, which the induction
+  // needs once the count has values above it
+  a_count_range :
+  assert property (@(posedge i_clk) !i_rst_n || count_r <= COUNT_W'(ENDED_SLOTS));
+
   // The ended frames held are exactly those of the record, oldest first
   a_ended_held :
   assert property (@(posedge i_clk) !i_rst_n || u_psf.ended_vld_r[LANE] == held);
