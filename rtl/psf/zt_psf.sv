@@ -607,8 +607,8 @@ module zt_psf
       (slot_ok[l*LANE_SLOTS+:LANE_SLOTS] == '1));
   end
 
-  // A slot is ready within LOAD_CYCLES of its load, so a decision that waits
-  // for its slot waits no longer
+  // A slot is ready at most LOAD_CYCLES after the lookup answer that loads
+  // it, so a decision that waits for its slot waits no longer
   localparam int WAIT_W = 6;
 
   for (genvar c = 0; c < NUM_SLOTS; c++) begin : g_slot
@@ -626,7 +626,7 @@ module zt_psf
     end
 
     a_load_bound :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(wait_r) <= LOAD_CYCLES);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(wait_r) < LOAD_CYCLES);
   end
 
   a_stall_bound :

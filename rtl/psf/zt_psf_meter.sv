@@ -196,7 +196,8 @@ module zt_psf_meter
 
   // Issue pick. A lane with one free place left in its charge queue goes
   // first, so that no charge is lost. The fetch of a copy that is not yet
-  // loaded comes next, so that a slot is ready soon after its lookup. Charges
+  // loaded comes next, in the order of the loads, so that a slot is ready
+  // soon after its lookup, then the staged copy of a filter write. Charges
   // follow, round robin over the lanes, then software commands, and a refresh
   // of a loaded copy comes last.
   op_t                      issue;
@@ -224,6 +225,69 @@ module zt_psf_meter
       fetch_new[c] = fetch_ok[c] && !loaded_now[c];
     end
     cmd_ok = cmd_pend_r && !blocked(cmd_index_r, flight_wr, flight_meter);
+  end
+
+  // Loads of new copies leave in the order of their targets, at most one a
+  // cycle, so that a load waits only for the loads ahead of it. A target
+  // joins the queue unless it leaves at once, and an entry whose copy no
+  // longer waits for a fetch leaves the queue without one.
+  localparam int LOADQ_D = 16;
+  localparam int LOADQ_A = $clog2(LOADQ_D);
+
+  logic [LOADQ_D-1:0][COPY_W-1:0] loadq_r;
+  logic [LOADQ_A-1:0]             loadq_rd_r;
+  logic [LOADQ_A-1:0]             loadq_wr_r;
+  logic [  LOADQ_A:0]             loadq_count_r;
+  logic                           target_any;
+  logic [ COPY_W-1:0]             target_idx;
+  logic                           head_valid;
+  logic [ COPY_W-1:0]             head;
+  logic                           head_wants;
+  logic                           head_ok;
+  logic                           head_take;
+  logic                           loadq_push;
+  logic                           loadq_pop;
+
+  always_comb begin
+    target_any = 1'b0;
+    target_idx = '0;
+    for (int c = 0; c < NUM_SLOTS; c++) begin
+      if (i_target[c] && i_target_en[c]) begin
+        target_any = 1'b1;
+        target_idx = COPY_W'(c);
+      end
+    end
+    head_valid = (loadq_count_r != '0) || target_any;
+    head       = (loadq_count_r != '0) ? loadq_r[loadq_rd_r] : target_idx;
+    head_wants = 1'b0;
+    head_ok    = 1'b0;
+    for (int c = 0; c < COPIES; c++) begin
+      if (head == COPY_W'(c)) begin
+        head_wants = head_valid && want_now[c] && !loaded_now[c];
+        head_ok    = head_wants && !blocked(meter_now[c], flight_wr, flight_meter);
+      end
+    end
+  end
+
+  assign loadq_pop  = (loadq_count_r != '0) && (head_take || !head_wants);
+  assign loadq_push = target_any && !((loadq_count_r == '0) && head_take);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      loadq_r       <= '0;
+      loadq_rd_r    <= '0;
+      loadq_wr_r    <= '0;
+      loadq_count_r <= '0;
+    end else begin
+      if (loadq_push) begin
+        loadq_r[loadq_wr_r] <= target_idx;
+        loadq_wr_r          <= loadq_wr_r + LOADQ_A'(1);
+      end
+      if (loadq_pop) begin
+        loadq_rd_r <= loadq_rd_r + LOADQ_A'(1);
+      end
+      loadq_count_r <= loadq_count_r + (LOADQ_A + 1)'(loadq_push) - (LOADQ_A + 1)'(loadq_pop);
+    end
   end
 
   // Lane after the last one served, then onwards
@@ -269,6 +333,7 @@ module zt_psf_meter
     fetch_take  = '0;
     cmd_take    = 1'b0;
     charge_set  = '0;
+    head_take   = 1'b0;
 
     if (!port_busy) begin
       if (init_r) begin
@@ -276,8 +341,13 @@ module zt_psf_meter
         issue.meter = init_idx_r;
       end else if (charge_full != '0) begin
         charge_set = charge_full;
-      end else if (fetch_new != '0) begin
-        fetch_take = first_of(fetch_new);
+      end else if (head_ok) begin
+        head_take = 1'b1;
+        for (int c = 0; c < COPIES; c++) begin
+          fetch_take[c] = (head == COPY_W'(c));
+        end
+      end else if (fetch_new[STAGE]) begin
+        fetch_take[STAGE] = 1'b1;
       end else if (charge_ok != '0) begin
         charge_set = charge_ok;
       end else if (cmd_ok) begin
@@ -285,7 +355,7 @@ module zt_psf_meter
         issue.meter = cmd_index_r;
         cmd_take    = 1'b1;
       end else begin
-        fetch_take = first_of(fetch_ok);
+        fetch_take = first_of(fetch_ok & loaded_now);
       end
     end
 
@@ -654,6 +724,10 @@ module zt_psf_meter
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       pend_r[l][0].valid && !charge_take[l] |-> ##[0:40] charge_take[l]);
   end
+
+  a_loadq_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    loadq_push |-> (loadq_count_r < (LOADQ_A + 1)'(LOADQ_D)) || loadq_pop);
 
   a_write_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) port_busy |-> (issue.kind == OP_NONE));
