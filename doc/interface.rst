@@ -333,9 +333,9 @@ Total                                                  93
 
 The eighteen earlier decisions are the two held in the arbiter's output and
 skid registers and at most sixteen of other lanes, which the decision arbiter
-can take ahead of a waiting lane (section 4.9). The figure assumes that the
-stream filters hold no decision ahead, which section 4.9 states with its
-remaining exceptions.
+can take ahead of a waiting lane (section 4.9). The figure leaves out the
+holds of the stream filters, which add up to 3 cycles, or up to 10 after a
+runt (section 4.9).
 
 At its decision each copy of a frame is charged for a frame of MAX_LEN of the
 ingress port, C cells (MAX_LEN divided by 64 and rounded up). A copy to a queue
@@ -431,8 +431,8 @@ its status), and one the cell about to be taken, which gives 14. A frame then
 never waits for a spare at a cell boundary.
 
 The decision admission rate stays at one every three cycles, as the table of
-section 4.6 assumes. The decision wait is the decision path's bound and holds
-only while no decision stalls in the stream filter. The refill wait of 32
+section 4.6 assumes. The decision wait is the decision path's bound without
+the holds of the stream filters, which section 4.9 gives. The refill wait of 32
 cycles is worked out from the free list's round robin and checked by
 ``a_store_ready`` in simulation, and it is not proven.
 
@@ -545,9 +545,32 @@ in the round, and the others follow in round-robin order. A lane that presents
 a decision therefore sees at most 16 decisions of other lanes taken ahead of
 it, up to eight left in the current round and eight in the next. Behind them,
 the arbiter's output and skid registers hold at most two decisions. Admission
-takes one decision every three cycles (section 4.6). The stream filters add no
-cycle to a decision whose filter and meter are in one of its lane's two slots
-(section 12.1), which the end of this section states.
+takes one decision every three cycles (section 4.6).
+
+The stream filters hold a decision only while the slot of its stream handle
+is loading (section 12.1). A lane's lookup answer that names a stream none of
+the lane's four slots holds loads a slot, which holds the filter and the meter
+copy at most 12 cycles (LOAD_CYCLES) after the answer. A decision reaches the
+stream filters at least 2 cycles after its own lookup answer, through the
+parser's output register and the arbiter's, so it is held at most 10 cycles.
+A lane asks for its lookup at byte 18 and the forwarding table answers within
+16 cycles (section 7.9), so a frame whose request did not wait for the answer
+of a runt before it has its answer at most 26 cycles after its first beat,
+while its decision reaches the stream filters at least 35 cycles after it.
+Such a decision is held at most 3 cycles. Software writes hold no decision,
+because a filter write is committed to the slots of its stream together with a
+copy of its new meter, and a meter write is copied into every slot that holds
+the meter, each in one cycle. The counter queue holds no decision while
+decisions come at most one every three cycles, as admission takes them: it
+passes an event to its RAM every two cycles, ahead of a counter read whenever
+two events wait, so it never holds more than three of its eight places.
+
+Each hold ends at a time set by the decision's own lookup answer, so the holds
+of several decisions overlap and do not add up. Compared with the same
+decisions taken in the same order without holds, each decision is taken at
+most 10 cycles later, and at most 3 cycles later when no lookup waited behind
+a runt's, because the spacing of the arbiter and of admission carries a delay
+forward but never enlarges it. The tables below count the 10 cycles.
 
 The wait of one decision in the parser, from its decision point until the
 arbiter takes it, is given in the following table.
@@ -559,15 +582,15 @@ Lookup answer, at most the two-step answer (section 9.6)   31
 Decision formed in the lane's output register              1
 Sixteen decisions of other lanes and its own taken by the  51
 arbiter, one every three cycles
-Total                                                      83
+Stream filter holds ahead of it                            10
+Total                                                      93
 =========================================================  ======
 
 Decision points of one lane at least 32 cycles apart put at most three
-decisions within 83 cycles. A lane that stays busy keeps this bound, because
+decisions within 93 cycles. A lane that stays busy keeps this bound, because
 it is served in every round and a round of at most nine decisions takes 27
-cycles, less than the 32 cycles between its decisions. Each parser lane has
-three pending places and its output register, four decisions in all, so it
-absorbs a further 44 cycles of wait.
+cycles, less the holds, which overlap as above. Each parser lane has three
+pending places and its output register, four decisions in all.
 
 The wait of a frame that has ended before its decision, from its last beat
 until its decision reaches the stream filter and the ingress writer, is given
@@ -578,59 +601,64 @@ sees the decision in its cycle of admission.
 =========================================================  ======
 Step after the last beat                                   Cycles
 =========================================================  ======
-Wait in the parser (table above)                           83
+Wait in the parser (table above)                           93
 Two decisions ahead in the arbiter and its own admission,  6
 less the arbiter's take already counted
-Decision at the stream filter                              89
+Decision at the stream filter                              99
 Admission to the ingress writer                            3
-Decision at the ingress writer                             92
+Decision at the ingress writer                             102
 =========================================================  ======
 
-The depths that follow from these waits are given in the following table.
-Each queue asserts that a frame of 64 bytes or more always finds a free place
+The per-lane queues on the decision path are sized from these waits, as the
+following table gives. A queue of depth N never overflows while the wait is
+at most 32 × N − 1 cycles, and the further wait is the difference. Each queue
+asserts that a frame of 64 bytes or more always finds a free place
 (``a_slot_free`` in ``zt_parse_dec``, ``a_ended_bound`` in ``zt_psf`` and the
 writer's own check).
 
 ==================================  ==========  =====  =====  ==============
 Queue, per lane                     Wait        Need   Depth  Further wait
 ==================================  ==========  =====  =====  ==============
-Parser decisions                    83 cycles   3      4      44 cycles
-Stream filter, ended frames         89 cycles   3      3      7 cycles
-Ingress writer, ended frames        92 cycles   3      4      36 cycles
+Parser decisions                    93 cycles   3      4      34 cycles
+Stream filter, ended frames         99 cycles   4      4      28 cycles
+Ingress writer, ended frames        102 cycles  4      4      25 cycles
 ==================================  ==========  =====  =====  ==============
 
-The stream filters keep two slots per lane, each with a filter and a copy of
-its meter. A lookup that names a stream held by one of the lane's slots keeps
-that slot, and a lookup of another stream loads the slot that the lane looked
-up least recently. Software writes of a filter that keep its METER_EN and
-METER, and every meter write, are copied into the slots that hold them in the
-cycle of the RAM write. The stream filters therefore add no wait to the
-decisions of a lane whose frames between one frame's lookup and its decision
-name at most two streams, whatever software writes at the same time. This
-assumes that the slot loaded at a lookup is ready by the frame's decision,
-which has not been bounded against the decision's earliest time. The
-following cases still hold a decision for a refetch, for at most 32 cycles
-each (``a_stall_bound`` in ``zt_psf``):
+The other queues of the stream filters are given in the following table, each
+with the assertion that checks its bound.
 
-- Two streams other than the frame's own are looked up on its lane after the
-  last lookup of its own stream and before its decision.
-- The lookup of the frame gave no stream handle, but its decision carries one.
-- Software changes METER_EN or METER of a filter that a slot holds.
+================================  =====  ===================================  ==================
+Queue                             Depth  Worst case                           Assertion
+================================  =====  ===================================  ==================
+Ended frames, per lane            4      Four frames, table above             ``a_ended_bound``
+Meter charges, per lane           4      A lane with one place left is        ``a_charge_room``,
+                                         served first, each charge within     ``a_charge_bound``
+                                         40 cycles (section 12.5)
+Counter decision events           8      Three, at one decision every three   ``a_cnt_depth``
+                                         cycles
+Counter end events, per lane      4      Served round robin, ahead of a       ``a_queue_room``
+                                         counter read while two wait
+Slot load                         none   12 cycles from the lookup answer     ``a_load_bound``
+================================  =====  ===================================  ==================
 
-The number of such holds ahead of one decision is not bounded, so the waits
-above, and the 93 cycles of section 4.6, hold only where none of these cases
-arises.
-A single hold of 32 cycles fits the further wait of the parser and of the
-ingress writer, but not that of the stream filter's ended frames.
+The bound of 10 cycles holds while every decision finds its slot. A lane's
+four slots are replaced least recently looked up first, and the frames of 64
+bytes or more of one lane that are looked up and not yet decided span at
+most four stream handles (a decision comes at most 99 cycles after its
+frame's decision point, and the fourth frame after it is looked up at least
+106 cycles after that point). A runt of 20 to 63 bytes is looked up but takes no
+decision, so runts between a frame's lookup and its decision can name more
+streams than the slots hold. A frame whose slot was taken that way loads it
+again at its decision and is held up to 12 cycles more, and the number of
+such holds is not bounded: runts naming four other stream handles after every
+frame of a lane replace its slot before each decision. The waits above and
+the figures of sections 4.6 and 4.6.1 do not hold for that traffic.
 
-The stream filter also holds a decision while its counter event queue (eight
-events) has one place or none left. The queue gets at most one event per
-decision and passes one to its RAM every two cycles, apart from the two
-cycles of each counter read, which software issues one at a time. At
-admission's rate of one decision every three cycles it is therefore not
-expected to fill. The assertion ``a_cnt_no_hold`` in ``zt_psf`` checks in simulation that
-no decision is held for the counter queue while decisions have come at most
-one every three cycles since reset. It is not proven.
+The 10 cycles also lengthen the 93 cycles of section 4.6 to 103, which puts
+the decision of a Delay_Resp at byte 326, past the five cells of section 4.6,
+and the 188 cycles of section 4.6.1 to 198. Without a lookup that waited
+behind a runt's, the stream filters add at most 3 cycles, byte 312 and 191
+cycles, which both sections cover.
 
 The arbiter asserts the limit of 16 decisions of other lanes for every lane
 (``a_lane_wait`` in ``zt_fdb_arb``). The forwarding table testbench (``make
@@ -642,15 +670,23 @@ best-effort lane and the others urgent, and the host lane sends frames of 64
 bytes back to back. Admission takes one decision every three cycles and holds
 for 44 cycles, so that no decision meets more than one hold. The test checks
 the same limit and the decision of every frame. It reached 16 on four seeds,
-and the arbiter with strict urgency exceeded it on each (17 to 22). The stream
-filter testbench (``make sim-unit-psf``) checks that no decision is held in
-two cases. Case ``ended`` decides three frames of one metered stream just after
+and the arbiter with strict urgency exceeded it on each (17 to 22).
+
+The stream filter testbench (``make sim-unit-psf``) answers one lookup a cycle,
+as the forwarding table does, and checks that no decision is held in three
+cases. Case ``ended`` decides three frames of one metered stream just after
 the lookups of the frames behind them. Case ``alternate`` sends 60 frames on
-each of three lanes at the minimum spacing, alternating two metered streams,
-with each decision after the lookup of the frame behind it, while software
-rewrites both filters (gate and MAX_SDU) and both meters (CBS) in a loop. It
-took 180 decisions with no held cycle on seeds 1 and 2, and the stream filters
-of the earlier single slot held them for 1,584 cycles on seed 1.
+each of three lanes, alternating two metered streams, with each decision
+after the lookup of the frame behind it, while software rewrites both filters
+and both meters. Case ``churn`` sends 48 frames of 64 bytes at the line rate
+of every lane (back to back on the host lane), each on the next of four
+metered streams of its lane, with each decision 76 to 88 cycles after byte
+64, while software rewrites the gate, MAX_SDU, METER_EN and METER of filters
+in use and the meters in use. Its 432 decisions took no held cycle on seeds 1
+to 6, and the stream filters of the single slot and of two slots per lane held
+them for about 1,700 cycles on seeds 1 and 2. The same testbench checks
+``a_load_bound`` in every case. In a sweep of ten cases on seeds 1 and 2 the
+longest slot load was 8 cycles from the lookup answer, in case ``churn``.
 
 5 Time base and transparent clock
 =================================
@@ -2278,21 +2314,24 @@ decision. A frame without a stream handle, or whose decision already carries a
 drop cause, passes unchanged.
 
 The decision passes through ``zt_psf`` without a register, so the unit adds no
-cycle to any frame's latency. Each ingress lane has two prefetch slots. When
-the lookup response of a lane carries a stream handle, a slot reads that
-filter and then the filter's meter, so that at the decision the outcome is
-formed from flops alone. The decision uses the slot of its lane that holds its
+cycle to any frame's latency. Each ingress lane has four slots, each with a
+filter and a copy of its meter. When the lookup answer of a lane carries a
+stream handle that none of the lane's slots holds, the slot looked up least
+recently reads that filter in the cycle of the answer and fetches the
+filter's meter in the next, so that at the decision the outcome is formed
+from flops alone. The decision uses the slot of its lane that holds its
 stream handle. A lookup that returns a stream handle that a slot of the lane
-already holds leaves that slot in use and fetches only the meter copy again,
-which replaces the copy when it returns. A lookup of another stream loads the
-slot that the lane looked up least recently.
+already holds keeps that slot and fetches only the meter copy again, which
+replaces the copy when it returns. A meter copy is kept up to date every
+cycle by the rule of section 12.5 and by the charges written to its meter.
 
-A software write of a filter is copied into the slots that hold it, and a
-meter write into the meter copies that hold the meter, in the cycle of the RAM
-write. A filter write that changes METER_EN or METER reloads the slot instead.
-A decision whose lane has no slot loaded with its stream handle is held for
-the load, at most 32 cycles, and section 4.9 gives the cases in which that can
-happen.
+A software write of a filter is committed to the RAM and to every slot that
+holds the filter in one cycle. A write with METER_EN set first fetches a copy
+of its meter, which the commit gives to those slots, so no slot is reloaded.
+A meter write is copied into every slot that holds the meter in the cycle of
+the RAM write. A decision whose lane has no slot ready with its stream handle
+is held until the slot is ready, at most 12 cycles after the lookup answer
+that loaded it, and section 4.9 gives the cases in which that can happen.
 
 12.2 Ports
 ----------
@@ -2325,7 +2364,12 @@ cycle. ``o_dec`` is ``i_dec`` with ``drop`` and ``tc`` possibly changed.
 ``o_dec.valid`` and ``o_dec_ready`` are held low while the decision waits for
 its slot, before INIT_DONE, or while the counter queue is full. A decision
 whose stream handle is loaded in a slot of its lane is held only for the
-counter queue.
+counter queue, which does not fill while decisions come at most one every
+three cycles (section 4.9). The unit relies on the lookup answers of
+``i_lkp_rsp``, at most one a cycle, and on each decision with a stream handle
+following a lookup answer of its lane with that handle, as the parser
+guarantees. A decision with a handle its lane was never answered is held
+for a load of its own.
 
 ``o_sdu_err[p]`` is high in the cycle of the last beat of a frame on lane p that
 passed its decision and whose length, FCS included, exceeds the maximum SDU of
@@ -2612,7 +2656,7 @@ on all nine lanes (one frame per lane every 42 cycles).
 ==============  =========  ====================================================  =====
 RAM             Size       Accesses per frame                                    Load
 ==============  =========  ====================================================  =====
-Filters         256 × 31   One read at the lookup                                0.21
+Filters         256 × 31   One read at the lookup of a stream new to its lane    0.21
 Meters          256 × 191  One read at the lookup, one read and one write at     0.64
                            the charge
 Counters, A     256 × 128  One read and one write at the decision                0.43
@@ -2621,7 +2665,13 @@ Gate lists      128 × 62   One read per list entry, not per frame              
 ==============  =========  ====================================================  =====
 
 Software commands take the spare cycles. A meter or counter operation on an
-entry that is being written waits for the write, so no update is lost.
+entry that is being written waits for the write, so no update is lost. The
+meter RAM serves, in order: a lane with one free place left in its charge
+queue, the fetches of meter copies not yet loaded in the order of their slot
+loads, the staged copy of a filter write with METER_EN, charges round robin
+over the lanes, software commands, and the refresh of a loaded copy. The
+counter RAMs serve their event queues ahead of a counter read while two
+events or more wait.
 
 12.9 Concurrent requests
 ------------------------
@@ -2634,11 +2684,11 @@ Requests                                          Outcome
 Software writes a filter while a frame of its     A decision during the command uses the old or the
 stream is between lookup and decision             new filter, and from the cycle after the access
                                                   completes the new one. Slots that hold the stream
-                                                  take the new filter in the cycle of the RAM write,
-                                                  unless METER_EN or METER changes, which refetches
-                                                  them and holds the decision for the refetch. The
-                                                  maximum SDU checked at the frame's end is the one
-                                                  its decision used
+                                                  take the new filter, and with METER_EN a copy of
+                                                  its meter fetched before, in the cycle of the RAM
+                                                  write. No decision is held for it. The maximum SDU
+                                                  checked at the frame's end is the one its decision
+                                                  used
 Software writes a meter while frames are          The write resets both buckets, in the RAM and in
 metered                                           every slot copy of the meter, in one cycle.
                                                   Charges written before it are lost, later ones

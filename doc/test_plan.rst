@@ -378,8 +378,10 @@ against the model. The line coverage of ``make unit-servo`` (Verilator, merged
 over the cases) reaches every line of the servo RTL. The one point not reached
 is the saturation of the time-out counter, which takes 2^32 cycles.
 
-The stream filter testbench (``make unit-psf``, seeds 1 and 2) drives the nine
-lanes with beats, lookup responses and decisions, and checks every decision,
+The stream filter testbench (``make unit-psf``, seeds 1 and 2, and ``make
+sim-unit-psf``, seeds 1 to 6) drives the nine lanes with beats, lookup
+responses (at most one a cycle, as the forwarding table answers) and
+decisions, and checks every decision,
 every ``o_sdu_err`` bit, the drop events and the six counters of each filter
 against a model of section 12 of the interface specification. Its tests are
 listed in the following table.
@@ -422,7 +424,19 @@ sg_phase   24 swaps of random lists with a first entry of 8 to 32 ns and
            isolated short entries in the old list, at base times that move
            by 8 ns steps, so that the swap meets entry reads in every phase.
            Every gate value from a cycle before each swap to a cycle after
-           it must belong to its list at its time or within the 48 ns stretch
+           it must belong to the entry of its list in force at its time,
+           where every entry is shown for 48 ns from its start, also one
+           that starts late behind a stretched entry
+alternate  Three lanes alternating two metered streams at the minimum
+           spacing, each decision after the lookup of the frame behind it,
+           while software rewrites both filters and both meters. No decision
+           may be held
+churn      Frames of 64 bytes at the line rate of all nine lanes, each on the
+           next of four metered streams of its lane, decided 76 to 88 cycles
+           after byte 64, while software rewrites the gate, MAX_SDU,
+           METER_EN and METER of filters in use and the meters in use. No
+           decision may be held, and decisions must meet all four slots of
+           their lane loaded
 =========  ==================================================================
 
 The gate engine testbench (``make unit-gcl``) drives the ToD, the queue heads
