@@ -561,9 +561,10 @@ Such a decision is held at most 3 cycles. Software writes hold no decision,
 because a filter write is committed to the slots of its stream together with a
 copy of its new meter, and a meter write is copied into every slot that holds
 the meter, each in one cycle. The counter queue holds no decision while
-decisions come at most one every three cycles, as admission takes them: it
-passes an event to its RAM every two cycles, ahead of a counter read whenever
-two events wait, so it never holds more than three of its eight places.
+decisions come at most one every three cycles, as admission takes them,
+because it passes an event to its RAM every two cycles, ahead of a counter
+read whenever two events wait, and so never holds more than three of its
+eight places.
 
 Each hold ends at a time set by the decision's own lookup answer, so the holds
 of several decisions overlap and do not add up. Compared with the same
@@ -589,8 +590,9 @@ Total                                                      93
 Decision points of one lane at least 32 cycles apart put at most three
 decisions within 93 cycles. A lane that stays busy keeps this bound, because
 it is served in every round and a round of at most nine decisions takes 27
-cycles, less the holds, which overlap as above. Each parser lane has three
-pending places and its output register, four decisions in all.
+cycles, less than the 32 cycles between its decisions, and the holds delay
+each decision by at most 10 cycles against that schedule. Each parser lane
+has three pending places and its output register, four decisions in all.
 
 The wait of a frame that has ended before its decision, from its last beat
 until its decision reaches the stream filter and the ingress writer, is given

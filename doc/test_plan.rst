@@ -533,7 +533,7 @@ Full multicast round of a cell            abc bmc3     witness       step 19   P
 (zt_qm_buf_fv)                                         only
 Ended frames of a stream filter lane      smtbmc       unbounded,    step 34   PASS    make formal
 (zt_psf_dec_fv)                           k-induction  depth 4
-Queue of ended frames filled and drained  abc bmc3     witness       step 101  PASS    make formal-full
+Queue of ended frames filled and drained  abc bmc3     witness       step 134  PASS    make formal-full
 (zt_psf_dec_fv)                                        only
 Every harness, random resets and          simulator    200,000                 PASS    make formal-sim
 clock phases                                           cycles,
@@ -856,7 +856,7 @@ eight lost picks, the longest wait the bound allows.
 ----------------------------------------
 
 The stream filter keeps, for each lane, the frames that have ended before their
-decision, oldest first, in ENDED_SLOTS (3) slots. The harness (``zt_psf_dec_fv``)
+decision, oldest first, in ENDED_SLOTS (4) slots. The harness (``zt_psf_dec_fv``)
 instantiates the whole of ``zt_psf`` and checks lane 0 against its own record of
 the lane: the frame being received, its length in bytes and whether it has been
 decided, and the lengths of the ended frames that wait. The lanes are built by one
@@ -866,7 +866,7 @@ The free inputs are masked to what a lane can present. A beat of lane 0 starts a
 frame exactly when none is open. A decision of lane 0 comes only while an ended
 frame waits or the frame being received is undecided, so decisions come in
 frame order and none is given to a frame shorter than MIN_FRAME that was not
-kept. An undecided frame of MIN_FRAME bytes or more never ends while three ended
+kept. An undecided frame of MIN_FRAME bytes or more never ends while four ended
 frames wait, unless the oldest is decided in the same cycle. This is the bound
 of the parser's decisions of one lane (Zanzibar-TSN interface, section 4.7). The
 filter, meter, stream gate, counter and register units are cut at their outputs
@@ -888,6 +888,8 @@ a_dec_current           A decision of the lane while none waits is applied to th
 a_ended_bound           No ended frame is added to a full queue unless one leaves in the
                         same cycle
 a_lane_state            The lane's frame flag, length and decided flag match the record
+a_count_range           The record counts at most ENDED_SLOTS frames, which the induction
+                        needs
 ======================  ==================================================================
 
 The proof is unbounded, by k-induction at depth 4. The covers are listed in the

@@ -129,3 +129,51 @@ endtask
 a_churn_never_held :
 assert property (@(posedge clk) disable iff (!rst_n)
   churn_active && dec_in.valid && dec_out_ready |-> dec_in_ready);
+
+// ===========================================================================
+// Runts that replace the slot of an undecided frame
+// ===========================================================================
+
+// A frame of 64 bytes on stream A, then four runts of 24 bytes on four other
+// streams, all looked up before the frame's decision, on every lane. The
+// runts take no decision, so the lane's four slots go to their streams and
+// the frame's decision waits for its slot to load again. This is the hold
+// that the slots do not bound (interface specification, section 4.9), so the
+// case fails and is not in the lists that make runs.
+task automatic test_runt_churn();
+  check_counters = 1;
+  reg_write(R_SG_STATES, 32'hFFFF_FFFF);
+  used_sh.delete();
+  write_meter(CHURN_METER, 4096, 0, 500_000, 0, 1'b0, 1'b0, 1'b0);
+  for (int l = 0; l < LANES; l++) begin
+    for (int k = 0; k <= CHURN_STREAMS; k++) begin
+      write_filter(churn_sh(l, 0) + k, flt(1, 1, 0, 0, 0, 1, CHURN_METER, 0));
+      used_sh.push_back(churn_sh(l, 0) + k);
+    end
+  end
+  stalls = 0;
+  for (int l = 0; l < LANES; l++) begin
+    automatic int ll = l;
+    fork
+      for (int i = 0; i < 8; i++) begin
+        int s;
+        s = new_frame(ll, MIN_FRAME, 1'b1, churn_sh(ll, 0), 0);
+        frames[s].lkp_delay = 1;
+        frames[s].dec_delay = 88;
+        frames[s].gap       = 3;
+        send_frame(s);
+        for (int k = 1; k <= CHURN_STREAMS; k++) begin
+          s = new_frame(ll, 24, 1'b1, churn_sh(ll, 0) + k, 0);
+          frames[s].lkp_delay = 1;
+          frames[s].gap       = 3;
+          send_frame(s);
+        end
+      end
+    join_none
+  end
+  #1;
+  while (lane_sum() != 0) @(negedge clk);
+  wait_idle();
+  if (stalls != 0) fail($sformatf("runt_churn: decisions held %0d cycles", stalls));
+  $display("tb_psf: runt_churn held cycles %0d", stalls);
+endtask

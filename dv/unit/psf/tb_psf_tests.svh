@@ -1351,6 +1351,7 @@ task automatic run_test(string name);
     "sg_cover":  test_sg_cover();
     "alternate": test_alternate();
     "churn":     test_churn();
+    "runt_churn": test_runt_churn();
     default:     fail($sformatf("unknown test %s", name));
   endcase
 endtask
