@@ -899,16 +899,19 @@ following table.
 Cover            Step  Behaviour
 ===============  ====  ==============================================================
 c_kept           34    One ended frame waits for its decision
-c_full           98    Three ended frames wait, the queue's depth
-c_full_turn      129   At depth 3, the oldest frame is decided in the cycle in which
-                       another one ends (make formal-full)
-c_drained        101   After the queue was full, the last waiting frame is decided
+c_full           130   Four ended frames wait, the queue's depth
+c_full_turn      none  At depth 4, the oldest frame is decided in the cycle in which
+                       another one ends (make formal-full), not reached
+c_drained        134   After the queue was full, the last waiting frame is decided
 ===============  ====  ==============================================================
 
 ``make formal`` runs the proof and ``c_kept`` as the witness ``w_kept``. ``make
-formal-full`` runs ``c_drained`` as the witness ``w_drained`` (22 s of process
-time) and the four covers at 132 steps (``psf_dec.deep_cover``, 169 s), which
-give the steps of the table. The witness and cover searches are guided along
+formal-full`` runs ``c_drained`` as the witness ``w_drained`` (48 s of process
+time) and the four covers at 164 steps (``psf_dec.deep_cover``), which give the
+steps of the table. At four slots the cover search reached step 134 within the
+time-out of 30 minutes and stopped there, so ``c_full_turn`` (about step 161)
+was not reached and ``make formal-full`` fails on this task. At three slots
+the four covers were reached at 132 steps in 169 s. The witness and cover searches are guided along
 frames of exactly MIN_FRAME bytes on lane 0, with decisions of lane 0 only once
 the queue is full. A frame of MIN_FRAME bytes takes 32 beats, so no trace fills
 the queue sooner. The proof is unbounded, so its reach does not end at a cover,
