@@ -510,9 +510,11 @@ module zt_top
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  // Every decision that a parser lane holds, in its pending places and its
+  // output register, can be for a frame that has already ended
   initial begin
-    assert (zt_psf_pkg::ENDED_SLOTS == zt_parse_pkg::PEND_SLOTS)
-    else $error("stream filter ended slots differ from the decisions queued per lane");
+    assert (zt_psf_pkg::ENDED_SLOTS >= zt_parse_pkg::PEND_SLOTS + 1)
+    else $error("stream filter keeps fewer ended frames than a parser lane holds decisions");
   end
 `endif
 
