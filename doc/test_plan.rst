@@ -401,8 +401,10 @@ against the model. The line coverage of ``make unit-servo`` (Verilator, merged
 over the cases) reaches every line of the servo RTL. The one point not reached
 is the saturation of the time-out counter, which takes 2^32 cycles.
 
-The stream filter testbench (``make unit-psf``, seeds 1 and 2) drives the nine
-lanes with beats, lookup responses and decisions, and checks every decision,
+The stream filter testbench (``make unit-psf``, seeds 1 and 2, and ``make
+sim-unit-psf``, seeds 1 to 6) drives the nine lanes with beats, lookup
+responses (at most one a cycle, as the forwarding table answers) and
+decisions, and checks every decision,
 every ``o_sdu_err`` bit, the drop events and the six counters of each filter
 against a model of section 12 of the interface specification. Its tests are
 listed in the following table.
@@ -445,7 +447,19 @@ sg_phase   24 swaps of random lists with a first entry of 8 to 32 ns and
            isolated short entries in the old list, at base times that move
            by 8 ns steps, so that the swap meets entry reads in every phase.
            Every gate value from a cycle before each swap to a cycle after
-           it must belong to its list at its time or within the 48 ns stretch
+           it must belong to the entry of its list in force at its time,
+           where every entry is shown for 48 ns from its start, also one
+           that starts late behind a stretched entry
+alternate  Three lanes alternating two metered streams at the minimum
+           spacing, each decision after the lookup of the frame behind it,
+           while software rewrites both filters and both meters. No decision
+           may be held
+churn      Frames of 64 bytes at the line rate of all nine lanes, each on the
+           next of four metered streams of its lane, decided 76 to 88 cycles
+           after byte 64, while software rewrites the gate, MAX_SDU,
+           METER_EN and METER of filters in use and the meters in use. No
+           decision may be held, and decisions must meet all four slots of
+           their lane loaded
 =========  ==================================================================
 
 The gate engine testbench (``make unit-gcl``) drives the ToD, the queue heads
@@ -544,11 +558,11 @@ Free list, links and egress counts        abc bmc3     7 steps       step 6    P
 (zt_qm_buf_fv)
 Full multicast round of a cell            abc bmc3     witness       step 19   PASS    make formal-full
 (zt_qm_buf_fv)                                         only
-Ended frames of each of the nine stream   smtbmc       unbounded,    step 101  PASS    make formal
+Ended frames of each of the nine stream   smtbmc       unbounded,    step 134  PASS    make formal
 filter lanes (zt_psf_dec_fv)              k-induction  depth 4
-Queue of ended frames filled and drained  abc bmc3     witness       step 101  PASS    make formal
+Queue of ended frames filled and drained  abc bmc3     witness       step 134  PASS    make formal
 on lanes 0 and 8 (zt_psf_dec_fv)                       only
-Every cover of the ended frames on lane   smtbmc       132 steps     step 129  PASS    make formal-full
+Every cover of the ended frames on lane   smtbmc       164 steps     not all   FAIL    make formal-full
 0 (zt_psf_dec_fv)                         cover
 Every harness, random resets and          simulator    200,000                 PASS    make formal-sim
 clock phases                                           cycles,
@@ -1046,7 +1060,7 @@ ahead and the longest wait of the lane it follows (16 and 49 in seed 1).
 ----------------------------------------
 
 The stream filter keeps, for each lane, the frames that have ended before their
-decision, oldest first, in ENDED_SLOTS (3) slots. The harness (``zt_psf_dec_fv``)
+decision, oldest first, in ENDED_SLOTS (4) slots. The harness (``zt_psf_dec_fv``)
 instantiates the whole of ``zt_psf`` and checks one lane (LANE) against its own
 record of the lane: the frame being received, its length in bytes and whether it
 has been decided, and the lengths of the ended frames that wait. The proof runs
@@ -1057,7 +1071,7 @@ The free inputs are masked to what a lane can present. A beat of the lane starts
 frame exactly when none is open. A decision of the lane comes only while an ended
 frame waits or the frame being received is undecided, so decisions come in
 frame order and none is given to a frame shorter than MIN_FRAME that was not
-kept. An undecided frame of MIN_FRAME bytes or more never ends while three ended
+kept. An undecided frame of MIN_FRAME bytes or more never ends while four ended
 frames wait, unless the oldest is decided in the same cycle. This is the bound
 of the parser's decisions of one lane (Zanzibar-TSN interface, section 4.9). The
 filter, meter, stream gate, counter and register units are cut at their outputs
@@ -1079,6 +1093,8 @@ a_dec_current           A decision of the lane while none waits is applied to th
 a_ended_bound           No ended frame is added to a full queue unless one leaves in the
                         same cycle
 a_lane_state            The lane's frame flag, length and decided flag match the record
+a_count_range           The record counts at most ENDED_SLOTS frames, which the induction
+                        needs
 ======================  ==================================================================
 
 The proof is unbounded, by k-induction at depth 4, on every lane. The covers
@@ -1089,24 +1105,28 @@ reached on lane 0.
 Cover            Step  Behaviour
 ===============  ====  ==============================================================
 c_kept           34    One ended frame waits for its decision
-c_full           98    Three ended frames wait, the queue's depth
-c_full_turn      129   At depth 3, the oldest frame is decided in the cycle in which
-                       another one ends (make formal-full)
-c_drained        101   After the queue was full, the last waiting frame is decided
+c_full           130   Four ended frames wait, the queue's depth
+c_full_turn      none  At depth 4, the oldest frame is decided in the cycle in which
+                       another one ends (make formal-full), not reached
+c_drained        134   After the queue was full, the last waiting frame is decided
 ===============  ====  ==============================================================
 
 ``make formal`` runs the nine proofs and ``c_drained`` as the witness
 ``w_drained`` on lane 0 (``witness``) and on lane 8, the host lane
-(``witness_lane8``). Both reach it at step 101 of a 104-step search, and its
-trace passes through ``c_kept`` and ``c_full``. ``make formal-full`` runs the
-four covers on lane 0 at 132 steps (``psf_dec.deep_cover``), which give the
-steps of the table. The witness and cover searches are guided along frames of
-exactly MIN_FRAME bytes on the lane, with decisions of that lane only once the
-queue is full. A frame of MIN_FRAME bytes takes 32 beats, so no trace fills the
-queue sooner. Lanes 1 to 7 have no witness of their own. The lanes are built by
-one loop, in which the lane number only selects the lane's beats, the
-decisions whose ingress port it is and its own registers, so the traces of
-lanes 0 and 8 carry over to them with the lane number changed.
+(``witness_lane8``), in a search of 136 steps. At four slots the witness is
+reached at step 134, and its trace passes through ``c_kept`` and ``c_full``.
+``make formal-full`` runs the four covers on lane 0 at 164 steps
+(``psf_dec.deep_cover``). At four slots that search reached step 134 within
+its time-out of 30 minutes and stopped, so ``c_full_turn`` (about step 161)
+was not reached and ``make formal-full`` fails on this task. At three slots
+the four covers were reached at 132 steps. The witness and cover searches are
+guided along frames of exactly MIN_FRAME bytes on the lane, with decisions of
+that lane only once the queue is full. A frame of MIN_FRAME bytes takes 32
+beats, so no trace fills the queue sooner. Lanes 1 to 7 have no witness of
+their own. The lanes are built by one loop, in which the lane number only
+selects the lane's beats, the decisions whose ingress port it is and its own
+registers, so the traces of lanes 0 and 8 carry over to them with the lane
+number changed.
 
 The proof does not cover the decision itself (the drop, the class and the
 counter events), the end checks of a frame decided before its end (``arm_r``),

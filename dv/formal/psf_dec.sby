@@ -33,13 +33,13 @@ proof_lane7: depth 4
 proof_lane8: mode prove
 proof_lane8: depth 4
 witness: mode bmc
-witness: depth 104
+witness: depth 136
 witness: expect fail
 witness_lane8: mode bmc
-witness_lane8: depth 104
+witness_lane8: depth 136
 witness_lane8: expect fail
 deep_cover: mode cover
-deep_cover: depth 132
+deep_cover: depth 164
 
 [engines]
 proof: smtbmc yices

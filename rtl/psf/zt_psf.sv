@@ -55,14 +55,21 @@ module zt_psf
   logic        [      SEC_W-1:0]              sg_admin_base_sec;
   logic        [       NS_W-1:0]              sg_admin_base_ns;
 
-  logic        [      LANES-1:0]              slot_ok;
-  logic        [      LANES-1:0][   SH_W-1:0] slot_sh;
-  filter_t     [      LANES-1:0]              slot_flt;
-  logic        [      LANES-1:0]              target;
-  logic        [      LANES-1:0]              target_en;
-  logic        [      LANES-1:0][METER_W-1:0] target_meter;
-  logic        [      LANES-1:0]              refresh;
-  meter_view_t [      LANES-1:0]              view;
+  logic        [  NUM_SLOTS-1:0]              slot_used;
+  logic        [  NUM_SLOTS-1:0]              slot_ok;
+  logic        [  NUM_SLOTS-1:0][   SH_W-1:0] slot_sh;
+  filter_t     [  NUM_SLOTS-1:0]              slot_flt;
+  logic        [  NUM_SLOTS-1:0]              target;
+  logic        [  NUM_SLOTS-1:0]              target_en;
+  logic        [  NUM_SLOTS-1:0][METER_W-1:0] target_meter;
+  logic        [  NUM_SLOTS-1:0]              refresh;
+  logic                                       stage;
+  logic        [    METER_W-1:0]              stage_meter;
+  logic                                       stage_ready;
+  logic                                       commit;
+  logic        [  NUM_SLOTS-1:0]              commit_slots;
+  logic                                       commit_en;
+  meter_view_t [  NUM_SLOTS-1:0]              view;
   charge_t     [      LANES-1:0]              charge;
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -117,7 +124,6 @@ module zt_psf
   logic                                                 dec_take;
 
   logic                                                 dec_slot_ok;
-  logic        [  SH_W-1:0]                             dec_slot_sh;
   filter_t                                              dec_slot_flt;
   meter_view_t                                          dec_view;
   logic                                                 dec_ended;
@@ -127,14 +133,13 @@ module zt_psf
   assign dec_lane = LANE_W'(i_dec.in_port);
   assign dec_lane_ok = (i_dec.in_port < PORT_W'(LANES));
   assign dec_need = i_dec.valid && i_dec.sh_valid && (i_dec.drop == DROP_NONE) && dec_lane_ok;
-  assign dec_hit     = dec_slot_ok && (dec_slot_sh == i_dec.sh) &&
-                       (!dec_slot_flt.ctl.meter_en || dec_view.loaded);
+  assign dec_hit = dec_slot_ok && (!dec_slot_flt.ctl.meter_en || dec_view.loaded);
 
   // Lane state of the decision, selected by compare so that a port number
-  // past the lanes reads nothing
+  // past the lanes reads nothing. The slot is the one of the lane that holds
+  // the decision's stream handle, and there is at most one.
   always_comb begin
     dec_slot_ok   = 1'b0;
-    dec_slot_sh   = '0;
     dec_slot_flt  = '0;
     dec_view      = '0;
     dec_ended     = 1'b0;
@@ -142,13 +147,16 @@ module zt_psf
     dec_rx_len    = '0;
     for (int l = 0; l < LANES; l++) begin
       if (dec_lane == LANE_W'(l)) begin
-        dec_slot_ok   = slot_ok[l];
-        dec_slot_sh   = slot_sh[l];
-        dec_slot_flt  = slot_flt[l];
-        dec_view      = view[l];
         dec_ended     = ended[l];
         dec_ended_len = ended_len_r[l][0];
         dec_rx_len    = len_r[l];
+        for (int k = 0; k < LANE_SLOTS; k++) begin
+          if (slot_ok[l*LANE_SLOTS+k] && (slot_sh[l*LANE_SLOTS+k] == i_dec.sh)) begin
+            dec_slot_ok  = 1'b1;
+            dec_slot_flt = slot_flt[l*LANE_SLOTS+k];
+            dec_view     = view[l*LANE_SLOTS+k];
+          end
+        end
       end
     end
   end
@@ -284,7 +292,7 @@ module zt_psf
         if (flt.ctl.meter_en) begin
           charge[l].valid  = 1'b1;
           charge[l].meter  = flt.ctl.meter;
-          charge[l].yellow = !view[l].green;
+          charge[l].yellow = !dec_view.green;
           charge[l].len    = ended_len_r[l][0];
         end
       end
@@ -307,7 +315,7 @@ module zt_psf
         if (arm_r[l] ? arm_meter_r[l] : flt.ctl.meter_en) begin
           charge[l].valid  = 1'b1;
           charge[l].meter  = arm_r[l] ? arm_meter_idx_r[l] : flt.ctl.meter;
-          charge[l].yellow = arm_r[l] ? arm_yellow_r[l] : !view[l].green;
+          charge[l].yellow = arm_r[l] ? arm_yellow_r[l] : !dec_view.green;
           charge[l].len    = end_len;
         end
       end
@@ -410,7 +418,7 @@ module zt_psf
             arm_block_r[l]     <= flt.ctl.block_oversize;
             arm_meter_r[l]     <= flt.ctl.meter_en;
             arm_meter_idx_r[l] <= flt.ctl.meter;
-            arm_yellow_r[l]    <= !view[l].green;
+            arm_yellow_r[l]    <= !dec_view.green;
           end
           evt_r[l].drop_sgate <= match && (psf_drop == DROP_SGATE);
           evt_r[l].drop_meter <= match && (psf_drop == DROP_METER);
@@ -452,6 +460,7 @@ module zt_psf
       .i_dec_need    (dec_need),
       .i_dec_lane    (dec_lane),
       .i_dec_sh      (i_dec.sh),
+      .o_slot_used   (slot_used),
       .o_slot_ok     (slot_ok),
       .o_slot_sh     (slot_sh),
       .o_slot_flt    (slot_flt),
@@ -459,6 +468,12 @@ module zt_psf
       .o_target_en   (target_en),
       .o_target_meter(target_meter),
       .o_refresh     (refresh),
+      .o_stage       (stage),
+      .o_stage_meter (stage_meter),
+      .i_stage_ready (stage_ready),
+      .o_commit      (commit),
+      .o_commit_slots(commit_slots),
+      .o_commit_en   (commit_en),
       .i_cmd         (flt_cmd),
       .o_done        (flt_done),
       .o_init_done   (flt_init_done)
@@ -472,6 +487,12 @@ module zt_psf
       .i_target_meter(target_meter),
       .i_refresh     (refresh),
       .o_view        (view),
+      .i_stage       (stage),
+      .i_stage_meter (stage_meter),
+      .o_stage_ready (stage_ready),
+      .i_commit      (commit),
+      .i_commit_slots(commit_slots),
+      .i_commit_en   (commit_en),
       .i_charge      (charge),
       .i_cmd         (meter_cmd),
       .o_done        (meter_done),
@@ -578,11 +599,63 @@ module zt_psf
     a_sdu_at_end :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_sdu_err[l] |-> i_rx_beat[l].valid && i_rx_beat[l].eof);
+
+    // Decision taken while every slot of its lane holds a loaded stream
+    c_full_lane :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      dec_take && dec_need && (dec_lane == LANE_W'(l)) &&
+      (slot_ok[l*LANE_SLOTS+:LANE_SLOTS] == '1));
+  end
+
+  // A slot is ready at most LOAD_CYCLES after the lookup answer that loads
+  // it, so a decision that waits for its slot waits no longer
+  localparam int WAIT_W = 6;
+
+  for (genvar c = 0; c < NUM_SLOTS; c++) begin : g_slot
+    logic              ready;
+    logic [WAIT_W-1:0] wait_r;
+
+    assign ready = slot_ok[c] && (!slot_flt[c].ctl.meter_en || view[c].loaded);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || !init_done || !slot_used[c] || ready) begin
+        wait_r <= '0;
+      end else if (wait_r != '1) begin
+        wait_r <= wait_r + 1'b1;
+      end
+    end
+
+    a_load_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(wait_r) < LOAD_CYCLES);
   end
 
   a_stall_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    dec_stall && init_done |-> ##[0:32] !dec_stall);
+    dec_stall && init_done |-> ##[0:LOAD_CYCLES] !dec_stall);
+
+  // While decisions have come at most one every three cycles since reset, as
+  // admission takes them, the counter queue never holds one
+  logic [1:0] take_since_r;
+  logic       rate_kept_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      take_since_r <= 2'd3;
+      rate_kept_r  <= 1'b1;
+    end else begin
+      take_since_r <= dec_take ? 2'd1 : ((take_since_r == 2'd3) ? 2'd3 : take_since_r + 2'd1);
+      if (dec_take && (take_since_r != 2'd3)) begin
+        rate_kept_r <= 1'b0;
+      end
+    end
+  end
+
+  a_cnt_no_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rate_kept_r && i_dec.valid |-> !cnt_full);
+
+  a_cnt_depth :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rate_kept_r |-> (u_cnt.count_r <= 3));
 `endif
 
 endmodule

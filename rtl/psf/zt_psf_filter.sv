@@ -15,16 +15,25 @@ module zt_psf_filter
     input logic     [    LANE_W-1:0] i_dec_lane,
     input logic     [      SH_W-1:0] i_dec_sh,
 
-    // Slot contents
-    output logic    [NUM_BPORTS-1:0]           o_slot_ok,
-    output logic    [NUM_BPORTS-1:0][SH_W-1:0] o_slot_sh,
-    output filter_t [NUM_BPORTS-1:0]           o_slot_flt,
+    // Slot contents, LANE_SLOTS slots per lane
+    output logic    [NUM_SLOTS-1:0]           o_slot_used,
+    output logic    [NUM_SLOTS-1:0]           o_slot_ok,
+    output logic    [NUM_SLOTS-1:0][SH_W-1:0] o_slot_sh,
+    output filter_t [NUM_SLOTS-1:0]           o_slot_flt,
 
     // Meter of each newly loaded slot
-    output logic [NUM_BPORTS-1:0]              o_target,
-    output logic [NUM_BPORTS-1:0]              o_target_en,
-    output logic [NUM_BPORTS-1:0][METER_W-1:0] o_target_meter,
-    output logic [NUM_BPORTS-1:0]              o_refresh,
+    output logic [NUM_SLOTS-1:0]              o_target,
+    output logic [NUM_SLOTS-1:0]              o_target_en,
+    output logic [NUM_SLOTS-1:0][METER_W-1:0] o_target_meter,
+    output logic [NUM_SLOTS-1:0]              o_refresh,
+
+    // Staged meter copy of a filter write, then its commit into the slots
+    output logic                 o_stage,
+    output logic [  METER_W-1:0] o_stage_meter,
+    input  logic                 i_stage_ready,
+    output logic                 o_commit,
+    output logic [NUM_SLOTS-1:0] o_commit_slots,
+    output logic                 o_commit_en,
 
     // Software access to the filter table
     /* verilator lint_off UNUSEDSIGNAL */
@@ -42,32 +51,40 @@ module zt_psf_filter
   // Lane slots
   // ===========================================================================
 
-  logic    [   LANES-1:0]            slot_ok_r;
-  logic    [   LANES-1:0]            slot_req_r;
-  logic    [   LANES-1:0][ SH_W-1:0] slot_sh_r;
-  logic    [   LANES-1:0][GEN_W-1:0] slot_gen_r;
-  filter_t [   LANES-1:0]            slot_flt_r;
+  logic    [NUM_SLOTS-1:0]            slot_used_r;
+  logic    [NUM_SLOTS-1:0]            slot_ok_r;
+  logic    [NUM_SLOTS-1:0]            slot_req_r;
+  logic    [NUM_SLOTS-1:0][ SH_W-1:0] slot_sh_r;
+  logic    [NUM_SLOTS-1:0][GEN_W-1:0] slot_gen_r;
+  filter_t [NUM_SLOTS-1:0]            slot_flt_r;
+  logic    [NUM_SLOTS-1:0][AGE_W-1:0] slot_age_r;
 
-  // Filter RAM: init, software, then lane reads
-  logic                              init_r;
-  logic    [    SH_W-1:0]            init_idx_r;
-  logic                              flt_en;
-  logic                              flt_we;
-  logic    [    SH_W-1:0]            flt_addr;
-  filter_t                           flt_wdata;
-  logic    [FILTER_W-1:0]            flt_rdata;
-  logic                              rd_lane_r;
-  logic    [  LANE_W-1:0]            rd_idx_r;
-  logic    [   GEN_W-1:0]            rd_gen_r;
-  logic                              rd_cmd_r;
-  logic                              cmd_pend_r;
-  logic                              cmd_write_r;
-  logic    [    SH_W-1:0]            cmd_index_r;
-  logic    [         1:0][     31:0] cmd_data_r;
-  logic                              cmd_take;
-  logic    [   LANES-1:0]            lane_take;
-  logic                              wr_now;
-  filter_t                           cmd_row;
+  // Filter RAM: init, software, then slot reads. A slot loaded by a lookup
+  // reads in the cycle of the lookup answer when the port is free.
+  logic                               init_r;
+  logic    [     SH_W-1:0]            init_idx_r;
+  logic                               flt_en;
+  logic                               flt_we;
+  logic    [     SH_W-1:0]            flt_addr;
+  filter_t                            flt_wdata;
+  logic    [ FILTER_W-1:0]            flt_rdata;
+  logic                               rd_slot_r;
+  logic    [   SLOT_W-1:0]            rd_idx_r;
+  logic    [    GEN_W-1:0]            rd_gen_r;
+  logic                               rd_cmd_r;
+  logic                               cmd_pend_r;
+  logic                               cmd_write_r;
+  logic    [     SH_W-1:0]            cmd_index_r;
+  logic    [          1:0][     31:0] cmd_data_r;
+  logic                               cmd_take;
+  logic                               cmd_ready;
+  logic                               stage_sent_r;
+  logic    [NUM_SLOTS-1:0]            slot_take;
+  logic                               wr_now;
+  filter_t                            cmd_row;
+  logic    [NUM_SLOTS-1:0]            commit_hit;
+  logic    [NUM_SLOTS-1:0]            slot_load;
+  logic    [NUM_SLOTS-1:0][ SH_W-1:0] slot_load_sh;
 
   assign cmd_row.ctl.enable         = cmd_data_r[0][0];
   assign cmd_row.ctl.prio_any       = cmd_data_r[0][1];
@@ -84,26 +101,26 @@ module zt_psf_filter
     flt_addr  = '0;
     flt_wdata = '0;
     cmd_take  = 1'b0;
-    lane_take = '0;
+    slot_take = '0;
     if (init_r) begin
       flt_en   = 1'b1;
       flt_we   = 1'b1;
       flt_addr = init_idx_r;
-    end else if (cmd_pend_r) begin
+    end else if (cmd_pend_r && cmd_ready) begin
       flt_en    = 1'b1;
       flt_we    = cmd_write_r;
       flt_addr  = cmd_index_r;
       flt_wdata = cmd_row;
       cmd_take  = 1'b1;
     end else begin
-      for (int l = LANES - 1; l >= 0; l--) begin
-        if (slot_req_r[l]) begin
-          flt_addr     = slot_sh_r[l];
-          lane_take    = '0;
-          lane_take[l] = 1'b1;
+      for (int c = NUM_SLOTS - 1; c >= 0; c--) begin
+        if (slot_load[c] || slot_req_r[c]) begin
+          flt_addr     = slot_load[c] ? slot_load_sh[c] : slot_sh_r[c];
+          slot_take    = '0;
+          slot_take[c] = 1'b1;
         end
       end
-      flt_en = (lane_take != '0);
+      flt_en = (slot_take != '0);
     end
   end
 
@@ -122,75 +139,148 @@ module zt_psf_filter
       .o_rdata(flt_rdata)
   );
 
-  // Filter read returned to its lane, whose slot state is selected by
-  // compare so that an index past the lanes reads nothing
+  // Filter read returned to its slot, whose state is selected by compare so
+  // that an index past the slots reads nothing
   filter_t             flt_row;
   logic                flt_load;
   logic                rd_slot_ok;
   logic                rd_slot_req;
   logic    [GEN_W-1:0] rd_slot_gen;
   logic                rd_slot_hit;
+  logic                rd_slot_commit;
 
   assign flt_row = filter_t'(flt_rdata);
 
   always_comb begin
-    rd_slot_ok  = 1'b0;
+    rd_slot_ok = 1'b0;
     rd_slot_req = 1'b0;
     rd_slot_gen = '0;
     rd_slot_hit = 1'b0;
-    for (int l = 0; l < LANES; l++) begin
-      if (rd_idx_r == LANE_W'(l)) begin
-        rd_slot_ok  = slot_ok_r[l];
-        rd_slot_req = slot_req_r[l];
-        rd_slot_gen = slot_gen_r[l];
+    rd_slot_commit = 1'b0;
+    for (int c = 0; c < NUM_SLOTS; c++) begin
+      if (rd_idx_r == SLOT_W'(c)) begin
+        rd_slot_commit = commit_hit[c];
+        rd_slot_ok = slot_ok_r[c];
+        rd_slot_req = slot_req_r[c];
+        rd_slot_gen = slot_gen_r[c];
         rd_slot_hit = 1'b1;
       end
     end
   end
 
-  assign flt_load = rd_lane_r && rd_slot_hit && (rd_slot_gen == rd_gen_r) && !rd_slot_req &&
-                    !rd_slot_ok;
+  // A filter write is committed to the RAM and to every slot that holds its
+  // stream in one cycle. A write with METER_EN first stages a copy of its
+  // meter, which the commit hands to those slots, so that no slot reloads.
+
+  assign cmd_ready = !cmd_write_r || !cmd_row.ctl.meter_en || (stage_sent_r && i_stage_ready);
+  assign o_stage = cmd_pend_r && cmd_write_r && cmd_row.ctl.meter_en && !stage_sent_r;
+  assign o_stage_meter = cmd_row.ctl.meter;
+
+  always_comb begin
+    for (int c = 0; c < NUM_SLOTS; c++) begin
+      commit_hit[c] = wr_now && slot_used_r[c] && (slot_sh_r[c] == cmd_index_r);
+    end
+  end
+
+  assign o_commit = wr_now;
+  assign o_commit_slots = commit_hit & ~slot_load;
+  assign o_commit_en = cmd_row.ctl.meter_en;
+
+  // A read that returns in the cycle of a commit to its slot is stale
+  assign flt_load = rd_slot_r && rd_slot_hit && (rd_slot_gen == rd_gen_r) && !rd_slot_req &&
+                    !rd_slot_ok && !rd_slot_commit;
 
   always_comb begin
     o_target       = '0;
     o_target_en    = '0;
     o_target_meter = '0;
-    for (int l = 0; l < LANES; l++) begin
-      if (flt_load && (rd_idx_r == LANE_W'(l))) begin
-        o_target[l]       = 1'b1;
-        o_target_en[l]    = flt_row.ctl.meter_en;
-        o_target_meter[l] = flt_row.ctl.meter;
+    for (int c = 0; c < NUM_SLOTS; c++) begin
+      if (flt_load && (rd_idx_r == SLOT_W'(c))) begin
+        o_target[c]       = 1'b1;
+        o_target_en[c]    = flt_row.ctl.meter_en;
+        o_target_meter[c] = flt_row.ctl.meter;
       end
     end
   end
 
-  // A lookup that names the stream its slot already holds keeps the slot in
-  // use and only refreshes the meter copy behind it, so that a decision of an
-  // earlier frame of the lane is not held for a refetch
-  logic [LANES-1:0] slot_keep;
+  // Slot pick per lane. A lookup that names a stream that one of the lane's
+  // slots holds keeps that slot and only refreshes the meter copy behind it,
+  // which stays in use until the fetch returns. Another stream loads the slot
+  // looked up least recently, so the slots of the lane's undecided frames are
+  // kept.
+  logic [    LANES-1:0]                 lkp_sh;
+  logic [    LANES-1:0]                 lkp_new;
+  logic [    LANES-1:0]                 dec_miss;
+  logic [    LANES-1:0][LANE_SLOTS-1:0] lkp_same;
+  logic [    LANES-1:0][LANE_SLOTS-1:0] dec_same;
+  logic [    LANES-1:0][LANE_SLOTS-1:0] victim;
+  logic [    LANES-1:0][LANE_SLOTS-1:0] touch;
+  logic [NUM_SLOTS-1:0][     AGE_W-1:0] slot_age_nxt;
 
   always_comb begin
+    slot_load    = '0;
+    slot_load_sh = '0;
+    o_refresh    = '0;
+    slot_age_nxt = slot_age_r;
     for (int l = 0; l < LANES; l++) begin
-      slot_keep[l] = i_lkp_rsp[l].valid && i_lkp_rsp[l].sh_valid && slot_ok_r[l] &&
-                     (slot_sh_r[l] == i_lkp_rsp[l].sh) &&
-                     !(wr_now && (slot_sh_r[l] == cmd_index_r));
+      logic [AGE_W-1:0] touch_age;
+
+      lkp_sh[l] = i_lkp_rsp[l].valid && i_lkp_rsp[l].sh_valid;
+      for (int k = 0; k < LANE_SLOTS; k++) begin
+        lkp_same[l][k] = slot_used_r[l*LANE_SLOTS+k] &&
+                         (slot_sh_r[l*LANE_SLOTS+k] == i_lkp_rsp[l].sh);
+        dec_same[l][k] = slot_used_r[l*LANE_SLOTS+k] && (slot_sh_r[l*LANE_SLOTS+k] == i_dec_sh);
+        victim[l][k] = (slot_age_r[l*LANE_SLOTS+k] == AGE_W'(LANE_SLOTS - 1));
+      end
+      lkp_new[l]  = lkp_sh[l] && (lkp_same[l] == '0);
+      dec_miss[l] = !lkp_sh[l] && i_dec_need && (i_dec_lane == LANE_W'(l)) && (dec_same[l] == '0);
+
+      for (int k = 0; k < LANE_SLOTS; k++) begin
+        o_refresh[l*LANE_SLOTS+k] = lkp_sh[l] && lkp_same[l][k] && slot_ok_r[l*LANE_SLOTS+k];
+        if ((lkp_new[l] || dec_miss[l]) && victim[l][k]) begin
+          slot_load[l*LANE_SLOTS+k]    = 1'b1;
+          slot_load_sh[l*LANE_SLOTS+k] = lkp_new[l] ? i_lkp_rsp[l].sh : i_dec_sh;
+        end
+      end
+
+      // Ages: the touched slot becomes the youngest, and the slots younger
+      // than it age by one
+      touch[l] = lkp_sh[l] ? (lkp_new[l] ? victim[l] : lkp_same[l]) :
+                 (dec_miss[l] ? victim[l] : '0);
+      touch_age = '0;
+      for (int k = 0; k < LANE_SLOTS; k++) begin
+        if (touch[l][k]) begin
+          touch_age = slot_age_r[l*LANE_SLOTS+k];
+        end
+      end
+      if (touch[l] != '0) begin
+        for (int k = 0; k < LANE_SLOTS; k++) begin
+          if (touch[l][k]) begin
+            slot_age_nxt[l*LANE_SLOTS+k] = '0;
+          end else if (slot_age_r[l*LANE_SLOTS+k] < touch_age) begin
+            slot_age_nxt[l*LANE_SLOTS+k] = slot_age_r[l*LANE_SLOTS+k] + AGE_W'(1);
+          end
+        end
+      end
     end
   end
 
-  assign o_refresh = slot_keep;
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      init_r     <= 1'b1;
-      init_idx_r <= '0;
-      slot_ok_r  <= '0;
-      slot_req_r <= '0;
-      slot_sh_r  <= '0;
-      slot_gen_r <= '0;
-      slot_flt_r <= '0;
-      rd_lane_r  <= 1'b0;
-      rd_idx_r   <= '0;
-      rd_gen_r   <= '0;
+      init_r      <= 1'b1;
+      init_idx_r  <= '0;
+      slot_used_r <= '0;
+      slot_ok_r   <= '0;
+      slot_req_r  <= '0;
+      slot_sh_r   <= '0;
+      slot_gen_r  <= '0;
+      slot_flt_r  <= '0;
+      for (int c = 0; c < NUM_SLOTS; c++) begin
+        slot_age_r[c] <= AGE_W'(c % LANE_SLOTS);
+      end
+      rd_slot_r <= 1'b0;
+      rd_idx_r  <= '0;
+      rd_gen_r  <= '0;
     end else begin
       if (init_r) begin
         init_idx_r <= init_idx_r + SH_W'(1);
@@ -199,50 +289,48 @@ module zt_psf_filter
         end
       end
 
-      rd_lane_r <= (lane_take != '0);
+      rd_slot_r <= (slot_take != '0);
       rd_idx_r  <= '0;
       rd_gen_r  <= '0;
-      for (int l = 0; l < LANES; l++) begin
-        if (lane_take[l]) begin
-          rd_idx_r <= LANE_W'(l);
-          rd_gen_r <= slot_gen_r[l];
+      for (int c = 0; c < NUM_SLOTS; c++) begin
+        if (slot_take[c]) begin
+          rd_idx_r <= SLOT_W'(c);
+          rd_gen_r <= slot_load[c] ? slot_gen_r[c] + GEN_W'(1) : slot_gen_r[c];
         end
       end
 
-      for (int l = 0; l < LANES; l++) begin
-        if (lane_take[l]) begin
-          slot_req_r[l] <= 1'b0;
-        end
-        if (flt_load && (rd_idx_r == LANE_W'(l))) begin
-          slot_ok_r[l]  <= 1'b1;
-          slot_flt_r[l] <= flt_row;
+      slot_age_r <= slot_age_nxt;
+
+      for (int c = 0; c < NUM_SLOTS; c++) begin
+        if (flt_load && (rd_idx_r == SLOT_W'(c))) begin
+          slot_ok_r[c]  <= 1'b1;
+          slot_flt_r[c] <= flt_row;
         end
 
-        // A rewritten filter is read again by every lane that holds it
-        if (wr_now && (slot_sh_r[l] == cmd_index_r)) begin
-          slot_ok_r[l]  <= 1'b0;
-          slot_req_r[l] <= 1'b1;
-          slot_gen_r[l] <= slot_gen_r[l] + GEN_W'(1);
+        // Committed filter write, also into a slot still loading
+        if (commit_hit[c]) begin
+          slot_ok_r[c]  <= 1'b1;
+          slot_req_r[c] <= 1'b0;
+          slot_flt_r[c] <= cmd_row;
+          slot_gen_r[c] <= slot_gen_r[c] + GEN_W'(1);
         end
 
         // New stream handle from a lookup, or from a decision that missed
-        if (slot_keep[l]) begin
-          // Slot kept as it is
-        end else if (i_lkp_rsp[l].valid && i_lkp_rsp[l].sh_valid) begin
-          slot_ok_r[l]  <= 1'b0;
-          slot_req_r[l] <= 1'b1;
-          slot_sh_r[l]  <= i_lkp_rsp[l].sh;
-          slot_gen_r[l] <= slot_gen_r[l] + GEN_W'(1);
-        end else if (i_dec_need && (i_dec_lane == LANE_W'(l)) && (slot_sh_r[l] != i_dec_sh)) begin
-          slot_ok_r[l]  <= 1'b0;
-          slot_req_r[l] <= 1'b1;
-          slot_sh_r[l]  <= i_dec_sh;
-          slot_gen_r[l] <= slot_gen_r[l] + GEN_W'(1);
+        if (slot_load[c]) begin
+          slot_used_r[c] <= 1'b1;
+          slot_ok_r[c]   <= 1'b0;
+          slot_req_r[c]  <= 1'b1;
+          slot_sh_r[c]   <= slot_load_sh[c];
+          slot_gen_r[c]  <= slot_gen_r[c] + GEN_W'(1);
+        end
+        if (slot_take[c]) begin
+          slot_req_r[c] <= 1'b0;
         end
       end
     end
   end
 
+  assign o_slot_used = slot_used_r;
   assign o_slot_ok   = slot_ok_r;
   assign o_slot_sh   = slot_sh_r;
   assign o_slot_flt  = slot_flt_r;
@@ -256,20 +344,25 @@ module zt_psf_filter
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cmd_pend_r  <= 1'b0;
-      cmd_write_r <= 1'b0;
-      cmd_index_r <= '0;
-      cmd_data_r  <= '0;
-      rd_cmd_r    <= 1'b0;
-      done_r      <= '0;
+      cmd_pend_r   <= 1'b0;
+      cmd_write_r  <= 1'b0;
+      cmd_index_r  <= '0;
+      cmd_data_r   <= '0;
+      stage_sent_r <= 1'b0;
+      rd_cmd_r     <= 1'b0;
+      done_r       <= '0;
     end else begin
       rd_cmd_r <= cmd_take && !cmd_write_r;
       done_r   <= '0;
+      if (o_stage) begin
+        stage_sent_r <= 1'b1;
+      end
       if (i_cmd.valid) begin
-        cmd_pend_r  <= 1'b1;
-        cmd_write_r <= i_cmd.write;
-        cmd_index_r <= i_cmd.index;
-        cmd_data_r  <= i_cmd.data[1:0];
+        stage_sent_r <= 1'b0;
+        cmd_pend_r   <= 1'b1;
+        cmd_write_r  <= i_cmd.write;
+        cmd_index_r  <= i_cmd.index;
+        cmd_data_r   <= i_cmd.data[1:0];
       end else if (cmd_take) begin
         cmd_pend_r <= 1'b0;
         if (cmd_write_r) begin
@@ -309,8 +402,30 @@ module zt_psf_filter
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_target));
 
   // A read always returns to a lane
-  a_read_lane :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_lane_r |-> rd_slot_hit);
+  a_read_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_slot_r |-> rd_slot_hit);
+
+  // A stream handle sits in at most one slot of a lane, and the ages of a
+  // lane's slots are distinct
+  for (genvar l = 0; l < LANES; l++) begin : g_check
+    for (genvar j = 0; j < LANE_SLOTS; j++) begin : g_pair
+      for (genvar k = j + 1; k < LANE_SLOTS; k++) begin : g_other
+        a_slot_unique :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          !(slot_used_r[l*LANE_SLOTS+j] && slot_used_r[l*LANE_SLOTS+k] &&
+            (slot_sh_r[l*LANE_SLOTS+j] == slot_sh_r[l*LANE_SLOTS+k])));
+
+        a_age_distinct :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          slot_age_r[l*LANE_SLOTS+j] != slot_age_r[l*LANE_SLOTS+k]);
+      end
+    end
+  end
+
+  // A staged write commits only with its meter copy loaded
+  a_commit_staged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wr_now && cmd_row.ctl.meter_en |-> stage_sent_r && i_stage_ready);
 `endif
 
 endmodule

@@ -1349,6 +1349,9 @@ task automatic run_test(string name);
     "sg_short":  test_sg_short();
     "sdu_count": test_sdu_count();
     "sg_cover":  test_sg_cover();
+    "alternate": test_alternate();
+    "churn":     test_churn();
+    "runt_churn": test_runt_churn();
     default:     fail($sformatf("unknown test %s", name));
   endcase
 endtask
