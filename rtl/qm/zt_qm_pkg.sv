@@ -33,8 +33,8 @@ package zt_qm_pkg;
   // owes it. Every frame whose cells are still in the partition has its
   // decision point within STORE_WINDOW cycles, and a lane fills at most two
   // cells in any 32 cycles, so those frames hold at most STORE_WINDOW / 16
-  // cells. One more covers the frame being started, one a runt waiting for
-  // its status and one the cell about to be taken.
+  // cells. One more covers the frame being started, one the head of a
+  // dropped frame waiting for its status and one the cell about to be taken.
   localparam int STORE_WINDOW = DEC_WAIT_CYCLES + REFILL_CYCLES + DEC_POINT_CYCLES;
   localparam int STORE_CELLS = STORE_WINDOW / 16 + 3;
   localparam int STORE_W = $clog2(STORE_CELLS + 1);

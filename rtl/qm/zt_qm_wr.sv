@@ -70,6 +70,13 @@ module zt_qm_wr
   localparam int UNDEC = UNDECIDED_CELLS;
   localparam int UNDEC_W = $clog2(UNDEC + 1);
 
+  // Owner of a staged word
+  typedef enum logic [1:0] {
+    OWN_FRAME = 2'd0,
+    OWN_END   = 2'd1,
+    OWN_RUNT  = 2'd2
+  } own_e;
+
   // ===========================================================================
   // State
   // ===========================================================================
@@ -94,6 +101,7 @@ module zt_qm_wr
   logic      [     STAGE-1:0][WORD_W-1:0] st_data_r;
   logic      [     STAGE-1:0][CELL_W-1:0] st_cell_r;
   logic      [     STAGE-1:0][WIDX_W-1:0] st_widx_r;
+  own_e      [     STAGE-1:0]             st_own_r;
   logic      [           1:0]             st_cnt_r;
   logic                                   req_on_r;
 
@@ -125,7 +133,6 @@ module zt_qm_wr
   logic      [     LEN_W-1:0]             end_len_r;
   ferr_e                                  end_err_r;
   logic      [    WIDX_W-1:0]             end_words_r;
-  logic      [           1:0]             end_left_r;
 
   logic                                   sof_pend_r;
   logic      [    CELL_W-1:0]             sof_id_r;
@@ -142,11 +149,22 @@ module zt_qm_wr
 
   logic                                   head_first;
   logic                                   bank_block;
+  logic                                   end_staged;
 
   // The first word of a cell waits for the link into that cell, so a reader
   // that finds the word written also finds the link.
   assign head_first = (st_widx_r[0][1:0] == 2'd0) && (st_widx_r[0] != '0);
   assign bank_block = head_first && link_busy_r && !req_on_r;
+
+  // The status waits until every staged word of its frame is written
+  always_comb begin
+    end_staged = 1'b0;
+    for (int i = 0; i < STAGE; i++) begin
+      if ((2'(i) < st_cnt_r) && (st_own_r[i] == OWN_END)) begin
+        end_staged = 1'b1;
+      end
+    end
+  end
 
   always_comb begin
     o_bank_req       = '0;
@@ -175,7 +193,7 @@ module zt_qm_wr
   assign o_sof_id          = sof_id_r;
   assign o_sof_data        = sof_data_r;
 
-  assign o_stat_req        = end_r && (end_left_r == '0);
+  assign o_stat_req        = end_r && !end_staged;
   assign o_stat_id         = end_id_r;
   assign o_stat_data.len   = end_len_r;
   assign o_stat_data.err   = end_err_r;
@@ -275,6 +293,7 @@ module zt_qm_wr
       st_data_r   <= '0;
       st_cell_r   <= '0;
       st_widx_r   <= '0;
+      st_own_r    <= {STAGE{OWN_FRAME}};
       st_cnt_r    <= '0;
       req_on_r    <= 1'b0;
       link_busy_r <= 1'b0;
@@ -299,7 +318,6 @@ module zt_qm_wr
       end_len_r   <= '0;
       end_err_r   <= FERR_NONE;
       end_words_r <= '0;
-      end_left_r  <= '0;
       sof_pend_r  <= 1'b0;
       sof_id_r    <= '0;
       sof_data_r  <= '0;
@@ -327,11 +345,13 @@ module zt_qm_wr
       logic  [  STAGE-1:0][WORD_W-1:0] st_data;
       logic  [  STAGE-1:0][CELL_W-1:0] st_cell;
       logic  [  STAGE-1:0][WIDX_W-1:0] st_widx;
+      own_e  [  STAGE-1:0]             st_own;
       logic  [        1:0]             st_cnt;
       logic                            link_need;
       logic                            dec;
       logic                            keep;
       logic                            store_end;
+      logic                            runt;
       ferr_e                           store_err;
       logic                            enter_fail;
       logic                            granted_end;
@@ -357,6 +377,7 @@ module zt_qm_wr
       st_data    = st_data_r;
       st_cell    = st_cell_r;
       st_widx    = st_widx_r;
+      st_own     = st_own_r;
       st_cnt     = st_cnt_r;
       link_need  = link_need_r;
       dec        = dec_r || note_cur;
@@ -389,11 +410,12 @@ module zt_qm_wr
           st_data[i] = st_data[i+1];
           st_cell[i] = st_cell[i+1];
           st_widx[i] = st_widx[i+1];
+          st_own[i]  = st_own[i+1];
         end
         st_cnt = st_cnt - 2'd1;
-        if (end_r && (end_left_r != '0)) begin
+        if (st_own_r[0] == OWN_END) begin
           granted_end = 1'b1;
-        end else begin
+        end else if (st_own_r[0] == OWN_FRAME) begin
           words = words + WIDX_W'(1);
         end
       end
@@ -511,6 +533,7 @@ module zt_qm_wr
             st_data[st_cnt] = asm;
             st_cell[st_cnt] = wcell;
             st_widx[st_cnt] = widx;
+            st_own[st_cnt]  = OWN_FRAME;
             st_cnt          = st_cnt + 2'd1;
             widx            = widx + WIDX_W'(1);
             asm             = '0;
@@ -529,17 +552,26 @@ module zt_qm_wr
       end
 
       // End of storage: the unused cells stay with the port
-      if (store_end) begin
-        busy = 1'b0;
+      runt = store_end && !dec && (len < LEN_W'(MIN_FRAME));
+      if (store_end && !runt) begin
         end_r       <= 1'b1;
         // A frame of one beat ends in the cycle of its start, before id_r
         end_id_r    <= head;
         end_len_r   <= len;
         end_err_r   <= store_err;
         end_words_r <= words;
-        end_left_r  <= st_cnt;
+      end else if (granted_end) begin
+        end_words_r <= end_words_r + WIDX_W'(1);
+      end
+      if (store_end) begin
+        busy      = 1'b0;
         words     = '0;
         link_need = 1'b0;
+        for (int i = 0; i < STAGE; i++) begin
+          if (st_own[i] == OWN_FRAME) begin
+            st_own[i] = runt ? OWN_RUNT : OWN_END;
+          end
+        end
         if (dec && keep) begin
           rel.valid  = 1'b1;
           rel.mask   = note_cur ? i_note.mask : mask_r;
@@ -547,22 +579,24 @@ module zt_qm_wr
           rel.excess = (note_cur ? i_note.nmax : dnmax_r) - cells;
         end else if (dec) begin
           end_back = 1'b1;
-        end else if (len < LEN_W'(MIN_FRAME)) begin
+        end else if (runt) begin
           // A runt takes no decision and is never read, so its start record
           // is dropped if still waiting. A frame of MIN_FRAME bytes or more
           // takes longer than SOF_WAIT_BOUND cycles, so its record is always
           // written before its end.
           sof_pend_r <= 1'b0;
-          end_back = 1'b1;
+          // A runt takes no status record either, so all its cells go back
+          // at once. It can end three cycles behind a frame whose status
+          // still waits, and a record of its own would replace that one.
+          for (int k = 0; k < UNDEC; k++) begin
+            if (k < int'(cells)) begin
+              {spare_ok, spare} = store_back({spare_ok, spare}, held_id[k]);
+            end
+          end
         end else begin
           old_end = 1'b1;
         end
         held = '0;
-      end else begin
-        if (granted_end) begin
-          end_words_r <= end_words_r + WIDX_W'(1);
-          end_left_r  <= end_left_r - 2'd1;
-        end
       end
 
       // Decision that arrives after the end of storage
@@ -616,7 +650,7 @@ module zt_qm_wr
 
       // Status recorded
       if (o_stat_req && i_stat_gnt) begin
-        if (!store_end) begin
+        if (!store_end || runt) begin
           end_r <= 1'b0;
         end
         fin_r <= '{valid: 1'b1, id: end_id_r, len: end_len_r, err: end_err_r};
@@ -638,6 +672,7 @@ module zt_qm_wr
       st_data_r   <= st_data;
       st_cell_r   <= st_cell;
       st_widx_r   <= st_widx;
+      st_own_r    <= st_own;
       st_cnt_r    <= st_cnt;
       link_need_r <= link_need;
       rel_r       <= rel;
@@ -673,9 +708,18 @@ module zt_qm_wr
   a_sof_in_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (beat_v && i_beat.sof) |-> !in_frame_r);
 
+  // A frame that takes a status record finds the last one written
   a_one_ending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (beat_v && i_beat.eof && busy_r) |-> (!end_r || (o_stat_req && i_stat_gnt)));
+    (beat_v && i_beat.eof && busy_r && (dec_r || note_cur || (last_len >= LEN_W'(MIN_FRAME))))
+    |-> (!end_r || (o_stat_req && i_stat_gnt)));
+
+  // An end record stays until its status is written, because a reader that
+  // follows the frame learns its end only from that status
+  a_end_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (end_r && !(o_stat_req && i_stat_gnt)) |=>
+    (end_r && $stable(end_id_r) && $stable(end_len_r) && $stable(end_err_r)));
 
   // An undecided frame that ends always finds a free slot
   a_one_undecided :
