@@ -632,6 +632,11 @@ module zt_qm_rd
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (req_r.valid && !i_bank_gnt) |=> $stable(
       req_r
   ));
+
+  // A frame of unknown length is held by its writer until its status comes,
+  // or the reader waits for a word that is never counted
+  a_followed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (run_r && !known_r) |-> (live || fin_hit));
 `endif
 
 endmodule
