@@ -188,6 +188,8 @@ module tb_qm;
   int     delivered_port[  NUM_BPORTS];
   int     limit_test;
   int     runt_test;
+  int     runt_close;
+  int     runt_waits;
   bit     dec_hold;
   int     runt_meets;
   int     line_rate;
@@ -1084,6 +1086,42 @@ module tb_qm;
     end
   end
 
+  // Frames of 184 down to 64 bytes end in the same cycle on every MAC lane, so
+  // their status records queue at the status RAM, and each is followed at the
+  // minimum gap by a runt of one to six bytes. The longer frames are read
+  // cut-through while they are received.
+  task automatic runt_close_traffic(int lane);
+    for (int n = 0; n < 48; n++) begin
+      int frame;
+      int runt;
+      frame = new_frame(lane, 184 - 8 * (n % 16), 1 << ((lane + 1 + n % 7) % NUM_PORTS), 0, 1'b0,
+                        FERR_NONE, 1'b0);
+      runt  = new_frame(lane, 12, 0, 0, 1'b1, FERR_RUNT, 1'b0);
+      while (frames[runt].data.size() > 1 + n % 6) begin
+        void'(frames[runt].data.pop_back());
+      end
+      plan_q[lane].push_back(frame);
+      plan_q[lane].push_back(runt);
+      sent_frames += 2;
+      send_beats(lane, frame);
+      // One idle beat and the preamble
+      repeat (2 + n % 2) @(negedge clk);
+      send_beats(lane, runt);
+      repeat (6) @(negedge clk);
+    end
+  endtask
+
+  // Runt ends while the status of the frame before is still waiting
+  for (genvar l = 0; l < NUM_PORTS; l++) begin : g_runt_wait
+    always @(posedge clk) begin
+      if (rst_n && u_dut.g_wr[l].u_wr.beat_v && u_dut.g_wr[l].u_wr.i_beat.eof &&
+          u_dut.g_wr[l].u_wr.end_r &&
+          !(u_dut.g_wr[l].u_wr.o_stat_req && u_dut.g_wr[l].u_wr.i_stat_gnt)) begin
+        runt_waits++;
+      end
+    end
+  end
+
   // Full-size frames from one port into a queue with a limit and then into a
   // queue that only has the shared pool left
   task automatic limit_traffic();
@@ -1202,6 +1240,10 @@ module tb_qm;
       if (lane == 0) begin
         runt_late_traffic();
       end
+      return;
+    end
+    if (runt_close != 0) begin
+      runt_close_traffic(lane);
       return;
     end
     for (int n = 0; n < count; n++) begin
@@ -1641,6 +1683,12 @@ module tb_qm;
         runt_test = 1;
         host_in   = 0;
       end
+      "runt_close": begin
+        runt_close = 1;
+        host_in    = 0;
+        ready_pct  = 100;
+        eg_gap_max = 0;
+      end
       "reset": begin
         reset_at  = 3000;
         mcast_pct = 30;
@@ -1962,6 +2010,12 @@ module tb_qm;
       $display("tb_qm: %0d runt ends met a late drop decision", runt_meets);
       if (runt_meets == 0) begin
         fail("no runt ended in the cycle of a late drop decision");
+      end
+    end
+    if (runt_close != 0) begin
+      $display("tb_qm: %0d runt ends met a status record still waiting", runt_waits);
+      if (runt_waits == 0) begin
+        fail("no runt ended while the status of the frame before waited");
       end
     end
     if (rule_checked == 0 && sent_frames != 0) begin
