@@ -304,10 +304,10 @@ from the reserves and the shared pool (section 4.6.1 gives its size). A frame
 takes its cells from its writer's store, and they stay in the store's
 partition until the frame's decision. At the decision the cells of an
 admitted frame are charged to its queues and leave the store, which the free
-list then refills. A frame that is dropped, and a runt, give their cells back
-to the store at their end, or at the decision if it comes later, and the head
-cell once their status is recorded, because the head names the frame. The free
-list always holds every reserve cell that no queue has charged and every cell
+list then refills. A frame that is dropped gives its cells back to the store
+at its end, or at the decision if it comes later, and the head cell once its
+status is recorded, because the head names the frame. A runt takes no status
+record and gives its cell back at its last beat. The free list always holds every reserve cell that no queue has charged and every cell
 it owes the stores, and admission never draws on either, so a pool filled by
 best-effort frames can take no cell from a scheduled queue within its reserve
 or from a store.
@@ -376,7 +376,7 @@ Queue charges in F                  Cycle c − 6, plus the full draw of every
 
 A GMII receiver cannot be stalled, so each queue that an ingress writer fills
 while it waits for a shared resource is sized from a wait that the design
-bounds. The writer has three such queues, and each bound is checked by an
+bounds. The writer has four such queues, and each bound is checked by an
 assertion in ``zt_qm_wr``. The writer hands no chain to the link walker, so it
 has no queue of free jobs.
 
@@ -387,6 +387,8 @@ Queue                            Depth  Shared resource               Assertion
 ===============================  =====  ============================  ========================
 Start record                     1      Start record RAM write        ``a_sof_wait``,
                                                                       ``a_sof_written``
+End record                       1      Bank writes and status RAM    ``a_one_ending``,
+                                        write                         ``a_end_kept``
 Frames ended before a decision   4      Decision (section 4.6)        ``a_one_undecided``
 Store of spare cells             14     Decision and free list        ``a_store_whole``,
                                                                       ``a_store_ready``
@@ -402,6 +404,20 @@ at most 27 cycles whatever the readers do. A frame of 64 bytes or more takes
 end, before its decision and before the next frame starts. A runt is never
 read, so its record is dropped at its end if it is still waiting. One record
 per writer is then enough.
+
+End record. A frame's length and status are written into the status RAM once
+its last staged words are in the banks, and a reader that follows the frame
+cut-through learns its end only from that write. A runt is never read, so it
+takes no end record, and its staged words are written without being counted
+to any frame. A runt can end three cycles after the frame before it, while
+that frame's record still waits, and a record of its own would replace it.
+Frames of 64 bytes or more end at least 32 cycles apart, so one record per
+writer is enough while each record is written within 32 cycles of its
+frame's end. The wait covers at most three staged words, each of which waits
+at most 23 cycles at its bank, and the status RAM, whose round robin over the
+nine writers takes a request within eight cycles. These bounds add up to more
+than 32 cycles, so the wait is checked only in simulation, by
+``a_one_ending``.
 
 Frames ended before a decision. A decision reaches the writer at most 96
 cycles after its frame's end (93 cycles from byte 120 of the latest frame, and

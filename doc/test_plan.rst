@@ -304,15 +304,20 @@ the low mark of section 7.6.
 The buffer testbench (``make unit-qm``) works out the free count of the shared
 pool and the outcome of every copy at each admission by the rule of the
 interface specification, section 4.6, from the queue configuration, the queue
-charges and the held cells, and compares both with the design. It also checks
-in every cycle that the charges above the reserves stay within the shared pool.
-In the case ``reserve`` every third scheduled frame is decided at byte 252, the
+charges and the held cells, and compares both with the design. It also checks in
+every cycle that the charges above the reserves stay within the shared pool. In
+the case ``reserve`` every third scheduled frame is decided at byte 252, the
 latest decision that section 4.6 allows, while minimum frames from a port whose
 MAX_LEN charges one cell hold the shared pool at zero free cells, and each such
-frame must arrive whole. After every quiet spell of 64 cycles the buffer status
-(``o_stat``) is compared with the testbench's own count: each queue's charge
-from the lengths of its queued frames, and the free count from those charges
-once the free list holds every other cell.
+frame must arrive whole. In the case ``runt_close`` frames end in the same cycle
+on every MAC lane, so that their status records queue at the status RAM, and
+each is followed at the minimum gap by a runt of one to six bytes. The longer
+frames are read cut-through, every frame must arrive whole, and at least one
+runt must end while the status of the frame before it still waits. After every
+quiet spell of 64 cycles the buffer status (``o_stat``) is compared with the
+testbench's own count: each queue's charge from the lengths of its queued
+frames, and the free count from those charges once the free list holds every
+other cell.
 
 The peer-delay testbench (``make unit-pdly``, about 1.1 million cycles) answers
 the unit's Pdelay_Req frames from an ideal link peer with a set link delay and a
