@@ -127,8 +127,7 @@ runt_sweep            34 k      Every runt length from 1 to 63 bytes on all eigh
                                 together, each after a Delay_Req or a frame with a new
                                 source address at one idle beat and two preamble bytes,
                                 Delay_Resp with runts behind them from the grandmaster
-                                port, then BUF_FREE, BUF_LOW and every QDEPTH idle (R2,
-                                known failure under Verilator)
+                                port, then BUF_FREE, BUF_LOW and every QDEPTH idle (R2)
 mixed_line_rate       46 k      Syncs, an identified stream and a metered stream at line
                                 rate from seven ports, each to its own egress port, and
                                 64-byte best-effort frames at line rate from the eighth,

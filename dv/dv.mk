@@ -46,7 +46,7 @@ TESTS_KNOWN_FAIL ?=
 # Tests that pass in the simulator but fail under Verilator, each listed in the
 # known issues of the README. They count as known failures of dv-test and
 # coverage only.
-TESTS_KNOWN_FAIL_VERILATOR ?= runt_sweep
+TESTS_KNOWN_FAIL_VERILATOR ?=
 DV_KNOWN_FAIL := $(TESTS_KNOWN_FAIL) $(TESTS_KNOWN_FAIL_VERILATOR)
 
 # Warnings left on but not fatal, each with its reason
