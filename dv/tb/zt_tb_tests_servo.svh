@@ -817,6 +817,7 @@
   task automatic sv_lock_case(input string label, input bit p2p, input real gm_ppm, input real phase_ns,
                               input int interval, input int syncs, input int lock_by);
     zt_tb_rate_gm gm;
+    zt_tb_peer    peer;
     sv_result     r = new();
     real          link_ns = p2p ? 412.5 : 250.0;
 
@@ -828,13 +829,33 @@
     fork
       gm.serve();
     join_none
-    if (p2p)
+
+    // Peer to peer, the switch measures the link to the grandmaster itself,
+    // so that its own Pdelay_Req reach the capture as Delay_Req do end to end.
+    // Its exchanges run half an interval from the Syncs, because a response
+    // and its Follow_Up on the same line can hold back the Sync's Follow_Up,
+    // and with it the loop update, past the time the tracking check allows.
+    if (p2p) begin
+      peer = new(0, gm_ppm, link_ns * 1000.0, 1'b1);
+      add_tx_listener(peer);
+      fork
+        peer.serve();
+      join_none
       apb_write(port_reg(0, PR_LINK_DELAY), int'(link_ns * 65536.0));
+      apb_write(pd_port(0, PDP_INTERVAL), interval);
+      apb_write(pd_port(0, PDP_TIMEOUT), 6000);
+      apb_write(pd_port(0, PDP_CTRL), (4 << 16) | (1 << 8) | 'h3);
+      tb_wait_cycles(interval / 2);
+    end
     sv_set_tod(gm, phase_ns);
     sv_config(interval, p2p, 4, 'h7FFF_FFFF, 1000000, 0);
     sv_run(gm, label, interval, syncs, link_ns, p2p, r);
     disable fork;
     gm.port = -1;
+    if (p2p) begin
+      peer.port = -1;
+      apb_write(pd_port(0, PDP_CTRL), 'h0008_0401);
+    end
     if (r.lock_index < 0 || r.lock_index > lock_by)
       tb_error($sformatf("%s: offset within +-50 ns from Sync %0d, required by Sync %0d", label, r.lock_index,
                          lock_by));
