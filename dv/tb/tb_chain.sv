@@ -213,42 +213,31 @@ module tb_chain;
   // Link between the switches
   // ===========================================================================
 
-  // Data and clock travel LINK_PS, and the receiving edge is half a period
-  // later than the launching one, so each direction has the same delay of
-  // LINK_PS plus half a period
-  logic        link_clk_b = 1'b0;
-  logic        link_clk_a = 1'b0;
-  logic [15:0] link_data_b = '0;
-  logic [1:0]  link_dv_b = '0;
-  logic [1:0]  link_er_b = '0;
-  logic [15:0] link_data_a = '0;
-  logic [1:0]  link_dv_a = '0;
-  logic [1:0]  link_er_a = '0;
+  // Data travel LINK_PS and the clock half a period more, so each direction
+  // has the same delay of LINK_PS plus half a period
+  zt_tb_link #(.DELAY_PS(LINK_PS)) u_link_a_to_b (
+    .i_clk     (clk[0]),
+    .i_tx_data (tx_data[0][LINK_A]),
+    .i_tx_en   (tx_en[0][LINK_A]),
+    .i_tx_er   (tx_er[0][LINK_A]),
+    .o_rx_clk  (rx_clk[1][LINK_B]),
+    .o_rx_data (rx_data[1][LINK_B]),
+    .o_rx_dv   (rx_dv[1][LINK_B]),
+    .o_rx_er   (rx_er[1][LINK_B])
+  );
 
-  always @(clk[0]) link_clk_b <= #(LINK_PS + CYCLE_PS / 2.0) clk[0];
-  always @(clk[1]) link_clk_a <= #(LINK_PS + CYCLE_PS / 2.0) clk[1];
+  zt_tb_link #(.DELAY_PS(LINK_PS)) u_link_b_to_a (
+    .i_clk     (clk[1]),
+    .i_tx_data (tx_data[1][LINK_B]),
+    .i_tx_en   (tx_en[1][LINK_B]),
+    .i_tx_er   (tx_er[1][LINK_B]),
+    .o_rx_clk  (rx_clk[0][LINK_A]),
+    .o_rx_data (rx_data[0][LINK_A]),
+    .o_rx_dv   (rx_dv[0][LINK_A]),
+    .o_rx_er   (rx_er[0][LINK_A])
+  );
 
-  always @(tx_data[0][LINK_A] or tx_en[0][LINK_A] or tx_er[0][LINK_A]) begin
-    link_data_b <= #(LINK_PS) tx_data[0][LINK_A];
-    link_dv_b   <= #(LINK_PS) tx_en[0][LINK_A];
-    link_er_b   <= #(LINK_PS) tx_er[0][LINK_A];
-  end
-
-  always @(tx_data[1][LINK_B] or tx_en[1][LINK_B] or tx_er[1][LINK_B]) begin
-    link_data_a <= #(LINK_PS) tx_data[1][LINK_B];
-    link_dv_a   <= #(LINK_PS) tx_en[1][LINK_B];
-    link_er_a   <= #(LINK_PS) tx_er[1][LINK_B];
-  end
-
-  assign rx_clk[1][LINK_B]   = link_clk_b;
-  assign rx_data[1][LINK_B]  = link_data_b;
-  assign rx_dv[1][LINK_B]    = link_dv_b;
-  assign rx_er[1][LINK_B]    = link_er_b;
   assign rx_rst_n[1][LINK_B] = rst_n;
-  assign rx_clk[0][LINK_A]   = link_clk_a;
-  assign rx_data[0][LINK_A]  = link_data_a;
-  assign rx_dv[0][LINK_A]    = link_dv_a;
-  assign rx_er[0][LINK_A]    = link_er_a;
   assign rx_rst_n[0][LINK_A] = rst_n;
 
   // ===========================================================================
