@@ -141,9 +141,9 @@ pdly_init             355 k     Initiator against ideal responders at +100 and -
 rr_track              349 k     Rate ratio at +100 ppm, an addend change, a step to -100
                                 ppm, RR_AUTO applied to residences
 p2p_sync              104 k     P2P Sync correction with the measured link delay
-servo_lock_short      396 k     Servo lock at 8,192 cycles per Sync, E2E with a Delay_Req
-                                every fourth Sync and P2P, every update held to the double-
-                                precision model
+servo_lock_short      399 k     Servo lock at 8,192 cycles per Sync, E2E with a Delay_Req
+                                every fourth Sync and P2P with the switch measuring its
+                                link, every update held to the double-precision model
 servo_phase_resident  66 k      Servo slew while Syncs are resident
 servo_limits          514 k     Offset limit and rearm, Sync loss, ToD step while locked
 ptp_trap              6 k       Announce, Signaling and Management over L2, VLAN, IPv4 and
@@ -208,7 +208,9 @@ chain_short           600 k     Two switches between the ideal grandmaster and s
 ``chain_short`` has its own testbench top (``dv/tb/tb_chain.sv``) with two
 ``zt_top`` instances. In each mode the Sync after the idle span starts the
 background traffic and is not counted, so that the loaded span starts with
-full queues.
+full queues. Each direction of the link between the switches
+(``dv/tb/zt_tb_link.sv``) replays every change of the transmit clock and beat
+from a queue, 95 ns later for the beat and half a period more for the clock.
 
 The release runs of ``make release-test`` are given in the following table.
 The make variables in the table set their spans, and a run with a span other
@@ -223,7 +225,9 @@ servo_lock        19.5 M       Lock from ±100 ppm and ±10 us at 128 Syncs per 
                   a case       in four cases (E2E +100 ppm and +10 us, E2E -100 ppm
                                and -10 us, P2P +100 ppm and -10 us, P2P -100 ppm and
                                +10 us), 40 Syncs each (``SERVO_LOCK_CASES``,
-                               ``SERVO_LOCK_SYNCS``)
+                               ``SERVO_LOCK_SYNCS``). In the P2P cases the switch
+                               measures its link to the grandmaster, one exchange
+                               a Sync interval, half an interval from the Syncs
 chain_full        5.9 M        The chain at 128 Syncs per second (488,281 cycles),
                   a mode       E2E one-step and P2P two-step (``CHAIN_MODES``). Each
                                mode starts warm, with ADJ seeded with the rate of
