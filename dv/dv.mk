@@ -56,7 +56,7 @@ DV_KNOWN_FAIL := $(TESTS_KNOWN_FAIL) $(TESTS_KNOWN_FAIL_VERILATOR)
 DV_WAIVERS    := -Wno-fatal -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND -Wno-UNUSEDSIGNAL -Wno-INITIALDLY
 
 # The C model is built apart at -O2, so that the generated code keeps the
-# simulator's own cheaper optimization and the build stays short.
+# cheaper levels of dv/scripts/tb_cxx.mk and the build stays short.
 DV_CC         ?= gcc
 DV_MODEL_LIB  := $(DV_BUILD)/model/libztmodel.a
 
@@ -68,8 +68,10 @@ $(DV_MODEL_LIB): $(DV_C) $(wildcard dv/model/*.h)
 
 # Build settings. Verilator's gate optimization takes more than 30 minutes on
 # this design, so it is off. Wide-word expansion is off too, because it adds
-# an eighth to the C++. Every file is compiled on its own, so that
-# dv/scripts/tb_cxx.mk can build the testbench's large initial coroutines at -O0.
+# an eighth to the C++ and two fifths to the design's fast-path classes, whose
+# wide-word helpers the compiler inlines at the -O1 of dv/scripts/tb_cxx.mk.
+# Every file is compiled on its own, so that dv/scripts/tb_cxx.mk can build the
+# testbench's large initial coroutines at -O0.
 DV_OPT        ?= -fno-gate -fno-expand --output-groups 0
 DV_CXX_MK     := $(CURDIR)/dv/scripts/tb_cxx.mk
 
@@ -93,7 +95,7 @@ DV_COV        ?=
 # =============================================================================
 
 DV_SOURCES    := $(shell sed -e '/^\s*[-+#]/d' $(DV_TB_F)) $(wildcard dv/tb/*.svh) \
-                 $(DV_C) $(wildcard dv/model/*.h) $(DV_RTL_F)
+                 $(DV_C) $(wildcard dv/model/*.h) $(DV_RTL_F) $(wildcard dv/*.vlt)
 
 # The object cache is off, so that every build compiles in full and its time
 # is the real one
@@ -160,7 +162,9 @@ dv-test: $(DV_BIN)
 # the target after the figures are printed.
 COV_BUILD      ?= build/coverage
 COV_SPAN       ?= ci
-COV_FLAGS      := --coverage-line --coverage-user
+# Testbench files kept out of the count
+COV_VLT        := dv/coverage.vlt
+COV_FLAGS      := --coverage-line --coverage-user $(COV_VLT)
 COV_TARGET     ?= 90
 COV_KNOWN_MISS ?=
 COV_EXCLUDE    := dv/coverage_exclude.tsv
