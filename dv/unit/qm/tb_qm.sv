@@ -423,6 +423,55 @@ module tb_qm;
   end
 
   // ===========================================================================
+  // Pops against next-frame reads
+  // ===========================================================================
+
+  // A pop of one class in the cycle that reads another class's next entry, or
+  // while that read waits, would hand the entry to the wrong queue. The
+  // figures show how close the run came.
+  int pop_gap_min;
+  int read_pop_min;
+  int read_wait_max;
+  int pop_near;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_popgap
+    longint last_pop;
+    longint last_read;
+    int     wait_len;
+
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        last_pop  = -1;
+        last_read = -1;
+        wait_len  = 0;
+      end else begin
+        if (u_dut.u_adm.nx_pend_r[p] && !u_dut.u_adm.nx_rd[p]) begin
+          wait_len++;
+          if (wait_len > read_wait_max) begin
+            read_wait_max = wait_len;
+          end
+        end else begin
+          wait_len = 0;
+        end
+        if (u_dut.pop[p]) begin
+          if (last_pop >= 0 && int'(cycle - last_pop) < pop_gap_min) begin
+            pop_gap_min = int'(cycle - last_pop);
+          end
+          if (u_dut.u_adm.nx_pend_r[p]) begin
+            pop_near++;
+          end else if (last_read >= 0 && int'(cycle - last_read) < read_pop_min) begin
+            read_pop_min = int'(cycle - last_read);
+          end
+          last_pop = cycle;
+        end
+        if (u_dut.u_adm.nx_rd[p]) begin
+          last_read = cycle;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // Pre-allocated cells at every MAC start of frame
   // ===========================================================================
 
@@ -1589,6 +1638,8 @@ module tb_qm;
     host_frames = -1;
     host_long_pct = 0;
     short_sof = 0;
+    pop_gap_min = 1 << 30;
+    read_pop_min = 1 << 30;
     reserve_all = 1'b0;
     sof_storm = 1'b0;
     eg_gap_max = 4;
@@ -1670,6 +1721,17 @@ module tb_qm;
         block_mask  = 8'hFF;
         ready_pct   = 100;
         eg_gap_max  = 0;
+      end
+      "pop_close": begin
+        num_frames  = 80;
+        min_len     = 64;
+        max_len     = 64;
+        mcast_pct   = 100;
+        err_pct     = 50;
+        ready_pct   = 100;
+        eg_gap_max  = 0;
+        block_until = 1500;
+        block_mask  = 8'hFF;
       end
       "reserve_all": begin
         reserve_all  = 1'b1;
@@ -1951,6 +2013,12 @@ module tb_qm;
         test_name, seed, sent_frames, delivered, skipped, refused.sum(), max_first, max_wait,
         cycle);
     $display("tb_qm: %0d MAC starts of frame with fewer than %0d cells", short_sof, SPARE_CELLS);
+    $display(
+        "tb_qm: pops of a port at least %0d cycles apart, at least %0d cycles after a next-frame read, %0d with a read pending, reads deferred at most %0d cycles",
+        pop_gap_min, read_pop_min, pop_near, read_wait_max);
+    if (test_name == "pop_close" && (read_wait_max == 0 || pop_gap_min > 6)) begin
+      fail("no deferred next-frame read and no pops six cycles apart");
+    end
     $display("tb_qm: charges beyond the reserves peaked at %0d of %0d pool cells", pool_peak,
              pool_size);
     if (pool_excess != 0) begin
