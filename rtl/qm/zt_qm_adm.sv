@@ -264,6 +264,7 @@ module zt_qm_adm
   logic  [NUM_BPORTS-1:0][  TC_W-1:0] nx_tc_r;
   logic  [NUM_BPORTS-1:0][CELL_W-1:0] nx_addr_r;
   logic  [NUM_BPORTS-1:0]             nx_wait_r;
+  logic  [NUM_BPORTS-1:0][  TC_W-1:0] nx_rtc_r;
   logic  [NUM_BPORTS-1:0]             nx_we;
   logic  [NUM_BPORTS-1:0]             nx_rd;
   logic  [NUM_BPORTS-1:0][CELL_W-1:0] nx_waddr;
@@ -424,16 +425,20 @@ module zt_qm_adm
       nx_tc_r        <= '0;
       nx_addr_r      <= '0;
       nx_wait_r      <= '0;
+      nx_rtc_r       <= '0;
       stat_rd_pend_r <= 1'b0;
       stat_rd_q_r    <= '0;
     end else begin
       stat_rd_pend_r <= stat_rd;
       stat_rd_q_r <= stat_rd_q;
 
+      // The class of an issued read is kept apart from nx_tc_r, so a pop of
+      // another class in the read cycle cannot take the returning word.
       for (int p = 0; p < NUM_BPORTS; p++) begin
         nx_wait_r[p] <= nx_rd[p];
         if (nx_rd[p]) begin
           nx_pend_r[p] <= 1'b0;
+          nx_rtc_r[p]  <= nx_tc_r[p];
         end
       end
 
@@ -496,7 +501,7 @@ module zt_qm_adm
         end
 
         // Next head fetched after a pop
-        if (nx_wait_r[p] && (hst_r[q] == H_WAIT) && ((q == HOST_QUEUE) || (nx_tc_r[p] == t))) begin
+        if (nx_wait_r[p] && (hst_r[q] == H_WAIT) && ((q == HOST_QUEUE) || (nx_rtc_r[p] == t))) begin
           new_head = 1'b1;
           nh_id    = nx_q[p].id;
           nh_port  = nx_q[p].port;
@@ -564,8 +569,23 @@ module zt_qm_adm
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  // One next-frame read per port. A pop sets it pending for the next cycle,
+  // and an enqueue write defers it by at most one cycle, because admission
+  // commits at most one decision in three cycles. The selection grants a port
+  // at most once in three cycles, so the next pop finds the read issued.
   a_one_pop_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (|(i_pop & nx_pend_r & ~nx_rd)) == 1'b0);
+
+  for (genvar p = 0; p < NUM_BPORTS; p++) begin : g_next_gap
+    a_next_write_gap :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) nx_we[p] |=> !nx_we[p]);
+
+    a_next_read_wait :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) nx_pend_r[p] && !nx_rd[p] |=> nx_rd[p]);
+
+    a_pop_gap :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop[p] |=> !i_pop[p] ##1 !i_pop[p]);
+  end
 
   // Charges beyond the reserves never exceed the shared pool
   logic [SUM_W-1:0] over_total;
