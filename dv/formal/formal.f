@@ -19,6 +19,7 @@ rtl/qm/zt_qm_ecnt.sv
 dv/formal/zt_qm_free_fv.sv
 dv/formal/zt_qm_walk_fv.sv
 dv/formal/zt_qm_buf_fv.sv
+rtl/qm/zt_qm_rsv.sv
 rtl/qm/zt_qm_pool.sv
 rtl/qm/zt_qm_admit.sv
 rtl/qm/zt_qm_adm.sv

@@ -7,6 +7,7 @@ rtl/qm/zt_qm_desc.sv
 rtl/qm/zt_qm_wr.sv
 rtl/qm/zt_qm_rd.sv
 rtl/qm/zt_qm_ecnt.sv
+rtl/qm/zt_qm_rsv.sv
 rtl/qm/zt_qm_pool.sv
 rtl/qm/zt_qm_admit.sv
 rtl/qm/zt_qm_adm.sv

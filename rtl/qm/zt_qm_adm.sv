@@ -132,15 +132,31 @@ module zt_qm_adm
   logic        [      TC_W-1:0] commit_tc;
   logic        [   NCELL_W-1:0] commit_cells;
 
+  logic [NQ-1:0][RESERVE_W-1:0] reserve;
+  logic                         step_hold;
+  logic [    POOL_W-1:0]        step_room;
+  logic [    DRAW_W-1:0]        step_cells;
+
+  zt_qm_rsv u_rsv (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_qcfg      (i_qcfg),
+      .i_charge    (charge_r),
+      .i_hold      (step_hold),
+      .i_room      (step_room),
+      .o_reserve   (reserve),
+      .o_step_cells(step_cells)
+  );
+
   zt_qm_pool #(
       .NUM_CELLS(NUM_CELLS),
       .PRE_CELLS(PRE_CELLS)
   ) u_pool (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_qcfg  (i_qcfg),
-      .i_charge(charge_r),
-      .o_avail (avail)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_reserve(reserve),
+      .i_charge (charge_r),
+      .o_avail  (avail)
   );
 
   zt_qm_admit u_admit (
@@ -151,6 +167,10 @@ module zt_qm_adm
       .i_port_cfg    (i_port_cfg),
       .i_charge      (charge_r),
       .i_avail       (avail),
+      .i_reserve     (reserve),
+      .o_step_hold   (step_hold),
+      .o_step_room   (step_room),
+      .i_step_cells  (step_cells),
       .i_dec         (i_dec),
       .o_dec_ready   (o_dec_ready),
       .o_note        (o_note),
@@ -575,7 +595,7 @@ module zt_qm_adm
   a_one_pop_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (|(i_pop & nx_pend_r & ~nx_rd)) == 1'b0);
 
-  // Charges beyond the reserves never exceed the shared pool
+  // Charges beyond the reserves in force never exceed the shared pool
   logic [SUM_W-1:0] over_total;
   logic [SUM_W-1:0] reserve_total;
 
@@ -583,9 +603,9 @@ module zt_qm_adm
     over_total    = '0;
     reserve_total = '0;
     for (int q = 0; q < NQ; q++) begin
-      reserve_total = reserve_total + SUM_W'(i_qcfg[q].reserve);
-      if (charge_r[q] > CHARGE_W'(i_qcfg[q].reserve)) begin
-        over_total = over_total + SUM_W'(charge_r[q] - CHARGE_W'(i_qcfg[q].reserve));
+      reserve_total = reserve_total + SUM_W'(reserve[q]);
+      if (charge_r[q] > CHARGE_W'(reserve[q])) begin
+        over_total = over_total + SUM_W'(charge_r[q] - CHARGE_W'(reserve[q]));
       end
     end
   end
@@ -605,8 +625,8 @@ module zt_qm_adm
     unused_total = '0;
     owed_total   = '0;
     for (int q = 0; q < NQ; q++) begin
-      if (charge_r[q] < CHARGE_W'(i_qcfg[q].reserve)) begin
-        unused_total = unused_total + SUM_W'(CHARGE_W'(i_qcfg[q].reserve) - charge_r[q]);
+      if (charge_r[q] < CHARGE_W'(reserve[q])) begin
+        unused_total = unused_total + SUM_W'(CHARGE_W'(reserve[q]) - charge_r[q]);
       end
     end
     for (int p = 0; p < NUM_BPORTS; p++) begin

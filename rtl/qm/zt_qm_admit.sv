@@ -13,6 +13,12 @@ module zt_qm_admit
     input port_cfg_t   [NUM_BPORTS-1:0]               i_port_cfg,
     input logic        [  NUM_QUEUES:0][CHARGE_W-1:0] i_charge,
     input logic signed [    POOL_W-1:0]               i_avail,
+    input logic        [  NUM_QUEUES:0][RESERVE_W-1:0] i_reserve,
+
+    // Raise steps of the reserves
+    output logic                  o_step_hold,
+    output logic [    POOL_W-1:0] o_step_room,
+    input  logic [    DRAW_W-1:0] i_step_cells,
 
     // Decisions
     input  dec_t                       i_dec,
@@ -34,7 +40,6 @@ module zt_qm_admit
 );
 
   localparam int HIST = 4;
-  localparam int DRAW_W = 10;
 
   logic [HIST-1:0][DRAW_W-1:0] hist_r;
 
@@ -107,7 +112,7 @@ module zt_qm_admit
       q = qidx(p, s1_r.tc);
       now = i_charge[q];
       after = now + CHARGE_W'(s1_nmax);
-      rsv = CHARGE_W'(i_qcfg[q].reserve);
+      rsv = CHARGE_W'(i_reserve[q]);
       over_now = (now > rsv) ? now - rsv : '0;
       over_after = (after > rsv) ? after - rsv : '0;
       s1_lim[p] = (s1_r.drop == DROP_NONE) && s1_r.dest[p] && (after <= CHARGE_W'(i_qcfg[q].limit));
@@ -133,7 +138,7 @@ module zt_qm_admit
       q = qidx(p, s2_r.tc);
       after = i_charge[q] + CHARGE_W'(s2_nmax_r);
       s2_fit[p] = (s2_r.drop == DROP_NONE) && s2_r.dest[p] &&
-                  (after <= CHARGE_W'(i_qcfg[q].reserve)) && (after <= CHARGE_W'(i_qcfg[q].limit));
+                  (after <= CHARGE_W'(i_reserve[q])) && (after <= CHARGE_W'(i_qcfg[q].limit));
     end
     s2_lim  = s2_lim_r | s2_fit;
     s2_need = s2_need_r & ~s2_fit;
@@ -158,8 +163,16 @@ module zt_qm_admit
 
   // Draws of this cycle and the five before, not yet in the free count
   logic [POOL_W-1:0] unseen;
+  logic [DRAW_W-1:0] draw_now;
 
   assign unseen = POOL_W'(fresh_r) + POOL_W'(s3_v_r ? s3_draw_r : DRAW_W'(0));
+  assign draw_now = (s3_v_r ? s3_draw_r : DRAW_W'(0)) + i_step_cells;
+
+  // A raise step waits while a decision is in stages 1 and 2, because the
+  // free count of stage 2 is taken in stage 1 and would miss the step. A step
+  // taken beside a commit in stage 3 is counted with its draw.
+  assign o_step_hold = s1_v_r || s2_v_r;
+  assign o_step_room = (POOL_W'(i_avail) < unseen) ? '0 : POOL_W'(i_avail) - unseen;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -210,8 +223,8 @@ module zt_qm_admit
         drop_r     <= (s2_r.drop == DROP_NONE) ? (s2_r.dest & ~s2_admit) : '0;
       end
 
-      hist_r <= {hist_r[HIST-2:0], (s3_v_r ? s3_draw_r : DRAW_W'(0))};
-      fresh_r <= (DRAW_W + 3)'(s3_v_r ? s3_draw_r : DRAW_W'(0)) +
+      hist_r <= {hist_r[HIST-2:0], draw_now};
+      fresh_r <= (DRAW_W + 3)'(draw_now) +
                  ((DRAW_W + 3)'(hist_r[0]) + (DRAW_W + 3)'(hist_r[1])) +
                  ((DRAW_W + 3)'(hist_r[2]) + (DRAW_W + 3)'(hist_r[3]));
     end

@@ -42,6 +42,8 @@ package zt_qm_pkg;
   localparam int QIDX_W = 7;
   localparam int SUM_W = 17;
   localparam int POOL_W = 16;
+  localparam int RESERVE_W = 12;
+  localparam int DRAW_W = 12;
 
   // Entries a port number or queue index can select. Arrays read by such an
   // index are padded to these sizes, so no read passes the end.
