@@ -194,6 +194,10 @@ module tb_qm;
   int     reset_at;
   int     latest_seen;
   bit     reserve_done;
+  bit     rsv_raise;
+  int     raise_at;
+  int     raise_refused;
+  int     raise_kept;
   bit     reserve_all;
   int     all_done;
   bit     sof_storm;
@@ -365,6 +369,59 @@ module tb_qm;
   end
 
   // ===========================================================================
+  // Reserves in force
+  // ===========================================================================
+
+  // The reserve that admission applies. It never exceeds the QCFG value, a
+  // lower value applies at once, and a raise completes once the pool has room.
+  function automatic int rsv_of(int q);
+    return int'(u_dut.u_adm.reserve[q]);
+  endfunction
+
+  int rsv_prev[NUM_QUEUES+1];
+  int written_prev[NUM_QUEUES+1];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (rsv_prev[q]) begin
+        rsv_prev[q]     = 0;
+        written_prev[q] = 0;
+      end
+    end else begin
+      foreach (rsv_prev[q]) begin
+        if (rsv_of(q) > written_prev[q]) begin
+          fail($sformatf("queue %0d reserve in force %0d above its QCFG value %0d", q, rsv_of(q),
+                         written_prev[q]));
+        end
+        if (rsv_prev[q] > written_prev[q] && rsv_of(q) != written_prev[q]) begin
+          fail($sformatf("queue %0d reserve lowered to %0d is in force at %0d", q, written_prev[q],
+                         rsv_of(q)));
+        end
+        rsv_prev[q]     = rsv_of(q);
+        written_prev[q] = int'(qcfg[q].reserve);
+      end
+    end
+  end
+
+  // Copies that fit the reserve in force with the charge of stage 2
+  bit [NUM_BPORTS-1:0] within_rsv;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_adm.u_admit.s2_v_r) begin
+      dec_t d;
+      int   cells;
+      d     = u_dut.u_adm.u_admit.s2_r;
+      cells = (int'(port_cfg[d.in_port].max_len) + 63) / 64;
+      for (int p = 0; p < NUM_BPORTS; p++) begin
+        int q;
+        q = qof(p, int'(d.tc));
+        within_rsv[p] = int'(u_dut.u_adm.charge_r[q]) + cells <= rsv_of(q) &&
+                        int'(u_dut.u_adm.charge_r[q]) + cells <= int'(qcfg[q].limit);
+      end
+    end
+  end
+
+  // ===========================================================================
   // Refused copies, as reported by the drop counter pulses of the decision
   // ===========================================================================
 
@@ -386,8 +443,15 @@ module tb_qm;
             q = qof(p, frames[s].tc);
             refused[p]++;
             if (p < NUM_PORTS) refused_class[p][frames[s].tc]++;
-            if (frames[s].tc == 7 && rsv_queue >= 0) begin
+            if (frames[s].tc == 7 && rsv_queue >= 0 && !rsv_raise) begin
               fail($sformatf("scheduled frame %0d refused on port %0d", s, p));
+            end
+            if (rsv_raise && frames[s].tc == 7) begin
+              raise_refused++;
+              if (within_rsv[p]) begin
+                fail($sformatf("scheduled frame %0d refused on port %0d within the reserve in force",
+                               s, p));
+              end
             end
             if (frames[s].must_keep) begin
               fail($sformatf("scheduled frame %0d refused on port %0d within its reserve", s, p));
@@ -455,9 +519,9 @@ module tb_qm;
       over     = 0;
       reserves = 0;
       for (int q = 0; q <= NUM_QUEUES; q++) begin
-        reserves += int'(qcfg[q].reserve);
-        if (int'(u_dut.u_adm.charge_r[q]) > int'(qcfg[q].reserve)) begin
-          over += int'(u_dut.u_adm.charge_r[q]) - int'(qcfg[q].reserve);
+        reserves += rsv_of(q);
+        if (int'(u_dut.u_adm.charge_r[q]) > rsv_of(q)) begin
+          over += int'(u_dut.u_adm.charge_r[q]) - rsv_of(q);
         end
       end
       pool_size = NUM_CELLS - PART_CELLS - reserves;
@@ -487,9 +551,9 @@ module tb_qm;
       unused   = 0;
       reserves = 0;
       for (int q = 0; q <= NUM_QUEUES; q++) begin
-        reserves += int'(qcfg[q].reserve);
-        if (int'(u_dut.u_adm.charge_r[q]) < int'(qcfg[q].reserve)) begin
-          unused += int'(qcfg[q].reserve) - int'(u_dut.u_adm.charge_r[q]);
+        reserves += rsv_of(q);
+        if (int'(u_dut.u_adm.charge_r[q]) < rsv_of(q)) begin
+          unused += rsv_of(q) - int'(u_dut.u_adm.charge_r[q]);
         end
         if (int'(u_dut.u_adm.charge_r[q]) > rsv_peak[q]) begin
           rsv_peak[q] = int'(u_dut.u_adm.charge_r[q]);
@@ -510,13 +574,15 @@ module tb_qm;
   // ===========================================================================
 
   // The free count and each copy's outcome are worked out from the rule of
-  // the admission section: queue charges of six cycles back plus every draw
-  // queued since, held cells of two cycles back, and Q of the cycle before.
+  // the admission section: queue charges and reserves in force of six cycles
+  // back plus every draw and raise step queued since, held cells of two
+  // cycles back, and Q of the cycle before.
   localparam int RULE_DEPTH = 16;
 
   int     rule_over      [RULE_DEPTH];
   int     rule_draw      [RULE_DEPTH];
   int     rule_charge    [NUM_QUEUES+1];
+  int     rule_rsv       [NUM_QUEUES+1];
   dec_t   rule_dec       [RULE_DEPTH];
   bit     rule_dec_v     [RULE_DEPTH];
   int     rule_next_draw;
@@ -533,12 +599,25 @@ module tb_qm;
       end
       foreach (rule_charge[q]) begin
         rule_charge[q] = 0;
+        rule_rsv[q]    = 0;
       end
       rule_draw_at = -1;
     end else begin
       int slot;
       int over;
       slot = int'(cycle % RULE_DEPTH);
+
+      // A raise step of the cycle before takes from the pool what the queue
+      // did not already hold beyond its reserve
+      foreach (rule_rsv[q]) begin
+        if (rsv_of(q) > rule_rsv[q]) begin
+          int held;
+          held = (rule_charge[q] > rule_rsv[q]) ? rule_charge[q] : rule_rsv[q];
+          if (rsv_of(q) > held) begin
+            rule_draw[(slot+RULE_DEPTH-1)%RULE_DEPTH] += rsv_of(q) - held;
+          end
+        end
+      end
 
       // Admission of a decision taken two cycles ago
       rule_dec_v[slot] = 1'b0;
@@ -554,9 +633,6 @@ module tb_qm;
         for (int i = 1; i <= 6; i++) begin
           free -= rule_draw[(slot+RULE_DEPTH-i)%RULE_DEPTH];
         end
-        foreach (qcfg[q]) begin
-          free -= int'(qcfg[q].reserve);
-        end
         if (free < 0) begin
           free = 0;
         end
@@ -571,11 +647,11 @@ module tb_qm;
             int need;
             bit fit;
             q    = qof(p, int'(d.tc));
-            rsv  = int'(qcfg[q].reserve);
+            rsv  = rule_rsv[q];
             need = ((rule_charge[q] + cells > rsv) ? rule_charge[q] + cells - rsv : 0) -
                    ((rule_charge[q] > rsv) ? rule_charge[q] - rsv : 0);
             // A copy within its reserve with the charge of cycle c draws nothing
-            fit  = int'(u_dut.u_adm.charge_r[q]) + cells <= rsv &&
+            fit  = int'(u_dut.u_adm.charge_r[q]) + cells <= rsv_of(q) &&
                    int'(u_dut.u_adm.charge_r[q]) + cells <= int'(qcfg[q].limit);
             if (fit) begin
               need = 0;
@@ -611,9 +687,8 @@ module tb_qm;
       over = 0;
       foreach (rule_charge[q]) begin
         rule_charge[q] = int'(u_dut.u_adm.charge_r[q]);
-        if (rule_charge[q] > int'(qcfg[q].reserve)) begin
-          over += rule_charge[q] - int'(qcfg[q].reserve);
-        end
+        rule_rsv[q]    = rsv_of(q);
+        over += (rule_charge[q] > rule_rsv[q]) ? rule_charge[q] : rule_rsv[q];
       end
       rule_over[slot] = over;
       rule_draw[slot] = (rule_draw_at == cycle) ? rule_next_draw : 0;
@@ -669,13 +744,13 @@ module tb_qm;
           stored += (frames[s].data.size() + 63) / 64;
         end
       end
-      reserves += int'(qcfg[q].reserve);
+      reserves += rsv_of(q);
       if (!known) begin
         exact = 1'b0;
         continue;
       end
-      if (want > int'(qcfg[q].reserve)) begin
-        over += want - int'(qcfg[q].reserve);
+      if (want > rsv_of(q)) begin
+        over += want - rsv_of(q);
       end
       if (int'(stat.depth[q]) != want) begin
         stat_errors++;
@@ -919,18 +994,25 @@ module tb_qm;
   // Scheduled frames into the reserved class of the congested port, sent once
   // best-effort traffic has filled the shared pool
   task automatic reserve_traffic();
+    if (rsv_raise) begin
+      raise_reserve();
+    end
     while (cycle < 20000) begin
       @(negedge clk);
     end
-    for (int n = 0; n < 12; n++) begin
+    for (int n = 0; n < (rsv_raise ? 24 : 12); n++) begin
       int s;
+      // Second batch once the congested port sends again
+      while (n >= 12 && cycle < 62000) begin
+        @(negedge clk);
+      end
       s = new_frame(0, 1000, 1 << 1, 7, 1'b0, FERR_NONE, 1'b0);
       // Decisions at byte 64, at byte 182 and at the latest byte
       if (n % 3 == 1) begin
         frames[s].dec_at = 182;
       end else if (n % 3 == 2) begin
         frames[s].dec_at = LATE_DEC_BYTE;
-        frames[s].latest = 1'b1;
+        frames[s].latest = !rsv_raise;
       end
       plan_q[0].push_back(s);
       sent_frames++;
@@ -938,6 +1020,41 @@ module tb_qm;
       repeat (10) @(negedge clk);
     end
     reserve_done = 1'b1;
+  endtask
+
+  // The reserve of the scheduled class is raised from 0 while the pool has
+  // no free cell. It must not be in force at once, and it must be complete
+  // once the congested port has drained.
+  task automatic raise_reserve();
+    int low;
+    while (cycle < 19000) begin
+      @(negedge clk);
+    end
+    if (stat.free != 0) begin
+      fail($sformatf("pool holds %0d free cells at the raise, not 0", stat.free));
+    end
+    qcfg[rsv_queue].reserve = 12'(rsv_cells);
+    raise_at = int'(cycle);
+    low = 0;
+    repeat (200) begin
+      @(negedge clk);
+      if (rsv_of(rsv_queue) < rsv_cells) begin
+        low++;
+      end
+    end
+    $display("tb_qm: reserve raised to %0d at cycle %0d, %0d in force 200 cycles later", rsv_cells,
+             raise_at, rsv_of(rsv_queue));
+    if (low == 0) begin
+      fail("reserve raised under a full pool was in force at once");
+    end
+    fork
+      begin
+        while (rsv_of(rsv_queue) < rsv_cells) begin
+          @(negedge clk);
+        end
+        $display("tb_qm: reserve of %0d in force at cycle %0d", rsv_cells, cycle);
+      end
+    join_none
   endtask
 
   // Minimum frames from a port whose MAX_LEN charges one cell, which take the
@@ -1172,11 +1289,11 @@ module tb_qm;
       burst_traffic(lane);
       return;
     end
-    if (test_name == "reserve" && lane == 0) begin
+    if ((test_name == "reserve" || rsv_raise) && lane == 0) begin
       reserve_traffic();
       return;
     end
-    if (test_name == "reserve" && lane == 2) begin
+    if ((test_name == "reserve" || rsv_raise) && lane == 2) begin
       pool_fill_traffic(lane);
       return;
     end
@@ -1590,6 +1707,9 @@ module tb_qm;
     host_long_pct = 0;
     short_sof = 0;
     reserve_all = 1'b0;
+    rsv_raise = 1'b0;
+    raise_at = 0;
+    raise_refused = 0;
     sof_storm = 1'b0;
     eg_gap_max = 4;
     all_done = 0;
@@ -1679,6 +1799,19 @@ module tb_qm;
         ready_pct    = 100;
         watchdog     = 300000;
       end
+      "reserve_raise": begin
+        rsv_raise     = 1'b1;
+        num_frames    = 60;
+        min_len       = 1000;
+        max_len       = 1518;
+        block_until   = 60000;
+        block_mask    = 8'h02;
+        be_queue_port = 1;
+        rsv_queue     = 1 * NUM_TC + 7;
+        rsv_cells     = 200;
+        expect_drops  = 1;
+        watchdog      = 300000;
+      end
       "reserve": begin
         num_frames    = 60;
         min_len       = 1000;
@@ -1720,7 +1853,7 @@ module tb_qm;
       qcfg[qof(7, 7)].reserve = 12'(NUM_CELLS - PART_CELLS - 121);
     end
     if (rsv_queue >= 0) begin
-      qcfg[rsv_queue].reserve = 12'(rsv_cells);
+      qcfg[rsv_queue].reserve = rsv_raise ? '0 : 12'(rsv_cells);
       qcfg[qof(1, 0)].limit   = 12'd4095;
     end
     if (reserve_all) begin
@@ -1734,7 +1867,7 @@ module tb_qm;
       port_cfg[p].rx_en   = 1'b1;
       port_cfg[p].tx_en   = 1'b1;
     end
-    if (test_name == "reserve") begin
+    if (test_name == "reserve" || rsv_raise) begin
       port_cfg[2].max_len = LEN_W'(64);
     end
     if (reserve_all) begin
@@ -1912,6 +2045,18 @@ module tb_qm;
              stat_checks, stat_free_checks);
     if (stat_checks == 0 || stat_free_checks == 0) begin
       fail("buffer status never compared");
+    end
+    if (rsv_raise) begin
+      $display("tb_qm: %0d scheduled copies refused while the raise was incomplete", raise_refused);
+      if (raise_at == 0) begin
+        fail("reserve never raised");
+      end
+      foreach (qcfg[q]) begin
+        if (rsv_of(q) != int'(qcfg[q].reserve)) begin
+          fail($sformatf("queue %0d reserve in force %0d after drain, QCFG holds %0d", q, rsv_of(q),
+                         qcfg[q].reserve));
+        end
+      end
     end
     if (reserve_all) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
