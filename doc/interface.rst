@@ -295,9 +295,19 @@ then to the shared pool, which holds the cells left after every reserve and the
 stores of the nine ingress writers (1,922 cells with every reserve at 0). A
 queue never holds more than LIMIT cells. A class with a non-zero reserve is a
 scheduled class. Frames of other queues never take cells from a reserve. The
-reserves must add up to at most 1,922 cells, and a reserve may be raised only
-while F (below) exceeds the increase, because cells already drawn from the
-shared pool are not taken back.
+reserves must add up to at most 1,922 cells.
+
+Admission applies a reserve in force for each queue, and RESERVE in the rest
+of this section means that value. A lower RESERVE is in force from the cycle
+after the write. A higher one is taken in steps, because cells already drawn
+from the shared pool are not taken back. The queues are visited one per cycle
+in turn, and a step raises the visited queue's reserve in force by at most F
+(below) plus its charge above the reserve in force. No step is taken while a
+decision is between the buffer and its cycle c, and the visit then waits for
+it. A step enters F as a draw, so a raise made while the pool is full
+completes as best-effort frames leave. A raise made with F at least the
+increase completes within 195 cycles if no copy draws from the pool
+meanwhile (65 queues, each visit held at most two cycles by a decision).
 
 Each ingress writer owns a store of 14 cells, a partition of the buffer apart
 from the reserves and the shared pool (section 4.6.1 gives its size). A frame
@@ -367,8 +377,9 @@ Term                                Taken at the start of
 ==================================  ===========================================
 Q of each copy (LIMIT and D)        Cycle c − 1
 Q of a copy within its reserve      Cycle c
-Queue charges in F                  Cycle c − 6, plus the full draw of every
-                                    decision queued in cycle c − 6 or later
+Queue charges and reserves in F     Cycle c − 6, plus the full draw of every
+                                    decision queued and every raise step taken
+                                    in cycle c − 6 or later
 ==================================  ===========================================
 
 4.6.1 Buffer writer waits
@@ -904,14 +915,17 @@ the static entry and leaves it unchanged.
 
 QCFG[q] at 0x0400 + 4q holds, for q = 8p + class (0 to 63) and q = 64 for the
 host queue, 11:0 RESERVE and 27:16 LIMIT in cells. The reset value is RESERVE 0
-and LIMIT 2047. Reserves should be changed only while the switch carries no
-traffic.
+and LIMIT 2047. A RESERVE may be written at any time. QCFG reads the written
+value, while admission applies the reserve in force of section 4.6, which
+follows a lower value at once and a higher one as the shared pool has room.
+Software sees that a raise is complete from BUF_FREE, with the bound given in
+section 4.6.
 
 QDEPTH[q] at 0x0600 + 4q (read only, reset 0) holds in 12:0 the cells charged
 to queue q, the count that admission compares with RESERVE and LIMIT
 (section 4.6). BUF_FREE and QDEPTH are sampled in the decode cycle of the read.
 BUF_FREE is defined from INIT_DONE on, when it reads the pool less every
-RESERVE, and BUF_LOW holds 0x800 until INIT_DONE.
+reserve in force, and BUF_LOW holds 0x800 until INIT_DONE.
 A read of BUF_LOW returns the lowest free count seen since reset or since the
 previous read of BUF_LOW, and restarts the mark from the free count of its
 decode cycle.
