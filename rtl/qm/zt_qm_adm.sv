@@ -124,18 +124,19 @@ module zt_qm_adm
   // Admission and pool
   // ===========================================================================
 
-  logic signed [    POOL_W-1:0] avail;
-  logic                         commit;
-  logic        [NUM_BPORTS-1:0] copy;
-  logic        [    CELL_W-1:0] commit_id;
-  logic        [    PORT_W-1:0] commit_port;
-  logic        [      TC_W-1:0] commit_tc;
-  logic        [   NCELL_W-1:0] commit_cells;
+  logic signed [    POOL_W-1:0]                avail;
+  logic                                        commit;
+  logic        [NUM_BPORTS-1:0]                copy;
+  logic        [    CELL_W-1:0]                commit_id;
+  logic        [    PORT_W-1:0]                commit_port;
+  logic        [      TC_W-1:0]                commit_tc;
+  logic        [   NCELL_W-1:0]                commit_cells;
 
-  logic [NQ-1:0][RESERVE_W-1:0] reserve;
-  logic                         step_hold;
-  logic [    POOL_W-1:0]        step_room;
-  logic [    DRAW_W-1:0]        step_cells;
+  // Reserves in force
+  logic        [        NQ-1:0][RESERVE_W-1:0] reserve;
+  logic                                        step_hold;
+  logic        [    POOL_W-1:0]                step_room;
+  logic        [    DRAW_W-1:0]                step_cells;
 
   zt_qm_rsv u_rsv (
       .i_clk       (i_clk),

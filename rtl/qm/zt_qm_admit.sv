@@ -6,19 +6,19 @@ module zt_qm_admit
   import zt_pkg::*;
   import zt_qm_pkg::*;
 (
-    input logic                                       i_clk,
-    input logic                                       i_rst_n,
-    input logic                                       i_ready,
-    input qcfg_t       [  NUM_QUEUES:0]               i_qcfg,
-    input port_cfg_t   [NUM_BPORTS-1:0]               i_port_cfg,
-    input logic        [  NUM_QUEUES:0][CHARGE_W-1:0] i_charge,
-    input logic signed [    POOL_W-1:0]               i_avail,
+    input logic                                        i_clk,
+    input logic                                        i_rst_n,
+    input logic                                        i_ready,
+    input qcfg_t       [  NUM_QUEUES:0]                i_qcfg,
+    input port_cfg_t   [NUM_BPORTS-1:0]                i_port_cfg,
+    input logic        [  NUM_QUEUES:0][ CHARGE_W-1:0] i_charge,
+    input logic signed [    POOL_W-1:0]                i_avail,
     input logic        [  NUM_QUEUES:0][RESERVE_W-1:0] i_reserve,
 
     // Raise steps of the reserves
-    output logic                  o_step_hold,
-    output logic [    POOL_W-1:0] o_step_room,
-    input  logic [    DRAW_W-1:0] i_step_cells,
+    output logic              o_step_hold,
+    output logic [POOL_W-1:0] o_step_room,
+    input  logic [DRAW_W-1:0] i_step_cells,
 
     // Decisions
     input  dec_t                       i_dec,

@@ -9,11 +9,11 @@ module zt_qm_pool
     parameter int NUM_CELLS = zt_pkg::NUM_CELLS,
     parameter int PRE_CELLS = zt_qm_pkg::PRE_CELLS
 ) (
-    input  logic                                     i_clk,
-    input  logic                                     i_rst_n,
+    input  logic                                      i_clk,
+    input  logic                                      i_rst_n,
     input  logic        [NUM_QUEUES:0][RESERVE_W-1:0] i_reserve,
-    input  logic        [NUM_QUEUES:0][CHARGE_W-1:0] i_charge,
-    output logic signed [  POOL_W-1:0]               o_avail
+    input  logic        [NUM_QUEUES:0][ CHARGE_W-1:0] i_charge,
+    output logic signed [  POOL_W-1:0]                o_avail
 );
 
   localparam int NQ = NUM_QUEUES + 1;
@@ -83,7 +83,7 @@ module zt_qm_pool
           part[0], part[1], part[2], part[3]
       ) + ((GROUPS2 > GROUP) ? use_grp2_r[GROUPS2-1] : '0);
 
-      base_r  <= (POOL_W+2)'(NUM_CELLS - PRE_CELLS) - (POOL_W+2)'(use_sum_r);
+      base_r <= (POOL_W + 2)'(NUM_CELLS - PRE_CELLS) - (POOL_W + 2)'(use_sum_r);
       avail_r <= (base_r < 0) ? '0 : POOL_W'(base_r);
     end
   end

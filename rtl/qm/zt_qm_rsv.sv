@@ -6,20 +6,20 @@ module zt_qm_rsv
   import zt_pkg::*;
   import zt_qm_pkg::*;
 (
-    input  logic                                 i_clk,
-    input  logic                                 i_rst_n,
-    input  qcfg_t [NUM_QUEUES:0]                 i_qcfg,
-    input  logic  [NUM_QUEUES:0][  CHARGE_W-1:0] i_charge,
-    input  logic                                 i_hold,
-    input  logic  [    POOL_W-1:0]               i_room,
+    input  logic                                i_clk,
+    input  logic                                i_rst_n,
+    input  qcfg_t [NUM_QUEUES:0]                i_qcfg,
+    input  logic  [NUM_QUEUES:0][ CHARGE_W-1:0] i_charge,
+    input  logic                                i_hold,
+    input  logic  [  POOL_W-1:0]                i_room,
     output logic  [NUM_QUEUES:0][RESERVE_W-1:0] o_reserve,
-    output logic  [    DRAW_W-1:0]               o_step_cells
+    output logic  [  DRAW_W-1:0]                o_step_cells
 );
 
   localparam int NQ = NUM_QUEUES + 1;
 
-  logic [NQ-1:0][RESERVE_W-1:0] rsv_r;
-  logic [QIDX_W-1:0]            idx_r;
+  logic [        NQ-1:0][RESERVE_W-1:0] rsv_r;
+  logic [    QIDX_W-1:0]                idx_r;
 
   // ===========================================================================
   // Queue under the pointer
@@ -48,11 +48,11 @@ module zt_qm_rsv
   // already holds beyond its reserve, since raising the reserve over those
   // takes nothing from the pool. Its pool cost goes into admission's draw
   // history like a decision's draw.
-  logic [ RESERVE_W-1:0] want;
-  logic [ CHARGE_W-1:0]  over;
-  logic [    POOL_W:0]   limit;
-  logic [ RESERVE_W-1:0] step;
-  logic                  take;
+  logic [RESERVE_W-1:0] want;
+  logic [ CHARGE_W-1:0] over;
+  logic [     POOL_W:0] limit;
+  logic [RESERVE_W-1:0] step;
+  logic                 take;
 
   always_comb begin
     want = (written_of[idx_r] > force_of[idx_r]) ? written_of[idx_r] - force_of[idx_r] : '0;
@@ -100,13 +100,15 @@ module zt_qm_rsv
 `ifndef SYNTHESIS
   for (genvar q = 0; q < NQ; q++) begin : g_queue
     a_force_le_written :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      $past(i_rst_n) |-> (rsv_r[q] <= $past(i_qcfg[q].reserve)));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+        i_rst_n
+    ) |-> (rsv_r[q] <= $past(
+        i_qcfg[q].reserve
+    )));
   end
 
   a_step_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    POOL_W'(o_step_cells) <= i_room);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) POOL_W'(o_step_cells) <= i_room);
 `endif
 
 endmodule
