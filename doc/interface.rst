@@ -918,8 +918,10 @@ host queue, 11:0 RESERVE and 27:16 LIMIT in cells. The reset value is RESERVE 0
 and LIMIT 2047. A RESERVE may be written at any time. QCFG reads the written
 value, while admission applies the reserve in force of section 4.6, which
 follows a lower value at once and a higher one as the shared pool has room.
-Software sees that a raise is complete from BUF_FREE, with the bound given in
-section 4.6.
+No register reads the reserve in force. A raise takes from BUF_FREE the part
+of the increase above the queue's QDEPTH, so software can take it as complete
+once BUF_FREE has read at least that part and the bound of section 4.6 has
+passed.
 
 QDEPTH[q] at 0x0600 + 4q (read only, reset 0) holds in 12:0 the cells charged
 to queue q, the count that admission compares with RESERVE and LIMIT
