@@ -1276,11 +1276,14 @@
       tb_error($sformatf("%s: BUF_LOW reads %0d after the fill, the shared pool never emptied", label, low & 'hFFF));
   endtask
 
-  task automatic qrf_depth(input int port, input int cls, input int expected, input string what);
+  // The refusals are counted from the value of DROP_CLASS before the round
+  task automatic qrf_depth(input int port, input int cls, input int expected, input string what,
+                           input int refused_before = 0);
     int depth, refused;
     bit ok;
     rel_read(REG_QDEPTH + 4 * qrf_queue(port, cls), "QDEPTH", depth, ok);
     apb_read(port_reg(port, PR_COUNTER + 4 * (CNT_DROP_CLASS + cls)), refused);
+    refused = refused - refused_before;
     $display("MEASURE qcfg_reserve_full_%s depth %0d refused %0d", what, depth & 'h1FFF, refused);
     if ((depth & 'h1FFF) != expected || refused != 0)
       tb_error($sformatf("%s: class %0d of port %0d has QDEPTH %0d and DROP_CLASS %0d, %0d frames within its reserve sent",
@@ -1289,7 +1292,7 @@
 
   task automatic test_qcfg_reserve_full();
     longint unsigned start = cycle;
-    int              free_before, free_after, low, value, qcfg, depth_a;
+    int              free_before, free_after, low, value, qcfg, depth_a, refused_a;
     bit              ok, taken;
 
     tb_budget(200000);
@@ -1312,7 +1315,7 @@
     qrf_small(QRF_PORT_B, QRF_CLASS_B, QRF_EARLY_B, 0);
     qrf_depth(QRF_PORT_B, QRF_CLASS_B, QRF_EARLY_B, "b_before_raise");
 
-    // The raise that the rule forbids
+    // The raise with the pool full
     rel_read(REG_BUF_FREE, "BUF_FREE", free_before, ok);
     free_before &= 'hFFF;
     if (free_before >= QRF_RESERVE_A)
@@ -1357,8 +1360,9 @@
       zt_model_set_lossy(QRF_PORT_A, 'h01);
       pool_gates(QRF_CLOSED);
       qrf_fill("qcfg_reserve_full_refill");
+      apb_read(port_reg(QRF_PORT_A, PR_COUNTER + 4 * (CNT_DROP_CLASS + QRF_CLASS_A)), refused_a);
       qrf_small(QRF_PORT_A, QRF_CLASS_A, QRF_RESERVE_A, 200);
-      qrf_depth(QRF_PORT_A, QRF_CLASS_A, QRF_RESERVE_A, "a_in_force");
+      qrf_depth(QRF_PORT_A, QRF_CLASS_A, QRF_RESERVE_A, "a_in_force", refused_a);
       pool_gates('hFF);
       tb_drain(100000);
       tb_wait_cycles(2000);
