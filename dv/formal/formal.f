@@ -26,6 +26,7 @@ rtl/sram/zt_sram_model.sv
 rtl/sram/RM_IHPSG13_1P_256x64_c2_bm_bist.sv
 rtl/sram/RM_IHPSG13_1P_256x32_c2_bm_bist.sv
 rtl/psf/zt_psf_pkg.sv
+rtl/psf/zt_psf_pin.sv
 rtl/psf/zt_psf_filter.sv
 rtl/psf/zt_psf_meter.sv
 rtl/psf/zt_psf_sgate.sv

@@ -58,6 +58,7 @@ module zt_psf
   logic        [  NUM_SLOTS-1:0]              slot_used;
   logic        [  NUM_SLOTS-1:0]              slot_ok;
   logic        [  NUM_SLOTS-1:0][   SH_W-1:0] slot_sh;
+  logic        [  NUM_SLOTS-1:0]              slot_pin;
   filter_t     [  NUM_SLOTS-1:0]              slot_flt;
   logic        [  NUM_SLOTS-1:0]              target;
   logic        [  NUM_SLOTS-1:0]              target_en;
@@ -453,6 +454,20 @@ module zt_psf
   // Units
   // ===========================================================================
 
+  for (genvar l = 0; l < LANES; l++) begin : g_pin
+    zt_psf_pin u_pin (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_rx_beat  (i_rx_beat[l]),
+        .i_lkp_rsp  (i_lkp_rsp[l]),
+        .i_dec_take (dec_take && i_dec.sh_valid && dec_lane_ok && (dec_lane == LANE_W'(l))),
+        .i_dec_sh   (i_dec.sh),
+        .i_slot_used(slot_used[l*LANE_SLOTS+:LANE_SLOTS]),
+        .i_slot_sh  (slot_sh[l*LANE_SLOTS+:LANE_SLOTS]),
+        .o_pin      (slot_pin[l*LANE_SLOTS+:LANE_SLOTS])
+    );
+  end
+
   zt_psf_filter u_filter (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -460,6 +475,7 @@ module zt_psf
       .i_dec_need    (dec_need),
       .i_dec_lane    (dec_lane),
       .i_dec_sh      (i_dec.sh),
+      .i_slot_pin    (slot_pin),
       .o_slot_used   (slot_used),
       .o_slot_ok     (slot_ok),
       .o_slot_sh     (slot_sh),

@@ -14,6 +14,7 @@ module zt_psf_filter
     input logic                      i_dec_need,
     input logic     [    LANE_W-1:0] i_dec_lane,
     input logic     [      SH_W-1:0] i_dec_sh,
+    input logic     [ NUM_SLOTS-1:0] i_slot_pin,
 
     // Slot contents, LANE_SLOTS slots per lane
     output logic    [NUM_SLOTS-1:0]           o_slot_used,
@@ -205,9 +206,16 @@ module zt_psf_filter
 
   // Slot pick per lane. A lookup that names a stream that one of the lane's
   // slots holds keeps that slot and only refreshes the meter copy behind it,
-  // which stays in use until the fetch returns. Another stream loads the slot
-  // looked up least recently, so the slots of the lane's undecided frames are
-  // kept.
+  // which stays in use until the fetch returns. Another stream loads the
+  // unpinned slot looked up least recently. When every slot is pinned by an
+  // undecided frame the lookup waits until the oldest of them is decided or
+  // ends as a runt.
+  logic [    LANES-1:0]                 wait_r;
+  logic [    LANES-1:0][      SH_W-1:0] wait_sh_r;
+  logic [    LANES-1:0]                 wait_nxt;
+  logic [    LANES-1:0][      SH_W-1:0] lkp_sh_value;
+  logic [    LANES-1:0]                 lkp_blocked;
+  logic [    LANES-1:0][LANE_SLOTS-1:0] free;
   logic [    LANES-1:0]                 lkp_sh;
   logic [    LANES-1:0]                 lkp_new;
   logic [    LANES-1:0]                 dec_miss;
@@ -225,21 +233,35 @@ module zt_psf_filter
     for (int l = 0; l < LANES; l++) begin
       logic [AGE_W-1:0] touch_age;
 
-      lkp_sh[l] = i_lkp_rsp[l].valid && i_lkp_rsp[l].sh_valid;
+      lkp_sh[l] = wait_r[l] || (i_lkp_rsp[l].valid && i_lkp_rsp[l].sh_valid);
+      lkp_sh_value[l] = wait_r[l] ? wait_sh_r[l] : i_lkp_rsp[l].sh;
       for (int k = 0; k < LANE_SLOTS; k++) begin
         lkp_same[l][k] = slot_used_r[l*LANE_SLOTS+k] &&
-                         (slot_sh_r[l*LANE_SLOTS+k] == i_lkp_rsp[l].sh);
+                         (slot_sh_r[l*LANE_SLOTS+k] == lkp_sh_value[l]);
         dec_same[l][k] = slot_used_r[l*LANE_SLOTS+k] && (slot_sh_r[l*LANE_SLOTS+k] == i_dec_sh);
-        victim[l][k] = (slot_age_r[l*LANE_SLOTS+k] == AGE_W'(LANE_SLOTS - 1));
+        free[l][k] = !i_slot_pin[l*LANE_SLOTS+k];
       end
-      lkp_new[l]  = lkp_sh[l] && (lkp_same[l] == '0);
+
+      // Oldest unpinned slot
+      for (int k = 0; k < LANE_SLOTS; k++) begin
+        victim[l][k] = free[l][k];
+        for (int j = 0; j < LANE_SLOTS; j++) begin
+          if (free[l][j] && (slot_age_r[l*LANE_SLOTS+j] > slot_age_r[l*LANE_SLOTS+k])) begin
+            victim[l][k] = 1'b0;
+          end
+        end
+      end
+
+      lkp_new[l] = lkp_sh[l] && (lkp_same[l] == '0);
+      lkp_blocked[l] = lkp_new[l] && (free[l] == '0);
+      wait_nxt[l] = lkp_blocked[l];
       dec_miss[l] = !lkp_sh[l] && i_dec_need && (i_dec_lane == LANE_W'(l)) && (dec_same[l] == '0);
 
       for (int k = 0; k < LANE_SLOTS; k++) begin
         o_refresh[l*LANE_SLOTS+k] = lkp_sh[l] && lkp_same[l][k] && slot_ok_r[l*LANE_SLOTS+k];
         if ((lkp_new[l] || dec_miss[l]) && victim[l][k]) begin
           slot_load[l*LANE_SLOTS+k]    = 1'b1;
-          slot_load_sh[l*LANE_SLOTS+k] = lkp_new[l] ? i_lkp_rsp[l].sh : i_dec_sh;
+          slot_load_sh[l*LANE_SLOTS+k] = lkp_new[l] ? lkp_sh_value[l] : i_dec_sh;
         end
       end
 
@@ -278,6 +300,8 @@ module zt_psf_filter
       for (int c = 0; c < NUM_SLOTS; c++) begin
         slot_age_r[c] <= AGE_W'(c % LANE_SLOTS);
       end
+      wait_r    <= '0;
+      wait_sh_r <= '0;
       rd_slot_r <= 1'b0;
       rd_idx_r  <= '0;
       rd_gen_r  <= '0;
@@ -300,6 +324,12 @@ module zt_psf_filter
       end
 
       slot_age_r <= slot_age_nxt;
+      wait_r     <= wait_nxt;
+      for (int l = 0; l < LANES; l++) begin
+        if (lkp_blocked[l]) begin
+          wait_sh_r[l] <= lkp_sh_value[l];
+        end
+      end
 
       for (int c = 0; c < NUM_SLOTS; c++) begin
         if (flt_load && (rd_idx_r == SLOT_W'(c))) begin
@@ -420,6 +450,16 @@ module zt_psf_filter
           slot_age_r[l*LANE_SLOTS+j] != slot_age_r[l*LANE_SLOTS+k]);
       end
     end
+  end
+
+  // A pinned slot is never replaced, and a waiting lookup is the lane's only
+  // one
+  a_pin_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (slot_load & i_slot_pin) == '0);
+
+  for (genvar l = 0; l < LANES; l++) begin : g_wait
+    a_wait_alone :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_r[l] |-> !i_lkp_rsp[l].valid);
   end
 
   // A staged write commits only with its meter copy loaded

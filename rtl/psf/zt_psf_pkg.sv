@@ -28,7 +28,7 @@ package zt_psf_pkg;
   // most 89 cycles after its frame's decision point, and frames of 64 bytes
   // or more start 32 cycles apart, so the frames of one lane that are looked
   // up and not yet decided span at most four stream handles. The lookup of a
-  // new handle loads the slot looked up least recently.
+  // new handle loads the unpinned slot looked up least recently.
   localparam int LANE_SLOTS = 4;
   localparam int AGE_W = $clog2(LANE_SLOTS);
 
@@ -36,6 +36,10 @@ package zt_psf_pkg;
   // filter and the meter copy (interface specification, section 4.9)
   localparam int LOAD_CYCLES = 12;
   localparam int NUM_SLOTS = NUM_BPORTS * LANE_SLOTS;
+
+  // Cycles from a lookup request to its answer (interface specification,
+  // section 7.9)
+  localparam int LKP_ANSWER_CYCLES = 16;
   localparam int SLOT_W = $clog2(NUM_SLOTS);
 
   // Meter copies: one behind each slot and one that stages a filter write

@@ -136,10 +136,10 @@ assert property (@(posedge clk) disable iff (!rst_n)
 
 // A frame of 64 bytes on stream A, then four runts of 24 bytes on four other
 // streams, all looked up before the frame's decision, on every lane. The
-// runts take no decision, so the lane's four slots go to their streams and
-// the frame's decision waits for its slot to load again. This is the hold
-// that the slots do not bound (interface specification, section 4.9), so the
-// case fails and is not in the lists that make runs.
+// runts take no decision, and the frame's slot stays pinned until its
+// decision (interface specification, section 4.9), so no decision is held.
+// The meter loads of the runts still keep a charge of lane 8 waiting past
+// its bound, so the case fails and is not in the lists that make runs.
 task automatic test_runt_churn();
   check_counters = 1;
   reg_write(R_SG_STATES, 32'hFFFF_FFFF);
