@@ -650,11 +650,21 @@ most four stream handles (a decision comes at most 99 cycles after its
 frame's decision point, and the fourth frame after it is looked up at least
 106 cycles after that point). A runt of 20 to 63 bytes is looked up but takes no
 decision, so runts between a frame's lookup and its decision can name more
-streams than the slots hold. A frame whose slot was taken that way loads it
-again at its decision and is held up to 12 cycles more, and the number of
-such holds is not bounded: runts naming four other stream handles after every
-frame of a lane replace its slot before each decision. The waits above and
-the figures of sections 4.6 and 4.6.1 do not hold for that traffic.
+streams than the slots hold. A slot is therefore pinned while its stream
+handle is named by a looked-up frame of the lane that is neither decided nor
+ended as a runt, and a pinned slot is never replaced (``a_pin_kept``). A
+runt's pin is dropped at its last beat, before the next frame of the lane is
+looked up, and an answer that comes after its runt has ended pins nothing.
+
+A lookup that finds all four slots of its lane pinned replaces none. It waits,
+and loads a slot in the cycle after the oldest pinned frame of the lane is
+decided or ends as a runt. Within the waits above only a runt's lookup can
+wait, behind four undecided frames, and the oldest of them is decided before
+the next frame is looked up, so a frame that takes a decision finds an
+unpinned slot at its answer. Should a frame's lookup wait all the same, its
+decision comes at least one cycle after the oldest frame's decision in cycle
+D, and its slot is ready by D + 1 + 12, so the hold is at most 12 cycles
+(``a_stall_bound``).
 
 The 10 cycles also lengthen the 93 cycles of section 4.6 to 103, which puts
 the decision of a Delay_Resp at byte 326, past the five cells of section 4.6,
@@ -2318,10 +2328,10 @@ drop cause, passes unchanged.
 The decision passes through ``zt_psf`` without a register, so the unit adds no
 cycle to any frame's latency. Each ingress lane has four slots, each with a
 filter and a copy of its meter. When the lookup answer of a lane carries a
-stream handle that none of the lane's slots holds, the slot looked up least
-recently reads that filter in the cycle of the answer and fetches the
-filter's meter in the next, so that at the decision the outcome is formed
-from flops alone. The decision uses the slot of its lane that holds its
+stream handle that none of the lane's slots holds, the unpinned slot looked
+up least recently (section 4.9) reads that filter in the cycle of the answer
+and fetches the filter's meter in the next, so that at the decision the
+outcome is formed from flops alone. The decision uses the slot of its lane that holds its
 stream handle. A lookup that returns a stream handle that a slot of the lane
 already holds keeps that slot and fetches only the meter copy again, which
 replaces the copy when it returns. A meter copy is kept up to date every
