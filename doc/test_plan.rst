@@ -196,10 +196,10 @@ apb_tables            80 k      Every table in mid-traffic, reads set up in cycl
 sgate_pending         32 k      Three stream gate list changes, writes of the admin list and
                                 registers refused while pending, both lists read back, first
                                 entries of 32 and 16 ns, a gated stream checked against the
-                                gate model around each swap (known failure)
+                                gate model around each swap
 octet_counters        15 k      RX_BYTES and TX_BYTES of every port read as 64-bit values
                                 through the high-word latch, grown by exactly the bytes
-                                received and sent (known failure)
+                                received and sent
 psf_churn             71 k      64-byte frames at the least gap on every port, alternating
                                 between two streams on every frame with runts of the other
                                 stream between them, while filters, meters and gate states
@@ -207,7 +207,7 @@ psf_churn             71 k      64-byte frames at the least gap on every port, a
                                 the model, which takes each write in the window of its
                                 access, the six counters of 16 filters, DROP_SGATE,
                                 DROP_METER, no copy refused and BUF_FREE, BUF_LOW and every
-                                QDEPTH idle at the end (known failure)
+                                QDEPTH idle at the end
 sg_short_run          70 k      A stream gate list with a run of eight entries of 48 to
                                 64 ns, one stream stepped through every phase of the cycle:
                                 one offset from SFD to check fits every frame, every entry
@@ -218,7 +218,7 @@ qcfg_reserve_full     65 k      A reserve raised past F with the shared pool ful
                                 whole reserve with no copy refused, BUF_FREE never above its
                                 value before the raise, the idle counts with the new
                                 reserve, and the raised reserve filled under a full pool
-                                once in force (known failure)
+                                once in force
 chain_short           600 k     Two switches between the ideal grandmaster and slave, E2E
                                 one-step and P2P two-step, each locked from cold in 24 Syncs
                                 and measured over 24 Syncs idle and 24 loaded both ways,
