@@ -295,19 +295,29 @@ then to the shared pool, which holds the cells left after every reserve and the
 stores of the nine ingress writers (1,922 cells with every reserve at 0). A
 queue never holds more than LIMIT cells. A class with a non-zero reserve is a
 scheduled class. Frames of other queues never take cells from a reserve. The
-reserves must add up to at most 1,922 cells, and a reserve may be raised only
-while F (below) exceeds the increase, because cells already drawn from the
-shared pool are not taken back.
+reserves must add up to at most 1,922 cells.
+
+Admission applies a reserve in force for each queue, and RESERVE in the rest
+of this section means that value. A lower RESERVE is in force from the cycle
+after the write. A higher one is taken in steps, because cells already drawn
+from the shared pool are not taken back. The queues are visited one per cycle
+in turn, and a step raises the visited queue's reserve in force by at most F
+(below) plus its charge above the reserve in force. No step is taken while a
+decision is between the buffer and its cycle c, and the visit then waits for
+it. A step enters F as a draw, so a raise made while the pool is full
+completes as best-effort frames leave. A raise made with F at least the
+increase completes within 195 cycles if no copy draws from the pool
+meanwhile (65 queues, each visit held at most two cycles by a decision).
 
 Each ingress writer owns a store of 14 cells, a partition of the buffer apart
 from the reserves and the shared pool (section 4.6.1 gives its size). A frame
 takes its cells from its writer's store, and they stay in the store's
 partition until the frame's decision. At the decision the cells of an
 admitted frame are charged to its queues and leave the store, which the free
-list then refills. A frame that is dropped, and a runt, give their cells back
-to the store at their end, or at the decision if it comes later, and the head
-cell once their status is recorded, because the head names the frame. The free
-list always holds every reserve cell that no queue has charged and every cell
+list then refills. A frame that is dropped gives its cells back to the store
+at its end, or at the decision if it comes later, and the head cell once its
+status is recorded, because the head names the frame. A runt takes no status
+record and gives its cell back at its last beat. The free list always holds every reserve cell that no queue has charged and every cell
 it owes the stores, and admission never draws on either, so a pool filled by
 best-effort frames can take no cell from a scheduled queue within its reserve
 or from a store.
@@ -333,8 +343,9 @@ Total                                                  93
 
 The eighteen earlier decisions are the two held in the arbiter's output and
 skid registers and at most sixteen of other lanes, which the decision arbiter
-can take ahead of a waiting lane (section 4.9). The figure holds only while no
-decision ahead is held by a stream filter refetch, as section 4.9 explains.
+can take ahead of a waiting lane (section 4.9). The figure leaves out the
+holds of the stream filters, which add up to 3 cycles, or up to 10 after a
+runt (section 4.9).
 
 At its decision each copy of a frame is charged for a frame of MAX_LEN of the
 ingress port, C cells (MAX_LEN divided by 64 and rounded up). A copy to a queue
@@ -367,8 +378,9 @@ Term                                Taken at the start of
 ==================================  ===========================================
 Q of each copy (LIMIT and D)        Cycle c − 1
 Q of a copy within its reserve      Cycle c
-Queue charges in F                  Cycle c − 6, plus the full draw of every
-                                    decision queued in cycle c − 6 or later
+Queue charges and reserves in F     Cycle c − 6, plus the full draw of every
+                                    decision queued and every raise step taken
+                                    in cycle c − 6 or later
 ==================================  ===========================================
 
 4.6.1 Buffer writer waits
@@ -376,7 +388,7 @@ Queue charges in F                  Cycle c − 6, plus the full draw of every
 
 A GMII receiver cannot be stalled, so each queue that an ingress writer fills
 while it waits for a shared resource is sized from a wait that the design
-bounds. The writer has three such queues, and each bound is checked by an
+bounds. The writer has four such queues, and each bound is checked by an
 assertion in ``zt_qm_wr``. The writer hands no chain to the link walker, so it
 has no queue of free jobs.
 
@@ -387,6 +399,8 @@ Queue                            Depth  Shared resource               Assertion
 ===============================  =====  ============================  ========================
 Start record                     1      Start record RAM write        ``a_sof_wait``,
                                                                       ``a_sof_written``
+End record                       1      Bank writes and status RAM    ``a_one_ending``,
+                                        write                         ``a_end_kept``
 Frames ended before a decision   4      Decision (section 4.6)        ``a_one_undecided``
 Store of spare cells             14     Decision and free list        ``a_store_whole``,
                                                                       ``a_store_ready``
@@ -402,6 +416,20 @@ at most 27 cycles whatever the readers do. A frame of 64 bytes or more takes
 end, before its decision and before the next frame starts. A runt is never
 read, so its record is dropped at its end if it is still waiting. One record
 per writer is then enough.
+
+End record. A frame's length and status are written into the status RAM once
+its last staged words are in the banks, and a reader that follows the frame
+cut-through learns its end only from that write. A runt is never read, so it
+takes no end record, and its staged words are written without being counted
+to any frame. A runt can end three cycles after the frame before it, while
+that frame's record still waits, and a record of its own would replace it.
+Frames of 64 bytes or more end at least 32 cycles apart, so one record per
+writer is enough while each record is written within 32 cycles of its
+frame's end. The wait covers at most three staged words, each of which waits
+at most 23 cycles at its bank, and the status RAM, whose round robin over the
+nine writers takes a request within eight cycles. These bounds add up to more
+than 32 cycles, so the wait is checked only in simulation, by
+``a_one_ending``.
 
 Frames ended before a decision. A decision reaches the writer at most 96
 cycles after its frame's end (93 cycles from byte 120 of the latest frame, and
@@ -430,8 +458,8 @@ its status), and one the cell about to be taken, which gives 14. A frame then
 never waits for a spare at a cell boundary.
 
 The decision admission rate stays at one every three cycles, as the table of
-section 4.6 assumes. The decision wait is the decision path's bound and holds
-only while no decision stalls in the stream filter. The refill wait of 32
+section 4.6 assumes. The decision wait is the decision path's bound without
+the holds of the stream filters, which section 4.9 gives. The refill wait of 32
 cycles is worked out from the free list's round robin and checked by
 ``a_store_ready`` in simulation, and it is not proven.
 
@@ -544,9 +572,33 @@ in the round, and the others follow in round-robin order. A lane that presents
 a decision therefore sees at most 16 decisions of other lanes taken ahead of
 it, up to eight left in the current round and eight in the next. Behind them,
 the arbiter's output and skid registers hold at most two decisions. Admission
-takes one decision every three cycles (section 4.6). The stream filters add no
-cycle to a decision whose filter and meter are in its lane's slot (section
-12.1).
+takes one decision every three cycles (section 4.6).
+
+The stream filters hold a decision only while the slot of its stream handle
+is loading (section 12.1). A lane's lookup answer that names a stream none of
+the lane's four slots holds loads a slot, which holds the filter and the meter
+copy at most 12 cycles (LOAD_CYCLES) after the answer. A decision reaches the
+stream filters at least 2 cycles after its own lookup answer, through the
+parser's output register and the arbiter's, so it is held at most 10 cycles.
+A lane asks for its lookup at byte 18 and the forwarding table answers within
+16 cycles (section 7.9), so a frame whose request did not wait for the answer
+of a runt before it has its answer at most 26 cycles after its first beat,
+while its decision reaches the stream filters at least 35 cycles after it.
+Such a decision is held at most 3 cycles. Software writes hold no decision,
+because a filter write is committed to the slots of its stream together with a
+copy of its new meter, and a meter write is copied into every slot that holds
+the meter, each in one cycle. The counter queue holds no decision while
+decisions come at most one every three cycles, as admission takes them,
+because it passes an event to its RAM every two cycles, ahead of a counter
+read whenever two events wait, and so never holds more than three of its
+eight places.
+
+Each hold ends at a time set by the decision's own lookup answer, so the holds
+of several decisions overlap and do not add up. Compared with the same
+decisions taken in the same order without holds, each decision is taken at
+most 10 cycles later, and at most 3 cycles later when no lookup waited behind
+a runt's, because the spacing of the arbiter and of admission carries a delay
+forward but never enlarges it. The tables below count the 10 cycles.
 
 The wait of one decision in the parser, from its decision point until the
 arbiter takes it, is given in the following table.
@@ -558,15 +610,16 @@ Lookup answer, at most the two-step answer (section 9.6)   31
 Decision formed in the lane's output register              1
 Sixteen decisions of other lanes and its own taken by the  51
 arbiter, one every three cycles
-Total                                                      83
+Stream filter holds ahead of it                            10
+Total                                                      93
 =========================================================  ======
 
 Decision points of one lane at least 32 cycles apart put at most three
-decisions within 83 cycles. A lane that stays busy keeps this bound, because
+decisions within 93 cycles. A lane that stays busy keeps this bound, because
 it is served in every round and a round of at most nine decisions takes 27
-cycles, less than the 32 cycles between its decisions. Each parser lane has
-three pending places and its output register, four decisions in all, so it
-absorbs a further 44 cycles of wait.
+cycles, less than the 32 cycles between its decisions, and the holds delay
+each decision by at most 10 cycles against that schedule. Each parser lane
+has three pending places and its output register, four decisions in all.
 
 The wait of a frame that has ended before its decision, from its last beat
 until its decision reaches the stream filter and the ingress writer, is given
@@ -577,42 +630,80 @@ sees the decision in its cycle of admission.
 =========================================================  ======
 Step after the last beat                                   Cycles
 =========================================================  ======
-Wait in the parser (table above)                           83
+Wait in the parser (table above)                           93
 Two decisions ahead in the arbiter and its own admission,  6
 less the arbiter's take already counted
-Decision at the stream filter                              89
+Decision at the stream filter                              99
 Admission to the ingress writer                            3
-Decision at the ingress writer                             92
+Decision at the ingress writer                             102
 =========================================================  ======
 
-The depths that follow from these waits are given in the following table.
-Each queue asserts that a frame of 64 bytes or more always finds a free place
+The per-lane queues on the decision path are sized from these waits, as the
+following table gives. A queue of depth N never overflows while the wait is
+at most 32 × N − 1 cycles, and the further wait is the difference. Each queue
+asserts that a frame of 64 bytes or more always finds a free place
 (``a_slot_free`` in ``zt_parse_dec``, ``a_ended_bound`` in ``zt_psf`` and the
 writer's own check).
 
 ==================================  ==========  =====  =====  ==============
 Queue, per lane                     Wait        Need   Depth  Further wait
 ==================================  ==========  =====  =====  ==============
-Parser decisions                    83 cycles   3      4      44 cycles
-Stream filter, ended frames         89 cycles   3      3      7 cycles
-Ingress writer, ended frames        92 cycles   3      4      36 cycles
+Parser decisions                    93 cycles   3      4      34 cycles
+Stream filter, ended frames         99 cycles   4      4      28 cycles
+Ingress writer, ended frames        102 cycles  4      4      25 cycles
 ==================================  ==========  =====  =====  ==============
 
-A decision whose lane slot in the stream filters does not hold its filter and
-meter is held for the refetch, at most 32 cycles (``a_stall_bound`` in
-``zt_psf``), and the hold delays every decision behind it. A slot is fetched
-again when a lookup of its lane returns another stream handle than the one it
-holds, and at every software write of its filter or meter. A lane that carries
-one stream never causes a hold, but a decision that waits behind a later frame
-of another stream on its lane can be held. The design does not bound how many
-decisions ahead of a given one are held in this way, so the waits above, and
-the 93 cycles of section 4.6, hold only while no refetch hold occurs. A single
-hold of 32 cycles fits the further wait of the parser and of the ingress
-writer, but not that of the stream filter's ended frames. The stream filter also holds a
-decision while its counter event queue is full, which has not been bounded.
+The other queues of the stream filters are given in the following table, each
+with the assertion that checks its bound.
+
+================================  =====  ===================================  ==================
+Queue                             Depth  Worst case                           Assertion
+================================  =====  ===================================  ==================
+Ended frames, per lane            4      Four frames, table above             ``a_ended_bound``
+Meter charges, per lane           4      A lane with one place left is        ``a_charge_room``,
+                                         served first, each charge within     ``a_charge_bound``
+                                         40 cycles (section 12.5)
+Counter decision events           8      Three, at one decision every three   ``a_cnt_depth``
+                                         cycles
+Counter end events, per lane      4      Served round robin, ahead of a       ``a_queue_room``
+                                         counter read while two wait
+Slot load                         none   12 cycles from the lookup answer     ``a_load_bound``
+================================  =====  ===================================  ==================
+
+The bound of 10 cycles holds while every decision finds its slot. A lane's
+four slots are replaced least recently looked up first, and the frames of 64
+bytes or more of one lane that are looked up and not yet decided span at
+most four stream handles (a decision comes at most 99 cycles after its
+frame's decision point, and the fourth frame after it is looked up at least
+106 cycles after that point). A runt of 20 to 63 bytes is looked up but takes no
+decision, so runts between a frame's lookup and its decision can name more
+streams than the slots hold. A slot is therefore pinned while its stream
+handle is named by a looked-up frame of the lane that is neither decided nor
+ended as a runt, and a pinned slot is never replaced (``a_pin_kept``). A
+runt's pin is dropped at its last beat, before the next frame of the lane is
+looked up, and an answer that comes after its runt has ended pins nothing.
+
+A lookup that finds all four slots of its lane pinned replaces none. It waits,
+and loads a slot in the cycle after the oldest pinned frame of the lane is
+decided or ends as a runt. Within the waits above only a runt's lookup can
+wait, behind four undecided frames, and the oldest of them is decided before
+the next frame is looked up, so a frame that takes a decision finds an
+unpinned slot at its answer. Should a frame's lookup wait all the same, its
+decision comes at least one cycle after the oldest frame's decision in cycle
+D, and its slot is ready by D + 1 + 12, so the hold is at most 12 cycles
+(``a_stall_bound``).
+
+The 10 cycles also lengthen the 93 cycles of section 4.6 to 103, which puts
+the decision of a Delay_Resp at byte 326, past the five cells of section 4.6,
+and the 188 cycles of section 4.6.1 to 198. Without a lookup that waited
+behind a runt's, the stream filters add at most 3 cycles, byte 312 and 191
+cycles, which both sections cover.
 
 The arbiter asserts the limit of 16 decisions of other lanes for every lane
-(``a_lane_wait`` in ``zt_fdb_arb``). The forwarding table testbench (``make
+(``a_lane_wait`` in ``zt_fdb_arb``). Its proof (``make formal``) shows that
+limit for every lane, and that a lane is taken within 49 cycles of the first
+cycle in which it offers a decision while admission does not hold, which lies
+within the 51 cycles of the first table. The forwarding table testbench (``make
 sim-unit-fdb``) checks the rounds against its own model, with a best-effort
 lane among eight lanes that always hold urgent decisions, and reached 16. The
 parser testbench (``make sim-unit-parse``) runs runts of every length on every
@@ -621,9 +712,23 @@ best-effort lane and the others urgent, and the host lane sends frames of 64
 bytes back to back. Admission takes one decision every three cycles and holds
 for 44 cycles, so that no decision meets more than one hold. The test checks
 the same limit and the decision of every frame. It reached 16 on four seeds,
-and the arbiter with strict urgency exceeded it on each (17 to 22). The stream filter testbench (``make sim-unit-psf``, case
-``ended``) decides three frames of one metered stream just after the lookups
-of the frames behind them and checks that no decision is held.
+and the arbiter with strict urgency exceeded it on each (17 to 22).
+
+The stream filter testbench (``make sim-unit-psf``) answers one lookup a cycle,
+as the forwarding table does, and checks that no decision is held in three
+cases. Case ``ended`` decides three frames of one metered stream just after
+the lookups of the frames behind them. Case ``alternate`` sends 60 frames on
+each of three lanes, alternating two metered streams, with each decision
+after the lookup of the frame behind it, while software rewrites both filters
+and both meters. Case ``churn`` sends 48 frames of 64 bytes at the line rate
+of every lane (back to back on the host lane), each on the next of four
+metered streams of its lane, with each decision 76 to 88 cycles after byte
+64, while software rewrites the gate, MAX_SDU, METER_EN and METER of filters
+in use and the meters in use. Its 432 decisions took no held cycle on seeds 1
+to 6, and the stream filters of the single slot and of two slots per lane held
+them for about 1,700 cycles on seeds 1 and 2. The same testbench checks
+``a_load_bound`` in every case. In a sweep of ten cases on seeds 1 and 2 the
+longest slot load was 8 cycles from the lookup answer, in case ``churn``.
 
 5 Time base and transparent clock
 =================================
@@ -901,14 +1006,19 @@ the static entry and leaves it unchanged.
 
 QCFG[q] at 0x0400 + 4q holds, for q = 8p + class (0 to 63) and q = 64 for the
 host queue, 11:0 RESERVE and 27:16 LIMIT in cells. The reset value is RESERVE 0
-and LIMIT 2047. Reserves should be changed only while the switch carries no
-traffic.
+and LIMIT 2047. A RESERVE may be written at any time. QCFG reads the written
+value, while admission applies the reserve in force of section 4.6, which
+follows a lower value at once and a higher one as the shared pool has room.
+No register reads the reserve in force. A raise takes from BUF_FREE the part
+of the increase above the queue's QDEPTH, so software can take it as complete
+once BUF_FREE has read at least that part and the bound of section 4.6 has
+passed.
 
 QDEPTH[q] at 0x0600 + 4q (read only, reset 0) holds in 12:0 the cells charged
 to queue q, the count that admission compares with RESERVE and LIMIT
 (section 4.6). BUF_FREE and QDEPTH are sampled in the decode cycle of the read.
 BUF_FREE is defined from INIT_DONE on, when it reads the pool less every
-RESERVE, and BUF_LOW holds 0x800 until INIT_DONE.
+reserve in force, and BUF_LOW holds 0x800 until INIT_DONE.
 A read of BUF_LOW returns the lowest free count seen since reset or since the
 previous read of BUF_LOW, and restarts the mark from the free count of its
 decode cycle.
@@ -2251,15 +2361,24 @@ decision. A frame without a stream handle, or whose decision already carries a
 drop cause, passes unchanged.
 
 The decision passes through ``zt_psf`` without a register, so the unit adds no
-cycle to any frame's latency. Each ingress lane has its own prefetch slot. When
-the lookup response of a lane carries a stream handle, the slot reads that
-filter and then the filter's meter, so that at the decision the outcome is
-formed from flops alone. A lookup that returns the stream handle the slot
-already holds leaves the slot in use and fetches only the meter copy again,
-which replaces the copy when it returns. A decision whose slot does not hold
-its stream handle (because a later frame of its lane looked up another stream,
-or because software rewrote the filter or meter) is held for the refetch, at
-most 32 cycles (section 4.9).
+cycle to any frame's latency. Each ingress lane has four slots, each with a
+filter and a copy of its meter. When the lookup answer of a lane carries a
+stream handle that none of the lane's slots holds, the unpinned slot looked
+up least recently (section 4.9) reads that filter in the cycle of the answer
+and fetches the filter's meter in the next, so that at the decision the
+outcome is formed from flops alone. The decision uses the slot of its lane that holds its
+stream handle. A lookup that returns a stream handle that a slot of the lane
+already holds keeps that slot and fetches only the meter copy again, which
+replaces the copy when it returns. A meter copy is kept up to date every
+cycle by the rule of section 12.5 and by the charges written to its meter.
+
+A software write of a filter is committed to the RAM and to every slot that
+holds the filter in one cycle. A write with METER_EN set first fetches a copy
+of its meter, which the commit gives to those slots, so no slot is reloaded.
+A meter write is copied into every slot that holds the meter in the cycle of
+the RAM write. A decision whose lane has no slot ready with its stream handle
+is held until the slot is ready, at most 12 cycles after the lookup answer
+that loaded it, and section 4.9 gives the cases in which that can happen.
 
 12.2 Ports
 ----------
@@ -2290,8 +2409,14 @@ A decision is taken in the cycle in which ``i_dec.valid``, ``i_dec_ready`` and
 ``o_dec_ready`` are all high. Every check of this section uses the state of that
 cycle. ``o_dec`` is ``i_dec`` with ``drop`` and ``tc`` possibly changed.
 ``o_dec.valid`` and ``o_dec_ready`` are held low while the decision waits for
-its slot or while the counter queue is full. A stream handle whose slot is
-loaded is never held.
+its slot, before INIT_DONE, or while the counter queue is full. A decision
+whose stream handle is loaded in a slot of its lane is held only for the
+counter queue, which does not fill while decisions come at most one every
+three cycles (section 4.9). The unit relies on the lookup answers of
+``i_lkp_rsp``, at most one a cycle, and on each decision with a stream handle
+following a lookup answer of its lane with that handle, as the parser
+guarantees. A decision with a handle its lane was never answered is held
+for a load of its own.
 
 ``o_sdu_err[p]`` is high in the cycle of the last beat of a frame on lane p that
 passed its decision and whose length, FCS included, exceeds the maximum SDU of
@@ -2578,7 +2703,7 @@ on all nine lanes (one frame per lane every 42 cycles).
 ==============  =========  ====================================================  =====
 RAM             Size       Accesses per frame                                    Load
 ==============  =========  ====================================================  =====
-Filters         256 × 31   One read at the lookup                                0.21
+Filters         256 × 31   One read at the lookup of a stream new to its lane    0.21
 Meters          256 × 191  One read at the lookup, one read and one write at     0.64
                            the charge
 Counters, A     256 × 128  One read and one write at the decision                0.43
@@ -2587,7 +2712,13 @@ Gate lists      128 × 62   One read per list entry, not per frame              
 ==============  =========  ====================================================  =====
 
 Software commands take the spare cycles. A meter or counter operation on an
-entry that is being written waits for the write, so no update is lost.
+entry that is being written waits for the write, so no update is lost. The
+meter RAM serves, in order: a lane with one free place left in its charge
+queue, the fetches of meter copies not yet loaded in the order of their slot
+loads, the staged copy of a filter write with METER_EN, charges round robin
+over the lanes, software commands, and the refresh of a loaded copy. The
+counter RAMs serve their event queues ahead of a counter read while two
+events or more wait.
 
 12.9 Concurrent requests
 ------------------------
@@ -2600,11 +2731,15 @@ Requests                                          Outcome
 Software writes a filter while a frame of its     A decision during the command uses the old or the
 stream is between lookup and decision             new filter, and from the cycle after the access
                                                   completes the new one. Slots that hold the stream
-                                                  are refetched, and the decision waits for the
-                                                  refetch. The maximum SDU checked at the frame's
-                                                  end is the one its decision used
-Software writes a meter while frames are          The write resets both buckets. Charges written
-metered                                           before it are lost, later ones apply
+                                                  take the new filter, and with METER_EN a copy of
+                                                  its meter fetched before, in the cycle of the RAM
+                                                  write. No decision is held for it. The maximum SDU
+                                                  checked at the frame's end is the one its decision
+                                                  used
+Software writes a meter while frames are          The write resets both buckets, in the RAM and in
+metered                                           every slot copy of the meter, in one cycle.
+                                                  Charges written before it are lost, later ones
+                                                  apply
 A charge written in the cycle of another          The decision does not see the charge. It sees it
 frame's decision on the same meter                from the next cycle
 Several charges of one meter, or of several       Every charge is written exactly once, within

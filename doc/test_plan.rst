@@ -27,7 +27,9 @@ a MAC port against the permitted windows that the gate model
 (``dv/model/zt_model_gcl.c``) computes from the lists and the ToD.
 The stream gate model (``dv/model/zt_model_psf.c``) follows the gate lists
 from their swap times and leaves undecided a frame whose decision window meets
-a gate edge. Stimulus frames are built with scapy (``dv/tests``). Every test checks itself
+a gate edge. A test that rewrites filters, meters or gate states under traffic
+announces each write with the window of its access, and the model leaves
+undecided only the frames whose decision windows meet that window. Stimulus frames are built with scapy (``dv/tests``). Every test checks itself
 and has a cycle watchdog. The models and tests were written from the interface
 specification without the RTL.
 
@@ -127,8 +129,7 @@ runt_sweep            34 k      Every runt length from 1 to 63 bytes on all eigh
                                 together, each after a Delay_Req or a frame with a new
                                 source address at one idle beat and two preamble bytes,
                                 Delay_Resp with runts behind them from the grandmaster
-                                port, then BUF_FREE, BUF_LOW and every QDEPTH idle (R2,
-                                known failure under Verilator)
+                                port, then BUF_FREE, BUF_LOW and every QDEPTH idle (R2)
 mixed_line_rate       46 k      Syncs, an identified stream and a metered stream at line
                                 rate from seven ports, each to its own egress port, and
                                 64-byte best-effort frames at line rate from the eighth,
@@ -141,9 +142,9 @@ pdly_init             355 k     Initiator against ideal responders at +100 and -
 rr_track              349 k     Rate ratio at +100 ppm, an addend change, a step to -100
                                 ppm, RR_AUTO applied to residences
 p2p_sync              104 k     P2P Sync correction with the measured link delay
-servo_lock_short      396 k     Servo lock at 8,192 cycles per Sync, E2E with a Delay_Req
-                                every fourth Sync and P2P, every update held to the double-
-                                precision model
+servo_lock_short      399 k     Servo lock at 8,192 cycles per Sync, E2E with a Delay_Req
+                                every fourth Sync and P2P with the switch measuring its
+                                link, every update held to the double-precision model
 servo_phase_resident  66 k      Servo slew while Syncs are resident
 servo_limits          514 k     Offset limit and rearm, Sync loss, ToD step while locked
 ptp_trap              6 k       Announce, Signaling and Management over L2, VLAN, IPv4 and
@@ -195,10 +196,29 @@ apb_tables            80 k      Every table in mid-traffic, reads set up in cycl
 sgate_pending         32 k      Three stream gate list changes, writes of the admin list and
                                 registers refused while pending, both lists read back, first
                                 entries of 32 and 16 ns, a gated stream checked against the
-                                gate model around each swap (known failure)
+                                gate model around each swap
 octet_counters        15 k      RX_BYTES and TX_BYTES of every port read as 64-bit values
                                 through the high-word latch, grown by exactly the bytes
-                                received and sent (known failure)
+                                received and sent
+psf_churn             71 k      64-byte frames at the least gap on every port, alternating
+                                between two streams on every frame with runts of the other
+                                stream between them, while filters, meters and gate states
+                                in use are rewritten every 96 cycles: every frame against
+                                the model, which takes each write in the window of its
+                                access, the six counters of 16 filters, DROP_SGATE,
+                                DROP_METER, no copy refused and BUF_FREE, BUF_LOW and every
+                                QDEPTH idle at the end
+sg_short_run          70 k      A stream gate list with a run of eight entries of 48 to
+                                64 ns, one stream stepped through every phase of the cycle:
+                                one offset from SFD to check fits every frame, every entry
+                                of the run checked by frames surely inside it, and a run
+                                delayed a cycle an entry left without a fit
+qcfg_reserve_full     65 k      A reserve raised past F with the shared pool full and the
+                                classes behind closed gates: another queue then takes its
+                                whole reserve with no copy refused, BUF_FREE never above its
+                                value before the raise, the idle counts with the new
+                                reserve, and the raised reserve filled under a full pool
+                                once in force
 chain_short           600 k     Two switches between the ideal grandmaster and slave, E2E
                                 one-step and P2P two-step, each locked from cold in 24 Syncs
                                 and measured over 24 Syncs idle and 24 loaded both ways,
@@ -208,7 +228,9 @@ chain_short           600 k     Two switches between the ideal grandmaster and s
 ``chain_short`` has its own testbench top (``dv/tb/tb_chain.sv``) with two
 ``zt_top`` instances. In each mode the Sync after the idle span starts the
 background traffic and is not counted, so that the loaded span starts with
-full queues.
+full queues. Each direction of the link between the switches
+(``dv/tb/zt_tb_link.sv``) replays every change of the transmit clock and beat
+from a queue, 95 ns later for the beat and half a period more for the clock.
 
 The release runs of ``make release-test`` are given in the following table.
 The make variables in the table set their spans, and a run with a span other
@@ -223,7 +245,9 @@ servo_lock        19.5 M       Lock from ±100 ppm and ±10 us at 128 Syncs per 
                   a case       in four cases (E2E +100 ppm and +10 us, E2E -100 ppm
                                and -10 us, P2P +100 ppm and -10 us, P2P -100 ppm and
                                +10 us), 40 Syncs each (``SERVO_LOCK_CASES``,
-                               ``SERVO_LOCK_SYNCS``)
+                               ``SERVO_LOCK_SYNCS``). In the P2P cases the switch
+                               measures its link to the grandmaster, one exchange
+                               a Sync interval, half an interval from the Syncs
 chain_full        5.9 M        The chain at 128 Syncs per second (488,281 cycles),
                   a mode       E2E one-step and P2P two-step (``CHAIN_MODES``). Each
                                mode starts warm, with ADJ seeded with the rate of
@@ -276,6 +300,8 @@ gcl_late_change       4 changes, traffic for 50,000 cycles, the    10 changes, t
                       40 frames checked
 gcl_edges             Traffic for 60,000 cycles, at least 250      Traffic for 180,000 cycles, at least 1,000
                       frames checked                               frames checked
+psf_churn             Traffic and rewrites for 10,000 cycles       Traffic and rewrites for 60,000 cycles
+sg_short_run          400 frames                                   1,600 frames
 ====================  ===========================================  ===========================================
 
 3 Unit tests
@@ -304,15 +330,20 @@ the low mark of section 7.6.
 The buffer testbench (``make unit-qm``) works out the free count of the shared
 pool and the outcome of every copy at each admission by the rule of the
 interface specification, section 4.6, from the queue configuration, the queue
-charges and the held cells, and compares both with the design. It also checks
-in every cycle that the charges above the reserves stay within the shared pool.
-In the case ``reserve`` every third scheduled frame is decided at byte 252, the
+charges and the held cells, and compares both with the design. It also checks in
+every cycle that the charges above the reserves stay within the shared pool. In
+the case ``reserve`` every third scheduled frame is decided at byte 252, the
 latest decision that section 4.6 allows, while minimum frames from a port whose
 MAX_LEN charges one cell hold the shared pool at zero free cells, and each such
-frame must arrive whole. After every quiet spell of 64 cycles the buffer status
-(``o_stat``) is compared with the testbench's own count: each queue's charge
-from the lengths of its queued frames, and the free count from those charges
-once the free list holds every other cell.
+frame must arrive whole. In the case ``runt_close`` frames end in the same cycle
+on every MAC lane, so that their status records queue at the status RAM, and
+each is followed at the minimum gap by a runt of one to six bytes. The longer
+frames are read cut-through, every frame must arrive whole, and at least one
+runt must end while the status of the frame before it still waits. After every
+quiet spell of 64 cycles the buffer status (``o_stat``) is compared with the
+testbench's own count: each queue's charge from the lengths of its queued
+frames, and the free count from those charges once the free list holds every
+other cell.
 
 The peer-delay testbench (``make unit-pdly``, about 1.1 million cycles) answers
 the unit's Pdelay_Req frames from an ideal link peer with a set link delay and a
@@ -378,8 +409,10 @@ against the model. The line coverage of ``make unit-servo`` (Verilator, merged
 over the cases) reaches every line of the servo RTL. The one point not reached
 is the saturation of the time-out counter, which takes 2^32 cycles.
 
-The stream filter testbench (``make unit-psf``, seeds 1 and 2) drives the nine
-lanes with beats, lookup responses and decisions, and checks every decision,
+The stream filter testbench (``make unit-psf``, seeds 1 and 2, and ``make
+sim-unit-psf``, seeds 1 to 6) drives the nine lanes with beats, lookup
+responses (at most one a cycle, as the forwarding table answers) and
+decisions, and checks every decision,
 every ``o_sdu_err`` bit, the drop events and the six counters of each filter
 against a model of section 12 of the interface specification. Its tests are
 listed in the following table.
@@ -422,7 +455,19 @@ sg_phase   24 swaps of random lists with a first entry of 8 to 32 ns and
            isolated short entries in the old list, at base times that move
            by 8 ns steps, so that the swap meets entry reads in every phase.
            Every gate value from a cycle before each swap to a cycle after
-           it must belong to its list at its time or within the 48 ns stretch
+           it must belong to the entry of its list in force at its time,
+           where every entry is shown for 48 ns from its start, also one
+           that starts late behind a stretched entry
+alternate  Three lanes alternating two metered streams at the minimum
+           spacing, each decision after the lookup of the frame behind it,
+           while software rewrites both filters and both meters. No decision
+           may be held
+churn      Frames of 64 bytes at the line rate of all nine lanes, each on the
+           next of four metered streams of its lane, decided 76 to 88 cycles
+           after byte 64, while software rewrites the gate, MAX_SDU,
+           METER_EN and METER of filters in use and the meters in use. No
+           decision may be held, and decisions must meet all four slots of
+           their lane loaded
 =========  ==================================================================
 
 The gate engine testbench (``make unit-gcl``) drives the ToD, the queue heads
@@ -489,8 +534,9 @@ time of every task. ``make formal-full`` runs the deeper tasks,
 which are too long for every landing. A witness task holds one deep cover
 written as an assertion (``w_*``) that must fail, with every other assertion
 removed, because abc bmc3 finds such a trace far sooner than the cover search
-of smtbmc does. One step is one core cycle, except in the FIFO proof, where a
-clock edge takes two steps.
+of smtbmc does. Tasks named ``proof_*`` and ``witness_*`` run a harness again
+with another parameter, such as the lane it follows. One step is one core
+cycle, except in the FIFO proof, where a clock edge takes two steps.
 
 The following table gives each proof, its engine, its bound and the step at
 which its deepest cover is reached.
@@ -504,56 +550,78 @@ Receive FIFO, second restart after        abc bmc3     74 steps      step 73   P
 traffic (zt_cdc_fifo_fv)
 Round-robin pick (zt_fdb_rr_fv)           smtbmc       unbounded,    step 10   PASS    make formal
                                           k-induction  depth 20
-Decision order of a parser lane           smtbmc       unbounded,    step 8    PASS    make formal
-(zt_parse_dec_fv)                         k-induction  depth 12
+Rounds and lane wait of the decision      smtbmc       unbounded,    step 56   PASS    make formal
+arbiter (zt_fdb_arb_fv)                   k-induction  depth 8
+Decision order of a parser lane, four     smtbmc       unbounded,    step 10   PASS    make formal
+places (zt_parse_dec_fv)                  k-induction  depth 12
 Selection progress and top class          smtbmc       unbounded,    step 6    PASS    make formal
 (zt_gcl_sel_fv)                           k-induction  depth 8
 Free list ownership (zt_qm_free_fv)       abc bmc3     9 steps       step 8    PASS    make formal
 Free list, RAM round trip and empty       abc bmc3     11 steps      step 10   not     make formal-full
 list (zt_qm_free_fv)                                                           run
-Chain walk and multicast copies           abc bmc3     9 steps       step 8    PASS    make formal
+Chain walk, multicast copies and the      abc bmc3     9 steps       step 8    PASS    make formal
+release of a chain's charge
 (zt_qm_walk_fv)
 Free list, links and egress counts        abc bmc3     7 steps       step 6    PASS    make formal
 (zt_qm_buf_fv)
 Full multicast round of a cell            abc bmc3     witness       step 19   PASS    make formal-full
 (zt_qm_buf_fv)                                         only
-Ended frames of a stream filter lane      smtbmc       unbounded,    step 34   PASS    make formal
-(zt_psf_dec_fv)                           k-induction  depth 4
-Queue of ended frames filled and drained  abc bmc3     witness       step 101  PASS    make formal-full
-(zt_psf_dec_fv)                                        only
+Ended frames of each of the nine stream   smtbmc       unbounded,    step 134  PASS    make formal
+filter lanes (zt_psf_dec_fv)              k-induction  depth 4
+Queue of ended frames filled and drained  abc bmc3     witness       step 134  PASS    make formal
+on lanes 0 and 8 (zt_psf_dec_fv)                       only
+Every cover of the ended frames on lane   smtbmc       164 steps     not all   FAIL    make formal-full
+0 (zt_psf_dec_fv)                         cover
 Every harness, random resets and          simulator    200,000                 PASS    make formal-sim
 clock phases                                           cycles,
                                                        seeds 1 to 3
 ========================================  ===========  ============  ========  ======  ================
 
-In the run of ``make formal`` on revision 8345da0 with FORMAL_PAR=2, the
-sixteen tasks took the times of the following table, as sby reports them. The
-process times add up to 430 s (7.2 minutes). The wall times are those of a
-shared machine whose load average stood near 30 during the run, so they are far
-longer than the process times, and the target took about 7.5 minutes of wall
-time. The buffer proof (``qm_buf.proof``) took 101 s of process time before the
-link walker took its present interface, and takes 165 s now.
+In the run of ``make formal`` on revision e52ee9a with FORMAL_PAR=2, the
+28 tasks took the times of the following table, as sby reports them. The
+process times add up to 495 s (8.2 minutes). The wall times are those of a
+shared machine whose load average stood above 30 during the run, so they are
+far longer than the process times, and the target took about 12.5 minutes of
+wall time. The twelve tasks added in this revision (the arbiter's three, the
+proofs of lanes 1 to 8 of the stream filter and its witness on lane 8) took
+123 s of process time, and the stream filter's witness on lane 0, which now
+reaches the drained queue, took 18 s against 8 s before. The other fifteen tasks
+took 354 s here and 403 s in a run of the revision before on the same
+machine, because process times vary by tens of seconds from run to run on a
+loaded machine.
 
 ====================  ==========  ==============
 Task                  Wall (s)    Process (s)
 ====================  ==========  ==============
-cdc_fifo.proof        74          40
-cdc_fifo.witness      33          18
-rr.proof              10          6
-rr.cover              3           1
-parse_dec.proof       8           3
-parse_dec.cover       7           2
-gcl_sel.proof         5           2
-gcl_sel.cover         6           2
-psf_dec.proof         14          5
-psf_dec.witness       21          8
-qm_free.proof         122         74
-qm_free.cover         5           3
-qm_walk.proof         69          53
-qm_walk.cover         47          40
-qm_buf.proof          250         165
-qm_buf.cover          16          8
-Sum                   690         430
+cdc_fifo.proof        106         38
+cdc_fifo.witness      51          18
+rr.proof              12          5
+rr.cover              3           0
+arb.proof             16          4
+arb.cover             10          2
+arb.witness           173         61
+parse_dec.proof       11          3
+parse_dec.cover       14          3
+gcl_sel.proof         13          3
+gcl_sel.cover         9           2
+psf_dec.proof         18          5
+psf_dec.proof_lane1   19          5
+psf_dec.proof_lane2   17          5
+psf_dec.proof_lane3   14          5
+psf_dec.proof_lane4   17          5
+psf_dec.proof_lane5   14          4
+psf_dec.proof_lane6   15          4
+psf_dec.proof_lane7   21          6
+psf_dec.proof_lane8   19          5
+psf_dec.witness       54          18
+psf_dec.witness_lane8 51          17
+qm_free.proof         157         59
+qm_free.cover         7           2
+qm_walk.proof         114         41
+qm_walk.cover         84          32
+qm_buf.proof          380         138
+qm_buf.cover          19          5
+Sum                   1438        495
 ====================  ==========  ==============
 
 The tasks of ``make formal-full`` were run one at a time with their make
@@ -562,8 +630,10 @@ the buffer's change of the link walker, ``cdc_fifo.deep`` took 393 s of process
 time, ``cdc_fifo.deep_witness`` 59 s, ``qm_buf.deep_witness`` 112 s and
 ``qm_free.deep_cover`` 6 s, and all four passed. They were not run again on
 this revision. ``qm_free.deep`` was not run to its end. On this revision
-``psf_dec.deep_witness`` took 22 s of process time and passed, and
-``psf_dec.deep_cover`` 169 s, and both passed.
+``psf_dec.deep_cover`` took 148 s of process time and passed, with the steps of
+section 4.6. Its witness of the drained queue, ``psf_dec.deep_witness`` before,
+now runs in ``make formal``. On revision ee8d387 ``qm_buf.deep_witness`` took
+78 s of process time and passed, with ``w_round`` reached at step 19. The other deep tasks were not run on that revision.
 
 4.1 Receive FIFO
 ----------------
@@ -626,8 +696,9 @@ The buffer proofs run at 16 cells, three ports and three pre-allocated cells
 per port, against five at full size (Zanzibar-TSN interface, section 4.6). Cells
 0 to 8 start with the ports and cells 9 to 15 in the free list. The free list,
 the link RAM and the egress count RAM take these sizes through parameters whose
-defaults are the package sizes. Each harness keeps its own record of where
-each cell is, and every property compares the design with that record.
+defaults are the package sizes, and so do admission and its pool (NUM_CELLS,
+PRE_CELLS) and the writer (STORE_CELLS). Each harness keeps its own record of
+where each cell is, and every property compares the design with that record.
 
 The free list harness (``zt_qm_free_fv``) lets the three writers request one or
 two cells in any cycle. Four returners (three readers and the walker) each hold
@@ -664,11 +735,20 @@ a_walk_ret              The walker returns only cells of chains it was handed, e
 a_walk_drained          With the job FIFO empty and the walker idle, no handed cell is left
 a_done_owner            A copy is reported done only to the reader that asked
 a_last_copy             o_last is raised with the last copy of a frame and with no other
+a_walk_head             The walker starts every chain at the head cell of a chain it was
+                        handed
+a_release_when          The release record (``o_walk_rel``) is raised exactly when the
+                        last cell of a chain goes back, so once for each chain
+a_release_cells         The released charge equals the cells of the chain, and the
+                        record names the requester and class that handed it over
 ======================  ==================================================================
 
-In both harnesses the walker takes one job input for each writer and reader,
-its class input is tied to zero and its release record (``o_walk_rel``) is left
-open, so no property checks the release of a chain's charge.
+The walker takes one job input for each writer and reader. Every job carries a
+class from a free input, a multicast chain the class of its decision, and the
+harness records the length, requester and class of each chain at its head when
+the walker takes the job. The release properties compare ``o_walk_rel`` with
+that record, which is counted along the chain as its cells go back. They raise
+the walker proof from about 35 s to 171 s of process time.
 
 The buffer harness (``zt_qm_buf_fv``) wires the free list, the link RAM with
 its walker and the egress count RAM together, as the buffer does. The walker
@@ -677,7 +757,8 @@ return cells they hold through the others. The requests are those of the walker
 harness, and the writers ask for cells from free inputs. Every property reads
 the units' ports, apart from the walker's idle flag and job count in
 ``a_walk_drained`` and its remaining cell count in ``a_walk_order``. The
-properties are those of the walker harness and the following.
+properties are those of the walker harness, without the release properties,
+and the following.
 
 ======================  ==================================================================
 Property                Statement
@@ -708,6 +789,7 @@ zt_qm_free_fv    c_empty        10     Every cell held (make formal-full)
 zt_qm_walk_fv    c_copies       6      One copy of a multicast frame done, copies left
 zt_qm_walk_fv    c_last_copy    8      Last copy of a multicast frame done
 zt_qm_walk_fv    c_drop_walk    8      Second cell of a dropped chain walked back
+zt_qm_walk_fv    c_release      8      Charge of a two-cell chain released with its last cell
 zt_qm_buf_fv     c_port_return  5      A port returns a cell while a writer is granted one
 zt_qm_buf_fv     c_linked       6      A link written on a cell allocated since reset
 zt_qm_buf_fv     w_round        19     A cell allocated, linked, copied to two ports, walked
@@ -718,23 +800,67 @@ zt_qm_buf_fv     w_round        19     A cell allocated, linked, copied to two p
 Each harness is also run in the simulator with random requests and a reset
 about every 20,000 cycles. The run fails if fewer than 1,000 cells are walked
 back, fewer than 100 last copies are seen or fewer than 10 full rounds of
-``c_round`` (the round of ``w_round``) are made.
+``c_round`` (the round of ``w_round``) are made. In seeds 1 to 3 the buffer
+harness made 1,208, 1,205 and 1,149 rounds, with every ``s_inv_*`` invariant
+holding.
+
+The buffer harness also states, for the simulator only (``s_inv_*``), the
+invariants that tie every unit's state to the record, as a k-induction would
+need them. They are listed in the following table.
+
+======================  ==================================================================
+Invariant               Statement
+======================  ==================================================================
+s_inv_free              Every live slot of the accumulator, the pop buffer and the RAM
+                        words (with a word in flight) holds a free cell, no two live
+                        slots hold the same cell, the counts and pointers are in range
+                        and the word in flight is the RAM word it was read from
+s_inv_init              While the free list fills, the free cells are those after the
+                        pre-allocated ones
+s_inv_walk              Every job in the walker's FIFO and the rest of the chain being
+                        walked are chains of cells handed to the walker, with written
+                        links, matching the record at their heads, and together they
+                        hold exactly the cells handed to the walker, each once
+s_inv_frame             Pending jobs and undecided multicast frames hold exactly the
+                        cells in frames, each once, and the copies left of a frame
+                        equal its copies not yet asked for plus those being counted
+s_inv_port              Cells on their way back from a port and cells with a link write
+                        pending are held by exactly one request, and the link RAM holds
+                        every link the record has written
+s_inv_ecnt              The egress count RAM holds the copies left of every undecided
+                        frame, less one while a done report that was not the last is on
+                        its way, and the count engine serves a reader that waits for it
+======================  ==================================================================
+
+A k-induction of ``zt_qm_buf_fv`` with these invariants as assertions (smtbmc
+with yices, one step) was tried at 16 cells and three ports, and at 8 cells, two
+ports, chains of three and a job FIFO of four. Neither finished within 10
+minutes. Split into groups, each proved with the others assumed at 8 cells, the
+egress count group closed in 7 s and the port group in about 2 minutes once
+the RAMs were mapped to flops, while the free list, walker and frame groups had
+not finished after 6 minutes. With bitwuzla and boolector the port group had not
+finished after 2 minutes either. So the invariants are not part of any proof,
+and the buffer's properties beyond the bounds below rest on the simulation.
 
 Each bounded proof counts only to its covers, which limits what it shows. The
 free list proof shows its properties for 9 steps, which reach cells granted
-again from the accumulator. Its 11 steps in ``make formal-full`` also reach a RAM
-word written and read back and the list run empty (step 10 in
-``qm_free.deep_cover``), but that proof was not run to its end. The walker
-proof shows its properties for 9 steps, which reach both copies of a multicast
-frame and the walk of a dropped chain, but not the walk of a multicast frame
-after its last copy (about 12 steps). The buffer proof shows its properties for
-7 steps only, which reach allocation, a link written on an allocated cell and
-returns from the ports. Its runs grow too fast for a longer bound: the 7-step
-run takes about 165 s of process time, and a multicast decision on a linked
-cell needs 8 steps.
+again from the accumulator. Its 11 steps in ``make formal-full`` also reach a
+RAM word written and read back and the list run empty (step 10 in
+``qm_free.deep_cover``), but that proof was not run to its end. The walker proof
+shows its properties for 9 steps, which reach both copies of a multicast frame,
+the walk of a dropped chain and the release of its charge, but not the walk of a
+multicast frame after its last copy (about 12 steps). The release properties are
+therefore proved for chains of dropped frames only. The buffer proof shows its
+properties for 7 steps only, which reach allocation, a link written on an
+allocated cell and returns from the ports. Its runs grow too fast for a longer
+bound: the 7-step run takes 98 to 127 s of process time, and a multicast
+decision on a linked cell needs 8 steps. A 20-step bounded run at 8 cells and
+two ports, with the invariants above as assertions, had checked 5 steps after 3
+minutes and was stopped.
 
 The witness of the full round of a cell (``w_round``) is reached at step 19, in
-112 s of process time. Its search follows one cell: writer 0 takes one cell at a
+78 s of process time. At 8 cells and two ports the same round is reached at
+step 19 as well. Its search follows one cell: writer 0 takes one cell at a
 time, and cell 9, the first one handed out, is linked to cell 0, decided as a
 two-cell multicast frame to ports 0 and 1, copied to both, walked back after its
 last copy and handed out again. The full round is therefore a reachable
@@ -742,12 +868,54 @@ behaviour of the three units together, but the proof of their properties
 reaches 7 steps only. That a multicast cell returns to the free list exactly
 once, after its last copy, is shown by the proofs only up to their bounds, which
 do not reach a multicast walk, and beyond them by the simulation, where the
-round is made about 1,100 times in each seed (``c_round``).
+round is made 1,149 to 1,208 times in each seed (``c_round``).
 
 A k-induction of the free list with the invariants in ``zt_qm_free_fv`` (counts,
 pointer distance, the word in flight) did not finish within 10 minutes, and abc
 pdr had not finished after 4 minutes, so those invariants are checked only as
-bounded properties.
+bounded properties. abc pdr on the buffer harness at 8 cells, with its
+invariants as assertions, had not finished after 3 minutes either.
+
+The spare invariant of admission (``a_spare_cover``, the free list holds every
+unused reserve and every cell owed to a writer's store) is in no proof. Its
+proof at a reduced size needs the writers, admission and the free list together,
+and it is not written. It is checked by the buffer unit cases ``reserve_all``
+and ``sof_storm``.
+
+The queue harness (``zt_qm_order_fv``) drives admission's queues
+(``zt_qm_adm``) at 16 cells, with its next-frame RAMs, status RAM and egress
+count RAM at that size, and runs in the simulator only. Admission's commit nets
+are forced from the harness, so every queue update comes from it. A frame is
+committed to the queues of ports 0 and 1, classes 0 and 1, and only while no
+queue of its ports holds its id or has just sent it and still reads the next
+frame. A reader pops only a valid head, at least two cycles after its last pop
+and never while a next-frame read of its port is pending. No writer is active
+and no status is written, so every new head becomes valid through a status
+read. Two frames A and B and one queue are picked at each reset, and B is behind
+A when it was committed to that queue while A was in it. The properties are
+listed in the following table.
+
+======================  ==================================================================
+Property                Statement
+======================  ==================================================================
+s_order                 B never leaves the queue while A, committed before it, is still
+                        in it
+s_pop_member            Every frame that leaves a queue was committed to it and has not
+                        left it since
+s_count                 Each queue's frame count equals the frames of the record in it
+======================  ==================================================================
+
+The harness is reset about every 2,000 cycles, and the run fails if fewer than
+20 pairs leave in order (``c_order``). Seeds 1 to 3 saw 64, 67 and 87. The same
+harness was run by abc bmc3 with admission's decision unit and pool cut at
+their outputs and the commit bound by assumptions. It had checked 9 steps after
+632 s without reaching B's departure right after A's. Admission keeps its 65
+queues and 9 next-frame RAMs at this size (3,922 flops in the model), which
+makes each step slow. So no proof of the order within a queue is kept, and the order rests on
+this simulation. The first bounded run also found an error of the harness, which
+counted B behind A when A left in the cycle B was committed. Cells within a
+frame are not part of this harness. Their order is proved for the walker
+(``a_walk_order``) and not for the readers, which follow the same links.
 
 4.3 Transmission selection
 --------------------------
@@ -796,11 +964,13 @@ c_wait_bound    6     A grant after the longest wait that a_progress allows
 
 The decision harness (``zt_parse_dec_fv``) drives one lane's decision queue
 with free records, lookup answers, two-step answers and back pressure. The
-records are masked to what a lane can present: no frame is offered while
-three frames are in flight (the bound of the decision queues, Zanzibar-TSN
-interface, section 4.7), one lookup and one two-step lookup are out at a time,
-and each frame carries its trigger number as its id. The properties are listed
-in the following table.
+queue has four places, three pending slots and the output register. The
+records are masked to what a lane can present: a frame is offered only while a
+place is free, that is while fewer than three frames wait behind the output
+register or while the oldest of them forms in that cycle, which the waits of
+the Zanzibar-TSN interface, section 4.9, guarantee. One lookup and one
+two-step lookup are out at a time, and each frame carries its trigger number
+as its id. The properties are listed in the following table.
 
 ======================  ==================================================================
 Property                Statement
@@ -811,25 +981,31 @@ a_dec_in_order          The decision offered carries the id of the oldest frame 
 a_dec_in_flight         A decision is offered only for a frame in flight
 a_flight_count          The frames in flight are exactly those triggered and not taken
 a_flight_held           The queue and the output register hold every frame in flight
+a_flight_bound          At most four frames are in flight
+a_slot_free             A frame offered finds a free place (the unit's own a_slot_free)
 a_ts_out                One entry waits for a two-step answer exactly while one is out
 a_slot_id               Each slot holds the frame that follows the one before it
 a_slot_packed           Slots are filled from slot 0
 ======================  ==================================================================
 
-The proof is unbounded, by k-induction at depth 12. The covers are listed in
-the following table.
+The proof is unbounded, by k-induction at depth 12, and the cover task runs 24
+steps. The covers are listed in the following table.
 
 =================  ====  ============================================================
 Cover              Step  Behaviour
 =================  ====  ============================================================
 c_two_step         4     A two-step answer for the second slot
-c_queue_full       5     A decision taken with three frames in flight
-c_lookup_wait      8     A full queue whose oldest frame waited for its lookup,
-                         drained to one frame
+c_queue_full       6     A decision taken with all four places in use
+c_full_turn        6     A frame offered to the full queue in the cycle in which its
+                         oldest decision is taken
+c_full_drained     9     After all four places were in use, the last decision taken
+                         with no frame behind it
+c_lookup_wait      10    A full queue whose oldest pending frame waited for its
+                         lookup, drained to one frame
 =================  ====  ============================================================
 
-4.5 Round-robin pick
---------------------
+4.5 Round-robin pick and decision arbiter
+-----------------------------------------
 
 The round-robin harness (``zt_fdb_rr_fv``) checks the pick of nine requesters
 with urgent requests first. A grant is one-hot, requested and a candidate, and
@@ -838,23 +1014,74 @@ at depth 20. The cover ``c_urgent_first`` (step 2) passes a waiting request
 with an urgent one, and ``c_longest_wait`` (step 10) grants a requester after
 eight lost picks, the longest wait the bound allows.
 
+The arbiter harness (``zt_fdb_arb_fv``) drives the decision arbiter of the
+forwarding table with nine lanes. Each lane offers a decision from free inputs
+and holds it, with its urgency, until the arbiter takes it. Each decision
+carries its lane as its ingress port and the count of its lane's decisions
+taken before it as its id. Admission takes
+one decision at most every three cycles and may hold for any number of cycles,
+as the Zanzibar-TSN interface, section 4.9, describes. One lane, chosen by a
+free value at reset, is followed: the harness counts the decisions of other
+lanes taken while it waits and the cycles it waits, less the cycles in which
+admission held a decision. The properties are listed in the following table.
+
+======================  ==================================================================
+Property                Statement
+======================  ==================================================================
+a_lane_pass             A waiting lane sees at most 16 decisions of other lanes taken
+                        ahead of it
+a_lane_wait             A waiting lane is taken within 49 cycles of the first cycle in
+                        which it offers, plus one cycle for each cycle of a hold
+a_round_once            Within a round no lane is taken twice
+a_urgent_first          Within a round an urgent lane is never passed over for one that
+                        is not urgent
+a_take_one              At most one lane is taken in a cycle, and only one that offers
+a_out_order             The decision offered to admission is the oldest one of its lane
+                        not yet admitted, so each lane's decisions leave in order, none
+                        is lost or repeated and none carries another lane
+======================  ==================================================================
+
+The invariants ``a_skid_order``, ``a_lane_count``, ``a_pass_served``,
+``a_pass_open``, ``a_wait_pace`` and ``a_fresh_skid`` carry the induction. A lane that has already been served in
+the current round sees at most the lanes still open in it and then one whole
+round, eight and eight. Each take costs at most three cycles, because the
+arbiter takes from the lanes only while its skid entry is free. A lane that
+meets all sixteen was served alone in its round and offers again two cycles
+after that take at the earliest, when admission's gap of three cycles has run
+out, so the first decision ahead costs it at most one cycle, and the fifteen
+others and its own take at most three each: 1 + 15 × 3 + 3 = 49. The 49 cycles lie
+within the 51 that section 4.9 counts for the sixteen decisions and the
+lane's own. The proof is unbounded, by
+k-induction at depth 8.
+
+The covers ``c_urgent_pass`` (step 3, an urgent lane taken while a lane that
+is not urgent waits), ``c_lane_twice`` (step 6, two decisions of one lane in
+the output and skid registers, the older one admitted) and ``c_served_alone``
+(step 7, a lane served alone in its round that offers again behind a full skid
+entry) run as a cover task of 12 steps. The worst case runs as the witness ``w_worst``, in which lane 0 is taken
+after exactly 16 decisions of other lanes and 49 cycles of waiting, reached at
+step 56 of a 60-step search with admission free of holds. Both bounds are
+therefore reached. The simulation of the harness reports the most decisions
+ahead and the longest wait of the lane it follows (16 and 49 in seed 1).
+
 4.6 Ended frames of a stream filter lane
 ----------------------------------------
 
 The stream filter keeps, for each lane, the frames that have ended before their
-decision, oldest first, in ENDED_SLOTS (3) slots. The harness (``zt_psf_dec_fv``)
-instantiates the whole of ``zt_psf`` and checks lane 0 against its own record of
-the lane: the frame being received, its length in bytes and whether it has been
-decided, and the lengths of the ended frames that wait. The lanes are built by one
-loop, so lane 0 stands for every lane, but the other lanes are not checked.
+decision, oldest first, in ENDED_SLOTS (4) slots. The harness (``zt_psf_dec_fv``)
+instantiates the whole of ``zt_psf`` and checks one lane (LANE) against its own
+record of the lane: the frame being received, its length in bytes and whether it
+has been decided, and the lengths of the ended frames that wait. The proof runs
+once for each of the nine lanes (``proof`` for lane 0 and ``proof_lane1`` to
+``proof_lane8``), with the other lanes free in each run.
 
-The free inputs are masked to what a lane can present. A beat of lane 0 starts a
-frame exactly when none is open. A decision of lane 0 comes only while an ended
+The free inputs are masked to what a lane can present. A beat of the lane starts a
+frame exactly when none is open. A decision of the lane comes only while an ended
 frame waits or the frame being received is undecided, so decisions come in
 frame order and none is given to a frame shorter than MIN_FRAME that was not
-kept. An undecided frame of MIN_FRAME bytes or more never ends while three ended
+kept. An undecided frame of MIN_FRAME bytes or more never ends while four ended
 frames wait, unless the oldest is decided in the same cycle. This is the bound
-of the parser's decisions of one lane (Zanzibar-TSN interface, section 4.7). The
+of the parser's decisions of one lane (Zanzibar-TSN interface, section 4.9). The
 filter, meter, stream gate, counter and register units are cut at their outputs
 for the proof, so their answers (stream handle match, meter view, gate states,
 the counter queue's full flag and the end of initialization) are free on every
@@ -874,37 +1101,49 @@ a_dec_current           A decision of the lane while none waits is applied to th
 a_ended_bound           No ended frame is added to a full queue unless one leaves in the
                         same cycle
 a_lane_state            The lane's frame flag, length and decided flag match the record
+a_count_range           The record counts at most ENDED_SLOTS frames, which the induction
+                        needs
 ======================  ==================================================================
 
-The proof is unbounded, by k-induction at depth 4. The covers are listed in the
-following table.
+The proof is unbounded, by k-induction at depth 4, on every lane. The covers
+are listed in the following table, with the steps at which they are first
+reached on lane 0.
 
 ===============  ====  ==============================================================
 Cover            Step  Behaviour
 ===============  ====  ==============================================================
 c_kept           34    One ended frame waits for its decision
-c_full           98    Three ended frames wait, the queue's depth
-c_full_turn      129   At depth 3, the oldest frame is decided in the cycle in which
-                       another one ends (make formal-full)
-c_drained        101   After the queue was full, the last waiting frame is decided
+c_full           130   Four ended frames wait, the queue's depth
+c_full_turn      none  At depth 4, the oldest frame is decided in the cycle in which
+                       another one ends (make formal-full), not reached
+c_drained        134   After the queue was full, the last waiting frame is decided
 ===============  ====  ==============================================================
 
-``make formal`` runs the proof and ``c_kept`` as the witness ``w_kept``. ``make
-formal-full`` runs ``c_drained`` as the witness ``w_drained`` (22 s of process
-time) and the four covers at 132 steps (``psf_dec.deep_cover``, 169 s), which
-give the steps of the table. The witness and cover searches are guided along
-frames of exactly MIN_FRAME bytes on lane 0, with decisions of lane 0 only once
-the queue is full. A frame of MIN_FRAME bytes takes 32 beats, so no trace fills
-the queue sooner. The proof is unbounded, so its reach does not end at a cover,
-but a queue filled to its depth and drained in order is shown only by ``make
-formal-full`` and by the simulation.
+``make formal`` runs the nine proofs and ``c_drained`` as the witness
+``w_drained`` on lane 0 (``witness``) and on lane 8, the host lane
+(``witness_lane8``), in a search of 136 steps. At four slots the witness is
+reached at step 134, and its trace passes through ``c_kept`` and ``c_full``.
+``make formal-full`` runs the four covers on lane 0 at 164 steps
+(``psf_dec.deep_cover``). At four slots that search reached step 134 within
+its time-out of 30 minutes and stopped, so ``c_full_turn`` (about step 161)
+was not reached and ``make formal-full`` fails on this task. At three slots
+the four covers were reached at 132 steps. The witness and cover searches are
+guided along frames of exactly MIN_FRAME bytes on the lane, with decisions of
+that lane only once the queue is full. A frame of MIN_FRAME bytes takes 32
+beats, so no trace fills the queue sooner. Lanes 1 to 7 have no witness of
+their own. The lanes are built by one loop, in which the lane number only
+selects the lane's beats, the decisions whose ingress port it is and its own
+registers, so the traces of lanes 0 and 8 carry over to them with the lane
+number changed.
 
 The proof does not cover the decision itself (the drop, the class and the
 counter events), the end checks of a frame decided before its end (``arm_r``),
 the charges to the meters or any unit behind the cut. The per-lane bound is
 taken from the parser and is not proven here, and the parser's decision queue
-proof (section 4.4) keeps a frame from a full queue, so a frame that the parser
-meets with a full queue is covered by neither proof. In the simulation the full
+proof (section 4.4) offers a frame only while a place is free, so a frame that
+the parser meets with a full queue is covered by neither proof. The waits that
+keep both queues from filling are the arithmetic of the Zanzibar-TSN interface,
+section 4.9, whose arbiter term is proven in section 4.5. In the simulation the full
 filter runs with its units, decisions carry no stream handle, lane 0 alone
 receives frames of 1 to about 80 beats, and decisions are held back in spells
 so that the queue fills. The run fails if fewer than 300 decisions of ended

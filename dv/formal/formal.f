@@ -7,8 +7,10 @@ rtl/parse/zt_parse_pkg.sv
 rtl/common/zt_sync.sv
 rtl/common/zt_cdc_fifo.sv
 rtl/fdb/zt_fdb_rr.sv
+rtl/fdb/zt_fdb_arb.sv
 dv/formal/zt_cdc_fifo_fv.sv
 dv/formal/zt_fdb_rr_fv.sv
+dv/formal/zt_fdb_arb_fv.sv
 rtl/qm/zt_qm_pkg.sv
 rtl/qm/zt_qm_rr.sv
 rtl/qm/zt_qm_free.sv
@@ -17,6 +19,11 @@ rtl/qm/zt_qm_ecnt.sv
 dv/formal/zt_qm_free_fv.sv
 dv/formal/zt_qm_walk_fv.sv
 dv/formal/zt_qm_buf_fv.sv
+rtl/qm/zt_qm_rsv.sv
+rtl/qm/zt_qm_pool.sv
+rtl/qm/zt_qm_admit.sv
+rtl/qm/zt_qm_adm.sv
+dv/formal/zt_qm_order_fv.sv
 rtl/gcl/zt_gcl_pkg.sv
 rtl/gcl/zt_gcl_sel.sv
 dv/formal/zt_gcl_sel_fv.sv
@@ -26,6 +33,7 @@ rtl/sram/zt_sram_model.sv
 rtl/sram/RM_IHPSG13_1P_256x64_c2_bm_bist.sv
 rtl/sram/RM_IHPSG13_1P_256x32_c2_bm_bist.sv
 rtl/psf/zt_psf_pkg.sv
+rtl/psf/zt_psf_pin.sv
 rtl/psf/zt_psf_filter.sv
 rtl/psf/zt_psf_meter.sv
 rtl/psf/zt_psf_sgate.sv

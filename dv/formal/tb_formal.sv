@@ -57,6 +57,7 @@ module tb_formal;
   logic [2:0] qm_n = '0;
   logic [2:0] qm_mask = '0;
   logic [2:0] qm_buf_act = '0;
+  logic [2:0] qm_tc = '0;
 
   zt_qm_free_fv u_qm_free (
       .i_clk       (wr_clk),
@@ -78,7 +79,8 @@ module tb_formal;
       .i_a           (qm_a),
       .i_b           (qm_b),
       .i_n           (qm_n),
-      .i_mask        (qm_mask)
+      .i_mask        (qm_mask),
+      .i_tc          (qm_tc)
   );
 
   zt_qm_buf_fv u_qm_buf (
@@ -93,7 +95,36 @@ module tb_formal;
       .i_a           (qm_a),
       .i_b           (qm_b),
       .i_n           (qm_n),
-      .i_mask        (qm_mask)
+      .i_mask        (qm_mask),
+      .i_tc          (qm_tc)
+  );
+
+  // Egress queues: commits and pops on two ports and two classes
+  logic                                       ord_rst_n = 1'b0;
+  logic                                       ord_commit = 1'b0;
+  logic [1:0]                                 ord_copy = '0;
+  logic [3:0]                                 ord_id = '0;
+  logic [1:0]                                 ord_tc = '0;
+  logic [1:0]                                 ord_pop = '0;
+  logic [1:0]                                 ord_pop_tc = '0;
+  logic [3:0]                                 ord_tag_a = '0;
+  logic [3:0]                                 ord_tag_b = '0;
+  logic                                       ord_tag_port = 1'b0;
+  logic                                       ord_tag_tc = 1'b0;
+
+  zt_qm_order_fv u_qm_order (
+      .i_clk      (wr_clk),
+      .i_rst_n    (ord_rst_n),
+      .i_commit   (ord_commit),
+      .i_copy     (ord_copy),
+      .i_id       (ord_id),
+      .i_tc_sel   (ord_tc),
+      .i_pop      (ord_pop),
+      .i_pop_tc   (ord_pop_tc),
+      .i_tag_a    (ord_tag_a),
+      .i_tag_b    (ord_tag_b),
+      .i_tag_port (ord_tag_port),
+      .i_tag_tc   (ord_tag_tc)
   );
 
   logic [7:0]        sel_gates = '0;
@@ -166,6 +197,20 @@ module tb_formal;
       .i_take  (rr_take)
   );
 
+  logic [8:0] arb_offer = '0;
+  logic [8:0] arb_urgent = '0;
+  logic       arb_hold = 1'b0;
+  logic [3:0] arb_watch = '0;
+
+  zt_fdb_arb_fv u_arb (
+      .i_clk   (wr_clk),
+      .i_rst_n (rr_rst_n),
+      .i_offer (arb_offer),
+      .i_urgent(arb_urgent),
+      .i_hold  (arb_hold),
+      .i_watch (arb_watch)
+  );
+
   // ===========================================================================
   // Stimulus
   // ===========================================================================
@@ -216,6 +261,32 @@ module tb_formal;
     rr_take   <= ($urandom_range(0, 4) != 0);
   end
 
+  // Arbiter: lanes offer in bursts, most of them urgent, and admission holds
+  // now and then for up to 40 cycles
+  int arb_hold_left = 0;
+  int arb_served = 0;
+  int arb_passed_most = 0;
+  int arb_wait_most = 0;
+
+  always @(posedge wr_clk) begin
+    arb_offer  <= 9'($urandom()) | (($urandom_range(0, 1) == 0) ? 9'h1ff : 9'h000);
+    arb_urgent <= 9'($urandom()) & 9'($urandom()) | 9'($urandom());
+    if (arb_hold_left > 0) begin
+      arb_hold_left <= arb_hold_left - 1;
+      arb_hold      <= 1'b1;
+    end else if ($urandom_range(0, 199) == 0) begin
+      arb_hold_left <= $urandom_range(1, 40);
+      arb_hold      <= 1'b1;
+    end else begin
+      arb_hold <= 1'b0;
+    end
+    if (rr_rst_n && u_arb.served) begin
+      arb_served++;
+      if (int'(u_arb.passed_r) > arb_passed_most) arb_passed_most = int'(u_arb.passed_r);
+      if (int'(u_arb.wait_r) > arb_wait_most) arb_wait_most = int'(u_arb.wait_r);
+    end
+  end
+
   // The buffer harnesses get a reset now and then, so the free list starts
   // again from its pre-allocated cells
   int qm_reset_left = 4;
@@ -244,6 +315,32 @@ module tb_formal;
     qm_b          <= 4'($urandom());
     qm_n          <= 3'($urandom_range(1, 4));
     qm_mask       <= 3'($urandom());
+    qm_tc         <= 3'($urandom());
+  end
+
+  // The queue harness picks a new tagged pair at each of its resets
+  int ord_reset_left = 4;
+
+  always @(posedge wr_clk) begin
+    if (ord_reset_left > 0) begin
+      ord_reset_left <= ord_reset_left - 1;
+      ord_rst_n      <= 1'b0;
+    end else if ($urandom_range(0, 1_999) == 0) begin
+      ord_reset_left <= 3;
+      ord_rst_n      <= 1'b0;
+    end else begin
+      ord_rst_n <= 1'b1;
+    end
+    ord_commit   <= ($urandom_range(0, 2) == 0);
+    ord_copy     <= 2'($urandom());
+    ord_id       <= 4'($urandom());
+    ord_tc       <= 2'($urandom());
+    ord_pop      <= 2'($urandom()) & 2'($urandom());
+    ord_pop_tc   <= 2'($urandom());
+    ord_tag_a    <= 4'($urandom());
+    ord_tag_b    <= 4'($urandom());
+    ord_tag_port <= 1'($urandom());
+    ord_tag_tc   <= 1'($urandom());
   end
 
   // Selection inputs change every cycle, with open times around the guard
@@ -348,12 +445,14 @@ module tb_formal;
   int qm_walked = 0;
   int qm_lasts = 0;
   int qm_rounds = 0;
+  int ord_pairs = 0;
 
   always @(posedge wr_clk) begin
     if (u_sel.grant.valid) sel_grants++;
     if (qm_rst_n && u_qm_walk.walk_ret) qm_walked++;
     if (qm_rst_n && u_qm_walk.copy_last) qm_lasts++;
     if (qm_rst_n && u_qm_buf.alloc_gnt != '0 && u_qm_buf.round_r[u_qm_buf.alloc_id] == u_qm_buf.R_BACK) qm_rounds++;
+    if (ord_rst_n && u_qm_order.pop_tag && u_qm_order.pop_id == u_qm_order.tag_b_r && u_qm_order.b_next_r) ord_pairs++;
   end
 
   always @(negedge wr_rst_n) wr_resets++;
@@ -391,6 +490,7 @@ module tb_formal;
     wr_reset_left = 12;
     rd_reset_left = 12;
     repeat (4) @(posedge wr_clk);
+    arb_watch = 4'($urandom_range(0, 8));
     rr_rst_n <= 1'b1;
     repeat (40) @(posedge wr_clk);
     powered_up = 1'b1;
@@ -399,6 +499,11 @@ module tb_formal;
     $display("buffer harnesses: %0d cells walked back, %0d last copies, %0d full rounds", qm_walked,
              qm_lasts, qm_rounds);
     $display("selection harness: %0d grants", sel_grants);
+    $display("queue harness: %0d tagged pairs left in order", ord_pairs);
+    if (ord_pairs < 20) begin
+      $error("queue harness: only %0d tagged pairs left in order", ord_pairs);
+      $fatal(1);
+    end
     if (sel_grants < 1000) begin
       $error("selection harness: only %0d grants", sel_grants);
       $fatal(1);
@@ -413,6 +518,12 @@ module tb_formal;
     if (psf_pops < 300 || psf_fills < 50) begin
       $error("stream filter harness: %0d decisions of ended frames, queue full %0d times", psf_pops,
              psf_fills);
+      $fatal(1);
+    end
+    $display("arbiter harness: lane %0d served %0d times, at most %0d decisions ahead, %0d cycles waited",
+             arb_watch, arb_served, arb_passed_most, arb_wait_most);
+    if (arb_served < 1000) begin
+      $error("arbiter harness: lane %0d served only %0d times", arb_watch, arb_served);
       $fatal(1);
     end
     if (pops < CYCLES / 4 || dec_taken < CYCLES / 20) begin

@@ -21,6 +21,10 @@ module zt_psf_dec_fv
 
   localparam int COUNT_W = $clog2(ENDED_SLOTS + 1);
 
+  // The proof runs once for each lane, with LANE set from the job. Every
+  // other lane stays free, so each run also holds with any traffic and any
+  // decisions of the lanes it does not follow.
+
   // ===========================================================================
   // Record of the lane
   // ===========================================================================
@@ -150,6 +154,11 @@ module zt_psf_dec_fv
 
   assign held = ENDED_SLOTS'((1 << count_r) - 1);
 
+  // The record never counts past the queue's depth, which the induction
+  // needs once the count has values above it
+  a_count_range :
+  assert property (@(posedge i_clk) !i_rst_n || count_r <= COUNT_W'(ENDED_SLOTS));
+
   // The ended frames held are exactly those of the record, oldest first
   a_ended_held :
   assert property (@(posedge i_clk) !i_rst_n || u_psf.ended_vld_r[LANE] == held);
@@ -249,13 +258,8 @@ module zt_psf_dec_fv
 `endif
 
 `ifdef FORMAL_WITNESS
-`ifdef FORMAL_DEEP
   w_drained :
   assert property (@(posedge i_clk) !(i_rst_n && full_seen_r && pop && count_r == COUNT_W'(1) && !keep));
-`else
-  w_kept :
-  assert property (@(posedge i_clk) !(i_rst_n && count_r == COUNT_W'(1)));
-`endif
 `endif
 
 `ifdef FORMAL

@@ -1,5 +1,5 @@
 // =============================================================================
-// zt_psf_meter.sv : flow meter buckets, charges and lane copies
+// zt_psf_meter.sv : flow meter buckets, charges and slot copies
 // =============================================================================
 
 module zt_psf_meter
@@ -9,12 +9,20 @@ module zt_psf_meter
     input logic i_clk,
     input logic i_rst_n,
 
-    // Lane slots
-    input  logic        [NUM_BPORTS-1:0]              i_target,
-    input  logic        [NUM_BPORTS-1:0]              i_target_en,
-    input  logic        [NUM_BPORTS-1:0][METER_W-1:0] i_target_meter,
-    input  logic        [NUM_BPORTS-1:0]              i_refresh,
-    output meter_view_t [NUM_BPORTS-1:0]              o_view,
+    // Filter slots
+    input  logic        [NUM_SLOTS-1:0]              i_target,
+    input  logic        [NUM_SLOTS-1:0]              i_target_en,
+    input  logic        [NUM_SLOTS-1:0][METER_W-1:0] i_target_meter,
+    input  logic        [NUM_SLOTS-1:0]              i_refresh,
+    output meter_view_t [NUM_SLOTS-1:0]              o_view,
+
+    // Staged copy of a filter write, handed to its slots at the commit
+    input  logic                 i_stage,
+    input  logic [  METER_W-1:0] i_stage_meter,
+    output logic                 o_stage_ready,
+    input  logic                 i_commit,
+    input  logic [NUM_SLOTS-1:0] i_commit_slots,
+    input  logic                 i_commit_en,
 
     // Charges of passed frames
     input charge_t [NUM_BPORTS-1:0] i_charge,
@@ -30,7 +38,7 @@ module zt_psf_meter
 );
 
   localparam int LANES = NUM_BPORTS;
-  localparam int DEPTH = 2;
+  localparam int DEPTH = 4;
   localparam int WIDE_W = REFILL_W + 4;
   localparam int ONE_BYTE = 1 << FRAC_BITS;
 
@@ -46,7 +54,7 @@ module zt_psf_meter
   typedef struct packed {
     op_e                kind;
     logic [METER_W-1:0] meter;
-    logic [LANE_W-1:0]  lane;
+    logic [COPY_W-1:0]  slot;
     logic [GEN_W-1:0]   gen;
     logic               yellow;
     logic [LEN_W-1:0]   len;
@@ -96,16 +104,16 @@ module zt_psf_meter
   end
 
   // ===========================================================================
-  // Lane copies
+  // Slot copies
   // ===========================================================================
 
-  logic       [      LANES-1:0]              used_r;
-  logic       [      LANES-1:0]              want_r;
-  logic       [      LANES-1:0]              loaded_r;
-  logic       [      LANES-1:0][METER_W-1:0] meter_r;
-  logic       [      LANES-1:0][  GEN_W-1:0] gen_r;
-  meter_cfg_t [      LANES-1:0]              cfg_r;
-  bucket_t    [      LANES-1:0]              bucket_r;
+  logic       [     COPIES-1:0]              used_r;
+  logic       [     COPIES-1:0]              want_r;
+  logic       [     COPIES-1:0]              loaded_r;
+  logic       [     COPIES-1:0][METER_W-1:0] meter_r;
+  logic       [     COPIES-1:0][  GEN_W-1:0] gen_r;
+  meter_cfg_t [     COPIES-1:0]              cfg_r;
+  bucket_t    [     COPIES-1:0]              bucket_r;
 
   // ===========================================================================
   // Pending charges, two per lane
@@ -158,54 +166,214 @@ module zt_psf_meter
     return hit;
   endfunction
 
-  // Issue pick
+  // A copy loaded in this cycle may fetch at once, so that the fetch leaves
+  // in the cycle after the filter read
+  logic [COPIES-1:0]              want_now;
+  logic [COPIES-1:0]              loaded_now;
+  logic [COPIES-1:0][METER_W-1:0] meter_now;
+  logic [COPIES-1:0][  GEN_W-1:0] gen_now;
+
+  always_comb begin
+    want_now   = want_r;
+    loaded_now = loaded_r;
+    meter_now  = meter_r;
+    gen_now    = gen_r;
+    for (int c = 0; c < NUM_SLOTS; c++) begin
+      if (i_target[c]) begin
+        want_now[c]   = i_target_en[c];
+        loaded_now[c] = 1'b0;
+        meter_now[c]  = i_target_meter[c];
+        gen_now[c]    = gen_r[c] + GEN_W'(1);
+      end
+    end
+    if (i_stage) begin
+      want_now[STAGE]   = 1'b1;
+      loaded_now[STAGE] = 1'b0;
+      meter_now[STAGE]  = i_stage_meter;
+      gen_now[STAGE]    = gen_r[STAGE] + GEN_W'(1);
+    end
+  end
+
+  // Issue pick. A lane with one free place left in its charge queue goes
+  // first, so that no charge is lost. The fetch of a copy that is not yet
+  // loaded comes next, in the order of the loads, so that a slot is ready
+  // soon after its lookup, then the staged copy of a filter write. Charges
+  // follow, round robin over the lanes, then software commands, and a refresh
+  // of a loaded copy comes last.
   op_t                      issue;
   logic [  LANES-1:0]       charge_take;
-  logic [  LANES-1:0]       fetch_take;
+  logic [ COPIES-1:0]       fetch_take;
   logic                     cmd_take;
   logic                     cmd_pend_r;
   logic                     cmd_write_r;
   logic [METER_W-1:0]       cmd_index_r;
   logic [        3:0][31:0] cmd_data_r;
+  logic [ LANE_W-1:0]       charge_last_r;
+  logic [  LANES-1:0]       charge_ok;
+  logic [  LANES-1:0]       charge_full;
+  logic [ COPIES-1:0]       fetch_ok;
+  logic [ COPIES-1:0]       fetch_new;
+  logic                     cmd_ok;
 
   always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      charge_ok[l]   = pend_r[l][0].valid && !blocked(pend_r[l][0].meter, flight_wr, flight_meter);
+      charge_full[l] = charge_ok[l] && pend_r[l][DEPTH-2].valid;
+    end
+    for (int c = 0; c < COPIES; c++) begin
+      fetch_ok[c]  = want_now[c] && !blocked(meter_now[c], flight_wr, flight_meter);
+      fetch_new[c] = fetch_ok[c] && !loaded_now[c];
+    end
+    cmd_ok = cmd_pend_r && !blocked(cmd_index_r, flight_wr, flight_meter);
+  end
+
+  // Loads of new copies leave in the order of their targets, at most one a
+  // cycle, so that a load waits only for the loads ahead of it. A target
+  // joins the queue unless it leaves at once, and an entry whose copy no
+  // longer waits for a fetch leaves the queue without one.
+  localparam int LOADQ_D = 16;
+  localparam int LOADQ_A = $clog2(LOADQ_D);
+
+  logic [LOADQ_D-1:0][COPY_W-1:0] loadq_r;
+  logic [LOADQ_A-1:0]             loadq_rd_r;
+  logic [LOADQ_A-1:0]             loadq_wr_r;
+  logic [  LOADQ_A:0]             loadq_count_r;
+  logic                           target_any;
+  logic [ COPY_W-1:0]             target_idx;
+  logic                           head_valid;
+  logic [ COPY_W-1:0]             head;
+  logic                           head_wants;
+  logic                           head_ok;
+  logic                           head_take;
+  logic                           loadq_push;
+  logic                           loadq_pop;
+
+  always_comb begin
+    target_any = 1'b0;
+    target_idx = '0;
+    for (int c = 0; c < NUM_SLOTS; c++) begin
+      if (i_target[c] && i_target_en[c]) begin
+        target_any = 1'b1;
+        target_idx = COPY_W'(c);
+      end
+    end
+    head_valid = (loadq_count_r != '0) || target_any;
+    head       = (loadq_count_r != '0) ? loadq_r[loadq_rd_r] : target_idx;
+    head_wants = 1'b0;
+    head_ok    = 1'b0;
+    for (int c = 0; c < COPIES; c++) begin
+      if (head == COPY_W'(c)) begin
+        head_wants = head_valid && want_now[c] && !loaded_now[c];
+        head_ok    = head_wants && !blocked(meter_now[c], flight_wr, flight_meter);
+      end
+    end
+  end
+
+  assign loadq_pop  = (loadq_count_r != '0) && (head_take || !head_wants);
+  assign loadq_push = target_any && !((loadq_count_r == '0) && head_take);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      loadq_r       <= '0;
+      loadq_rd_r    <= '0;
+      loadq_wr_r    <= '0;
+      loadq_count_r <= '0;
+    end else begin
+      if (loadq_push) begin
+        loadq_r[loadq_wr_r] <= target_idx;
+        loadq_wr_r          <= loadq_wr_r + LOADQ_A'(1);
+      end
+      if (loadq_pop) begin
+        loadq_rd_r <= loadq_rd_r + LOADQ_A'(1);
+      end
+      loadq_count_r <= loadq_count_r + (LOADQ_A + 1)'(loadq_push) - (LOADQ_A + 1)'(loadq_pop);
+    end
+  end
+
+  // Lane after the last one served, then onwards
+  function automatic logic [LANES-1:0] rr_pick(input logic [LANES-1:0] req,
+                                               input logic [LANE_W-1:0] last);
+    logic [LANES-1:0] pick;
+    logic             found;
+    pick  = '0;
+    found = 1'b0;
+    for (int step = 1; step <= LANES; step++) begin
+      logic [LANE_W:0] lane;
+      lane = (LANE_W + 1)'(last) + (LANE_W + 1)'(step);
+      if (lane >= (LANE_W + 1)'(LANES)) begin
+        lane = lane - (LANE_W + 1)'(LANES);
+      end
+      for (int l = 0; l < LANES; l++) begin
+        if ((lane == (LANE_W + 1)'(l)) && req[l] && !found) begin
+          pick[l] = 1'b1;
+          found   = 1'b1;
+        end
+      end
+    end
+    return pick;
+  endfunction
+
+  function automatic logic [COPIES-1:0] first_of(input logic [COPIES-1:0] req);
+    logic [COPIES-1:0] pick;
+    pick = '0;
+    for (int c = COPIES - 1; c >= 0; c--) begin
+      if (req[c]) begin
+        pick    = '0;
+        pick[c] = 1'b1;
+      end
+    end
+    return pick;
+  endfunction
+
+  always_comb begin
+    logic [LANES-1:0] charge_set;
+
     issue       = '0;
     charge_take = '0;
     fetch_take  = '0;
     cmd_take    = 1'b0;
+    charge_set  = '0;
+    head_take   = 1'b0;
 
     if (!port_busy) begin
       if (init_r) begin
         issue.kind  = OP_INIT;
         issue.meter = init_idx_r;
-      end else if (cmd_pend_r && !blocked(cmd_index_r, flight_wr, flight_meter)) begin
+      end else if (charge_full != '0) begin
+        charge_set = charge_full;
+      end else if (head_ok) begin
+        head_take = 1'b1;
+        for (int c = 0; c < COPIES; c++) begin
+          fetch_take[c] = (head == COPY_W'(c));
+        end
+      end else if (fetch_new[STAGE]) begin
+        fetch_take[STAGE] = 1'b1;
+      end else if (charge_ok != '0) begin
+        charge_set = charge_ok;
+      end else if (cmd_ok) begin
         issue.kind  = cmd_write_r ? OP_WRITE : OP_READ;
         issue.meter = cmd_index_r;
         cmd_take    = 1'b1;
       end else begin
-        for (int l = LANES - 1; l >= 0; l--) begin
-          if (pend_r[l][0].valid && !blocked(pend_r[l][0].meter, flight_wr, flight_meter)) begin
-            issue.kind     = OP_CHARGE;
-            issue.meter    = pend_r[l][0].meter;
-            issue.lane     = LANE_W'(l);
-            issue.yellow   = pend_r[l][0].yellow;
-            issue.len      = pend_r[l][0].len;
-            charge_take    = '0;
-            charge_take[l] = 1'b1;
-          end
-        end
-        if (charge_take == '0) begin
-          for (int l = LANES - 1; l >= 0; l--) begin
-            if (want_r[l] && !blocked(meter_r[l], flight_wr, flight_meter)) begin
-              issue.kind    = OP_FETCH;
-              issue.meter   = meter_r[l];
-              issue.lane    = LANE_W'(l);
-              issue.gen     = gen_r[l];
-              fetch_take    = '0;
-              fetch_take[l] = 1'b1;
-            end
-          end
-        end
+        fetch_take = first_of(fetch_ok & loaded_now);
+      end
+    end
+
+    charge_take = rr_pick(charge_set, charge_last_r);
+    for (int l = 0; l < LANES; l++) begin
+      if (charge_take[l]) begin
+        issue.kind   = OP_CHARGE;
+        issue.meter  = pend_r[l][0].meter;
+        issue.yellow = pend_r[l][0].yellow;
+        issue.len    = pend_r[l][0].len;
+      end
+    end
+    for (int c = 0; c < COPIES; c++) begin
+      if (fetch_take[c]) begin
+        issue.kind  = OP_FETCH;
+        issue.meter = meter_now[c];
+        issue.slot  = COPY_W'(c);
+        issue.gen   = gen_now[c];
       end
     end
   end
@@ -333,15 +501,15 @@ module zt_psf_meter
       // A fetch targets the cycle after its stage 3, a charge its stage 3
       row     = meter_row_t'(ram_rdata);
       elapsed = cycle_r + ((s1_r.kind == OP_FETCH) ? STAMP_W'(3) : STAMP_W'(2)) - row.stamp;
-      s2_cfg_r     <= (s1_r.kind == OP_NONE) ? '0 : row.cfg;
-      s2_bucket_r  <= (s1_r.kind == OP_NONE) ? '0 : row.bucket;
+      s2_cfg_r <= (s1_r.kind == OP_NONE) ? '0 : row.cfg;
+      s2_bucket_r <= (s1_r.kind == OP_NONE) ? '0 : row.bucket;
       s2_elapsed_r <= ((elapsed[STAMP_W-1:ELAPSED_W] != '0) || (age_r[s1_r.meter] == AGE_OLD)) ?
                       '1 : elapsed[ELAPSED_W-1:0];
 
-      s3_cfg_r     <= s2_cfg_r;
-      s3_bucket_r  <= s2_bucket_r;
-      s3_add_c_r   <= REFILL_W'(s2_elapsed_r) * REFILL_W'(s2_cfg_r.cir);
-      s3_add_e_r   <= REFILL_W'(s2_elapsed_r) * REFILL_W'(s2_cfg_r.eir);
+      s3_cfg_r <= s2_cfg_r;
+      s3_bucket_r <= s2_bucket_r;
+      s3_add_c_r <= REFILL_W'(s2_elapsed_r) * REFILL_W'(s2_cfg_r.cir);
+      s3_add_e_r <= REFILL_W'(s2_elapsed_r) * REFILL_W'(s2_cfg_r.eir);
     end
   end
 
@@ -353,13 +521,19 @@ module zt_psf_meter
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cmd_pend_r  <= 1'b0;
-      cmd_write_r <= 1'b0;
-      cmd_index_r <= '0;
-      cmd_data_r  <= '0;
-      done_r      <= '0;
+      cmd_pend_r    <= 1'b0;
+      cmd_write_r   <= 1'b0;
+      cmd_index_r   <= '0;
+      cmd_data_r    <= '0;
+      charge_last_r <= '0;
+      done_r        <= '0;
     end else begin
       done_r <= '0;
+      for (int l = 0; l < LANES; l++) begin
+        if (charge_take[l]) begin
+          charge_last_r <= LANE_W'(l);
+        end
+      end
       if (i_cmd.valid) begin
         cmd_pend_r  <= 1'b1;
         cmd_write_r <= i_cmd.write;
@@ -398,16 +572,19 @@ module zt_psf_meter
     end else begin
       for (int l = 0; l < LANES; l++) begin
         charge_t [DEPTH-1:0] q;
+        logic                placed;
         q = pend_r[l];
         if (charge_take[l]) begin
-          q[0] = q[1];
-          q[1] = '0;
+          for (int k = 0; k < DEPTH - 1; k++) begin
+            q[k] = q[k+1];
+          end
+          q[DEPTH-1] = '0;
         end
-        if (i_charge[l].valid) begin
-          if (!q[0].valid) begin
-            q[0] = i_charge[l];
-          end else begin
-            q[1] = i_charge[l];
+        placed = 1'b0;
+        for (int k = 0; k < DEPTH; k++) begin
+          if (i_charge[l].valid && !placed && !q[k].valid) begin
+            q[k]   = i_charge[l];
+            placed = 1'b1;
           end
         end
         pend_r[l] <= q;
@@ -416,8 +593,32 @@ module zt_psf_meter
   end
 
   // ===========================================================================
-  // Lane copies: load, charge, tick
+  // Copies: load, write, charge, tick, stage and commit
   // ===========================================================================
+
+  bucket_t [COPIES-1:0] bucket_nxt;
+
+  always_comb begin
+    for (int c = 0; c < COPIES; c++) begin
+      logic [LEN_W-1:0] take_c;
+      logic [LEN_W-1:0] take_e;
+      logic             hit;
+
+      hit = used_r[c] && loaded_r[c] && (meter_r[c] == s3_r.meter);
+      take_c = (hit && (s3_r.kind == OP_CHARGE) && !s3_r.yellow) ? s3_r.len : '0;
+      take_e = (hit && (s3_r.kind == OP_CHARGE) && s3_r.yellow) ? s3_r.len : '0;
+      bucket_nxt[c] = refill(
+        bucket_r[c],
+        cfg_r[c].cbs,
+        cfg_r[c].ebs,
+        cfg_r[c].cf,
+        REFILL_W'(cfg_r[c].cir),
+        REFILL_W'(cfg_r[c].eir),
+        take_c,
+        take_e
+      );
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -429,66 +630,83 @@ module zt_psf_meter
       cfg_r    <= '0;
       bucket_r <= '0;
     end else begin
-      for (int l = 0; l < LANES; l++) begin
-        logic [LEN_W-1:0] take_c;
-        logic [LEN_W-1:0] take_e;
-        logic             hit;
+      for (int c = 0; c < COPIES; c++) begin
+        bucket_r[c] <= bucket_nxt[c];
 
-        hit    = used_r[l] && loaded_r[l] && (meter_r[l] == s3_r.meter);
-        take_c = (hit && (s3_r.kind == OP_CHARGE) && !s3_r.yellow) ? s3_r.len : '0;
-        take_e = (hit && (s3_r.kind == OP_CHARGE) && s3_r.yellow) ? s3_r.len : '0;
-        bucket_r[l] <= refill(
-            bucket_r[l],
-            cfg_r[l].cbs,
-            cfg_r[l].ebs,
-            cfg_r[l].cf,
-            REFILL_W'(cfg_r[l].cir),
-            REFILL_W'(cfg_r[l].eir),
-            take_c,
-            take_e
-        );
-
-        if (fetch_take[l]) begin
-          want_r[l] <= 1'b0;
+        if ((s3_r.kind == OP_FETCH) && (s3_r.slot == COPY_W'(c)) && (s3_r.gen == gen_r[c])) begin
+          loaded_r[c] <= 1'b1;
+          cfg_r[c]    <= s3_cfg_r;
+          bucket_r[c] <= s3_now;
         end
 
-        if ((s3_r.kind == OP_FETCH) && (s3_r.lane == LANE_W'(l)) && (s3_r.gen == gen_r[l])) begin
-          loaded_r[l] <= 1'b1;
-          cfg_r[l]    <= s3_cfg_r;
-          bucket_r[l] <= s3_now;
+        // A rewritten meter is copied into every copy that holds it, in the
+        // cycle of its RAM write, so that no decision waits for a fetch. A
+        // fetch in flight read the old row and is dropped.
+        if ((s3_r.kind == OP_WRITE) && used_r[c] && (meter_r[c] == s3_r.meter)) begin
+          loaded_r[c] <= 1'b1;
+          want_r[c]   <= 1'b0;
+          cfg_r[c]    <= wr_row.cfg;
+          bucket_r[c] <= wr_row.bucket;
+          gen_r[c]    <= gen_r[c] + GEN_W'(1);
         end
+      end
 
-        // A rewritten meter is fetched again by every lane that holds it
-        if ((s3_r.kind == OP_WRITE) && used_r[l] && (meter_r[l] == s3_r.meter)) begin
-          loaded_r[l] <= 1'b0;
-          want_r[l]   <= 1'b1;
-          gen_r[l]    <= gen_r[l] + GEN_W'(1);
-        end
-
+      for (int c = 0; c < NUM_SLOTS; c++) begin
         // Refresh of a loaded copy, which stays in use until the fetch returns
-        if (i_refresh[l] && used_r[l] && loaded_r[l]) begin
-          want_r[l] <= 1'b1;
-          gen_r[l]  <= gen_r[l] + GEN_W'(1);
+        if (i_refresh[c] && used_r[c] && loaded_r[c]) begin
+          want_r[c] <= 1'b1;
+          gen_r[c]  <= gen_r[c] + GEN_W'(1);
         end
 
-        if (i_target[l]) begin
-          used_r[l]   <= i_target_en[l];
-          loaded_r[l] <= 1'b0;
-          want_r[l]   <= i_target_en[l];
-          meter_r[l]  <= i_target_meter[l];
-          gen_r[l]    <= gen_r[l] + GEN_W'(1);
+        if (i_target[c]) begin
+          used_r[c]   <= i_target_en[c];
+          loaded_r[c] <= 1'b0;
+          want_r[c]   <= i_target_en[c];
+          meter_r[c]  <= i_target_meter[c];
+          gen_r[c]    <= gen_r[c] + GEN_W'(1);
+        end
+
+        // The slot of a committed filter write takes the staged copy as it
+        // stands after this cycle, or none without METER_EN
+        if (i_commit && i_commit_slots[c]) begin
+          used_r[c]   <= i_commit_en;
+          loaded_r[c] <= i_commit_en;
+          want_r[c]   <= 1'b0;
+          meter_r[c]  <= meter_r[STAGE];
+          cfg_r[c]    <= cfg_r[STAGE];
+          bucket_r[c] <= bucket_nxt[STAGE];
+          gen_r[c]    <= gen_r[c] + GEN_W'(1);
+        end
+      end
+
+      if (i_stage) begin
+        used_r[STAGE]   <= 1'b1;
+        loaded_r[STAGE] <= 1'b0;
+        want_r[STAGE]   <= 1'b1;
+        meter_r[STAGE]  <= i_stage_meter;
+        gen_r[STAGE]    <= gen_r[STAGE] + GEN_W'(1);
+      end else if (i_commit) begin
+        used_r[STAGE]   <= 1'b0;
+        loaded_r[STAGE] <= 1'b0;
+      end
+
+      for (int c = 0; c < COPIES; c++) begin
+        if (fetch_take[c]) begin
+          want_r[c] <= 1'b0;
         end
       end
     end
   end
 
+  assign o_stage_ready = loaded_r[STAGE];
+
   always_comb begin
-    for (int l = 0; l < LANES; l++) begin
-      o_view[l].loaded      = loaded_r[l];
-      o_view[l].green       = (bucket_r[l].c >= BUCKET_W'(ONE_BYTE));
-      o_view[l].yellow      = (bucket_r[l].e >= BUCKET_W'(ONE_BYTE));
-      o_view[l].drop_yellow = cfg_r[l].drop_yellow;
-      o_view[l].mark_red_en = cfg_r[l].mark_red_en;
+    for (int c = 0; c < NUM_SLOTS; c++) begin
+      o_view[c].loaded      = loaded_r[c];
+      o_view[c].green       = (bucket_r[c].c >= BUCKET_W'(ONE_BYTE));
+      o_view[c].yellow      = (bucket_r[c].e >= BUCKET_W'(ONE_BYTE));
+      o_view[c].drop_yellow = cfg_r[c].drop_yellow;
+      o_view[c].mark_red_en = cfg_r[c].mark_red_en;
     end
   end
 
@@ -506,6 +724,10 @@ module zt_psf_meter
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       pend_r[l][0].valid && !charge_take[l] |-> ##[0:40] charge_take[l]);
   end
+
+  a_loadq_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    loadq_push |-> (loadq_count_r < (LOADQ_A + 1)'(LOADQ_D)) || loadq_pop);
 
   a_write_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) port_busy |-> (issue.kind == OP_NONE));

@@ -5,7 +5,10 @@
 module zt_qm_adm
   import zt_pkg::*;
   import zt_qm_pkg::*;
-(
+#(
+    parameter int NUM_CELLS = zt_pkg::NUM_CELLS,
+    parameter int PRE_CELLS = zt_qm_pkg::PRE_CELLS
+) (
     input logic                       i_clk,
     input logic                       i_rst_n,
     input logic                       i_ready,
@@ -121,20 +124,40 @@ module zt_qm_adm
   // Admission and pool
   // ===========================================================================
 
-  logic signed [    POOL_W-1:0] avail;
-  logic                         commit;
-  logic        [NUM_BPORTS-1:0] copy;
-  logic        [    CELL_W-1:0] commit_id;
-  logic        [    PORT_W-1:0] commit_port;
-  logic        [      TC_W-1:0] commit_tc;
-  logic        [   NCELL_W-1:0] commit_cells;
+  logic signed [    POOL_W-1:0]                avail;
+  logic                                        commit;
+  logic        [NUM_BPORTS-1:0]                copy;
+  logic        [    CELL_W-1:0]                commit_id;
+  logic        [    PORT_W-1:0]                commit_port;
+  logic        [      TC_W-1:0]                commit_tc;
+  logic        [   NCELL_W-1:0]                commit_cells;
 
-  zt_qm_pool u_pool (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_qcfg  (i_qcfg),
-      .i_charge(charge_r),
-      .o_avail (avail)
+  // Reserves in force
+  logic        [        NQ-1:0][RESERVE_W-1:0] reserve;
+  logic                                        step_hold;
+  logic        [    POOL_W-1:0]                step_room;
+  logic        [    DRAW_W-1:0]                step_cells;
+
+  zt_qm_rsv u_rsv (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_qcfg      (i_qcfg),
+      .i_charge    (charge_r),
+      .i_hold      (step_hold),
+      .i_room      (step_room),
+      .o_reserve   (reserve),
+      .o_step_cells(step_cells)
+  );
+
+  zt_qm_pool #(
+      .NUM_CELLS(NUM_CELLS),
+      .PRE_CELLS(PRE_CELLS)
+  ) u_pool (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_reserve(reserve),
+      .i_charge (charge_r),
+      .o_avail  (avail)
   );
 
   zt_qm_admit u_admit (
@@ -145,6 +168,10 @@ module zt_qm_adm
       .i_port_cfg    (i_port_cfg),
       .i_charge      (charge_r),
       .i_avail       (avail),
+      .i_reserve     (reserve),
+      .o_step_hold   (step_hold),
+      .o_step_room   (step_room),
+      .i_step_cells  (step_cells),
       .i_dec         (i_dec),
       .o_dec_ready   (o_dec_ready),
       .o_note        (o_note),
@@ -264,6 +291,7 @@ module zt_qm_adm
   logic  [NUM_BPORTS-1:0][  TC_W-1:0] nx_tc_r;
   logic  [NUM_BPORTS-1:0][CELL_W-1:0] nx_addr_r;
   logic  [NUM_BPORTS-1:0]             nx_wait_r;
+  logic  [NUM_BPORTS-1:0][  TC_W-1:0] nx_rtc_r;
   logic  [NUM_BPORTS-1:0]             nx_we;
   logic  [NUM_BPORTS-1:0]             nx_rd;
   logic  [NUM_BPORTS-1:0][CELL_W-1:0] nx_waddr;
@@ -298,7 +326,9 @@ module zt_qm_adm
   // Egress count RAM
   // ===========================================================================
 
-  zt_qm_ecnt u_ecnt (
+  zt_qm_ecnt #(
+      .NUM_CELLS(NUM_CELLS)
+  ) u_ecnt (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_set     (commit && ($countones(copy) > 1)),
@@ -424,16 +454,20 @@ module zt_qm_adm
       nx_tc_r        <= '0;
       nx_addr_r      <= '0;
       nx_wait_r      <= '0;
+      nx_rtc_r       <= '0;
       stat_rd_pend_r <= 1'b0;
       stat_rd_q_r    <= '0;
     end else begin
       stat_rd_pend_r <= stat_rd;
       stat_rd_q_r <= stat_rd_q;
 
+      // The class of an issued read is kept apart from nx_tc_r, so a pop of
+      // another class in the read cycle cannot take the returning word.
       for (int p = 0; p < NUM_BPORTS; p++) begin
         nx_wait_r[p] <= nx_rd[p];
         if (nx_rd[p]) begin
           nx_pend_r[p] <= 1'b0;
+          nx_rtc_r[p]  <= nx_tc_r[p];
         end
       end
 
@@ -496,7 +530,7 @@ module zt_qm_adm
         end
 
         // Next head fetched after a pop
-        if (nx_wait_r[p] && (hst_r[q] == H_WAIT) && ((q == HOST_QUEUE) || (nx_tc_r[p] == t))) begin
+        if (nx_wait_r[p] && (hst_r[q] == H_WAIT) && ((q == HOST_QUEUE) || (nx_rtc_r[p] == t))) begin
           new_head = 1'b1;
           nh_id    = nx_q[p].id;
           nh_port  = nx_q[p].port;
@@ -564,10 +598,25 @@ module zt_qm_adm
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  // One next-frame read per port. A pop sets it pending for the next cycle,
+  // and an enqueue write defers it by at most one cycle, because admission
+  // commits at most one decision in three cycles. The selection grants a port
+  // at most once in three cycles, so the next pop finds the read issued.
   a_one_pop_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (|(i_pop & nx_pend_r & ~nx_rd)) == 1'b0);
 
-  // Charges beyond the reserves never exceed the shared pool
+  for (genvar p = 0; p < NUM_BPORTS; p++) begin : g_next_gap
+    a_next_write_gap :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) nx_we[p] |=> !nx_we[p]);
+
+    a_next_read_wait :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) nx_pend_r[p] && !nx_rd[p] |=> nx_rd[p]);
+
+    a_pop_gap :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop[p] |=> !i_pop[p] ##1 !i_pop[p]);
+  end
+
+  // Charges beyond the reserves in force never exceed the shared pool
   logic [SUM_W-1:0] over_total;
   logic [SUM_W-1:0] reserve_total;
 
@@ -575,9 +624,9 @@ module zt_qm_adm
     over_total    = '0;
     reserve_total = '0;
     for (int q = 0; q < NQ; q++) begin
-      reserve_total = reserve_total + SUM_W'(i_qcfg[q].reserve);
-      if (charge_r[q] > CHARGE_W'(i_qcfg[q].reserve)) begin
-        over_total = over_total + SUM_W'(charge_r[q] - CHARGE_W'(i_qcfg[q].reserve));
+      reserve_total = reserve_total + SUM_W'(reserve[q]);
+      if (charge_r[q] > CHARGE_W'(reserve[q])) begin
+        over_total = over_total + SUM_W'(charge_r[q] - CHARGE_W'(reserve[q]));
       end
     end
   end
@@ -597,8 +646,8 @@ module zt_qm_adm
     unused_total = '0;
     owed_total   = '0;
     for (int q = 0; q < NQ; q++) begin
-      if (charge_r[q] < CHARGE_W'(i_qcfg[q].reserve)) begin
-        unused_total = unused_total + SUM_W'(CHARGE_W'(i_qcfg[q].reserve) - charge_r[q]);
+      if (charge_r[q] < CHARGE_W'(reserve[q])) begin
+        unused_total = unused_total + SUM_W'(CHARGE_W'(reserve[q]) - charge_r[q]);
       end
     end
     for (int p = 0; p < NUM_BPORTS; p++) begin

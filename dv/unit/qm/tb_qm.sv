@@ -188,12 +188,18 @@ module tb_qm;
   int     delivered_port[  NUM_BPORTS];
   int     limit_test;
   int     runt_test;
+  int     runt_close;
+  int     runt_waits;
   bit     dec_hold;
   int     runt_meets;
   int     line_rate;
   int     reset_at;
   int     latest_seen;
   bit     reserve_done;
+  bit     rsv_raise;
+  int     raise_at;
+  int     raise_refused;
+  int     raise_kept;
   bit     reserve_all;
   int     all_done;
   bit     sof_storm;
@@ -365,6 +371,59 @@ module tb_qm;
   end
 
   // ===========================================================================
+  // Reserves in force
+  // ===========================================================================
+
+  // The reserve that admission applies. It never exceeds the QCFG value, a
+  // lower value applies at once, and a raise completes once the pool has room.
+  function automatic int rsv_of(int q);
+    return int'(u_dut.u_adm.reserve[q]);
+  endfunction
+
+  int rsv_prev[NUM_QUEUES+1];
+  int written_prev[NUM_QUEUES+1];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (rsv_prev[q]) begin
+        rsv_prev[q]     = 0;
+        written_prev[q] = 0;
+      end
+    end else begin
+      foreach (rsv_prev[q]) begin
+        if (rsv_of(q) > written_prev[q]) begin
+          fail($sformatf("queue %0d reserve in force %0d above its QCFG value %0d", q, rsv_of(q),
+                         written_prev[q]));
+        end
+        if (rsv_prev[q] > written_prev[q] && rsv_of(q) != written_prev[q]) begin
+          fail($sformatf("queue %0d reserve lowered to %0d is in force at %0d", q, written_prev[q],
+                         rsv_of(q)));
+        end
+        rsv_prev[q]     = rsv_of(q);
+        written_prev[q] = int'(qcfg[q].reserve);
+      end
+    end
+  end
+
+  // Copies that fit the reserve in force with the charge of stage 2
+  bit [NUM_BPORTS-1:0] within_rsv;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_adm.u_admit.s2_v_r) begin
+      dec_t d;
+      int   cells;
+      d     = u_dut.u_adm.u_admit.s2_r;
+      cells = (int'(port_cfg[d.in_port].max_len) + 63) / 64;
+      for (int p = 0; p < NUM_BPORTS; p++) begin
+        int q;
+        q = qof(p, int'(d.tc));
+        within_rsv[p] = int'(u_dut.u_adm.charge_r[q]) + cells <= rsv_of(q) &&
+                        int'(u_dut.u_adm.charge_r[q]) + cells <= int'(qcfg[q].limit);
+      end
+    end
+  end
+
+  // ===========================================================================
   // Refused copies, as reported by the drop counter pulses of the decision
   // ===========================================================================
 
@@ -386,8 +445,15 @@ module tb_qm;
             q = qof(p, frames[s].tc);
             refused[p]++;
             if (p < NUM_PORTS) refused_class[p][frames[s].tc]++;
-            if (frames[s].tc == 7 && rsv_queue >= 0) begin
+            if (frames[s].tc == 7 && rsv_queue >= 0 && !rsv_raise) begin
               fail($sformatf("scheduled frame %0d refused on port %0d", s, p));
+            end
+            if (rsv_raise && frames[s].tc == 7) begin
+              raise_refused++;
+              if (within_rsv[p]) begin
+                fail($sformatf("scheduled frame %0d refused on port %0d within the reserve in force",
+                               s, p));
+              end
             end
             if (frames[s].must_keep) begin
               fail($sformatf("scheduled frame %0d refused on port %0d within its reserve", s, p));
@@ -417,6 +483,55 @@ module tb_qm;
       for (int r = 0; r < 2 * NUM_BPORTS; r++) begin
         if (int'(u_dut.g_bank[b].u_bank.wait_r[r]) > max_wait) begin
           max_wait = int'(u_dut.g_bank[b].u_bank.wait_r[r]);
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Pops against next-frame reads
+  // ===========================================================================
+
+  // A pop of one class in the cycle that reads another class's next entry, or
+  // while that read waits, would hand the entry to the wrong queue. The
+  // figures show how close the run came.
+  int pop_gap_min;
+  int read_pop_min;
+  int read_wait_max;
+  int pop_near;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_popgap
+    longint last_pop;
+    longint last_read;
+    int     wait_len;
+
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        last_pop  = -1;
+        last_read = -1;
+        wait_len  = 0;
+      end else begin
+        if (u_dut.u_adm.nx_pend_r[p] && !u_dut.u_adm.nx_rd[p]) begin
+          wait_len++;
+          if (wait_len > read_wait_max) begin
+            read_wait_max = wait_len;
+          end
+        end else begin
+          wait_len = 0;
+        end
+        if (u_dut.pop[p]) begin
+          if (last_pop >= 0 && int'(cycle - last_pop) < pop_gap_min) begin
+            pop_gap_min = int'(cycle - last_pop);
+          end
+          if (u_dut.u_adm.nx_pend_r[p]) begin
+            pop_near++;
+          end else if (last_read >= 0 && int'(cycle - last_read) < read_pop_min) begin
+            read_pop_min = int'(cycle - last_read);
+          end
+          last_pop = cycle;
+        end
+        if (u_dut.u_adm.nx_rd[p]) begin
+          last_read = cycle;
         end
       end
     end
@@ -455,9 +570,9 @@ module tb_qm;
       over     = 0;
       reserves = 0;
       for (int q = 0; q <= NUM_QUEUES; q++) begin
-        reserves += int'(qcfg[q].reserve);
-        if (int'(u_dut.u_adm.charge_r[q]) > int'(qcfg[q].reserve)) begin
-          over += int'(u_dut.u_adm.charge_r[q]) - int'(qcfg[q].reserve);
+        reserves += rsv_of(q);
+        if (int'(u_dut.u_adm.charge_r[q]) > rsv_of(q)) begin
+          over += int'(u_dut.u_adm.charge_r[q]) - rsv_of(q);
         end
       end
       pool_size = NUM_CELLS - PART_CELLS - reserves;
@@ -487,9 +602,9 @@ module tb_qm;
       unused   = 0;
       reserves = 0;
       for (int q = 0; q <= NUM_QUEUES; q++) begin
-        reserves += int'(qcfg[q].reserve);
-        if (int'(u_dut.u_adm.charge_r[q]) < int'(qcfg[q].reserve)) begin
-          unused += int'(qcfg[q].reserve) - int'(u_dut.u_adm.charge_r[q]);
+        reserves += rsv_of(q);
+        if (int'(u_dut.u_adm.charge_r[q]) < rsv_of(q)) begin
+          unused += rsv_of(q) - int'(u_dut.u_adm.charge_r[q]);
         end
         if (int'(u_dut.u_adm.charge_r[q]) > rsv_peak[q]) begin
           rsv_peak[q] = int'(u_dut.u_adm.charge_r[q]);
@@ -510,13 +625,15 @@ module tb_qm;
   // ===========================================================================
 
   // The free count and each copy's outcome are worked out from the rule of
-  // the admission section: queue charges of six cycles back plus every draw
-  // queued since, held cells of two cycles back, and Q of the cycle before.
+  // the admission section: queue charges and reserves in force of six cycles
+  // back plus every draw and raise step queued since, held cells of two
+  // cycles back, and Q of the cycle before.
   localparam int RULE_DEPTH = 16;
 
   int     rule_over      [RULE_DEPTH];
   int     rule_draw      [RULE_DEPTH];
   int     rule_charge    [NUM_QUEUES+1];
+  int     rule_rsv       [NUM_QUEUES+1];
   dec_t   rule_dec       [RULE_DEPTH];
   bit     rule_dec_v     [RULE_DEPTH];
   int     rule_next_draw;
@@ -533,12 +650,25 @@ module tb_qm;
       end
       foreach (rule_charge[q]) begin
         rule_charge[q] = 0;
+        rule_rsv[q]    = 0;
       end
       rule_draw_at = -1;
     end else begin
       int slot;
       int over;
       slot = int'(cycle % RULE_DEPTH);
+
+      // A raise step of the cycle before takes from the pool what the queue
+      // did not already hold beyond its reserve
+      foreach (rule_rsv[q]) begin
+        if (rsv_of(q) > rule_rsv[q]) begin
+          int held;
+          held = (rule_charge[q] > rule_rsv[q]) ? rule_charge[q] : rule_rsv[q];
+          if (rsv_of(q) > held) begin
+            rule_draw[(slot+RULE_DEPTH-1)%RULE_DEPTH] += rsv_of(q) - held;
+          end
+        end
+      end
 
       // Admission of a decision taken two cycles ago
       rule_dec_v[slot] = 1'b0;
@@ -554,9 +684,6 @@ module tb_qm;
         for (int i = 1; i <= 6; i++) begin
           free -= rule_draw[(slot+RULE_DEPTH-i)%RULE_DEPTH];
         end
-        foreach (qcfg[q]) begin
-          free -= int'(qcfg[q].reserve);
-        end
         if (free < 0) begin
           free = 0;
         end
@@ -571,11 +698,11 @@ module tb_qm;
             int need;
             bit fit;
             q    = qof(p, int'(d.tc));
-            rsv  = int'(qcfg[q].reserve);
+            rsv  = rule_rsv[q];
             need = ((rule_charge[q] + cells > rsv) ? rule_charge[q] + cells - rsv : 0) -
                    ((rule_charge[q] > rsv) ? rule_charge[q] - rsv : 0);
             // A copy within its reserve with the charge of cycle c draws nothing
-            fit  = int'(u_dut.u_adm.charge_r[q]) + cells <= rsv &&
+            fit  = int'(u_dut.u_adm.charge_r[q]) + cells <= rsv_of(q) &&
                    int'(u_dut.u_adm.charge_r[q]) + cells <= int'(qcfg[q].limit);
             if (fit) begin
               need = 0;
@@ -611,9 +738,8 @@ module tb_qm;
       over = 0;
       foreach (rule_charge[q]) begin
         rule_charge[q] = int'(u_dut.u_adm.charge_r[q]);
-        if (rule_charge[q] > int'(qcfg[q].reserve)) begin
-          over += rule_charge[q] - int'(qcfg[q].reserve);
-        end
+        rule_rsv[q]    = rsv_of(q);
+        over += (rule_charge[q] > rule_rsv[q]) ? rule_charge[q] : rule_rsv[q];
       end
       rule_over[slot] = over;
       rule_draw[slot] = (rule_draw_at == cycle) ? rule_next_draw : 0;
@@ -669,13 +795,13 @@ module tb_qm;
           stored += (frames[s].data.size() + 63) / 64;
         end
       end
-      reserves += int'(qcfg[q].reserve);
+      reserves += rsv_of(q);
       if (!known) begin
         exact = 1'b0;
         continue;
       end
-      if (want > int'(qcfg[q].reserve)) begin
-        over += want - int'(qcfg[q].reserve);
+      if (want > rsv_of(q)) begin
+        over += want - rsv_of(q);
       end
       if (int'(stat.depth[q]) != want) begin
         stat_errors++;
@@ -919,18 +1045,25 @@ module tb_qm;
   // Scheduled frames into the reserved class of the congested port, sent once
   // best-effort traffic has filled the shared pool
   task automatic reserve_traffic();
+    if (rsv_raise) begin
+      raise_reserve();
+    end
     while (cycle < 20000) begin
       @(negedge clk);
     end
-    for (int n = 0; n < 12; n++) begin
+    for (int n = 0; n < (rsv_raise ? 24 : 12); n++) begin
       int s;
+      // Second batch once the congested port sends again
+      while (n >= 12 && cycle < 62000) begin
+        @(negedge clk);
+      end
       s = new_frame(0, 1000, 1 << 1, 7, 1'b0, FERR_NONE, 1'b0);
       // Decisions at byte 64, at byte 182 and at the latest byte
       if (n % 3 == 1) begin
         frames[s].dec_at = 182;
       end else if (n % 3 == 2) begin
         frames[s].dec_at = LATE_DEC_BYTE;
-        frames[s].latest = 1'b1;
+        frames[s].latest = !rsv_raise;
       end
       plan_q[0].push_back(s);
       sent_frames++;
@@ -938,6 +1071,41 @@ module tb_qm;
       repeat (10) @(negedge clk);
     end
     reserve_done = 1'b1;
+  endtask
+
+  // The reserve of the scheduled class is raised from 0 while the pool has
+  // no free cell. It must not be in force at once, and it must be complete
+  // once the congested port has drained.
+  task automatic raise_reserve();
+    int low;
+    while (cycle < 19000) begin
+      @(negedge clk);
+    end
+    if (stat.free != 0) begin
+      fail($sformatf("pool holds %0d free cells at the raise, not 0", stat.free));
+    end
+    qcfg[rsv_queue].reserve = 12'(rsv_cells);
+    raise_at = int'(cycle);
+    low = 0;
+    repeat (200) begin
+      @(negedge clk);
+      if (rsv_of(rsv_queue) < rsv_cells) begin
+        low++;
+      end
+    end
+    $display("tb_qm: reserve raised to %0d at cycle %0d, %0d in force 200 cycles later", rsv_cells,
+             raise_at, rsv_of(rsv_queue));
+    if (low == 0) begin
+      fail("reserve raised under a full pool was in force at once");
+    end
+    fork
+      begin
+        while (rsv_of(rsv_queue) < rsv_cells) begin
+          @(negedge clk);
+        end
+        $display("tb_qm: reserve of %0d in force at cycle %0d", rsv_cells, cycle);
+      end
+    join_none
   endtask
 
   // Minimum frames from a port whose MAX_LEN charges one cell, which take the
@@ -1084,6 +1252,42 @@ module tb_qm;
     end
   end
 
+  // Frames of 184 down to 64 bytes end in the same cycle on every MAC lane, so
+  // their status records queue at the status RAM, and each is followed at the
+  // minimum gap by a runt of one to six bytes. The longer frames are read
+  // cut-through while they are received.
+  task automatic runt_close_traffic(int lane);
+    for (int n = 0; n < 48; n++) begin
+      int frame;
+      int runt;
+      frame = new_frame(lane, 184 - 8 * (n % 16), 1 << ((lane + 1 + n % 7) % NUM_PORTS), 0, 1'b0,
+                        FERR_NONE, 1'b0);
+      runt  = new_frame(lane, 12, 0, 0, 1'b1, FERR_RUNT, 1'b0);
+      while (frames[runt].data.size() > 1 + n % 6) begin
+        void'(frames[runt].data.pop_back());
+      end
+      plan_q[lane].push_back(frame);
+      plan_q[lane].push_back(runt);
+      sent_frames += 2;
+      send_beats(lane, frame);
+      // One idle beat and the preamble
+      repeat (2 + n % 2) @(negedge clk);
+      send_beats(lane, runt);
+      repeat (6) @(negedge clk);
+    end
+  endtask
+
+  // Runt ends while the status of the frame before is still waiting
+  for (genvar l = 0; l < NUM_PORTS; l++) begin : g_runt_wait
+    always @(posedge clk) begin
+      if (rst_n && u_dut.g_wr[l].u_wr.beat_v && u_dut.g_wr[l].u_wr.i_beat.eof &&
+          u_dut.g_wr[l].u_wr.end_r &&
+          !(u_dut.g_wr[l].u_wr.o_stat_req && u_dut.g_wr[l].u_wr.i_stat_gnt)) begin
+        runt_waits++;
+      end
+    end
+  end
+
   // Full-size frames from one port into a queue with a limit and then into a
   // queue that only has the shared pool left
   task automatic limit_traffic();
@@ -1172,11 +1376,11 @@ module tb_qm;
       burst_traffic(lane);
       return;
     end
-    if (test_name == "reserve" && lane == 0) begin
+    if ((test_name == "reserve" || rsv_raise) && lane == 0) begin
       reserve_traffic();
       return;
     end
-    if (test_name == "reserve" && lane == 2) begin
+    if ((test_name == "reserve" || rsv_raise) && lane == 2) begin
       pool_fill_traffic(lane);
       return;
     end
@@ -1202,6 +1406,10 @@ module tb_qm;
       if (lane == 0) begin
         runt_late_traffic();
       end
+      return;
+    end
+    if (runt_close != 0) begin
+      runt_close_traffic(lane);
       return;
     end
     for (int n = 0; n < count; n++) begin
@@ -1589,7 +1797,12 @@ module tb_qm;
     host_frames = -1;
     host_long_pct = 0;
     short_sof = 0;
+    pop_gap_min = 1 << 30;
+    read_pop_min = 1 << 30;
     reserve_all = 1'b0;
+    rsv_raise = 1'b0;
+    raise_at = 0;
+    raise_refused = 0;
     sof_storm = 1'b0;
     eg_gap_max = 4;
     all_done = 0;
@@ -1641,6 +1854,12 @@ module tb_qm;
         runt_test = 1;
         host_in   = 0;
       end
+      "runt_close": begin
+        runt_close = 1;
+        host_in    = 0;
+        ready_pct  = 100;
+        eg_gap_max = 0;
+      end
       "reset": begin
         reset_at  = 3000;
         mcast_pct = 30;
@@ -1671,6 +1890,17 @@ module tb_qm;
         ready_pct   = 100;
         eg_gap_max  = 0;
       end
+      "pop_close": begin
+        num_frames  = 80;
+        min_len     = 64;
+        max_len     = 64;
+        mcast_pct   = 100;
+        err_pct     = 50;
+        ready_pct   = 100;
+        eg_gap_max  = 0;
+        block_until = 1500;
+        block_mask  = 8'hFF;
+      end
       "reserve_all": begin
         reserve_all  = 1'b1;
         block_until  = 70000;
@@ -1678,6 +1908,19 @@ module tb_qm;
         expect_drops = 1;
         ready_pct    = 100;
         watchdog     = 300000;
+      end
+      "reserve_raise": begin
+        rsv_raise     = 1'b1;
+        num_frames    = 60;
+        min_len       = 1000;
+        max_len       = 1518;
+        block_until   = 60000;
+        block_mask    = 8'h02;
+        be_queue_port = 1;
+        rsv_queue     = 1 * NUM_TC + 7;
+        rsv_cells     = 200;
+        expect_drops  = 1;
+        watchdog      = 300000;
       end
       "reserve": begin
         num_frames    = 60;
@@ -1720,7 +1963,7 @@ module tb_qm;
       qcfg[qof(7, 7)].reserve = 12'(NUM_CELLS - PART_CELLS - 121);
     end
     if (rsv_queue >= 0) begin
-      qcfg[rsv_queue].reserve = 12'(rsv_cells);
+      qcfg[rsv_queue].reserve = rsv_raise ? '0 : 12'(rsv_cells);
       qcfg[qof(1, 0)].limit   = 12'd4095;
     end
     if (reserve_all) begin
@@ -1734,7 +1977,7 @@ module tb_qm;
       port_cfg[p].rx_en   = 1'b1;
       port_cfg[p].tx_en   = 1'b1;
     end
-    if (test_name == "reserve") begin
+    if (test_name == "reserve" || rsv_raise) begin
       port_cfg[2].max_len = LEN_W'(64);
     end
     if (reserve_all) begin
@@ -1913,6 +2156,18 @@ module tb_qm;
     if (stat_checks == 0 || stat_free_checks == 0) begin
       fail("buffer status never compared");
     end
+    if (rsv_raise) begin
+      $display("tb_qm: %0d scheduled copies refused while the raise was incomplete", raise_refused);
+      if (raise_at == 0) begin
+        fail("reserve never raised");
+      end
+      foreach (qcfg[q]) begin
+        if (rsv_of(q) != int'(qcfg[q].reserve)) begin
+          fail($sformatf("queue %0d reserve in force %0d after drain, QCFG holds %0d", q, rsv_of(q),
+                         qcfg[q].reserve));
+        end
+      end
+    end
     if (reserve_all) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (rsv_peak[qof(p, 7)] < ALL_RESERVE) begin
@@ -1951,6 +2206,12 @@ module tb_qm;
         test_name, seed, sent_frames, delivered, skipped, refused.sum(), max_first, max_wait,
         cycle);
     $display("tb_qm: %0d MAC starts of frame with fewer than %0d cells", short_sof, SPARE_CELLS);
+    $display(
+        "tb_qm: pops of a port at least %0d cycles apart, at least %0d cycles after a next-frame read, %0d with a read pending, reads deferred at most %0d cycles",
+        pop_gap_min, read_pop_min, pop_near, read_wait_max);
+    if (test_name == "pop_close" && (read_wait_max == 0 || pop_gap_min > 6)) begin
+      fail("no deferred next-frame read and no pops six cycles apart");
+    end
     $display("tb_qm: charges beyond the reserves peaked at %0d of %0d pool cells", pool_peak,
              pool_size);
     if (pool_excess != 0) begin
@@ -1962,6 +2223,12 @@ module tb_qm;
       $display("tb_qm: %0d runt ends met a late drop decision", runt_meets);
       if (runt_meets == 0) begin
         fail("no runt ended in the cycle of a late drop decision");
+      end
+    end
+    if (runt_close != 0) begin
+      $display("tb_qm: %0d runt ends met a status record still waiting", runt_waits);
+      if (runt_waits == 0) begin
+        fail("no runt ended while the status of the frame before waited");
       end
     end
     if (rule_checked == 0 && sent_frames != 0) begin
