@@ -41,7 +41,7 @@ module zt_qm_adm
 
     // Free list and writers' stores, for the spare invariant only
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic [     CELL_W:0]              i_free_count,
+    input logic [      CELL_W:0]              i_free_count,
     input logic [NUM_BPORTS-1:0][STORE_W-1:0] i_owed,
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -75,33 +75,69 @@ module zt_qm_adm
   // Queue state
   // ===========================================================================
 
-  logic        [NQ-1:0][    CELL_W:0] cnt_r;
-  logic        [NQ-1:0][  CELL_W-1:0] head_r;
-  logic        [NQ-1:0][  CELL_W-1:0] tail_r;
-  logic        [NQ-1:0][  PORT_W-1:0] hport_r;
-  head_state_e [NQ-1:0]               hst_r;
-  logic        [NQ-1:0]               hknown_r;
-  logic        [NQ-1:0][   LEN_W-1:0] hlen_r;
-  ferr_e       [NQ-1:0]               herr_r;
-  logic        [NQ-1:0][CHARGE_W-1:0] charge_r;
+  logic        [        NQ-1:0][    CELL_W:0] cnt_r;
+  logic        [        NQ-1:0][  CELL_W-1:0] head_r;
+  logic        [        NQ-1:0][  CELL_W-1:0] tail_r;
+  logic        [        NQ-1:0][  PORT_W-1:0] hport_r;
+  head_state_e [        NQ-1:0]               hst_r;
+  logic        [        NQ-1:0]               hknown_r;
+  logic        [        NQ-1:0][   LEN_W-1:0] hlen_r;
+  ferr_e       [        NQ-1:0]               herr_r;
+  logic        [        NQ-1:0][CHARGE_W-1:0] charge_r;
+
+  // Commit of admission
+  logic                                       commit;
+  logic        [NUM_BPORTS-1:0]               copy;
+  logic        [    CELL_W-1:0]               commit_id;
+  logic        [    PORT_W-1:0]               commit_port;
+  logic        [      TC_W-1:0]               commit_tc;
+  logic        [   NCELL_W-1:0]               commit_cells;
+  logic                                       next_valid;
+  logic        [    CELL_W-1:0]               next_id;
+  logic        [    PORT_W-1:0]               next_port;
+  logic                                       commit_live_r;
+  logic                                       commit_known_r;
+  logic        [     LEN_W-1:0]               commit_len_r;
+  ferr_e                                      commit_err_r;
 
   // ===========================================================================
   // Head view
   // ===========================================================================
 
-  logic        [NQ-1:0]               hvalid;
+  logic        [        NQ-1:0]               hvalid;
+  logic        [        NQ-1:0]               bypass;
 
+  // A copy committed to an empty queue of a MAC port is shown as its head in
+  // the cycle of its commit, one cycle before the head registers are written.
+  // Only a frame that its writer held in stage 2 is shown, because its head
+  // state in the next cycle is then known a cycle ahead, exactly as the
+  // registers will hold it. A reader granted in that cycle pops the frame
+  // straight through, and the queue stays empty.
   always_comb begin
     for (int q = 0; q < NQ; q++) begin
       hvalid[q] = (cnt_r[q] != '0) && (hst_r[q] == H_READY) &&
                   ((hport_r[q] != PORT_W'(HOST_PORT)) || hknown_r[q]);
+    end
+    bypass = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int t = 0; t < NUM_TC; t++) begin
+        bypass[p*NUM_TC+t] = commit_live_r && copy[p] && (commit_tc == TC_W'(t)) &&
+                             (cnt_r[p*NUM_TC+t] == '0);
+      end
     end
     o_head = '0;
     for (int p = 0; p < NUM_BPORTS; p++) begin
       for (int t = 0; t < NUM_TC; t++) begin
         logic [QIDX_W-1:0] q;
         q = qidx(p, TC_W'(t));
-        if ((p != HOST_PORT) || (t == 0)) begin
+        if (bypass[q]) begin
+          o_head[p][t].valid = 1'b1;
+          o_head[p][t].id    = commit_id;
+          o_head[p][t].port  = commit_port;
+          o_head[p][t].known = commit_known_r;
+          o_head[p][t].len   = commit_len_r;
+          o_head[p][t].err   = commit_err_r;
+        end else if ((p != HOST_PORT) || (t == 0)) begin
           o_head[p][t].valid = hvalid[q];
           o_head[p][t].id    = head_r[q];
           o_head[p][t].port  = hport_r[q];
@@ -113,9 +149,14 @@ module zt_qm_adm
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int t = 0; t < NUM_TC; t++) begin
-        o_qhead[p][t].valid     = hvalid[p*NUM_TC+t];
-        o_qhead[p][t].len_known = hknown_r[p*NUM_TC+t];
-        o_qhead[p][t].len       = hlen_r[p*NUM_TC+t];
+        o_qhead[p][t].valid = hvalid[p*NUM_TC+t] || bypass[p*NUM_TC+t];
+        if (bypass[p*NUM_TC+t]) begin
+          o_qhead[p][t].len_known = commit_known_r;
+          o_qhead[p][t].len       = commit_len_r;
+        end else begin
+          o_qhead[p][t].len_known = hknown_r[p*NUM_TC+t];
+          o_qhead[p][t].len       = hlen_r[p*NUM_TC+t];
+        end
       end
     end
   end
@@ -124,19 +165,13 @@ module zt_qm_adm
   // Admission and pool
   // ===========================================================================
 
-  logic signed [    POOL_W-1:0]                avail;
-  logic                                        commit;
-  logic        [NUM_BPORTS-1:0]                copy;
-  logic        [    CELL_W-1:0]                commit_id;
-  logic        [    PORT_W-1:0]                commit_port;
-  logic        [      TC_W-1:0]                commit_tc;
-  logic        [   NCELL_W-1:0]                commit_cells;
+  logic signed [POOL_W-1:0]                avail;
 
   // Reserves in force
-  logic        [        NQ-1:0][RESERVE_W-1:0] reserve;
-  logic                                        step_hold;
-  logic        [    POOL_W-1:0]                step_room;
-  logic        [    DRAW_W-1:0]                step_cells;
+  logic        [    NQ-1:0][RESERVE_W-1:0] reserve;
+  logic                                    step_hold;
+  logic        [POOL_W-1:0]                step_room;
+  logic        [DRAW_W-1:0]                step_cells;
 
   zt_qm_rsv u_rsv (
       .i_clk       (i_clk),
@@ -180,6 +215,9 @@ module zt_qm_adm
       .o_dec_data    (o_dec_data),
       .o_drop_no_cell(o_drop_no_cell),
       .o_drop_tc     (o_drop_tc),
+      .o_next_valid  (next_valid),
+      .o_next_id     (next_id),
+      .o_next_port   (next_port),
       .o_commit      (commit),
       .o_copy        (copy),
       .o_commit_id   (commit_id),
@@ -429,6 +467,51 @@ module zt_qm_adm
     end
   end
 
+  // Head state of the frame of stage 2 in the commit cycle, for the bypass.
+  // It follows the rule of a new head below, one cycle ahead. A frame in its
+  // writer's current slot moves to the ending slot, never straight out of
+  // the writer, so its length is still unknown then. A frame in the ending
+  // slot stays there until its status write is granted, and a grant in
+  // stage 2 gives its final status in the commit cycle. A frame already out
+  // of its writer is known if it is the last final status of its writer in
+  // the commit cycle.
+  logic       [PORT_SLOTS-1:0] stat_gnt_of;
+  desc_stat_t [PORT_SLOTS-1:0] stat_data_of;
+  wr_fin_t                     next_last_fin;
+  logic                        next_cur;
+  logic                        next_end;
+  logic                        next_last;
+  logic                        next_known;
+
+  always_comb begin
+    stat_gnt_of  = '0;
+    stat_data_of = '0;
+    for (int p = 0; p < NUM_BPORTS; p++) begin
+      stat_gnt_of[p]  = o_stat_gnt[p];
+      stat_data_of[p] = i_stat_data[p];
+    end
+    next_last_fin = fin_of[next_port].valid ? fin_of[next_port] : last_fin_of[next_port];
+    next_cur = prog_of[next_port].active && (prog_of[next_port].id == next_id);
+    next_end = prog_end_of[next_port].active && (prog_end_of[next_port].id == next_id);
+    next_last = next_last_fin.valid && (next_last_fin.id == next_id);
+    next_known = !next_cur && (next_end ? stat_gnt_of[next_port] : next_last);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      commit_live_r  <= 1'b0;
+      commit_known_r <= 1'b0;
+      commit_len_r   <= '0;
+      commit_err_r   <= FERR_NONE;
+    end else begin
+      commit_live_r  <= next_valid && (next_cur || next_end || next_last) &&
+                        ((next_port != PORT_W'(HOST_PORT)) || next_known);
+      commit_known_r <= next_known;
+      commit_len_r <= next_end ? stat_data_of[next_port].len : next_last_fin.len;
+      commit_err_r <= next_end ? stat_data_of[next_port].err : next_last_fin.err;
+    end
+  end
+
   // Head of a queue changes to frame (id, port). Its length is unknown while
   // the writer still stores it, is taken from the final status if the writer
   // has recorded it, and is read from the status RAM otherwise.
@@ -477,6 +560,7 @@ module zt_qm_adm
         logic [    TC_W-1:0] t;
         logic                pop;
         logic                enq;
+        logic                through;
         logic [    CELL_W:0] cnt;
         logic [CHARGE_W-1:0] charge;
         logic                new_head;
@@ -488,6 +572,7 @@ module zt_qm_adm
         t        = (q == HOST_QUEUE) ? '0 : qsel[TC_W-1:0];
         pop      = i_pop[p] && ((q == HOST_QUEUE) || (i_pop_tc[p] == t));
         enq      = copy[p] && ((q == HOST_QUEUE) || (commit_tc == t));
+        through  = pop && bypass[q];
         cnt      = cnt_r[q];
         new_head = 1'b0;
         nh_id    = commit_id;
@@ -536,8 +621,9 @@ module zt_qm_adm
           nh_port  = nx_q[p].port;
         end
 
-        // Pop and enqueue
-        if (pop) begin
+        // Pop and enqueue, the charge of a frame popped straight through
+        // stays
+        if (pop && !through) begin
           cnt = cnt - (CELL_W + 1)'(1);
           if (cnt != '0) begin
             hst_r[q]     <= H_WAIT;
@@ -546,7 +632,7 @@ module zt_qm_adm
             nx_addr_r[p] <= head_r[q];
           end
         end
-        if (enq) begin
+        if (enq && !through) begin
           if (cnt == '0) begin
             new_head = 1'b1;
             nh_id    = commit_id;
@@ -561,7 +647,7 @@ module zt_qm_adm
           logic stored;
           logic fin_now;
           logic fin_hit;
-          stored  = in_writer(nh_id, nh_port, prog_of, prog_end_of);
+          stored = in_writer(nh_id, nh_port, prog_of, prog_end_of);
           fin_now = fin_of[nh_port].valid && (fin_of[nh_port].id == nh_id);
           fin_hit = !stored && (fin_now ||
                                 (last_fin_of[nh_port].valid && (last_fin_of[nh_port].id == nh_id)));
@@ -667,6 +753,28 @@ module zt_qm_adm
     a_charge_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       charge_r[q] <= CHARGE_W'(NUM_CELLS * 2));
+  end
+
+  // A head shown by the bypass is valid from the next cycle with the status
+  // that the bypass showed, unless it was popped straight through
+  for (genvar q = 0; q < NUM_PORTS * NUM_TC; q++) begin : g_bypass
+    localparam int P = q / NUM_TC;
+    localparam int T = q % NUM_TC;
+
+    a_bypass_head :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      bypass[q] && !(i_pop[P] && (i_pop_tc[P] == TC_W'(T))) |=>
+      hvalid[q] && (hknown_r[q] == $past(
+        commit_known_r
+    )) && (!hknown_r[q] || ((hlen_r[q] == $past(
+        commit_len_r
+    )) && (herr_r[q] == $past(
+        commit_err_r
+    )))));
+
+    a_bypass_through :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      bypass[q] && i_pop[P] && (i_pop_tc[P] == TC_W'(T)) |=> (cnt_r[q] == '0));
   end
 
   for (genvar p = 0; p < NUM_BPORTS; p++) begin : g_port

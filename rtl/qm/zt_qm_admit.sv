@@ -30,6 +30,11 @@ module zt_qm_admit
     output logic      [NUM_BPORTS-1:0] o_drop_no_cell,
     output logic      [      TC_W-1:0] o_drop_tc,
 
+    // Decision in stage 2, committed in the next cycle
+    output logic              o_next_valid,
+    output logic [CELL_W-1:0] o_next_id,
+    output logic [PORT_W-1:0] o_next_port,
+
     // Admitted copies
     output logic                  o_commit,
     output logic [NUM_BPORTS-1:0] o_copy,
@@ -262,6 +267,10 @@ module zt_qm_admit
       end
     end
   end
+
+  assign o_next_valid   = s2_v_r;
+  assign o_next_id      = s2_r.id;
+  assign o_next_port    = s2_r.in_port;
 
   assign o_commit       = s3_v_r;
   assign o_copy         = s3_v_r ? s3_admit_r : '0;
