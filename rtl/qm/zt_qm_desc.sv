@@ -15,7 +15,7 @@ module zt_qm_desc
     input  desc_sof_t [NUM_BPORTS-1:0]             i_sof_data,
     output logic      [NUM_BPORTS-1:0]             o_sof_gnt,
 
-    // Decision, always accepted
+    // Decision, always accepted and written within a cycle
     input logic                   i_dec_we,
     input logic      [CELL_W-1:0] i_dec_id,
     input desc_dec_t              i_dec_data,
@@ -38,14 +38,25 @@ module zt_qm_desc
   logic      [CELL_W-1:0] sof_id;
   desc_sof_t              sof_data;
 
-  // Reads of both RAMs go together and wait for a decision write. Start
-  // records go ahead of the reads once a record has been refused for
-  // SOF_DENY_LIMIT cycles in a row, so each write is at most SOF_DENY_LIMIT
-  // cycles after the previous one and a record waits at most SOF_WAIT_BOUND
-  // cycles whatever the readers do. Reads keep their place otherwise, which
-  // keeps a first read off the cut-through path.
-  logic [1:0] deny_r;
-  logic       write_first;
+  // Reads of both RAMs go together. Start records go ahead of the reads once
+  // a record has been refused for SOF_DENY_LIMIT cycles in a row, so each
+  // write is at most SOF_DENY_LIMIT cycles after the previous one and a
+  // record waits at most SOF_WAIT_BOUND cycles whatever the readers do. Reads
+  // keep their place otherwise, which keeps a first read off the cut-through
+  // path.
+  logic      [       1:0] deny_r;
+  logic                   write_first;
+
+  // A decision write that meets a read is held for one cycle and then goes
+  // ahead of the reads. Decisions come at least three cycles apart, and the
+  // descriptor of a frame is read no sooner than the cycle after its
+  // decision, which then finds the held write done.
+  logic                   hold_v_r;
+  logic      [CELL_W-1:0] hold_id_r;
+  desc_dec_t              hold_data_r;
+  logic                   dec_wr;
+  logic      [CELL_W-1:0] dec_wr_id;
+  desc_dec_t              dec_wr_data;
 
   assign write_first = (deny_r >= 2'(SOF_DENY_LIMIT));
 
@@ -64,7 +75,7 @@ module zt_qm_desc
   ) u_start_rr (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_en   (!i_dec_we && !write_first),
+      .i_en   (!hold_v_r && !write_first),
       .i_req  (i_start_req),
       .o_gnt  (o_start_gnt)
   );
@@ -97,6 +108,30 @@ module zt_qm_desc
   end
 
   // ===========================================================================
+  // Held decision write
+  // ===========================================================================
+
+  always_comb begin
+    dec_wr      = hold_v_r || (i_dec_we && !rd_any);
+    dec_wr_id   = hold_v_r ? hold_id_r : i_dec_id;
+    dec_wr_data = hold_v_r ? hold_data_r : i_dec_data;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_v_r    <= 1'b0;
+      hold_id_r   <= '0;
+      hold_data_r <= '0;
+    end else begin
+      hold_v_r <= i_dec_we && rd_any;
+      if (i_dec_we) begin
+        hold_id_r   <= i_dec_id;
+        hold_data_r <= i_dec_data;
+      end
+    end
+  end
+
+  // ===========================================================================
   // RAMs
   // ===========================================================================
 
@@ -118,10 +153,10 @@ module zt_qm_desc
       .WIDTH(DEC_W)
   ) u_dec_ram (
       .i_clk  (i_clk),
-      .i_en   (rd_any || i_dec_we),
-      .i_we   (i_dec_we),
-      .i_addr (i_dec_we ? i_dec_id : rd_id),
-      .i_wdata(i_dec_data),
+      .i_en   (rd_any || dec_wr),
+      .i_we   (dec_wr),
+      .i_addr (dec_wr ? dec_wr_id : rd_id),
+      .i_wdata(dec_wr_data),
       .i_wmask({DEC_W{1'b1}}),
       .o_rdata(o_dec_q)
   );
@@ -137,7 +172,14 @@ module zt_qm_desc
 
   a_one_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(rd_any && sof_we) && !(rd_any && i_dec_we));
+    !(rd_any && sof_we) && !(rd_any && dec_wr));
+
+  a_hold_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_v_r |-> !i_dec_we && !rd_any);
+
+  a_read_after_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rd_any && i_dec_we |-> (rd_id != i_dec_id));
 `endif
 
 endmodule
