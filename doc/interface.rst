@@ -530,23 +530,29 @@ Stage                                             Probe points                  
 ================================================  ===================================  =======  ========
 Preamble and SFD in, receive CDC and alignment    First ``rx_dv`` to first core beat   8        10
 Bytes 0 to 63 in, decision, arbitration           First core beat to decision          37       36
-Enqueue                                           Decision to queue head valid         1        5
+Enqueue                                           Decision to queue head valid         1        4
 Selection                                         Queue head valid to grant            1        1
-First read with priority at its bank              Grant to first buffer word           2        4
+First read with priority at its bank              Grant to first buffer word           2        3
 Lane                                              First buffer word to first beat      2        3
 Transmit pipeline to first preamble byte          First beat to first ``tx_en``        2        1
-Total                                                                                  53       59
+Total                                                                                  53       57
 ================================================  ===================================  =======  ========
 
 The stage figures are taken at core clock edges, each as its own worst frame,
 so they do not add up exactly to the figure at the pins. At the pins the worst
-frame takes 924.0 ns (57.8 cycles), which meets the target by 76.0 ns. The
-enqueue takes 4 cycles more than planned, because a decision passes three
-admission stages before its queue head is shown and can wait a cycle behind the
-decision before it. The first read takes 2 more, because the word passes the
-bank request, the RAM and the output FIFO registers, and the descriptor read
-can wait a cycle for a decision write to the same RAM. The receive path takes
-2 more, while the arbitration and the transmit pipeline take 2 fewer.
+frame takes 893.1 ns (55.8 cycles), which meets the target by 106.9 ns.
+
+The enqueue takes 3 cycles more than planned. A decision passes the three
+stages of admission, and a copy queued to an empty queue of a MAC port is shown
+as its head in the cycle in which it is queued (cycle c + 1 of section 4.6),
+a cycle before the head registers hold it. A decision that comes two cycles
+after the one before waits a further cycle, because admission takes at most one
+decision in three cycles. The first read takes 1 more, because the word passes
+the bank request, the RAM and the output FIFO registers. The descriptor read
+goes out with the first bank read, and a decision write that meets a
+descriptor read is held for one cycle, so a read waits for a decision write
+only when another read met it in the cycle before. The receive path takes 2
+more, while the arbitration and the transmit pipeline take 2 fewer.
 
 4.9 Ingress waits
 -----------------
