@@ -339,7 +339,10 @@ frame must arrive whole. In the case ``runt_close`` frames end in the same cycle
 on every MAC lane, so that their status records queue at the status RAM, and
 each is followed at the minimum gap by a runt of one to six bytes. The longer
 frames are read cut-through, every frame must arrive whole, and at least one
-runt must end while the status of the frame before it still waits. After every
+runt must end while the status of the frame before it still waits. In the case
+``host_long`` three host frames in ten are longer than 1,996 data bytes, so the
+host adapter cuts them at 2,000 bytes, and each is dropped by its decision at
+byte 64. No other frame may be refused or cut. After every
 quiet spell of 64 cycles the buffer status (``o_stat``) is compared with the
 testbench's own count: each queue's charge from the lengths of its queued
 frames, and the free count from those charges once the free list holds every

@@ -1455,7 +1455,8 @@ module tb_qm;
           drop = 1'b1;
         end
       end else if (wire_len < 128 && int'($urandom_range(0, 99)) < late_dec_pct) begin
-        late = 1'b1;
+        // A long host frame passes its decision point long before its end
+        late = !long_host;
       end
       s = new_frame(lane, len, pick_dest(lane, int'($urandom_range(0, 99)) < mcast_pct), tc, drop,
                     err, late);
