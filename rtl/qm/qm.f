@@ -4,6 +4,10 @@ rtl/qm/zt_qm_bank.sv
 rtl/qm/zt_qm_free.sv
 rtl/qm/zt_qm_link.sv
 rtl/qm/zt_qm_desc.sv
+rtl/qm/zt_qm_store.sv
+rtl/qm/zt_qm_stage.sv
+rtl/qm/zt_qm_end.sv
+rtl/qm/zt_qm_late.sv
 rtl/qm/zt_qm_wr.sv
 rtl/qm/zt_qm_rd.sv
 rtl/qm/zt_qm_ecnt.sv

@@ -113,6 +113,7 @@ module zt_qm
   walk_rel_t                                walk_rel;
   logic       [NUM_BPORTS-1:0][STORE_W-1:0] owed;
   logic       [NUM_BPORTS-1:0]              nocell;
+  logic       [NUM_BPORTS-1:0]              wr_busy;
 
   logic                                     dec_we;
   logic       [    CELL_W-1:0]              dec_id;
@@ -159,7 +160,7 @@ module zt_qm
   logic htx_ready;
 
   assign htx_ready = ready && i_core_ready && !(host_beat.valid && host_beat.eof) &&
-                     (prog[HOST_PORT].active || !alloc_req[HOST_PORT]);
+                     (wr_busy[HOST_PORT] || !alloc_req[HOST_PORT]);
 
 
   zt_qm_htx u_htx (
@@ -233,7 +234,8 @@ module zt_qm
         .o_rel       (wr_rel[p]),
         .i_rel_gnt   (wr_rel_gnt[p]),
         .o_owed      (owed[p]),
-        .o_nocell    (nocell[p])
+        .o_nocell    (nocell[p]),
+        .o_busy      (wr_busy[p])
     );
   end
 

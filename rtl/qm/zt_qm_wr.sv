@@ -54,6 +54,7 @@ module zt_qm_wr
     output wr_prog_t o_prog,
     output wr_prog_t o_prog_end,
     output wr_fin_t  o_fin,
+    output logic     o_busy,
 
     // Decision outcome and follow-up
     input  dec_note_t i_note,
@@ -66,28 +67,17 @@ module zt_qm_wr
     output logic o_nocell
 );
 
-  localparam int STAGE = 3;
   localparam int SPARES = STORE_CELLS;
   localparam int UNDEC = UNDECIDED_CELLS;
   localparam int UNDEC_W = $clog2(UNDEC + 1);
-
-  // Owner of a staged word
-  typedef enum logic [1:0] {
-    OWN_FRAME = 2'd0,
-    OWN_END   = 2'd1,
-    OWN_RUNT  = 2'd2
-  } own_e;
 
   // ===========================================================================
   // State
   // ===========================================================================
 
-  logic      [    SPARES-1:0][CELL_W-1:0] spare_r;
-  logic      [    SPARES-1:0]             spare_ok_r;
   logic      [    CELL_W-1:0]             wcell_r;
   logic      [   NCELL_W-1:0]             held_r;
   logic      [     UNDEC-1:0][CELL_W-1:0] held_id_r;
-  logic      [   STORE_W-1:0]             owed_r;
 
   logic                                   in_frame_r;
   logic                                   busy_r;
@@ -98,13 +88,6 @@ module zt_qm_wr
   logic      [    WIDX_W-1:0]             widx_r;
   logic      [   NCELL_W-1:0]             cells_r;
   logic      [    WIDX_W-1:0]             words_r;
-
-  logic      [     STAGE-1:0][WORD_W-1:0] st_data_r;
-  logic      [     STAGE-1:0][CELL_W-1:0] st_cell_r;
-  logic      [     STAGE-1:0][WIDX_W-1:0] st_widx_r;
-  own_e      [     STAGE-1:0]             st_own_r;
-  logic      [           1:0]             st_cnt_r;
-  logic                                   req_on_r;
 
   logic                                   link_busy_r;
   logic      [    CELL_W-1:0]             link_addr_r;
@@ -117,171 +100,503 @@ module zt_qm_wr
   logic      [      TC_W-1:0]             tc_r;
   logic      [   NCELL_W-1:0]             dnmax_r;
 
-  logic      [ OLD_SLOTS-1:0]             old_v_r;
-  logic      [ OLD_SLOTS-1:0][CELL_W-1:0] old_id_r;
-  logic      [ OLD_SLOTS-1:0][NCELL_W-1:0] old_cells_r;
-  logic      [ OLD_SLOTS-1:0][UNDEC-1:0][CELL_W-1:0] old_ids_r;
-
-  // The head cell of a dropped frame goes back to the store once its status
-  // is recorded, because the head names the frame
-  logic                                   end_back_r;
-  logic      [    CELL_W-1:0]             end_back_id_r;
-  logic                                   old_back_r;
-  logic      [    CELL_W-1:0]             old_back_id_r;
-
-  logic                                   end_r;
-  logic      [    CELL_W-1:0]             end_id_r;
-  logic      [     LEN_W-1:0]             end_len_r;
-  ferr_e                                  end_err_r;
-  logic      [    WIDX_W-1:0]             end_words_r;
-
   logic                                   sof_pend_r;
   logic      [    CELL_W-1:0]             sof_id_r;
   desc_sof_t                              sof_data_r;
 
   rel_t                                   rel_r;
   frame_id_t                              fid_r;
-  wr_fin_t                                fin_r;
   logic                                   nocell_r;
 
   // ===========================================================================
-  // Requests
+  // Staged words
   // ===========================================================================
 
-  logic                                   head_first;
-  logic                                   bank_block;
+  logic                                   push;
+  logic      [    WORD_W-1:0]             push_data;
+  logic      [    CELL_W-1:0]             push_cell;
+  logic      [    WIDX_W-1:0]             push_widx;
+  logic                                   close;
+  logic                                   close_runt;
+  logic                                   frame_written;
+  logic                                   end_written;
   logic                                   end_staged;
 
-  // The first word of a cell waits for the link into that cell, so a reader
-  // that finds the word written also finds the link.
-  assign head_first = (st_widx_r[0][1:0] == 2'd0) && (st_widx_r[0] != '0);
-  assign bank_block = head_first && link_busy_r && !req_on_r;
+  zt_qm_stage #(
+      .PORT(PORT)
+  ) u_stage (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_push         (push),
+      .i_push_data    (push_data),
+      .i_push_cell    (push_cell),
+      .i_push_widx    (push_widx),
+      .i_close        (close),
+      .i_runt         (close_runt),
+      .i_link_busy    (link_busy_r),
+      .o_bank_req     (o_bank_req),
+      .o_bank_data    (o_bank_data),
+      .i_bank_gnt     (i_bank_gnt),
+      .o_frame_written(frame_written),
+      .o_end_written  (end_written),
+      .o_end_staged   (end_staged)
+  );
 
-  // The status waits until every staged word of its frame is written
-  always_comb begin
-    end_staged = 1'b0;
-    for (int i = 0; i < STAGE; i++) begin
-      if ((2'(i) < st_cnt_r) && (st_own_r[i] == OWN_END)) begin
-        end_staged = 1'b1;
-      end
-    end
-  end
+  assign o_link_req  = link_busy_r;
+  assign o_link_addr = link_addr_r;
+  assign o_link_data = link_data_r;
 
-  always_comb begin
-    o_bank_req       = '0;
-    o_bank_req.valid = (st_cnt_r != '0) && !bank_block;
-    o_bank_req.first = 1'b0;
-    o_bank_req.we    = 1'b1;
-    o_bank_req.bank  = bank_of(PORT_W'(PORT), (LEN_W - 4)'(st_widx_r[0]));
-    o_bank_req.addr  = st_cell_r[0];
-    o_bank_data      = st_data_r[0];
-  end
+  assign o_sof_req   = sof_pend_r;
+  assign o_sof_id    = sof_id_r;
+  assign o_sof_data  = sof_data_r;
 
-  assign o_link_req        = link_busy_r;
-  assign o_link_addr       = link_addr_r;
-  assign o_link_data       = link_data_r;
+  assign o_busy      = busy_r;
 
-  // The store is refilled only for cells that have left it, either charged
-  // to a queue at their frame's decision or taken by an admitted frame. The
-  // cells of undecided frames stay in the store's partition, and those of a
-  // dropped frame come back to it. Spares are taken from index 0 and
-  // refilled at the top.
-  assign o_alloc_req       = (owed_r != '0);
-  assign o_alloc_pair      = (owed_r > STORE_W'(1));
-  assign o_owed            = owed_r;
+  assign o_rel       = rel_r;
+  assign o_frame_id  = fid_r;
+  assign o_nocell    = nocell_r;
 
-  assign o_sof_req         = sof_pend_r;
-  assign o_sof_id          = sof_id_r;
-  assign o_sof_data        = sof_data_r;
+  // ===========================================================================
+  // Store of spare cells
+  // ===========================================================================
 
-  assign o_stat_req        = end_r && !end_staged;
-  assign o_stat_id         = end_id_r;
-  assign o_stat_data.len   = end_len_r;
-  assign o_stat_data.err   = end_err_r;
+  // Cells given back in one cycle: a runt's, those of a frame dropped after
+  // its end and its head, the head of a dropped frame once its status is
+  // recorded, and the rest of a frame dropped before its end. The head of a
+  // dropped frame waits for its status, because the head names the frame.
+  localparam int RET_RUNT = 0;
+  localparam int RET_OLD = UNDEC;
+  localparam int RET_OLD_HEAD = 2 * UNDEC - 1;
+  localparam int RET_END_BACK = 2 * UNDEC;
+  localparam int RET_DROP = 2 * UNDEC + 1;
+  localparam int RETURNS = 3 * UNDEC;
 
-  assign o_prog.active     = busy_r;
-  assign o_prog.id         = id_r;
-  assign o_prog.words      = words_r;
-  assign o_prog_end.active = end_r;
-  assign o_prog_end.id     = end_id_r;
-  assign o_prog_end.words  = end_words_r;
-  assign o_fin             = fin_r;
+  logic                           spare_ok;
+  logic [ CELL_W-1:0]             spare_id;
+  logic                           head_ok;
+  logic [ CELL_W-1:0]             head_id;
+  logic                           take;
+  logic [STORE_W-1:0]             owe;
+  logic [RETURNS-1:0]             ret_valid;
+  logic [RETURNS-1:0][CELL_W-1:0] ret_id;
+  logic [STORE_W-1:0]             spares;
 
-  assign o_rel             = rel_r;
-  assign o_frame_id = fid_r;
-  assign o_nocell   = nocell_r;
+  zt_qm_store #(
+      .PORT   (PORT),
+      .SPARES (SPARES),
+      .RETURNS(RETURNS)
+  ) u_store (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .o_alloc_req (o_alloc_req),
+      .o_alloc_pair(o_alloc_pair),
+      .i_alloc_gnt (i_alloc_gnt),
+      .i_alloc_id  (i_alloc_id),
+      .i_alloc_id2 (i_alloc_id2),
+      .i_alloc_two (i_alloc_two),
+      .i_owe       (owe),
+      .o_owed      (o_owed),
+      .o_spare_ok  (spare_ok),
+      .o_spare_id  (spare_id),
+      .o_head_ok   (head_ok),
+      .o_head_id   (head_id),
+      .i_take      (take),
+      .i_ret_valid (ret_valid),
+      .i_ret_id    (ret_id),
+      .o_spares    (spares)
+  );
 
   // ===========================================================================
   // Frame storage
   // ===========================================================================
 
-  typedef struct packed {
-    logic [SPARES-1:0]             ok;
-    logic [SPARES-1:0][CELL_W-1:0] id;
-  } store_t;
-
-  // One cell back into the first missing spare
-  function automatic store_t store_back(input store_t store, input logic [CELL_W-1:0] id);
-    store_t next;
-    logic   done;
-    next = store;
-    done = 1'b0;
-    for (int k = 0; k < SPARES; k++) begin
-      if (!store.ok[k] && !done) begin
-        done          = 1'b1;
-        next.id[k]    = id;
-        next.ok[k]    = 1'b1;
-      end
-    end
-    return next;
-  endfunction
-
-  logic                 beat_v;
-  logic                 note_cur;
-  logic                 note_old;
-  logic [OLD_SLOTS-1:0] old_hit;
-  logic [OLD_SLOTS-1:0] old_open;
-  logic [    OLD_W-1:0] old_at;
-  logic [    OLD_W-1:0] old_put;
-  logic [  NCELL_W-1:0] old_cells;
+  logic                           beat_v;
+  logic                           note_cur;
+  logic                           note_old;
+  logic [ CELL_W-1:0]             old_id;
+  logic [NCELL_W-1:0]             old_cells;
+  logic [  UNDEC-1:0][CELL_W-1:0] old_ids;
+  logic                           old_end;
+  logic                           old_open;
+  logic [STORE_W-1:0]             old_held;
 
   assign beat_v   = i_ready && i_beat.valid && (in_frame_r || i_beat.sof);
   assign note_cur = i_note.valid && busy_r && (i_note.id == id_r);
-  assign note_old = i_note.valid && !note_cur && (old_hit != '0);
 
-  // Ended frames waiting for their decision, found by id. A slot freed by a
-  // decision can take a new frame in the same cycle.
+  // ===========================================================================
+  // End records
+  // ===========================================================================
+
+  logic                            rec_new;
+  logic  [ CELL_W-1:0]             rec_id;
+  logic  [NCELL_W-1:0]             rec_cells;
+  logic  [  UNDEC-1:0][CELL_W-1:0] rec_ids;
+  logic  [  LEN_W-1:0]             rec_len;
+  ferr_e                           rec_err;
+  logic  [ WIDX_W-1:0]             rec_words;
+  logic                            rec_back;
+  logic                            drop_kept;
+  logic                            back;
+  logic  [ CELL_W-1:0]             back_id;
+  logic  [        1:0]             heads;
+
+  zt_qm_end u_end (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_end      (rec_new),
+      .i_end_id   (rec_id),
+      .i_end_len  (rec_len),
+      .i_end_err  (rec_err),
+      .i_end_words(rec_words),
+      .i_end_back (rec_back),
+      .i_staged   (end_staged),
+      .i_written  (end_written),
+      .i_drop     (note_old && !i_note.keep),
+      .i_drop_id  (old_id),
+      .o_drop_kept(drop_kept),
+      .o_back     (back),
+      .o_back_id  (back_id),
+      .o_stat_req (o_stat_req),
+      .o_stat_id  (o_stat_id),
+      .o_stat_data(o_stat_data),
+      .i_stat_gnt (i_stat_gnt),
+      .i_prog     ('{active: busy_r, id: id_r, words: words_r}),
+      .o_prog     (o_prog),
+      .o_prog_end (o_prog_end),
+      .o_fin      (o_fin),
+      .o_heads    (heads)
+  );
+
+  // Frames ended before their decision
+  zt_qm_late u_late (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_note_v   (i_note.valid),
+      .i_note_id  (i_note.id),
+      .i_note_cur (note_cur),
+      .o_hit      (note_old),
+      .o_hit_id   (old_id),
+      .o_hit_cells(old_cells),
+      .o_hit_ids  (old_ids),
+      .i_put      (old_end),
+      .i_put_id   (rec_id),
+      .i_put_cells(rec_cells),
+      .i_put_ids  (rec_ids),
+      .o_open     (old_open),
+      .o_cells    (old_held)
+  );
+
+  // Next state
+  logic                                   in_frame_nxt;
+  logic      [    CELL_W-1:0]             wcell_nxt;
+  logic      [   NCELL_W-1:0]             held_nxt;
+  logic      [     UNDEC-1:0][CELL_W-1:0] held_id_nxt;
+  logic                                   busy_nxt;
+  logic      [    CELL_W-1:0]             id_nxt;
+  logic      [     LEN_W-1:0]             len_nxt;
+  logic      [    WORD_W-1:0]             asm_nxt;
+  logic      [           4:0]             asm_cnt_nxt;
+  logic      [    WIDX_W-1:0]             widx_nxt;
+  logic      [   NCELL_W-1:0]             cells_nxt;
+  logic      [    WIDX_W-1:0]             words_nxt;
+  logic                                   link_busy_nxt;
+  logic      [    CELL_W-1:0]             link_addr_nxt;
+  logic      [    CELL_W-1:0]             link_data_nxt;
+  logic                                   link_need_nxt;
+  logic                                   dec_nxt;
+  logic                                   keep_nxt;
+  logic      [NUM_BPORTS-1:0]             mask_nxt;
+  logic      [      TC_W-1:0]             tc_nxt;
+  logic      [   NCELL_W-1:0]             dnmax_nxt;
+  logic                                   sof_pend_nxt;
+  logic      [    CELL_W-1:0]             sof_id_nxt;
+  desc_sof_t                              sof_data_nxt;
+  rel_t                                   rel_nxt;
+  frame_id_t                              fid_nxt;
+  logic                                   nocell_nxt;
+
   always_comb begin
-    old_at    = '0;
-    old_put   = '0;
-    old_cells = '0;
-    for (int k = 0; k < OLD_SLOTS; k++) begin
-      old_hit[k] = old_v_r[k] && (old_id_r[k] == i_note.id);
+    logic  [ CELL_W-1:0]             wcell;
+    logic  [NCELL_W-1:0]             held;
+    logic  [  UNDEC-1:0][CELL_W-1:0] held_id;
+    logic  [ CELL_W-1:0]             head;
+    logic                            room;
+    logic                            busy;
+    logic  [  LEN_W-1:0]             len;
+    logic  [ WORD_W-1:0]             asm;
+    logic  [        4:0]             asm_cnt;
+    logic  [ WIDX_W-1:0]             widx;
+    logic  [NCELL_W-1:0]             cells;
+    logic  [ WIDX_W-1:0]             words;
+    logic                            link_need;
+    logic                            dec;
+    logic                            keep;
+    logic                            store_end;
+    logic                            runt;
+    ferr_e                           store_err;
+    logic                            enter_fail;
+    rel_t                            rel;
+
+    wcell         = wcell_r;
+    held          = held_r;
+    held_id       = held_id_r;
+    head          = id_r;
+    room          = 1'b0;
+    busy          = busy_r;
+    len           = len_r;
+    asm           = asm_r;
+    asm_cnt       = asm_cnt_r;
+    widx          = widx_r;
+    cells         = cells_r;
+    words         = words_r;
+    link_need     = link_need_r;
+    dec           = dec_r || note_cur;
+    keep          = note_cur ? i_note.keep : keep_r;
+    store_end     = 1'b0;
+    store_err     = FERR_NONE;
+    enter_fail    = 1'b0;
+    old_end       = 1'b0;
+    rel           = rel_r;
+
+    push          = 1'b0;
+    push_data     = '0;
+    push_cell     = '0;
+    push_widx     = '0;
+    take          = 1'b0;
+    owe           = '0;
+    ret_valid     = '0;
+    ret_id        = '0;
+
+    in_frame_nxt  = in_frame_r;
+    id_nxt        = id_r;
+    link_busy_nxt = link_busy_r;
+    link_addr_nxt = link_addr_r;
+    link_data_nxt = link_data_r;
+    dec_nxt       = dec_r;
+    keep_nxt      = keep_r;
+    mask_nxt      = mask_r;
+    tc_nxt        = tc_r;
+    dnmax_nxt     = dnmax_r;
+    sof_pend_nxt  = sof_pend_r;
+    sof_id_nxt    = sof_id_r;
+    sof_data_nxt  = sof_data_r;
+    fid_nxt       = '0;
+    nocell_nxt    = 1'b0;
+
+    // Handshakes of pending requests
+    if (i_rel_gnt) begin
+      rel = '0;
     end
-    for (int k = OLD_SLOTS - 1; k >= 0; k--) begin
-      if (old_hit[k]) begin
-        old_at    = OLD_W'(k);
-        old_cells = old_cells_r[k];
+    if (i_sof_gnt) begin
+      sof_pend_nxt = 1'b0;
+    end
+    if (i_link_gnt) begin
+      link_busy_nxt = 1'b0;
+    end
+
+    // Bank write done
+    if (frame_written) begin
+      words = words + WIDX_W'(1);
+    end
+
+    // Link into the current cell
+    if (!link_busy_r && link_need_r && spare_ok && busy_r) begin
+      link_busy_nxt = 1'b1;
+      link_addr_nxt = wcell_r;
+      link_data_nxt = spare_id;
+      link_need     = 1'b0;
+    end
+
+    // Decision for the frame being stored, whose cells so far are now
+    // charged to its queues if it is kept
+    if (note_cur) begin
+      if (i_note.keep) begin
+        owe  = owe + STORE_W'(held);
+        held = '0;
+      end
+      dec_nxt   = 1'b1;
+      keep_nxt  = i_note.keep;
+      mask_nxt  = i_note.mask;
+      tc_nxt    = i_note.tc;
+      dnmax_nxt = i_note.nmax;
+    end
+
+    // Start of frame
+    if (beat_v && i_beat.sof) begin
+      in_frame_nxt = 1'b1;
+      if (head_ok) begin
+        take = 1'b1;
+        busy = 1'b1;
+        head = head_id;
+        id_nxt = head_id;
+        wcell = head_id;
+        held = NCELL_W'(1);
+        held_id[0] = head;
+        len = '0;
+        asm = '0;
+        asm_cnt = '0;
+        widx = '0;
+        cells = NCELL_W'(1);
+        words = '0;
+        link_need = 1'b1;
+        dec = 1'b0;
+        keep = 1'b0;
+        dec_nxt = 1'b0;
+        keep_nxt = 1'b0;
+        fid_nxt = '{valid: 1'b1, id: wcell};
+        sof_pend_nxt = 1'b1;
+        sof_id_nxt = wcell;
+        sof_data_nxt = '{
+            in_port: PORT_W'(PORT),
+            rc_sec: i_stamp.rc.sec[1:0],
+            rc_ns: i_stamp.rc.ns,
+            rc_sub: i_stamp.rc.sub,
+            rr_acc: i_stamp.rr_acc,
+            tod_sec: i_stamp.tod.sec,
+            tod_ns: i_stamp.tod.ns
+        };
       end
     end
-    old_open = ~old_v_r | (note_old ? old_hit : '0);
-    for (int k = OLD_SLOTS - 1; k >= 0; k--) begin
-      if (old_open[k]) begin
-        old_put = OLD_W'(k);
+
+    // Bytes
+    if (beat_v && busy) begin
+      if ((asm_cnt == '0) && (widx[1:0] == 2'd0) && (widx != '0)) begin
+        // Undecided frames stop at UNDECIDED_CELLS, kept ones at their
+        // charge
+        room = dec ? (keep && (cells < (note_cur ? i_note.nmax : dnmax_r))) :
+                     (cells < NCELL_W'(UNDECIDED_CELLS));
+        if (head_ok && !link_need && room) begin
+          take      = 1'b1;
+          wcell     = head_id;
+          cells     = cells + NCELL_W'(1);
+          link_need = 1'b1;
+          if (dec) begin
+            owe = owe + STORE_W'(1);
+          end else begin
+            held_id[held[UNDEC_W-1:0]] = wcell;
+            held = held + NCELL_W'(1);
+          end
+        end else begin
+          enter_fail = 1'b1;
+        end
+      end
+      if (enter_fail) begin
+        store_end  = 1'b1;
+        store_err  = FERR_TRUNC;
+        nocell_nxt = !(dec && !keep);
+      end else begin
+        asm[asm_cnt*8+:16] = i_beat.data;
+        asm_cnt            = asm_cnt + (i_beat.hi_valid ? 5'd2 : 5'd1);
+        len                = len + (i_beat.hi_valid ? LEN_W'(2) : LEN_W'(1));
+        if ((asm_cnt >= 5'd16) || i_beat.eof) begin
+          push      = 1'b1;
+          push_data = asm;
+          push_cell = wcell;
+          push_widx = widx;
+          widx      = widx + WIDX_W'(1);
+          asm       = '0;
+          asm_cnt   = '0;
+        end
+        // A stream filter's maximum SDU ends the frame like a jabber
+        if (i_beat.eof) begin
+          store_end = 1'b1;
+          store_err = ((i_beat.err == FERR_NONE) && i_sdu_err) ? FERR_JABBER : i_beat.err;
+        end
       end
     end
+
+    if (beat_v && i_beat.eof) begin
+      in_frame_nxt = 1'b0;
+    end
+
+    // End of storage: the unused cells stay with the port
+    runt       = store_end && !dec && (len < LEN_W'(MIN_FRAME));
+    // A frame of one beat ends in the cycle of its start, before id_r
+    rec_new    = store_end && !runt;
+    rec_id     = head;
+    rec_len    = len;
+    rec_err    = store_err;
+    rec_words  = words;
+    rec_back   = 1'b0;
+    close      = store_end;
+    close_runt = runt;
+    if (store_end) begin
+      busy      = 1'b0;
+      words     = '0;
+      link_need = 1'b0;
+      if (dec && keep) begin
+        rel.valid  = 1'b1;
+        rel.mask   = note_cur ? i_note.mask : mask_r;
+        rel.tc     = note_cur ? i_note.tc : tc_r;
+        rel.excess = (note_cur ? i_note.nmax : dnmax_r) - cells;
+      end else if (dec) begin
+        rec_back = 1'b1;
+        for (int k = 1; k < UNDEC; k++) begin
+          ret_valid[RET_DROP+k-1] = (k < int'(cells));
+          ret_id[RET_DROP+k-1]    = held_id[k];
+        end
+      end else if (runt) begin
+        // A runt takes no decision and is never read, so its start record
+        // is dropped if still waiting. A frame of MIN_FRAME bytes or more
+        // takes longer than SOF_WAIT_BOUND cycles, so its record is always
+        // written before its end.
+        sof_pend_nxt = 1'b0;
+        // A runt takes no status record either, so all its cells go back
+        // at once. The two end records count on that, because a runt can
+        // end three cycles after the frame before it.
+        for (int k = 0; k < UNDEC; k++) begin
+          ret_valid[RET_RUNT+k] = (k < int'(cells));
+          ret_id[RET_RUNT+k]    = held_id[k];
+        end
+      end else begin
+        old_end = 1'b1;
+      end
+      held = '0;
+    end
+
+    // Decision that arrives after the end of storage
+    if (note_old) begin
+      if (i_note.keep) begin
+        owe        = owe + STORE_W'(old_cells);
+        rel.valid  = 1'b1;
+        rel.mask   = i_note.mask;
+        rel.tc     = i_note.tc;
+        rel.excess = i_note.nmax - old_cells;
+      end else begin
+        for (int k = 1; k < UNDEC; k++) begin
+          ret_valid[RET_OLD+k-1] = (k < int'(old_cells));
+          ret_id[RET_OLD+k-1]    = old_ids[k];
+        end
+        ret_valid[RET_OLD_HEAD] = !drop_kept;
+        ret_id[RET_OLD_HEAD]    = old_id;
+      end
+    end
+    rec_cells               = cells;
+    rec_ids                 = held_id;
+
+    // Head of a dropped frame once its status is recorded
+    ret_valid[RET_END_BACK] = back;
+    ret_id[RET_END_BACK]    = back_id;
+
+    wcell_nxt               = wcell;
+    held_nxt                = held;
+    held_id_nxt             = held_id;
+    busy_nxt                = busy;
+    len_nxt                 = len;
+    asm_nxt                 = asm;
+    asm_cnt_nxt             = asm_cnt;
+    widx_nxt                = widx;
+    cells_nxt               = cells;
+    words_nxt               = words;
+    link_need_nxt           = link_need;
+    rel_nxt                 = rel;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int k = 0; k < SPARES; k++) begin
-        spare_r[k] <= CELL_W'(SPARES * PORT + k);
-      end
-      spare_ok_r  <= '1;
       wcell_r     <= '0;
       held_r      <= '0;
       held_id_r   <= '0;
-      owed_r      <= '0;
       in_frame_r  <= 1'b0;
       busy_r      <= 1'b0;
       id_r        <= '0;
@@ -291,12 +606,6 @@ module zt_qm_wr
       widx_r      <= '0;
       cells_r     <= '0;
       words_r     <= '0;
-      st_data_r   <= '0;
-      st_cell_r   <= '0;
-      st_widx_r   <= '0;
-      st_own_r    <= {STAGE{OWN_FRAME}};
-      st_cnt_r    <= '0;
-      req_on_r    <= 1'b0;
       link_busy_r <= 1'b0;
       link_addr_r <= '0;
       link_data_r <= '0;
@@ -306,377 +615,40 @@ module zt_qm_wr
       mask_r      <= '0;
       tc_r        <= '0;
       dnmax_r     <= '0;
-      old_v_r     <= '0;
-      old_id_r    <= '0;
-      old_cells_r <= '0;
-      old_ids_r   <= '0;
-      end_back_r    <= 1'b0;
-      end_back_id_r <= '0;
-      old_back_r    <= 1'b0;
-      old_back_id_r <= '0;
-      end_r       <= 1'b0;
-      end_id_r    <= '0;
-      end_len_r   <= '0;
-      end_err_r   <= FERR_NONE;
-      end_words_r <= '0;
       sof_pend_r  <= 1'b0;
       sof_id_r    <= '0;
       sof_data_r  <= '0;
       rel_r       <= '0;
       fid_r       <= '0;
-      fin_r       <= '0;
       nocell_r    <= 1'b0;
     end else begin
-      logic  [ SPARES-1:0][CELL_W-1:0] spare;
-      logic  [ SPARES-1:0]             spare_ok;
-      logic                            filled;
-      logic  [ CELL_W-1:0]             wcell;
-      logic  [NCELL_W-1:0]             held;
-      logic  [  UNDEC-1:0][CELL_W-1:0] held_id;
-      logic  [STORE_W-1:0]             owed;
-      logic  [ CELL_W-1:0]             head;
-      logic                            room;
-      logic                            busy;
-      logic  [  LEN_W-1:0]             len;
-      logic  [ WORD_W-1:0]             asm;
-      logic  [        4:0]             asm_cnt;
-      logic  [ WIDX_W-1:0]             widx;
-      logic  [NCELL_W-1:0]             cells;
-      logic  [ WIDX_W-1:0]             words;
-      logic  [  STAGE-1:0][WORD_W-1:0] st_data;
-      logic  [  STAGE-1:0][CELL_W-1:0] st_cell;
-      logic  [  STAGE-1:0][WIDX_W-1:0] st_widx;
-      own_e  [  STAGE-1:0]             st_own;
-      logic  [        1:0]             st_cnt;
-      logic                            link_need;
-      logic                            dec;
-      logic                            keep;
-      logic                            store_end;
-      logic                            runt;
-      ferr_e                           store_err;
-      logic                            enter_fail;
-      logic                            granted_end;
-      logic                            old_end;
-      rel_t                            rel;
-      logic                            end_back;
-
-      spare      = spare_r;
-      spare_ok   = spare_ok_r;
-      wcell      = wcell_r;
-      held       = held_r;
-      held_id    = held_id_r;
-      owed       = owed_r;
-      head       = id_r;
-      room       = 1'b0;
-      busy       = busy_r;
-      len        = len_r;
-      asm        = asm_r;
-      asm_cnt    = asm_cnt_r;
-      widx       = widx_r;
-      cells      = cells_r;
-      words      = words_r;
-      st_data    = st_data_r;
-      st_cell    = st_cell_r;
-      st_widx    = st_widx_r;
-      st_own     = st_own_r;
-      st_cnt     = st_cnt_r;
-      link_need  = link_need_r;
-      dec        = dec_r || note_cur;
-      keep       = note_cur ? i_note.keep : keep_r;
-      store_end  = 1'b0;
-      store_err  = FERR_NONE;
-      enter_fail = 1'b0;
-      old_end    = 1'b0;
-      rel        = rel_r;
-      end_back   = 1'b0;
-      fid_r    <= '0;
-      fin_r    <= '0;
-      nocell_r <= 1'b0;
-
-      // Handshakes of pending requests
-      if (i_rel_gnt) begin
-        rel = '0;
-      end
-      if (i_sof_gnt) begin
-        sof_pend_r <= 1'b0;
-      end
-      if (i_link_gnt) begin
-        link_busy_r <= 1'b0;
-      end
-
-      // Bank write done
-      granted_end = 1'b0;
-      if (i_bank_gnt) begin
-        for (int i = 0; i < STAGE - 1; i++) begin
-          st_data[i] = st_data[i+1];
-          st_cell[i] = st_cell[i+1];
-          st_widx[i] = st_widx[i+1];
-          st_own[i]  = st_own[i+1];
-        end
-        st_cnt = st_cnt - 2'd1;
-        if (st_own_r[0] == OWN_END) begin
-          granted_end = 1'b1;
-        end else if (st_own_r[0] == OWN_FRAME) begin
-          words = words + WIDX_W'(1);
-        end
-      end
-      req_on_r <= o_bank_req.valid && !i_bank_gnt;
-
-      // Allocation, first missing spare first
-      filled = 1'b0;
-      for (int k = 0; k < SPARES; k++) begin
-        if (i_alloc_gnt && !spare_ok_r[k] && !filled) begin
-          filled      = 1'b1;
-          spare[k]    = i_alloc_id;
-          spare_ok[k] = 1'b1;
-          if (i_alloc_two && o_alloc_pair && (k + 1 < SPARES)) begin
-            spare[k+1]    = i_alloc_id2;
-            spare_ok[k+1] = 1'b1;
-          end
-        end
-      end
-      if (i_alloc_gnt) begin
-        owed = owed - ((i_alloc_two && o_alloc_pair) ? STORE_W'(2) : STORE_W'(1));
-      end
-
-      // Link into the current cell
-      if (!link_busy_r && link_need_r && spare_ok_r[0] && busy_r) begin
-        link_busy_r <= 1'b1;
-        link_addr_r <= wcell_r;
-        link_data_r <= spare_r[0];
-        link_need = 1'b0;
-      end
-
-      // Decision for the frame being stored, whose cells so far are now
-      // charged to its queues if it is kept
-      if (note_cur) begin
-        if (i_note.keep) begin
-          owed = owed + STORE_W'(held);
-          held = '0;
-        end
-        dec_r   <= 1'b1;
-        keep_r  <= i_note.keep;
-        mask_r  <= i_note.mask;
-        tc_r    <= i_note.tc;
-        dnmax_r <= i_note.nmax;
-      end
-
-      // Start of frame
-      if (beat_v && i_beat.sof) begin
-        in_frame_r <= 1'b1;
-        if (spare_ok[0]) begin
-          busy = 1'b1;
-          head      = spare[0];
-          id_r <= spare[0];
-          wcell     = spare[0];
-          spare      = spare >> CELL_W;
-          spare_ok   = spare_ok >> 1;
-          held       = NCELL_W'(1);
-          held_id[0] = head;
-          len       = '0;
-          asm       = '0;
-          asm_cnt   = '0;
-          widx      = '0;
-          cells     = NCELL_W'(1);
-          words     = '0;
-          link_need = 1'b1;
-          dec       = 1'b0;
-          keep      = 1'b0;
-          dec_r <= 1'b0;
-          keep_r <= 1'b0;
-          fid_r <= '{valid: 1'b1, id: wcell};
-          sof_pend_r <= 1'b1;
-          sof_id_r <= wcell;
-          sof_data_r <= '{
-              in_port: PORT_W'(PORT),
-              rc_sec: i_stamp.rc.sec[1:0],
-              rc_ns: i_stamp.rc.ns,
-              rc_sub: i_stamp.rc.sub,
-              rr_acc: i_stamp.rr_acc,
-              tod_sec: i_stamp.tod.sec,
-              tod_ns: i_stamp.tod.ns
-          };
-        end
-      end
-
-      // Bytes
-      if (beat_v && busy) begin
-        if ((asm_cnt == '0) && (widx[1:0] == 2'd0) && (widx != '0)) begin
-          // Undecided frames stop at UNDECIDED_CELLS, kept ones at their
-          // charge
-          room = dec ? (keep && (cells < (note_cur ? i_note.nmax : dnmax_r))) :
-                       (cells < NCELL_W'(UNDECIDED_CELLS));
-          if (spare_ok[0] && !link_need && room) begin
-            wcell     = spare[0];
-            spare     = spare >> CELL_W;
-            spare_ok  = spare_ok >> 1;
-            cells     = cells + NCELL_W'(1);
-            link_need = 1'b1;
-            if (dec) begin
-              owed = owed + STORE_W'(1);
-            end else begin
-              held_id[held[UNDEC_W-1:0]] = wcell;
-              held = held + NCELL_W'(1);
-            end
-          end else begin
-            enter_fail = 1'b1;
-          end
-        end
-        if (enter_fail) begin
-          store_end = 1'b1;
-          store_err = FERR_TRUNC;
-          nocell_r <= !(dec && !keep);
-        end else begin
-          asm[asm_cnt*8+:16] = i_beat.data;
-          asm_cnt            = asm_cnt + (i_beat.hi_valid ? 5'd2 : 5'd1);
-          len                = len + (i_beat.hi_valid ? LEN_W'(2) : LEN_W'(1));
-          if ((asm_cnt >= 5'd16) || i_beat.eof) begin
-            st_data[st_cnt] = asm;
-            st_cell[st_cnt] = wcell;
-            st_widx[st_cnt] = widx;
-            st_own[st_cnt]  = OWN_FRAME;
-            st_cnt          = st_cnt + 2'd1;
-            widx            = widx + WIDX_W'(1);
-            asm             = '0;
-            asm_cnt         = '0;
-          end
-          // A stream filter's maximum SDU ends the frame like a jabber
-          if (i_beat.eof) begin
-            store_end = 1'b1;
-            store_err = ((i_beat.err == FERR_NONE) && i_sdu_err) ? FERR_JABBER : i_beat.err;
-          end
-        end
-      end
-
-      if (beat_v && i_beat.eof) begin
-        in_frame_r <= 1'b0;
-      end
-
-      // End of storage: the unused cells stay with the port
-      runt = store_end && !dec && (len < LEN_W'(MIN_FRAME));
-      if (store_end && !runt) begin
-        end_r       <= 1'b1;
-        // A frame of one beat ends in the cycle of its start, before id_r
-        end_id_r    <= head;
-        end_len_r   <= len;
-        end_err_r   <= store_err;
-        end_words_r <= words;
-      end else if (granted_end) begin
-        end_words_r <= end_words_r + WIDX_W'(1);
-      end
-      if (store_end) begin
-        busy      = 1'b0;
-        words     = '0;
-        link_need = 1'b0;
-        for (int i = 0; i < STAGE; i++) begin
-          if (st_own[i] == OWN_FRAME) begin
-            st_own[i] = runt ? OWN_RUNT : OWN_END;
-          end
-        end
-        if (dec && keep) begin
-          rel.valid  = 1'b1;
-          rel.mask   = note_cur ? i_note.mask : mask_r;
-          rel.tc     = note_cur ? i_note.tc : tc_r;
-          rel.excess = (note_cur ? i_note.nmax : dnmax_r) - cells;
-        end else if (dec) begin
-          end_back = 1'b1;
-        end else if (runt) begin
-          // A runt takes no decision and is never read, so its start record
-          // is dropped if still waiting. A frame of MIN_FRAME bytes or more
-          // takes longer than SOF_WAIT_BOUND cycles, so its record is always
-          // written before its end.
-          sof_pend_r <= 1'b0;
-          // A runt takes no status record either, so all its cells go back
-          // at once. It can end three cycles behind a frame whose status
-          // still waits, and a record of its own would replace that one.
-          for (int k = 0; k < UNDEC; k++) begin
-            if (k < int'(cells)) begin
-              {spare_ok, spare} = store_back({spare_ok, spare}, held_id[k]);
-            end
-          end
-        end else begin
-          old_end = 1'b1;
-        end
-        held = '0;
-      end
-
-      // Decision that arrives after the end of storage
-      if (note_old) begin
-        old_v_r[old_at] <= 1'b0;
-        if (i_note.keep) begin
-          owed       = owed + STORE_W'(old_cells);
-          rel.valid  = 1'b1;
-          rel.mask   = i_note.mask;
-          rel.tc     = i_note.tc;
-          rel.excess = i_note.nmax - old_cells;
-        end else begin
-          for (int k = 1; k < UNDEC; k++) begin
-            if (k < int'(old_cells)) begin
-              {spare_ok, spare} = store_back({spare_ok, spare}, old_ids_r[old_at][k]);
-            end
-          end
-          if (end_r && (end_id_r == old_id_r[old_at])) begin
-            old_back_r    <= 1'b1;
-            old_back_id_r <= old_id_r[old_at];
-          end else begin
-            {spare_ok, spare} = store_back({spare_ok, spare}, old_id_r[old_at]);
-          end
-        end
-      end
-      if (old_end) begin
-        old_v_r[old_put]     <= 1'b1;
-        old_id_r[old_put]    <= head;
-        old_cells_r[old_put] <= cells;
-        old_ids_r[old_put]   <= held_id;
-      end
-
-      // Dropped frames back to the store, the heads after their status
-      if (old_back_r && !(end_r && (end_id_r == old_back_id_r))) begin
-        old_back_r <= 1'b0;
-        {spare_ok, spare} = store_back({spare_ok, spare}, old_back_id_r);
-      end
-      if (end_back_r && o_stat_req && i_stat_gnt) begin
-        end_back_r <= 1'b0;
-        {spare_ok, spare} = store_back({spare_ok, spare}, end_back_id_r);
-      end
-      if (end_back) begin
-        for (int k = 1; k < UNDEC; k++) begin
-          if (k < int'(cells)) begin
-            {spare_ok, spare} = store_back({spare_ok, spare}, held_id[k]);
-          end
-        end
-        end_back_r    <= 1'b1;
-        end_back_id_r <= held_id[0];
-      end
-
-      // Status recorded
-      if (o_stat_req && i_stat_gnt) begin
-        if (!store_end || runt) begin
-          end_r <= 1'b0;
-        end
-        fin_r <= '{valid: 1'b1, id: end_id_r, len: end_len_r, err: end_err_r};
-      end
-
-      spare_r     <= spare;
-      spare_ok_r  <= spare_ok;
-      wcell_r     <= wcell;
-      held_r      <= held;
-      held_id_r   <= held_id;
-      owed_r      <= owed;
-      busy_r      <= busy;
-      len_r       <= len;
-      asm_r       <= asm;
-      asm_cnt_r   <= asm_cnt;
-      widx_r      <= widx;
-      cells_r     <= cells;
-      words_r     <= words;
-      st_data_r   <= st_data;
-      st_cell_r   <= st_cell;
-      st_widx_r   <= st_widx;
-      st_own_r    <= st_own;
-      st_cnt_r    <= st_cnt;
-      link_need_r <= link_need;
-      rel_r       <= rel;
+      wcell_r     <= wcell_nxt;
+      held_r      <= held_nxt;
+      held_id_r   <= held_id_nxt;
+      in_frame_r  <= in_frame_nxt;
+      busy_r      <= busy_nxt;
+      id_r        <= id_nxt;
+      len_r       <= len_nxt;
+      asm_r       <= asm_nxt;
+      asm_cnt_r   <= asm_cnt_nxt;
+      widx_r      <= widx_nxt;
+      cells_r     <= cells_nxt;
+      words_r     <= words_nxt;
+      link_busy_r <= link_busy_nxt;
+      link_addr_r <= link_addr_nxt;
+      link_data_r <= link_data_nxt;
+      link_need_r <= link_need_nxt;
+      dec_r       <= dec_nxt;
+      keep_r      <= keep_nxt;
+      mask_r      <= mask_nxt;
+      tc_r        <= tc_nxt;
+      dnmax_r     <= dnmax_nxt;
+      sof_pend_r  <= sof_pend_nxt;
+      sof_id_r    <= sof_id_nxt;
+      sof_data_r  <= sof_data_nxt;
+      rel_r       <= rel_nxt;
+      fid_r       <= fid_nxt;
+      nocell_r    <= nocell_nxt;
     end
   end
 
@@ -689,48 +661,17 @@ module zt_qm_wr
 
   assign last_len = len_r + (i_beat.hi_valid ? LEN_W'(2) : LEN_W'(1));
 
-  a_stage_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (beat_v && busy_r) |-> (st_cnt_r < 2'(STAGE) || i_bank_gnt));
-
-  // Spares are used and refilled in order
-  a_spares_packed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (spare_ok_r & (spare_ok_r + 1'b1)) == '0);
-
-  // Two cells at once only where two are missing
-  a_pair_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_alloc_gnt && i_alloc_two && o_alloc_pair) |-> !spare_ok_r[SPARES-2] && !spare_ok_r[SPARES-1]);
-
   a_cell_at_sof :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (beat_v && i_beat.sof) |-> spare_ok_r[0]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (beat_v && i_beat.sof) |-> spare_ok);
 
   a_sof_in_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (beat_v && i_beat.sof) |-> !in_frame_r);
-
-  // A frame that takes a status record finds the last one written
-  a_one_ending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (beat_v && i_beat.eof && busy_r && (dec_r || note_cur || (last_len >= LEN_W'(MIN_FRAME))))
-    |-> (!end_r || (o_stat_req && i_stat_gnt)));
-
-  // An end record stays until its status is written, because a reader that
-  // follows the frame learns its end only from that status
-  a_end_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (end_r && !(o_stat_req && i_stat_gnt)) |=>
-    (end_r && $stable(end_id_r) && $stable(end_len_r) && $stable(end_err_r)));
 
   // An undecided frame that ends always finds a free slot
   a_one_undecided :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (beat_v && i_beat.eof && busy_r && !dec_r && !note_cur && last_len >= LEN_W'(MIN_FRAME))
-    |-> (old_open != '0));
-
-  // A decision matches at most one waiting frame
-  a_old_unique :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(old_hit) <= 1);
+    |-> old_open);
 
   a_sof_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -762,15 +703,7 @@ module zt_qm_wr
   // the free list or waiting to come back from a dropped frame
   int store_sum;
 
-  always_comb begin
-    store_sum = $countones(spare_ok_r) + int'(held_r) + int'(owed_r) + int'(end_back_r) +
-                int'(old_back_r);
-    for (int k = 0; k < OLD_SLOTS; k++) begin
-      if (old_v_r[k]) begin
-        store_sum += int'(old_cells_r[k]);
-      end
-    end
-  end
+  assign store_sum = int'(spares) + int'(held_r) + int'(o_owed) + int'(heads) + int'(old_held);
 
   a_store_whole :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) store_sum == SPARES);
@@ -786,11 +719,7 @@ module zt_qm_wr
 
   a_store_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (cell_due && cell_room) |-> (spare_ok_r[0] || i_alloc_gnt));
-
-  a_back_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (note_old && !i_note.keep && end_r && (end_id_r == old_id_r[old_at])) |-> !old_back_r);
+    (cell_due && cell_room) |-> (spare_ok || i_alloc_gnt));
 
   // Frames short of MIN_FRAME take no decision
   a_runt_undecided :

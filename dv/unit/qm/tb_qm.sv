@@ -190,6 +190,7 @@ module tb_qm;
   int     runt_test;
   int     runt_close;
   int     runt_waits;
+  int     two_records;
   bit     dec_hold;
   int     runt_meets;
   int     line_rate;
@@ -546,9 +547,9 @@ module tb_qm;
   for (genvar l = 0; l < NUM_PORTS; l++) begin : g_spare
     always @(posedge clk) begin
       if (rst_n && rx_beat[l].valid && rx_beat[l].sof &&
-          $countones(u_dut.g_wr[l].u_wr.spare_ok_r) < SPARE_CELLS) begin
+          $countones(u_dut.g_wr[l].u_wr.u_store.spare_ok_r) < SPARE_CELLS) begin
         short_sof++;
-        if (!u_dut.g_wr[l].u_wr.spare_ok_r[0]) begin
+        if (!u_dut.g_wr[l].u_wr.u_store.spare_ok_r[0]) begin
           fail($sformatf("lane %0d: start of frame with no spare cell", l));
         end
       end
@@ -1281,9 +1282,18 @@ module tb_qm;
   for (genvar l = 0; l < NUM_PORTS; l++) begin : g_runt_wait
     always @(posedge clk) begin
       if (rst_n && u_dut.g_wr[l].u_wr.beat_v && u_dut.g_wr[l].u_wr.i_beat.eof &&
-          u_dut.g_wr[l].u_wr.end_r &&
+          u_dut.g_wr[l].u_wr.u_end.end_r &&
           !(u_dut.g_wr[l].u_wr.o_stat_req && u_dut.g_wr[l].u_wr.i_stat_gnt)) begin
         runt_waits++;
+      end
+    end
+  end
+
+  // Cycles in which a writer holds a second end record
+  for (genvar l = 0; l < NUM_BPORTS; l++) begin : g_two_records
+    always @(posedge clk) begin
+      if (rst_n && u_dut.g_wr[l].u_wr.u_end.next_r) begin
+        two_records++;
       end
     end
   end
@@ -2232,6 +2242,7 @@ module tb_qm;
         fail("no runt ended while the status of the frame before waited");
       end
     end
+    $display("tb_qm: a writer held two end records in %0d cycles", two_records);
     if (rule_checked == 0 && sent_frames != 0) begin
       fail("no admission was checked against the rule");
     end
