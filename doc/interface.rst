@@ -388,9 +388,9 @@ Queue charges and reserves in F     Cycle c − 6, plus the full draw of every
 
 A GMII receiver cannot be stalled, so each queue that an ingress writer fills
 while it waits for a shared resource is sized from a wait that the design
-bounds. The writer has four such queues, and each bound is checked by an
-assertion in ``zt_qm_wr``. The writer hands no chain to the link walker, so it
-has no queue of free jobs.
+bounds. The writer has five such queues, and each bound is checked by an
+assertion in ``zt_qm_wr`` or one of its parts. The writer hands no chain to
+the link walker, so it has no queue of free jobs.
 
 The following table gives the queues.
 
@@ -399,8 +399,10 @@ Queue                            Depth  Shared resource               Assertion
 ===============================  =====  ============================  ========================
 Start record                     1      Start record RAM write        ``a_sof_wait``,
                                                                       ``a_sof_written``
-End record                       1      Bank writes and status RAM    ``a_one_ending``,
-                                        write                         ``a_end_kept``
+Staged words                     3      Bank writes                   ``a_stage_room``
+End records                      2      Status RAM write              ``a_two_ending``,
+                                                                      ``a_end_unstaged``,
+                                                                      ``a_next_wait``
 Frames ended before a decision   4      Decision (section 4.6)        ``a_one_undecided``
 Store of spare cells             14     Decision and free list        ``a_store_whole``,
                                                                       ``a_store_ready``
@@ -417,19 +419,33 @@ end, before its decision and before the next frame starts. A runt is never
 read, so its record is dropped at its end if it is still waiting. One record
 per writer is then enough.
 
-End record. A frame's length and status are written into the status RAM once
+Staged words. The writer assembles 16-byte words and stages at most three of
+them for the banks, one every eight cycles at line rate. Each bank access
+waits at most 23 cycles, which alone does not bound the stage, so its depth
+is checked only in simulation, by ``a_stage_room``.
+
+End records. A frame's length and status are written into the status RAM once
 its last staged words are in the banks, and a reader that follows the frame
 cut-through learns its end only from that write. A runt is never read, so it
 takes no end record, and its staged words are written without being counted
-to any frame. A runt can end three cycles after the frame before it, while
-that frame's record still waits, and a record of its own would replace it.
-Frames of 64 bytes or more end at least 32 cycles apart, so one record per
-writer is enough while each record is written within 32 cycles of its
-frame's end. The wait covers at most three staged words, each of which waits
-at most 23 cycles at its bank, and the status RAM, whose round robin over the
-nine writers takes a request within eight cycles. These bounds add up to more
-than 32 cycles, so the wait is checked only in simulation, by
-``a_one_ending``.
+to any frame. Every other frame has at least four words, and the stage holds
+three, so when such a frame stages its last word, every word of the frame
+before it has been written. The record of that earlier frame then waits only
+for the status RAM, whose round robin over the nine writers takes it within
+eight cycles. Frames of 64 bytes or more end at least 32 cycles apart, so at
+most two records wait at once, and the second never waits more than eight
+cycles. The second record stays on the writer's progress port until the first
+is written, so that readers and admission see both frames. The frame that
+follows is shown from then on, at most nine cycles after the second frame's
+end and well before its own decision at byte 64. The bound does not depend on
+the bank waits.
+
+Two dropped heads can wait for their status at once only in those eight
+cycles, and only when the earlier frame's last words waited at least 23
+cycles at the banks, so that it ended at most 89 cycles before. If that frame
+started more than 188 cycles before, it filled its cells at half the rate
+that the store of spare cells allows for the window, which leaves room for
+its head.
 
 Frames ended before a decision. A decision reaches the writer at most 96
 cycles after its frame's end (93 cycles from byte 120 of the latest frame, and

@@ -88,9 +88,11 @@ def mutate(text):
     return None
 
 
-def candidates(unit):
+def candidates(unit, only=()):
     """Logic lines of a unit that an operator can change, outside assertions."""
     for path in sorted((ROOT / "rtl" / folder(unit)).glob(TESTS[unit][1])):
+        if only and str(path.relative_to(ROOT)) not in only:
+            continue
         checks = False
         for number, text in enumerate(path.read_text().splitlines(), 1):
             stripped = text.strip()
@@ -127,6 +129,8 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="zanzibar-tsn")
     parser.add_argument("--table", type=pathlib.Path, default=TABLE)
+    parser.add_argument("--file", action="append", default=[],
+                        help="draw only from this file of the unit, given from the tree root")
     parser.add_argument("units", nargs="+", choices=sorted(TESTS))
     args = parser.parse_args()
 
@@ -143,7 +147,7 @@ def main():
 
         pools = {"control": [], "data": []}
         for unit in args.units:
-            for kind, line in candidates(unit):
+            for kind, line in candidates(unit, args.file):
                 if tuple(line.split("\t")[1:3]) not in taken:
                     pools[kind].append(line)
 
