@@ -93,7 +93,7 @@ module zt_qm_end
   assign o_prog_end.id     = end_id_r;
   assign o_prog_end.words  = end_words_r;
   assign o_fin             = fin_r;
-  assign o_heads           = 2'(end_r && end_back_r) + 2'(next_r && next_back_r);
+  assign o_heads           = 2'(end_back_r) + 2'(next_back_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -142,6 +142,7 @@ module zt_qm_end
         end_words = next_words;
         end_back  = next_back;
         next_v    = 1'b0;
+        next_back = 1'b0;
         if (next_r) begin
           end_id_r  <= next_id_r;
           end_len_r <= next_len_r;
