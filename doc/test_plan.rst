@@ -344,7 +344,9 @@ runt must end while the status of the frame before it still waits. In the case
 host adapter cuts them at 2,000 bytes, and each is dropped by its decision at
 byte 64. No other frame may be refused or cut. Every case reports the cycles
 in which a writer held its second end record (interface specification,
-section 4.6.1), which no case has reached. After every
+section 4.6.1), which no case has reached, and fails if the head of a dropped
+frame goes back to its writer's store while either end record still holds
+it. After every
 quiet spell of 64 cycles the buffer status (``o_stat``) is compared with the
 testbench's own count: each queue's charge from the lengths of its queued
 frames, and the free count from those charges once the free list holds every

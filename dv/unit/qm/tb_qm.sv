@@ -1289,6 +1289,28 @@ module tb_qm;
     end
   end
 
+  // The head of a dropped frame goes back to its store only once its status
+  // is recorded (interface specification, section 4.6), whichever of the two
+  // end records holds it
+  localparam int WR_RETURNS = 3 * UNDECIDED_CELLS;
+
+  for (genvar l = 0; l < NUM_BPORTS; l++) begin : g_head_back
+    always @(posedge clk) begin
+      if (rst_n) begin
+        for (int r = 0; r < WR_RETURNS; r++) begin
+          if (u_dut.g_wr[l].u_wr.ret_valid[r] &&
+              ((u_dut.prog_end[l].active && u_dut.prog_end[l].id == u_dut.g_wr[l].u_wr.ret_id[r] &&
+                !(u_dut.stat_req[l] && u_dut.stat_gnt[l])) ||
+               (u_dut.g_wr[l].u_wr.u_end.next_r &&
+                u_dut.g_wr[l].u_wr.u_end.next_id_r == u_dut.g_wr[l].u_wr.ret_id[r]))) begin
+            fail($sformatf("port %0d: cell %0d back in the store before its status", l,
+                           u_dut.g_wr[l].u_wr.ret_id[r]));
+          end
+        end
+      end
+    end
+  end
+
   // Cycles in which a writer holds a second end record
   for (genvar l = 0; l < NUM_BPORTS; l++) begin : g_two_records
     always @(posedge clk) begin
@@ -1760,7 +1782,9 @@ module tb_qm;
       if (frames[s].accepted && frames[s].copies_left == 0 &&
           cycle > frames[s].accepted_at + 4 &&
           !(u_dut.prog_end[frames[s].lane].active &&
-            int'(u_dut.prog_end[frames[s].lane].id) == frames[s].id)) begin
+            int'(u_dut.prog_end[frames[s].lane].id) == frames[s].id) &&
+          !(u_dut.prog[frames[s].lane].active &&
+            int'(u_dut.prog[frames[s].lane].id) == frames[s].id)) begin
         id_owner.delete(i);
       end
     end
