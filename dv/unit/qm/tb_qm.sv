@@ -190,6 +190,7 @@ module tb_qm;
   int     runt_test;
   int     runt_close;
   int     runt_waits;
+  int     two_records;
   bit     dec_hold;
   int     runt_meets;
   int     line_rate;
@@ -546,9 +547,9 @@ module tb_qm;
   for (genvar l = 0; l < NUM_PORTS; l++) begin : g_spare
     always @(posedge clk) begin
       if (rst_n && rx_beat[l].valid && rx_beat[l].sof &&
-          $countones(u_dut.g_wr[l].u_wr.spare_ok_r) < SPARE_CELLS) begin
+          $countones(u_dut.g_wr[l].u_wr.u_store.spare_ok_r) < SPARE_CELLS) begin
         short_sof++;
-        if (!u_dut.g_wr[l].u_wr.spare_ok_r[0]) begin
+        if (!u_dut.g_wr[l].u_wr.u_store.spare_ok_r[0]) begin
           fail($sformatf("lane %0d: start of frame with no spare cell", l));
         end
       end
@@ -1281,9 +1282,40 @@ module tb_qm;
   for (genvar l = 0; l < NUM_PORTS; l++) begin : g_runt_wait
     always @(posedge clk) begin
       if (rst_n && u_dut.g_wr[l].u_wr.beat_v && u_dut.g_wr[l].u_wr.i_beat.eof &&
-          u_dut.g_wr[l].u_wr.end_r &&
+          u_dut.g_wr[l].u_wr.u_end.end_r &&
           !(u_dut.g_wr[l].u_wr.o_stat_req && u_dut.g_wr[l].u_wr.i_stat_gnt)) begin
         runt_waits++;
+      end
+    end
+  end
+
+  // The head of a dropped frame goes back to its store only once its status
+  // is recorded (interface specification, section 4.6), whichever of the two
+  // end records holds it
+  localparam int WR_RETURNS = 3 * UNDECIDED_CELLS;
+
+  for (genvar l = 0; l < NUM_BPORTS; l++) begin : g_head_back
+    always @(posedge clk) begin
+      if (rst_n) begin
+        for (int r = 0; r < WR_RETURNS; r++) begin
+          if (u_dut.g_wr[l].u_wr.ret_valid[r] &&
+              ((u_dut.prog_end[l].active && u_dut.prog_end[l].id == u_dut.g_wr[l].u_wr.ret_id[r] &&
+                !(u_dut.stat_req[l] && u_dut.stat_gnt[l])) ||
+               (u_dut.g_wr[l].u_wr.u_end.next_r &&
+                u_dut.g_wr[l].u_wr.u_end.next_id_r == u_dut.g_wr[l].u_wr.ret_id[r]))) begin
+            fail($sformatf("port %0d: cell %0d back in the store before its status", l,
+                           u_dut.g_wr[l].u_wr.ret_id[r]));
+          end
+        end
+      end
+    end
+  end
+
+  // Cycles in which a writer holds a second end record
+  for (genvar l = 0; l < NUM_BPORTS; l++) begin : g_two_records
+    always @(posedge clk) begin
+      if (rst_n && u_dut.g_wr[l].u_wr.u_end.next_r) begin
+        two_records++;
       end
     end
   end
@@ -1455,7 +1487,8 @@ module tb_qm;
           drop = 1'b1;
         end
       end else if (wire_len < 128 && int'($urandom_range(0, 99)) < late_dec_pct) begin
-        late = 1'b1;
+        // A long host frame passes its decision point long before its end
+        late = !long_host;
       end
       s = new_frame(lane, len, pick_dest(lane, int'($urandom_range(0, 99)) < mcast_pct), tc, drop,
                     err, late);
@@ -1749,7 +1782,9 @@ module tb_qm;
       if (frames[s].accepted && frames[s].copies_left == 0 &&
           cycle > frames[s].accepted_at + 4 &&
           !(u_dut.prog_end[frames[s].lane].active &&
-            int'(u_dut.prog_end[frames[s].lane].id) == frames[s].id)) begin
+            int'(u_dut.prog_end[frames[s].lane].id) == frames[s].id) &&
+          !(u_dut.prog[frames[s].lane].active &&
+            int'(u_dut.prog[frames[s].lane].id) == frames[s].id)) begin
         id_owner.delete(i);
       end
     end
@@ -2231,6 +2266,7 @@ module tb_qm;
         fail("no runt ended while the status of the frame before waited");
       end
     end
+    $display("tb_qm: a writer held two end records in %0d cycles", two_records);
     if (rule_checked == 0 && sent_frames != 0) begin
       fail("no admission was checked against the rule");
     end
