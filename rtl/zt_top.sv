@@ -257,6 +257,7 @@ module zt_top
     .i_rst_n        (rst_n[RST_PSF]),
     .i_timebus      (timebus),
     .i_port_cfg     (port_cfg),
+    .i_lkp_req      (lkp_req),
     .i_lkp_rsp      (lkp_rsp),
     .i_rx_beat      (rx_beat),
     .i_dec          (fdb_dec),

@@ -35,6 +35,7 @@ rtl/sram/RM_IHPSG13_1P_256x32_c2_bm_bist.sv
 rtl/psf/zt_psf_pkg.sv
 rtl/psf/zt_psf_pin.sv
 rtl/psf/zt_psf_filter.sv
+rtl/psf/zt_psf_loadq.sv
 rtl/psf/zt_psf_meter.sv
 rtl/psf/zt_psf_sgate.sv
 rtl/psf/zt_psf_cnt.sv

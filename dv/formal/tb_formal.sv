@@ -182,6 +182,7 @@ module tb_formal;
       .i_rst_n    (rr_rst_n),
       .i_timebus  (psf_time),
       .i_port_cfg (dec_cfg),
+      .i_lkp_req  ('0),
       .i_lkp_rsp  ('0),
       .i_rx_beat  (psf_beat),
       .i_dec      (psf_dec),

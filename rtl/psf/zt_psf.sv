@@ -15,6 +15,10 @@ module zt_psf
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Lookups and ingress beats of the nine lanes
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the valid of a lookup request is used
+    input lkp_req_t [NUM_BPORTS-1:0] i_lkp_req,
+    /* verilator lint_on UNUSEDSIGNAL */
     input lkp_rsp_t [NUM_BPORTS-1:0] i_lkp_rsp,
     input rx_beat_t [NUM_BPORTS-1:0] i_rx_beat,
 
@@ -59,6 +63,9 @@ module zt_psf
   logic        [  NUM_SLOTS-1:0]              slot_ok;
   logic        [  NUM_SLOTS-1:0][   SH_W-1:0] slot_sh;
   logic        [  NUM_SLOTS-1:0]              slot_pin;
+  logic        [      LANES-1:0]              lkp_load;
+  logic        [      LANES-1:0]              lkp_cancel;
+  logic        [  NUM_SLOTS-1:0]              slot_drop;
   filter_t     [  NUM_SLOTS-1:0]              slot_flt;
   logic        [  NUM_SLOTS-1:0]              target;
   logic        [  NUM_SLOTS-1:0]              target_en;
@@ -459,9 +466,12 @@ module zt_psf
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
         .i_rx_beat  (i_rx_beat[l]),
+        .i_lkp_req  (i_lkp_req[l]),
         .i_lkp_rsp  (i_lkp_rsp[l]),
         .i_dec_take (dec_take && i_dec.sh_valid && dec_lane_ok && (dec_lane == LANE_W'(l))),
         .i_dec_sh   (i_dec.sh),
+        .o_load     (lkp_load[l]),
+        .o_cancel   (lkp_cancel[l]),
         .i_slot_used(slot_used[l*LANE_SLOTS+:LANE_SLOTS]),
         .i_slot_sh  (slot_sh[l*LANE_SLOTS+:LANE_SLOTS]),
         .o_pin      (slot_pin[l*LANE_SLOTS+:LANE_SLOTS])
@@ -472,6 +482,8 @@ module zt_psf
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_lkp_rsp     (i_lkp_rsp),
+      .i_lkp_load    (lkp_load),
+      .i_cancel      (lkp_cancel),
       .i_dec_need    (dec_need),
       .i_dec_lane    (dec_lane),
       .i_dec_sh      (i_dec.sh),
@@ -484,6 +496,7 @@ module zt_psf
       .o_target_en   (target_en),
       .o_target_meter(target_meter),
       .o_refresh     (refresh),
+      .o_drop        (slot_drop),
       .o_stage       (stage),
       .o_stage_meter (stage_meter),
       .i_stage_ready (stage_ready),
@@ -502,6 +515,7 @@ module zt_psf
       .i_target_en   (target_en),
       .i_target_meter(target_meter),
       .i_refresh     (refresh),
+      .i_drop        (slot_drop),
       .o_view        (view),
       .i_stage       (stage),
       .i_stage_meter (stage_meter),

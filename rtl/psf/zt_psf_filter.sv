@@ -10,7 +10,12 @@ module zt_psf_filter
     input logic i_rst_n,
 
     // Lookups and the lane of the decision
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the stream handle of an answer is used, its valid comes gated
     input lkp_rsp_t [NUM_BPORTS-1:0] i_lkp_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic     [NUM_BPORTS-1:0] i_lkp_load,
+    input logic     [NUM_BPORTS-1:0] i_cancel,
     input logic                      i_dec_need,
     input logic     [    LANE_W-1:0] i_dec_lane,
     input logic     [      SH_W-1:0] i_dec_sh,
@@ -27,6 +32,7 @@ module zt_psf_filter
     output logic [NUM_SLOTS-1:0]              o_target_en,
     output logic [NUM_SLOTS-1:0][METER_W-1:0] o_target_meter,
     output logic [NUM_SLOTS-1:0]              o_refresh,
+    output logic [NUM_SLOTS-1:0]              o_drop,
 
     // Staged meter copy of a filter write, then its commit into the slots
     output logic                 o_stage,
@@ -60,8 +66,9 @@ module zt_psf_filter
   filter_t [NUM_SLOTS-1:0]            slot_flt_r;
   logic    [NUM_SLOTS-1:0][AGE_W-1:0] slot_age_r;
 
-  // Filter RAM: init, software, then slot reads. A slot loaded by a lookup
-  // reads in the cycle of the lookup answer when the port is free.
+  // Filter RAM: init, the slot load of a lookup answer, software, then the
+  // other slot reads. The forwarding table answers one lookup a cycle, so a
+  // slot loaded by a lookup always reads in the cycle of its answer.
   logic                               init_r;
   logic    [     SH_W-1:0]            init_idx_r;
   logic                               flt_en;
@@ -85,6 +92,7 @@ module zt_psf_filter
   filter_t                            cmd_row;
   logic    [NUM_SLOTS-1:0]            commit_hit;
   logic    [NUM_SLOTS-1:0]            slot_load;
+  logic    [NUM_SLOTS-1:0]            slot_lkp;
   logic    [NUM_SLOTS-1:0][ SH_W-1:0] slot_load_sh;
 
   assign cmd_row.ctl.enable         = cmd_data_r[0][0];
@@ -107,6 +115,15 @@ module zt_psf_filter
       flt_en   = 1'b1;
       flt_we   = 1'b1;
       flt_addr = init_idx_r;
+    end else if (slot_lkp != '0) begin
+      for (int c = NUM_SLOTS - 1; c >= 0; c--) begin
+        if (slot_lkp[c]) begin
+          flt_addr     = slot_load_sh[c];
+          slot_take    = '0;
+          slot_take[c] = 1'b1;
+        end
+      end
+      flt_en = 1'b1;
     end else if (cmd_pend_r && cmd_ready) begin
       flt_en    = 1'b1;
       flt_we    = cmd_write_r;
@@ -207,14 +224,12 @@ module zt_psf_filter
   // Slot pick per lane. A lookup that names a stream that one of the lane's
   // slots holds keeps that slot and only refreshes the meter copy behind it,
   // which stays in use until the fetch returns. Another stream loads the
-  // unpinned slot looked up least recently. When every slot is pinned by an
-  // undecided frame the lookup waits until the oldest of them is decided or
-  // ends as a runt.
-  logic [    LANES-1:0]                 wait_r;
-  logic [    LANES-1:0][      SH_W-1:0] wait_sh_r;
-  logic [    LANES-1:0]                 wait_nxt;
+  // unpinned slot looked up least recently. No lookup ever waits. Within the
+  // ingress waits a lane has an unpinned slot at every answer, and a lookup
+  // that finds none loads nothing, so that its decision loads its own slot.
   logic [    LANES-1:0][      SH_W-1:0] lkp_sh_value;
-  logic [    LANES-1:0]                 lkp_blocked;
+  logic [    LANES-1:0]                 lkp_none;
+  logic [    LANES-1:0][LANE_SLOTS-1:0] open_r;
   logic [    LANES-1:0][LANE_SLOTS-1:0] free;
   logic [    LANES-1:0]                 lkp_sh;
   logic [    LANES-1:0]                 lkp_new;
@@ -227,14 +242,16 @@ module zt_psf_filter
 
   always_comb begin
     slot_load    = '0;
+    slot_lkp     = '0;
     slot_load_sh = '0;
     o_refresh    = '0;
+    o_drop       = '0;
     slot_age_nxt = slot_age_r;
     for (int l = 0; l < LANES; l++) begin
       logic [AGE_W-1:0] touch_age;
 
-      lkp_sh[l] = wait_r[l] || (i_lkp_rsp[l].valid && i_lkp_rsp[l].sh_valid);
-      lkp_sh_value[l] = wait_r[l] ? wait_sh_r[l] : i_lkp_rsp[l].sh;
+      lkp_sh[l] = i_lkp_load[l];
+      lkp_sh_value[l] = i_lkp_rsp[l].sh;
       for (int k = 0; k < LANE_SLOTS; k++) begin
         lkp_same[l][k] = slot_used_r[l*LANE_SLOTS+k] &&
                          (slot_sh_r[l*LANE_SLOTS+k] == lkp_sh_value[l]);
@@ -252,23 +269,29 @@ module zt_psf_filter
         end
       end
 
-      lkp_new[l] = lkp_sh[l] && (lkp_same[l] == '0);
-      lkp_blocked[l] = lkp_new[l] && (free[l] == '0);
-      wait_nxt[l] = lkp_blocked[l];
+      lkp_new[l]  = lkp_sh[l] && (lkp_same[l] == '0) && (free[l] != '0);
+      lkp_none[l] = lkp_sh[l] && (lkp_same[l] == '0) && (free[l] == '0);
       dec_miss[l] = !lkp_sh[l] && i_dec_need && (i_dec_lane == LANE_W'(l)) && (dec_same[l] == '0);
 
       for (int k = 0; k < LANE_SLOTS; k++) begin
         o_refresh[l*LANE_SLOTS+k] = lkp_sh[l] && lkp_same[l][k] && slot_ok_r[l*LANE_SLOTS+k];
         if ((lkp_new[l] || dec_miss[l]) && victim[l][k]) begin
           slot_load[l*LANE_SLOTS+k]    = 1'b1;
+          slot_lkp[l*LANE_SLOTS+k]     = lkp_new[l];
           slot_load_sh[l*LANE_SLOTS+k] = lkp_new[l] ? lkp_sh_value[l] : i_dec_sh;
         end
+
+        // A slot loaded for a frame that ends as a runt is given up
+        o_drop[l*LANE_SLOTS+k] = i_cancel[l] && open_r[l][k];
       end
 
       // Ages: the touched slot becomes the youngest, and the slots younger
       // than it age by one
-      touch[l] = lkp_sh[l] ? (lkp_new[l] ? victim[l] : lkp_same[l]) :
-                 (dec_miss[l] ? victim[l] : '0);
+      if (lkp_new[l] || dec_miss[l]) begin
+        touch[l] = victim[l];
+      end else begin
+        touch[l] = lkp_sh[l] ? lkp_same[l] : '0;
+      end
       touch_age = '0;
       for (int k = 0; k < LANE_SLOTS; k++) begin
         if (touch[l][k]) begin
@@ -300,8 +323,7 @@ module zt_psf_filter
       for (int c = 0; c < NUM_SLOTS; c++) begin
         slot_age_r[c] <= AGE_W'(c % LANE_SLOTS);
       end
-      wait_r    <= '0;
-      wait_sh_r <= '0;
+      open_r    <= '0;
       rd_slot_r <= 1'b0;
       rd_idx_r  <= '0;
       rd_gen_r  <= '0;
@@ -324,10 +346,9 @@ module zt_psf_filter
       end
 
       slot_age_r <= slot_age_nxt;
-      wait_r     <= wait_nxt;
       for (int l = 0; l < LANES; l++) begin
-        if (lkp_blocked[l]) begin
-          wait_sh_r[l] <= lkp_sh_value[l];
+        if (lkp_sh[l] || i_cancel[l]) begin
+          open_r[l] <= lkp_new[l] ? victim[l] : '0;
         end
       end
 
@@ -355,6 +376,13 @@ module zt_psf_filter
         end
         if (slot_take[c]) begin
           slot_req_r[c] <= 1'b0;
+        end
+
+        if (o_drop[c]) begin
+          slot_used_r[c] <= 1'b0;
+          slot_ok_r[c]   <= 1'b0;
+          slot_req_r[c]  <= 1'b0;
+          slot_gen_r[c]  <= slot_gen_r[c] + GEN_W'(1);
         end
       end
     end
@@ -452,15 +480,21 @@ module zt_psf_filter
     end
   end
 
-  // A pinned slot is never replaced, and a waiting lookup is the lane's only
-  // one
+  // A pinned slot is never replaced, and a lookup always finds an unpinned
+  // slot of its lane
   a_pin_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (slot_load & i_slot_pin) == '0);
 
-  for (genvar l = 0; l < LANES; l++) begin : g_wait
-    a_wait_alone :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_r[l] |-> !i_lkp_rsp[l].valid);
-  end
+  a_slot_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lkp_none == '0);
+
+  // One lookup answer a cycle, so its slot read never waits
+  a_one_answer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_lkp_load));
+
+  a_lkp_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !init_r |-> ((slot_lkp & ~slot_take) == '0));
 
   // A staged write commits only with its meter copy loaded
   a_commit_staged :

@@ -14,6 +14,7 @@ module zt_psf_meter
     input  logic        [NUM_SLOTS-1:0]              i_target_en,
     input  logic        [NUM_SLOTS-1:0][METER_W-1:0] i_target_meter,
     input  logic        [NUM_SLOTS-1:0]              i_refresh,
+    input  logic        [NUM_SLOTS-1:0]              i_drop,
     output meter_view_t [NUM_SLOTS-1:0]              o_view,
 
     // Staged copy of a filter write, handed to its slots at the commit
@@ -185,6 +186,9 @@ module zt_psf_meter
         meter_now[c]  = i_target_meter[c];
         gen_now[c]    = gen_r[c] + GEN_W'(1);
       end
+      if (i_drop[c]) begin
+        want_now[c] = 1'b0;
+      end
     end
     if (i_stage) begin
       want_now[STAGE]   = 1'b1;
@@ -194,12 +198,14 @@ module zt_psf_meter
     end
   end
 
-  // Issue pick. A lane with one free place left in its charge queue goes
-  // first, so that no charge is lost. The fetch of a copy that is not yet
-  // loaded comes next, in the order of the loads, so that a slot is ready
-  // soon after its lookup, then the staged copy of a filter write. Charges
-  // follow, round robin over the lanes, then software commands, and a refresh
-  // of a loaded copy comes last.
+  // Issue pick. The fetch of a copy that is not yet loaded goes first, in the
+  // order of the loads, so that a slot is ready soon after its lookup. A lane
+  // with one free place left in its charge queue comes next, so that no
+  // charge is lost, then the staged copy of a filter write. Charges follow,
+  // round robin over the lanes, then software commands, and a refresh of a
+  // loaded copy comes last. While a fetch waits for a write of its meter to
+  // pass, only reads and a charge that must not be lost are issued, so that
+  // no new write delays it.
   op_t                      issue;
   logic [  LANES-1:0]       charge_take;
   logic [ COPIES-1:0]       fetch_take;
@@ -227,68 +233,35 @@ module zt_psf_meter
     cmd_ok = cmd_pend_r && !blocked(cmd_index_r, flight_wr, flight_meter);
   end
 
-  // Loads of new copies leave in the order of their targets, at most one a
-  // cycle, so that a load waits only for the loads ahead of it. A target
-  // joins the queue unless it leaves at once, and an entry whose copy no
-  // longer waits for a fetch leaves the queue without one.
-  localparam int LOADQ_D = 16;
-  localparam int LOADQ_A = $clog2(LOADQ_D);
-
-  logic [LOADQ_D-1:0][COPY_W-1:0] loadq_r;
-  logic [LOADQ_A-1:0]             loadq_rd_r;
-  logic [LOADQ_A-1:0]             loadq_wr_r;
-  logic [  LOADQ_A:0]             loadq_count_r;
-  logic                           target_any;
-  logic [ COPY_W-1:0]             target_idx;
-  logic                           head_valid;
-  logic [ COPY_W-1:0]             head;
-  logic                           head_wants;
-  logic                           head_ok;
-  logic                           head_take;
-  logic                           loadq_push;
-  logic                           loadq_pop;
+  // Loads of new copies, in the order of their targets
+  logic [COPIES-1:0] waiting;
+  logic              head_wants;
+  logic [COPY_W-1:0] head;
+  logic              head_ok;
+  logic              head_take;
 
   always_comb begin
-    target_any = 1'b0;
-    target_idx = '0;
-    for (int c = 0; c < NUM_SLOTS; c++) begin
-      if (i_target[c] && i_target_en[c]) begin
-        target_any = 1'b1;
-        target_idx = COPY_W'(c);
-      end
+    for (int c = 0; c < COPIES; c++) begin
+      waiting[c] = want_now[c] && !loaded_now[c];
     end
-    head_valid = (loadq_count_r != '0) || target_any;
-    head       = (loadq_count_r != '0) ? loadq_r[loadq_rd_r] : target_idx;
-    head_wants = 1'b0;
-    head_ok    = 1'b0;
+    head_ok = 1'b0;
     for (int c = 0; c < COPIES; c++) begin
       if (head == COPY_W'(c)) begin
-        head_wants = head_valid && want_now[c] && !loaded_now[c];
-        head_ok    = head_wants && !blocked(meter_now[c], flight_wr, flight_meter);
+        head_ok = head_wants && !blocked(meter_now[c], flight_wr, flight_meter);
       end
     end
   end
 
-  assign loadq_pop  = (loadq_count_r != '0) && (head_take || !head_wants);
-  assign loadq_push = target_any && !((loadq_count_r == '0) && head_take);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      loadq_r       <= '0;
-      loadq_rd_r    <= '0;
-      loadq_wr_r    <= '0;
-      loadq_count_r <= '0;
-    end else begin
-      if (loadq_push) begin
-        loadq_r[loadq_wr_r] <= target_idx;
-        loadq_wr_r          <= loadq_wr_r + LOADQ_A'(1);
-      end
-      if (loadq_pop) begin
-        loadq_rd_r <= loadq_rd_r + LOADQ_A'(1);
-      end
-      loadq_count_r <= loadq_count_r + (LOADQ_A + 1)'(loadq_push) - (LOADQ_A + 1)'(loadq_pop);
-    end
-  end
+  zt_psf_loadq u_loadq (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_target   (i_target),
+      .i_target_en(i_target_en),
+      .i_waiting  (waiting),
+      .i_take     (head_take),
+      .o_wants    (head_wants),
+      .o_head     (head)
+  );
 
   // Lane after the last one served, then onwards
   function automatic logic [LANES-1:0] rr_pick(input logic [LANES-1:0] req,
@@ -339,18 +312,18 @@ module zt_psf_meter
       if (init_r) begin
         issue.kind  = OP_INIT;
         issue.meter = init_idx_r;
-      end else if (charge_full != '0) begin
-        charge_set = charge_full;
       end else if (head_ok) begin
         head_take = 1'b1;
         for (int c = 0; c < COPIES; c++) begin
           fetch_take[c] = (head == COPY_W'(c));
         end
+      end else if (charge_full != '0) begin
+        charge_set = charge_full;
       end else if (fetch_new[STAGE]) begin
         fetch_take[STAGE] = 1'b1;
-      end else if (charge_ok != '0) begin
+      end else if ((charge_ok != '0) && !head_wants) begin
         charge_set = charge_ok;
-      end else if (cmd_ok) begin
+      end else if (cmd_ok && !head_wants) begin
         issue.kind  = cmd_write_r ? OP_WRITE : OP_READ;
         issue.meter = cmd_index_r;
         cmd_take    = 1'b1;
@@ -695,6 +668,16 @@ module zt_psf_meter
           want_r[c] <= 1'b0;
         end
       end
+
+      // Copy of a slot given up at the end of its runt
+      for (int c = 0; c < NUM_SLOTS; c++) begin
+        if (i_drop[c]) begin
+          used_r[c]   <= 1'b0;
+          want_r[c]   <= 1'b0;
+          loaded_r[c] <= 1'b0;
+          gen_r[c]    <= gen_r[c] + GEN_W'(1);
+        end
+      end
     end
   end
 
@@ -724,10 +707,6 @@ module zt_psf_meter
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       pend_r[l][0].valid && !charge_take[l] |-> ##[0:40] charge_take[l]);
   end
-
-  a_loadq_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    loadq_push |-> (loadq_count_r < (LOADQ_A + 1)'(LOADQ_D)) || loadq_pop);
 
   a_write_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) port_busy |-> (issue.kind == OP_NONE));

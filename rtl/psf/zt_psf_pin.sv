@@ -1,5 +1,5 @@
 // =============================================================================
-// zt_psf_pin.sv : slot pins of one lane's undecided frames
+// zt_psf_pin.sv : lookup owner and slot pins of one lane
 // =============================================================================
 
 module zt_psf_pin
@@ -9,14 +9,20 @@ module zt_psf_pin
     input logic i_clk,
     input logic i_rst_n,
 
-    // Lane beats, lookup answers and decisions
+    // Lane beats, lookup requests and answers, decisions
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the framing of a beat and the stream handle of an answer are used
+    // Only the framing of a beat, the valid of a request and the stream
+    // handle of an answer are used
     input rx_beat_t            i_rx_beat,
+    input lkp_req_t            i_lkp_req,
     input lkp_rsp_t            i_lkp_rsp,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                i_dec_take,
     input logic     [SH_W-1:0] i_dec_sh,
+
+    // Answer that loads or keeps a slot, and the end of a runt that holds one
+    output logic o_load,
+    output logic o_cancel,
 
     // Lane slots
     input  logic [LANE_SLOTS-1:0]           i_slot_used,
@@ -24,77 +30,97 @@ module zt_psf_pin
     output logic [LANE_SLOTS-1:0]           o_pin
 );
 
-  // Lookup point of the parser, the beat that completes byte 18
-  localparam int LKP_BYTES = 18;
   localparam int BYTES_W = $clog2(MIN_FRAME + 1);
-  localparam int OWED_W = $clog2(LKP_ANSWER_CYCLES + 1);
   localparam int PINS = ENDED_SLOTS + 2;
   localparam int PIN_W = $clog2(PINS + 1);
 
   // ===========================================================================
-  // Frame of each lookup answer
+  // Frames of the lane
   // ===========================================================================
 
   logic               in_frame_r;
   logic [BYTES_W-1:0] cnt_r;
-  logic               asked_r;
-  logic               answered_r;
+  logic               seq_r;
+  logic               seq_seen_r;
   logic               last_runt_r;
-  logic [ OWED_W-1:0] owed_r;
   logic [BYTES_W-1:0] bytes;
   logic [BYTES_W-1:0] cnt_add;
   logic [  BYTES_W:0] sum;
   logic               frame_end;
+  logic               live_end;
   logic               end_runt;
-  logic               rsp_current;
-  logic               rsp_pin;
 
-  assign bytes       = i_rx_beat.hi_valid ? BYTES_W'(2) : BYTES_W'(1);
-  assign sum         = (BYTES_W + 1)'(i_rx_beat.sof ? '0 : cnt_r) + (BYTES_W + 1)'(bytes);
-  assign cnt_add     = (sum > (BYTES_W + 1)'(MIN_FRAME)) ? BYTES_W'(MIN_FRAME) : sum[BYTES_W-1:0];
-  assign frame_end   = i_rx_beat.valid && i_rx_beat.eof && (i_rx_beat.sof || in_frame_r);
-  assign end_runt    = cnt_add < BYTES_W'(MIN_FRAME);
+  assign bytes     = i_rx_beat.hi_valid ? BYTES_W'(2) : BYTES_W'(1);
+  assign sum       = (BYTES_W + 1)'(i_rx_beat.sof ? '0 : cnt_r) + (BYTES_W + 1)'(bytes);
+  assign cnt_add   = (sum > (BYTES_W + 1)'(MIN_FRAME)) ? BYTES_W'(MIN_FRAME) : sum[BYTES_W-1:0];
+  assign frame_end = i_rx_beat.valid && i_rx_beat.eof && (i_rx_beat.sof || in_frame_r);
+  assign live_end  = frame_end && !i_rx_beat.sof;
+  assign end_runt  = cnt_add < BYTES_W'(MIN_FRAME);
 
-  // The lane has one lookup out at a time. An answer goes to the frame in
-  // reception once that frame has passed its lookup point, unless an ended
-  // frame may still be owed its answer, and otherwise to the frame that ended
-  // last. A frame whose answer is owed gets it within LKP_ANSWER_CYCLES of
-  // its end or never, because a request still held at the end is dropped.
-  assign rsp_current = i_lkp_rsp.valid && in_frame_r && asked_r && !answered_r && (owed_r == '0);
-  assign rsp_pin     = i_lkp_rsp.valid && i_lkp_rsp.sh_valid && (rsp_current || !last_runt_r);
-
+  // The parser registers the beat and then its request, so a request names
+  // the frame of the beat two cycles before it. seq_seen_r is the frame
+  // count as it stood after that beat.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       in_frame_r  <= 1'b0;
       cnt_r       <= '0;
-      asked_r     <= 1'b0;
-      answered_r  <= 1'b0;
+      seq_r       <= 1'b0;
+      seq_seen_r  <= 1'b0;
       last_runt_r <= 1'b0;
-      owed_r      <= '0;
     end else begin
-      if (i_lkp_rsp.valid && !rsp_current) begin
-        owed_r <= '0;
-      end else if (owed_r != '0) begin
-        owed_r <= owed_r - OWED_W'(1);
-      end
-      if (rsp_current) begin
-        answered_r <= 1'b1;
-      end
-
+      seq_seen_r <= seq_r;
       if (i_rx_beat.valid && (i_rx_beat.sof || in_frame_r)) begin
         cnt_r      <= cnt_add;
         in_frame_r <= !i_rx_beat.eof;
         if (i_rx_beat.sof) begin
-          asked_r    <= 1'b0;
-          answered_r <= 1'b0;
-        end else if (!i_rx_beat.eof && (cnt_add >= BYTES_W'(LKP_BYTES))) begin
-          asked_r <= 1'b1;
+          seq_r <= !seq_r;
         end
         if (frame_end) begin
           last_runt_r <= end_runt;
-          if (!i_rx_beat.sof && asked_r && !answered_r && !rsp_current) begin
-            owed_r <= OWED_W'(LKP_ANSWER_CYCLES);
-          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Owner of the lookup out
+  // ===========================================================================
+
+  // The lane has one lookup out at a time, and its answer belongs to the
+  // frame that asked for it. The record follows that frame to its end, so an
+  // answer for a runt that has ended loads and pins nothing.
+  logic out_r;
+  logic out_live_r;
+  logic out_runt_r;
+  logic req_live;
+  logic req_runt;
+  logic rsp_live;
+  logic rsp_runt;
+
+  assign req_live = (seq_r == seq_seen_r) && in_frame_r;
+  assign req_runt = req_live ? (live_end && end_runt) : last_runt_r;
+  assign rsp_live = out_live_r && !live_end;
+  assign rsp_runt = out_live_r ? (live_end && end_runt) : out_runt_r;
+
+  assign o_load   = i_lkp_rsp.valid && i_lkp_rsp.sh_valid && out_r && !rsp_runt;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_r      <= 1'b0;
+      out_live_r <= 1'b0;
+      out_runt_r <= 1'b0;
+    end else begin
+      if (i_lkp_req.valid) begin
+        out_r      <= 1'b1;
+        out_live_r <= req_live && !live_end;
+        out_runt_r <= req_runt;
+      end else begin
+        if (i_lkp_rsp.valid) begin
+          out_r <= 1'b0;
+        end
+        if (out_live_r && live_end) begin
+          out_live_r <= 1'b0;
+          out_runt_r <= end_runt;
         end
       end
     end
@@ -115,7 +141,7 @@ module zt_psf_pin
   logic                       dec_found;
 
   // A decision clears the pin of its own frame, the oldest that names its
-  // stream, and every older pin, whose frames are decided or runts
+  // stream, and every older pin, whose frames are decided
   always_comb begin
     dec_found = 1'b0;
     dec_count = '0;
@@ -127,6 +153,10 @@ module zt_psf_pin
       end
     end
   end
+
+  // open_r marks the newest pin as the frame in reception, which drops it if
+  // it ends as a runt
+  assign o_cancel = live_end && end_runt && open_r;
 
   always_comb begin
     logic placed;
@@ -147,29 +177,29 @@ module zt_psf_pin
       end
     end
 
+    // Runt in reception that ends
+    dropped = 1'b0;
+    for (int k = PINS - 1; k >= 0; k--) begin
+      if (o_cancel && !dropped && pin_vld_nxt[k]) begin
+        pin_vld_nxt[k] = 1'b0;
+        dropped        = 1'b1;
+      end
+    end
+    if (live_end) begin
+      open_nxt = 1'b0;
+    end
+
     // Answered frame
     placed = 1'b0;
     for (int k = 0; k < PINS; k++) begin
-      if (rsp_pin && !placed && !pin_vld_nxt[k]) begin
+      if (o_load && !placed && !pin_vld_nxt[k]) begin
         pin_vld_nxt[k] = 1'b1;
         pin_sh_nxt[k]  = i_lkp_rsp.sh;
         placed         = 1'b1;
       end
     end
-    if (i_lkp_rsp.valid) begin
-      open_nxt = rsp_pin && rsp_current;
-    end
-
-    // A runt drops its own pin at its end
-    dropped = 1'b0;
-    for (int k = PINS - 1; k >= 0; k--) begin
-      if (frame_end && end_runt && open_nxt && !dropped && pin_vld_nxt[k]) begin
-        pin_vld_nxt[k] = 1'b0;
-        dropped        = 1'b1;
-      end
-    end
-    if (frame_end || (i_rx_beat.valid && i_rx_beat.sof)) begin
-      open_nxt = 1'b0;
+    if (o_load) begin
+      open_nxt = rsp_live;
     end
   end
 
@@ -203,11 +233,26 @@ module zt_psf_pin
 `ifndef SYNTHESIS
   a_pin_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rsp_pin && !dec_found |-> !pin_vld_r[PINS-1]);
+    o_load && !dec_found |-> !pin_vld_r[PINS-1]);
 
   a_pin_packed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (pin_vld_r & (pin_vld_r + PINS'(1))) == '0);
+
+  // One lookup out, answered after its request, and asked by a frame that
+  // had not ended two cycles before
+  a_req_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lkp_req.valid |-> !out_r);
+
+  a_rsp_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lkp_rsp.valid |-> out_r);
+
+  a_req_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_lkp_req.valid |-> (seq_r == seq_seen_r));
+
+  a_open_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) open_r |-> (pin_vld_r != '0));
 `endif
 
 endmodule

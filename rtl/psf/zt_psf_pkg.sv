@@ -18,28 +18,26 @@ package zt_psf_pkg;
   localparam int GEN_W = 2;
 
   // Frames of one lane that have ended before their decision. A decision
-  // reaches the filters at most 99 cycles after its frame's last beat, and
+  // reaches the filters at most 92 cycles after its frame's last beat, and
   // the frames of a lane end at least 32 cycles apart (interface
   // specification, section 4.9). Frames short of MIN_FRAME take no decision
   // and no slot.
   localparam int ENDED_SLOTS = 4;
 
   // Filter and meter slots of each lane. A decision reaches the filters at
-  // most 89 cycles after its frame's decision point, and frames of 64 bytes
+  // most 86 cycles after its frame's decision point, and frames of 64 bytes
   // or more start 32 cycles apart, so the frames of one lane that are looked
   // up and not yet decided span at most four stream handles. The lookup of a
   // new handle loads the unpinned slot looked up least recently.
   localparam int LANE_SLOTS = 4;
   localparam int AGE_W = $clog2(LANE_SLOTS);
 
-  // Cycles from the lookup of a new stream handle until its slot holds the
-  // filter and the meter copy (interface specification, section 4.9)
-  localparam int LOAD_CYCLES = 12;
+  // Cycles from the lookup answer of a new stream handle until its slot
+  // holds the filter and the meter copy (interface specification, section
+  // 4.9)
+  localparam int LOAD_CYCLES = 8;
   localparam int NUM_SLOTS = NUM_BPORTS * LANE_SLOTS;
 
-  // Cycles from a lookup request to its answer (interface specification,
-  // section 7.9)
-  localparam int LKP_ANSWER_CYCLES = 16;
   localparam int SLOT_W = $clog2(NUM_SLOTS);
 
   // Meter copies: one behind each slot and one that stages a filter write

@@ -49,6 +49,7 @@ module tb_psf;
 
   timebus_t              timebus;
   port_cfg_t [LANES-1:0] port_cfg;
+  lkp_req_t  [LANES-1:0] lkp_req;
   lkp_rsp_t  [LANES-1:0] lkp_rsp;
   rx_beat_t  [LANES-1:0] rx_beat;
   dec_t                  dec_in;
@@ -66,6 +67,7 @@ module tb_psf;
       .i_rst_n    (rst_n),
       .i_timebus  (timebus),
       .i_port_cfg (port_cfg),
+      .i_lkp_req  (lkp_req),
       .i_lkp_rsp  (lkp_rsp),
       .i_rx_beat  (rx_beat),
       .i_dec      (dec_in),
@@ -304,6 +306,8 @@ module tb_psf;
     int        lane;
     int        len;
     bit        lkp_none;
+    bit        no_lookup;
+    longint    eof_at;
     bit        sh_valid;
     int        sh;
     int        tc;
@@ -334,13 +338,26 @@ module tb_psf;
 
   rx_beat_t drv_beat       [LANES];
   lkp_rsp_t drv_lkp        [LANES];
+  lkp_req_t drv_req        [LANES];
 
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
       rx_beat[l] = drv_beat[l];
+      lkp_req[l] = drv_req[l];
       lkp_rsp[l] = drv_lkp[l];
     end
   end
+
+  // Parser lookups. A lane asks once its beat that completes byte 18 has
+  // passed the parser's input register, with one lookup out at a time. A
+  // request that finds the lane's lookup out waits for its answer and is
+  // dropped if its frame ends first. The request reaches the filters two
+  // cycles after that beat, and the answer comes lkp_delay cycles after it.
+  bit     lk_out    [LANES];
+  int     lk_want   [LANES];
+  longint lk_eval   [LANES];
+  bit     lk_req_nxt[LANES];
+  int     lk_req_s  [LANES];
 
   // Lookups and decision requests wait in timed lists, served at the falling edge
   typedef struct {
@@ -370,7 +387,15 @@ module tb_psf;
   // due with others waits for the cycles after them
   always @(negedge clk) begin
     int pick;
-    for (int l = 0; l < LANES; l++) drv_lkp[l] = '0;
+    for (int l = 0; l < LANES; l++) begin
+      drv_lkp[l]       = '0;
+      drv_req[l]       = '0;
+      drv_req[l].valid = lk_req_nxt[l];
+      if (lk_req_nxt[l]) begin
+        lkp_ev.push_back('{at: cycle + longint'(frames[lk_req_s[l]].lkp_delay), s: lk_req_s[l]});
+      end
+      lk_req_nxt[l] = 0;
+    end
     pick = -1;
     for (int i = 0; i < lkp_ev.size(); i++) begin
       if (lkp_ev[i].at <= cycle && (pick < 0 || lkp_ev[i].at < lkp_ev[pick].at)) pick = i;
@@ -383,7 +408,20 @@ module tb_psf;
       drv_lkp[frames[s].lane].hit      = 1'b1;
       drv_lkp[frames[s].lane].sh_valid = frames[s].sh_valid && !frames[s].lkp_none;
       drv_lkp[frames[s].lane].sh       = SH_W'(frames[s].sh);
+      lk_out[frames[s].lane]           = 0;
       lkp_ev.delete(pick);
+    end
+    for (int l = 0; l < LANES; l++) begin
+      if (lk_want[l] >= 0 && lk_eval[l] <= cycle) begin
+        if (!lk_out[l]) begin
+          lk_out[l]     = 1;
+          lk_req_nxt[l] = 1;
+          lk_req_s[l]   = lk_want[l];
+          lk_want[l]    = -1;
+        end else if (frames[lk_want[l]].eof_at < cycle) begin
+          lk_want[l] = -1;
+        end
+      end
     end
     for (int i = 0; i < dec_ev.size(); i++) begin
       if (dec_ev[i].at <= cycle) begin
@@ -413,8 +451,10 @@ module tb_psf;
       b.hi_valid  = (i + 1 < len);
       b.data      = 16'(i);
       drv_beat[l] = b;
-      if (i + 2 >= 18 && i < 18) begin
-        lkp_ev.push_back('{at: cycle + longint'(frames[s].lkp_delay), s: s});
+      if (b.eof) frames[s].eof_at = cycle;
+      if (i == 16 && !b.eof && !frames[s].no_lookup) begin
+        lk_want[l] = s;
+        lk_eval[l] = cycle + 1;
       end
       if (len >= MIN_FRAME && ((i + 2 >= 64 && i < 64) || (b.eof && len <= 64))) begin
         dec_ev.push_back('{at: cycle + longint'(frames[s].dec_delay), s: s});
@@ -450,6 +490,7 @@ module tb_psf;
   // ===========================================================================
 
   int stall_run;
+  int stall_max;
   bit blk_now[NUM_STREAMS];
   bit red_now[256];
 
@@ -467,6 +508,7 @@ module tb_psf;
       if (dec_in.valid && !dec_in_ready && dec_out_ready) begin
         stalls++;
         stall_run++;
+        if (stall_run > stall_max) stall_max = stall_run;
         if (stall_run > STALL_BOUND) fail("decision held past its bound");
       end else begin
         stall_run = 0;
@@ -797,6 +839,8 @@ module tb_psf;
         lane: lane,
         len: len,
         lkp_none: 0,
+        no_lookup: 0,
+        eof_at: 64'h7FFF_FFFF_FFFF_FFFF,
         sh_valid: sh_valid,
         sh: sh,
         tc: tc,
@@ -852,6 +896,9 @@ module tb_psf;
     for (int l = 0; l < LANES; l++) begin
       lane_q[l].delete();
       lane_ended[l] = 0;
+      lk_out[l]     = 0;
+      lk_want[l]    = -1;
+      lk_req_nxt[l] = 0;
     end
     frames.delete();
     model_reset();
@@ -889,6 +936,7 @@ module tb_psf;
   `include "tb_psf_sgate.svh"
   `include "tb_psf_alternate.svh"
   `include "tb_psf_churn.svh"
+  `include "tb_psf_lookup.svh"
 
   // ===========================================================================
   // Main
@@ -899,8 +947,12 @@ module tb_psf;
     dec_ready_pct = 100;
     tod_ns_total  = 64'd5_000_000_000;
     for (int l = 0; l < LANES; l++) begin
-      drv_beat[l] = '0;
-      drv_lkp[l]  = '0;
+      drv_beat[l]   = '0;
+      drv_lkp[l]    = '0;
+      drv_req[l]    = '0;
+      lk_out[l]     = 0;
+      lk_want[l]    = -1;
+      lk_req_nxt[l] = 0;
     end
     if (!$value$plusargs("test=%s", test_name)) test_name = "filters";
     model_reset();

@@ -1125,10 +1125,14 @@ task automatic test_reset();
   join_any
   disable fork;
   for (int l = 0; l < LANES; l++) begin
-    drv_beat[l]  = '0;
-    drv_lkp[l]   = '0;
-    lane_busy[l] = 0;
+    drv_beat[l]   = '0;
+    drv_lkp[l]    = '0;
+    lane_busy[l]  = 0;
+    lk_out[l]     = 0;
+    lk_want[l]    = -1;
+    lk_req_nxt[l] = 0;
   end
+  lkp_ev.delete();
   // A register access in the first cycle after reset
   reg_access(1'b0, R_STATUS, '0, v, err);
   if (err || v[0]) fail("STATUS in the first cycle after reset");
@@ -1352,6 +1356,8 @@ task automatic run_test(string name);
     "alternate": test_alternate();
     "churn":     test_churn();
     "runt_churn": test_runt_churn();
+    "runt_late": test_runt_late();
+    "host_lookup": test_host_lookup();
     default:     fail($sformatf("unknown test %s", name));
   endcase
 endtask
