@@ -344,8 +344,9 @@ Total                                                  93
 The eighteen earlier decisions are the two held in the arbiter's output and
 skid registers and at most sixteen of other lanes, which the decision arbiter
 can take ahead of a waiting lane (section 4.9). The figure leaves out the
-holds of the stream filters, which add up to 3 cycles, or up to 10 after a
-runt (section 4.9).
+holds of the stream filters, at most 3 cycles (section 4.9), which put the
+decision at byte 312, within the fifth cell, and lengthen the 188 cycles of
+section 4.6.1 to 191, which its 14 cells cover.
 
 At its decision each copy of a frame is charged for a frame of MAX_LEN of the
 ingress port, C cells (MAX_LEN divided by 64 and rounded up). A copy to a queue
@@ -575,16 +576,45 @@ the arbiter's output and skid registers hold at most two decisions. Admission
 takes one decision every three cycles (section 4.6).
 
 The stream filters hold a decision only while the slot of its stream handle
-is loading (section 12.1). A lane's lookup answer that names a stream none of
-the lane's four slots holds loads a slot, which holds the filter and the meter
-copy at most 12 cycles (LOAD_CYCLES) after the answer. A decision reaches the
-stream filters at least 2 cycles after its own lookup answer, through the
-parser's output register and the arbiter's, so it is held at most 10 cycles.
-A lane asks for its lookup at byte 18 and the forwarding table answers within
-16 cycles (section 7.9), so a frame whose request did not wait for the answer
-of a runt before it has its answer at most 26 cycles after its first beat,
-while its decision reaches the stream filters at least 35 cycles after it.
-Such a decision is held at most 3 cycles. Software writes hold no decision,
+is loading (section 12.1). A lookup answer that names a stream none of the
+lane's four slots holds loads a slot, whose filter and meter copy are ready at
+most 8 cycles (LOAD_CYCLES) after the answer. The forwarding table answers at
+most one lookup a cycle, and the filter read of a lookup goes ahead of every
+other access of the filter RAM, so it is taken in the cycle of the answer and
+returns in the next. The meter fetches go first on the meter RAM, in the order
+of their loads. While a fetch waits for a write of its meter in flight, no
+charge or software command is issued, so the writes ahead of it have left
+within 3 cycles and the fetch leaves at most 3 cycles after the filter read
+returns. It then takes 4 cycles. The one exception is the charge of a lane
+whose charge queue has a single place left, which goes ahead of a waiting
+fetch so that no charge is lost.
+
+A lane asks for its lookup with the beat that completes byte 18. The request
+reaches the forwarding table 10 cycles after the frame's first beat, and the
+answer comes within 16 cycles (section 7.9), 26 cycles after the first beat. A
+lane has one lookup out at a time, so a request that comes while the answer
+of the frame before is still due waits for it. Only a runt can end before its
+answer. A runt that is looked up has at least 19 bytes and ends at least 9
+cycles after its first beat, and the next frame starts at least 4 cycles
+later, after the idle beat, preamble and SFD of the 35-cycle spacing above.
+That frame's request is due at least 23 cycles after the runt's first beat,
+while the runt's answer comes at most 26 cycles after it and lets the request
+leave in the next cycle. A request therefore waits at most 4 cycles, and every
+answer comes at most 30 cycles after its frame's first beat. A decision
+reaches the stream filters at least 35 cycles after its first beat, so it is
+held at most 30 + 8 − 35 = 3 cycles, and not at all when its request did not
+wait.
+
+A runt takes no decision, so once it has ended its lookup, slot load and pin
+cost later frames nothing. The stream filters take the parser's lookup
+requests (``i_lkp_req``) and follow each asking frame to its end. An answer
+for a runt that has ended loads and pins nothing, and a host frame sent
+without a lookup (section 2.3) never takes another frame's answer. A slot
+that a runt's answer loaded is given up at the runt's last beat together with
+its meter copy, and a fetch still queued for that copy is passed over in the
+same cycle. No lookup ever waits for a slot (see below).
+
+Software writes hold no decision,
 because a filter write is committed to the slots of its stream together with a
 copy of its new meter, and a meter write is copied into every slot that holds
 the meter, each in one cycle. The counter queue holds no decision while
@@ -596,9 +626,9 @@ eight places.
 Each hold ends at a time set by the decision's own lookup answer, so the holds
 of several decisions overlap and do not add up. Compared with the same
 decisions taken in the same order without holds, each decision is taken at
-most 10 cycles later, and at most 3 cycles later when no lookup waited behind
-a runt's, because the spacing of the arbiter and of admission carries a delay
-forward but never enlarges it. The tables below count the 10 cycles.
+most 3 cycles later, because the spacing of the arbiter and of admission
+carries a delay forward but never enlarges it. The tables below count the 3
+cycles.
 
 The wait of one decision in the parser, from its decision point until the
 arbiter takes it, is given in the following table.
@@ -610,15 +640,15 @@ Lookup answer, at most the two-step answer (section 9.6)   31
 Decision formed in the lane's output register              1
 Sixteen decisions of other lanes and its own taken by the  51
 arbiter, one every three cycles
-Stream filter holds ahead of it                            10
-Total                                                      93
+Stream filter holds ahead of it                            3
+Total                                                      86
 =========================================================  ======
 
 Decision points of one lane at least 32 cycles apart put at most three
-decisions within 93 cycles. A lane that stays busy keeps this bound, because
+decisions within 86 cycles. A lane that stays busy keeps this bound, because
 it is served in every round and a round of at most nine decisions takes 27
 cycles, less than the 32 cycles between its decisions, and the holds delay
-each decision by at most 10 cycles against that schedule. Each parser lane
+each decision by at most 3 cycles against that schedule. Each parser lane
 has three pending places and its output register, four decisions in all.
 
 The wait of a frame that has ended before its decision, from its last beat
@@ -630,12 +660,12 @@ sees the decision in its cycle of admission.
 =========================================================  ======
 Step after the last beat                                   Cycles
 =========================================================  ======
-Wait in the parser (table above)                           93
+Wait in the parser (table above)                           86
 Two decisions ahead in the arbiter and its own admission,  6
 less the arbiter's take already counted
-Decision at the stream filter                              99
+Decision at the stream filter                              92
 Admission to the ingress writer                            3
-Decision at the ingress writer                             102
+Decision at the ingress writer                             95
 =========================================================  ======
 
 The per-lane queues on the decision path are sized from these waits, as the
@@ -648,9 +678,9 @@ writer's own check).
 ==================================  ==========  =====  =====  ==============
 Queue, per lane                     Wait        Need   Depth  Further wait
 ==================================  ==========  =====  =====  ==============
-Parser decisions                    93 cycles   3      4      34 cycles
-Stream filter, ended frames         99 cycles   4      4      28 cycles
-Ingress writer, ended frames        102 cycles  4      4      25 cycles
+Parser decisions                    86 cycles   3      4      41 cycles
+Stream filter, ended frames         92 cycles   3      4      35 cycles
+Ingress writer, ended frames        95 cycles   3      4      32 cycles
 ==================================  ==========  =====  =====  ==============
 
 The other queues of the stream filters are given in the following table, each
@@ -659,7 +689,7 @@ with the assertion that checks its bound.
 ================================  =====  ===================================  ==================
 Queue                             Depth  Worst case                           Assertion
 ================================  =====  ===================================  ==================
-Ended frames, per lane            4      Four frames, table above             ``a_ended_bound``
+Ended frames, per lane            4      Three frames, table above            ``a_ended_bound``
 Meter charges, per lane           4      A lane with one place left is        ``a_charge_room``,
                                          served first, each charge within     ``a_charge_bound``
                                          40 cycles (section 12.5)
@@ -667,37 +697,28 @@ Counter decision events           8      Three, at one decision every three   ``
                                          cycles
 Counter end events, per lane      4      Served round robin, ahead of a       ``a_queue_room``
                                          counter read while two wait
-Slot load                         none   12 cycles from the lookup answer     ``a_load_bound``
+Slot load                         none   8 cycles from the lookup answer      ``a_load_bound``
 ================================  =====  ===================================  ==================
 
-The bound of 10 cycles holds while every decision finds its slot. A lane's
-four slots are replaced least recently looked up first, and the frames of 64
-bytes or more of one lane that are looked up and not yet decided span at
-most four stream handles (a decision comes at most 99 cycles after its
-frame's decision point, and the fourth frame after it is looked up at least
-106 cycles after that point). A runt of 20 to 63 bytes is looked up but takes no
-decision, so runts between a frame's lookup and its decision can name more
-streams than the slots hold. A slot is therefore pinned while its stream
-handle is named by a looked-up frame of the lane that is neither decided nor
-ended as a runt, and a pinned slot is never replaced (``a_pin_kept``). A
-runt's pin is dropped at its last beat, before the next frame of the lane is
-looked up, and an answer that comes after its runt has ended pins nothing.
+The bound of 3 cycles holds while every decision finds its slot. A lane's four
+slots are replaced least recently looked up first, and the frames of 64 bytes
+or more of one lane that are looked up and not yet decided span at most four
+stream handles (a decision comes at most 92 cycles after its frame's decision
+point, and the fourth frame after it is looked up at least 106 cycles after
+that point). A runt of 19 to 63 bytes is looked up but takes no decision, so
+runts between a frame's lookup and its decision can name more streams than
+the slots hold. A slot is therefore pinned while its stream handle is named
+by a looked-up frame of the lane that is neither decided nor ended as a runt,
+and a pinned slot is never replaced (``a_pin_kept``). A runt's pin is dropped
+at its last beat, before the next frame of the lane is looked up.
 
-A lookup that finds all four slots of its lane pinned replaces none. It waits,
-and loads a slot in the cycle after the oldest pinned frame of the lane is
-decided or ends as a runt. Within the waits above only a runt's lookup can
-wait, behind four undecided frames, and the oldest of them is decided before
-the next frame is looked up, so a frame that takes a decision finds an
-unpinned slot at its answer. Should a frame's lookup wait all the same, its
-decision comes at least one cycle after the oldest frame's decision in cycle
-D, and its slot is ready by D + 1 + 12, so the hold is at most 12 cycles
-(``a_stall_bound``).
-
-The 10 cycles also lengthen the 93 cycles of section 4.6 to 103, which puts
-the decision of a Delay_Resp at byte 326, past the five cells of section 4.6,
-and the 188 cycles of section 4.6.1 to 198. Without a lookup that waited
-behind a runt's, the stream filters add at most 3 cycles, byte 312 and 191
-cycles, which both sections cover.
+When an answer comes, at most three older frames of its lane are looked up
+and undecided, and a runt's pin has gone with its end, so one of the four
+slots is unpinned and the answer loads it. A lookup that found every slot
+pinned all the same would load nothing and wait for nothing, and its decision
+would then load its own slot and be held up to 8 cycles (``a_slot_free``
+checks that no lookup finds every slot pinned, and ``a_stall_bound`` bounds
+any hold).
 
 The arbiter asserts the limit of 16 decisions of other lanes for every lane
 (``a_lane_wait`` in ``zt_fdb_arb``). Its proof (``make formal``) shows that
@@ -714,21 +735,31 @@ for 44 cycles, so that no decision meets more than one hold. The test checks
 the same limit and the decision of every frame. It reached 16 on four seeds,
 and the arbiter with strict urgency exceeded it on each (17 to 22).
 
-The stream filter testbench (``make sim-unit-psf``) answers one lookup a cycle,
-as the forwarding table does, and checks that no decision is held in three
-cases. Case ``ended`` decides three frames of one metered stream just after
-the lookups of the frames behind them. Case ``alternate`` sends 60 frames on
-each of three lanes, alternating two metered streams, with each decision
-after the lookup of the frame behind it, while software rewrites both filters
-and both meters. Case ``churn`` sends 48 frames of 64 bytes at the line rate
-of every lane (back to back on the host lane), each on the next of four
-metered streams of its lane, with each decision 76 to 88 cycles after byte
-64, while software rewrites the gate, MAX_SDU, METER_EN and METER of filters
-in use and the meters in use. Its 432 decisions took no held cycle on seeds 1
-to 6, and the stream filters of the single slot and of two slots per lane held
-them for about 1,700 cycles on seeds 1 and 2. The same testbench checks
-``a_load_bound`` in every case. In a sweep of ten cases on seeds 1 and 2 the
-longest slot load was 8 cycles from the lookup answer, in case ``churn``.
+The stream filter testbench (``make sim-unit-psf``) asks for each lookup two
+cycles after the beat that completes byte 18, one lookup out per lane, as the
+parser does, and answers one lookup a cycle, as the forwarding table does. It
+checks that no decision is held in four cases. Case ``ended`` decides three
+frames of one metered stream just after the lookups of the frames behind them.
+Case ``alternate`` sends 60 frames on each of three lanes, alternating two
+metered streams, with each decision after the lookup of the frame behind it,
+while software rewrites both filters and both meters. Case ``churn`` sends 48
+frames of 64 bytes at the line rate of every lane (back to back on the host
+lane), each on the next of four metered streams of its lane, with each
+decision 76 to 88 cycles after byte 64, while software rewrites the gate,
+MAX_SDU, METER_EN and METER of filters in use and the meters in use. Case
+``runt_churn`` sends on every lane eight frames of 64 bytes, each followed by
+runts of four other streams, all on one meter. Case ``runt_late`` sends on
+each MAC lane ten runts of 20 bytes, each answered 16 cycles after its
+request and followed at the least gap by a frame whose request waits for that
+answer and is answered 16 cycles later, with its decision 35 cycles after its
+first beat, and checks that no decision is held more than 3 cycles. Case
+``host_lookup`` mixes host frames with and without a lookup, back to back,
+with runts and frames on the MAC lanes. Both check that every pin is cleared
+once the lanes are idle. On seeds 1 to 6 in the simulator the decisions of
+``ended``, ``alternate``, ``churn``, ``runt_churn`` and ``host_lookup`` took
+no held cycle, and those of ``runt_late`` were held at most 3 cycles. The same
+testbench checks ``a_load_bound`` in every case, which held with the bound of
+8 cycles on the 20 cases and six seeds.
 
 5 Time base and transparent clock
 =================================
@@ -2366,7 +2397,9 @@ filter and a copy of its meter. When the lookup answer of a lane carries a
 stream handle that none of the lane's slots holds, the unpinned slot looked
 up least recently (section 4.9) reads that filter in the cycle of the answer
 and fetches the filter's meter in the next, so that at the decision the
-outcome is formed from flops alone. The decision uses the slot of its lane that holds its
+outcome is formed from flops alone. A slot loaded for a frame that ends as a
+runt is given up at its last beat, and an answer for a runt that has already
+ended loads nothing. The decision uses the slot of its lane that holds its
 stream handle. A lookup that returns a stream handle that a slot of the lane
 already holds keeps that slot and fetches only the meter copy again, which
 replaces the copy when it returns. A meter copy is kept up to date every
@@ -2377,7 +2410,7 @@ holds the filter in one cycle. A write with METER_EN set first fetches a copy
 of its meter, which the commit gives to those slots, so no slot is reloaded.
 A meter write is copied into every slot that holds the meter in the cycle of
 the RAM write. A decision whose lane has no slot ready with its stream handle
-is held until the slot is ready, at most 12 cycles after the lookup answer
+is held until the slot is ready, at most 8 cycles after the lookup answer
 that loaded it, and section 4.9 gives the cases in which that can happen.
 
 12.2 Ports
@@ -2392,6 +2425,7 @@ i_clk           in     logic              Core clock
 i_rst_n         in     logic              Core reset, synchronous, active low
 i_timebus       in     timebus_t          ToD for the gate schedule, tod_set
 i_port_cfg      in     port_cfg_t [9]     Port configuration (not used by this unit)
+i_lkp_req       in     lkp_req_t [9]      Lookup requests of the nine lanes, valid only
 i_lkp_rsp       in     lkp_rsp_t [9]      Lookup responses of the nine lanes
 i_rx_beat       in     rx_beat_t [9]      Ingress beats as the buffer writers see them
 i_dec           in     dec_t              Decision from the arbiter of ``zt_fdb``
@@ -2415,7 +2449,9 @@ counter queue, which does not fill while decisions come at most one every
 three cycles (section 4.9). The unit relies on the lookup answers of
 ``i_lkp_rsp``, at most one a cycle, and on each decision with a stream handle
 following a lookup answer of its lane with that handle, as the parser
-guarantees. A decision with a handle its lane was never answered is held
+guarantees. A request on ``i_lkp_req`` is taken as asked by the frame of the
+lane's beat two cycles before it, which is the parser's timing, and the next
+answer of the lane belongs to that frame. A decision with a handle its lane was never answered is held
 for a load of its own.
 
 ``o_sdu_err[p]`` is high in the cycle of the last beat of a frame on lane p that
@@ -2713,10 +2749,14 @@ Gate lists      128 × 62   One read per list entry, not per frame              
 
 Software commands take the spare cycles. A meter or counter operation on an
 entry that is being written waits for the write, so no update is lost. The
-meter RAM serves, in order: a lane with one free place left in its charge
-queue, the fetches of meter copies not yet loaded in the order of their slot
-loads, the staged copy of a filter write with METER_EN, charges round robin
-over the lanes, software commands, and the refresh of a loaded copy. The
+filter RAM serves the slot load of a lookup answer ahead of software commands
+and of other slot reads. The meter RAM serves, in order: the fetches of meter
+copies not yet loaded in the order of their slot loads, a lane with one free
+place left in its charge queue, the staged copy of a filter write with
+METER_EN, charges round robin over the lanes, software commands, and the
+refresh of a loaded copy. While a fetch waits for a write of its meter, no
+charge other than that of a lane with one place left and no software command
+is issued. The
 counter RAMs serve their event queues ahead of a counter read while two
 events or more wait.
 

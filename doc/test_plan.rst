@@ -411,64 +411,77 @@ is the saturation of the time-out counter, which takes 2^32 cycles.
 
 The stream filter testbench (``make unit-psf``, seeds 1 and 2, and ``make
 sim-unit-psf``, seeds 1 to 6) drives the nine lanes with beats, lookup
-responses (at most one a cycle, as the forwarding table answers) and
-decisions, and checks every decision,
+requests (two cycles after the beat that completes byte 18, one out per lane,
+as the parser asks), lookup responses (at most one a cycle, as the forwarding
+table answers) and decisions, and checks every decision,
 every ``o_sdu_err`` bit, the drop events and the six counters of each filter
 against a model of section 12 of the interface specification. Its tests are
 listed in the following table.
 
-=========  ==================================================================
-Test       Case
-=========  ==================================================================
-filters    Open and closed gate, priority match and mismatch, disabled filter,
-           no stream handle, earlier drop cause, IPV, oversize before and after
-           the decision, blocking and clearing BLOCKED, a clear in the cycle of
-           a block, decisions after the frame's end, then random filters and
-           traffic with backpressure
-meters     Committed and excess buckets per lane at their rates, coupling,
-           drop on yellow, mark all red and its clear, a one-byte bucket,
-           minimum frames at line rate, and the long-run rate
-line_rate  Nine lanes of 64-byte frames at line rate, no decision held
-regs       Filter rewrites, gate state and counter reads during traffic,
-           read-back, and the error response of bad offsets and commands
-sched      Gate list swap with a base time in the past and in the future,
-           gates compared every cycle, and a ToD set with a change pending
-reset      Core reset during traffic, a register access in the first cycle
-           after it, and traffic after INIT_DONE
-sg_admin   Writes of the admin list and of every SG_ADMIN register while a
-           change is pending, each answered with err, the registers and both
-           lists read back unchanged, and the same writes taken after the swap
-sg_short   A swap in the cycle in which the next entry of the old list is
-           read, with a first entry of 16 ns. Every gate value after the swap
-           must belong to the new list at its time or within the 48 ns stretch
-sdu_count  PASSING_SDU with MAX_SDU 0, with a drop at the gate and at the
-           meter, with an oversize end and with a passed check, against counts
-           worked out by hand from section 12.6
-sg_cover   A list of 64 entries cut by its cycle time, IRQ_STATUS.SWAP,
-           length 0 and a short cycle time, list reads across a swap, a ToD
-           set while a change is pending, ENABLE cleared with a change
-           pending, and the error answers of TBL_CMD
-sg_ro      Writes of STATUS, SG_OPER_STATES, SG_OPER_LEN and SG_OPER_CYCLE
-           without a list and with one running, each answered with err and
-           read back unchanged
-sg_phase   24 swaps of random lists with a first entry of 8 to 32 ns and
-           isolated short entries in the old list, at base times that move
-           by 8 ns steps, so that the swap meets entry reads in every phase.
-           Every gate value from a cycle before each swap to a cycle after
-           it must belong to the entry of its list in force at its time,
-           where every entry is shown for 48 ns from its start, also one
-           that starts late behind a stretched entry
-alternate  Three lanes alternating two metered streams at the minimum
-           spacing, each decision after the lookup of the frame behind it,
-           while software rewrites both filters and both meters. No decision
-           may be held
-churn      Frames of 64 bytes at the line rate of all nine lanes, each on the
-           next of four metered streams of its lane, decided 76 to 88 cycles
-           after byte 64, while software rewrites the gate, MAX_SDU,
-           METER_EN and METER of filters in use and the meters in use. No
-           decision may be held, and decisions must meet all four slots of
-           their lane loaded
-=========  ==================================================================
+===========  ==================================================================
+Test         Case
+===========  ==================================================================
+filters      Open and closed gate, priority match and mismatch, disabled filter,
+             no stream handle, earlier drop cause, IPV, oversize before and after
+             the decision, blocking and clearing BLOCKED, a clear in the cycle of
+             a block, decisions after the frame's end, then random filters and
+             traffic with backpressure
+meters       Committed and excess buckets per lane at their rates, coupling,
+             drop on yellow, mark all red and its clear, a one-byte bucket,
+             minimum frames at line rate, and the long-run rate
+line_rate    Nine lanes of 64-byte frames at line rate, no decision held
+regs         Filter rewrites, gate state and counter reads during traffic,
+             read-back, and the error response of bad offsets and commands
+sched        Gate list swap with a base time in the past and in the future,
+             gates compared every cycle, and a ToD set with a change pending
+reset        Core reset during traffic, a register access in the first cycle
+             after it, and traffic after INIT_DONE
+sg_admin     Writes of the admin list and of every SG_ADMIN register while a
+             change is pending, each answered with err, the registers and both
+             lists read back unchanged, and the same writes taken after the swap
+sg_short     A swap in the cycle in which the next entry of the old list is
+             read, with a first entry of 16 ns. Every gate value after the swap
+             must belong to the new list at its time or within the 48 ns stretch
+sdu_count    PASSING_SDU with MAX_SDU 0, with a drop at the gate and at the
+             meter, with an oversize end and with a passed check, against counts
+             worked out by hand from section 12.6
+sg_cover     A list of 64 entries cut by its cycle time, IRQ_STATUS.SWAP,
+             length 0 and a short cycle time, list reads across a swap, a ToD
+             set while a change is pending, ENABLE cleared with a change
+             pending, and the error answers of TBL_CMD
+sg_ro        Writes of STATUS, SG_OPER_STATES, SG_OPER_LEN and SG_OPER_CYCLE
+             without a list and with one running, each answered with err and
+             read back unchanged
+sg_phase     24 swaps of random lists with a first entry of 8 to 32 ns and
+             isolated short entries in the old list, at base times that move
+             by 8 ns steps, so that the swap meets entry reads in every phase.
+             Every gate value from a cycle before each swap to a cycle after
+             it must belong to the entry of its list in force at its time,
+             where every entry is shown for 48 ns from its start, also one
+             that starts late behind a stretched entry
+alternate    Three lanes alternating two metered streams at the minimum
+             spacing, each decision after the lookup of the frame behind it,
+             while software rewrites both filters and both meters. No decision
+             may be held
+churn        Frames of 64 bytes at the line rate of all nine lanes, each on the
+             next of four metered streams of its lane, decided 76 to 88 cycles
+             after byte 64, while software rewrites the gate, MAX_SDU,
+             METER_EN and METER of filters in use and the meters in use. No
+             decision may be held, and decisions must meet all four slots of
+             their lane loaded
+runt_churn   Frames of 64 bytes on every lane, each followed by runts of four
+             other streams, all on one meter. No decision may be held and
+             every charge must be written within its bound
+runt_late    Runts of 20 bytes answered 16 cycles after their requests, each
+             followed at the least gap by a frame whose request waits for that
+             answer and whose own answer takes 16 cycles, with its decision 35
+             cycles after its first beat, on the eight MAC lanes. No decision
+             may be held more than 3 cycles, and no pin may be left at the end
+host_lookup  Host frames with and without a lookup, back to back, mixed with
+             runts and frames on the MAC lanes and answers up to 14 cycles
+             after their requests. No decision may be held more than 3
+             cycles, and no pin may be left at the end
+===========  ==================================================================
 
 The gate engine testbench (``make unit-gcl``) drives the ToD, the queue heads
 and a model of the egress lane and MAC that takes each grant within the
