@@ -614,10 +614,9 @@ that a runt's answer loaded is given up at the runt's last beat together with
 its meter copy, and a fetch still queued for that copy is passed over in the
 same cycle. No lookup ever waits for a slot (see below).
 
-Software writes hold no decision,
-because a filter write is committed to the slots of its stream together with a
-copy of its new meter, and a meter write is copied into every slot that holds
-the meter, each in one cycle. The counter queue holds no decision while
+Software writes hold no decision, because a filter write is committed to the
+slots of its stream together with a copy of its new meter, and a meter write
+is copied into every slot that holds the meter, each in one cycle. The counter queue holds no decision while
 decisions come at most one every three cycles, as admission takes them,
 because it passes an event to its RAM every two cycles, ahead of a counter
 read whenever two events wait, and so never holds more than three of its
