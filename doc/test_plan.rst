@@ -583,7 +583,7 @@ Ended frames of each of the nine stream   smtbmc       unbounded,    step 134  P
 filter lanes (zt_psf_dec_fv)              k-induction  depth 4
 Queue of ended frames filled and drained  abc bmc3     witness       step 134  PASS    make formal
 on lanes 0 and 8 (zt_psf_dec_fv)                       only
-Every cover of the ended frames on lane   smtbmc       164 steps     not all   FAIL    make formal-full
+Every cover of the ended frames on lane   smtbmc       164 steps     step 161  PASS    make formal-full
 0 (zt_psf_dec_fv)                         cover
 Every harness, random resets and          simulator    200,000                 PASS    make formal-sim
 clock phases                                           cycles,
@@ -643,7 +643,7 @@ the buffer's change of the link walker, ``cdc_fifo.deep`` took 393 s of process
 time, ``cdc_fifo.deep_witness`` 59 s, ``qm_buf.deep_witness`` 112 s and
 ``qm_free.deep_cover`` 6 s, and all four passed. They were not run again on
 this revision. ``qm_free.deep`` was not run to its end. On this revision
-``psf_dec.deep_cover`` took 148 s of process time and passed, with the steps of
+``psf_dec.deep_cover`` took 502 s of process time and passed, with the steps of
 section 4.6. Its witness of the drained queue, ``psf_dec.deep_witness`` before,
 now runs in ``make formal``. On revision ee8d387 ``qm_buf.deep_witness`` took
 78 s of process time and passed, with ``w_round`` reached at step 19. The other deep tasks were not run on that revision.
@@ -1127,8 +1127,8 @@ Cover            Step  Behaviour
 ===============  ====  ==============================================================
 c_kept           34    One ended frame waits for its decision
 c_full           130   Four ended frames wait, the queue's depth
-c_full_turn      none  At depth 4, the oldest frame is decided in the cycle in which
-                       another one ends (make formal-full), not reached
+c_full_turn      161   At depth 4, the oldest frame is decided in the cycle in which
+                       another one ends (make formal-full)
 c_drained        134   After the queue was full, the last waiting frame is decided
 ===============  ====  ==============================================================
 
@@ -1137,10 +1137,9 @@ c_drained        134   After the queue was full, the last waiting frame is decid
 (``witness_lane8``), in a search of 136 steps. At four slots the witness is
 reached at step 134, and its trace passes through ``c_kept`` and ``c_full``.
 ``make formal-full`` runs the four covers on lane 0 at 164 steps
-(``psf_dec.deep_cover``). At four slots that search reached step 134 within
-its time-out of 30 minutes and stopped, so ``c_full_turn`` (about step 161)
-was not reached and ``make formal-full`` fails on this task. At three slots
-the four covers were reached at 132 steps. The witness and cover searches are
+(``psf_dec.deep_cover``). At four slots that search reached all four covers
+by step 161 in 857 s (502 s of process time), within its time-out of 30
+minutes, and the task passed when run alone with its make target. The witness and cover searches are
 guided along frames of exactly MIN_FRAME bytes on the lane, with decisions of
 that lane only once the queue is full. A frame of MIN_FRAME bytes takes 32
 beats, so no trace fills the queue sooner. Lanes 1 to 7 have no witness of
