@@ -580,8 +580,8 @@ is loading (section 12.1). A lookup answer that names a stream none of the
 lane's four slots holds loads a slot, whose filter and meter copy are ready at
 most 8 cycles (LOAD_CYCLES) after the answer. The forwarding table answers at
 most one lookup a cycle, and the filter read of a lookup goes ahead of every
-other access of the filter RAM, so it is taken in the cycle of the answer and
-returns in the next. The meter fetches go first on the meter RAM, in the order
+other access of the filter RAM after INIT_DONE, so it is taken in the cycle of
+the answer and returns in the next. The meter fetches go first on the meter RAM, in the order
 of their loads. While a fetch waits for a write of its meter in flight, no
 charge or software command is issued, so the writes ahead of it have left
 within 3 cycles and the fetch leaves at most 3 cycles after the filter read
