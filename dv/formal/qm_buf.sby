@@ -1,29 +1,28 @@
-# Free list, links and egress counts together at 16 cells and three ports
+# Free list, links and egress counts together, unbounded by k-induction
 [tasks]
 proof
 cover
-deep_witness
+cover_round
 
 [options]
-proof: mode bmc
-proof: depth 7
+proof: mode prove
+proof: depth 3
 cover: mode cover
-cover: depth 7
-deep_witness: mode bmc
-deep_witness: depth 28
-deep_witness: expect fail
+cover: depth 8
+cover_round: mode cover
+cover_round: depth 21
 
 [engines]
-proof: abc bmc3
+proof: smtbmc bitwuzla
 cover: smtbmc yices
-deep_witness: abc bmc3 -S 16
+cover_round: smtbmc yices
 
 [script]
-proof: read_slang -DFORMAL --top zt_qm_buf_fv zt_pkg.sv zt_qm_pkg.sv zt_ram_plan_pkg.sv zt_ram_sp.sv zt_qm_rr.sv zt_qm_free.sv zt_qm_link.sv zt_qm_ecnt.sv zt_qm_buf_fv.sv
-cover: read_slang -DFORMAL --top zt_qm_buf_fv zt_pkg.sv zt_qm_pkg.sv zt_ram_plan_pkg.sv zt_ram_sp.sv zt_qm_rr.sv zt_qm_free.sv zt_qm_link.sv zt_qm_ecnt.sv zt_qm_buf_fv.sv
-deep_witness: read_slang -DFORMAL -DFORMAL_WITNESS -DFORMAL_GUIDE --top zt_qm_buf_fv zt_pkg.sv zt_qm_pkg.sv zt_ram_plan_pkg.sv zt_ram_sp.sv zt_qm_rr.sv zt_qm_free.sv zt_qm_link.sv zt_qm_ecnt.sv zt_qm_buf_fv.sv
+proof: read_slang -DFORMAL -DFORMAL_INV -G NB=3 -G CELLS=8 -G PRE=4 -G MAXC=2 -G JOBS=2 --top zt_qm_buf_fv zt_pkg.sv zt_qm_pkg.sv zt_ram_plan_pkg.sv zt_ram_sp.sv zt_qm_rr.sv zt_qm_free.sv zt_qm_link.sv zt_qm_ecnt.sv zt_qm_buf_fv.sv
+cover: read_slang -DFORMAL -G NB=3 -G CELLS=8 -G PRE=4 -G MAXC=2 -G JOBS=2 --top zt_qm_buf_fv zt_pkg.sv zt_qm_pkg.sv zt_ram_plan_pkg.sv zt_ram_sp.sv zt_qm_rr.sv zt_qm_free.sv zt_qm_link.sv zt_qm_ecnt.sv zt_qm_buf_fv.sv
+cover_round: read_slang -DFORMAL -DFORMAL_GUIDE -G NB=3 -G CELLS=8 -G PRE=4 -G MAXC=2 -G JOBS=2 --top zt_qm_buf_fv zt_pkg.sv zt_qm_pkg.sv zt_ram_plan_pkg.sv zt_ram_sp.sv zt_qm_rr.sv zt_qm_free.sv zt_qm_link.sv zt_qm_ecnt.sv zt_qm_buf_fv.sv
 prep -top zt_qm_buf_fv
-deep_witness: chformal -assert -remove */a_*
+proof: memory_map
 
 [files]
 ../../rtl/zt_pkg.sv

@@ -1,32 +1,22 @@
-# Free list at 16 cells and three ports
+# Free list at 16 cells and three ports, unbounded by k-induction
 [tasks]
 proof
 cover
-deep
-deep_cover
 
 [options]
-proof: mode bmc
+proof: mode prove
+proof: depth 3
 cover: mode cover
-proof: depth 9
-cover: depth 9
-deep: mode bmc
-deep_cover: mode cover
-deep: depth 11
-deep_cover: depth 11
+cover: depth 11
 
 [engines]
-proof: abc bmc3
-deep: abc bmc3
+proof: smtbmc bitwuzla
 cover: smtbmc yices
-deep_cover: smtbmc yices
 
 [script]
-proof: read_slang -DFORMAL --top zt_qm_free_fv zt_pkg.sv zt_qm_pkg.sv zt_ram_plan_pkg.sv zt_ram_sp.sv zt_qm_rr.sv zt_qm_free.sv zt_qm_free_fv.sv
-cover: read_slang -DFORMAL --top zt_qm_free_fv zt_pkg.sv zt_qm_pkg.sv zt_ram_plan_pkg.sv zt_ram_sp.sv zt_qm_rr.sv zt_qm_free.sv zt_qm_free_fv.sv
-deep: read_slang -DFORMAL -DFORMAL_DEEP --top zt_qm_free_fv zt_pkg.sv zt_qm_pkg.sv zt_ram_plan_pkg.sv zt_ram_sp.sv zt_qm_rr.sv zt_qm_free.sv zt_qm_free_fv.sv
-deep_cover: read_slang -DFORMAL -DFORMAL_DEEP --top zt_qm_free_fv zt_pkg.sv zt_qm_pkg.sv zt_ram_plan_pkg.sv zt_ram_sp.sv zt_qm_rr.sv zt_qm_free.sv zt_qm_free_fv.sv
+read_slang -DFORMAL --top zt_qm_free_fv zt_pkg.sv zt_qm_pkg.sv zt_ram_plan_pkg.sv zt_ram_sp.sv zt_qm_rr.sv zt_qm_free.sv zt_qm_free_fv.sv
 prep -top zt_qm_free_fv
+proof: memory_map
 
 [files]
 ../../rtl/zt_pkg.sv

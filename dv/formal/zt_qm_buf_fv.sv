@@ -526,10 +526,16 @@ module zt_qm_buf_fv #(
   // Invariants
   // ===========================================================================
 
-  // Every unit state tied to the record, as an induction would need them.
-  // Only the simulator checks them, because they make a bounded run far
-  // slower and the induction with them did not finish.
+  // Every unit state tied to the record, for the induction. The simulator
+  // checks them at full size as well.
 `ifndef FORMAL
+`define ZT_QM_BUF_INV
+`endif
+`ifdef FORMAL_INV
+`define ZT_QM_BUF_INV
+`endif
+
+`ifdef ZT_QM_BUF_INV
   // Slots of the free list's accumulator, pop buffer and RAM. The words from
   // the read pointer on, with a word still on its way out, hold free cells.
   localparam int SLOTS = 4 + 8 + 4 * WORDS;
@@ -578,6 +584,28 @@ module zt_qm_buf_fv #(
     for (int c = 0; c < CELLS; c++) begin
       free_state[c] = (state_r[c] == S_FREE);
       init_free[c]  = (c >= PRE);
+    end
+  end
+
+  // Counts in range, and the free list's own state while it fills: the
+  // words written so far hold the cells after the pre-allocated ones, and
+  // nothing else is live
+  localparam int INIT_FULL = (CELLS - PRE) / 4;
+
+  logic count_ok;
+  logic fill_ok;
+
+  always_comb begin
+    count_ok = (u_free.acc_cnt_r <= 3'd4) && (u_free.pop_cnt_r <= 4'd8) &&
+               (!u_free.rd_pend_r || u_free.pop_cnt_r <= 4'd4);
+    fill_ok  = (int'(u_free.init_cnt_r) < INIT_FULL) && (u_free.rd_ptr_r == '0) && !u_free.rd_pend_r &&
+               (u_free.pop_cnt_r == '0) && (u_free.acc_cnt_r == '0) && (u_free.words_r == '0);
+    for (int w = 0; w < WORDS; w++) begin
+      for (int k = 0; k < 4; k++) begin
+        if (PTR_W'(w) < u_free.init_cnt_r && u_free.u_ram.g_flops.mem[w][k*CW+:CW] != CW'(PRE + 4 * w + k)) begin
+          fill_ok = 1'b0;
+        end
+      end
     end
   end
 
@@ -763,6 +791,43 @@ module zt_qm_buf_fv #(
                 (!job_r[NB+p].valid || (!copy_req_r[p] && !copy_busy_r[p]));
     end
   end
+
+  // The invariants as assertions of one expression, for the induction
+`ifdef FORMAL_INV
+  a_inv_free :
+  assert property (@(posedge i_clk)
+    !i_rst_n || u_free.init_r ||
+    (slot_free && slot_apart && count_ok && live_words <= (PTR_W + 2)'(WORDS) &&
+     PTR_W'(u_free.wr_ptr_r - u_free.rd_ptr_r) == PTR_W'(u_free.words_r) && (!u_free.rd_pend_r || pend_ok)));
+
+  a_inv_init :
+  assert property (@(posedge i_clk) !i_rst_n || !u_free.init_r || (free_state == init_free && fill_ok));
+
+  a_inv_walk :
+  assert property (@(posedge i_clk) !i_rst_n || (fifo_ok && active_ok && walk_twice == '0 && walk_cov == walk_state));
+
+  a_inv_frame :
+  assert property (@(posedge i_clk) !i_rst_n || (jobs_ok && frames_ok && frame_twice == '0 && frame_cov == frame_state));
+
+  a_inv_port :
+  assert property (@(posedge i_clk) !i_rst_n || (ret_ok && ret_cov == ret_state && lock_ok && link_ok));
+
+  a_inv_ecnt :
+  assert property (@(posedge i_clk) !i_rst_n || (ecnt_ok && copy_ok));
+
+  // Walk start and release of a chain's charge, here for multicast chains as
+  // well
+  a_walk_head :
+  assert property (@(posedge i_clk) !i_rst_n || !walk_req || walk_more_r || head_r[walk_id]);
+
+  a_release_when :
+  assert property (@(posedge i_clk) !i_rst_n || walk_rel.valid == (walk_ret && walk_count == walk_len));
+
+  a_release_cells :
+  assert property (@(posedge i_clk)
+    !i_rst_n || !walk_rel.valid ||
+    (walk_rel.cells == zt_qm_pkg::NCELL_W'(walk_len) && walk_rel.port == 4'(walk_src) && walk_rel.tc == walk_tc));
+`endif
 `endif
 
   // ===========================================================================
@@ -793,8 +858,7 @@ module zt_qm_buf_fv #(
   s_walk_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (walk_req && !walk_more_r) |-> head_r[walk_id]);
 
-  // Release of a chain's charge, proved in the walker harness and simulated
-  // here, where it makes the bounded run far slower
+  // Release of a chain's charge
   s_release_when :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_rel.valid == (walk_ret && walk_count == walk_len));
 
@@ -805,12 +869,12 @@ module zt_qm_buf_fv #(
 
   s_inv_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !u_free.init_r |-> slot_free && slot_apart && live_words <= (PTR_W + 2)'(WORDS) &&
+    !u_free.init_r |-> slot_free && slot_apart && count_ok && live_words <= (PTR_W + 2)'(WORDS) &&
                        PTR_W'(u_free.wr_ptr_r - u_free.rd_ptr_r) == PTR_W'(u_free.words_r) &&
                        (!u_free.rd_pend_r || pend_ok));
 
   s_inv_init :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) u_free.init_r |-> free_state == init_free);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) u_free.init_r |-> free_state == init_free && fill_ok);
 
   s_inv_walk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -839,31 +903,60 @@ module zt_qm_buf_fv #(
   // Covers
   // ===========================================================================
 
-  // A cell allocated, linked, copied to two or three ports, walked back after
-  // its last copy and allocated again
-`ifndef FORMAL
-  c_round :
-  cover property (@(posedge i_clk) i_rst_n && alloc_gnt != '0 && round_r[alloc_id] == R_BACK);
+  logic round_copy;
+
+  always_comb begin
+    round_copy = 1'b0;
+    for (int p = 0; p < NB; p++) begin
+      round_copy = round_copy || (copy_done[p] && round_r[copy_id_r[p]] == R_COPIED);
+    end
+  end
+
+  // A cell allocated since reset, linked, decided as a multicast frame,
+  // copied to two or three ports, walked back after its last copy and
+  // allocated again, one cover for each step. The proof searches the round
+  // under the guide below, and the port return without it.
+`ifdef FORMAL
+`ifdef FORMAL_GUIDE
+`define ZT_QM_BUF_ROUND
+`endif
+`else
+`define ZT_QM_BUF_ROUND
 `endif
 
-  // The first step of that round, and a port return beside an allocation
   c_linked :
   cover property (@(posedge i_clk) i_rst_n && link_wr_gnt[0] && round_r[link_wr_addr[0]] == R_ALLOC);
 
-  c_port_return :
-  cover property (@(posedge i_clk) i_rst_n && ret_gnt[NB-1:0] != '0 && alloc_gnt != '0);
+`ifdef ZT_QM_BUF_ROUND
 
-  // The deepest cover is also written as an assertion that must fail, because
-  // abc bmc3 finds such a trace far sooner than the cover search does
-`ifdef FORMAL_WITNESS
-  w_round :
-  assert property (@(posedge i_clk) !(i_rst_n && alloc_gnt != '0 && round_r[alloc_id] == R_BACK));
+  c_round_copy :
+  cover property (@(posedge i_clk) i_rst_n && copy_done != '0 && !copy_last && round_copy);
+
+  c_round_last :
+  cover property (@(posedge i_clk) i_rst_n && copy_done != '0 && copy_last && round_copy);
+
+  c_round_back :
+  cover property (@(posedge i_clk) i_rst_n && walk_ret && round_r[walk_id] == R_COPIED);
+
+  c_round :
+  cover property (@(posedge i_clk) i_rst_n && alloc_gnt != '0 && round_r[alloc_id] == R_BACK);
+
+  // Charge of a multicast chain released, handed over by a reader
+  c_release_multi :
+  cover property (@(posedge i_clk) i_rst_n && walk_rel.valid && walk_src >= 3'(NB));
+
 `endif
 
-  // The witness search follows one cell through its round: writer 0 takes one
-  // cell at a time, cell 9 (the first one handed out) is linked to cell 0,
-  // decided as a two-cell multicast frame to ports 0 and 1, and copied. Every
-  // trace found under these assumptions is also a trace of the free inputs.
+  // A port return beside an allocation
+`ifndef FORMAL_GUIDE
+  c_port_return :
+  cover property (@(posedge i_clk) i_rst_n && ret_gnt[NB-1:0] != '0 && alloc_gnt != '0);
+`endif
+
+  // The round search follows one cell: writer 0 takes one cell at a time,
+  // the first cell handed out (PRE) is linked to cell 0, decided as a
+  // two-cell multicast frame to ports 0 and 1, and copied. Every trace found
+  // under these assumptions is also a trace of the free inputs.
 `ifdef FORMAL_GUIDE
   always_comb begin
     assume (i_alloc_req == NB'(1));

@@ -294,13 +294,11 @@ module zt_qm_free_fv #(
   c_reuse_acc :
   cover property (@(posedge i_clk) i_rst_n && alloc_gnt != '0 && !u_free.from_pop && returned_r[alloc_id]);
 
-`ifdef FORMAL_DEEP
   c_empty :
   cover property (@(posedge i_clk) i_rst_n && ready && free_count == '0);
 
   c_reuse_ram :
   cover property (@(posedge i_clk) i_rst_n && alloc_gnt != '0 && u_free.from_pop && returned_r[alloc_id]);
-`endif
 
 `ifdef FORMAL
   logic init_r = 1'b1;

@@ -7,7 +7,8 @@ module zt_qm_walk_fv #(
     parameter int CELLS = 16,
     parameter int CW    = $clog2(CELLS),
     parameter int PRE   = 3 * NB,
-    parameter int MAXC  = 4
+    parameter int MAXC  = 4,
+    parameter int JOBS  = 8
 ) (
     input logic                  i_clk,
     input logic                  i_rst_n,
@@ -81,7 +82,8 @@ module zt_qm_walk_fv #(
       .NUM_CELLS (CELLS),
       .CELL_W    (CW),
       .NUM_REQ   (NREQ),
-      .NUM_JOB   (NREQ)
+      .NUM_JOB   (NREQ),
+      .JOB_DEPTH (JOBS)
   ) u_link (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -429,6 +431,203 @@ module zt_qm_walk_fv #(
   end
 
   // ===========================================================================
+  // Invariants
+  // ===========================================================================
+
+  // Every unit state tied to the record, for the induction
+`ifndef FORMAL
+`define ZT_QM_WALK_INV
+`endif
+`ifdef FORMAL_INV
+`define ZT_QM_WALK_INV
+`endif
+
+`ifdef ZT_QM_WALK_INV
+  // Chains held by the walker, by pending jobs and by undecided multicast
+  // frames. Every cell of a chain is in the state of its holder, the links
+  // between them are written, and no cell is in two chains.
+  function automatic logic chain_in(input logic [CW-1:0] head, input logic [2:0] n, input cell_state_e st);
+    logic [MAXC-1:0][CW-1:0] ids;
+    logic ok;
+    ids = chain_of(head);
+    ok  = (n != '0) && (n <= 3'(MAXC));
+    for (int i = 0; i < MAXC; i++) begin
+      if (i < int'(n)) begin
+        ok = ok && (state_r[ids[i]] == st);
+        if (i < int'(n) - 1) begin
+          ok = ok && linked_r[ids[i]];
+        end
+        for (int j = 0; j < i; j++) begin
+          ok = ok && (ids[i] != ids[j]);
+        end
+      end
+    end
+    return ok;
+  endfunction
+
+  localparam int JOB_PTR_W = $clog2(JOBS);
+
+  logic [JOBS-1:0]  fifo_live;
+  logic             fifo_ok;
+  logic             active_ok;
+  logic             jobs_ok;
+  logic             frames_ok;
+  logic [CELLS-1:0] walk_cov;
+  logic [CELLS-1:0] walk_twice;
+  logic [CELLS-1:0] frame_cov;
+  logic [CELLS-1:0] frame_twice;
+  logic             lock_ok;
+  logic             link_ok;
+  logic [CELLS-1:0] frame_state;
+
+  always_comb begin
+    fifo_ok    = (u_link.count_r <= (JOB_PTR_W + 1)'(JOBS)) &&
+                 (JOB_PTR_W'(u_link.wr_ptr_r - u_link.rd_ptr_r) == JOB_PTR_W'(u_link.count_r));
+    walk_cov   = '0;
+    walk_twice = '0;
+    for (int i = 0; i < JOBS; i++) begin
+      logic [CW-1:0] h;
+      fifo_live[i] = ({1'b0, JOB_PTR_W'(JOB_PTR_W'(i) - u_link.rd_ptr_r)} < u_link.count_r);
+      h = CW'(u_link.fifo_r[i].head);
+      if (fifo_live[i]) begin
+        fifo_ok = fifo_ok && (u_link.fifo_r[i].head == $bits(job_r[0].head)'(h)) &&
+                  (u_link.fifo_r[i].cells <= zt_qm_pkg::NCELL_W'(MAXC)) &&
+                  chain_in(h, 3'(u_link.fifo_r[i].cells), S_WALK) &&
+                  head_r[h] && (head_len_r[h] == 3'(u_link.fifo_r[i].cells)) &&
+                  (head_src_r[h] == 3'(u_link.fifo_src_r[i])) && (head_tc_r[h] == u_link.fifo_tc_r[i]) &&
+                  (u_link.fifo_src_r[i] < 3'(NREQ));
+        walk_twice = walk_twice | (walk_cov & members(h, 3'(u_link.fifo_r[i].cells)));
+        walk_cov   = walk_cov | members(h, 3'(u_link.fifo_r[i].cells));
+      end
+    end
+
+    // The chain being walked, from its next cell on
+    active_ok = 1'b1;
+    if (u_link.act_r) begin
+      active_ok = (u_link.left_r <= zt_qm_pkg::NCELL_W'(MAXC)) &&
+                  chain_in(u_link.cell_r, 3'(u_link.left_r), S_WALK) &&
+                  (!u_link.fetched_r || (u_link.left_r > 6'd1 && u_link.next_r == link_r[u_link.cell_r])) &&
+                  (!u_link.walk_pend_r || (u_link.left_r > 6'd1 && !u_link.fetched_r &&
+                                           u_link.ram_rdata == link_r[u_link.cell_r]));
+      if (walk_more_r) begin
+        active_ok = active_ok && (3'(u_link.cells_r) == cur_len_r) &&
+                    (u_link.cells_r <= 6'(MAXC)) && (3'(u_link.src_r) == cur_src_r) &&
+                    (u_link.src_r < 3'(NREQ)) && (u_link.tc_r == cur_tc_r) &&
+                    (cur_count_r < cur_len_r) && (3'(u_link.left_r) == cur_len_r - cur_count_r);
+      end else begin
+        active_ok = active_ok && head_r[u_link.cell_r] && (u_link.left_r == u_link.cells_r) &&
+                    (u_link.src_r < 3'(NREQ)) &&
+                    (head_len_r[u_link.cell_r] == 3'(u_link.cells_r)) &&
+                    (head_src_r[u_link.cell_r] == 3'(u_link.src_r)) && (head_tc_r[u_link.cell_r] == u_link.tc_r);
+      end
+      walk_twice = walk_twice | (walk_cov & members(u_link.cell_r, 3'(u_link.left_r)));
+      walk_cov   = walk_cov | members(u_link.cell_r, 3'(u_link.left_r));
+    end else begin
+      active_ok = !walk_more_r && !u_link.fetched_r && !u_link.walk_pend_r;
+    end
+
+    // Pending jobs and undecided multicast frames
+    jobs_ok     = 1'b1;
+    frame_cov   = '0;
+    frame_twice = '0;
+    for (int r = 0; r < NREQ; r++) begin
+      if (job_r[r].valid) begin
+        jobs_ok = jobs_ok && (job_r[r].head == $bits(job_r[r].head)'(CW'(job_r[r].head))) &&
+                  (job_r[r].cells <= zt_qm_pkg::NCELL_W'(MAXC)) &&
+                  chain_in(CW'(job_r[r].head), 3'(job_r[r].cells), S_FRAME);
+        frame_twice = frame_twice | (frame_cov & members(CW'(job_r[r].head), 3'(job_r[r].cells)));
+        frame_cov   = frame_cov | members(CW'(job_r[r].head), 3'(job_r[r].cells));
+      end
+    end
+    frames_ok = 1'b1;
+    for (int h = 0; h < CELLS; h++) begin
+      logic [2:0] held;
+      held = 3'($countones(copies_r[h]));
+      for (int p = 0; p < NB; p++) begin
+        held = held + 3'(copy_busy_r[p] && copy_id_r[p] == CW'(h));
+      end
+      frames_ok = frames_ok && (held == 3'(remain_r[h]));
+      if (remain_r[h] != '0) begin
+        frames_ok   = frames_ok && chain_in(CW'(h), frame_len_r[h], S_FRAME);
+        frame_twice = frame_twice | (frame_cov & members(CW'(h), frame_len_r[h]));
+        frame_cov   = frame_cov | members(CW'(h), frame_len_r[h]);
+      end
+    end
+
+    // Pending link writes, and the links written
+    lock_ok = 1'b1;
+    for (int p = 0; p < NB; p++) begin
+      lock_ok = lock_ok && (!link_wr_req_r[p] || state_r[link_wr_addr_r[p]] == S_POOL);
+    end
+    link_ok = 1'b1;
+    for (int c = 0; c < CELLS; c++) begin
+      link_ok = link_ok && (!linked_r[c] || u_link.u_ram.g_flops.mem[c] == link_r[c]);
+      frame_state[c] = (state_r[c] == S_FRAME);
+    end
+  end
+
+  // Egress count engine: the count of a frame in the RAM is its copies left,
+  // less one while a done report of a copy that was not the last is on its
+  // way to the reader
+  logic ecnt_ok;
+  logic copy_ok;
+
+  always_comb begin
+    ecnt_ok = (u_ecnt.es_r != 2'd3) && ($countones(copy_done) <= 1) && (!copy_last || copy_done != '0) &&
+              (copy_done == '0 || u_ecnt.es_r == '0);
+    for (int h = 0; h < CELLS; h++) begin
+      logic [3:0] want;
+      want = 4'(remain_r[h]);
+      for (int p = 0; p < NB; p++) begin
+        if (copy_done[p] && !copy_last && copy_id_r[p] == CW'(h)) begin
+          want = want - 4'd1;
+        end
+      end
+      if (remain_r[h] != '0) begin
+        ecnt_ok = ecnt_ok && (u_ecnt.u_ram.g_flops.mem[h] == want);
+      end
+    end
+    if (u_ecnt.es_r != '0) begin
+      ecnt_ok = ecnt_ok && ($countones(u_ecnt.owner_r) == 1) && ((u_ecnt.owner_r & copy_done) == '0) &&
+                (remain_r[u_ecnt.id_r] != '0);
+      for (int p = 0; p < NB; p++) begin
+        if (u_ecnt.owner_r[p]) begin
+          ecnt_ok = ecnt_ok && (u_ecnt.id_r == copy_id_r[p]);
+        end
+      end
+    end
+    if (u_ecnt.es_r == 2'd1) begin
+      ecnt_ok = ecnt_ok && (u_ecnt.ram_q == 4'(remain_r[u_ecnt.id_r]));
+    end
+    if (u_ecnt.es_r == 2'd2) begin
+      ecnt_ok = ecnt_ok && (remain_r[u_ecnt.id_r] > 2'd1) &&
+                (u_ecnt.value_r == 4'(remain_r[u_ecnt.id_r]) - 4'd1);
+    end
+    copy_ok = 1'b1;
+    for (int p = 0; p < NB; p++) begin
+      copy_ok = copy_ok &&
+                (copy_busy_r[p] == ((u_ecnt.es_r != '0 && u_ecnt.owner_r[p]) || copy_done[p])) &&
+                (!copy_req_r[p] || (!copy_busy_r[p] && copies_r[copy_id_r[p]][p])) &&
+                (!job_r[NB+p].valid || (!copy_req_r[p] && !copy_busy_r[p]));
+    end
+  end
+
+`ifdef FORMAL_INV
+  a_inv_walk :
+  assert property (@(posedge i_clk) !i_rst_n || (fifo_ok && active_ok && walk_twice == '0 && walk_cov == walking));
+
+  a_inv_frame :
+  assert property (@(posedge i_clk) !i_rst_n || (jobs_ok && frames_ok && frame_twice == '0 && frame_cov == frame_state));
+
+  a_inv_link :
+  assert property (@(posedge i_clk) !i_rst_n || (lock_ok && link_ok));
+
+  a_inv_ecnt :
+  assert property (@(posedge i_clk) !i_rst_n || (ecnt_ok && copy_ok));
+`endif
+`endif
+
+  // ===========================================================================
   // Concurrent forms for the simulator
   // ===========================================================================
 
@@ -449,6 +648,20 @@ module zt_qm_walk_fv #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     walk_rel.valid |-> walk_rel.cells == zt_qm_pkg::NCELL_W'(walk_len) && walk_rel.port == 4'(walk_src) &&
                        walk_rel.tc == walk_tc);
+
+  s_inv_walk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fifo_ok && active_ok && walk_twice == '0 && walk_cov == walking);
+
+  s_inv_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    jobs_ok && frames_ok && frame_twice == '0 && frame_cov == frame_state);
+
+  s_inv_link :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lock_ok && link_ok);
+
+  s_inv_ecnt :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ecnt_ok && copy_ok);
 
   for (genvar p = 0; p < NB; p++) begin : g_copy_sim
     s_done_owner :
@@ -478,6 +691,7 @@ module zt_qm_walk_fv #(
     end
   end
 
+`ifndef FORMAL_GUIDE
   c_copies :
   cover property (@(posedge i_clk) i_rst_n && copy_done != '0 && !copy_last);
 
@@ -489,6 +703,40 @@ module zt_qm_walk_fv #(
 
   c_release :
   cover property (@(posedge i_clk) i_rst_n && walk_rel.valid && walk_rel.cells == zt_qm_pkg::NCELL_W'(2));
+
+`endif
+
+  // A multicast chain walked back after its last copy, and its charge
+  // released. The proof searches it under the guide below.
+`ifdef FORMAL
+`ifdef FORMAL_GUIDE
+`define ZT_QM_WALK_MULTI
+`endif
+`else
+`define ZT_QM_WALK_MULTI
+`endif
+
+`ifdef ZT_QM_WALK_MULTI
+  c_release_multi :
+  cover property (@(posedge i_clk) i_rst_n && walk_rel.valid && walk_src >= 3'(NB));
+`endif
+
+  // The search follows one frame: cell 1, linked to cell 0, is decided as a
+  // two-cell multicast frame to ports 0 and 1, and the walker's cells are
+  // taken back at once. Every trace found under these assumptions is also a
+  // trace of the free inputs.
+`ifdef FORMAL_GUIDE
+  always_comb begin
+    assume (i_link_rd_req == '0);
+    assume (i_walk_gnt);
+    assume (i_a == CW'(1));
+    assume (i_b == '0);
+    assume (i_n == 3'd2);
+    assume (i_mask == NB'(3));
+    assume (i_port <= 2'd1);
+    assume (act == A_LINK || act == A_SET || act == A_COPY);
+  end
+`endif
 
 `ifdef FORMAL
   logic init_r = 1'b1;
