@@ -11,7 +11,8 @@ module zt_qm_order_fv
     parameter int PRE     = 9,
     parameter int NP      = 2,
     parameter int NT      = 2,
-    parameter int POP_GAP = 2
+    parameter int POP_GAP = 3,
+    parameter int DEC_GAP = 3
 ) (
     input logic                              i_clk,
     input logic                              i_rst_n,
@@ -30,6 +31,7 @@ module zt_qm_order_fv
   logic [NP-1:0][CELLS-1:0] queued_r;
   logic [NP-1:0][CELLS-1:0] sent_r;
   logic [NP-1:0][      3:0] gap_r;
+  logic [      3:0]         dec_gap_r;
   logic [NP-1:0]            pop_ok;
   logic                     commit;
 
@@ -101,7 +103,8 @@ module zt_qm_order_fv
   // ===========================================================================
 
   // A frame is committed to queues of ports 0 and 1 and classes 0 and 1 only,
-  // and only while no queue of those ports holds its id. A frame just popped
+  // at most once in DEC_GAP cycles as admission commits, and only while no
+  // queue of those ports holds its id. A frame just popped
   // keeps its id until the next-frame read of its port is done, because its
   // head cell is freed only after it is sent, far later than that read. A reader pops a
   // valid head, no sooner than POP_GAP cycles after its last pop, and not
@@ -109,7 +112,7 @@ module zt_qm_order_fv
   // a_one_pop_read by the cycle of the read.
 
   always_comb begin
-    commit = i_commit && (i_copy != '0);
+    commit = i_commit && (i_copy != '0) && (dec_gap_r == '0);
     for (int p = 0; p < NP; p++) begin
       commit = commit && !(i_copy[p] && (queued_r[p][i_id] || sent_r[p][i_id]));
     end
@@ -120,10 +123,16 @@ module zt_qm_order_fv
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      queued_r <= '0;
-      sent_r   <= '0;
-      gap_r    <= '0;
+      queued_r  <= '0;
+      sent_r    <= '0;
+      gap_r     <= '0;
+      dec_gap_r <= '0;
     end else begin
+      if (commit) begin
+        dec_gap_r <= 4'(DEC_GAP - 1);
+      end else if (dec_gap_r != '0) begin
+        dec_gap_r <= dec_gap_r - 4'd1;
+      end
       for (int p = 0; p < NP; p++) begin
         if (!u_adm.nx_pend_r[p] && !u_adm.nx_wait_r[p]) begin
           sent_r[p] <= '0;
