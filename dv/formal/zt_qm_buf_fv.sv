@@ -527,7 +527,7 @@ module zt_qm_buf_fv #(
   // ===========================================================================
 
   // Every unit state tied to the record, for the induction. The simulator
-  // checks them at full size as well.
+  // checks them at the harness defaults as well.
 `ifndef FORMAL
 `define ZT_QM_BUF_INV
 `endif
@@ -903,6 +903,7 @@ module zt_qm_buf_fv #(
   // Covers
   // ===========================================================================
 
+  // A copy done of a cell in its round
   logic round_copy;
 
   always_comb begin
@@ -928,7 +929,6 @@ module zt_qm_buf_fv #(
   cover property (@(posedge i_clk) i_rst_n && link_wr_gnt[0] && round_r[link_wr_addr[0]] == R_ALLOC);
 
 `ifdef ZT_QM_BUF_ROUND
-
   c_round_copy :
   cover property (@(posedge i_clk) i_rst_n && copy_done != '0 && !copy_last && round_copy);
 
@@ -944,7 +944,6 @@ module zt_qm_buf_fv #(
   // Charge of a multicast chain released, handed over by a reader
   c_release_multi :
   cover property (@(posedge i_clk) i_rst_n && walk_rel.valid && walk_src >= 3'(NB));
-
 `endif
 
   // A port return beside an allocation

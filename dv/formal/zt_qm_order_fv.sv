@@ -14,26 +14,26 @@ module zt_qm_order_fv
     parameter int POP_GAP = 3,
     parameter int DEC_GAP = 3
 ) (
-    input logic                              i_clk,
-    input logic                              i_rst_n,
-    input logic                              i_commit,
-    input logic      [          NP-1:0]      i_copy,
-    input logic      [          CW-1:0]      i_id,
-    input logic      [          NT-1:0]      i_tc_sel,
-    input logic      [          NP-1:0]      i_pop,
-    input logic      [          NP-1:0]      i_pop_tc,
-    input logic      [          CW-1:0]      i_tag_a,
-    input logic      [          CW-1:0]      i_tag_b,
-    input logic      [              0:0]     i_tag_port,
-    input logic      [              0:0]     i_tag_tc
+    input logic          i_clk,
+    input logic          i_rst_n,
+    input logic          i_commit,
+    input logic [NP-1:0] i_copy,
+    input logic [CW-1:0] i_id,
+    input logic [NT-1:0] i_tc_sel,
+    input logic [NP-1:0] i_pop,
+    input logic [NP-1:0] i_pop_tc,
+    input logic [CW-1:0] i_tag_a,
+    input logic [CW-1:0] i_tag_b,
+    input logic [   0:0] i_tag_port,
+    input logic [   0:0] i_tag_tc
 );
 
-  logic [NP-1:0][CELLS-1:0] queued_r;
-  logic [NP-1:0][CELLS-1:0] sent_r;
-  logic [NP-1:0][      3:0] gap_r;
-  logic [      3:0]         dec_gap_r;
-  logic [NP-1:0]            pop_ok;
-  logic                     commit;
+  logic       [        NP-1:0][ CELLS-1:0] queued_r;
+  logic       [        NP-1:0][ CELLS-1:0] sent_r;
+  logic       [        NP-1:0][       3:0] gap_r;
+  logic       [           3:0]             dec_gap_r;
+  logic       [        NP-1:0]             pop_ok;
+  logic                                    commit;
 
   // ===========================================================================
   // Device under test
@@ -139,7 +139,7 @@ module zt_qm_order_fv
         end
         if (pop[p]) begin
           queued_r[p][CW'(head[p][i_pop_tc[p]].id)] <= 1'b0;
-          sent_r[p][CW'(head[p][i_pop_tc[p]].id)]   <= 1'b1;
+          sent_r[p][CW'(head[p][i_pop_tc[p]].id)] <= 1'b1;
           gap_r[p] <= 4'(POP_GAP - 1);
         end else if (gap_r[p] != '0) begin
           gap_r[p] <= gap_r[p] - 4'd1;
@@ -171,18 +171,18 @@ module zt_qm_order_fv
 
   // Frames A and B, picked at reset, in one queue picked at reset. A is
   // ahead of B when B was committed to the queue while A was in it.
-  logic [CW-1:0]                      tag_a_r;
-  logic [CW-1:0]                      tag_b_r;
-  logic                               tag_port_r;
-  logic                               tag_tc_r;
-  logic                               a_in_r;
-  logic                               b_behind_r;
-  logic                               b_next_r;
-  logic [NP-1:0][NT-1:0][CELLS-1:0]   in_q_r;
-  logic [NP-1:0][NT-1:0][CW:0]        count;
-  logic                               pop_tag;
-  logic [CW-1:0]                      pop_id;
-  logic                               enq_tag;
+  logic [CW-1:0]                    tag_a_r;
+  logic [CW-1:0]                    tag_b_r;
+  logic                             tag_port_r;
+  logic                             tag_tc_r;
+  logic                             a_in_r;
+  logic                             b_behind_r;
+  logic                             b_next_r;
+  logic [NP-1:0][NT-1:0][CELLS-1:0] in_q_r;
+  logic [NP-1:0][NT-1:0][     CW:0] count;
+  logic                             pop_tag;
+  logic [CW-1:0]                    pop_id;
+  logic                             enq_tag;
 
   always_comb begin
     pop_tag = pop[tag_port_r] && (i_pop_tc[tag_port_r] == tag_tc_r);
