@@ -524,18 +524,22 @@ expression (``a_*``), and each is written again as a concurrent assertion
 
 Each job has a proof task and a cover or witness task. The cover properties
 (``c_*``) reach the behaviour that the proof claims, and a bounded proof counts
-only to the depth at which its covers are reached, so a bounded proof runs at
-least to the step of its deepest cover. ``make formal`` runs the proof, cover
-and witness tasks.
-It fails on a missing tool, an error, an undecided proof, a time-out, an
-unreached cover, a job without both tasks or an input of a unit that the harness
-leaves without a connection, and prints the step of every cover and the process
-time of every task. ``make formal-full`` runs the deeper tasks,
-which are too long for every landing. A witness task holds one deep cover
-written as an assertion (``w_*``) that must fail, with every other assertion
-removed, because abc bmc3 finds such a trace far sooner than the cover search
-of smtbmc does. Tasks named ``proof_*`` and ``witness_*`` run a harness again
-with another parameter, such as the lane it follows. One step is one core
+only to the depth at which its covers are reached, so a bounded proof runs past
+the step of its deepest cover. A proof by k-induction holds at every step, and
+its depth is the number of steps over which the induction assumes the
+properties. ``make formal`` runs the proof, cover and witness tasks.
+It fails on a missing tool, an error, an undecided proof, a time-out, a cover
+task that leaves any of its covers unreached, a bounded proof whose depth does
+not pass the last step reached by the cover and witness tasks of its level, a
+job without both tasks or an input of a unit that the harness leaves without a
+connection. It prints the step of every cover, the depth of every bounded proof
+against its covers and the process time of every task. ``make formal-full``
+runs the deeper tasks, which are too long for every landing, and checks their
+depths in the same way. A witness task holds one deep cover written as an
+assertion (``w_*``) that must fail, with every other assertion removed, because
+abc bmc3 finds such a trace far sooner than the cover search of smtbmc does.
+Tasks named ``proof_*``, ``cover_*`` and ``witness_*`` run a harness again with
+another parameter or guide, such as the lane it follows. One step is one core
 cycle, except in the FIFO proof, where a clock edge takes two steps.
 
 The following table gives each proof, its engine, its bound and the step at
@@ -544,9 +548,10 @@ which its deepest cover is reached.
 ========================================  ===========  ============  ========  ======  ================
 Proof (harness)                           Engine       Bound         Covers    Result  Make target
 ========================================  ===========  ============  ========  ======  ================
-Receive FIFO order and restart            abc bmc3     60 steps      step 58   PASS    make formal
+Receive FIFO order through the power-up   abc bmc3     60 steps      step 58   PASS    make formal
+exchange, full and drained
 (zt_cdc_fifo_fv)
-Receive FIFO, second restart after        abc bmc3     74 steps      step 73   PASS    make formal-full
+Receive FIFO order and restart after      abc bmc3     74 steps      step 73   PASS    make formal-full
 traffic (zt_cdc_fifo_fv)
 Round-robin pick (zt_fdb_rr_fv)           smtbmc       unbounded,    step 10   PASS    make formal
                                           k-induction  depth 20
@@ -556,84 +561,84 @@ Decision order of a parser lane, four     smtbmc       unbounded,    step 10   P
 places (zt_parse_dec_fv)                  k-induction  depth 12
 Selection progress and top class          smtbmc       unbounded,    step 6    PASS    make formal
 (zt_gcl_sel_fv)                           k-induction  depth 8
-Free list ownership (zt_qm_free_fv)       abc bmc3     9 steps       step 8    PASS    make formal
-Free list, RAM round trip and empty       abc bmc3     11 steps      step 10   not     make formal-full
-list (zt_qm_free_fv)                                                           run
-Chain walk, multicast copies and the      abc bmc3     9 steps       step 8    PASS    make formal
-release of a chain's charge
+Free list ownership, RAM round trip and   smtbmc       unbounded,    step 10   PASS    make formal
+empty list, 16 cells (zt_qm_free_fv)      k-induction  depth 3
+Chain walk, multicast copies and the      smtbmc       unbounded,    step 15   PASS    make formal
+release of a chain's charge, 8 cells      k-induction  depth 3
 (zt_qm_walk_fv)
-Free list, links and egress counts        abc bmc3     7 steps       step 6    PASS    make formal
+Free list, links, egress counts and the   smtbmc       unbounded,    step 19   PASS    make formal
+full multicast round of a cell, 8 cells   k-induction  depth 3
 (zt_qm_buf_fv)
-Full multicast round of a cell            abc bmc3     witness       step 19   PASS    make formal-full
-(zt_qm_buf_fv)                                         only
 Ended frames of each of the nine stream   smtbmc       unbounded,    step 134  PASS    make formal
 filter lanes (zt_psf_dec_fv)              k-induction  depth 4
 Queue of ended frames filled and drained  abc bmc3     witness       step 134  PASS    make formal
 on lanes 0 and 8 (zt_psf_dec_fv)                       only
-Every cover of the ended frames on lane   smtbmc       164 steps     not all   FAIL    make formal-full
+Every cover of the ended frames on lane   smtbmc       164 steps     step 161  PASS    make formal-full
 0 (zt_psf_dec_fv)                         cover
 Every harness, random resets and          simulator    200,000                 PASS    make formal-sim
 clock phases                                           cycles,
                                                        seeds 1 to 3
 ========================================  ===========  ============  ========  ======  ================
 
-In the run of ``make formal`` on revision e52ee9a with FORMAL_PAR=2, the
-28 tasks took the times of the following table, as sby reports them. The
-process times add up to 495 s (8.2 minutes). The wall times are those of a
-shared machine whose load average stood above 30 during the run, so they are
-far longer than the process times, and the target took about 12.5 minutes of
-wall time. The twelve tasks added in this revision (the arbiter's three, the
-proofs of lanes 1 to 8 of the stream filter and its witness on lane 8) took
-123 s of process time, and the stream filter's witness on lane 0, which now
-reaches the drained queue, took 18 s against 8 s before. The other fifteen tasks
-took 354 s here and 403 s in a run of the revision before on the same
-machine, because process times vary by tens of seconds from run to run on a
-loaded machine.
+In the run of ``make formal`` on revision 7cf0a80 with FORMAL_PAR=2, the 30
+tasks took the times of the following table, as sby reports them. The process
+times add up to 732 s (12.2 minutes). The wall times are those of a shared
+machine whose load average stood between 31 and 40 during the run, so they are
+far longer than the process times, and the target took 11.4 minutes of wall
+time. On revision 69bf9a8, before the buffer proofs became inductions, the same
+target on the same machine took 833 s of process time and 8.6 minutes of wall
+time. Its six buffer tasks took 459 s of process time (the walker's bounded
+proof alone 190 s), against 380 s for the eight buffer tasks here. Its
+``qm_buf.cover`` was timed in a run of its own, because the harness was changed
+while that run went on.
 
-====================  ==========  ==============
-Task                  Wall (s)    Process (s)
-====================  ==========  ==============
-cdc_fifo.proof        106         38
-cdc_fifo.witness      51          18
-rr.proof              12          5
-rr.cover              3           0
-arb.proof             16          4
-arb.cover             10          2
-arb.witness           173         61
-parse_dec.proof       11          3
-parse_dec.cover       14          3
-gcl_sel.proof         13          3
-gcl_sel.cover         9           2
-psf_dec.proof         18          5
-psf_dec.proof_lane1   19          5
-psf_dec.proof_lane2   17          5
-psf_dec.proof_lane3   14          5
-psf_dec.proof_lane4   17          5
-psf_dec.proof_lane5   14          4
-psf_dec.proof_lane6   15          4
-psf_dec.proof_lane7   21          6
-psf_dec.proof_lane8   19          5
-psf_dec.witness       54          18
-psf_dec.witness_lane8 51          17
-qm_free.proof         157         59
-qm_free.cover         7           2
-qm_walk.proof         114         41
-qm_walk.cover         84          32
-qm_buf.proof          380         138
-qm_buf.cover          19          5
-Sum                   1438        495
-====================  ==========  ==============
+=======================  ==========  ==============
+Task                     Wall (s)    Process (s)
+=======================  ==========  ==============
+cdc_fifo.proof           72          40
+cdc_fifo.witness         35          19
+rr.proof                 11          7
+rr.cover                 3           1
+arb.proof                13          6
+arb.cover                9           3
+arb.witness              101         57
+parse_dec.proof          7           3
+parse_dec.cover          8           4
+gcl_sel.proof            6           2
+gcl_sel.cover            5           2
+psf_dec.proof            21          10
+psf_dec.proof_lane1      19          10
+psf_dec.proof_lane2      20          10
+psf_dec.proof_lane3      23          11
+psf_dec.proof_lane4      22          10
+psf_dec.proof_lane5      20          9
+psf_dec.proof_lane6      22          9
+psf_dec.proof_lane7      21          9
+psf_dec.proof_lane8      22          9
+psf_dec.witness          112         55
+psf_dec.witness_lane8    136         66
+qm_free.proof            163         97
+qm_free.cover            11          5
+qm_walk.proof            82          47
+qm_walk.cover            13          8
+qm_walk.cover_multi      31          18
+qm_buf.proof             144         79
+qm_buf.cover             8           4
+qm_buf.cover_round       201         122
+Sum                      1361        732
+=======================  ==========  ==============
 
-The tasks of ``make formal-full`` were run one at a time with their make
-targets rather than in one run of the target. On an earlier revision, before
-the buffer's change of the link walker, ``cdc_fifo.deep`` took 393 s of process
-time, ``cdc_fifo.deep_witness`` 59 s, ``qm_buf.deep_witness`` 112 s and
-``qm_free.deep_cover`` 6 s, and all four passed. They were not run again on
-this revision. ``qm_free.deep`` was not run to its end. On this revision
-``psf_dec.deep_cover`` took 148 s of process time and passed, with the steps of
-section 4.6. Its witness of the drained queue, ``psf_dec.deep_witness`` before,
-now runs in ``make formal``. On revision ee8d387 ``qm_buf.deep_witness`` took
-78 s of process time and passed, with ``w_round`` reached at step 19. The other deep tasks were not run on that revision.
+``make formal-full`` runs ``cdc_fifo.deep``, ``cdc_fifo.deep_witness`` and
+``psf_dec.deep_cover``. The free list's 11-step bound with its covers and the
+buffer's witness of the full round were taken out of it, because the
+inductions and the cover tasks of ``make formal`` now prove those properties
+and reach those covers. In the run of ``make formal-full`` on revision 7cf0a80
+with FORMAL_PAR=1 all three tasks passed, in 862 s of process time and 22
+minutes of wall time. ``cdc_fifo.deep`` took 291 s of process time and checked
+74 steps, past ``w_restart_after_traffic`` at step 73 in
+``cdc_fifo.deep_witness`` (57 s). ``psf_dec.deep_cover`` took 514 s and reached
+its four covers, the last (``c_full_turn``) at step 161. Its witness of the
+drained queue, ``psf_dec.deep_witness`` before, now runs in ``make formal``.
 
 4.1 Receive FIFO
 ----------------
@@ -692,13 +697,25 @@ flop after power-up, or if fewer than 50,000 words pass.
 4.2 Cell buffer
 ---------------
 
-The buffer proofs run at 16 cells, three ports and three pre-allocated cells
-per port, against five at full size (Zanzibar-TSN interface, section 4.6). Cells
-0 to 8 start with the ports and cells 9 to 15 in the free list. The free list,
-the link RAM and the egress count RAM take these sizes through parameters whose
-defaults are the package sizes, and so do admission and its pool (NUM_CELLS,
-PRE_CELLS) and the writer (STORE_CELLS). Each harness keeps its own record of
-where each cell is, and every property compares the design with that record.
+The three buffer proofs are k-inductions, so their properties hold at every
+step after reset and not only up to a bound. The free list proof runs at 16
+cells, three ports and three pre-allocated cells per port, against five at full
+size (Zanzibar-TSN interface, section 4.6), with cells 0 to 8 at the ports and
+cells 9 to 15 in the free list. The walker and buffer proofs run at 8 cells,
+three ports, chains of one or two cells and a job FIFO of two entries, with
+cells 0 to 3 at the ports and cells 4 to 7 in the free list. No property counts
+cells or ports beyond the harness's own record, and the free list, the link RAM
+and the egress count RAM take these sizes through parameters whose defaults are
+the package sizes, as do admission and its pool (NUM_CELLS, PRE_CELLS) and the
+writer (STORE_CELLS). At larger sizes the induction step had not finished:
+the buffer at 16 cells after 5 minutes with chains of four and a FIFO of eight
+and after 7 minutes with chains of two and a FIFO of two, and the walker at 16
+cells with chains of four after 3 minutes, and at 8 cells after 6 minutes with
+chains of three and after 5 minutes with chains of four and a FIFO of four.
+Chains of three and four cells and the deeper job FIFO are therefore checked
+only in the simulation, which runs every harness at its defaults of 16 cells,
+chains of up to four cells and a job FIFO of eight. Each harness keeps its own record of where each cell is, and every
+property compares the design with that record.
 
 The free list harness (``zt_qm_free_fv``) lets the three writers request one or
 two cells in any cycle. Four returners (three readers and the walker) each hold
@@ -718,15 +735,20 @@ a_free_once             No cell sits twice in the accumulator, the pop buffer an
 a_free_count            o_free_count equals the number of free cells
 ======================  ==================================================================
 
+The induction of the free list also proves the harness's invariants: the
+accumulator and pop buffer counts in range, the word count and its pointer
+distance, the RAM word in flight, the returners' requests and the state while
+the list fills (``a_acc_range`` to ``a_init``).
+
 The walker harness (``zt_qm_walk_fv``) models the writers, readers and
 decisions as one request a cycle from free inputs, and drops any request that
 breaks the ownership rules: a port takes a free cell, writes the link of a cell
-it holds, returns a cell it holds, or hands a chain of one to four held cells
-whose links are written to the walker (a dropped frame) or to the egress count
-RAM with two or three copies (a multicast decision). Each reader asks for the
-count of one copy at a time, and after the last copy it hands the chain to the
-walker. The free list takes the walker's cell in any cycle. The properties are
-listed in the following table.
+it holds, returns a cell it holds, or hands a chain of held cells whose links
+are written to the walker (a dropped frame) or to the egress count RAM with two
+or three copies (a multicast decision). Each reader asks for the count of one
+copy at a time, and after the last copy it hands the chain to the walker. The
+free list takes the walker's cell in any cycle. The properties are listed in the
+following table.
 
 ======================  ==================================================================
 Property                Statement
@@ -747,8 +769,7 @@ The walker takes one job input for each writer and reader. Every job carries a
 class from a free input, a multicast chain the class of its decision, and the
 harness records the length, requester and class of each chain at its head when
 the walker takes the job. The release properties compare ``o_walk_rel`` with
-that record, which is counted along the chain as its cells go back. They raise
-the walker proof from about 35 s to 171 s of process time.
+that record, which is counted along the chain as its cells go back.
 
 The buffer harness (``zt_qm_buf_fv``) wires the free list, the link RAM with
 its walker and the egress count RAM together, as the buffer does. The walker
@@ -757,8 +778,7 @@ return cells they hold through the others. The requests are those of the walker
 harness, and the writers ask for cells from free inputs. Every property reads
 the units' ports, apart from the walker's idle flag and job count in
 ``a_walk_drained`` and its remaining cell count in ``a_walk_order``. The
-properties are those of the walker harness, without the release properties,
-and the following.
+properties are those of the walker harness and the following.
 
 ======================  ==================================================================
 Property                Statement
@@ -776,105 +796,93 @@ a_walk_order            Within a chain, each cell the walker returns is the one 
 A cell of a multicast frame is taken out of the frame only when the reader of its
 last copy hands the chain to the walker, so ``a_walk_ret`` with ``a_last_copy``
 states that such a cell returns to the free list exactly once, after its last
-copy. The covers are listed in the following table.
+copy.
 
-===============  =============  =====  ========================================================
-Harness          Cover          Step   Behaviour
-===============  =============  =====  ========================================================
-zt_qm_free_fv    c_pair         5      Two cells granted to one writer at once
-zt_qm_free_fv    c_reuse_acc    8      A returned cell granted again from the accumulator
-zt_qm_free_fv    c_reuse_ram    10     A returned cell granted again after a RAM word write and
-                                       read (make formal-full)
-zt_qm_free_fv    c_empty        10     Every cell held (make formal-full)
-zt_qm_walk_fv    c_copies       6      One copy of a multicast frame done, copies left
-zt_qm_walk_fv    c_last_copy    8      Last copy of a multicast frame done
-zt_qm_walk_fv    c_drop_walk    8      Second cell of a dropped chain walked back
-zt_qm_walk_fv    c_release      8      Charge of a two-cell chain released with its last cell
-zt_qm_buf_fv     c_port_return  5      A port returns a cell while a writer is granted one
-zt_qm_buf_fv     c_linked       6      A link written on a cell allocated since reset
-zt_qm_buf_fv     w_round        19     A cell allocated, linked, copied to two ports, walked
-                                       back after its last copy and allocated again (witness,
-                                       make formal-full)
-===============  =============  =====  ========================================================
-
-Each harness is also run in the simulator with random requests and a reset
-about every 20,000 cycles. The run fails if fewer than 1,000 cells are walked
-back, fewer than 100 last copies are seen or fewer than 10 full rounds of
-``c_round`` (the round of ``w_round``) are made. In seeds 1 to 3 the buffer
-harness made 1,208, 1,205 and 1,149 rounds, with every ``s_inv_*`` invariant
-holding.
-
-The buffer harness also states, for the simulator only (``s_inv_*``), the
-invariants that tie every unit's state to the record, as a k-induction would
-need them. They are listed in the following table.
+The walker and buffer harnesses state the invariants that tie every unit's
+state to the record. The induction proves them as assertions (``a_inv_*``),
+and the simulation checks them at the harness defaults (``s_inv_*``). They are
+listed in the following table. The walker harness has all but the first two,
+with the port group reduced to the link writes and the links
+(``a_inv_link``).
 
 ======================  ==================================================================
 Invariant               Statement
 ======================  ==================================================================
-s_inv_free              Every live slot of the accumulator, the pop buffer and the RAM
+a_inv_free              Every live slot of the accumulator, the pop buffer and the RAM
                         words (with a word in flight) holds a free cell, no two live
                         slots hold the same cell, the counts and pointers are in range
                         and the word in flight is the RAM word it was read from
-s_inv_init              While the free list fills, the free cells are those after the
-                        pre-allocated ones
-s_inv_walk              Every job in the walker's FIFO and the rest of the chain being
+a_inv_init              While the free list fills, the free cells are those after the
+                        pre-allocated ones, the words written hold them, and no other
+                        word, pointer or count of the list is live
+a_inv_walk              Every job in the walker's FIFO and the rest of the chain being
                         walked are chains of cells handed to the walker, with written
                         links, matching the record at their heads, and together they
                         hold exactly the cells handed to the walker, each once
-s_inv_frame             Pending jobs and undecided multicast frames hold exactly the
+a_inv_frame             Pending jobs and undecided multicast frames hold exactly the
                         cells in frames, each once, and the copies left of a frame
                         equal its copies not yet asked for plus those being counted
-s_inv_port              Cells on their way back from a port and cells with a link write
+a_inv_port              Cells on their way back from a port and cells with a link write
                         pending are held by exactly one request, and the link RAM holds
                         every link the record has written
-s_inv_ecnt              The egress count RAM holds the copies left of every undecided
+a_inv_ecnt              The egress count RAM holds the copies left of every undecided
                         frame, less one while a done report that was not the last is on
                         its way, and the count engine serves a reader that waits for it
 ======================  ==================================================================
 
-A k-induction of ``zt_qm_buf_fv`` with these invariants as assertions (smtbmc
-with yices, one step) was tried at 16 cells and three ports, and at 8 cells, two
-ports, chains of three and a job FIFO of four. Neither finished within 10
-minutes. Split into groups, each proved with the others assumed at 8 cells, the
-egress count group closed in 7 s and the port group in about 2 minutes once
-the RAMs were mapped to flops, while the free list, walker and frame groups had
-not finished after 6 minutes. With bitwuzla and boolector the port group had not
-finished after 2 minutes either. So the invariants are not part of any proof,
-and the buffer's properties beyond the bounds below rest on the simulation.
+An earlier induction of the buffer harness with these invariants had not
+finished after 10 minutes. Two things were missing. The invariants did not bound
+the accumulator and pop buffer counts, nor state the free list's own pointers,
+counts and RAM words while it fills, which the free list harness already did.
+These are now part of ``a_inv_free`` and ``a_inv_init``, and without them the
+induction step fails on ``a_inv_free``. The induction step also needs
+bitwuzla: at 8 cells and two ports it had not finished after 6 minutes with
+yices and closed in about a minute with bitwuzla. The assertions
+are clocked, so each is sampled one step late, and the depth of 3 assumes every
+property on the two steps before the one it checks.
 
-Each bounded proof counts only to its covers, which limits what it shows. The
-free list proof shows its properties for 9 steps, which reach cells granted
-again from the accumulator. Its 11 steps in ``make formal-full`` also reach a
-RAM word written and read back and the list run empty (step 10 in
-``qm_free.deep_cover``), but that proof was not run to its end. The walker proof
-shows its properties for 9 steps, which reach both copies of a multicast frame,
-the walk of a dropped chain and the release of its charge, but not the walk of a
-multicast frame after its last copy (about 12 steps). The release properties are
-therefore proved for chains of dropped frames only. The buffer proof shows its
-properties for 7 steps only, which reach allocation, a link written on an
-allocated cell and returns from the ports. Its runs grow too fast for a longer
-bound: the 7-step run takes 98 to 127 s of process time, and a multicast
-decision on a linked cell needs 8 steps. A 20-step bounded run at 8 cells and
-two ports, with the invariants above as assertions, had checked 5 steps after 3
-minutes and was stopped.
+Three deliberate test bugs, each applied to a copy of the RTL, were run against
+the inductions, and each proof failed (section 4.8).
 
-The witness of the full round of a cell (``w_round``) is reached at step 19, in
-78 s of process time. At 8 cells and two ports the same round is reached at
-step 19 as well. Its search follows one cell: writer 0 takes one cell at a
-time, and cell 9, the first one handed out, is linked to cell 0, decided as a
-two-cell multicast frame to ports 0 and 1, copied to both, walked back after its
-last copy and handed out again. The full round is therefore a reachable
-behaviour of the three units together, but the proof of their properties
-reaches 7 steps only. That a multicast cell returns to the free list exactly
-once, after its last copy, is shown by the proofs only up to their bounds, which
-do not reach a multicast walk, and beyond them by the simulation, where the
-round is made 1,149 to 1,208 times in each seed (``c_round``).
+The covers are listed in the following table with the step at which each is
+first reached. The covers of a full multicast round are searched under a guide
+that follows one cell (``qm_buf.cover_round``): writer 0 takes one cell at a
+time, and cell 4, the first one handed out, is linked to cell 0, decided as a
+two-cell multicast frame to ports 0 and 1, copied to both, walked back after
+its last copy and handed out again. The walker's multicast release is searched
+in the same way for cells 1 and 0 (``qm_walk.cover_multi``). Every trace found
+under a guide is also a trace of the free inputs. The other covers are searched
+without a guide.
 
-A k-induction of the free list with the invariants in ``zt_qm_free_fv`` (counts,
-pointer distance, the word in flight) did not finish within 10 minutes, and abc
-pdr had not finished after 4 minutes, so those invariants are checked only as
-bounded properties. abc pdr on the buffer harness at 8 cells, with its
-invariants as assertions, had not finished after 3 minutes either.
+===============  ===============  =====  ========================================================
+Harness          Cover            Step   Behaviour
+===============  ===============  =====  ========================================================
+zt_qm_free_fv    c_pair           5      Two cells granted to one writer at once
+zt_qm_free_fv    c_reuse_acc      8      A returned cell granted again from the accumulator
+zt_qm_free_fv    c_reuse_ram      10     A returned cell granted again after a RAM word write and
+                                         read
+zt_qm_free_fv    c_empty          10     Every cell held
+zt_qm_walk_fv    c_copies         6      One copy of a multicast frame done, copies left
+zt_qm_walk_fv    c_last_copy      8      Last copy of a multicast frame done
+zt_qm_walk_fv    c_drop_walk      8      Second cell of a dropped chain walked back
+zt_qm_walk_fv    c_release        8      Charge of a two-cell chain released with its last cell
+zt_qm_walk_fv    c_release_multi  15     Charge of a multicast chain released after its last copy
+                                         (guided)
+zt_qm_buf_fv     c_port_return    5      A port returns a cell while a writer is granted one
+zt_qm_buf_fv     c_linked         6      A link written on a cell allocated since reset
+zt_qm_buf_fv     c_round_copy     11     First copy of that cell's multicast frame done (guided)
+zt_qm_buf_fv     c_round_last     13     Last copy of that frame done (guided)
+zt_qm_buf_fv     c_round_back     18     That cell walked back after its last copy (guided)
+zt_qm_buf_fv     c_release_multi  19     Charge of that frame released (guided)
+zt_qm_buf_fv     c_round          19     That cell allocated again, closing the round (guided)
+===============  ===============  =====  ========================================================
+
+Each harness is also run in the simulator with random requests and a reset
+about every 20,000 cycles. The run fails if fewer than 1,000 cells are walked
+back, fewer than 100 last copies are seen or fewer than 10 full rounds of
+``c_round`` are made. In seeds 1 to 3 the buffer harness made 1,235, 1,155 and
+1,174 rounds, with every ``s_inv_*`` invariant of the walker and buffer
+harnesses holding.
 
 The spare invariant of admission (``a_spare_cover``, the free list holds every
 unused reserve and every cell owed to a writer's store) is in no proof. Its
@@ -886,10 +894,14 @@ The queue harness (``zt_qm_order_fv``) drives admission's queues
 (``zt_qm_adm``) at 16 cells, with its next-frame RAMs, status RAM and egress
 count RAM at that size, and runs in the simulator only. Admission's commit nets
 are forced from the harness, so every queue update comes from it. A frame is
-committed to the queues of ports 0 and 1, classes 0 and 1, and only while no
-queue of its ports holds its id or has just sent it and still reads the next
-frame. A reader pops only a valid head, at least two cycles after its last pop
-and never while a next-frame read of its port is pending. No writer is active
+committed to the queues of ports 0 and 1, classes 0 and 1, at most once in
+three cycles, and only while no queue of its ports holds its id or has just
+sent it and still reads the next frame. A reader pops only a valid head, at
+least three cycles after its last pop and never while a next-frame read of its
+port is pending. Both gaps are those that admission's own assertions require
+(``a_next_write_gap``, ``a_next_read_wait``, ``a_pop_gap``). With pops two
+cycles apart and commits in any cycle those assertions failed, and ``make
+formal-sim`` failed on revision 69bf9a8. No writer is active
 and no status is written, so every new head becomes valid through a status
 read. Two frames A and B and one queue are picked at each reset, and B is behind
 A when it was committed to that queue while A was in it. The properties are
@@ -906,7 +918,8 @@ s_count                 Each queue's frame count equals the frames of the record
 ======================  ==================================================================
 
 The harness is reset about every 2,000 cycles, and the run fails if fewer than
-20 pairs leave in order (``c_order``). Seeds 1 to 3 saw 64, 67 and 87. The same
+20 pairs leave in order (``c_order``). Seeds 1 to 3 saw 22, 38 and 36, so
+seed 1 is close to that limit. The same
 harness was run by abc bmc3 with admission's decision unit and pool cut at
 their outputs and the commit bound by assumptions. It had checked 9 steps after
 632 s without reaching B's departure right after A's. Admission keeps its 65
@@ -1114,8 +1127,8 @@ Cover            Step  Behaviour
 ===============  ====  ==============================================================
 c_kept           34    One ended frame waits for its decision
 c_full           130   Four ended frames wait, the queue's depth
-c_full_turn      none  At depth 4, the oldest frame is decided in the cycle in which
-                       another one ends (make formal-full), not reached
+c_full_turn      161   At depth 4, the oldest frame is decided in the cycle in which
+                       another one ends (make formal-full)
 c_drained        134   After the queue was full, the last waiting frame is decided
 ===============  ====  ==============================================================
 
@@ -1124,9 +1137,10 @@ c_drained        134   After the queue was full, the last waiting frame is decid
 (``witness_lane8``), in a search of 136 steps. At four slots the witness is
 reached at step 134, and its trace passes through ``c_kept`` and ``c_full``.
 ``make formal-full`` runs the four covers on lane 0 at 164 steps
-(``psf_dec.deep_cover``). At four slots that search reached step 134 within
-its time-out of 30 minutes and stopped, so ``c_full_turn`` (about step 161)
-was not reached and ``make formal-full`` fails on this task. At three slots
+(``psf_dec.deep_cover``). At four slots an earlier run of that search on a
+loaded machine reached step 134 within its time-out of 30 minutes and stopped.
+On revision 7cf0a80 it reached all four covers, ``c_full_turn`` at step 161,
+in 514 s of process time (section 4). At three slots
 the four covers were reached at 132 steps. The witness and cover searches are
 guided along frames of exactly MIN_FRAME bytes on the lane, with decisions of
 that lane only once the queue is full. A frame of MIN_FRAME bytes takes 32
@@ -1156,21 +1170,19 @@ The following are not proven, and are listed with their reasons.
 
 * The spare invariant of the buffer (``a_spare_cover``: the free list holds at
   least the unused reserves of all queues and the cells owed to the writers'
-  stores) has no proof. The admission and the writers take their sizes from
-  the package constants, with no parameters for a reduced size, and a proof
-  at full size was not attempted.
+  stores) has no proof. Admission and the writer take their sizes as
+  parameters, but the proof needs the writers, admission and the free list
+  together, with the walker's release of charges, and it is not written.
 * Only lane 0 of the stream filter is checked, with the filter's units cut
   (section 4.6).
 * The order of frames within an egress queue (``zt_qm_adm``) is not proven.
   ``a_walk_order`` covers the order of cells within a chain handed to the
   walker only. The queue state is sized by the package constants, with no
   parameters for a reduced size.
-* The properties of the buffer harnesses beyond their bounds, as given in
-  section 4.2, and the FIFO's busy bound of 32 cycles, as given in section 4.1.
-* No proof reaches the walk of a multicast frame after its last copy. The
-  witness reaches a cell's full round at step 19, and the buffer proof stops at
-  7 steps (section 4.2). The 11-step free list proof of ``make formal-full`` was
-  not run to its end.
+* The properties of the walker and buffer harnesses at more than 8 cells, with
+  chains of three or four cells or with a job FIFO deeper than two entries,
+  which only the simulation checks (section 4.2), and the FIFO's busy bound of
+  32 cycles, as given in section 4.1.
 * A frame offered to a full decision queue of a parser lane is kept from the
   queue by the harness, so the proof says nothing about such a frame.
 
@@ -1197,17 +1209,26 @@ zt_qm_buf_fv        The walker keeps its cell instead of the next one    a_walk_
                                                                          make formal-sim, seed 1
 zt_gcl_sel_fv       The blocking after a grant never ends                a_progress, step 7
 zt_gcl_sel_fv       The guard band refuses a frame that fits exactly     a_grant_top, step 3
+zt_qm_free_fv       A RAM word is written with its last cell replaced    a_free_or_owned, induction
+                    by its first                                         step
+zt_qm_walk_fv       The walker keeps its cell instead of the next one    a_walk_ret and a_inv_walk,
+                                                                         induction step
+zt_qm_buf_fv        The egress count is written back without the         a_inv_ecnt, induction step
+                    decrement
 zt_psf_dec_fv       The end of a frame decided before it is still kept   a_ended_held, induction
                                                                          step
 zt_psf_dec_fv       The slot lengths are not shifted when the oldest     a_ended_len (slot 1),
                     ended frame is decided                               induction step
 ==================  ===================================================  ==========================
 
-The rows of zt_qm_free_fv, zt_qm_walk_fv and zt_gcl_sel_fv were run on an
-earlier revision of their harnesses, at the same bounds and without the covers,
-and were not run again. Both faults of zt_psf_dec_fv need more than the 4 steps
-of the base case to show, so the proof ends undecided with a failed induction
-step, which fails ``make formal``.
+The rows of zt_qm_free_fv, zt_qm_walk_fv, zt_qm_buf_fv and zt_gcl_sel_fv that
+give a step were run on an earlier revision of their harnesses, when the buffer
+proofs were bounded at 7 to 9 steps, and without the covers, and were not run
+again. The three buffer rows that end in an induction step were run against
+the inductions of this revision at the sizes of section 4.2, and each proof
+ended undecided, which fails ``make formal``. Both faults of zt_psf_dec_fv need
+more than the 4 steps of the base case to show, so the proof ends undecided
+with a failed induction step, which fails ``make formal``.
 
 5 Cover points
 ==============
