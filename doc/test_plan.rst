@@ -714,8 +714,9 @@ cells with chains of four after 3 minutes, and at 8 cells after 6 minutes with
 chains of three and after 5 minutes with chains of four and a FIFO of four.
 Chains of three and four cells and the deeper job FIFO are therefore checked
 only in the simulation, which runs every harness at its defaults of 16 cells,
-chains of up to four cells and a job FIFO of eight. Each harness keeps its own record of where each cell is, and every
-property compares the design with that record.
+chains of up to four cells and a job FIFO of eight. Each harness keeps its own
+record of where each cell is, and every property compares the design with that
+record.
 
 The free list harness (``zt_qm_free_fv``) lets the three writers request one or
 two cells in any cycle. Four returners (three readers and the walker) each hold
@@ -837,9 +838,9 @@ counts and RAM words while it fills, which the free list harness already did.
 These are now part of ``a_inv_free`` and ``a_inv_init``, and without them the
 induction step fails on ``a_inv_free``. The induction step also needs
 bitwuzla: at 8 cells and two ports it had not finished after 6 minutes with
-yices and closed in about a minute with bitwuzla. The assertions
-are clocked, so each is sampled one step late, and the depth of 3 assumes every
-property on the two steps before the one it checks.
+yices and closed in about a minute with bitwuzla. The assertions are clocked,
+so each is sampled one step late, and the depth of 3 assumes every property on
+the two steps before the one it checks.
 
 Three deliberate test bugs, each applied to a copy of the RTL, were run against
 the inductions, and each proof failed (section 4.8).
