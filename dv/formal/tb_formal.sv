@@ -318,8 +318,14 @@ module tb_formal;
     qm_tc         <= 3'($urandom());
   end
 
-  // The queue harness picks a new tagged pair at each of its resets
+  // The queue harness picks a new tagged pair at each of its resets. Its
+  // inputs are driven on the falling edge from its own state, so that they
+  // meet its assumptions at the next rising edge. Commits come close to the
+  // highest rate, and the pop rate changes in spells, so the queues both
+  // fill and drain.
   int ord_reset_left = 4;
+  int ord_spell = 0;
+  int ord_pop_odds = 0;
 
   always @(posedge wr_clk) begin
     if (ord_reset_left > 0) begin
@@ -331,16 +337,40 @@ module tb_formal;
     end else begin
       ord_rst_n <= 1'b1;
     end
-    ord_commit   <= ($urandom_range(0, 2) == 0);
-    ord_copy     <= 2'($urandom());
-    ord_id       <= 4'($urandom());
-    ord_tc       <= 2'($urandom());
-    ord_pop      <= 2'($urandom()) & 2'($urandom());
-    ord_pop_tc   <= 2'($urandom());
+    if (ord_spell == 0) begin
+      ord_spell    <= $urandom_range(50, 400);
+      ord_pop_odds <= ($urandom_range(0, 2) == 0) ? 0 : $urandom_range(1, 12);
+    end else begin
+      ord_spell <= ord_spell - 1;
+    end
     ord_tag_a    <= 4'($urandom());
     ord_tag_b    <= 4'($urandom());
     ord_tag_port <= 1'($urandom());
     ord_tag_tc   <= 1'($urandom());
+  end
+
+  always @(negedge wr_clk) begin
+    logic [3:0] id;
+    logic [1:0] copy;
+    logic [1:0] pop;
+    logic [1:0] pop_tc;
+
+    id     = 4'($urandom());
+    copy   = 2'($urandom());
+    pop_tc = 2'($urandom());
+    for (int p = 0; p < 2; p++) begin
+      if (u_qm_order.queued_r[p][id] || u_qm_order.sent_r[p][id]) begin
+        copy[p] = 1'b0;
+      end
+      pop[p] = (u_qm_order.pop_gap_r[p] == '0) && u_qm_order.head[p][pop_tc[p]].valid &&
+               ($urandom_range(0, ord_pop_odds) == 0);
+    end
+    ord_commit <= (u_qm_order.commit_gap_r == '0) && ($urandom_range(0, 7) != 0);
+    ord_copy   <= copy;
+    ord_id     <= id;
+    ord_tc     <= 2'($urandom());
+    ord_pop    <= pop;
+    ord_pop_tc <= pop_tc;
   end
 
   // Selection inputs change every cycle, with open times around the guard

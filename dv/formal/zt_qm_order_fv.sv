@@ -11,7 +11,8 @@ module zt_qm_order_fv
     parameter int PRE     = 9,
     parameter int NP      = 2,
     parameter int NT      = 2,
-    parameter int POP_GAP = 2
+    parameter int GAP     = 3,
+    parameter int GAP_W   = $clog2(GAP)
 ) (
     input logic                              i_clk,
     input logic                              i_rst_n,
@@ -29,8 +30,8 @@ module zt_qm_order_fv
 
   logic [NP-1:0][CELLS-1:0] queued_r;
   logic [NP-1:0][CELLS-1:0] sent_r;
-  logic [NP-1:0][      3:0] gap_r;
-  logic [NP-1:0]            pop_ok;
+  logic [NP-1:0][GAP_W-1:0] pop_gap_r;
+  logic [ GAP_W-1:0]        commit_gap_r;
   logic                     commit;
 
   // ===========================================================================
@@ -48,7 +49,7 @@ module zt_qm_order_fv
     pop    = '0;
     pop_tc = '0;
     for (int p = 0; p < NP; p++) begin
-      pop[p]    = i_pop[p] && pop_ok[p];
+      pop[p]    = i_pop[p];
       pop_tc[p] = TC_W'(i_pop_tc[p]);
     end
   end
@@ -100,30 +101,27 @@ module zt_qm_order_fv
   // Environment
   // ===========================================================================
 
-  // A frame is committed to queues of ports 0 and 1 and classes 0 and 1 only,
-  // and only while no queue of those ports holds its id. A frame just popped
-  // keeps its id until the next-frame read of its port is done, because its
-  // head cell is freed only after it is sent, far later than that read. A reader pops a
-  // valid head, no sooner than POP_GAP cycles after its last pop, and not
-  // while a next-frame read of its port is pending, which is stricter than
-  // a_one_pop_read by the cycle of the read.
-
-  always_comb begin
-    commit = i_commit && (i_copy != '0);
-    for (int p = 0; p < NP; p++) begin
-      commit = commit && !(i_copy[p] && (queued_r[p][i_id] || sent_r[p][i_id]));
-    end
-    for (int p = 0; p < NP; p++) begin
-      pop_ok[p] = head[p][i_pop_tc[p]].valid && (gap_r[p] == '0) && !u_adm.nx_pend_r[p];
-    end
-  end
+  // Admission commits a decision at most once in three cycles, with or
+  // without copies. A copy goes to queues of ports 0 and 1 and classes 0 and
+  // 1 only, and only while no queue of its port holds its id. A frame just
+  // popped keeps its id until the next-frame read of its port is done,
+  // because its head cell is freed only after it is sent, far later than
+  // that read. A reader pops a valid head, at most once in three cycles per
+  // port, as the selection grants it.
+  assign commit = i_commit;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      queued_r <= '0;
-      sent_r   <= '0;
-      gap_r    <= '0;
+      queued_r     <= '0;
+      sent_r       <= '0;
+      pop_gap_r    <= '0;
+      commit_gap_r <= '0;
     end else begin
+      if (commit) begin
+        commit_gap_r <= GAP_W'(GAP - 1);
+      end else if (commit_gap_r != '0) begin
+        commit_gap_r <= commit_gap_r - GAP_W'(1);
+      end
       for (int p = 0; p < NP; p++) begin
         if (!u_adm.nx_pend_r[p] && !u_adm.nx_wait_r[p]) begin
           sent_r[p] <= '0;
@@ -131,15 +129,30 @@ module zt_qm_order_fv
         if (pop[p]) begin
           queued_r[p][CW'(head[p][i_pop_tc[p]].id)] <= 1'b0;
           sent_r[p][CW'(head[p][i_pop_tc[p]].id)]   <= 1'b1;
-          gap_r[p] <= 4'(POP_GAP - 1);
-        end else if (gap_r[p] != '0) begin
-          gap_r[p] <= gap_r[p] - 4'd1;
+          pop_gap_r[p] <= GAP_W'(GAP - 1);
+        end else if (pop_gap_r[p] != '0) begin
+          pop_gap_r[p] <= pop_gap_r[p] - GAP_W'(1);
         end
         if (commit && i_copy[p]) begin
           queued_r[p][i_id] <= 1'b1;
         end
       end
     end
+  end
+
+  m_commit_gap :
+  assume property (@(posedge i_clk) !i_rst_n || !i_commit || commit_gap_r == '0);
+
+  for (genvar p = 0; p < NP; p++) begin : g_input
+    m_commit_id :
+    assume property (@(posedge i_clk) !i_rst_n || !(i_commit && i_copy[p]) ||
+                     !(queued_r[p][i_id] || sent_r[p][i_id]));
+
+    m_pop_gap :
+    assume property (@(posedge i_clk) !i_rst_n || !i_pop[p] || pop_gap_r[p] == '0);
+
+    m_pop_valid :
+    assume property (@(posedge i_clk) !i_rst_n || !i_pop[p] || head[p][i_pop_tc[p]].valid);
   end
 
   // Commit in place of admission, forced onto its nets
