@@ -882,18 +882,26 @@ proof at a reduced size needs the writers, admission and the free list together,
 and it is not written. It is checked by the buffer unit cases ``reserve_all``
 and ``sof_storm``.
 
-The queue harness (``zt_qm_order_fv``) drives admission's queues
-(``zt_qm_adm``) at 16 cells, with its next-frame RAMs, status RAM and egress
-count RAM at that size, and runs in the simulator only. Admission's commit nets
-are forced from the harness, so every queue update comes from it. A frame is
-committed to the queues of ports 0 and 1, classes 0 and 1, and only while no
-queue of its ports holds its id or has just sent it and still reads the next
-frame. A reader pops only a valid head, at least two cycles after its last pop
-and never while a next-frame read of its port is pending. No writer is active
-and no status is written, so every new head becomes valid through a status
-read. Two frames A and B and one queue are picked at each reset, and B is behind
-A when it was committed to that queue while A was in it. The properties are
-listed in the following table.
+The queue harness (``zt_qm_order_fv``) drives admission's queues (``zt_qm_adm``)
+at 16 cells, with its next-frame RAMs, status RAM and egress count RAM at that
+size, and runs in the simulator only. Admission's commit nets are forced from
+the harness, so every queue update comes from it. The harness bounds its inputs
+by assumptions, which the simulator checks, and they are the guarantees of the
+rest of the buffer (Zanzibar-TSN interface, section 4.6). A decision is
+committed at most once in three cycles, with or without copies, and a copy goes
+to a queue of port 0 or 1 and class 0 or 1 only while no queue of its port holds
+its id or has just sent it and still reads the next frame. A reader pops only a
+valid head, and a port at most once in three cycles, as the selection grants it.
+The harness holds back no pop and no commit beyond these rules, so admission's
+own assertions on the next-frame reads (``a_one_pop_read``,
+``a_next_write_gap``, ``a_next_read_wait`` and ``a_pop_gap``) are checked at the
+highest rates the design allows. The testbench commits in seven of eight cycles
+where a commit is allowed and pops at a rate that changes in spells. No writer
+is active and no status is written, so every new head becomes valid through a
+status read, and the head bypass of a copy to an empty queue is never taken,
+because no decision passes admission's own stages. Two frames A and B and one
+queue are picked at each reset, and B is behind A when it was committed to that
+queue while A was in it. The properties are listed in the following table.
 
 ======================  ==================================================================
 Property                Statement
@@ -906,16 +914,17 @@ s_count                 Each queue's frame count equals the frames of the record
 ======================  ==================================================================
 
 The harness is reset about every 2,000 cycles, and the run fails if fewer than
-20 pairs leave in order (``c_order``). Seeds 1 to 3 saw 64, 67 and 87. The same
-harness was run by abc bmc3 with admission's decision unit and pool cut at
-their outputs and the commit bound by assumptions. It had checked 9 steps after
-632 s without reaching B's departure right after A's. Admission keeps its 65
-queues and 9 next-frame RAMs at this size (3,922 flops in the model), which
-makes each step slow. So no proof of the order within a queue is kept, and the order rests on
-this simulation. The first bounded run also found an error of the harness, which
-counted B behind A when A left in the cycle B was committed. Cells within a
-frame are not part of this harness. Their order is proved for the walker
-(``a_walk_order``) and not for the readers, which follow the same links.
+20 pairs leave in order (``c_order``). Seeds 1 to 3 saw 52, 70 and 53 in
+``make formal-sim``. The same harness was run by abc bmc3 with admission's
+decision unit and pool cut at their outputs and the commit bound by assumptions.
+It had checked 9 steps after 632 s without reaching B's departure right after
+A's. Admission keeps its 65 queues and 9 next-frame RAMs at this size (3,922
+flops in the model), which makes each step slow. So no proof of the order within
+a queue is kept, and the order rests on this simulation. The first bounded run
+also found an error of the harness, which counted B behind A when A left in the
+cycle B was committed. Cells within a frame are not part of this harness. Their
+order is proved for the walker (``a_walk_order``) and not for the readers, which
+follow the same links.
 
 4.3 Transmission selection
 --------------------------
