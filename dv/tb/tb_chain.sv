@@ -670,7 +670,7 @@ module tb_chain;
       test_name = "";
     if (!$value$plusargs("SEED=%d", seed))
       seed = 1;
-    void'($urandom(seed));
+    tb_seed_main(seed);
     rx_ppm_drift = 0.0;
     foreach (rx_ppm[p])
       rx_ppm[p] = 0.0;

@@ -417,7 +417,7 @@ module tb_top;
       test_name = "";
     if (!$value$plusargs("SEED=%d", seed))
       seed = 1;
-    void'($urandom(seed));
+    tb_seed_main(seed);
     for (int p = 0; p < NUM_PORTS; p++)
       rx_ppm[p] = (real'($urandom_range(0, 1800)) - 900.0) / 10.0;
     $display("TEST %s seed %0d", test_name, seed);

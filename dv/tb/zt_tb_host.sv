@@ -106,6 +106,7 @@ module zt_tb_host
     bit [87:0]    user;
     realtime      start_ps;
 
+    tb_seed_stream("host.hrx_ready");
     o_hrx_tready = 1'b0;
     forever begin
       @(posedge i_clk);

@@ -33,6 +33,7 @@ module zt_tb_phy
 
   initial begin
     automatic int cycles = 0;
+    tb_seed_stream($sformatf("phy%0d.drift", PORT));
     o_rx_clk = 1'b0;
     #(1.0);
     ppm = rx_ppm[PORT];

@@ -211,6 +211,42 @@ package zt_tb_pkg;
   endfunction
 
   // ===========================================================================
+  // Random streams
+  // ===========================================================================
+
+  // Each process that draws random values seeds its own generator from +SEED
+  // and a fixed name of the process. Under Verilator a process that owns a
+  // generator is otherwise seeded from a fixed value, and the others share
+  // one generator in the order in which they run.
+  function automatic int unsigned tb_plus_seed();
+    int value;
+    if (!$value$plusargs("SEED=%d", value))
+      value = 1;
+    return value;
+  endfunction
+
+  function automatic int unsigned tb_stream_seed(string name);
+    int unsigned hash = 32'h811C9DC5;
+    foreach (name[i])
+      hash = (hash ^ name[i]) * 32'h01000193;
+    return hash ^ (tb_plus_seed() * 32'h9E3779B9);
+  endfunction
+
+  function automatic void tb_seed_stream(string name);
+    process self = process::self();
+    self.srandom(tb_stream_seed(name));
+  endfunction
+
+  // The main process takes +SEED itself. The call of $urandom with the seed
+  // after it gives the simulator the same stream as before, and seeds the
+  // generator that Verilator shares among processes without one of their own.
+  function automatic void tb_seed_main(int seed);
+    process self = process::self();
+    self.srandom(seed);
+    void'($urandom(seed));
+  endfunction
+
+  // ===========================================================================
   // Core and receive reset state
   // ===========================================================================
 
