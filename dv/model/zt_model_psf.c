@@ -726,16 +726,24 @@ static int decision_byte(const zt_model_frame_t *f)
 void zt_model_psf_decide(zt_model_frame_t *f, int sh, int *must, int *may, int hints)
 {
     (void)hints;
-    if (sh < 0 || sh >= FILTERS || f->in_port == ZT_MODEL_HOST)
+    if (sh < 0 || sh >= FILTERS)
         return;
     if (f->err_kind != ZT_ERR_NONE && f->err_pos < 64)
         return;
     if (!(*must | *may))
         return;
 
+    /* A host frame with LOOKUP set is filtered like a MAC port's frame. Its
+     * time is that of its first beat, and it is decided by its last beat,
+     * which the stream can stretch, so the window takes two bytes a cycle
+     * and the late decision on top. Its length may or may not be whole at
+     * the decision, so an oversize drop at the decision is never sure. */
+    int host = f->in_port == ZT_MODEL_HOST;
     int dbyte = decision_byte(f);
-    int64_t dec_lo = (f->sfd_fs + (int64_t)dbyte * BYTE_FS) / CYCLE_FS;
-    int64_t dec_hi = dec_lo + psf.decision_late;
+    int64_t dec_lo = host ? f->sfd_fs / CYCLE_FS : (f->sfd_fs + (int64_t)dbyte * BYTE_FS) / CYCLE_FS;
+    int64_t dec_hi = dec_lo + psf.decision_late + (host ? (f->len + 1) / 2 : 0);
+    int sdu_sure_below = host ? 0 : dbyte;
+    int sdu_seen_below = host ? f->len : dbyte + 16;
     plan_fold(dec_lo - 64);
     if (psf.plans != 0 && psf_decide_planned(f, sh, dec_lo, dec_hi, must, may))
         return;
@@ -753,9 +761,9 @@ void zt_model_psf_decide(zt_model_frame_t *f, int sh, int *must, int *may, int h
     /* step 1 and 2 */
     if (flt->blocked == 1) {
         drop = DROP_SDU;
-    } else if (flt->max_sdu != 0 && f->len > flt->max_sdu && flt->max_sdu < dbyte + 16) {
+    } else if (flt->max_sdu != 0 && f->len > flt->max_sdu && flt->max_sdu < sdu_seen_below) {
         drop = DROP_SDU;
-        sure = flt->max_sdu < dbyte;
+        sure = flt->max_sdu < sdu_sure_below;
         if (flt->block_oversize)
             flt->blocked = sure ? 1 : 2;
     } else if (flt->blocked == 2) {
