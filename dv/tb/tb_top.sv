@@ -397,6 +397,7 @@ module tb_top;
   `include "zt_tb_tests_release.svh"
   `include "zt_tb_tests_tod.svh"
   `include "zt_tb_tests_msg.svh"
+  `include "zt_tb_tests_mix.svh"
 
   // ===========================================================================
   // Main
@@ -441,6 +442,8 @@ module tb_top;
       run_tod_test(test_name, found);
     if (!found)
       run_msg_test(test_name, found);
+    if (!found)
+      run_mix_test(test_name, found);
     if (!found)
       tb_error($sformatf("unknown test '%s'", test_name));
     finish_test();
