@@ -29,7 +29,13 @@ The stream gate model (``dv/model/zt_model_psf.c``) follows the gate lists
 from their swap times and leaves undecided a frame whose decision window meets
 a gate edge. A test that rewrites filters, meters or gate states under traffic
 announces each write with the window of its access, and the model leaves
-undecided only the frames whose decision windows meet that window. Stimulus frames are built with scapy (``dv/tests``). Every test checks itself
+undecided only the frames whose decision windows meet that window. Host
+frames with LOOKUP set pass the stream filters as the frames of a MAC port do,
+and the model dates their decisions from the first beat, at two bytes a cycle.
+Every random stream of the testbench is seeded from ``+SEED``: the main process
+takes the seed itself, and every other process that draws values seeds its own
+generator from the seed and a fixed name, in both simulators. Stimulus frames
+are built with scapy (``dv/tests``). Every test checks itself
 and has a cycle watchdog. The models and tests were written from the interface
 specification without the RTL.
 
@@ -219,6 +225,25 @@ qcfg_reserve_full     65 k      A reserve raised past F with the shared pool ful
                                 value before the raise, the idle counts with the new
                                 reserve, and the raised reserve filled under a full pool
                                 once in force
+host_lookup_mix       27 k      Host frames with and without a lookup, mixed, of six
+                                identified, metered streams (open, a shut gate, a red
+                                meter, a class mismatch), half of them back to back, a
+                                direct frame to the address of such a stream, and on every
+                                MAC port frames of two identified, metered streams at the
+                                least gap, each followed by one or two runts of 20 to 63
+                                bytes naming four other streams of the port in turn:
+                                every frame against the model, the six counters of 54
+                                filters, DROP_SGATE and DROP_METER of all nine ports,
+                                RX_RUNT, no copy refused and the buffer idle at the end
+dresp_runt_wait       97 k      Every MAC port in turn as the grandmaster port under a
+                                shared pool held full by 64-byte best effort, each
+                                two-step IPv6 Delay_Resp with a tag, padded to 400 bytes
+                                and of an identified, metered stream, sent right behind
+                                five runts of 20 to 63 bytes that name five different
+                                streams of six of the port: every Delay_Resp corrected
+                                and checked in the capture, no PTP copy refused, the
+                                filter, drop, runt and two-step counters against the
+                                model and the buffer idle at the end (R5)
 chain_short           600 k     Two switches between the ideal grandmaster and slave, E2E
                                 one-step and P2P two-step, each locked from cold in 24 Syncs
                                 and measured over 24 Syncs idle and 24 loaded both ways,

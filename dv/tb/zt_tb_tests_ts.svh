@@ -1226,8 +1226,11 @@
         requests++;
 
         // Pairs toward the uncongested ports keep the table busy, so that
-        // lookups wait
-        ts_pair(p, sources[(k + i) % 5], PTP_ENCAPS[k % 6], 20);
+        // lookups wait. Each requester has destinations of its own, ports 0,
+        // 2 and 4 for the first and 6 and 7 for the second, because two Syncs
+        // from both decided together would be charged 48 cells at MAX_LEN
+        // against the reserve of 32 (interface specification, section 4.6).
+        ts_pair(p, i == 0 ? sources[k % 3] : sources[3 + k % 2], PTP_ENCAPS[k % 6], 20);
       end
     while (master.answered != requests || master.requests.size() != 0) begin
       if (cycle - start > 300000) begin
