@@ -590,7 +590,10 @@ target on the same machine took 833 s of process time and 8.6 minutes of wall
 time. Its six buffer tasks took 459 s of process time (the walker's bounded
 proof alone 190 s), against 380 s for the eight buffer tasks here. Its
 ``qm_buf.cover`` was timed in a run of its own, because the harness was changed
-while that run went on.
+while that run went on. A second run on revision 105c47e, whose proof inputs
+differ from 7cf0a80 in comments only, passed in 783 s of process time and 10.6
+minutes of wall time, with 441 s for the buffer tasks, so process times vary by
+about a tenth from run to run on this machine.
 
 =======================  ==========  ==============
 Task                     Wall (s)    Process (s)
