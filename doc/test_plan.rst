@@ -513,6 +513,9 @@ host_lookup  Host frames with and without a lookup, back to back, mixed with
              runts and frames on the MAC lanes and answers up to 14 cycles
              after their requests. No decision may be held more than 3
              cycles, and no pin may be left at the end
+dec_hold     Decisions kept waiting by the output for 12 cycles while software
+             opens or closes their gate. A decision offered on ``o_dec`` must
+             stay unchanged, every field, until it is taken
 ===========  ==================================================================
 
 The gate engine testbench (``make unit-gcl``) drives the ToD, the queue heads

@@ -499,10 +499,23 @@ module tb_psf;
   int lane_ended_max[LANES];
   int ended_meets;
 
+  // Decision offered downstream and not taken in the cycle before
+  dec_t offer_r;
+  bit   offer_held;
+
   always @(posedge clk) begin
+    if (!rst_n) offer_held = 0;
     if (rst_n) begin
       blk_now = '{default: 0};
       red_now = '{default: 0};
+
+      // An offered decision is held, every field, until it is taken
+      if (offer_held && (!dec_out.valid || (dec_out != offer_r))) begin
+        fail($sformatf("offered decision changed before it was taken: drop %0d tc %0d, was %0d %0d",
+                       dec_out.drop, dec_out.tc, offer_r.drop, offer_r.tc));
+      end
+      offer_held = dec_out.valid && !dec_out_ready;
+      offer_r    = dec_out;
 
       // Decision
       if (dec_in.valid && !dec_in_ready && dec_out_ready) begin

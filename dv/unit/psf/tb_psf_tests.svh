@@ -1338,6 +1338,28 @@ endtask
 // Dispatch and final checks
 // ===========================================================================
 
+// Gate and meter change while admission keeps a decision waiting
+task automatic test_dec_hold();
+  check_counters = 1;
+  reg_write(R_SG_STATES, 32'h0000_00FF);
+  write_filter(40, flt(1, 1, 0, 3, 0, 0, 0, 0));
+  write_meter(7, 16384, 4096, 60000, 20000, 1'b0, 1'b0, 1'b0);
+  write_filter(41, flt(1, 1, 0, 4, 0, 1, 7, 0));
+  used_sh = '{40, 41};
+  for (int i = 0; i < 8; i++) begin
+    dec_ready_pct = 0;
+    fork
+      send(0, 100, 1'b1, (i < 4) ? 40 : 41, 0);
+    join_none
+    wait (dec_in.valid);
+    repeat (4) @(negedge clk);
+    reg_write(R_SG_STATES, i[0] ? 32'h0000_00FF : 32'h0000_00E7);
+    repeat (8) @(negedge clk);
+    dec_ready_pct = 100;
+    wait_idle();
+  end
+endtask
+
 task automatic run_test(string name);
   case (name)
     "filters":   test_filters();
@@ -1358,6 +1380,7 @@ task automatic run_test(string name);
     "runt_churn": test_runt_churn();
     "runt_late": test_runt_late();
     "host_lookup": test_host_lookup();
+    "dec_hold":  test_dec_hold();
     default:     fail($sformatf("unknown test %s", name));
   endcase
 endtask
