@@ -2464,7 +2464,11 @@ A decision is taken in the cycle in which ``i_dec.valid``, ``i_dec_ready`` and
 ``o_dec_ready`` are all high. Every check of this section uses the state of that
 cycle. ``o_dec`` is ``i_dec`` with ``drop`` and ``tc`` possibly changed.
 ``o_dec.valid`` and ``o_dec_ready`` are held low while the decision waits for
-its slot, before INIT_DONE, or while the counter queue is full. A decision
+its slot, before INIT_DONE, or while the counter queue is full. ``o_dec.valid``
+is also held low while ``i_dec_ready`` is low, so a decision is offered to
+``zt_qm`` only in the cycle in which it is taken. The gate state, meter color
+and frame length of that cycle decide the frame, and they can change while
+``zt_qm`` is busy. A decision
 whose stream handle is loaded in a slot of its lane is held only for the
 counter queue, which does not fill while decisions come at most one every
 three cycles (section 4.9). The unit relies on the lookup answers of

@@ -210,9 +210,12 @@ module zt_psf
     end
   end
 
+  // Offer the decision only in the cycle that admission takes it. The gate,
+  // meter and length results of that cycle decide the frame, and they can
+  // change while admission is busy.
   always_comb begin
     o_dec       = i_dec;
-    o_dec.valid = i_dec.valid && !dec_stall;
+    o_dec.valid = dec_take;
     if (match) begin
       o_dec.drop = psf_drop;
       if ((psf_drop == DROP_NONE) && ipv_r[flt.ctl.gate][3]) begin
@@ -612,7 +615,10 @@ module zt_psf
 
   a_dec_pass :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !i_dec.sh_valid && !dec_stall |-> (o_dec == i_dec));
+    !i_dec.sh_valid && dec_take |-> (o_dec == i_dec));
+
+  a_offer_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dec.valid |-> i_dec_ready);
 
   for (genvar l = 0; l < LANES; l++) begin : g_check
     a_ended_bound :
