@@ -91,7 +91,9 @@ tod_reset_state       2 k       No capture and no capture interrupt after the st
                                 and after a later core reset
 ts_accuracy           764 k     20,000 two-step messages at +100 and -100 ppm, 17,812 Sync
                                 and Follow_Up pairs and 2,188 Delay_Req and Delay_Resp,
-                                residences to 1 ms, every copy corrected
+                                residences to 1 ms, every copy corrected, and no copy
+                                refused for want of cells (DROP_NO_CELL), with the
+                                lowest BUF_FREE of each phase reported
 ts_flood_dresp        47 k      Flooded Delay_Req and Delay_Resp with four slaves and busy
                                 egress ports, table occupancy (R2)
 ts_mode_switch        65 k      TC mode written between a Sync and its Follow_Up and between

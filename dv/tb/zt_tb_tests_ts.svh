@@ -45,6 +45,7 @@
   localparam int TS_KIND_AGED      = 2;
 
   localparam int TS_GM_PORT        = 1;
+  localparam int TS_REG_BUF_LOW    = 'h0044;
 
   localparam int PTP_OFFSET_DOMAIN = 4;
   localparam int PTP_OFFSET_SOURCE = 20;
@@ -336,10 +337,22 @@
     ts_ports_done++;
   endtask
 
+  // Every copy is best effort here, PTP class included, so the bursts must
+  // fit the shared pool of 1,922 cells (interface specification, section
+  // 4.6). The two bursts into the congested port keep about 41 frames of 24
+  // cells queued until the bursts toward the grandmaster port end, and the
+  // PTP frames held behind them add about two cells a microsecond. The
+  // bursts toward the grandmaster port are therefore kept short.
+  localparam int TS_BURST_FRAMES    = 41;
+  localparam int TS_GM_BURST_FRAMES = 10;
+
   task automatic ts_accuracy_phase(input int mode, input real ppm, input int messages, input int congested);
     int             per_port = (messages + NUM_PORTS - 1) / NUM_PORTS;
     int             source_a = (congested + 3) % NUM_PORTS;
     int             source_b = (congested + 5) % NUM_PORTS;
+    int             refused_before[NUM_PORTS];
+    int             refused;
+    int             low;
     zt_ts_responder master = new(TS_GM_PORT);
 
     // A burst from the grandmaster port would hold every Delay_Resp behind
@@ -349,6 +362,11 @@
     if (source_b == TS_GM_PORT)
       source_b = (source_b + 1) % NUM_PORTS;
 
+    // Refusals and the lowest free count of the phase
+    for (int p = 0; p < NUM_PORTS; p++)
+      ptp_counter(p, CNT_DROP_NO_CELL, refused_before[p]);
+    apb_read(TS_REG_BUF_LOW, low);
+
     ptp_set_rate(ppm);
     tb_tc_mode(mode);
     add_tx_listener(master);
@@ -356,11 +374,11 @@
       ts_serve(master, 20);
     join_none
 
-    ptp_burst(source_a, congested, 41);
-    ptp_burst(source_b, congested, 41);
+    ptp_burst(source_a, congested, TS_BURST_FRAMES);
+    ptp_burst(source_b, congested, TS_BURST_FRAMES);
     if (congested != TS_GM_PORT) begin
-      ptp_burst(source_a, TS_GM_PORT, 20);
-      ptp_burst(source_b, TS_GM_PORT, 20);
+      ptp_burst(source_a, TS_GM_PORT, TS_GM_BURST_FRAMES);
+      ptp_burst(source_b, TS_GM_PORT, TS_GM_BURST_FRAMES);
     end
 
     ts_ports_done = 0;
@@ -382,6 +400,15 @@
     disable fork;
     master.port = -1;
     ts_answered += master.answered;
+
+    apb_read(TS_REG_BUF_LOW, low);
+    $display("MEASURE ts_pool_low_congested%0d %0d", congested, low & 'hFFF);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      ptp_counter(p, CNT_DROP_NO_CELL, refused);
+      if (refused != refused_before[p])
+        tb_error($sformatf("port %0d refused %0d copies for want of cells with port %0d congested", p,
+                           refused - refused_before[p], congested));
+    end
   endtask
 
   task automatic test_ts_accuracy(input int messages);
