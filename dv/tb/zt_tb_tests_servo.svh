@@ -508,6 +508,7 @@
     zt_tb_rate_gm gm;
     longint       addend;
     int           count;
+    int           eps_meas;
 
     tb_budget(1200000);
     ptp_pcap("rr_track");
@@ -526,10 +527,14 @@
     tb_wait_cycles(500);
     rr_check("rr_track_addend", 100.0, addend, window_ns);
 
-    // Residence corrected with the measured ratio while RR_EPS stays 0: the
-    // model is told the grandmaster's rate and the ratio it implies
+    // Residence corrected with the measured ratio while RR_EPS stays 0. The
+    // model is told the grandmaster's rate and the ratio that the estimator
+    // measured, which rr_check has just held to its bound around rr_expect.
+    // With the expected ratio instead, the estimator's error at the short
+    // window (up to 30 ppm) would add up to 4 ns over a residence of 140 us.
+    apb_read(PD_EPS_MEAS, eps_meas);
     zt_ptp_gm_ppm(100.0);
-    zt_model_apb_write(REG_RR_EPS, int'(rr_expect(100.0, addend)), 'hF, to_fs($realtime));
+    zt_model_apb_write(REG_RR_EPS, eps_meas, 'hF, to_fs($realtime));
     ptp_burst(6, 5, 12);
     for (int k = 0; k < 16; k++) begin
       zt_rx_frame f;
