@@ -169,9 +169,7 @@ module zt_psf_pin
     // Decided frames
     if (dec_found) begin
       pin_vld_nxt = pin_vld_r >> dec_count;
-      for (int k = 0; k < PINS; k++) begin
-        pin_sh_nxt[k] = ((32'(k) + 32'(dec_count)) < PINS) ? pin_sh_r[32'(k)+32'(dec_count)] : '0;
-      end
+      pin_sh_nxt  = pin_sh_r >> (32'(dec_count) * SH_W);
       if (pin_vld_nxt == '0) begin
         open_nxt = 1'b0;
       end
