@@ -89,7 +89,7 @@ tc_msg_cross          34 k      Sync, two-step Sync with its Follow_Up, Delay_Re
 pps_capture           16 k      PPS edges and both capture inputs
 tod_reset_state       2 k       No capture and no capture interrupt after the start-up reset
                                 and after a later core reset
-ts_accuracy           764 k     20,000 two-step messages at +100 and -100 ppm, 17,812 Sync
+ts_accuracy           749 k     20,000 two-step messages at +100 and -100 ppm, 17,812 Sync
                                 and Follow_Up pairs and 2,188 Delay_Req and Delay_Resp,
                                 residences to 1 ms, every copy corrected, and no copy
                                 refused for want of cells (DROP_NO_CELL), with the

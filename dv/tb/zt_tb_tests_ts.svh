@@ -413,7 +413,7 @@
 
   task automatic test_ts_accuracy(input int messages);
     longint unsigned start = cycle;
-    int  count_plus, count_minus, hits, misses;
+    int  count_plus, count_minus, hits, misses, set_full, ts_miss;
     real max_plus, mean_plus, max_minus, mean_minus, stamp_ns, residence_plus, residence_minus;
 
     void'($value$plusargs("TS_MESSAGES=%d", messages));
@@ -429,6 +429,13 @@
     ts_accuracy_phase(MODE_TWO_STEP, -100.0, (messages + 3) / 4, 6);
     ts_accuracy_phase(MODE_TWO_STEP | MODE_P2P, -100.0, (messages + 3) / 4, 3);
     zt_ts_stats(count_minus, max_minus, mean_minus, stamp_ns, residence_minus, hits, misses);
+
+    // Inserts refused for a full set, whose Follow_Up or Delay_Resp is then
+    // dropped on a miss
+    apb_read(REG_GCOUNTER + 4 * TS_GCNT_SET_FULL, set_full);
+    ptp_counter_sum(TS_CNT_MISS, ts_miss);
+    $display("MEASURE ts_set_full %0d", set_full);
+    $display("MEASURE ts_miss %0d", ts_miss);
 
     $display("MEASURE ts_err_max_ns_plus100ppm %0.3f", max_plus);
     $display("MEASURE ts_err_mean_ns_plus100ppm %0.3f", mean_plus);
