@@ -397,6 +397,7 @@ module tb_top;
   `include "zt_tb_tests_release.svh"
   `include "zt_tb_tests_tod.svh"
   `include "zt_tb_tests_msg.svh"
+  `include "zt_tb_tests_mix.svh"
 
   // ===========================================================================
   // Main
@@ -417,7 +418,7 @@ module tb_top;
       test_name = "";
     if (!$value$plusargs("SEED=%d", seed))
       seed = 1;
-    void'($urandom(seed));
+    tb_seed_main(seed);
     for (int p = 0; p < NUM_PORTS; p++)
       rx_ppm[p] = (real'($urandom_range(0, 1800)) - 900.0) / 10.0;
     $display("TEST %s seed %0d", test_name, seed);
@@ -441,6 +442,8 @@ module tb_top;
       run_tod_test(test_name, found);
     if (!found)
       run_msg_test(test_name, found);
+    if (!found)
+      run_mix_test(test_name, found);
     if (!found)
       tb_error($sformatf("unknown test '%s'", test_name));
     finish_test();
