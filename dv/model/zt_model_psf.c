@@ -618,17 +618,23 @@ static int psf_decide_planned(zt_model_frame_t *f, int sh, int64_t lo, int64_t h
                 for (int v = 0; v < nm; v++) {
                     const psf_meter_t *m = mv[v] < 0 ? &psf.meter[flt->meter] : &psf.plan[mv[v]].meter;
                     int64_t from = mv[v] < 0 ? m->written_cycle : psf.plan[mv[v]].from;
-                    int64_t c, e;
-                    int colors[2];
+                    int64_t c, e, e_high;
+                    int colors[3];
                     meter_state_of(flt->meter, m, from, hi, 1, &c, &e);
                     colors[0] = color_of(c, e);
+                    e_high = e;
                     meter_state_of(flt->meter, m, from, lo, 0, &c, &e);
                     colors[1] = color_of(c, e);
-                    for (int w = 0; w < 2; w++) {
+                    /* yellow lies between green and red when the high excess
+                       bucket holds a frame's worth */
+                    colors[2] = (colors[0] == GREEN && colors[1] == RED && e_high >= TOKEN) ? YELLOW : -1;
+                    for (int w = 0; w < 3; w++) {
                         psf_out_t om = og;
                         int color = colors[w];
                         if (w == 1 && colors[1] == colors[0])
-                            break;
+                            continue;
+                        if (color < 0)
+                            continue;
                         if (color == RED)
                             om.word[W_RED] = 1;
                         if (color == RED || (color == YELLOW && m->drop_yellow)) {
@@ -829,15 +835,27 @@ void zt_model_psf_decide(zt_model_frame_t *f, int sh, int *must, int *may, int h
         if (dropped_hi || dropped_lo)
             dcount(in, 1, dropped_hi && dropped_lo);
 
-        /* charge, written after the frame end as the core sees it */
+        /* charge, written after the frame end as the core sees it. A decision
+           between the bounds can take any colour between theirs, so an
+           uncertain frame is charged to every bucket it can hit, and only the
+           low trajectory counts those charges. */
         if (!dropped_hi || !dropped_lo) {
             int64_t end = f->end_fs / CYCLE_FS + 8;
             int64_t base = end > dec_lo ? end : dec_lo;
-            if (psf.charges < MAX_CHARGES) {
+            int may_green = c_hi >= TOKEN;
+            int may_yellow = c_lo < TOKEN && e_hi >= TOKEN && !m->drop_yellow;
+            for (int bucket = 0; bucket < 2; bucket++) {
+                if (certain && !dropped_lo) {
+                    if (bucket != (color_lo == GREEN ? 0 : 1))
+                        continue;
+                } else if (!(bucket == 0 ? may_green : may_yellow)) {
+                    continue;
+                }
+                if (psf.charges == MAX_CHARGES)
+                    break;
                 psf_charge_t *ch = &psf.charge[psf.charges++];
-                int color = dropped_lo ? color_hi : color_lo;
                 ch->meter = flt->meter;
-                ch->bucket = color == GREEN ? 0 : 1;
+                ch->bucket = bucket;
                 ch->amount = TOKEN * f->len;
                 ch->early = base + CHARGE_EARLY;
                 ch->late = (end > dec_hi ? end : dec_hi) + CHARGE_LATE;
