@@ -1588,17 +1588,30 @@ the ingress port's LINK_DELAY for a Sync in peer-to-peer mode.
 9.2 Hash
 --------
 
-The set of a key is found from the 114-bit vector
+The set of an entry is taken from the low bits of its sequenceId and egress
+port, with the fields that name the source of the event folded onto them. The
+source is the 90-bit vector
 
-    V = {5'b0, IS_DREQ, DOMAIN[7:0], PORT_ID[79:0], SEQ_ID[15:0], PORT[3:0]}
+    S = {1'b0, IS_DREQ, DOMAIN[7:0], PORT_ID[79:0]},
 
-as the exclusive OR of its nineteen 6-bit slices,
+and its fold H is the exclusive OR of the fifteen 6-bit slices of S,
 
-    SET = V[5:0] ^ V[11:6] ^ V[17:12] ^ ... ^ V[113:108].
+    H = S[5:0] ^ S[11:6] ^ S[17:12] ^ ... ^ S[89:84].
 
-PORT_ID[79:16] is the clockIdentity, most significant octet first, and
-PORT_ID[15:0] the portNumber. Consecutive sequenceIds of one source on one port
-therefore fall into different sets.
+The set is
+
+    SET = {SEQ_ID[2:0], PORT[2:0]} ^ H.
+
+SEQ_ID[15:3] and PORT[3] do not enter the set. PORT_ID[79:16] is the
+clockIdentity, most significant octet first, and PORT_ID[15:0] the
+portNumber. A lookup finds its set in the same way from its key and PORT.
+Entries are made on ports 0 to 7 only, so a lookup with PORT 8 (section 9.4)
+reads the set of port 0 and misses on the PORT compare.
+
+For one source, which is one value of S, the set is a one-to-one function of
+SEQ_ID[2:0] and PORT[2:0]. The copies of one Sync on different ports, and
+events of one source whose sequenceIds differ by less than eight, therefore
+never share a set.
 
 9.3 Insert
 ----------
@@ -1624,6 +1637,34 @@ TS_SET_FULL counts it. An insert is made whether or not the event later leaves
 with a bad FCS. A copy whose correction goes into the table leaves with its
 correctionField unchanged and is counted neither as PTP_CORRECTED nor as
 PTP_UNCORRECTED.
+
+An entry is live from the cycle in which its insert is granted up to and
+including the cycle after the grant of the lookup, register command or sweep
+step that removes it (section 9.7). An entry whose Follow_Up or Delay_Resp
+never comes stays live until aging removes it (section 9.5). A source is one
+value of S. Each Delay_Req requester is a source of its own, set apart from
+the Syncs of the same clock by IS_DREQ.
+
+No insert is refused while the live entries, the new one included, meet the
+load given in the following table. Under it every source holds at most one
+entry in each set (section 9.2), so no set holds more than four.
+
+===============================  ==================================================
+Load                             Limit
+===============================  ==================================================
+Sources with live entries        At most four, counting every Delay_Req requester
+SequenceIds per source           Within eight consecutive sequenceIds, modulo 2^16
+Entries per sequenceId and port  At most one for each source
+Syncs in flight per source       Eight, each with one entry on every egress port
+                                 it leaves by
+Delay_Req entries per requester  Eight, each on port GM_PORT
+===============================  ==================================================
+
+An insert is refused exactly when four other entries of its set are live in
+the cycle of its grant. At the full load, four sources with eight Syncs each on
+all eight ports, the table holds 256 entries with one of every source in every
+set, and any further insert is refused. That includes an insert of a fifth
+source and one of a ninth sequenceId of a source.
 
 9.4 Lookup
 ----------

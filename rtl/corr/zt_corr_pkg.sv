@@ -24,7 +24,9 @@ package zt_corr_pkg;
   localparam int TS_WAY_W = 2;
   localparam int TS_EPOCH_W = 8;
   localparam int TS_LIMIT_W = 7;
-  localparam int TS_HASH_W = 114;
+  localparam int TS_SEQ_SET_W = 3;
+  localparam int TS_PORT_SET_W = TS_SET_W - TS_SEQ_SET_W;
+  localparam int TS_SOURCE_W = 90;
   localparam int TS_REQS = 2 * NUM_PORTS + NUM_BPORTS + 2;
   localparam int TS_REQ_W = 5;
   localparam int TS_PRESCALE_W = 11;
@@ -121,17 +123,18 @@ package zt_corr_pkg;
   // Helpers
   // ===========================================================================
 
-  // Set of a key, the exclusive OR of the 6-bit slices of key and port
+  // Set of a key, its low sequenceId and port bits with the source folded in.
+  // Port bit 3 does not enter, so callers pass the low port bits only.
   function automatic logic [TS_SET_W-1:0] ts_hash(input ts_key_t key,
-                                                  input logic [PORT_W-1:0] port);
-    logic [TS_HASH_W-1:0] v;
-    logic [TS_SET_W-1:0]  h;
-    v = TS_HASH_W'({key, port});
-    h = '0;
-    for (int i = 0; i < TS_HASH_W / TS_SET_W; i++) begin
-      h = h ^ v[TS_SET_W*i+:TS_SET_W];
+                                                  input logic [TS_PORT_SET_W-1:0] port);
+    logic [TS_SOURCE_W-1:0] source;
+    logic [TS_SET_W-1:0]    index;
+    source = TS_SOURCE_W'({key.is_dreq, key.domain, key.port_id});
+    index  = {key.seq_id[TS_SEQ_SET_W-1:0], port};
+    for (int i = 0; i < TS_SOURCE_W / TS_SET_W; i++) begin
+      index = index ^ source[TS_SET_W*i+:TS_SET_W];
     end
-    return h;
+    return index;
   endfunction
 
 endpackage

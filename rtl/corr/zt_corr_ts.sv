@@ -147,7 +147,7 @@ module zt_corr_ts
     end else if (gnt[SWEEP_REQ]) begin
       g_set = sweep_set_r;
     end else begin
-      g_set = ts_hash(g_key, g_port);
+      g_set = ts_hash(g_key, g_port[TS_PORT_SET_W-1:0]);
     end
   end
 

@@ -16,9 +16,9 @@ module tb_ts;
   import "DPI-C" function void ts_reset();
   import "DPI-C" function int ts_set_of(input int is_dreq, input int domain, input int id_hi,
                                         input longint id_lo, input int seq, input int port);
-  import "DPI-C" function int ts_seq_for_set(input int is_dreq, input int domain,
-                                             input int id_hi, input longint id_lo, input int seq,
-                                             input int port, input int set);
+  import "DPI-C" function longint ts_id_for_set(input int is_dreq, input int domain,
+                                                input int id_hi, input longint id_lo,
+                                                input int seq, input int port, input int set);
   import "DPI-C" function int ts_insert(input int is_dreq, input int domain, input int id_hi,
                                         input longint id_lo, input int seq, input int port,
                                         input longint value, input int epoch,
@@ -118,8 +118,8 @@ module tb_ts;
     k.port_id = {16'($urandom_range(3)), $urandom, $urandom};
     k.seq_id  = 16'($urandom);
     if (set >= 0) begin
-      k.seq_id = 16'(ts_seq_for_set(int'(k.is_dreq), int'(k.domain), int'(k.port_id[79:64]),
-                                    longint'(k.port_id[63:0]), int'(k.seq_id), port, set));
+      k.port_id[63:0] = 64'(ts_id_for_set(int'(k.is_dreq), int'(k.domain), int'(k.port_id[79:64]),
+                                          longint'(k.port_id[63:0]), int'(k.seq_id), port, set));
     end
     return k;
   endfunction
@@ -514,8 +514,8 @@ module tb_ts;
     for (int i = 0; i < 1000; i++) begin
       automatic int port = $urandom_range(NUM_BPORTS - 1);
       k = new_key(port, (i % 2 == 0) ? $urandom_range(TS_SETS - 1) : -1);
-      if (int'(ts_hash(k, PORT_W'(port))) != key_set(k, port)) begin
-        $error("hash of %h port %0d is %0d, expected %0d", k, port, ts_hash(k, PORT_W'(port)),
+      if (int'(ts_hash(k, TS_PORT_SET_W'(port))) != key_set(k, port)) begin
+        $error("hash of %h port %0d is %0d, expected %0d", k, port, ts_hash(k, TS_PORT_SET_W'(port)),
                key_set(k, port));
         errors++;
         break;

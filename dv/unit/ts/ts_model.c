@@ -32,16 +32,8 @@ static int last_way;
 // Hash
 // -----------------------------------------------------------------------------
 
-// Bit i of V = {5'b0, IS_DREQ, DOMAIN, PORT_ID, SEQ_ID, PORT}
-static int vbit(int is_dreq, int domain, uint32_t id_hi, uint64_t id_lo, int seq, int port, int i) {
-  if (i < 4) {
-    return (port >> i) & 1;
-  }
-  i -= 4;
-  if (i < 16) {
-    return (seq >> i) & 1;
-  }
-  i -= 16;
+// Bit i of the source S = {1'b0, IS_DREQ, DOMAIN, PORT_ID}
+static int source_bit(int is_dreq, int domain, uint32_t id_hi, uint64_t id_lo, int i) {
   if (i < 64) {
     return (int)((id_lo >> i) & 1);
   }
@@ -60,20 +52,22 @@ static int vbit(int is_dreq, int domain, uint32_t id_hi, uint64_t id_lo, int seq
   return 0;
 }
 
+// SET = {SEQ_ID[2:0], PORT[2:0]} ^ H, H the fold of S into 6 bits
 int ts_set_of(int is_dreq, int domain, int id_hi, long long id_lo, int seq, int port) {
-  int h = 0;
-  for (int i = 0; i < 114; i++) {
-    h ^= vbit(is_dreq, domain, (uint32_t)id_hi & 0xFFFF, (uint64_t)id_lo, seq, port, i) << (i % 6);
+  int h = ((seq & 7) << 3) | (port & 7);
+  for (int i = 0; i < 90; i++) {
+    h ^= source_bit(is_dreq, domain, (uint32_t)id_hi & 0xFFFF, (uint64_t)id_lo, i) << (i % 6);
   }
   return h;
 }
 
-// sequenceId that moves a key into the given set, by its bits 7:2
-int ts_seq_for_set(int is_dreq, int domain, int id_hi, long long id_lo, int seq, int port,
-                   int set) {
-  int base = seq & ~0xFC;
-  int h = ts_set_of(is_dreq, domain, id_hi, id_lo, base, port);
-  return base | ((h ^ set) << 2);
+// PORT_ID[63:0] with bits 5:0 chosen to move a key into the given set. Those
+// bits form the first slice of S, so they move the set bit for bit.
+long long ts_id_for_set(int is_dreq, int domain, int id_hi, long long id_lo, int seq, int port,
+                        int set) {
+  uint64_t base = (uint64_t)id_lo & ~(uint64_t)0x3F;
+  int h = ts_set_of(is_dreq, domain, id_hi, (long long)base, seq, port);
+  return (long long)(base | (uint64_t)((h ^ set) & 0x3F));
 }
 
 // -----------------------------------------------------------------------------
