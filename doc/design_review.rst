@@ -153,3 +153,15 @@ under Verilator and the unit tests in the simulator.
      - The buffer unit test ``reserve_all``, in which every class 7 queue
        fills its reserve under a full pool while undecided frames hold cells
        on every lane, and ``reserve``
+   * - R14
+     - In the 48,000-message two-step run a Sync's insert found a full set with
+       15 entries in the table, because the set was a fold of the whole key and
+       port, and its Follow_Up was dropped.
+     - High
+     - The set takes SEQ_ID[2:0] and PORT[2:0] with the fold of the source
+       fields on top, so the copies of one event and the next seven events of
+       its source never share a set. The interface specification, section
+       9.3, gives the load under which no insert is refused.
+     - The two-step table unit cases ``load rule``, with no refusal at four
+       sources of eight events each, and ``past the load rule``, with each
+       refusal counted

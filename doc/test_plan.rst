@@ -520,6 +520,34 @@ dec_hold     Decisions kept waiting by the output for 12 cycles while software
              stay unchanged, every field, until it is taken
 ===========  ==================================================================
 
+The two-step table testbench (``make unit-ts`` and ``make sim-unit-ts``, seeds
+1 and 2) drives the eight lane inserts and lookups, the nine ingress lookups
+and the register window, and replays every grant in grant order on its model
+(``ts_model.c``), whose set function is written from the interface
+specification, section 9.2. Its load cases check the load rule of section 9.3.
+For them the testbench keeps its own count of the live entries of every set and
+predicts each refusal from that count alone, and every case is also built so
+that the rule gives a known total, which the count must reproduce. The load
+cases are listed in the following table.
+
+===================  ================================================  ====================
+Case                 Stimulus                                          Expected
+===================  ================================================  ====================
+load rule            After a reset, four clocks send Syncs on all      No refused insert,
+                     eight ports, two of them with one fold and one    940 lookups and
+                     across the sequenceId wrap. Then two clocks, one  every one a hit
+                     on five ports, and two Delay_Req requesters on
+                     one master port, one with the identity of the
+                     first clock. Every source keeps eight events in
+                     flight over 20 events
+past the load rule   Four clocks fill the table, then a ninth          16 refused and 16
+                     sequenceId of one clock and a fifth clock each    misses
+                     send one event on all eight ports. Next, three
+                     clocks on all ports and a fourth on ports 0 to 3
+                     are followed by a fifth clock on all ports and a  Then 8 refused and
+                     ninth sequenceId of the fourth                    8 misses
+===================  ================================================  ====================
+
 The gate engine testbench (``make unit-gcl``) drives the ToD, the queue heads
 and a model of the egress lane and MAC that takes each grant within the
 guard-band allowance. Its model predicts every class's gate state from the lists

@@ -102,6 +102,8 @@ module tb_ts;
   int     hits = 0;
   int     misses = 0;
   int     refused = 0;
+  int     dut_hits = 0;
+  int     dut_misses = 0;
   int     worst_wait = 0;
   int     lane_only_worst = 0;
 
@@ -334,6 +336,8 @@ module tb_ts;
         end
         hits += hit;
         misses += (hit == 0);
+        dut_hits += int'(g.hit);
+        dut_misses += int'(!g.hit);
         if (hit != 0) begin
           rm_cycle = t;
           rm_set   = ts_last_set();
@@ -473,6 +477,19 @@ module tb_ts;
              what, checked, hits, misses, refused, worst_wait, errors);
   endtask
 
+  // Reset with no request in flight, after which the table is empty and
+  // aging runs with its reset settings
+  task automatic quiet_reset();
+    wait_idle();
+    rst_n <= 1'b0;
+    repeat (2) @(posedge clk);
+    ts_reset();
+    exp_set_full = 0;
+    got_set_full = 0;
+    rst_n <= 1'b1;
+    reg_expect(TS_OCCUPANCY, 0, "after a quiet reset");
+  endtask
+
   // Every entry is read back by set and way
   task automatic read_all(string what);
     for (int s = 0; s < TS_SETS; s++) begin
@@ -480,6 +497,192 @@ module tb_ts;
         read_entry(s, w, 1'b0, what);
       end
     end
+  endtask
+
+  // ===========================================================================
+  // Load rule
+  // ===========================================================================
+
+  // A source sends events with consecutive sequenceIds, each with one entry
+  // on every port of its mask. Its live events run from first to next - 1.
+  typedef struct {
+    ts_key_t              key;
+    logic [NUM_PORTS-1:0] ports;
+    int                   first;
+    int                   next;
+  } source_t;
+
+  localparam int NUM_SOURCES = 5;
+  localparam int WINDOW      = 8;
+
+  source_t src[NUM_SOURCES];
+  int      set_live[TS_SETS];
+  bit      rule_stored[longint];
+  int      rule_refused = 0;
+  int      rule_hits = 0;
+  int      rule_misses = 0;
+
+  function automatic ts_key_t src_key(int s, int seq);
+    ts_key_t k;
+    k        = src[s].key;
+    k.seq_id = 16'(seq);
+    return k;
+  endfunction
+
+  function automatic longint entry_id(int s, int seq, int port);
+    return (longint'(s) << 24) | (longint'(seq & 16'hFFFF) << 4) | longint'(port);
+  endfunction
+
+  // New source on the given ports, with its fold made equal to that of
+  // source like when like is not negative
+  task automatic new_source(int s, bit is_dreq, logic [NUM_PORTS-1:0] ports, int seq, int like);
+    src[s].key.is_dreq = is_dreq;
+    src[s].key.domain  = 8'($urandom);
+    src[s].key.port_id = {16'($urandom), $urandom, $urandom};
+    src[s].key.seq_id  = '0;
+    if (like >= 0) begin
+      src[s].key.port_id[63:0] =
+          64'(ts_id_for_set(int'(is_dreq), int'(src[s].key.domain),
+                            int'(src[s].key.port_id[79:64]), longint'(src[s].key.port_id[63:0]),
+                            0, 0, key_set(src[like].key, 0)));
+    end
+    src[s].ports = ports;
+    src[s].first = seq;
+    src[s].next  = seq;
+  endtask
+
+  // Next event of source s. By the rule an insert is refused exactly when
+  // four live entries are already in its set.
+  task automatic send_event(int s);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (src[s].ports[p]) begin
+        automatic ts_key_t k = src_key(s, src[s].next);
+        automatic int set = key_set(k, p);
+        if (set_live[set] == TS_WAYS) begin
+          rule_refused++;
+        end else begin
+          set_live[set]++;
+          rule_stored[entry_id(s, src[s].next, p)] = 1'b1;
+        end
+        queue_insert(p, k, {$urandom, $urandom});
+      end
+    end
+    src[s].next++;
+  endtask
+
+  // Follow_Up of the oldest Sync, looked up by each egress lane, or
+  // Delay_Resp of the oldest Delay_Req, looked up by the ingress lane
+  task automatic answer_event(int s);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (src[s].ports[p]) begin
+        automatic ts_key_t k = src_key(s, src[s].first);
+        automatic longint id = entry_id(s, src[s].first, p);
+        if (rule_stored.exists(id)) begin
+          rule_stored.delete(id);
+          set_live[key_set(k, p)]--;
+          rule_hits++;
+        end else begin
+          rule_misses++;
+        end
+        if (k.is_dreq) begin
+          queue_in_lookup(p, k, p);
+        end else begin
+          queue_lane_lookup(p, k);
+        end
+      end
+    end
+    src[s].first++;
+  endtask
+
+  // Sources 0 to n - 1 fill their windows of eight events
+  task automatic fill_sources(int n);
+    for (int e = 0; e < WINDOW; e++) begin
+      for (int s = 0; s < n; s++) begin
+        send_event(s);
+      end
+      wait_idle();
+    end
+  endtask
+
+  // Every live event of sources 0 to n - 1 is answered
+  task automatic drain_sources(int n);
+    for (int s = 0; s < n; s++) begin
+      while (src[s].first != src[s].next) begin
+        answer_event(s);
+      end
+    end
+    wait_idle();
+  endtask
+
+  // Each round answers the oldest event of every source and then sends the
+  // next, so every window holds eight events when the inserts are granted
+  task automatic slide_sources(int n, int rounds);
+    int order[$];
+    for (int s = 0; s < n; s++) begin
+      order.push_back(s);
+    end
+    for (int r = 0; r < rounds; r++) begin
+      order.shuffle();
+      foreach (order[i]) begin
+        answer_event(order[i]);
+      end
+      wait_idle();
+      foreach (order[i]) begin
+        send_event(order[i]);
+      end
+      wait_idle();
+    end
+  endtask
+
+  function automatic int rule_occupancy();
+    int n = 0;
+    foreach (set_live[i]) begin
+      n += set_live[i];
+    end
+    return n;
+  endfunction
+
+  // Outcome of a load case against the counts the rule predicts
+  int load_base_full;
+  int load_base_hit;
+  int load_base_miss;
+  int load_base_rule_hit;
+  int load_base_rule_miss;
+  int load_base_rule_refused;
+
+  task automatic load_start();
+    wait_idle();
+    load_base_full         = got_set_full;
+    load_base_hit          = dut_hits;
+    load_base_miss         = dut_misses;
+    load_base_rule_hit     = rule_hits;
+    load_base_rule_miss    = rule_misses;
+    load_base_rule_refused = rule_refused;
+  endtask
+
+  task automatic load_check(string what, int want_refused, int want_miss);
+    int full;
+    int hit;
+    int miss;
+    wait_idle();
+    full = got_set_full - load_base_full;
+    hit  = dut_hits - load_base_hit;
+    miss = dut_misses - load_base_miss;
+    checked++;
+    if (rule_refused - load_base_rule_refused != want_refused ||
+        rule_misses - load_base_rule_miss != want_miss) begin
+      $error("%s: the rule gives %0d refused and %0d misses, the case was built for %0d and %0d",
+             what, rule_refused - load_base_rule_refused, rule_misses - load_base_rule_miss,
+             want_refused, want_miss);
+      errors++;
+    end
+    checked++;
+    if (full != want_refused || hit != rule_hits - load_base_rule_hit || miss != want_miss) begin
+      $error("%s: %0d inserts refused, %0d hits, %0d misses, expected %0d, %0d and %0d", what,
+             full, hit, miss, want_refused, rule_hits - load_base_rule_hit, want_miss);
+      errors++;
+    end
+    $display("%s: %0d inserts refused, %0d hits, %0d misses", what, full, hit, miss);
   endtask
 
   // ===========================================================================
@@ -689,6 +892,73 @@ module tb_ts;
       errors++;
     end
     $display("line rate: worst grant wait of a lane request %0d cycles", lane_only_worst);
+
+    // At the load rule: four sources, each with eight events in flight on
+    // every port it uses, never meet a full set. Syncs of four clocks on all
+    // eight ports fill the table, two of them with one fold and one across
+    // the sequenceId wrap.
+    check_state("before load");
+    quiet_reset();
+    load_start();
+    new_source(0, 1'b0, '1, $urandom_range(16'hFFFF), -1);
+    new_source(1, 1'b0, '1, $urandom_range(16'hFFFF), 0);
+    new_source(2, 1'b0, '1, 16'hFFFB + $urandom_range(3), -1);
+    new_source(3, 1'b0, '1, $urandom_range(16'hFFFF), -1);
+    fill_sources(4);
+    reg_expect(TS_OCCUPANCY, rule_occupancy(), "load rule, full");
+    slide_sources(4, 12);
+    drain_sources(4);
+
+    // Two clocks, one on five ports, and two Delay_Req requesters on the
+    // master port, one of them with the identity of the first clock
+    begin
+      automatic int gm = $urandom_range(NUM_PORTS - 1);
+      new_source(0, 1'b0, '1, $urandom_range(16'hFFFF), -1);
+      new_source(1, 1'b0, 8'b1011_0101, $urandom_range(16'hFFFF), -1);
+      new_source(2, 1'b1, NUM_PORTS'(1) << gm, $urandom_range(16'hFFFF), -1);
+      new_source(3, 1'b1, NUM_PORTS'(1) << gm, $urandom_range(16'hFFFF), -1);
+      src[3].key.domain  = src[0].key.domain;
+      src[3].key.port_id = src[0].key.port_id;
+    end
+    fill_sources(4);
+    slide_sources(4, 12);
+    drain_sources(4);
+    load_check("load rule", 0, 0);
+    check_state("load rule");
+
+    // Past the load rule: with the table full, a ninth sequenceId and a
+    // fifth source are refused on every port
+    load_start();
+    for (int s = 0; s < 4; s++) begin
+      new_source(s, 1'b0, '1, $urandom_range(16'hFFFF), -1);
+    end
+    new_source(4, 1'b0, '1, $urandom_range(16'hFFFF), -1);
+    fill_sources(4);
+    reg_expect(TS_OCCUPANCY, TS_ENTRIES, "past the load rule, full");
+    send_event(0);
+    wait_idle();
+    send_event(4);
+    wait_idle();
+    drain_sources(5);
+    load_check("ninth sequenceId and fifth source", 2 * NUM_PORTS, 2 * NUM_PORTS);
+
+    // With the fourth source on ports 0 to 3, its sets are the full ones. A
+    // fifth source meets them on four of its eight ports, and a ninth
+    // sequenceId of the fourth source on all four of its ports.
+    load_start();
+    for (int s = 0; s < 3; s++) begin
+      new_source(s, 1'b0, '1, $urandom_range(16'hFFFF), -1);
+    end
+    new_source(3, 1'b0, 8'b0000_1111, $urandom_range(16'hFFFF), -1);
+    new_source(4, 1'b0, '1, $urandom_range(16'hFFFF), -1);
+    fill_sources(4);
+    send_event(4);
+    wait_idle();
+    send_event(3);
+    wait_idle();
+    drain_sources(5);
+    load_check("fifth source on a partial load", 8, 8);
+    check_state("past the load rule");
 
     // Reset in mid-traffic empties the table, and requests resume at once
     for (int lane = 0; lane < NUM_PORTS; lane++) begin
