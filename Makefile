@@ -31,8 +31,8 @@ lint-slang:
 .PHONY: lint-unit
 lint-unit:
 	verilator --lint-only -Wall --top-module zt_$(UNIT) rtl/lint.vlt rtl/unit.vlt rtl/zt_pkg.sv \
-	  -f rtl/$(UNIT)/$(UNIT).f
-	slang --quiet --top zt_$(UNIT) rtl/zt_pkg.sv -f rtl/$(UNIT)/$(UNIT).f
+	  -f rtl/common/common.f -f $(SRAM_F) -f rtl/$(UNIT)/$(UNIT).f
+	slang --quiet --top zt_$(UNIT) rtl/zt_pkg.sv -f rtl/common/common.f -f $(SRAM_F) -f rtl/$(UNIT)/$(UNIT).f
 # The gate engines alone, with the package sizes of other units waived
 GCL_LINT_F := rtl/zt_pkg.sv rtl/common/zt_ram_plan_pkg.sv rtl/common/zt_ram_col.sv rtl/common/zt_ram_sp.sv rtl/common/zt_sram_macro.sv -f rtl/gcl/gcl.f
 
