@@ -164,4 +164,6 @@ under Verilator and the unit tests in the simulator.
        9.3, gives the load under which no insert is refused.
      - The two-step table unit cases ``load rule``, with no refusal at four
        sources of eight events each, and ``past the load rule``, with each
-       refusal counted
+       refusal counted, and ``ts_accuracy``. The release run
+       ``ts_accuracy_full`` (``make sim-run-ts_accuracy_full``) corrects all
+       48,000 messages with no refused insert
