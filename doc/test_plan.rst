@@ -142,6 +142,16 @@ mixed_line_rate       46 k      Syncs, an identified stream and a metered stream
                                 rate from seven ports, each to its own egress port, and
                                 64-byte best-effort frames at line rate from the eighth,
                                 every frame against the model, no refused copy (R1)
+ingress_waits         36 k      Syncs, frames of an identified stream in scheduled class 6
+                                (RESERVE 64 on every port), unidentified class 6 frames
+                                and frames of a metered stream at line rate from seven
+                                ports, nearly all of 64 bytes, each port to its own egress
+                                port, and 64-byte best-effort frames at line rate from the
+                                eighth, all started in one cycle for 30,000 cycles: every
+                                frame against the model in order within its class, every
+                                frame sent matched on its egress port, no optional copy
+                                missing, no copy refused, filter, meter and drop counters
+                                against the model (R11)
 pdly_resp             132 k     Responder in one-step and two-step against an ideal
                                 initiator, turnaround, t2 and t3
 pdly_init             355 k     Initiator against ideal responders at +100 and -100 ppm,

@@ -435,6 +435,121 @@
   endtask
 
   // ===========================================================================
+  // ingress_waits
+  // ===========================================================================
+
+  // Ports 0 to 6 send only urgent, identified or metered frames, most of them
+  // of 64 bytes so that their decisions come as often as a lane allows: Syncs
+  // in the PTP class, frames of an identified stream in scheduled class 6,
+  // frames of a metered stream in class 5 and unidentified frames in class 6.
+  // Port 7 sends 64-byte best-effort frames at line rate, so that each of its
+  // decisions waits behind the urgent decisions of the other lanes. Each
+  // egress port takes exactly one ingress port, so the model expects every
+  // frame, in order within its class.
+  localparam int WAITS_SCHEDULED  = 6;
+  localparam int WAITS_RESERVE    = 64;
+
+  task automatic waits_source(input int p, input realtime stop_ps, inout int sent);
+    int k = 0;
+    int dst = (p + 1) % NUM_PORTS;
+    while ($realtime < stop_ps) begin
+      zt_rx_frame f;
+      case (k % 8)
+        0: begin
+          ptp_send(p, dst, PTP_ENCAPS[(k / 8) % 6], "sync", 0, 6, 1'b0, 0, 0, f);
+          while (!f.sent)
+            @(posedge clk);
+        end
+        1, 4: psf_send(p, mixed_stream_mac(p, 0), WAITS_SCHEDULED, 64, 6, 0, 1'b1);
+        2, 6: psf_send(p, mixed_stream_mac(p, 1), 5, $urandom_range(0, 3) == 0 ? $urandom_range(65, 300) : 64, 6, 0,
+                       1'b1);
+        3:    psf_send(p, {8'h02, 8'h5A, 8'h54, 8'h00, 8'h00, 8'(dst)}, WAITS_SCHEDULED, 64, 6, 0, 1'b1);
+        default: psf_send(p, mixed_stream_mac(p, 0), WAITS_SCHEDULED, $urandom_range(64, 128), 6, 0, 1'b1);
+      endcase
+      k++;
+      sent++;
+    end
+  endtask
+
+  task automatic test_ingress_waits();
+    longint unsigned start = cycle;
+    realtime         stop_ps;
+    int              sent [NUM_PORTS];
+    int unsigned     matched [EG_PORTS];
+    int unsigned     skipped [EG_PORTS];
+    int              count;
+
+    tb_budget(250000);
+    ptp_pcap("ingress_waits");
+    ptp_setup(0, 100.0);
+    apb_write(port_reg(NUM_PORTS - 1, PR_VLAN), 1);
+    for (int p = 0; p < NUM_PORTS; p++)
+      apb_write(REG_QCFG + 4 * (8 * p + WAITS_SCHEDULED), (2047 << 16) | WAITS_RESERVE);
+    psf_setup();
+    for (int p = 0; p < NUM_PORTS - 1; p++) begin
+      int dst = (p + 1) % NUM_PORTS;
+      psf_stream(mixed_stream_mac(p, 0), 1, 1 << dst, 100 + p);
+      psf_filter(100 + p, 1'b1, 0, 0, 1'b0, 0, 1'b0, 1522);
+      psf_stream(mixed_stream_mac(p, 1), 1, 1 << dst, 110 + p);
+      psf_filter(110 + p, 1'b1, 0, 0, 1'b1, 120 + p, 1'b0, 1522);
+      psf_meter(120 + p, 4095, 0, 60000, 0);
+    end
+    zt_ptp_stats_clear();
+    tb_drain(2000);
+    matched = sb.matched;
+    skipped = sb.skipped;
+
+    // Every lane starts in one cycle, so that the decisions of the 64-byte
+    // frames meet at the arbiter
+    stop_ps = $realtime + 30000 * CYCLE_PS;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      automatic int src = p;
+      sent[p] = 0;
+      fork
+        if (src == NUM_PORTS - 1) begin
+          int n = 0;
+          while ($realtime < stop_ps) begin
+            zt_rx_frame f = new();
+            f.port = src;
+            f.data = ptp_da_mac_frame(src, 0, 64, n);
+            f.gap_beats = 6;
+            phy_send_wait(f);
+            n++;
+            sent[src]++;
+          end
+        end else begin
+          waits_source(src, stop_ps, sent[src]);
+        end
+      join_none
+    end
+    wait_until_ps(stop_ps);
+    tb_drain(50000);
+    disable fork;
+
+    // No copy lost or refused, each egress port took its one ingress port
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      int src = (p + NUM_PORTS - 1) % NUM_PORTS;
+      int value;
+      $display("MEASURE ingress_waits_port%0d_frames %0d", src, sent[src]);
+      if (sb.matched[p] - matched[p] != sent[src] || sb.skipped[p] != skipped[p])
+        tb_error($sformatf("port %0d: %0d frames sent to it, %0d matched, %0d optional copies missing", p, sent[src],
+                           sb.matched[p] - matched[p], sb.skipped[p] - skipped[p]));
+      apb_read(port_reg(p, PR_COUNTER + 4 * CNT_DROP_NO_CELL), value);
+      if (value != 0)
+        tb_error($sformatf("DROP_NO_CELL of port %0d is %0d, no egress port is oversubscribed", p, value));
+      psf_check_drops(p);
+    end
+    ptp_results("ingress_waits", NUM_PORTS, 1'b0, count);
+    for (int p = 0; p < NUM_PORTS - 1; p++) begin
+      psf_check_counters(100 + p, "identified stream");
+      psf_check_counters(110 + p, "metered stream");
+    end
+    tb_check_counters();
+    ptp_pcap_done();
+    $display("MEASURE ingress_waits_cycles %0d", cycle - start);
+  endtask
+
+  // ===========================================================================
   // Dispatch
   // ===========================================================================
 
@@ -446,6 +561,7 @@
       "psf_meter_pass": test_psf_meter_pass();
       "runt_sweep":     test_runt_sweep();
       "mixed_line_rate": test_mixed_line_rate();
+      "ingress_waits":   test_ingress_waits();
       default:        found = 1'b0;
     endcase
   endtask
