@@ -86,7 +86,7 @@ typedef struct {
 /* An entry the model has removed, which the design may still hold until then */
 typedef struct {
     int      valid;
-    int      set;
+    ts_key_t key;
     int64_t  until_fs;
 } ts_ghost_t;
 
@@ -142,6 +142,7 @@ static long         ts_miss_hi[ZT_MODEL_PORTS];
 static long         ts_full_lo;
 static long         ts_full_hi;
 static long         ts_aged_lo;
+static long         ts_undecided;
 
 static long         ts_stat_count;
 static double       ts_stat_sum;
@@ -176,34 +177,39 @@ static int ts_key_equal(const ts_key_t *a, const ts_key_t *b)
            a->port == b->port && memcmp(a->port_id, b->port_id, 10) == 0;
 }
 
-/* V = {5'b0, IS_DREQ, DOMAIN, PORT_ID[79:0], SEQ_ID, PORT[3:0]}, 114 bits,
- * folded by XOR of its 6-bit slices */
-static int ts_hash(const ts_key_t *key)
+/* H folds the source, the 90-bit vector {1'b0, IS_DREQ, DOMAIN, PORT_ID[79:0]},
+ * by XOR of its fifteen 6-bit slices. SEQ_ID[15:3] and PORT[3] are left out. */
+static int ts_source_hash(const ts_key_t *key)
 {
-    uint8_t bits[114];
+    uint8_t bits[90];
     int     pos = 0;
 
-    for (int i = 0; i < 4; i++)
-        bits[pos++] = (uint8_t)((key->port >> i) & 1);
-    for (int i = 0; i < 16; i++)
-        bits[pos++] = (uint8_t)((key->seq_id >> i) & 1);
     for (int byte = 9; byte >= 0; byte--)
         for (int i = 0; i < 8; i++)
             bits[pos++] = (uint8_t)((key->port_id[byte] >> i) & 1);
     for (int i = 0; i < 8; i++)
         bits[pos++] = (uint8_t)((key->domain >> i) & 1);
     bits[pos++] = (uint8_t)(key->is_dreq & 1);
-    while (pos < 114)
-        bits[pos++] = 0;
+    bits[pos++] = 0;
 
-    int set = 0;
-    for (int slice = 0; slice < 19; slice++) {
+    int hash = 0;
+    for (int slice = 0; slice < 15; slice++) {
         int value = 0;
         for (int i = 0; i < 6; i++)
             value |= bits[6 * slice + i] << i;
-        set ^= value;
+        hash ^= value;
     }
-    return set;
+    return hash;
+}
+
+static int ts_hash(const ts_key_t *key)
+{
+    return (((key->seq_id & 7) << 3) | (key->port & 7)) ^ ts_source_hash(key);
+}
+
+static int ts_same_source(const ts_key_t *a, const ts_key_t *b)
+{
+    return a->is_dreq == b->is_dreq && a->domain == b->domain && memcmp(a->port_id, b->port_id, 10) == 0;
 }
 
 /* ----------------------------------------------------------------------------
@@ -265,6 +271,7 @@ void zt_model_ts_reset(int64_t time_fs)
     ts_full_lo     = 0;
     ts_full_hi     = 0;
     ts_aged_lo     = 0;
+    ts_undecided   = 0;
     ts_age_en      = 1;
     ts_age_limit   = 0x10;
     ts_age_tick    = 0x200;
@@ -382,10 +389,10 @@ static void ts_pending_drop(int id, int port)
             ts_pending[i].valid = 0;
 }
 
-static void ts_ghost_add(int set, int64_t until_fs)
+static void ts_ghost_add(const ts_key_t *key, int64_t until_fs)
 {
     ts_ghosts[ts_ghost_next].valid    = 1;
-    ts_ghosts[ts_ghost_next].set      = set;
+    ts_ghosts[ts_ghost_next].key      = *key;
     ts_ghosts[ts_ghost_next].until_fs = until_fs;
     ts_ghost_next = (ts_ghost_next + 1) % TS_GHOSTS;
 }
@@ -394,9 +401,74 @@ static int ts_ghosts_in_set(int set, int64_t after_fs)
 {
     int n = 0;
     for (int i = 0; i < TS_GHOSTS; i++)
-        if (ts_ghosts[i].valid && ts_ghosts[i].set == set && ts_ghosts[i].until_fs > after_fs)
+        if (ts_ghosts[i].valid && ts_hash(&ts_ghosts[i].key) == set && ts_ghosts[i].until_fs > after_fs)
             n++;
     return n;
+}
+
+/* ----------------------------------------------------------------------------
+ * Load rule
+ *
+ * At most four sources with live entries, each within eight consecutive
+ * sequenceIds, never fill a set, because one source puts each (SEQ_ID[2:0],
+ * PORT[2:0]) into a set of its own. Every entry the design may still hold or
+ * may yet insert is counted: the table's ways and extra slots, removed entries
+ * that may linger, and pending inserts.
+ * ---------------------------------------------------------------------------- */
+
+#define TS_LOAD_SOURCES     4
+#define TS_LOAD_SEQ_SPAN    8
+#define TS_LOAD_KEYS        (TS_SETS * TS_SLOTS + TS_GHOSTS + TS_PENDING + 1)
+
+static const ts_key_t *ts_load_keys[TS_LOAD_KEYS];
+
+static int ts_seq_near(int a, int b)
+{
+    int diff = (a - b) & 0xFFFF;
+    return diff < TS_LOAD_SEQ_SPAN || diff > 0x10000 - TS_LOAD_SEQ_SPAN;
+}
+
+static int ts_load_holds(const ts_key_t *extra, int64_t after_fs, int64_t t)
+{
+    const ts_key_t *sources[TS_LOAD_SOURCES];
+    int             source_count = 0;
+    int             n = 0;
+
+    for (int s = 0; s < TS_SETS; s++)
+        for (int w = 0; w < TS_SLOTS; w++)
+            if (ts_table[s][w].valid)
+                ts_load_keys[n++] = &ts_table[s][w].key;
+    for (int i = 0; i < TS_GHOSTS; i++)
+        if (ts_ghosts[i].valid && ts_ghosts[i].until_fs > after_fs)
+            ts_load_keys[n++] = &ts_ghosts[i].key;
+    for (int i = 0; i < TS_PENDING; i++)
+        if (ts_pending[i].valid && t - ts_pending[i].time_fs < TS_PENDING_LIFE_FS)
+            ts_load_keys[n++] = &ts_pending[i].key;
+    if (extra)
+        ts_load_keys[n++] = extra;
+
+    for (int i = 0; i < n; i++) {
+        int known = 0;
+        for (int j = 0; j < source_count && !known; j++)
+            known = ts_same_source(ts_load_keys[i], sources[j]);
+        if (known)
+            continue;
+        if (source_count == TS_LOAD_SOURCES)
+            return 0;
+        sources[source_count++] = ts_load_keys[i];
+    }
+
+    /* Two entries of one key would share a set too */
+    for (int i = 0; i < n; i++)
+        for (int j = i + 1; j < n; j++) {
+            const ts_key_t *a = ts_load_keys[i];
+            const ts_key_t *b = ts_load_keys[j];
+            if (!ts_same_source(a, b))
+                continue;
+            if (!ts_seq_near(a->seq_id, b->seq_id) || (a->seq_id == b->seq_id && a->port == b->port))
+                return 0;
+        }
+    return 1;
 }
 
 static void ts_lookup_add(int id, int in_port, int admitted, const ts_key_t *key, int64_t t)
@@ -506,8 +578,9 @@ static int ts_follow_outcome(const ts_key_t *key, int64_t t)
         return TS_UNSURE;
     int present, unsure;
     ts_set_counts(p->set, t, &present, &unsure);
-    if (p->sure && present + unsure + ts_pending_in_set(p->set, t) + ts_ghosts_in_set(p->set, t) <= TS_WAYS &&
-        ts_lives_ahead())
+    int fits = present + unsure + ts_pending_in_set(p->set, t) + ts_ghosts_in_set(p->set, t) <= TS_WAYS ||
+               ts_load_holds(NULL, t - TS_INSERT_LATE_FS, t);
+    if (p->sure && fits && ts_lives_ahead())
         return TS_HIT;
     return TS_UNSURE;
 }
@@ -556,7 +629,7 @@ void zt_model_ts_ingress(zt_model_frame_t *f, const zt_ptp_info_t *info, int act
             outcome = (e->maybe || ts_age_state(e, lookup_fs + TS_DRESP_LATE_FS) != 0) ? TS_UNSURE : TS_HIT;
             slot->found = *e;
             e->valid = 0;
-            ts_ghost_add(ts_hash(&key), lookup_fs + TS_DRESP_LATE_FS);
+            ts_ghost_add(&key, lookup_fs + TS_DRESP_LATE_FS);
         } else {
             outcome = ts_pending_find(&key, t) ? TS_UNSURE : TS_MISS;
         }
@@ -573,6 +646,10 @@ void zt_model_ts_ingress(zt_model_frame_t *f, const zt_ptp_info_t *info, int act
                 ts_lookup_add(f->id, f->in_port, two_step && (f->must & (1 << p)), &key, t);
         }
     }
+
+    for (int p = 0; p < ZT_MODEL_PORTS; p++)
+        if (((f->must | f->may) & (1 << p)) && slot->outcome[p] == TS_UNSURE)
+            ts_undecided++;
 
     /* Two-step mode drops a copy on a miss */
     if (two_step) {
@@ -644,9 +721,11 @@ void zt_model_ts_event_left(const zt_model_frame_t *f, const zt_ptp_info_t *info
         ts_full_hi++;
         return;
     }
-    int maybe = sure + unsure >= TS_WAYS;
-    if (maybe)
+    int maybe = sure + unsure >= TS_WAYS && !ts_load_holds(&key, insert_lo, sfd_fs);
+    if (maybe) {
         ts_full_hi++;
+        ts_undecided++;
+    }
 
     int way = -1;
     for (int w = 0; w < TS_SLOTS && way < 0; w++)
@@ -768,7 +847,7 @@ int zt_model_ts_check(const zt_model_frame_t *f, const zt_ptp_info_t *info, int 
         ts_entry_t *e = ts_find(&key, sfd_fs);
         if (e) {
             e->valid = 0;
-            ts_ghost_add(ts_hash(&key), sfd_fs);
+            ts_ghost_add(&key, sfd_fs);
         }
     } else if (have && info->msg_type == TS_MSG_FOLLOW_UP && unsure && !changed) {
         /* one-step copy sent unchanged: the entry had aged */
@@ -778,7 +857,7 @@ int zt_model_ts_check(const zt_model_frame_t *f, const zt_ptp_info_t *info, int 
         if (e) {
             e->valid = 0;
             ts_aged_lo++;
-            ts_ghost_add(ts_hash(&key), sfd_fs);
+            ts_ghost_add(&key, sfd_fs);
         }
     }
 
@@ -903,6 +982,12 @@ void zt_ts_stats(int *count, double *max_ns, double *mean_ns, double *stamp_ns,
     *stamp_ns = ts_stat_stamp;
     *hits     = (int)ts_stat_hits;
     *misses   = (int)ts_stat_misses;
+}
+
+/* Inserts and lookups left undecided since the last reset */
+int zt_ts_undecided(void)
+{
+    return (int)ts_undecided;
 }
 
 void zt_ts_stats_clear(void)

@@ -39,6 +39,7 @@ void zt_ts_gm_port(int port);
 void zt_ts_stats(int *count, double *max_ns, double *mean_ns, double *stamp_ns,
                  double *residence_ns, int *hits, int *misses);
 void zt_ts_stats_clear(void);
+int  zt_ts_undecided(void);
 void zt_ts_counter(int kind, int port, long long time_fs, int *lo, int *hi);
 int  zt_ts_occupancy(long long time_fs, int *lo, int *hi);
 int  zt_ts_entry(int set, int way, int *valid, int *is_dreq, int *port, int *domain, int *seq_id,

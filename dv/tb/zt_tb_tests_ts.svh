@@ -16,6 +16,7 @@
                                            output real stamp_ns, output real residence_ns,
                                            output int hits, output int misses);
   import "DPI-C" function void zt_ts_stats_clear();
+  import "DPI-C" function int zt_ts_undecided();
   import "DPI-C" function void zt_ts_counter(input int kind, input int port, input longint time_fs,
                                              output int lo, output int hi);
   import "DPI-C" function int zt_ts_occupancy(input longint time_fs, output int lo, output int hi);
@@ -313,26 +314,61 @@
     f.done.get(token);
   endtask
 
+  // Follow_Up and Delay_Resp copies sent, by the port of their event's
+  // source, whose number the testbench puts into byte 5 of every clockIdentity
+  class zt_ts_source_watch extends zt_tx_listener;
+    int unsigned closed [NUM_PORTS];
+
+    virtual function void observe(zt_tx_frame f);
+      zt_ptp_msg msg = ptp_parse(f.data);
+      if (!msg.found)
+        return;
+      if (msg.msg_type == MSG_FOLLOW_UP)
+        closed[f.data[msg.offset + PTP_OFFSET_SOURCE + 5] % NUM_PORTS]++;
+      else if (msg.msg_type == MSG_DELAY_RESP)
+        closed[f.data[msg.offset + PTP_OFFSET_REQ + 5] % NUM_PORTS]++;
+    endfunction
+  endclass
+
+  // The load under which no insert is refused (interface specification,
+  // section 9.3): at most four sources with live entries, each within eight
+  // consecutive sequenceIds. A port sends its messages in batches of eight
+  // from one source, its Syncs or its Delay_Req, and holds one of four source
+  // tokens until the batch's last Follow_Up or Delay_Resp has left.
+  localparam int TS_SOURCES     = 4;
+  localparam int TS_BATCH       = 8;
+
+  semaphore          ts_tokens;
+  zt_ts_source_watch ts_watch;
+
   // Each port queues its next message only once the one before has been
   // received, so a Delay_Resp from the grandmaster waits behind at most one
-  // pair. Queued up front, it would wait for the whole phase, and the entries
-  // of the Delay_Req would fill the table for that long.
+  // pair. Queued up front, it would wait for the whole batch.
   task automatic ts_accuracy_port(input int p, input int mode, input int per_port);
-    for (int k = 0; k < per_port; k++) begin
-      int        dst = (p + 1 + (k + p) % 7) % NUM_PORTS;
-      string     encap = PTP_ENCAPS[(k + 2 * p) % 6];
-      int        seq = ptp_sequence[p];
-      bit [63:0] clock = ts_clock_of(p, 1);
-      if (!(mode & MODE_P2P) && p != TS_GM_PORT && (k + p) % 4 == 0) begin
-        ts_send_wait(p, ts_frame(encap, "delay_req", TS_GM_PORT, seq, ts_clock_of(p, 2), p + 1),
-                     $urandom_range(30, 160));
-      end else begin
-        zt_rx_frame f;
-        ts_send(p, ts_frame(encap, "sync_two_step", dst, seq, clock, p + 1), $urandom_range(30, 160), 0, f);
-        ts_send_wait(p, ts_frame(encap, "follow_up", dst, seq, clock, p + 1), 6);
-        ts_pairs_sent++;
+    for (int k = 0; k < per_port; k += TS_BATCH) begin
+      int          batch = per_port - k < TS_BATCH ? per_port - k : TS_BATCH;
+      bit          requests = !(mode & MODE_P2P) && p != TS_GM_PORT && (k / TS_BATCH + p) % 4 == 0;
+      int unsigned target = ts_watch.closed[p] + batch;
+      ts_tokens.get(1);
+      for (int i = k; i < k + batch; i++) begin
+        int        dst = (p + 1 + (i + p) % 7) % NUM_PORTS;
+        string     encap = PTP_ENCAPS[(i + 2 * p) % 6];
+        int        seq = ptp_sequence[p];
+        bit [63:0] clock = ts_clock_of(p, 1);
+        if (requests) begin
+          ts_send_wait(p, ts_frame(encap, "delay_req", TS_GM_PORT, seq, ts_clock_of(p, 2), p + 1),
+                       $urandom_range(30, 160));
+        end else begin
+          zt_rx_frame f;
+          ts_send(p, ts_frame(encap, "sync_two_step", dst, seq, clock, p + 1), $urandom_range(30, 160), 0, f);
+          ts_send_wait(p, ts_frame(encap, "follow_up", dst, seq, clock, p + 1), 6);
+          ts_pairs_sent++;
+        end
+        ptp_sequence[p] = (seq + 1) & 'hFFFF;
       end
-      ptp_sequence[p] = (seq + 1) & 'hFFFF;
+      while (ts_watch.closed[p] < target)
+        @(posedge clk);
+      ts_tokens.put(1);
     end
     ts_ports_done++;
   endtask
@@ -382,6 +418,7 @@
     end
 
     ts_ports_done = 0;
+    ts_tokens = new(TS_SOURCES);
     for (int p = 0; p < NUM_PORTS; p++)
       fork
         automatic int port = p;
@@ -413,14 +450,17 @@
 
   task automatic test_ts_accuracy(input int messages);
     longint unsigned start = cycle;
-    int  count_plus, count_minus, hits, misses, set_full, ts_miss;
+    int  count_plus, count_minus, hits, misses, set_full, ts_miss, undecided;
     real max_plus, mean_plus, max_minus, mean_minus, stamp_ns, residence_plus, residence_minus;
 
     void'($value$plusargs("TS_MESSAGES=%d", messages));
-    tb_budget(longint'(messages) * 60 + 200000);
+    tb_budget(longint'(messages) * 90 + 400000);
     ptp_pcap("ts_accuracy");
     ts_setup(MODE_TWO_STEP, 100.0);
     ts_answered = 0;
+    ts_watch = new();
+    add_tx_listener(ts_watch);
+    undecided = zt_ts_undecided();
 
     ts_accuracy_phase(MODE_TWO_STEP, 100.0, (messages + 3) / 4, 1);
     ts_accuracy_phase(MODE_TWO_STEP | MODE_P2P, 100.0, (messages + 3) / 4, 4);
@@ -430,12 +470,20 @@
     ts_accuracy_phase(MODE_TWO_STEP | MODE_P2P, -100.0, (messages + 3) / 4, 3);
     zt_ts_stats(count_minus, max_minus, mean_minus, stamp_ns, residence_minus, hits, misses);
 
-    // Inserts refused for a full set, whose Follow_Up or Delay_Resp is then
-    // dropped on a miss
+    // The stimulus keeps to the load of section 9.3, so no insert is
+    // refused, no copy is dropped on a miss and the model decides every
+    // insert and lookup
     apb_read(REG_GCOUNTER + 4 * TS_GCNT_SET_FULL, set_full);
     ptp_counter_sum(TS_CNT_MISS, ts_miss);
+    undecided = zt_ts_undecided() - undecided;
     $display("MEASURE ts_set_full %0d", set_full);
     $display("MEASURE ts_miss %0d", ts_miss);
+    $display("MEASURE ts_undecided %0d", undecided);
+    if (set_full != 0 || ts_miss != 0)
+      tb_error($sformatf("TS_SET_FULL %0d and TS_MISS %0d within the load of section 9.3, both must be 0",
+                         set_full, ts_miss));
+    if (undecided != 0)
+      tb_error($sformatf("the model left %0d two-step inserts or lookups undecided", undecided));
 
     $display("MEASURE ts_err_max_ns_plus100ppm %0.3f", max_plus);
     $display("MEASURE ts_err_mean_ns_plus100ppm %0.3f", mean_plus);
