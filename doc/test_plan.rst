@@ -19,8 +19,12 @@ edited byte, and write egress PTP frames to pcap files that tshark decodes to
 check correctionField, the FCS and the UDP checksum. The two-step tests predict
 every Follow_Up and Delay_Resp copy with a model of the table
 (``dv/model/zt_model_ts.c``), which places each insert and removal within the
-cycles that the specification allows for it and leaves an insert into a set
-that may be full undecided until its Follow_Up or Delay_Resp shows the outcome.
+cycles that the specification allows for it. An insert is decided as stored
+when its set surely has a free way, or when every entry that may be live, the
+pending inserts and the entries removed within the last cycles included, meets
+the load of the interface specification, section 9.3. Any other insert into a
+set that may be full is left undecided until its Follow_Up or Delay_Resp shows
+the outcome.
 The servo tests hold every loop update to a double-precision model of the loop
 (``dv/model/zt_model_servo.c``), and a window monitor checks every frame sent on
 a MAC port against the permitted windows that the gate model
@@ -89,11 +93,16 @@ tc_msg_cross          34 k      Sync, two-step Sync with its Follow_Up, Delay_Re
 pps_capture           16 k      PPS edges and both capture inputs
 tod_reset_state       2 k       No capture and no capture interrupt after the start-up reset
                                 and after a later core reset
-ts_accuracy           749 k     20,000 two-step messages at +100 and -100 ppm, 17,812 Sync
-                                and Follow_Up pairs and 2,188 Delay_Req and Delay_Resp,
-                                residences to 1 ms, every copy corrected, and no copy
-                                refused for want of cells (DROP_NO_CELL), with the
-                                lowest BUF_FREE of each phase reported
+ts_accuracy           1.35 M    20,000 two-step messages at +100 and -100 ppm, Sync and
+                                Follow_Up pairs and Delay_Req and Delay_Resp, residences
+                                to 1 ms, within the two-step load of the interface
+                                specification, section 9.3. Each port sends batches of
+                                eight messages of one source and holds one of four source
+                                tokens until the batch's last Follow_Up or Delay_Resp has
+                                left. Every copy corrected, TS_SET_FULL and TS_MISS zero,
+                                no insert or lookup left undecided by the model, and no
+                                copy refused for want of cells (DROP_NO_CELL), with the
+                                lowest BUF_FREE of each phase reported (R14)
 ts_flood_dresp        47 k      Flooded Delay_Req and Delay_Resp with four slaves and busy
                                 egress ports, table occupancy (R2)
 ts_mode_switch        65 k      TC mode written between a Sync and its Follow_Up and between
@@ -277,7 +286,7 @@ than the default is reported with its span.
 Test              Cycles       Stimulus and span
 ================  ===========  =====================================================
 tc_rollover       3.9 M        A seconds rollover during residence
-ts_accuracy_full  1.7 M        48,000 two-step messages
+ts_accuracy_full  2.9 M        48,000 two-step messages
 servo_lock        19.5 M       Lock from ±100 ppm and ±10 us at 128 Syncs per second
                   a case       in four cases (E2E +100 ppm and +10 us, E2E -100 ppm
                                and -10 us, P2P +100 ppm and -10 us, P2P -100 ppm and
