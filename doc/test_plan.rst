@@ -31,7 +31,17 @@ a MAC port against the permitted windows that the gate model
 (``dv/model/zt_model_gcl.c``) computes from the lists and the ToD.
 The stream gate model (``dv/model/zt_model_psf.c``) follows the gate lists
 from their swap times and leaves undecided a frame whose decision window meets
-a gate edge. A test that rewrites filters, meters or gate states under traffic
+a gate edge. The window starts at the frame's decision byte on the wire and
+ends 48 cycles later, or later in a test that widens it (``psf_churn``). The
+gate state, the meter colour and the length for the maximum SDU check are all
+taken in the decision cycle (interface specification, section 12.2), so the
+model brackets each of them with the same window, and a frame may have up to
+two bytes a cycle of the window past its decision byte at the length check.
+The window of 48 cycles is shorter than the 92 cycles that the interface
+specification, section 4.9, allows a decision to wait behind other lanes, so a
+test whose outcome depends on the decision time must keep its lanes from
+meeting at the arbiter or widen the window. The tests have not been checked
+one by one against that rule. A test that rewrites filters, meters or gate states under traffic
 announces each write with the window of its access, and the model leaves
 undecided only the frames whose decision windows meet that window. Host
 frames with LOOKUP set pass the stream filters as the frames of a MAC port do,

@@ -743,13 +743,16 @@ void zt_model_psf_decide(zt_model_frame_t *f, int sh, int *must, int *may, int h
      * time is that of its first beat, and it is decided by its last beat,
      * which the stream can stretch, so the window takes two bytes a cycle
      * and the late decision on top. Its length may or may not be whole at
-     * the decision, so an oversize drop at the decision is never sure. */
+     * the decision, so an oversize drop at the decision is never sure.
+     * The gate, the meter and the length are all sampled in the decision
+     * cycle, so a MAC port's frame may have up to two bytes a cycle of the
+     * window past its decision byte at the length check. */
     int host = f->in_port == ZT_MODEL_HOST;
     int dbyte = decision_byte(f);
     int64_t dec_lo = host ? f->sfd_fs / CYCLE_FS : (f->sfd_fs + (int64_t)dbyte * BYTE_FS) / CYCLE_FS;
     int64_t dec_hi = dec_lo + psf.decision_late + (host ? (f->len + 1) / 2 : 0);
     int sdu_sure_below = host ? 0 : dbyte;
-    int sdu_seen_below = host ? f->len : dbyte + 16;
+    int sdu_seen_below = host ? f->len : dbyte + 2 * (int)psf.decision_late;
     plan_fold(dec_lo - 64);
     if (psf.plans != 0 && psf_decide_planned(f, sh, dec_lo, dec_hi, must, may))
         return;
