@@ -170,7 +170,10 @@ ingress_waits         36 k      Syncs, frames of an identified stream in schedul
                                 frame against the model in order within its class, every
                                 frame sent matched on its egress port, no optional copy
                                 missing, no copy refused, filter, meter and drop counters
-                                against the model (R11)
+                                against the model (R11). Its sent frames and counter
+                                reads sample the one-step E2E Sync bins of cg_event and
+                                the match, gate_open, sdu_pass and meter_pass points of
+                                cg_psf (section 5.1)
 pdly_resp             132 k     Responder in one-step and two-step against an ideal
                                 initiator, turnaround, t2 and t3
 pdly_init             355 k     Initiator against ideal responders at +100 and -100 ppm,
