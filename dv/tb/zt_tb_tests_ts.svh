@@ -330,11 +330,10 @@
     endfunction
   endclass
 
-  // The load under which no insert is refused (interface specification,
-  // section 9.3): at most four sources with live entries, each within eight
-  // consecutive sequenceIds. A port sends its messages in batches of eight
-  // from one source, its Syncs or its Delay_Req, and holds one of four source
-  // tokens until the batch's last Follow_Up or Delay_Resp has left.
+  // No insert is refused while at most four sources hold live entries, each
+  // within eight consecutive sequenceIds. A port sends its messages in batches
+  // of eight from one source, its Syncs or its Delay_Req, and holds one of four
+  // source tokens until the batch's last Follow_Up or Delay_Resp has left.
   localparam int TS_SOURCES     = 4;
   localparam int TS_BATCH       = 8;
 
@@ -470,9 +469,8 @@
     ts_accuracy_phase(MODE_TWO_STEP | MODE_P2P, -100.0, (messages + 3) / 4, 3);
     zt_ts_stats(count_minus, max_minus, mean_minus, stamp_ns, residence_minus, hits, misses);
 
-    // The stimulus keeps to the load of section 9.3, so no insert is
-    // refused, no copy is dropped on a miss and the model decides every
-    // insert and lookup
+    // Within that load no insert is refused, no copy is dropped on a miss and
+    // the model decides every insert and lookup
     apb_read(REG_GCOUNTER + 4 * TS_GCNT_SET_FULL, set_full);
     ptp_counter_sum(TS_CNT_MISS, ts_miss);
     undecided = zt_ts_undecided() - undecided;
