@@ -138,7 +138,92 @@ module zt_psf_sgate
   logic                         restart;
   logic                         tod_set_r;
 
+  calc_e                        calc_nxt;
+  time_t                        target_nxt;
+  time_t                        base_nxt;
+  logic        [INTERVAL_W-1:0] cycle_nxt;
+  logic        [     SEC_W-1:0] sec_diff_nxt;
+  logic        [    DIFF_W-1:0] diff_nxt;
+  logic        [  INTERVAL_W:0] rem_nxt;
+  logic        [     BIT_W-1:0] bit_nxt;
+  time_t                        swap_nxt;
+  logic        [INTERVAL_W+1:0] mod_shifted;
+  logic        [  INTERVAL_W:0] mod_rem;
+
   assign restart = i_change || tod_set_r;
+
+  // One step of the remainder by the cycle time
+  assign mod_shifted = {rem_r, diff_r[DIFF_W-1]};
+  assign mod_rem = (INTERVAL_W + 1)'((mod_shifted >= (INTERVAL_W + 2)'(cycle_r)) ?
+                   mod_shifted - (INTERVAL_W + 2)'(cycle_r) : mod_shifted);
+
+  // The steps are written as next values that default to a hold, because a
+  // case in the clocked block leaves an x in the equivalence reference for
+  // every register that a step does not set
+  always_comb begin
+    calc_nxt     = calc_r;
+    target_nxt   = target_r;
+    base_nxt     = base_r;
+    cycle_nxt    = cycle_r;
+    sec_diff_nxt = sec_diff_r;
+    diff_nxt     = diff_r;
+    rem_nxt      = rem_r;
+    bit_nxt      = bit_r;
+    swap_nxt     = swap_r;
+
+    if (restart) begin
+      calc_nxt = CALC_WAIT;
+    end else begin
+      case (calc_r)
+        CALC_WAIT: begin
+          target_nxt = add_ns(now, INTERVAL_W'(HORIZON_NS));
+          base_nxt   = (pend_r && !resync_r) ? pend_base_r : oper_base_r;
+          cycle_nxt  = (pend_r && !resync_r) ? pend_cycle_r : oper_cycle_r;
+          calc_nxt   = CALC_SEC;
+        end
+
+        // The seconds are subtracted one cycle ahead of the product, because
+        // the two in one cycle left almost no margin on the clock
+        CALC_SEC: begin
+          if (base_r >= target_r) begin
+            swap_nxt = base_r;
+            calc_nxt = CALC_IDLE;
+          end else begin
+            sec_diff_nxt = target_r.sec - base_r.sec;
+            calc_nxt     = CALC_MUL;
+          end
+        end
+
+        CALC_MUL: begin
+          diff_nxt = DIFF_W'(sec_diff_r) * DIFF_W'(NS_PER_SEC);
+          calc_nxt = CALC_SUM;
+        end
+
+        CALC_SUM: begin
+          diff_nxt = diff_r + DIFF_W'(target_r.ns) - DIFF_W'(base_r.ns);
+          rem_nxt  = '0;
+          bit_nxt  = BIT_W'(DIFF_W - 1);
+          calc_nxt = CALC_MOD;
+        end
+
+        CALC_MOD: begin
+          rem_nxt  = mod_rem;
+          diff_nxt = diff_r << 1;
+          bit_nxt  = bit_r - BIT_W'(1);
+          if (bit_r == '0) begin
+            calc_nxt = CALC_END;
+          end
+        end
+
+        CALC_END: begin
+          swap_nxt = (rem_r == '0) ? target_r : add_ns(target_r, cycle_r - INTERVAL_W'(rem_r));
+          calc_nxt = CALC_IDLE;
+        end
+
+        default: calc_nxt = CALC_IDLE;
+      endcase
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -153,59 +238,16 @@ module zt_psf_sgate
       swap_r     <= '0;
       tod_set_r  <= 1'b0;
     end else begin
-      tod_set_r <= i_timebus.tod_set && (pend_r || running_r);
-
-      if (restart) begin
-        calc_r <= CALC_WAIT;
-      end else begin
-        case (calc_r)
-          CALC_WAIT: begin
-            target_r <= add_ns(now, INTERVAL_W'(HORIZON_NS));
-            base_r   <= (pend_r && !resync_r) ? pend_base_r : oper_base_r;
-            cycle_r  <= (pend_r && !resync_r) ? pend_cycle_r : oper_cycle_r;
-            calc_r   <= CALC_SEC;
-          end
-          // The seconds are subtracted one cycle ahead of the product, because
-          // the two in one cycle left almost no margin on the clock
-          CALC_SEC: begin
-            if (base_r >= target_r) begin
-              swap_r <= base_r;
-              calc_r <= CALC_IDLE;
-            end else begin
-              sec_diff_r <= target_r.sec - base_r.sec;
-              calc_r     <= CALC_MUL;
-            end
-          end
-          CALC_MUL: begin
-            diff_r <= DIFF_W'(sec_diff_r) * DIFF_W'(NS_PER_SEC);
-            calc_r <= CALC_SUM;
-          end
-          CALC_SUM: begin
-            diff_r <= diff_r + DIFF_W'(target_r.ns) - DIFF_W'(base_r.ns);
-            rem_r  <= '0;
-            bit_r  <= BIT_W'(DIFF_W - 1);
-            calc_r <= CALC_MOD;
-          end
-          CALC_MOD: begin
-            logic [INTERVAL_W+1:0] shifted;
-            shifted = {rem_r, diff_r[DIFF_W-1]};
-            if (shifted >= (INTERVAL_W + 2)'(cycle_r)) begin
-              shifted = shifted - (INTERVAL_W + 2)'(cycle_r);
-            end
-            rem_r  <= (INTERVAL_W + 1)'(shifted);
-            diff_r <= diff_r << 1;
-            bit_r  <= bit_r - BIT_W'(1);
-            if (bit_r == '0) begin
-              calc_r <= CALC_END;
-            end
-          end
-          CALC_END: begin
-            swap_r <= (rem_r == '0) ? target_r : add_ns(target_r, cycle_r - INTERVAL_W'(rem_r));
-            calc_r <= CALC_IDLE;
-          end
-          default: calc_r <= CALC_IDLE;
-        endcase
-      end
+      calc_r     <= calc_nxt;
+      target_r   <= target_nxt;
+      base_r     <= base_nxt;
+      cycle_r    <= cycle_nxt;
+      sec_diff_r <= sec_diff_nxt;
+      diff_r     <= diff_nxt;
+      rem_r      <= rem_nxt;
+      bit_r      <= bit_nxt;
+      swap_r     <= swap_nxt;
+      tod_set_r  <= i_timebus.tod_set && (pend_r || running_r);
     end
   end
 
@@ -345,9 +387,9 @@ module zt_psf_sgate
 
   assign swap_now = pend_r && (calc_r == CALC_IDLE) && !restart && !i_timebus.tod_set &&
                     (resync_r || pend_first_ok_r) && (now >= swap_r);
-  // The jump of a ToD set must not walk the list before the hold takes over
-  assign advance  = running_r && !hold_r && !i_timebus.tod_set && !tod_set_r && !swap_now &&
-                    (now >= end_r);
+  // The jump of a ToD set must not walk the list before the hold takes over.
+  // A swap in the same cycle goes first in the list block below.
+  assign advance = running_r && !hold_r && !i_timebus.tod_set && !tod_set_r && (now >= end_r);
   assign wrap = (end_r == cycle_end_r);
   assign first = resync_r ? oper_first_r : pend_first_r;
 
