@@ -676,7 +676,8 @@ The wait of a frame that has ended before its decision, from its last beat
 until its decision reaches the stream filter and the ingress writer, is given
 in the following table. A decision point comes at or before its frame's last
 beat, so the parser's wait also counts from the last beat. The stream filter
-sees the decision in its cycle of admission.
+decides the frame when it first offers the decision to admission, at the
+latest in the cycle of admission.
 
 =========================================================  ======
 Step after the last beat                                   Cycles
@@ -2412,8 +2413,9 @@ filters indexed by the stream handle, 32 stream gates that share one schedule of
 decision. A frame without a stream handle, or whose decision already carries a
 drop cause, passes unchanged.
 
-The decision passes through ``zt_psf`` without a register, so the unit adds no
-cycle to any frame's latency. Each ingress lane has four slots, each with a
+The decision passes through ``zt_psf`` without a register in its path, so the
+unit adds no cycle to any frame's latency. Only its outcome is registered, to
+hold it while ``zt_qm`` is busy. Each ingress lane has four slots, each with a
 filter and a copy of its meter. When the lookup answer of a lane carries a
 stream handle that none of the lane's slots holds, the unpinned slot looked
 up least recently (section 4.9) reads that filter in the cycle of the answer
@@ -2460,24 +2462,44 @@ o_irq           out    logic              Interrupt, level
 o_evt           out    port_evt_t [9]     drop_sgate, drop_meter, drop_sdu per ingress port
 ==============  =====  =================  ===============================================
 
-A decision is taken in the cycle in which ``i_dec.valid``, ``i_dec_ready`` and
-``o_dec_ready`` are all high. Every check of this section uses the state of that
-cycle. ``o_dec`` is ``i_dec`` with ``drop`` and ``tc`` possibly changed.
-``o_dec.valid`` and ``o_dec_ready`` are held low while the decision waits for
-its slot, before INIT_DONE, or while the counter queue is full. ``o_dec.valid``
-is also held low while ``i_dec_ready`` is low, so a decision is offered to
-``zt_qm`` only in the cycle in which it is taken. The gate state, meter color
-and frame length of that cycle decide the frame, and they can change while
-``zt_qm`` is busy. A decision
-whose stream handle is loaded in a slot of its lane is held only for the
-counter queue, which does not fill while decisions come at most one every
-three cycles (section 4.9). The unit relies on the lookup answers of
-``i_lkp_rsp``, at most one a cycle, and on each decision with a stream handle
-following a lookup answer of its lane with that handle, as the parser
-guarantees. A request on ``i_lkp_req`` is taken as asked by the frame of the
-lane's beat two cycles before it, which is the parser's timing, and the next
-answer of the lane belongs to that frame. A decision with a handle its lane was never answered is held
-for a load of its own.
+A decision is offered to ``zt_qm`` (``o_dec.valid`` high) from the first cycle
+in which ``i_dec.valid`` is high and the decision does not wait, whatever
+``i_dec_ready`` is. It is taken in the cycle in which ``o_dec.valid`` and
+``i_dec_ready`` are both high, and ``o_dec_ready`` is high in exactly that
+cycle, so the arbiter holds ``i_dec`` until the take. Once offered,
+``o_dec.valid`` stays high and ``o_dec`` stays unchanged until the take. A
+decision waits, with ``o_dec.valid`` low, while the slot of its stream is
+loading, before INIT_DONE, or while the counter queue is full. A decision
+whose stream handle is loaded in a slot of its lane waits only for the counter
+queue, which does not fill while ``zt_qm`` takes decisions at most one every
+three cycles (section 4.9).
+
+The cycle of the first offer is the decision cycle. The checks of this section
+use the state at the start of that cycle, as the following table gives, and
+the counters, events, BLOCKED and MARK_RED bits and the meter charge of the
+decision follow from it. The take changes none of them, so a gate change, a
+charge or a meter write between the offer and the take does not alter the
+outcome.
+
+====================================  ============================================
+Input of the outcome                  Value used
+====================================  ============================================
+Gate state                            SG_OPER_STATES of the decision cycle
+Meter color                           C(t) and E(t) of section 12.5, with t the
+                                      decision cycle, and MARK_RED
+Length for the maximum SDU check      Whole length when the last beat came before
+                                      the decision cycle, otherwise the bytes
+                                      received before it
+BLOCKED and SG_IPV                    Values of the decision cycle
+====================================  ============================================
+
+``o_dec`` is ``i_dec`` with ``drop`` and ``tc`` possibly changed. The unit
+relies on the lookup answers of ``i_lkp_rsp``, at most one a cycle, and on each
+decision with a stream handle following a lookup answer of its lane with that
+handle, as the parser guarantees. A request on ``i_lkp_req`` is taken as asked
+by the frame of the lane's beat two cycles before it, which is the parser's
+timing, and the next answer of the lane belongs to that frame. A decision with a
+handle its lane was never answered waits for a load of its own.
 
 ``o_sdu_err[p]`` is high in the cycle of the last beat of a frame on lane p that
 passed its decision and whose length, FCS included, exceeds the maximum SDU of
@@ -2631,15 +2653,15 @@ frame length, or 0):
 - o = max(0, s − CBS') when CF is set, else 0
 - E(t+1) = min(EBS', E − L_E + EIR + o)
 
-A decision in cycle t colors the frame green when C(t) ≥ 4096 (one byte), else
-yellow when E(t) ≥ 4096, else red. When the meter's MARK_RED bit is set every
+A decision whose decision cycle (section 12.2) is t colors the frame green when
+C(t) ≥ 4096 (one byte), else yellow when E(t) ≥ 4096, else red. When the meter's MARK_RED bit is set every
 frame is red. A red frame with MARK_RED_EN set sets MARK_RED. The decision takes
 no tokens, because the length of a frame being received is not yet known.
 
 A frame that passes its decision green is charged its length in bytes, FCS
 included, to C, and one that passes yellow to E. Red and dropped frames are not
 charged. The charge is known at T, the later of the cycle of the frame's last
-beat and the cycle of its decision. It is written in cycle T + 4 when no other
+beat and its decision cycle, whenever admission takes the decision. It is written in cycle T + 4 when no other
 meter operation competes, and never later than T + 40. A decision in the cycle
 of the write does not see the charge, and a decision in the cycle after does.
 Writing a meter sets C to CBS' and E to EBS', seen by decisions from the cycle

@@ -41,7 +41,7 @@ module zt_psf_dec_fv
   logic     [      LEN_W-1:0]            len_next;
   logic                                  ending;
   logic                                  keep;
-  logic                                  take;
+  logic                                  decide;
   logic                                  pop;
   logic                                  owed;
 
@@ -54,11 +54,16 @@ module zt_psf_dec_fv
   // only for an ended frame that waits or for the frame being received, in
   // frame order. An undecided frame of MIN_FRAME bytes or more never ends
   // while ENDED_SLOTS ended frames wait, unless the oldest is decided in the
-  // same cycle, which is the per-lane bound of the parser's decisions.
+  // same cycle, which is the per-lane bound of the parser's decisions. The
+  // arbiter holds an offered decision until admission takes it, and the
+  // decision is decided at its first offer.
   rx_beat_t [ NUM_BPORTS-1:0]            rx_beat;
   dec_t                                  dec;
   logic                                  dec_ready;
   dec_t                                  dec_out;
+  logic                                  offered_r;
+  dec_t                                  dec_held_r;
+  dec_t                                  dec_out_r;
 
   assign owed = (count_r != '0) || (in_r && !decided_r);
 
@@ -67,10 +72,25 @@ module zt_psf_dec_fv
     if (i_dec.in_port == PORT_W'(LANE) && !owed) begin
       dec.valid = 1'b0;
     end
+    if (offered_r) begin
+      dec = dec_held_r;
+    end
   end
 
-  assign take = dec.valid && dec_ready && (dec.in_port == PORT_W'(LANE));
-  assign pop  = take && (count_r != '0);
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      offered_r  <= 1'b0;
+      dec_held_r <= '0;
+      dec_out_r  <= '0;
+    end else begin
+      offered_r  <= dec_out.valid && !i_dec_ready;
+      dec_held_r <= dec;
+      dec_out_r  <= dec_out;
+    end
+  end
+
+  assign decide = dec_out.valid && !offered_r && (dec.in_port == PORT_W'(LANE));
+  assign pop = decide && (count_r != '0);
 
   always_comb begin
     rx_beat = i_rx_beat;
@@ -79,7 +99,7 @@ module zt_psf_dec_fv
     sum = (LEN_W + 1)'(len_r) + (LEN_W + 1)'(bytes);
     len_next = sum[LEN_W] ? '1 : sum[LEN_W-1:0];
     ending = i_rx_beat[LANE].valid && i_rx_beat[LANE].eof && in_r;
-    keep = ending && !decided_r && !(take && count_r == '0) && len_next >= LEN_W'(MIN_FRAME);
+    keep = ending && !decided_r && !(decide && count_r == '0) && len_next >= LEN_W'(MIN_FRAME);
     if (keep && count_r == COUNT_W'(ENDED_SLOTS) && !pop) begin
       rx_beat[LANE].valid = 1'b0;
       ending              = 1'b0;
@@ -107,7 +127,7 @@ module zt_psf_dec_fv
       count_r <= count_r - COUNT_W'(pop) + COUNT_W'(keep);
 
       // Frame being received
-      if (take && count_r == '0) begin
+      if (decide && count_r == '0) begin
         decided_r <= 1'b1;
       end
       if (rx_beat[LANE].valid) begin
@@ -179,13 +199,24 @@ module zt_psf_dec_fv
 
   a_dec_current :
   assert property (@(posedge i_clk)
-    !i_rst_n || !take || count_r != '0 || (!u_psf.dec_ended && u_psf.dec_rx_len == len_r));
+    !i_rst_n || !decide || count_r != '0 || (!u_psf.dec_ended && u_psf.dec_rx_len == len_r));
 
   // No ended frame is added to a full queue
   a_ended_bound :
   assert property (@(posedge i_clk)
     !i_rst_n || !u_psf.ended_push[LANE] || u_psf.ended_pop[LANE] ||
     !u_psf.ended_vld_r[LANE][ENDED_SLOTS-1]);
+
+  // An offer stays, unchanged, until admission takes it, and ready is the decide
+  a_offer_kept :
+  assert property (@(posedge i_clk)
+    !i_rst_n || !offered_r || (dec_out.valid && dec_out == dec_out_r));
+
+  a_offer_ready :
+  assert property (@(posedge i_clk) !i_rst_n || dec_ready == (dec_out.valid && i_dec_ready));
+
+  a_offer_state :
+  assert property (@(posedge i_clk) !i_rst_n || offered_r == u_psf.offered_r);
 
   // Frame being received, for the induction
   a_lane_state :
@@ -211,7 +242,7 @@ module zt_psf_dec_fv
 
   s_dec_current :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    take && count_r == '0 |-> !u_psf.dec_ended && u_psf.dec_rx_len == len_r);
+    decide && count_r == '0 |-> !u_psf.dec_ended && u_psf.dec_rx_len == len_r);
 
   s_ended_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -129,7 +129,9 @@ module zt_psf
   logic                                                 dec_need;
   logic                                                 dec_hit;
   logic                                                 dec_stall;
-  logic                                                 dec_take;
+  logic                                                 dec_offer;
+  logic                                                 dec_decide;
+  logic                                                 offered_r;
 
   logic                                                 dec_slot_ok;
   filter_t                                              dec_slot_flt;
@@ -168,9 +170,14 @@ module zt_psf
       end
     end
   end
-  assign dec_stall = (dec_need && (!dec_hit || !init_done)) || (i_dec.valid && cnt_full);
-  assign o_dec_ready = i_dec_ready && !dec_stall;
-  assign dec_take = i_dec.valid && o_dec_ready;
+  assign dec_stall   = (dec_need && (!dec_hit || !init_done)) || (i_dec.valid && cnt_full);
+
+  // A decision is decided in the cycle of its first offer, and from then on
+  // it is offered with the same outcome until admission takes it. The arbiter
+  // holds it meanwhile, and nothing else of the lane changes for it.
+  assign dec_offer   = i_dec.valid && (offered_r || !dec_stall);
+  assign dec_decide  = i_dec.valid && !offered_r && !dec_stall;
+  assign o_dec_ready = dec_offer && i_dec_ready;
 
   // ===========================================================================
   // Decision
@@ -210,18 +217,42 @@ module zt_psf
     end
   end
 
-  // Offer the decision only in the cycle that admission takes it. The gate,
-  // meter and length results of that cycle decide the frame, and they can
-  // change while admission is busy.
+  // Outcome at the first offer, kept until the take
+  drop_e            out_drop;
+  logic  [TC_W-1:0] out_tc;
+  drop_e            held_drop_r;
+  logic  [TC_W-1:0] held_tc_r;
+
   always_comb begin
-    o_dec       = i_dec;
-    o_dec.valid = dec_take;
+    out_drop = i_dec.drop;
+    out_tc   = i_dec.tc;
     if (match) begin
-      o_dec.drop = psf_drop;
+      out_drop = psf_drop;
       if ((psf_drop == DROP_NONE) && ipv_r[flt.ctl.gate][3]) begin
-        o_dec.tc = ipv_r[flt.ctl.gate][TC_W-1:0];
+        out_tc = ipv_r[flt.ctl.gate][TC_W-1:0];
       end
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      offered_r   <= 1'b0;
+      held_drop_r <= DROP_NONE;
+      held_tc_r   <= '0;
+    end else begin
+      offered_r <= dec_offer && !i_dec_ready;
+      if (dec_decide) begin
+        held_drop_r <= out_drop;
+        held_tc_r   <= out_tc;
+      end
+    end
+  end
+
+  always_comb begin
+    o_dec       = i_dec;
+    o_dec.valid = dec_offer;
+    o_dec.drop  = offered_r ? held_drop_r : out_drop;
+    o_dec.tc    = offered_r ? held_tc_r : out_tc;
   end
 
   // ===========================================================================
@@ -248,7 +279,7 @@ module zt_psf
 
     // Decision outcome
     dec_cnt      = '0;
-    if (dec_take && match) begin
+    if (dec_decide && match) begin
       dec_cnt.valid       = 1'b1;
       dec_cnt.sh          = i_dec.sh;
       dec_cnt.matching    = 1'b1;
@@ -273,7 +304,7 @@ module zt_psf
       logic             end_block;
       logic             end_over;
 
-      take_here = dec_take && match && (dec_lane == LANE_W'(l));
+      take_here = dec_decide && match && (dec_lane == LANE_W'(l));
       end_max   = '0;
       end_sh    = '0;
       end_block = 1'b0;
@@ -351,7 +382,7 @@ module zt_psf
       logic [  LEN_W:0] sum;
       logic             placed;
 
-      take_lane = dec_take && (dec_lane == LANE_W'(l));
+      take_lane = dec_decide && (dec_lane == LANE_W'(l));
       bytes = i_rx_beat[l].hi_valid ? LEN_W'(2) : LEN_W'(1);
       sum = (LEN_W + 1)'(len_r[l]) + (LEN_W + 1)'(bytes);
       len_add[l] = sum[LEN_W] ? '1 : sum[LEN_W-1:0];
@@ -415,7 +446,7 @@ module zt_psf
         logic             pass_lane;
         logic [LEN_W-1:0] bytes;
 
-        take_lane = dec_take && (dec_lane == LANE_W'(l));
+        take_lane = dec_decide && (dec_lane == LANE_W'(l));
         pass_lane = take_lane && match && (psf_drop == DROP_NONE);
         bytes     = i_rx_beat[l].hi_valid ? LEN_W'(2) : LEN_W'(1);
 
@@ -471,7 +502,7 @@ module zt_psf
         .i_rx_beat  (i_rx_beat[l]),
         .i_lkp_req  (i_lkp_req[l]),
         .i_lkp_rsp  (i_lkp_rsp[l]),
-        .i_dec_take (dec_take && i_dec.sh_valid && dec_lane_ok && (dec_lane == LANE_W'(l))),
+        .i_dec_take (dec_decide && i_dec.sh_valid && dec_lane_ok && (dec_lane == LANE_W'(l))),
         .i_dec_sh   (i_dec.sh),
         .o_load     (lkp_load[l]),
         .o_cancel   (lkp_cancel[l]),
@@ -487,7 +518,7 @@ module zt_psf
       .i_lkp_rsp     (i_lkp_rsp),
       .i_lkp_load    (lkp_load),
       .i_cancel      (lkp_cancel),
-      .i_dec_need    (dec_need),
+      .i_dec_need    (dec_need && !offered_r),
       .i_dec_lane    (dec_lane),
       .i_dec_sh      (i_dec.sh),
       .i_slot_pin    (slot_pin),
@@ -615,10 +646,20 @@ module zt_psf
 
   a_dec_pass :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !i_dec.sh_valid && dec_take |-> (o_dec == i_dec));
+    !i_dec.sh_valid && o_dec.valid |-> (o_dec == i_dec));
 
-  a_offer_taken :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dec.valid |-> i_dec_ready);
+  // An offer is never withdrawn or changed before admission takes it
+  a_offer_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_dec.valid && !i_dec_ready |=> o_dec.valid && $stable(
+      o_dec
+  ));
+
+  a_offer_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dec_ready == (o_dec.valid && i_dec_ready));
+
+  a_offer_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dec_decide |-> o_dec.valid && !offered_r);
 
   for (genvar l = 0; l < LANES; l++) begin : g_check
     a_ended_bound :
@@ -639,7 +680,7 @@ module zt_psf
     // Decision taken while every slot of its lane holds a loaded stream
     c_full_lane :
     cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      dec_take && dec_need && (dec_lane == LANE_W'(l)) &&
+      dec_decide && dec_need && (dec_lane == LANE_W'(l)) &&
       (slot_ok[l*LANE_SLOTS+:LANE_SLOTS] == '1));
   end
 
@@ -669,18 +710,22 @@ module zt_psf
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     dec_stall && init_done |-> ##[0:LOAD_CYCLES] !dec_stall);
 
-  // While decisions have come at most one every three cycles since reset, as
-  // admission takes them, the counter queue never holds one
+  // While admission has taken decisions at most one every three cycles since
+  // reset, the counter queue never holds one. A decision can be decided one
+  // cycle after the take of the one before, but no earlier.
+  logic       take;
   logic [1:0] take_since_r;
   logic       rate_kept_r;
+
+  assign take = o_dec.valid && i_dec_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       take_since_r <= 2'd3;
       rate_kept_r  <= 1'b1;
     end else begin
-      take_since_r <= dec_take ? 2'd1 : ((take_since_r == 2'd3) ? 2'd3 : take_since_r + 2'd1);
-      if (dec_take && (take_since_r != 2'd3)) begin
+      take_since_r <= take ? 2'd1 : ((take_since_r == 2'd3) ? 2'd3 : take_since_r + 2'd1);
+      if (take && (take_since_r != 2'd3)) begin
         rate_kept_r <= 1'b0;
       end
     end

@@ -502,6 +502,7 @@ module tb_psf;
   // Decision offered downstream and not taken in the cycle before
   dec_t offer_r;
   bit   offer_held;
+  bit   first_offer;
 
   always @(posedge clk) begin
     if (!rst_n) offer_held = 0;
@@ -514,8 +515,12 @@ module tb_psf;
         fail($sformatf("offered decision changed before it was taken: drop %0d tc %0d, was %0d %0d",
                        dec_out.drop, dec_out.tc, offer_r.drop, offer_r.tc));
       end
-      offer_held = dec_out.valid && !dec_out_ready;
-      offer_r    = dec_out;
+      if (dec_out.valid && !dec_in.valid) fail("o_dec valid without a decision at the input");
+      if (dec_in.valid && (dec_in_ready != (dec_out.valid && dec_out_ready)))
+        fail("o_dec_ready is not the take");
+      first_offer = dec_out.valid && !offer_held;
+      offer_held  = dec_out.valid && !dec_out_ready;
+      offer_r     = dec_out;
 
       // Decision
       if (dec_in.valid && !dec_in_ready && dec_out_ready) begin
@@ -526,7 +531,9 @@ module tb_psf;
       end else begin
         stall_run = 0;
       end
-      if (dec_in.valid && dec_in_ready) begin
+      // The outcome is formed at the first offer, and the take only ends it
+      if (dec_in.valid && dec_in_ready) dec_taken = 1'b1;
+      if (first_offer) begin
         int     s;
         m_out_t r;
         m_out_t r_old;
@@ -534,7 +541,6 @@ module tb_psf;
         int     len;
         s = cur_dec_serial;
         len = frames[s].bytes;
-        dec_taken = 1'b1;
         r = model_decide(dec_in, len, m_flt[dec_in.sh], use_sched_gates ? sched_gates() : m_gates);
         ok = (dec_out.drop == r.drop) && (int'(dec_out.tc) == r.tc);
         // During a filter write either filter is allowed. When both give this
@@ -548,7 +554,6 @@ module tb_psf;
             ok = 1;
           end
         end
-        if (!dec_out.valid) fail("o_dec not valid in a taken cycle");
         if (!ok) begin
           fail($sformatf(
                "frame %0d lane %0d sh %0d len %0d: drop %0d tc %0d, expected drop %0d tc %0d",

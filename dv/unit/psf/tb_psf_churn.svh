@@ -21,7 +21,7 @@ endfunction
 task automatic churn_count_slots();
   while (churn_active) begin
     @(posedge clk);
-    if (dec_in.valid && dec_in_ready && u_dut.dec_need) begin
+    if (u_dut.dec_decide && u_dut.dec_need) begin
       int c;
       int n;
       c = zt_psf_pkg::LANE_SLOTS * int'(dec_in.in_port);

@@ -1360,6 +1360,43 @@ task automatic test_dec_hold();
   end
 endtask
 
+// Admission holds its ready low from before each decision until well after
+// its frame ends. The decision must be offered while ready is low and keep the
+// gate, IPV and length outcome of its first offer, while the gate closes, the
+// IPV changes and the frame grows past MAX_SDU before the take. The frame is
+// then ended by o_sdu_err at its last beat.
+task automatic test_dec_offer();
+  int offered;
+  check_counters = 1;
+  reg_write(R_SG_STATES, 32'h0000_0020);
+  reg_write(R_SG_IPV, 32'h0000_0000);
+  write_filter(42, flt(1, 1, 0, 5, 90, 0, 0, 0));
+  write_filter(43, flt(1, 1, 0, 5, 0, 0, 0, 0));
+  used_sh = '{42, 43};
+  offered = 0;
+  for (int i = 0; i < 8; i++) begin
+    int waited;
+    dec_ready_pct = 0;
+    fork
+      send(2, 100, 1'b1, i[0] ? 43 : 42, 1);
+    join_none
+    waited = 0;
+    while (!dec_out.valid && waited < 200) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (dec_out.valid) offered++;
+    reg_write(R_SG_STATES, i[1] ? 32'h0000_0000 : 32'h0000_0020);
+    reg_write(R_SG_IPV, i[1] ? 32'h00D0_0000 : 32'h0000_0000);
+    repeat (30) @(negedge clk);
+    reg_write(R_SG_STATES, 32'h0000_0020);
+    reg_write(R_SG_IPV, i[2] ? 32'h00E0_0000 : 32'h0000_0000);
+    dec_ready_pct = 100;
+    wait_idle();
+  end
+  if (offered != 8) fail($sformatf("%0d of 8 decisions offered while admission was not ready", offered));
+endtask
+
 task automatic run_test(string name);
   case (name)
     "filters":   test_filters();
@@ -1381,6 +1418,7 @@ task automatic run_test(string name);
     "runt_late": test_runt_late();
     "host_lookup": test_host_lookup();
     "dec_hold":  test_dec_hold();
+    "dec_offer": test_dec_offer();
     default:     fail($sformatf("unknown test %s", name));
   endcase
 endtask
