@@ -343,6 +343,15 @@ module zt_mac_rx_core
   // The capture registers load at the end of the cycle that sees the toggle
   a_stamp_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) seen |-> !(pop && i_fifo_beat.sof));
+
+  // A first beat never follows a last beat in the next cycle. The framer
+  // writes them at least three receive cycles apart. With both clocks within
+  // 100 ppm the read side loses a cycle to the writes at most once in 5,000
+  // beats, and a frame has at most 1,024, so the last beat's wait and the
+  // gap cannot both lose one.
+  a_frame_gap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rx_beat.valid && o_rx_beat.eof |=> !(o_rx_beat.valid && o_rx_beat.sof));
 `endif
 
 endmodule
