@@ -597,35 +597,41 @@ it, up to eight left in the current round and eight in the next. Behind them,
 the arbiter's output and skid registers hold at most two decisions. Admission
 takes one decision every three cycles (section 4.6).
 
-The stream filters hold a decision only while the slot of its stream handle
-is loading (section 12.1). A lookup answer that names a stream none of the
-lane's four slots holds loads a slot, whose filter and meter copy are ready at
-most 8 cycles (LOAD_CYCLES) after the answer. The forwarding table answers at
-most one lookup a cycle, and the filter read of a lookup goes ahead of every
-other access of the filter RAM after INIT_DONE, so it is taken in the cycle of
-the answer and returns in the next. The meter fetches go first on the meter RAM, in the order
-of their loads. While a fetch waits for a write of its meter in flight, no
-charge or software command is issued, so the writes ahead of it have left
-within 3 cycles and the fetch leaves at most 3 cycles after the filter read
-returns. It then takes 4 cycles. The one exception is the charge of a lane
-whose charge queue has a single place left, which goes ahead of a waiting
-fetch so that no charge is lost.
+The stream filters hold a decision only while the slot of its stream handle is
+loading (section 12.1). A lookup answer that names a stream none of the lane's
+four slots holds loads a slot, whose filter and meter copy are ready at most 6
+cycles (LOAD_CYCLES) after the answer. The forwarding table answers at most one
+lookup a cycle, and the filter read of a lookup goes ahead of every other
+access of the filter RAM after INIT_DONE, so it is taken in the cycle of the
+answer and returns in the next. The meter fetches go first on the meter RAM, in
+the order of their loads, and no charge is issued while one waits. A fetch
+never waits for a charge of its meter in flight, because it takes the row that
+the charge writes in place of the RAM's. No write is issued in the cycle of a
+filter read for a slot, nor in the cycle after another write, so of the cycles
+from the return of the filter read on, only the first or the second can find
+the RAM port writing, and the fetch leaves at most one cycle after the read
+returns. It then takes 4 cycles.
 
 A lane asks for its lookup with the beat that completes byte 18. The request
 reaches the forwarding table 10 cycles after the frame's first beat, and the
 answer comes within 16 cycles (section 7.9), 26 cycles after the first beat. A
-lane has one lookup out at a time, so a request that comes while the answer
-of the frame before is still due waits for it. Only a runt can end before its
+lane has one lookup out at a time, so a request that comes while the answer of
+the frame before is still due waits for it. Only a runt can end before its
 answer. A runt that is looked up has at least 19 bytes and ends at least 9
-cycles after its first beat, and the next frame starts at least 4 cycles
-later, after the idle beat, preamble and SFD of the 35-cycle spacing above.
-That frame's request is due at least 23 cycles after the runt's first beat,
+cycles after its first beat. The next frame's first beat comes at least 2
+cycles after the runt's last beat at the MAC's output (``a_frame_gap`` in
+``zt_mac_rx_core``). The framer writes the two beats into the receive FIFO at
+least three receive cycles apart (a beat with ``rx_dv`` low, two preamble bytes
+and the SFD). The FIFO's read side takes one beat a cycle as soon as it sees
+it, and with both clocks within 100 ppm it falls one cycle behind the writes at
+most once in 5,000 beats. A frame has at most 1,024 beats, so either the last
+beat or the first beat after it can lose that cycle, but not both. The next
+frame's request is then due at least 21 cycles after the runt's first beat,
 while the runt's answer comes at most 26 cycles after it and lets the request
-leave in the next cycle. A request therefore waits at most 4 cycles, and every
-answer comes at most 30 cycles after its frame's first beat. A decision
-reaches the stream filters at least 35 cycles after its first beat, so it is
-held at most 30 + 8 − 35 = 3 cycles, and not at all when its request did not
-wait.
+leave in the next cycle. A request therefore waits at most 6 cycles, and every
+answer comes at most 32 cycles after its frame's first beat. A decision reaches
+the stream filters at least 35 cycles after its first beat, so it is held at
+most 32 + 6 − 35 = 3 cycles, and not at all when its request did not wait.
 
 A runt takes no decision, so once it has ended its lookup, slot load and pin
 cost later frames nothing. The stream filters take the parser's lookup
@@ -713,13 +719,14 @@ Queue                             Depth  Worst case                           As
 ================================  =====  ===================================  ==================
 Ended frames, per lane            4      Three frames, table above            ``a_ended_bound``
 Meter charges, per lane           4      A lane with one place left is        ``a_charge_room``,
-                                         served first, each charge within     ``a_charge_bound``
-                                         40 cycles (section 12.5)
+                                         served first among the charges,      ``a_charge_bound``
+                                         each charge within 40 cycles
+                                         (section 12.5)
 Counter decision events           8      Three, at one decision every three   ``a_cnt_depth``
                                          cycles
 Counter end events, per lane      4      Served round robin, ahead of a       ``a_queue_room``
                                          counter read while two wait
-Slot load                         none   8 cycles from the lookup answer      ``a_load_bound``
+Slot load                         none   6 cycles from the lookup answer      ``a_load_bound``
 ================================  =====  ===================================  ==================
 
 The bound of 3 cycles holds while every decision finds its slot. A lane's four
@@ -738,7 +745,7 @@ When an answer comes, at most three older frames of its lane are looked up
 and undecided, and a runt's pin has gone with its end, so one of the four
 slots is unpinned and the answer loads it. A lookup that found every slot
 pinned all the same would load nothing and wait for nothing, and its decision
-would then load its own slot and be held up to 8 cycles (``a_slot_free``
+would then load its own slot and be held up to 6 cycles (``a_slot_free``
 checks that no lookup finds every slot pinned, and ``a_stall_bound`` bounds
 any hold).
 
@@ -766,22 +773,25 @@ Case ``alternate`` sends 60 frames on each of three lanes, alternating two
 metered streams, with each decision after the lookup of the frame behind it,
 while software rewrites both filters and both meters. Case ``churn`` sends 48
 frames of 64 bytes at the line rate of every lane (back to back on the host
-lane), each on the next of four metered streams of its lane, with each
-decision 76 to 88 cycles after byte 64, while software rewrites the gate,
-MAX_SDU, METER_EN and METER of filters in use and the meters in use. Case
-``runt_churn`` sends on every lane eight frames of 64 bytes, each followed by
-runts of four other streams, all on one meter. Case ``runt_late`` sends on
-each MAC lane ten runts of 20 bytes, each answered 16 cycles after its
-request and followed at the least gap by a frame whose request waits for that
-answer and is answered 16 cycles later, with its decision 35 cycles after its
-first beat, and checks that no decision is held more than 3 cycles. Case
-``host_lookup`` mixes host frames with and without a lookup, back to back,
-with runts and frames on the MAC lanes. Both check that every pin is cleared
-once the lanes are idle. On seeds 1 to 6 in the simulator the decisions of
-``ended``, ``alternate``, ``churn``, ``runt_churn`` and ``host_lookup`` took
-no held cycle, and those of ``runt_late`` were held at most 3 cycles. The same
-testbench checks ``a_load_bound`` in every case, which held with the bound of
-8 cycles on the 20 cases and six seeds.
+lane), each on the next of four metered streams of its lane, with each decision
+76 to 88 cycles after byte 64, while software rewrites the gate, MAX_SDU,
+METER_EN and METER of filters in use and the meters in use. Case ``runt_churn``
+sends on every lane eight frames of 64 bytes, each followed by runts of four
+other streams, all on one meter. Case ``runt_late`` sends on each MAC lane ten
+runts of 20 bytes, each answered 16 cycles after its request and followed, 4
+cycles after its last beat, by a frame whose request waits for that answer and
+is answered 16 cycles later, with its decision 35 cycles after its first beat,
+and checks that no decision is held more than 3 cycles. Case ``runt_least``
+does the same with the frame's first beat 2 cycles after the runt's last beat,
+the least gap at the MAC's output. Case ``host_lookup`` mixes host frames with
+and without a lookup, back to back, with runts and frames on the MAC lanes.
+These three check that every pin is cleared once the lanes are idle. On seeds 1
+to 6 in the simulator the decisions of ``alternate``, ``churn``, ``runt_churn``
+and ``host_lookup`` took no held cycle, and those of ``runt_late`` and
+``runt_least`` were held at most 1 and 3 cycles. The same testbench checks
+``a_load_bound`` in every case, which held with the bound of 6 cycles on the 23
+cases and six seeds. Before a meter fetch took the row of a charge in flight,
+``runt_least`` held a decision 5 cycles on seed 1.
 
 5 Time base and transparent clock
 =================================
@@ -2433,7 +2443,7 @@ holds the filter in one cycle. A write with METER_EN set first fetches a copy
 of its meter, which the commit gives to those slots, so no slot is reloaded.
 A meter write is copied into every slot that holds the meter in the cycle of
 the RAM write. A decision whose lane has no slot ready with its stream handle
-is held until the slot is ready, at most 8 cycles after the lookup answer
+is held until the slot is ready, at most 6 cycles after the lookup answer
 that loaded it, and section 4.9 gives the cases in which that can happen.
 
 12.2 Ports
@@ -2794,18 +2804,18 @@ Counters, B     256 × 64   One read and one write at the end                   
 Gate lists      128 × 62   One read per list entry, not per frame                0.33
 ==============  =========  ====================================================  =====
 
-Software commands take the spare cycles. A meter or counter operation on an
-entry that is being written waits for the write, so no update is lost. The
-filter RAM serves the slot load of a lookup answer ahead of software commands
-and of other slot reads. The meter RAM serves, in order: the fetches of meter
-copies not yet loaded in the order of their slot loads, a lane with one free
-place left in its charge queue, the staged copy of a filter write with
-METER_EN, charges round robin over the lanes, software commands, and the
-refresh of a loaded copy. While a fetch waits for a write of its meter, no
-charge other than that of a lane with one place left and no software command
-is issued. The
-counter RAMs serve their event queues ahead of a counter read while two
-events or more wait.
+Software commands take the spare cycles. A charge, a software command or a
+counter operation on an entry that is being written waits for the write, so no
+update is lost, while a meter fetch takes the row of a charge being written in
+place of the RAM's. The filter RAM serves the slot load of a lookup answer
+ahead of software commands and of other slot reads. The meter RAM serves, in
+order: the fetches of meter copies not yet loaded in the order of their slot
+loads, a lane with one free place left in its charge queue, the staged copy of
+a filter write with METER_EN, charges round robin over the lanes, software
+commands, and the refresh of a loaded copy. No charge is issued while a fetch
+of a copy not yet loaded waits, and no write is issued in the cycle of a filter
+read for a slot load or in the cycle after another write. The counter RAMs
+serve their event queues ahead of a counter read while two events or more wait.
 
 12.9 Concurrent requests
 ------------------------

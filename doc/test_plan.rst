@@ -507,10 +507,14 @@ runt_churn   Frames of 64 bytes on every lane, each followed by runts of four
              other streams, all on one meter. No decision may be held and
              every charge must be written within its bound
 runt_late    Runts of 20 bytes answered 16 cycles after their requests, each
-             followed at the least gap by a frame whose request waits for that
-             answer and whose own answer takes 16 cycles, with its decision 35
-             cycles after its first beat, on the eight MAC lanes. No decision
-             may be held more than 3 cycles, and no pin may be left at the end
+             followed 4 cycles after its last beat by a frame whose request
+             waits for that answer and whose own answer takes 16 cycles, with
+             its decision 35 cycles after its first beat, on the eight MAC
+             lanes. No decision may be held more than 3 cycles, and no pin may
+             be left at the end
+runt_least   As runt_late, with the frame's first beat 2 cycles after the
+             runt's last beat, the least gap at the MAC's output. No decision
+             may be held more than 3 cycles
 host_lookup  Host frames with and without a lookup, back to back, mixed with
              runts and frames on the MAC lanes and answers up to 14 cycles
              after their requests. No decision may be held more than 3
@@ -518,6 +522,11 @@ host_lookup  Host frames with and without a lookup, back to back, mixed with
 dec_hold     Decisions kept waiting by the output for 12 cycles while software
              opens or closes their gate. A decision offered on ``o_dec`` must
              stay unchanged, every field, until it is taken
+dec_offer    Admission's ready held low from before each decision until after
+             its frame has ended, while the gate closes, the IPV changes and
+             the frame grows past MAX_SDU. Every decision must be offered while
+             ready is low, keep the outcome of its first offer until it is
+             taken, and its frame must be ended by ``o_sdu_err``
 ===========  ==================================================================
 
 The gate engine testbench (``make unit-gcl``) drives the ToD, the queue heads

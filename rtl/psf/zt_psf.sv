@@ -67,6 +67,7 @@ module zt_psf
   logic        [      LANES-1:0]              lkp_cancel;
   logic        [  NUM_SLOTS-1:0]              slot_drop;
   filter_t     [  NUM_SLOTS-1:0]              slot_flt;
+  logic                                       loading;
   logic        [  NUM_SLOTS-1:0]              target;
   logic        [  NUM_SLOTS-1:0]              target_en;
   logic        [  NUM_SLOTS-1:0][METER_W-1:0] target_meter;
@@ -526,6 +527,7 @@ module zt_psf
       .o_slot_ok     (slot_ok),
       .o_slot_sh     (slot_sh),
       .o_slot_flt    (slot_flt),
+      .o_loading     (loading),
       .o_target      (target),
       .o_target_en   (target_en),
       .o_target_meter(target_meter),
@@ -550,6 +552,7 @@ module zt_psf
       .i_target_meter(target_meter),
       .i_refresh     (refresh),
       .i_drop        (slot_drop),
+      .i_loading     (loading),
       .o_view        (view),
       .i_stage       (stage),
       .i_stage_meter (stage_meter),

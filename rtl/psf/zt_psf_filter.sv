@@ -27,7 +27,8 @@ module zt_psf_filter
     output logic    [NUM_SLOTS-1:0][SH_W-1:0] o_slot_sh,
     output filter_t [NUM_SLOTS-1:0]           o_slot_flt,
 
-    // Meter of each newly loaded slot
+    // Meter of each newly loaded slot, one cycle after its filter read
+    output logic                              o_loading,
     output logic [NUM_SLOTS-1:0]              o_target,
     output logic [NUM_SLOTS-1:0]              o_target_en,
     output logic [NUM_SLOTS-1:0][METER_W-1:0] o_target_meter,
@@ -143,6 +144,7 @@ module zt_psf_filter
   end
 
   assign wr_now = cmd_take && cmd_write_r;
+  assign o_loading = (slot_take != '0);
 
   zt_ram_sp #(
       .DEPTH(NUM_STREAMS),

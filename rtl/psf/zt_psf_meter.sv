@@ -15,6 +15,7 @@ module zt_psf_meter
     input  logic        [NUM_SLOTS-1:0][METER_W-1:0] i_target_meter,
     input  logic        [NUM_SLOTS-1:0]              i_refresh,
     input  logic        [NUM_SLOTS-1:0]              i_drop,
+    input  logic                                     i_loading,
     output meter_view_t [NUM_SLOTS-1:0]              o_view,
 
     // Staged copy of a filter write, handed to its slots at the commit
@@ -139,12 +140,30 @@ module zt_psf_meter
   logic       [METER_ROW_W-1:0]              ram_rdata;
 
   logic                                      s3_writes;
+  logic                                      s1_writes;
   logic                                      port_busy;
+  logic                                      write_hold;
+  logic                                      fwd_s1;
+  logic                                      fwd_s2;
 
   assign s3_writes = (s3_r.kind == OP_INIT) || (s3_r.kind == OP_CHARGE) || (s3_r.kind == OP_WRITE);
+  assign s1_writes = (s1_r.kind == OP_CHARGE) || (s1_r.kind == OP_WRITE);
   assign port_busy = s3_writes;
 
-  // A read of a meter waits while a write of that meter is in flight
+  // No write is issued in the cycle after another, nor in the cycle of a
+  // filter read for a slot load, whose fetch wants the port from the next
+  // cycle on. The write ports of the RAM are then never busy twice in a row,
+  // and a fetch leaves at most one cycle after it first wants to.
+  assign write_hold = s1_writes || i_loading;
+
+  // A fetch never waits for a charge of its meter in flight. The charge's
+  // row is taken in place of the RAM's when it is written while the fetch is
+  // in stage 1 or stage 2.
+  assign fwd_s1 = (s1_r.kind == OP_FETCH) && (s3_r.kind == OP_CHARGE) && (s3_r.meter == s1_r.meter);
+  assign fwd_s2 = (s2_r.kind == OP_FETCH) && (s3_r.kind == OP_CHARGE) && (s3_r.meter == s2_r.meter);
+
+  // A charge or command of a meter waits while a write of that meter is in
+  // flight
   logic [2:0]              flight_wr;
   logic [2:0][METER_W-1:0] flight_meter;
 
@@ -200,12 +219,9 @@ module zt_psf_meter
 
   // Issue pick. The fetch of a copy that is not yet loaded goes first, in the
   // order of the loads, so that a slot is ready soon after its lookup. A lane
-  // with one free place left in its charge queue comes next, so that no
-  // charge is lost, then the staged copy of a filter write. Charges follow,
-  // round robin over the lanes, then software commands, and a refresh of a
-  // loaded copy comes last. While a fetch waits for a write of its meter to
-  // pass, only reads and a charge that must not be lost are issued, so that
-  // no new write delays it.
+  // with one free place left in its charge queue comes next, then the staged
+  // copy of a filter write. Charges follow, round robin over the lanes, then
+  // software commands, and a refresh of a loaded copy comes last.
   op_t                      issue;
   logic [  LANES-1:0]       charge_take;
   logic [ COPIES-1:0]       fetch_take;
@@ -227,7 +243,7 @@ module zt_psf_meter
       charge_full[l] = charge_ok[l] && pend_r[l][DEPTH-2].valid;
     end
     for (int c = 0; c < COPIES; c++) begin
-      fetch_ok[c]  = want_now[c] && !blocked(meter_now[c], flight_wr, flight_meter);
+      fetch_ok[c]  = want_now[c];
       fetch_new[c] = fetch_ok[c] && !loaded_now[c];
     end
     cmd_ok = cmd_pend_r && !blocked(cmd_index_r, flight_wr, flight_meter);
@@ -244,12 +260,7 @@ module zt_psf_meter
     for (int c = 0; c < COPIES; c++) begin
       waiting[c] = want_now[c] && !loaded_now[c];
     end
-    head_ok = 1'b0;
-    for (int c = 0; c < COPIES; c++) begin
-      if (head == COPY_W'(c)) begin
-        head_ok = head_wants && !blocked(meter_now[c], flight_wr, flight_meter);
-      end
-    end
+    head_ok = head_wants;
   end
 
   zt_psf_loadq u_loadq (
@@ -317,13 +328,13 @@ module zt_psf_meter
         for (int c = 0; c < COPIES; c++) begin
           fetch_take[c] = (head == COPY_W'(c));
         end
-      end else if (charge_full != '0) begin
+      end else if ((charge_full != '0) && !write_hold) begin
         charge_set = charge_full;
       end else if (fetch_new[STAGE]) begin
         fetch_take[STAGE] = 1'b1;
-      end else if ((charge_ok != '0) && !head_wants) begin
+      end else if ((charge_ok != '0) && !write_hold) begin
         charge_set = charge_ok;
-      end else if (cmd_ok && !head_wants) begin
+      end else if (cmd_ok && (!cmd_write_r || !write_hold)) begin
         issue.kind  = cmd_write_r ? OP_WRITE : OP_READ;
         issue.meter = cmd_index_r;
         cmd_take    = 1'b1;
@@ -472,17 +483,29 @@ module zt_psf_meter
       end
 
       // A fetch targets the cycle after its stage 3, a charge its stage 3
-      row     = meter_row_t'(ram_rdata);
+      row     = fwd_s1 ? wr_row : meter_row_t'(ram_rdata);
       elapsed = cycle_r + ((s1_r.kind == OP_FETCH) ? STAMP_W'(3) : STAMP_W'(2)) - row.stamp;
       s2_cfg_r <= (s1_r.kind == OP_NONE) ? '0 : row.cfg;
       s2_bucket_r <= (s1_r.kind == OP_NONE) ? '0 : row.bucket;
-      s2_elapsed_r <= ((elapsed[STAMP_W-1:ELAPSED_W] != '0) || (age_r[s1_r.meter] == AGE_OLD)) ?
-                      '1 : elapsed[ELAPSED_W-1:0];
+      if (fwd_s1) begin
+        s2_elapsed_r <= ELAPSED_W'(3);
+      end else begin
+        s2_elapsed_r <= ((elapsed[STAMP_W-1:ELAPSED_W] != '0) || (age_r[s1_r.meter] == AGE_OLD)) ?
+                        '1 : elapsed[ELAPSED_W-1:0];
+      end
 
-      s3_cfg_r <= s2_cfg_r;
-      s3_bucket_r <= s2_bucket_r;
-      s3_add_c_r <= REFILL_W'(s2_elapsed_r) * REFILL_W'(s2_cfg_r.cir);
-      s3_add_e_r <= REFILL_W'(s2_elapsed_r) * REFILL_W'(s2_cfg_r.eir);
+      // The row written now is two cycles short of the fetch's target
+      if (fwd_s2) begin
+        s3_cfg_r    <= wr_row.cfg;
+        s3_bucket_r <= wr_row.bucket;
+        s3_add_c_r  <= REFILL_W'(wr_row.cfg.cir) << 1;
+        s3_add_e_r  <= REFILL_W'(wr_row.cfg.eir) << 1;
+      end else begin
+        s3_cfg_r    <= s2_cfg_r;
+        s3_bucket_r <= s2_bucket_r;
+        s3_add_c_r  <= REFILL_W'(s2_elapsed_r) * REFILL_W'(s2_cfg_r.cir);
+        s3_add_e_r  <= REFILL_W'(s2_elapsed_r) * REFILL_W'(s2_cfg_r.eir);
+      end
     end
   end
 

@@ -33,9 +33,9 @@ package zt_psf_pkg;
   localparam int AGE_W = $clog2(LANE_SLOTS);
 
   // Cycles from the lookup answer of a new stream handle until its slot
-  // holds the filter and the meter copy (interface specification, section
-  // 4.9)
-  localparam int LOAD_CYCLES = 8;
+  // holds the filter and the meter copy: the filter read, at most one cycle
+  // of wait for the meter port and the four cycles of the fetch
+  localparam int LOAD_CYCLES = 6;
   localparam int NUM_SLOTS = NUM_BPORTS * LANE_SLOTS;
 
   localparam int SLOT_W = $clog2(NUM_SLOTS);

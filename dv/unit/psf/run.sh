@@ -10,7 +10,7 @@ ROOT=$(cd "$(dirname "$0")/../../.." && pwd)
 OUT=${1:-$ROOT/build/unit/psf}
 [ $# -gt 0 ] && shift
 SEEDS=${*:-1}
-TESTS=${PSF_TESTS:-"filters meters line_rate regs sched reset idle ended runts sg_admin sg_short sdu_count sg_cover sg_ro sg_phase alternate churn runt_churn runt_late host_lookup dec_hold dec_offer"}
+TESTS=${PSF_TESTS:-"filters meters line_rate regs sched reset idle ended runts sg_admin sg_short sdu_count sg_cover sg_ro sg_phase alternate churn runt_churn runt_late host_lookup dec_hold dec_offer runt_least"}
 
 mkdir -p "$OUT"
 OUT=$(cd "$OUT" && pwd)

@@ -22,14 +22,25 @@ task automatic lookup_end_checks(string name);
 endtask
 
 // A runt of 20 bytes whose lookup is answered 16 cycles after its request,
-// so after its end, then a frame of 64 bytes at the shortest gap, whose
-// request waits in the parser for the runt's answer and whose own answer
-// also takes 16 cycles. The frame's decision comes 35 cycles after its first
-// beat, the earliest the parser and arbiter allow. The eight MAC lanes start
-// two cycles apart so that the answers stay within 16 cycles, and the
-// charges of all frames and the runts' meters share one meter. Every
-// decision must be held at most 3 cycles, and every pin cleared at the end.
+// so after its end, then a frame of 64 bytes that starts RUNT_GAP cycles
+// after the runt's last beat, whose request waits in the parser for the
+// runt's answer and whose own answer also takes 16 cycles. The frame's
+// decision comes 35 cycles after its first beat, the earliest the parser and
+// arbiter allow. The eight MAC lanes start two cycles apart so that the
+// answers stay within 16 cycles, and the charges of all frames and the runts'
+// meters share one meter. Every decision must be held at most 3 cycles, and
+// every pin cleared at the end. Case runt_late starts the frame 4 cycles
+// after the runt, and case runt_least 2 cycles after, the least gap at the
+// MAC's output.
 task automatic test_runt_late();
+  runt_late_run("runt_late", 4);
+endtask
+
+task automatic test_runt_least();
+  runt_late_run("runt_least", 2);
+endtask
+
+task automatic runt_late_run(string name, int runt_gap);
   check_counters = 1;
   reg_write(R_SG_STATES, 32'hFFFF_FFFF);
   used_sh.delete();
@@ -49,7 +60,7 @@ task automatic test_runt_late();
           int s;
           s = new_frame(ll, 20, 1'b1, LATE_SH + 6 * ll + 2 + (i % 4), 0);
           frames[s].lkp_delay = 16;
-          frames[s].gap       = 3;
+          frames[s].gap       = runt_gap - 1;
           send_frame(s);
           s = new_frame(ll, MIN_FRAME + 2 * int'($urandom_range(0, 8)), 1'b1,
                         LATE_SH + 6 * ll + (i % 2), 0);
@@ -64,7 +75,7 @@ task automatic test_runt_late();
   #1;
   while (lane_sum() != 0) @(negedge clk);
   wait_idle();
-  lookup_end_checks("runt_late");
+  lookup_end_checks(name);
 endtask
 
 // Host frames with and without a lookup (LOOKUP 1 and 0), back to back,

@@ -1416,6 +1416,7 @@ task automatic run_test(string name);
     "churn":     test_churn();
     "runt_churn": test_runt_churn();
     "runt_late": test_runt_late();
+    "runt_least": test_runt_least();
     "host_lookup": test_host_lookup();
     "dec_hold":  test_dec_hold();
     "dec_offer": test_dec_offer();
