@@ -149,7 +149,7 @@ SIM_UNIT_psf         := --timescale 1ns/1ps -Idv/unit/psf rtl/zt_pkg.sv -f rtl/c
 SIM_UNIT_SEEDS_psf   := 1 2 3 4 5 6
 SIM_UNIT_CASES_psf   := $(addprefix +test=,filters meters line_rate regs sched reset idle ended runts \
                         sg_admin sg_short sdu_count sg_cover sg_ro sg_phase alternate churn \
-                        runt_churn runt_late host_lookup dec_hold)
+                        runt_churn runt_late runt_least host_lookup dec_hold dec_offer)
 SIM_UNIT_PASS_psf    := ^tb_psf: PASS
 
 SIM_UNIT_fdb         := rtl/zt_pkg.sv -f rtl/common/common.f -f rtl/sram/sram.f -f rtl/fdb/fdb.f \
