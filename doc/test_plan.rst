@@ -906,7 +906,7 @@ so each is sampled one step late, and the depth of 3 assumes every property on
 the two steps before the one it checks.
 
 Three deliberate test bugs, each applied to a copy of the RTL, were run against
-the inductions, and each proof failed (section 4.8).
+the inductions, and each proof failed (section 4.9).
 
 The covers are listed in the following table with the step at which each is
 first reached. The covers of a full multicast round are searched under a guide
@@ -1229,7 +1229,52 @@ receives frames of 1 to about 80 beats, and decisions are held back in spells
 so that the queue fills. The run fails if fewer than 300 decisions of ended
 frames are seen or the queue fills fewer than 50 times.
 
-4.7 Open items
+4.7 Slot load of the stream filter
+----------------------------------
+
+A slot that a lookup answer loads must hold its filter and its meter copy at
+most LOAD_CYCLES (6) cycles after the answer (Zanzibar-TSN interface, section
+4.9). The harness (``zt_psf_load_fv``) wires ``zt_psf_filter`` and
+``zt_psf_meter``, with the meter's load queue, as ``zt_psf`` does, at their
+full size of nine lanes of four slots, 256 filters and 256 meters. For each slot
+it counts the cycles in which the slot is used and not ready, as
+``a_load_bound`` does in ``zt_psf``. The read data of the filter and meter RAMs,
+the buckets, rates, stamps and ages are cut, so the bound holds whatever the
+tables hold, and the proof does not check the meter arithmetic. Both units
+start with their tables cleared, because clearing them takes 256 cycles.
+
+The free inputs are masked to what the unit is given. The forwarding table
+answers at most one lookup a cycle, and a lane's answers come at least 12
+cycles apart, because a lane has one lookup out at a time and asks with the
+beat that completes byte 18 of frames that start at least 12 cycles apart. A
+table command comes only when none is pending, and a charge never comes to a
+full charge queue (``a_charge_room`` in the simulation). No decision loads a
+slot, because a decision loads one only for a stream that its lane was never
+answered. Pins, cancels, charges and commands are otherwise free. The property
+and covers are listed in the following table, with the steps at which the
+covers are first reached.
+
+==================  ====  =========================================================
+Property or cover   Step  Statement or behaviour
+==================  ====  =========================================================
+a_load_bound              A used slot is ready at most 6 cycles after the answer
+                          that loaded it, on each of the 36 slots
+c_load_longest      11    A load waits its longest, on slot 0 and on slot 35
+c_fwd_s1            6     A fetch takes the row of a charge of its meter written
+                          while the fetch is in stage 1
+c_fwd_s2            6     The same in stage 2, for the staged copy of a filter
+                          write
+==================  ====  =========================================================
+
+The proof is bounded at 12 steps from reset, past the last cover at step 11.
+A load that breaks the bound shows it 7 steps after its answer, so the proof
+covers the loads answered in the first 4 steps after reset, with up to three
+loads ahead of each in the queue, and says nothing of later loads. An induction at depth 12 failed its
+induction step from a state that no trace reaches, because the harness has no
+invariants that tie the slots, the load queue and the meter pipeline together,
+and they were not written.
+
+4.8 Open items
 --------------
 
 The following are not proven, and are listed with their reasons.
@@ -1241,6 +1286,8 @@ The following are not proven, and are listed with their reasons.
   together, with the walker's release of charges, and it is not written.
 * Only lane 0 of the stream filter is checked, with the filter's units cut
   (section 4.6).
+* The slot load bound of the stream filter is proven only to 12 steps from
+  reset, and its harness does not run in ``make formal-sim`` (section 4.7).
 * The order of frames within an egress queue (``zt_qm_adm``) is not proven.
   ``a_walk_order`` covers the order of cells within a chain handed to the
   walker only. The queue state is sized by the package constants, with no
@@ -1252,7 +1299,7 @@ The following are not proven, and are listed with their reasons.
 * A frame offered to a full decision queue of a parser lane is kept from the
   queue by the harness, so the proof says nothing about such a frame.
 
-4.8 Deliberate test bugs
+4.9 Deliberate test bugs
 ------------------------
 
 Each proof was checked against one-line faults planted by hand in a copy of the
