@@ -610,7 +610,8 @@ the charge writes in place of the RAM's. No write is issued in the cycle of a
 filter read for a slot, nor in the cycle after another write, so of the cycles
 from the return of the filter read on, only the first or the second can find
 the RAM port writing, and the fetch leaves at most one cycle after the read
-returns. It then takes 4 cycles.
+returns, also behind the fetches of earlier loads, which leave one a cycle. It
+then takes 4 cycles.
 
 A lane asks for its lookup with the beat that completes byte 18. The request
 reaches the forwarding table 10 cycles after the frame's first beat, and the

@@ -634,8 +634,10 @@ Queue of ended frames filled and drained  abc bmc3     witness       step 134  P
 on lanes 0 and 8 (zt_psf_dec_fv)                       only
 Every cover of the ended frames on lane   smtbmc       164 steps     step 161  PASS    make formal-full
 0 (zt_psf_dec_fv)                         cover
-Every harness, random resets and          simulator    200,000                 PASS    make formal-sim
-clock phases                                           cycles,
+Slot load of the stream filter within 6   smtbmc       12 steps      step 11   PASS    make formal
+cycles, full size (zt_psf_load_fv)        bmc
+Every harness but zt_psf_load_fv,        simulator    200,000                 PASS    make formal-sim
+random resets and clock phases                         cycles,
                                                        seeds 1 to 3
 ========================================  ===========  ============  ========  ======  ================
 
@@ -1266,13 +1268,15 @@ c_fwd_s2            6     The same in stage 2, for the staged copy of a filter
                           write
 ==================  ====  =========================================================
 
-The proof is bounded at 12 steps from reset, past the last cover at step 11.
-A load that breaks the bound shows it 7 steps after its answer, so the proof
+The proof is bounded at 12 steps from reset, past the last cover at step 11. A
+load that breaks the bound shows it 7 steps after its answer, so the proof
 covers the loads answered in the first 4 steps after reset, with up to three
-loads ahead of each in the queue, and says nothing of later loads. An induction at depth 12 failed its
-induction step from a state that no trace reaches, because the harness has no
-invariants that tie the slots, the load queue and the meter pipeline together,
-and they were not written.
+loads ahead of each in the queue, and says nothing of later loads. On revision
+848b10e the proof took 38 s of process time (68 s of wall time) in ``make
+formal-psf_load.proof`` and the cover task 31 s (49 s), on the shared machine.
+An induction at depth 12 failed its induction step from a state that no trace
+reaches, because the harness has no invariants that tie the slots, the load
+queue and the meter pipeline together, and they were not written.
 
 4.8 Open items
 --------------
