@@ -634,7 +634,7 @@ Queue of ended frames filled and drained  abc bmc3     witness       step 134  P
 on lanes 0 and 8 (zt_psf_dec_fv)                       only
 Every cover of the ended frames on lane   smtbmc       164 steps     step 161  PASS    make formal-full
 0 (zt_psf_dec_fv)                         cover
-Slot load of the stream filter within 6   smtbmc       12 steps      step 11   PASS    make formal
+Slot load of the stream filter within 6   smtbmc       14 steps      step 11   PASS    make formal
 cycles, full size (zt_psf_load_fv)        bmc
 Every harness but zt_psf_load_fv,        simulator    200,000                 PASS    make formal-sim
 random resets and clock phases                         cycles,
@@ -1268,12 +1268,14 @@ c_fwd_s2            6     The same in stage 2, for the staged copy of a filter
                           write
 ==================  ====  =========================================================
 
-The proof is bounded at 12 steps from reset, past the last cover at step 11. A
+The proof is bounded at 14 steps from reset, past the last cover at step 11. A
 load that breaks the bound shows it 7 steps after its answer, so the proof
-covers the loads answered in the first 4 steps after reset, with up to three
-loads ahead of each in the queue, and says nothing of later loads. On revision
-848b10e the proof took 38 s of process time (68 s of wall time) in ``make
-formal-psf_load.proof`` and the cover task 31 s (49 s), on the shared machine.
+covers the loads answered in the first 6 steps after reset, with up to five
+loads ahead of each in the queue, and says nothing of later loads. At 12 steps
+it missed the fault of section 4.9 that drops the write hold in the cycle of a
+filter read, whose trace needs 14. On revision 848b10e with the depth of 14 the
+proof took 108 s of process time (260 s of wall time) in ``make
+formal-psf_load.proof`` on the shared machine, and the cover task 31 s (49 s).
 An induction at depth 12 failed its induction step from a state that no trace
 reaches, because the harness has no invariants that tie the slots, the load
 queue and the meter pipeline together, and they were not written.
@@ -1290,8 +1292,13 @@ The following are not proven, and are listed with their reasons.
   together, with the walker's release of charges, and it is not written.
 * Only lane 0 of the stream filter is checked, with the filter's units cut
   (section 4.6).
-* The slot load bound of the stream filter is proven only to 12 steps from
+* The slot load bound of the stream filter is proven only to 14 steps from
   reset, and its harness does not run in ``make formal-sim`` (section 4.7).
+* The meter data that a fetch takes from a charge in flight is cut from the
+  slot load proof, and no unit case of the stream filter testbench fails when
+  the stage 1 forwarding is removed (cases churn, runt_churn, meters,
+  alternate and host_lookup, seed 1). Its correctness rests on reading and on
+  the cases that pass with it.
 * The order of frames within an egress queue (``zt_qm_adm``) is not proven.
   ``a_walk_order`` covers the order of cells within a chain handed to the
   walker only. The queue state is sized by the package constants, with no
@@ -1336,6 +1343,8 @@ zt_psf_dec_fv       The end of a frame decided before it is still kept   a_ended
                                                                          step
 zt_psf_dec_fv       The slot lengths are not shifted when the oldest     a_ended_len (slot 1),
                     ended frame is decided                               induction step
+zt_psf_load_fv      No write hold in the cycle of a filter read for a    a_load_bound, step 13
+                    slot load
 ==================  ===================================================  ==========================
 
 The rows of zt_qm_free_fv, zt_qm_walk_fv, zt_qm_buf_fv and zt_gcl_sel_fv that

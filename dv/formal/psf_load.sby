@@ -5,7 +5,7 @@ cover
 
 [options]
 proof: mode bmc
-proof: depth 12
+proof: depth 14
 cover: mode cover
 cover: depth 12
 
