@@ -27,7 +27,7 @@ module zt_psf_filter
     output logic    [NUM_SLOTS-1:0][SH_W-1:0] o_slot_sh,
     output filter_t [NUM_SLOTS-1:0]           o_slot_flt,
 
-    // Meter of each newly loaded slot, one cycle after its filter read
+    // Filter read of a slot load, then the meter of each newly loaded slot
     output logic                              o_loading,
     output logic [NUM_SLOTS-1:0]              o_target,
     output logic [NUM_SLOTS-1:0]              o_target_en,

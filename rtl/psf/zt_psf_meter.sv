@@ -152,8 +152,8 @@ module zt_psf_meter
 
   // No write is issued in the cycle after another, nor in the cycle of a
   // filter read for a slot load, whose fetch wants the port from the next
-  // cycle on. The write ports of the RAM are then never busy twice in a row,
-  // and a fetch leaves at most one cycle after it first wants to.
+  // cycle on. The RAM then never writes in two cycles in a row, and a fetch
+  // leaves at most one cycle after it first wants to.
   assign write_hold = s1_writes || i_loading;
 
   // A fetch never waits for a charge of its meter in flight. The charge's
