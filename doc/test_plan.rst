@@ -444,13 +444,13 @@ over the cases) reaches every line of the servo RTL. The one point not reached
 is the saturation of the time-out counter, which takes 2^32 cycles.
 
 The stream filter testbench (``make unit-psf``, seeds 1 and 2, and ``make
-sim-unit-psf``, seeds 1 to 6) drives the nine lanes with beats, lookup
-requests (two cycles after the beat that completes byte 18, one out per lane,
-as the parser asks), lookup responses (at most one a cycle, as the forwarding
-table answers) and decisions, and checks every decision,
-every ``o_sdu_err`` bit, the drop events and the six counters of each filter
-against a model of section 12 of the interface specification. Its tests are
-listed in the following table.
+sim-unit-psf``, seeds 1 to 6) drives the nine lanes with beats, lookup requests
+(two cycles after the beat that completes byte 18, one out per lane, as the
+parser asks), lookup responses (at most one a cycle, as the forwarding table
+answers) and decisions, and checks every decision at its first offer, every
+``o_sdu_err`` bit, the drop events and the six counters of each filter against
+a model of section 12 of the interface specification. Its tests are listed in
+the following table.
 
 ===========  ==================================================================
 Test         Case
