@@ -607,11 +607,11 @@ answer and returns in the next. The meter fetches go first on the meter RAM, in
 the order of their loads, and no charge is issued while one waits. A fetch
 never waits for a charge of its meter in flight, because it takes the row that
 the charge writes in place of the RAM's. No write is issued in the cycle of a
-filter read for a slot, nor in the cycle after another write, so of the cycles
-from the return of the filter read on, only the first or the second can find
-the RAM port writing, and the fetch leaves at most one cycle after the read
-returns, also behind the fetches of earlier loads, which leave one a cycle. It
-then takes 4 cycles.
+lookup answer that loads a slot, which is the cycle of the slot's filter read,
+nor in the cycle after another write, so of the cycles from the return of the
+filter read on, only the first or the second can find the RAM port writing, and
+the fetch leaves at most one cycle after the read returns, also behind the
+fetches of earlier loads, which leave one a cycle. It then takes 4 cycles.
 
 A lane asks for its lookup with the beat that completes byte 18. The request
 reaches the forwarding table 10 cycles after the frame's first beat, and the
@@ -2814,8 +2814,8 @@ order: the fetches of meter copies not yet loaded in the order of their slot
 loads, a lane with one free place left in its charge queue, the staged copy of
 a filter write with METER_EN, charges round robin over the lanes, software
 commands, and the refresh of a loaded copy. No charge is issued while a fetch
-of a copy not yet loaded waits, and no write is issued in the cycle of a filter
-read for a slot load or in the cycle after another write. The counter RAMs
+of a copy not yet loaded waits, and no write is issued in the cycle of a lookup
+answer that loads a slot or in the cycle after another write. The counter RAMs
 serve their event queues ahead of a counter read while two events or more wait.
 
 12.9 Concurrent requests

@@ -1273,7 +1273,7 @@ load that breaks the bound shows it 7 steps after its answer, so the proof
 covers the loads answered in the first 6 steps after reset, with up to five
 loads ahead of each in the queue, and says nothing of later loads. At 12 steps
 it missed the fault of section 4.9 that drops the write hold in the cycle of a
-filter read, whose trace needs 14. On revision 22c9500 the proof took 108 s of
+lookup answer, whose trace needs 14. On revision 22c9500 the proof took 108 s of
 process time (260 s of wall time) in ``make formal-psf_load.proof`` on the
 shared machine, and the cover task 31 s (49 s). An induction at depth 12 failed
 its induction step from a state that no trace reaches, because the harness has
@@ -1343,8 +1343,7 @@ zt_psf_dec_fv       The end of a frame decided before it is still kept   a_ended
                                                                          step
 zt_psf_dec_fv       The slot lengths are not shifted when the oldest     a_ended_len (slot 1),
                     ended frame is decided                               induction step
-zt_psf_load_fv      No write hold in the cycle of a filter read for a    a_load_bound, step 13
-                    slot load
+zt_psf_load_fv      No write hold in the cycle of a lookup answer        a_load_bound, step 13
 ==================  ===================================================  ==========================
 
 The rows of zt_qm_free_fv, zt_qm_walk_fv, zt_qm_buf_fv and zt_gcl_sel_fv that

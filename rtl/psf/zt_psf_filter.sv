@@ -27,7 +27,7 @@ module zt_psf_filter
     output logic    [NUM_SLOTS-1:0][SH_W-1:0] o_slot_sh,
     output filter_t [NUM_SLOTS-1:0]           o_slot_flt,
 
-    // Filter read of a slot load, then the meter of each newly loaded slot
+    // Answer that loads a slot, then the meter of each newly loaded slot
     output logic                              o_loading,
     output logic [NUM_SLOTS-1:0]              o_target,
     output logic [NUM_SLOTS-1:0]              o_target_en,
@@ -144,7 +144,6 @@ module zt_psf_filter
   end
 
   assign wr_now = cmd_take && cmd_write_r;
-  assign o_loading = (slot_take != '0);
 
   zt_ram_sp #(
       .DEPTH(NUM_STREAMS),
@@ -311,6 +310,11 @@ module zt_psf_filter
       end
     end
   end
+
+  // Taken from the answers that name a new stream, ahead of the slot pick,
+  // so that neither the victim search nor a decision lies on the meter's
+  // issue path. Every such answer reads the filter in its own cycle.
+  assign o_loading = (lkp_new != '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -151,8 +151,8 @@ module zt_psf_meter
   assign port_busy = s3_writes;
 
   // No write is issued in the cycle after another, nor in the cycle of a
-  // filter read for a slot load, whose fetch wants the port from the next
-  // cycle on. The RAM then never writes in two cycles in a row, and a fetch
+  // lookup answer that loads a slot, whose fetch wants the port from the
+  // next cycle on. The RAM then never writes in two cycles in a row, and a fetch
   // leaves at most one cycle after it first wants to.
   assign write_hold = s1_writes || i_loading;
 
