@@ -1273,9 +1273,9 @@ load that breaks the bound shows it 7 steps after its answer, so the proof
 covers the loads answered in the first 6 steps after reset, with up to five
 loads ahead of each in the queue, and says nothing of later loads. At 12 steps
 it missed the fault of section 4.9 that drops the write hold in the cycle of a
-lookup answer, whose trace needs 14. On revision 22c9500 the proof took 108 s of
-process time (260 s of wall time) in ``make formal-psf_load.proof`` on the
-shared machine, and the cover task 31 s (49 s). An induction at depth 12 failed
+lookup answer, whose trace needs 14. On revision dc03ebd the proof took 100 s of
+process time (299 s of wall time) in ``make formal-psf_load.proof`` on the
+shared machine, and the cover task 29 s (83 s). An induction at depth 12 failed
 its induction step from a state that no trace reaches, because the harness has
 no invariants that tie the slots, the load queue and the meter pipeline
 together, and they were not written.
