@@ -2428,16 +2428,17 @@ The decision passes through ``zt_psf`` without a register in its path, so the
 unit adds no cycle to any frame's latency. Only its outcome is registered, to
 hold it while ``zt_qm`` is busy. Each ingress lane has four slots, each with a
 filter and a copy of its meter. When the lookup answer of a lane carries a
-stream handle that none of the lane's slots holds, the unpinned slot looked
-up least recently (section 4.9) reads that filter in the cycle of the answer
-and fetches the filter's meter in the next, so that at the decision the
-outcome is formed from flops alone. A slot loaded for a frame that ends as a
-runt is given up at its last beat, and an answer for a runt that has already
-ended loads nothing. The decision uses the slot of its lane that holds its
-stream handle. A lookup that returns a stream handle that a slot of the lane
-already holds keeps that slot and fetches only the meter copy again, which
-replaces the copy when it returns. A meter copy is kept up to date every
-cycle by the rule of section 12.5 and by the charges written to its meter.
+stream handle that none of the lane's slots holds, the unpinned slot looked up
+least recently (section 4.9) reads that filter in the cycle of the answer and
+fetches the filter's meter in the next cycle or the one after, so that at the
+decision the outcome is formed from flops alone. A slot loaded for a frame
+that ends as a runt is given up at its last beat, and an answer for a runt
+that has already ended loads nothing. The decision uses the slot of its lane
+that holds its stream handle. A lookup that returns a stream handle that a
+slot of the lane already holds keeps that slot and fetches only the meter copy
+again, which replaces the copy when it returns. A meter copy is kept up to
+date every cycle by the rule of section 12.5 and by the charges written to its
+meter.
 
 A software write of a filter is committed to the RAM and to every slot that
 holds the filter in one cycle. A write with METER_EN set first fetches a copy
