@@ -534,24 +534,30 @@ module tb_psf;
       // The outcome is formed at the first offer, and the take only ends it
       if (dec_in.valid && dec_in_ready) dec_taken = 1'b1;
       if (first_offer) begin
-        int     s;
-        m_out_t r;
-        m_out_t r_old;
-        bit     ok;
-        int     len;
+        int        s;
+        m_out_t    r;
+        m_out_t    r_old;
+        m_filter_t used_f;
+        bit        ok;
+        int        len;
         s = cur_dec_serial;
         len = frames[s].bytes;
         r = model_decide(dec_in, len, m_flt[dec_in.sh], use_sched_gates ? sched_gates() : m_gates);
         ok = (dec_out.drop == r.drop) && (int'(dec_out.tc) == r.tc);
         // During a filter write either filter is allowed. When both give this
-        // outcome, the filter that the slot holds decides what is counted.
+        // outcome, the filter that the slot holds decides what is counted and
+        // which maximum SDU the frame's end is checked against.
+        used_f = m_flt[dec_in.sh];
         if (m_flt_busy[dec_in.sh]) begin
           r_old = model_decide(dec_in, len, m_flt_old[dec_in.sh],
                                use_sched_gates ? sched_gates() : m_gates);
           if ((dec_out.drop == r_old.drop) && (int'(dec_out.tc) == r_old.tc) &&
-              (!ok || (u_dut.match == r_old.match && u_dut.match != r.match))) begin
-            r  = r_old;
-            ok = 1;
+              (!ok || (u_dut.match == r_old.match && u_dut.match != r.match) ||
+               ((int'(u_dut.flt.max_sdu) == m_flt_old[dec_in.sh].max_sdu) &&
+                (int'(u_dut.flt.max_sdu) != m_flt[dec_in.sh].max_sdu)))) begin
+            r      = r_old;
+            ok     = 1;
+            used_f = m_flt_old[dec_in.sh];
           end
         end
         if (!ok) begin
@@ -595,7 +601,7 @@ module tb_psf;
         end
         frames[s].decided = 1;
         frames[s].passed  = r.pass;
-        frames[s].flt     = m_flt[dec_in.sh];
+        frames[s].flt     = used_f;
         frames[s].yellow  = r.yellow;
         if (r.match) begin
           m_cnt[dec_in.sh][0]++;
@@ -603,7 +609,7 @@ module tb_psf;
           else if (r.gate_open) m_cnt[dec_in.sh][1]++;
           else m_cnt[dec_in.sh][2]++;
           // A frame dropped at the gate or the meter has passed a set maximum SDU
-          if (!r.sdu_fail && !r.pass && m_flt[dec_in.sh].max_sdu != 0) m_cnt[dec_in.sh][3]++;
+          if (!r.sdu_fail && !r.pass && used_f.max_sdu != 0) m_cnt[dec_in.sh][3]++;
           if (r.red) m_cnt[dec_in.sh][5]++;
           if (r.drop == DROP_SGATE) m_evt_sgate[frames[s].lane]++;
           if (r.drop == DROP_METER) m_evt_meter[frames[s].lane]++;
@@ -618,7 +624,7 @@ module tb_psf;
           red_now[frames[s].flt.meter]    = 1;
         end
         if (r.pass && frames[s].ended) begin
-          if (m_flt[dec_in.sh].max_sdu != 0) m_cnt[dec_in.sh][3]++;
+          if (used_f.max_sdu != 0) m_cnt[dec_in.sh][3]++;
           if (frames[s].flt.meter_en) begin
             m_charges.push_back('{at: cycle + CHARGE_LAG, meter: frames[s].flt.meter,
                                 yellow: r.yellow, len: frames[s].len});
