@@ -597,35 +597,42 @@ it, up to eight left in the current round and eight in the next. Behind them,
 the arbiter's output and skid registers hold at most two decisions. Admission
 takes one decision every three cycles (section 4.6).
 
-The stream filters hold a decision only while the slot of its stream handle
-is loading (section 12.1). A lookup answer that names a stream none of the
-lane's four slots holds loads a slot, whose filter and meter copy are ready at
-most 8 cycles (LOAD_CYCLES) after the answer. The forwarding table answers at
-most one lookup a cycle, and the filter read of a lookup goes ahead of every
-other access of the filter RAM after INIT_DONE, so it is taken in the cycle of
-the answer and returns in the next. The meter fetches go first on the meter RAM, in the order
-of their loads. While a fetch waits for a write of its meter in flight, no
-charge or software command is issued, so the writes ahead of it have left
-within 3 cycles and the fetch leaves at most 3 cycles after the filter read
-returns. It then takes 4 cycles. The one exception is the charge of a lane
-whose charge queue has a single place left, which goes ahead of a waiting
-fetch so that no charge is lost.
+The stream filters hold a decision only while the slot of its stream handle is
+loading (section 12.1). A lookup answer that names a stream none of the lane's
+four slots holds loads a slot, whose filter and meter copy are ready at most 6
+cycles (LOAD_CYCLES) after the answer. The forwarding table answers at most one
+lookup a cycle, and the filter read of a lookup goes ahead of every other
+access of the filter RAM after INIT_DONE, so it is taken in the cycle of the
+answer and returns in the next. The meter fetches go first on the meter RAM, in
+the order of their loads, and no charge is issued while one waits. A fetch
+never waits for a charge of its meter in flight, because it takes the row that
+the charge writes in place of the RAM's. No write is issued in the cycle of a
+lookup answer that loads a slot, which is the cycle of the slot's filter read,
+nor in the cycle after another write, so of the cycles from the return of the
+filter read on, only the first or the second can find the RAM port writing, and
+the fetch leaves at most one cycle after the read returns, also behind the
+fetches of earlier loads, which leave one a cycle. It then takes 4 cycles.
 
 A lane asks for its lookup with the beat that completes byte 18. The request
 reaches the forwarding table 10 cycles after the frame's first beat, and the
 answer comes within 16 cycles (section 7.9), 26 cycles after the first beat. A
-lane has one lookup out at a time, so a request that comes while the answer
-of the frame before is still due waits for it. Only a runt can end before its
+lane has one lookup out at a time, so a request that comes while the answer of
+the frame before is still due waits for it. Only a runt can end before its
 answer. A runt that is looked up has at least 19 bytes and ends at least 9
-cycles after its first beat, and the next frame starts at least 4 cycles
-later, after the idle beat, preamble and SFD of the 35-cycle spacing above.
-That frame's request is due at least 23 cycles after the runt's first beat,
+cycles after its first beat. The next frame's first beat comes at least 2
+cycles after the runt's last beat at the MAC's output (``a_frame_gap`` in
+``zt_mac_rx_core``). The framer writes the two beats into the receive FIFO at
+least three receive cycles apart (a beat with ``rx_dv`` low, two preamble bytes
+and the SFD). The FIFO's read side takes one beat a cycle as soon as it sees
+it, and with both clocks within 100 ppm it falls one cycle behind the writes at
+most once in 5,000 beats. A frame has at most 1,024 beats, so either the last
+beat or the first beat after it can lose that cycle, but not both. The next
+frame's request is then due at least 21 cycles after the runt's first beat,
 while the runt's answer comes at most 26 cycles after it and lets the request
-leave in the next cycle. A request therefore waits at most 4 cycles, and every
-answer comes at most 30 cycles after its frame's first beat. A decision
-reaches the stream filters at least 35 cycles after its first beat, so it is
-held at most 30 + 8 − 35 = 3 cycles, and not at all when its request did not
-wait.
+leave in the next cycle. A request therefore waits at most 6 cycles, and every
+answer comes at most 32 cycles after its frame's first beat. A decision reaches
+the stream filters at least 35 cycles after its first beat, so it is held at
+most 32 + 6 − 35 = 3 cycles, and not at all when its request did not wait.
 
 A runt takes no decision, so once it has ended its lookup, slot load and pin
 cost later frames nothing. The stream filters take the parser's lookup
@@ -676,7 +683,8 @@ The wait of a frame that has ended before its decision, from its last beat
 until its decision reaches the stream filter and the ingress writer, is given
 in the following table. A decision point comes at or before its frame's last
 beat, so the parser's wait also counts from the last beat. The stream filter
-sees the decision in its cycle of admission.
+decides the frame when it first offers the decision to admission, at the
+latest in the cycle of admission.
 
 =========================================================  ======
 Step after the last beat                                   Cycles
@@ -712,13 +720,14 @@ Queue                             Depth  Worst case                           As
 ================================  =====  ===================================  ==================
 Ended frames, per lane            4      Three frames, table above            ``a_ended_bound``
 Meter charges, per lane           4      A lane with one place left is        ``a_charge_room``,
-                                         served first, each charge within     ``a_charge_bound``
-                                         40 cycles (section 12.5)
+                                         served first among the charges,      ``a_charge_bound``
+                                         each charge within 40 cycles
+                                         (section 12.5)
 Counter decision events           8      Three, at one decision every three   ``a_cnt_depth``
                                          cycles
 Counter end events, per lane      4      Served round robin, ahead of a       ``a_queue_room``
                                          counter read while two wait
-Slot load                         none   8 cycles from the lookup answer      ``a_load_bound``
+Slot load                         none   6 cycles from the lookup answer      ``a_load_bound``
 ================================  =====  ===================================  ==================
 
 The bound of 3 cycles holds while every decision finds its slot. A lane's four
@@ -737,7 +746,7 @@ When an answer comes, at most three older frames of its lane are looked up
 and undecided, and a runt's pin has gone with its end, so one of the four
 slots is unpinned and the answer loads it. A lookup that found every slot
 pinned all the same would load nothing and wait for nothing, and its decision
-would then load its own slot and be held up to 8 cycles (``a_slot_free``
+would then load its own slot and be held up to 6 cycles (``a_slot_free``
 checks that no lookup finds every slot pinned, and ``a_stall_bound`` bounds
 any hold).
 
@@ -765,22 +774,25 @@ Case ``alternate`` sends 60 frames on each of three lanes, alternating two
 metered streams, with each decision after the lookup of the frame behind it,
 while software rewrites both filters and both meters. Case ``churn`` sends 48
 frames of 64 bytes at the line rate of every lane (back to back on the host
-lane), each on the next of four metered streams of its lane, with each
-decision 76 to 88 cycles after byte 64, while software rewrites the gate,
-MAX_SDU, METER_EN and METER of filters in use and the meters in use. Case
-``runt_churn`` sends on every lane eight frames of 64 bytes, each followed by
-runts of four other streams, all on one meter. Case ``runt_late`` sends on
-each MAC lane ten runts of 20 bytes, each answered 16 cycles after its
-request and followed at the least gap by a frame whose request waits for that
-answer and is answered 16 cycles later, with its decision 35 cycles after its
-first beat, and checks that no decision is held more than 3 cycles. Case
-``host_lookup`` mixes host frames with and without a lookup, back to back,
-with runts and frames on the MAC lanes. Both check that every pin is cleared
-once the lanes are idle. On seeds 1 to 6 in the simulator the decisions of
-``ended``, ``alternate``, ``churn``, ``runt_churn`` and ``host_lookup`` took
-no held cycle, and those of ``runt_late`` were held at most 3 cycles. The same
-testbench checks ``a_load_bound`` in every case, which held with the bound of
-8 cycles on the 20 cases and six seeds.
+lane), each on the next of four metered streams of its lane, with each decision
+76 to 88 cycles after byte 64, while software rewrites the gate, MAX_SDU,
+METER_EN and METER of filters in use and the meters in use. Case ``runt_churn``
+sends on every lane eight frames of 64 bytes, each followed by runts of four
+other streams, all on one meter. Case ``runt_late`` sends on each MAC lane ten
+runts of 20 bytes, each answered 16 cycles after its request and followed, 4
+cycles after its last beat, by a frame whose request waits for that answer and
+is answered 16 cycles later, with its decision 35 cycles after its first beat,
+and checks that no decision is held more than 3 cycles. Case ``runt_least``
+does the same with the frame's first beat 2 cycles after the runt's last beat,
+the least gap at the MAC's output. Case ``host_lookup`` mixes host frames with
+and without a lookup, back to back, with runts and frames on the MAC lanes.
+These three check that every pin is cleared once the lanes are idle. On seeds 1
+to 6 in the simulator the decisions of ``alternate``, ``churn``, ``runt_churn``
+and ``host_lookup`` took no held cycle, and those of ``runt_late`` and
+``runt_least`` were held at most 1 and 3 cycles. The same testbench checks
+``a_load_bound`` in every case, which held with the bound of 6 cycles on the 23
+cases and six seeds. Before a meter fetch took the row of a charge in flight,
+``runt_least`` held a decision 5 cycles on seed 1.
 
 5 Time base and transparent clock
 =================================
@@ -2453,26 +2465,28 @@ filters indexed by the stream handle, 32 stream gates that share one schedule of
 decision. A frame without a stream handle, or whose decision already carries a
 drop cause, passes unchanged.
 
-The decision passes through ``zt_psf`` without a register, so the unit adds no
-cycle to any frame's latency. Each ingress lane has four slots, each with a
+The decision passes through ``zt_psf`` without a register in its path, so the
+unit adds no cycle to any frame's latency. Only its outcome is registered, to
+hold it while ``zt_qm`` is busy. Each ingress lane has four slots, each with a
 filter and a copy of its meter. When the lookup answer of a lane carries a
-stream handle that none of the lane's slots holds, the unpinned slot looked
-up least recently (section 4.9) reads that filter in the cycle of the answer
-and fetches the filter's meter in the next, so that at the decision the
-outcome is formed from flops alone. A slot loaded for a frame that ends as a
-runt is given up at its last beat, and an answer for a runt that has already
-ended loads nothing. The decision uses the slot of its lane that holds its
-stream handle. A lookup that returns a stream handle that a slot of the lane
-already holds keeps that slot and fetches only the meter copy again, which
-replaces the copy when it returns. A meter copy is kept up to date every
-cycle by the rule of section 12.5 and by the charges written to its meter.
+stream handle that none of the lane's slots holds, the unpinned slot looked up
+least recently (section 4.9) reads that filter in the cycle of the answer and
+fetches the filter's meter in the next cycle or the one after, so that at the
+decision the outcome is formed from flops alone. A slot loaded for a frame
+that ends as a runt is given up at its last beat, and an answer for a runt
+that has already ended loads nothing. The decision uses the slot of its lane
+that holds its stream handle. A lookup that returns a stream handle that a
+slot of the lane already holds keeps that slot and fetches only the meter copy
+again, which replaces the copy when it returns. A meter copy is kept up to
+date every cycle by the rule of section 12.5 and by the charges written to its
+meter.
 
 A software write of a filter is committed to the RAM and to every slot that
 holds the filter in one cycle. A write with METER_EN set first fetches a copy
 of its meter, which the commit gives to those slots, so no slot is reloaded.
 A meter write is copied into every slot that holds the meter in the cycle of
 the RAM write. A decision whose lane has no slot ready with its stream handle
-is held until the slot is ready, at most 8 cycles after the lookup answer
+is held until the slot is ready, at most 6 cycles after the lookup answer
 that loaded it, and section 4.9 gives the cases in which that can happen.
 
 12.2 Ports
@@ -2501,24 +2515,44 @@ o_irq           out    logic              Interrupt, level
 o_evt           out    port_evt_t [9]     drop_sgate, drop_meter, drop_sdu per ingress port
 ==============  =====  =================  ===============================================
 
-A decision is taken in the cycle in which ``i_dec.valid``, ``i_dec_ready`` and
-``o_dec_ready`` are all high. Every check of this section uses the state of that
-cycle. ``o_dec`` is ``i_dec`` with ``drop`` and ``tc`` possibly changed.
-``o_dec.valid`` and ``o_dec_ready`` are held low while the decision waits for
-its slot, before INIT_DONE, or while the counter queue is full. ``o_dec.valid``
-is also held low while ``i_dec_ready`` is low, so a decision is offered to
-``zt_qm`` only in the cycle in which it is taken. The gate state, meter color
-and frame length of that cycle decide the frame, and they can change while
-``zt_qm`` is busy. A decision
-whose stream handle is loaded in a slot of its lane is held only for the
-counter queue, which does not fill while decisions come at most one every
-three cycles (section 4.9). The unit relies on the lookup answers of
-``i_lkp_rsp``, at most one a cycle, and on each decision with a stream handle
-following a lookup answer of its lane with that handle, as the parser
-guarantees. A request on ``i_lkp_req`` is taken as asked by the frame of the
-lane's beat two cycles before it, which is the parser's timing, and the next
-answer of the lane belongs to that frame. A decision with a handle its lane was never answered is held
-for a load of its own.
+A decision is offered to ``zt_qm`` (``o_dec.valid`` high) from the first cycle
+in which ``i_dec.valid`` is high and the decision does not wait, whatever
+``i_dec_ready`` is. It is taken in the cycle in which ``o_dec.valid`` and
+``i_dec_ready`` are both high, and ``o_dec_ready`` is high in exactly that
+cycle, so the arbiter holds ``i_dec`` until the take. Once offered,
+``o_dec.valid`` stays high and ``o_dec`` stays unchanged until the take. A
+decision waits, with ``o_dec.valid`` low, while the slot of its stream is
+loading, before INIT_DONE, or while the counter queue is full. A decision
+whose stream handle is loaded in a slot of its lane waits only for the counter
+queue, which does not fill while ``zt_qm`` takes decisions at most one every
+three cycles (section 4.9).
+
+The cycle of the first offer is the decision cycle. The checks of this section
+use the state at the start of that cycle, as the following table gives, and
+the counters, events, BLOCKED and MARK_RED bits and the meter charge of the
+decision follow from it. The take changes none of them, so a gate change, a
+charge or a meter write between the offer and the take does not alter the
+outcome.
+
+====================================  ============================================
+Input of the outcome                  Value used
+====================================  ============================================
+Gate state                            SG_OPER_STATES of the decision cycle
+Meter color                           C(t) and E(t) of section 12.5, with t the
+                                      decision cycle, and MARK_RED
+Length for the maximum SDU check      Whole length when the last beat came before
+                                      the decision cycle, otherwise the bytes
+                                      received before it
+BLOCKED and SG_IPV                    Values of the decision cycle
+====================================  ============================================
+
+``o_dec`` is ``i_dec`` with ``drop`` and ``tc`` possibly changed. The unit
+relies on the lookup answers of ``i_lkp_rsp``, at most one a cycle, and on each
+decision with a stream handle following a lookup answer of its lane with that
+handle, as the parser guarantees. A request on ``i_lkp_req`` is taken as asked
+by the frame of the lane's beat two cycles before it, which is the parser's
+timing, and the next answer of the lane belongs to that frame. A decision with a
+handle its lane was never answered waits for a load of its own.
 
 ``o_sdu_err[p]`` is high in the cycle of the last beat of a frame on lane p that
 passed its decision and whose length, FCS included, exceeds the maximum SDU of
@@ -2672,15 +2706,15 @@ frame length, or 0):
 - o = max(0, s − CBS') when CF is set, else 0
 - E(t+1) = min(EBS', E − L_E + EIR + o)
 
-A decision in cycle t colors the frame green when C(t) ≥ 4096 (one byte), else
-yellow when E(t) ≥ 4096, else red. When the meter's MARK_RED bit is set every
+A decision whose decision cycle (section 12.2) is t colors the frame green when
+C(t) ≥ 4096 (one byte), else yellow when E(t) ≥ 4096, else red. When the meter's MARK_RED bit is set every
 frame is red. A red frame with MARK_RED_EN set sets MARK_RED. The decision takes
 no tokens, because the length of a frame being received is not yet known.
 
 A frame that passes its decision green is charged its length in bytes, FCS
 included, to C, and one that passes yellow to E. Red and dropped frames are not
 charged. The charge is known at T, the later of the cycle of the frame's last
-beat and the cycle of its decision. It is written in cycle T + 4 when no other
+beat and its decision cycle, whenever admission takes the decision. It is written in cycle T + 4 when no other
 meter operation competes, and never later than T + 40. A decision in the cycle
 of the write does not see the charge, and a decision in the cycle after does.
 Writing a meter sets C to CBS' and E to EBS', seen by decisions from the cycle
@@ -2813,18 +2847,18 @@ Counters, B     256 × 64   One read and one write at the end                   
 Gate lists      128 × 62   One read per list entry, not per frame                0.33
 ==============  =========  ====================================================  =====
 
-Software commands take the spare cycles. A meter or counter operation on an
-entry that is being written waits for the write, so no update is lost. The
-filter RAM serves the slot load of a lookup answer ahead of software commands
-and of other slot reads. The meter RAM serves, in order: the fetches of meter
-copies not yet loaded in the order of their slot loads, a lane with one free
-place left in its charge queue, the staged copy of a filter write with
-METER_EN, charges round robin over the lanes, software commands, and the
-refresh of a loaded copy. While a fetch waits for a write of its meter, no
-charge other than that of a lane with one place left and no software command
-is issued. The
-counter RAMs serve their event queues ahead of a counter read while two
-events or more wait.
+Software commands take the spare cycles. A charge, a software command or a
+counter operation on an entry that is being written waits for the write, so no
+update is lost, while a meter fetch takes the row of a charge being written in
+place of the RAM's. The filter RAM serves the slot load of a lookup answer
+ahead of software commands and of other slot reads. The meter RAM serves, in
+order: the fetches of meter copies not yet loaded in the order of their slot
+loads, a lane with one free place left in its charge queue, the staged copy of
+a filter write with METER_EN, charges round robin over the lanes, software
+commands, and the refresh of a loaded copy. No charge is issued while a fetch
+of a copy not yet loaded waits, and no write is issued in the cycle of a lookup
+answer that loads a slot or in the cycle after another write. The counter RAMs
+serve their event queues ahead of a counter read while two events or more wait.
 
 12.9 Concurrent requests
 ------------------------

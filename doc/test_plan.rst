@@ -476,13 +476,13 @@ over the cases) reaches every line of the servo RTL. The one point not reached
 is the saturation of the time-out counter, which takes 2^32 cycles.
 
 The stream filter testbench (``make unit-psf``, seeds 1 and 2, and ``make
-sim-unit-psf``, seeds 1 to 6) drives the nine lanes with beats, lookup
-requests (two cycles after the beat that completes byte 18, one out per lane,
-as the parser asks), lookup responses (at most one a cycle, as the forwarding
-table answers) and decisions, and checks every decision,
-every ``o_sdu_err`` bit, the drop events and the six counters of each filter
-against a model of section 12 of the interface specification. Its tests are
-listed in the following table.
+sim-unit-psf``, seeds 1 to 6) drives the nine lanes with beats, lookup requests
+(two cycles after the beat that completes byte 18, one out per lane, as the
+parser asks), lookup responses (at most one a cycle, as the forwarding table
+answers) and decisions, and checks every decision at its first offer, every
+``o_sdu_err`` bit, the drop events and the six counters of each filter against
+a model of section 12 of the interface specification. Its tests are listed in
+the following table.
 
 ===========  ==================================================================
 Test         Case
@@ -539,10 +539,14 @@ runt_churn   Frames of 64 bytes on every lane, each followed by runts of four
              other streams, all on one meter. No decision may be held and
              every charge must be written within its bound
 runt_late    Runts of 20 bytes answered 16 cycles after their requests, each
-             followed at the least gap by a frame whose request waits for that
-             answer and whose own answer takes 16 cycles, with its decision 35
-             cycles after its first beat, on the eight MAC lanes. No decision
-             may be held more than 3 cycles, and no pin may be left at the end
+             followed 4 cycles after its last beat by a frame whose request
+             waits for that answer and whose own answer takes 16 cycles, with
+             its decision 35 cycles after its first beat, on the eight MAC
+             lanes. No decision may be held more than 3 cycles, and no pin may
+             be left at the end
+runt_least   As runt_late, with the frame's first beat 2 cycles after the
+             runt's last beat, the least gap at the MAC's output. No decision
+             may be held more than 3 cycles
 host_lookup  Host frames with and without a lookup, back to back, mixed with
              runts and frames on the MAC lanes and answers up to 14 cycles
              after their requests. No decision may be held more than 3
@@ -550,6 +554,11 @@ host_lookup  Host frames with and without a lookup, back to back, mixed with
 dec_hold     Decisions kept waiting by the output for 12 cycles while software
              opens or closes their gate. A decision offered on ``o_dec`` must
              stay unchanged, every field, until it is taken
+dec_offer    Admission's ready held low from before each decision until after
+             its frame has ended, while the gate closes, the IPV changes and
+             the frame grows past MAX_SDU. Every decision must be offered while
+             ready is low, keep the outcome of its first offer until it is
+             taken, and its frame must be ended by ``o_sdu_err``
 ===========  ==================================================================
 
 The two-step table testbench (``make unit-ts`` and ``make sim-unit-ts``, seeds
@@ -685,8 +694,10 @@ Queue of ended frames filled and drained  abc bmc3     witness       step 134  P
 on lanes 0 and 8 (zt_psf_dec_fv)                       only
 Every cover of the ended frames on lane   smtbmc       164 steps     step 161  PASS    make formal-full
 0 (zt_psf_dec_fv)                         cover
-Every harness, random resets and          simulator    200,000                 PASS    make formal-sim
-clock phases                                           cycles,
+Slot load of the stream filter within 6   smtbmc       14 steps      step 11   PASS    make formal
+cycles, full size (zt_psf_load_fv)        bmc
+Every harness but zt_psf_load_fv,        simulator    200,000                 PASS    make formal-sim
+random resets and clock phases                         cycles,
                                                        seeds 1 to 3
 ========================================  ===========  ============  ========  ======  ================
 
@@ -957,7 +968,7 @@ so each is sampled one step late, and the depth of 3 assumes every property on
 the two steps before the one it checks.
 
 Three deliberate test bugs, each applied to a copy of the RTL, were run against
-the inductions, and each proof failed (section 4.8).
+the inductions, and each proof failed (section 4.9).
 
 The covers are listed in the following table with the step at which each is
 first reached. The covers of a full multicast round are searched under a guide
@@ -1280,7 +1291,56 @@ receives frames of 1 to about 80 beats, and decisions are held back in spells
 so that the queue fills. The run fails if fewer than 300 decisions of ended
 frames are seen or the queue fills fewer than 50 times.
 
-4.7 Open items
+4.7 Slot load of the stream filter
+----------------------------------
+
+A slot that a lookup answer loads must hold its filter and its meter copy at
+most LOAD_CYCLES (6) cycles after the answer (Zanzibar-TSN interface, section
+4.9). The harness (``zt_psf_load_fv``) wires ``zt_psf_filter`` and
+``zt_psf_meter``, with the meter's load queue, as ``zt_psf`` does, at their
+full size of nine lanes of four slots, 256 filters and 256 meters. For each slot
+it counts the cycles in which the slot is used and not ready, as
+``a_load_bound`` does in ``zt_psf``. The read data of the filter and meter RAMs,
+the buckets, rates, stamps and ages are cut, so the bound holds whatever the
+tables hold, and the proof does not check the meter arithmetic. Both units
+start with their tables cleared, because clearing them takes 256 cycles.
+
+The free inputs are masked to what the unit is given. The forwarding table
+answers at most one lookup a cycle, and a lane's answers come at least 12
+cycles apart, because a lane has one lookup out at a time and asks with the
+beat that completes byte 18 of frames that start at least 12 cycles apart. A
+table command comes only when none is pending, and a charge never comes to a
+full charge queue (``a_charge_room`` in the simulation). No decision loads a
+slot, because a decision loads one only for a stream that its lane was never
+answered. Pins, cancels, charges and commands are otherwise free. The property
+and covers are listed in the following table, with the steps at which the
+covers are first reached.
+
+==================  ====  =========================================================
+Property or cover   Step  Statement or behaviour
+==================  ====  =========================================================
+a_load_bound              A used slot is ready at most 6 cycles after the answer
+                          that loaded it, on each of the 36 slots
+c_load_longest      11    A load waits its longest, on slot 0 and on slot 35
+c_fwd_s1            6     A fetch takes the row of a charge of its meter written
+                          while the fetch is in stage 1
+c_fwd_s2            6     The same in stage 2, for the staged copy of a filter
+                          write
+==================  ====  =========================================================
+
+The proof is bounded at 14 steps from reset, past the last cover at step 11. A
+load that breaks the bound shows it 7 steps after its answer, so the proof
+covers the loads answered in the first 6 steps after reset, with up to five
+loads ahead of each in the queue, and says nothing of later loads. At 12 steps
+it missed the fault of section 4.9 that drops the write hold in the cycle of a
+lookup answer, whose trace needs 14. On revision dc03ebd the proof took 100 s of
+process time (299 s of wall time) in ``make formal-psf_load.proof`` on the
+shared machine, and the cover task 29 s (83 s). An induction at depth 12 failed
+its induction step from a state that no trace reaches, because the harness has
+no invariants that tie the slots, the load queue and the meter pipeline
+together, and they were not written.
+
+4.8 Open items
 --------------
 
 The following are not proven, and are listed with their reasons.
@@ -1292,6 +1352,13 @@ The following are not proven, and are listed with their reasons.
   together, with the walker's release of charges, and it is not written.
 * Only lane 0 of the stream filter is checked, with the filter's units cut
   (section 4.6).
+* The slot load bound of the stream filter is proven only to 14 steps from
+  reset, and its harness does not run in ``make formal-sim`` (section 4.7).
+* The meter data that a fetch takes from a charge in flight is cut from the
+  slot load proof, and no unit case of the stream filter testbench fails when
+  the stage 1 forwarding is removed (cases churn, runt_churn, meters,
+  alternate and host_lookup, seed 1). Its correctness rests on reading and on
+  the cases that pass with it.
 * The order of frames within an egress queue (``zt_qm_adm``) is not proven.
   ``a_walk_order`` covers the order of cells within a chain handed to the
   walker only. The queue state is sized by the package constants, with no
@@ -1303,7 +1370,7 @@ The following are not proven, and are listed with their reasons.
 * A frame offered to a full decision queue of a parser lane is kept from the
   queue by the harness, so the proof says nothing about such a frame.
 
-4.8 Deliberate test bugs
+4.9 Deliberate test bugs
 ------------------------
 
 Each proof was checked against one-line faults planted by hand in a copy of the
@@ -1336,6 +1403,7 @@ zt_psf_dec_fv       The end of a frame decided before it is still kept   a_ended
                                                                          step
 zt_psf_dec_fv       The slot lengths are not shifted when the oldest     a_ended_len (slot 1),
                     ended frame is decided                               induction step
+zt_psf_load_fv      No write hold in the cycle of a lookup answer        a_load_bound, step 13
 ==================  ===================================================  ==========================
 
 The rows of zt_qm_free_fv, zt_qm_walk_fv, zt_qm_buf_fv and zt_gcl_sel_fv that
