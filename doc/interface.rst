@@ -597,6 +597,26 @@ it, up to eight left in the current round and eight in the next. Behind them,
 the arbiter's output and skid registers hold at most two decisions. Admission
 takes one decision every three cycles (section 4.6).
 
+A lane offers its decision from its output register and holds it until its
+taken pulse, which the arbiter registers and sends in the cycle after the
+take. The arbiter takes the decision into its output register in the cycle of
+the take, as it would with a ready in the same cycle, and leaves the lane out
+of the pick while the pulse is high. The lane pops on the pulse and can offer
+its next decision in the cycle after it, so one lane is taken at most once in
+two cycles, while the arbiter still takes one decision a cycle from different
+lanes. No decision that the arbiter can take when it is offered waits longer
+because of the pulse. A decision queued behind an older one of its own lane is
+offered two cycles after that one's take, a cycle later than with a ready in
+the same cycle, which changes none of the bounds of this section or of
+section 4.6, for two reasons:
+
+* The older decision's lane was served in the current round, so the decision
+  behind it is taken in the next round with either handshake, and at most 16
+  decisions of other lanes are taken between its offer and its take.
+* Admission takes a decision at most every three cycles, so a decision that
+  reaches the arbiter's output register two cycles after the one before it is
+  there before admission can take it.
+
 The stream filters hold a decision only while the slot of its stream handle
 is loading (section 12.1). A lookup answer that names a stream none of the
 lane's four slots holds loads a slot, whose filter and meter copy are ready at
@@ -745,9 +765,13 @@ The arbiter asserts the limit of 16 decisions of other lanes for every lane
 (``a_lane_wait`` in ``zt_fdb_arb``). Its proof (``make formal``) shows that
 limit for every lane, and that a lane is taken within 49 cycles of the first
 cycle in which it offers a decision while admission does not hold, which lies
-within the 51 cycles of the first table. The forwarding table testbench (``make
-sim-unit-fdb``) checks the rounds against its own model, with a best-effort
-lane among eight lanes that always hold urgent decisions, and reached 16. The
+within the 51 cycles of the first table. The lanes of the proof pop on the
+taken pulse and may offer their next decision in the cycle after it, as a
+parser lane does. The forwarding table testbench (``make sim-unit-fdb``)
+checks the rounds and the taken pulses against its own model, with a
+best-effort lane among eight lanes that always hold urgent decisions, and
+reached 16. It also checks that one busy lane alone is taken in every second
+cycle. The
 parser testbench (``make sim-unit-parse``) runs runts of every length on every
 MAC lane at the minimum gap behind the arbiter, once with each MAC lane as the
 best-effort lane and the others urgent, and the host lane sends frames of 64

@@ -82,7 +82,7 @@ module zt_top
   lkp_rsp_t   [NUM_BPORTS-1:0]          lkp_rsp;
   learn_req_t [NUM_BPORTS-1:0]          learn_req;
   dec_t       [NUM_BPORTS-1:0]          lane_dec;
-  logic       [NUM_BPORTS-1:0]          lane_dec_ready;
+  logic       [NUM_BPORTS-1:0]          lane_dec_taken;
   dec_t                                 fdb_dec;
   logic                                 fdb_dec_ready;
   dec_t                                 dec;
@@ -228,7 +228,7 @@ module zt_top
     .i_lkp_rsp      (lkp_rsp),
     .o_learn        (learn_req),
     .o_dec          (lane_dec),
-    .i_dec_ready    (lane_dec_ready),
+    .i_dec_taken    (lane_dec_taken),
     .o_ts_lkp_req   (ts_lkp_req),
     .i_ts_lkp_rsp   (ts_lkp_rsp),
     .o_ptp_rec      (ptp_rec),
@@ -244,7 +244,7 @@ module zt_top
     .o_lkp_rsp      (lkp_rsp),
     .i_learn        (learn_req),
     .i_dec          (lane_dec),
-    .o_dec_ready    (lane_dec_ready),
+    .o_dec_taken    (lane_dec_taken),
     .o_dec          (fdb_dec),
     .i_dec_ready    (fdb_dec_ready),
     .i_tbl_req      (tbl_req),

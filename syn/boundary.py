@@ -48,9 +48,7 @@ def read_constraints(path):
             raise SystemExit(f"{path}: no {name}")
         figures[name] = float(match.group(1))
     match = re.search(r"^set port_budgets \{(.*?)^\}", text, re.M | re.S)
-    if not match:
-        raise SystemExit(f"{path}: no port_budgets")
-    words = match.group(1).split()
+    words = match.group(1).split() if match else []
     if len(words) % 3:
         raise SystemExit(f"{path}: port_budgets is not a list of unit, port and share")
     budgets = {(words[i], words[i + 1]): float(words[i + 2]) for i in range(0, len(words), 3)}

@@ -49,38 +49,11 @@ set_input_delay  -min $unit_min_delay -clock core_clk $unit_inputs
 set_output_delay -max $unit_max_delay -clock core_clk $unit_outputs
 set_output_delay -min $unit_min_delay -clock core_clk $unit_outputs
 
-# Where neither unit of a connection registers the signal, each side gets its
-# own share of the period: the logic delay in ns that the unit may take
-# between its port and its register. The two shares of a connection and
-# unit_wire_delay fit in the period less the uncertainty, and make boundary
-# checks this for every connection.
+# Every connection between units is registered on at least one side, and a
+# path that crosses a unit combinationally is registered at both of its outer
+# ends. make boundary checks both against unit_max_delay with unit_wire_delay
+# for the wires of each connection.
 set unit_wire_delay 1.0
-
-# The decision ready of the forwarding table is the grant of its arbiter, and
-# a parser lane frees its output stage and pops its queue on it in the same
-# cycle, so neither side of zt_fdb.o_dec_ready to zt_parse.i_dec_ready is
-# registered. A register there would add a cycle to every decision. The grant
-# also follows the lanes' decisions at i_dec in the same cycle, so the share
-# of zt_fdb counts from the start of the cycle and holds the 4.0 ns of its
-# input delay. The two shares and the wire take 7.5 + 1.0 + 6.5 = 15.0 ns,
-# which leaves 0.7 ns of the 15.7 ns usable.
-set port_budgets {
-  zt_fdb   o_dec_ready 7.5
-  zt_parse i_dec_ready 6.5
-}
-
-set usable [expr {$core_period - $core_uncertainty}]
-foreach {budget_unit budget_port budget} $port_budgets {
-  if {$budget_unit ne $design} {
-    continue
-  }
-  set ports [get_ports -quiet $budget_port]
-  if {[string match i_* $budget_port]} {
-    set_input_delay -max [expr {$usable - $budget}] -clock core_clk $ports
-  } else {
-    set_output_delay -max [expr {$usable - $budget}] -clock core_clk $ports
-  }
-}
 
 # The capture pins are asynchronous and pass a synchronizer
 if {[llength $capture_inputs] > 0} {

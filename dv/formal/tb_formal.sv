@@ -159,7 +159,7 @@ module tb_formal;
   zt_pkg::lkp_rsp_t                           dec_lkp = '0;
   zt_pkg::ts_lkp_rsp_t                        dec_ts = '0;
   logic                                       dec_pre_valid = 1'b0;
-  logic                                       dec_ready = 1'b0;
+  logic                                       dec_pick = 1'b0;
 
   zt_parse_dec_fv u_dec (
       .i_clk       (wr_clk),
@@ -169,7 +169,7 @@ module tb_formal;
       .i_pre       (dec_pre),
       .i_lkp_rsp   (dec_lkp),
       .i_ts_lkp_rsp(dec_ts),
-      .i_dec_ready (dec_ready)
+      .i_pick      (dec_pick)
   );
 
   zt_pkg::timebus_t                           psf_time = '0;
@@ -413,8 +413,8 @@ module tb_formal;
     dec_lkp.valid <= ($urandom_range(0, 5) == 0);
     dec_ts        <= zt_pkg::ts_lkp_rsp_t'({$urandom(), $urandom(), $urandom()});
     dec_ts.valid  <= ($urandom_range(0, 5) == 0);
-    dec_ready     <= ($urandom_range(0, 2) != 0);
-    if (rr_rst_n && u_dec.take) begin
+    dec_pick      <= ($urandom_range(0, 2) != 0);
+    if (rr_rst_n && u_dec.pop) begin
       dec_taken <= dec_taken + 1;
     end
   end

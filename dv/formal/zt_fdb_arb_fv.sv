@@ -36,17 +36,21 @@ module zt_fdb_arb_fv
   // ===========================================================================
 
   // Each lane offers a decision from free inputs and holds it, with its
-  // urgency, until the arbiter takes it. A decision carries its lane as its
-  // ingress port and the count of the lane's decisions taken before it as its
-  // id. Admission takes one decision at most every ADMIT_GAP cycles and may
-  // hold for any number of cycles (i_hold).
+  // urgency, until the arbiter's taken pulse, a cycle after the take. On the
+  // pulse the lane pops and may offer its next decision at once, as a parser
+  // lane does. A decision carries its lane as its ingress port and the count
+  // of the lane's decisions popped before it as its id. Admission takes one
+  // decision at most every ADMIT_GAP cycles and may hold for any number of
+  // cycles (i_hold).
   logic [LANES-1:0]            valid_r;
   logic [LANES-1:0]            urgent_r;
-  logic [LANES-1:0][SEQ_W-1:0] taken_r;
+  logic [LANES-1:0][SEQ_W-1:0] popped_r;
   logic [LANES-1:0][SEQ_W-1:0] admitted_r;
   logic [GAP_W-1:0] gap_r;
   dec_t [LANES-1:0] dec;
-  logic [LANES-1:0] dec_ready;
+  logic [LANES-1:0] dec_taken;
+  logic [LANES-1:0] grant;
+  logic [LANES-1:0] offered;
   dec_t             out;
   logic             admit;
   logic             held;
@@ -57,9 +61,13 @@ module zt_fdb_arb_fv
       dec[l].valid   = valid_r[l];
       dec[l].urgent  = urgent_r[l];
       dec[l].in_port = PORT_W'(l);
-      dec[l].id      = CELL_W'(taken_r[l]);
+      dec[l].id      = CELL_W'(popped_r[l]);
     end
   end
+
+  // Takes of this cycle, and lanes that offer a decision not yet taken
+  assign grant   = u_arb.taken_nxt;
+  assign offered = valid_r & ~dec_taken;
 
   assign admit = (gap_r == '0) && !i_hold;
   assign held  = (gap_r == '0) && i_hold && out.valid;
@@ -68,7 +76,7 @@ module zt_fdb_arb_fv
     if (!i_rst_n) begin
       valid_r    <= '0;
       urgent_r   <= '0;
-      taken_r    <= '0;
+      popped_r   <= '0;
       admitted_r <= '0;
       gap_r      <= '0;
     end else begin
@@ -76,9 +84,10 @@ module zt_fdb_arb_fv
         if (out.valid && admit && out.in_port == PORT_W'(l)) begin
           admitted_r[l] <= admitted_r[l] + 1'b1;
         end
-        if (dec_ready[l]) begin
-          valid_r[l] <= 1'b0;
-          taken_r[l] <= taken_r[l] + 1'b1;
+        if (dec_taken[l]) begin
+          valid_r[l]  <= i_offer[l];
+          urgent_r[l] <= i_urgent[l];
+          popped_r[l] <= popped_r[l] + 1'b1;
         end else if (!valid_r[l] && i_offer[l]) begin
           valid_r[l]  <= 1'b1;
           urgent_r[l] <= i_urgent[l];
@@ -102,7 +111,7 @@ module zt_fdb_arb_fv
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_dec      (dec),
-      .o_dec_ready(dec_ready),
+      .o_dec_taken(dec_taken),
       .o_dec      (out),
       .i_dec_ready(admit)
   );
@@ -122,9 +131,9 @@ module zt_fdb_arb_fv
   logic              served;
   logic              take;
 
-  assign waiting = valid_r[watch_r];
-  assign served  = dec_ready[watch_r];
-  assign take    = dec_ready != '0;
+  assign waiting = offered[watch_r];
+  assign served  = grant[watch_r];
+  assign take    = grant != '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -150,8 +159,8 @@ module zt_fdb_arb_fv
   logic [LANES-1:0]   eligible;
 
   assign others   = u_arb.served_r & ~(LANES'(1) << watch_r);
-  assign open_req = valid_r & ~u_arb.served_r;
-  assign eligible = (open_req == '0) ? valid_r : open_req;
+  assign open_req = offered & ~u_arb.served_r;
+  assign eligible = (open_req == '0) ? offered : open_req;
 
   always_comb begin
     served_others = '0;
@@ -173,17 +182,32 @@ module zt_fdb_arb_fv
   // A lane is served at most once in a round
   a_round_once :
   assert property (@(posedge i_clk)
-    !i_rst_n || !take || (open_req == '0) || (dec_ready & u_arb.served_r) == '0);
+    !i_rst_n || !take || (open_req == '0) || (grant & u_arb.served_r) == '0);
 
   // Within a round an urgent lane is never passed over for a non-urgent one
   a_urgent_first :
   assert property (@(posedge i_clk)
-    !i_rst_n || !take || (eligible & urgent_r) == '0 || (dec_ready & urgent_r) != '0);
+    !i_rst_n || !take || (eligible & urgent_r) == '0 || (grant & urgent_r) != '0);
 
-  // One lane taken at a time, and only one that offers
+  // One lane taken at a time, and only one that offers a decision not yet
+  // taken
   a_take_one :
   assert property (@(posedge i_clk)
-    !i_rst_n || ((dec_ready & (dec_ready - 1'b1)) == '0 && (dec_ready & ~valid_r) == '0));
+    !i_rst_n || ((grant & (grant - 1'b1)) == '0 && (grant & ~offered) == '0));
+
+  // The pulse follows the take, and only the take
+  logic [LANES-1:0] grant_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      grant_r <= '0;
+    end else begin
+      grant_r <= grant;
+    end
+  end
+
+  a_taken_pulse :
+  assert property (@(posedge i_clk) !i_rst_n || (dec_taken == grant_r && (dec_taken & ~valid_r) == '0));
 
   // Decisions leave to admission in each lane's order, none lost, repeated
   // or given another lane
@@ -208,8 +232,9 @@ module zt_fdb_arb_fv
   for (genvar l = 0; l < LANES; l++) begin : g_lane_count
     a_lane_count :
     assert property (@(posedge i_clk)
-      !i_rst_n || taken_r[l] == admitted_r[l] + SEQ_W'(out.valid && out.in_port == PORT_W'(l)) +
-                                SEQ_W'(skid.valid && skid.in_port == PORT_W'(l)));
+      !i_rst_n || popped_r[l] + SEQ_W'(dec_taken[l]) ==
+                admitted_r[l] + SEQ_W'(out.valid && out.in_port == PORT_W'(l)) +
+                SEQ_W'(skid.valid && skid.in_port == PORT_W'(l)));
   end
 
   // Invariants for the induction. Before its round is open again, a lane
@@ -269,11 +294,11 @@ module zt_fdb_arb_fv
 
   s_round_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    take && open_req != '0 |-> (dec_ready & u_arb.served_r) == '0);
+    take && open_req != '0 |-> (grant & u_arb.served_r) == '0);
 
   s_urgent_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    take && (eligible & urgent_r) != '0 |-> (dec_ready & urgent_r) != '0);
+    take && (eligible & urgent_r) != '0 |-> (grant & urgent_r) != '0);
 
   s_out_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -281,7 +306,10 @@ module zt_fdb_arb_fv
 
   s_take_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $onehot0(dec_ready) && (dec_ready & ~valid_r) == '0);
+    $onehot0(grant) && (grant & ~offered) == '0);
+
+  s_taken_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |=> dec_taken == $past(grant));
 `endif
 
   // ===========================================================================
@@ -311,7 +339,7 @@ module zt_fdb_arb_fv
 
   c_urgent_pass :
   cover property (@(posedge i_clk)
-    i_rst_n && take && !served && waiting && !urgent_r[watch_r] && (dec_ready & urgent_r) != '0);
+    i_rst_n && take && !served && waiting && !urgent_r[watch_r] && (grant & urgent_r) != '0);
 
 `ifdef FORMAL_GUIDE
   // Witness search with lane 0 followed and admission free of holds

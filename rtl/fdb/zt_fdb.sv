@@ -18,7 +18,7 @@ module zt_fdb
 
   // Decisions
   input  dec_t       [NUM_BPORTS-1:0] i_dec,
-  output logic       [NUM_BPORTS-1:0] o_dec_ready,
+  output logic       [NUM_BPORTS-1:0] o_dec_taken,
   output dec_t                        o_dec,
   input  logic                        i_dec_ready,
 
@@ -527,7 +527,7 @@ module zt_fdb
     .i_clk       (i_clk),
     .i_rst_n     (i_rst_n),
     .i_dec       (i_dec),
-    .o_dec_ready (o_dec_ready),
+    .o_dec_taken (o_dec_taken),
     .o_dec       (o_dec),
     .i_dec_ready (i_dec_ready)
   );

@@ -11,7 +11,7 @@ module zt_fdb_arb
     input  logic             i_clk,
     input  logic             i_rst_n,
     input  dec_t [LANES-1:0] i_dec,
-    output logic [LANES-1:0] o_dec_ready,
+    output logic [LANES-1:0] o_dec_taken,
     output dec_t             o_dec,
     input  logic             i_dec_ready
 );
@@ -23,6 +23,11 @@ module zt_fdb_arb
   // Lanes are served in rounds. A lane is served at most once in a round, and
   // urgency orders the lanes only within it, so a waiting lane sees at most
   // the rest of this round and one more round of other lanes ahead of it.
+  //
+  // A lane learns of its take from taken_r, a cycle later, and pops then. Its
+  // decision is still offered in that cycle, so the lane is masked for it.
+  logic [ LANES-1:0] taken_r;
+  logic [ LANES-1:0] taken_nxt;
   logic [ LANES-1:0] lane_valid;
   logic [ LANES-1:0] lane_urgent;
   logic [ LANES-1:0] served_r;
@@ -38,7 +43,7 @@ module zt_fdb_arb
 
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
-      lane_valid[l]  = i_dec[l].valid;
+      lane_valid[l]  = i_dec[l].valid && !taken_r[l];
       lane_urgent[l] = i_dec[l].urgent;
     end
   end
@@ -62,7 +67,7 @@ module zt_fdb_arb
   // Output register with skid
   // ===========================================================================
 
-  // The skid entry keeps o_dec_ready free of any path from i_dec_ready.
+  // The skid entry keeps the pick free of any path from i_dec_ready.
   dec_t out_r;
   dec_t out_nxt;
   dec_t skid_r;
@@ -72,10 +77,10 @@ module zt_fdb_arb
   logic take;
   logic drain;
 
-  assign accept      = !skid_r.valid;
-  assign take        = accept && any_valid;
-  assign o_dec_ready = accept ? grant : '0;
-  assign drain       = !out_r.valid || i_dec_ready;
+  assign accept    = !skid_r.valid;
+  assign take      = accept && any_valid;
+  assign taken_nxt = take ? grant : '0;
+  assign drain     = !out_r.valid || i_dec_ready;
 
   always_comb begin
     picked = '0;
@@ -115,15 +120,18 @@ module zt_fdb_arb
       skid_r   <= '0;
       last_r   <= LANE_W'(LANES - 1);
       served_r <= '0;
+      taken_r  <= '0;
     end else begin
       out_r    <= out_nxt;
       skid_r   <= skid_nxt;
       last_r   <= last_nxt;
       served_r <= served_nxt;
+      taken_r  <= taken_nxt;
     end
   end
 
-  assign o_dec = out_r;
+  assign o_dec       = out_r;
+  assign o_dec_taken = taken_r;
 
   // ===========================================================================
   // Assertions
@@ -139,18 +147,28 @@ module zt_fdb_arb
       out_r
   ));
 
-  // Lanes hold their decision until taken
+  // Lanes hold their decision until the taken pulse, and the pulse finds the
+  // decision that was taken still offered
   for (genvar l = 0; l < LANES; l++) begin : g_lane_check
+    a_lane_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_dec[l].valid && !o_dec_ready[l] |=> i_dec[l].valid && $stable(
+      i_dec[l].valid && !taken_r[l] |=> i_dec[l].valid && $stable(
         i_dec[l]
     ));
+
+    a_taken_offered :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) taken_r[l] |-> i_dec[l].valid);
   end
 
-  // One lane taken per cycle, and only a valid one
+  // One lane taken per cycle, only a valid one, and never twice in a row
+  a_take_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      o_dec_ready
-  ) && ((o_dec_ready & ~lane_valid) == '0));
+      taken_nxt
+  ) && ((taken_nxt & ~lane_valid) == '0) && ((taken_nxt & taken_r) == '0));
+
+  // The pulse names the lane of the decision taken in the cycle before
+  a_taken_lane :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |=> taken_r == $past(grant));
 
   // Within a round an urgent lane is never passed over for a non-urgent one
   a_urgent_first :
@@ -170,7 +188,7 @@ module zt_fdb_arb
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         passed_r <= '0;
-      end else if (!lane_valid[l] || o_dec_ready[l]) begin
+      end else if (!lane_valid[l] || taken_nxt[l]) begin
         passed_r <= '0;
       end else if (take) begin
         passed_r <= passed_r + PASS_W'(1);

@@ -17,7 +17,7 @@ module zt_parse_dec
     input  ts_lkp_rsp_t                i_ts_lkp_rsp,
     output logic                       o_pend_wait,
     output dec_t                       o_dec,
-    input  logic                       i_dec_ready,
+    input  logic                       i_dec_taken,
     output port_evt_t                  o_evt
 );
 
@@ -38,7 +38,9 @@ module zt_parse_dec
 
   // Decisions that wait for a lookup answer or for the arbiter are kept in
   // arrival order, and only the oldest may form. Entries are packed from slot
-  // 0, and each answer goes to the one entry that waits for it.
+  // 0, and each answer goes to the one entry that waits for it. The output
+  // register is freed by the arbiter's registered taken pulse, a cycle after
+  // the take, so no path runs from the arbiter's pick into this queue.
   pre_dec_t [PEND_SLOTS-1:0] pend_r;
   logic     [PEND_SLOTS-1:0] pend_valid_r;
   pre_dec_t [PEND_SLOTS-1:0] pend_upd;
@@ -60,7 +62,7 @@ module zt_parse_dec
 
   assign src         = pend_valid_r[0] ? pend_r[0] : i_pre;
   assign src_ready   = (pend_valid_r[0] || i_pre_valid) && !src.lk_wait && !src.ts_wait;
-  assign out_free    = !dec_valid_r || i_dec_ready;
+  assign out_free    = !dec_valid_r || i_dec_taken;
   assign form        = src_ready && out_free;
   assign pop         = form && pend_valid_r[0];
   assign push        = i_pre_valid && !(form && !pend_valid_r[0]);
@@ -208,7 +210,7 @@ module zt_parse_dec
 
       if (form) begin
         dec_valid_r <= 1'b1;
-      end else if (i_dec_ready) begin
+      end else if (i_dec_taken) begin
         dec_valid_r <= 1'b0;
       end
 
@@ -254,12 +256,15 @@ module zt_parse_dec
     assert property (@(posedge i_clk) disable iff (!i_rst_n) pend_valid_r[k] |-> pend_valid_r[k-1]);
   end
 
-  // Decision held until taken
+  // Decision held until its taken pulse, which comes only for a decision
   a_dec_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_dec.valid && !i_dec_ready |=> o_dec.valid && $stable(
+    o_dec.valid && !i_dec_taken |=> o_dec.valid && $stable(
       o_dec
   ));
+
+  a_taken_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dec_taken |-> o_dec.valid);
 
   // A two-step answer always finds its decision waiting in the queue
   a_ts_pending :

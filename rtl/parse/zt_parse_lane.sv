@@ -20,7 +20,7 @@ module zt_parse_lane
     input  lkp_rsp_t                    i_lkp_rsp,
     output learn_req_t                  o_learn,
     output dec_t                        o_dec,
-    input  logic                        i_dec_ready,
+    input  logic                        i_dec_taken,
     output ts_lkp_req_t                 o_ts_lkp_req,
     input  ts_lkp_rsp_t                 i_ts_lkp_rsp,
     output ptp_rec_t                    o_ptp_rec,
@@ -458,7 +458,7 @@ module zt_parse_lane
       .i_ts_lkp_rsp(i_ts_lkp_rsp),
       .o_pend_wait(pend_wait),
       .o_dec      (o_dec),
-      .i_dec_ready(i_dec_ready),
+      .i_dec_taken(i_dec_taken),
       .o_evt      (o_evt)
   );
 

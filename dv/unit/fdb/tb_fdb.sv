@@ -45,7 +45,7 @@ module tb_fdb;
   lkp_rsp_t   [LANES-1:0]      lkp_rsp;
   learn_req_t [LANES-1:0]      learn;
   dec_t       [LANES-1:0]      dec_in;
-  logic       [LANES-1:0]      dec_ready;
+  logic       [LANES-1:0]      dec_taken;
   dec_t                        dec_out;
   logic                        dec_out_ready;
   tbl_req_t                    tbl_req;
@@ -72,7 +72,7 @@ module tb_fdb;
     .o_lkp_rsp   (lkp_rsp),
     .i_learn     (learn),
     .i_dec       (dec_in),
-    .o_dec_ready (dec_ready),
+    .o_dec_taken (dec_taken),
     .o_dec       (dec_out),
     .i_dec_ready (dec_out_ready),
     .i_tbl_req   (tbl_req),
@@ -362,7 +362,9 @@ module tb_fdb;
   bit   dec_check_urgent = 1'b1;
   int   dec_total = 0;
 
-  // Urgency of each decision: -1 random, 0 never, 1 always
+  // A lane holds its decision until the taken pulse, which comes a cycle after
+  // the take, and may offer the next one in the cycle after the pulse, as a
+  // parser lane does. Urgency of each decision: -1 random, 0 never, 1 always.
   task automatic dec_lane(int l, int count, int max_gap, int urgency = -1);
     dec_t dec;
     for (int i = 0; i < count; i++) begin
@@ -380,61 +382,60 @@ module tb_fdb;
       dec_sent[l].push_back(dec);
       do begin
         @(posedge clk);
-      end while (!dec_ready[l]);
+      end while (!dec_taken[l]);
       dec_in_u[l] <= '0;
     end
   endtask
 
   // Rounds of the arbiter: a lane is served at most once in a round, urgency
   // orders the lanes still open in it, and a new round opens when no valid
-  // lane is left open
+  // lane is left open. A take shows as the taken pulse a cycle later, so each
+  // pulse is checked against the lanes as they were offered in the cycle
+  // before. A lane is not offering in the cycle of its pulse.
   localparam int ROUND_PASS = 2 * (LANES - 1);
 
   logic [LANES-1:0] round_served = '0;
+  logic [LANES-1:0] offered_before = '0;
+  logic [LANES-1:0] eligible_before = '0;
+  logic [LANES-1:0] urgent_before = '0;
+  bit               new_round_before = 1'b0;
   int               dec_passed   [LANES];
   int               dec_most_passed = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      round_served <= '0;
+      round_served    = '0;
+      offered_before  = '0;
+      eligible_before = '0;
       foreach (dec_passed[l]) dec_passed[l] = 0;
     end else begin
-      automatic logic [LANES-1:0] valid_now;
+      automatic logic [LANES-1:0] served_now = round_served;
+      automatic logic [LANES-1:0] offered_now;
       automatic logic [LANES-1:0] open_now;
-      automatic logic [LANES-1:0] eligible_now;
-      automatic bit               new_round;
-      automatic bit               granted = 1'b0;
+      automatic bit               granted = (dec_taken != '0);
 
-      for (int l = 0; l < LANES; l++) begin
-        valid_now[l] = dec_in[l].valid;
+      if (!$onehot0(dec_taken)) begin
+        fail($sformatf("dec taken pulses %b", dec_taken));
       end
-      open_now     = valid_now & ~round_served;
-      new_round    = (open_now == '0);
-      eligible_now = new_round ? valid_now : open_now;
-
       for (int l = 0; l < LANES; l++) begin
-        if (dec_ready[l] && !dec_in[l].valid) begin
-          fail($sformatf("dec lane %0d: ready without valid", l));
+        if (dec_taken[l] && !dec_in[l].valid) begin
+          fail($sformatf("dec lane %0d: taken pulse without valid", l));
         end
-        if (dec_ready[l] && dec_in[l].valid) begin
-          granted = 1'b1;
-          if (!eligible_now[l]) begin
-            fail($sformatf("dec lane %0d served twice in one round", l));
+        if (dec_taken[l]) begin
+          if (!eligible_before[l]) begin
+            fail($sformatf("dec lane %0d taken while not eligible", l));
           end
-          if (dec_check_urgent && !dec_in[l].urgent) begin
-            for (int k = 0; k < LANES; k++) begin
-              if (eligible_now[k] && dec_in[k].urgent) begin
-                fail($sformatf("dec lane %0d taken before urgent lane %0d", l, k));
-              end
-            end
+          if (dec_check_urgent && !urgent_before[l] && (eligible_before & urgent_before) != '0) begin
+            fail($sformatf("dec lane %0d taken before urgent lanes %b", l,
+                           eligible_before & urgent_before));
           end
-          round_served <= (new_round ? '0 : round_served) | (LANES'(1) << l);
+          served_now = (new_round_before ? '0 : round_served) | (LANES'(1) << l);
         end
       end
 
-      // Decisions of other lanes taken while a lane waits
+      // Decisions of other lanes taken while a lane offered its own
       for (int l = 0; l < LANES; l++) begin
-        if (!dec_in[l].valid || dec_ready[l]) begin
+        if (!offered_before[l] || dec_taken[l]) begin
           dec_passed[l] = 0;
         end else if (granted) begin
           dec_passed[l]++;
@@ -444,6 +445,19 @@ module tb_fdb;
           end
         end
       end
+
+      for (int l = 0; l < LANES; l++) begin
+        offered_now[l] = dec_in[l].valid && !dec_taken[l];
+      end
+      open_now         = offered_now & ~served_now;
+      round_served     = served_now;
+      offered_before   = offered_now;
+      new_round_before = (open_now == '0);
+      eligible_before  = new_round_before ? offered_now : open_now;
+      for (int l = 0; l < LANES; l++) begin
+        urgent_before[l] = dec_in[l].urgent;
+      end
+
       if (dec_out.valid && dec_out_ready) begin
         automatic int l = int'(dec_out.in_port);
         dec_total++;
@@ -872,6 +886,23 @@ module tb_fdb;
       end
       wait fork;
       settle(20);
+    end
+
+    // One busy lane alone is taken in every cycle that it offers, one
+    // decision every two cycles
+    begin
+      automatic longint start;
+      foreach (dec_got[l]) dec_got[l] = 0;
+      settle(3);
+      start = cyc;
+      dec_lane(4, 40, 0);
+      if (cyc - start > 2 * 40 + 1) begin
+        fail($sformatf("one lane passed 40 decisions in %0d cycles", cyc - start));
+      end
+      settle(20);
+      if (dec_got[4] != 40) begin
+        fail($sformatf("one lane: %0d of 40 decisions delivered", dec_got[4]));
+      end
     end
 
     // A best-effort lane among eight lanes that always hold an urgent

@@ -35,7 +35,7 @@ module tb_parse;
   lkp_rsp_t   [    LANES-1:0] lkp_rsp;
   learn_req_t [    LANES-1:0] learn;
   dec_t       [    LANES-1:0] dec;
-  logic       [    LANES-1:0] dec_ready;
+  logic       [    LANES-1:0] dec_taken;
   ptp_rec_t   [NUM_PORTS-1:0] ptp_rec;
   port_evt_t  [    LANES-1:0] evt;
   ts_lkp_req_t [   LANES-1:0] ts_req;
@@ -54,7 +54,7 @@ module tb_parse;
       .i_lkp_rsp  (lkp_rsp),
       .o_learn    (learn),
       .o_dec      (dec),
-      .i_dec_ready(dec_ready),
+      .i_dec_taken(dec_taken),
       .o_ts_lkp_req(ts_req),
       .i_ts_lkp_rsp(ts_rsp),
       .o_ptp_rec  (ptp_rec),
@@ -68,6 +68,7 @@ module tb_parse;
   frame_id_t id_drv   [LANES];
   lkp_rsp_t  rsp_drv  [LANES];
   logic      ready_drv[LANES];
+  logic      taken_drv[LANES] = '{default: 1'b0};
   ts_lkp_rsp_t ts_drv [LANES];
 
   for (genvar l = 0; l < LANES; l++) begin : g_drv
@@ -75,20 +76,22 @@ module tb_parse;
     assign rx_stamp[l]  = stamp_drv[l];
     assign frame_id[l]  = id_drv[l];
     assign lkp_rsp[l]   = rsp_drv[l];
-    assign dec_ready[l] = arb_on ? arb_ready[l] : ready_drv[l];
+    assign dec_taken[l] = arb_on ? arb_taken[l] : taken_drv[l];
     assign ts_rsp[l]    = ts_drv[l];
   end
 
   // Decision arbiter of the switch, with admission taking one decision every
   // ADMIT_GAP cycles and holding now and then for HOLD_LEN cycles, the wait
   // that the parser's queue absorbs beyond its bound. The arbiter drives the
-  // lanes' ready only while arb_on is set.
+  // lanes' taken pulses only while arb_on is set. Otherwise each lane's
+  // decision is picked in a cycle in which ready_drv is high, except in the
+  // cycle of its pulse, and the pulse follows a cycle later.
   localparam int ADMIT_GAP = 3;
   localparam int HOLD_LEN = 44;
   localparam int ROUND_PASS = 2 * (LANES - 1);
 
   bit               arb_on = 1'b0;
-  logic [LANES-1:0] arb_ready;
+  logic [LANES-1:0] arb_taken;
   dec_t             arb_dec;
   logic             admit_ready;
 
@@ -98,7 +101,7 @@ module tb_parse;
       .i_clk      (clk),
       .i_rst_n    (rst_n && arb_on),
       .i_dec      (arb_on ? dec : '0),
-      .o_dec_ready(arb_ready),
+      .o_dec_taken(arb_taken),
       .o_dec      (arb_dec),
       .i_dec_ready(admit_ready)
   );
@@ -855,6 +858,12 @@ module tb_parse;
     end
   end
 
+  always @(posedge clk) begin
+    for (int l = 0; l < LANES; l++) begin
+      taken_drv[l] <= rst_n && !arb_on && dec[l].valid && ready_drv[l] && !taken_drv[l];
+    end
+  end
+
   function automatic bit stalled_between(int l, int unsigned from, int unsigned upto);
     for (int unsigned c = from; c < upto; c++) begin
       if (stall_hist[l][c%256]) return 1'b1;
@@ -865,7 +874,9 @@ module tb_parse;
   always @(posedge clk) begin
     if (rst_n) begin
       for (int l = 0; l < LANES; l++) begin
-        stall_hist[l][cycle%256] = dec[l].valid && !dec_ready[l];
+        // The cycle before a taken pulse is the take, not a stall
+        stall_hist[l][cycle%256] = dec[l].valid && !dec_taken[l];
+        if (dec_taken[l]) stall_hist[l][(cycle+255)%256] = 1'b0;
         if (evt[l].ptp_discarded) disc_cnt[l]++;
         if (evt[l].drop_dest) dest_cnt[l]++;
         if (dec[l].valid && !dec_seen[l]) begin
@@ -878,8 +889,8 @@ module tb_parse;
             int unsigned base;
             e   = exp_dec[l].pop_front();
             got = dec[l];
-            // A decision that queued behind an older one of its lane leaves
-            // in the cycle after that one was taken
+            // A decision that queued behind an older one of its lane is
+            // offered in the cycle after that one's taken pulse
             base = e.dp_cycle + DEC_LAT;
             if (last_take[l] + 1 > base) begin
               base = last_take[l] + 1;
@@ -919,8 +930,8 @@ module tb_parse;
             end
           end
         end
-        dec_seen[l] = dec[l].valid && !dec_ready[l];
-        if (dec[l].valid && dec_ready[l]) last_take[l] = cycle;
+        dec_seen[l] = dec[l].valid && !dec_taken[l];
+        if (dec[l].valid && dec_taken[l]) last_take[l] = cycle;
       end
 
       for (int l = 0; l < LANES; l++) begin
@@ -1219,16 +1230,21 @@ module tb_parse;
     end
   end
 
+  // A take shows as the taken pulse a cycle later, so a pulse counts against
+  // the lanes that offered a decision in the cycle before. A lane does not
+  // offer in the cycle of its own pulse.
+  logic [LANES-1:0] busy_offered = '0;
+
   always @(posedge clk) begin
     if (arb_on && rst_n) begin
-      automatic bit taken = |dec_ready;
+      automatic bit taken = |dec_taken;
       if (arb_dec.valid && admit_ready) begin
         admit_wait = ADMIT_GAP - 1;
         busy_taken++;
         if (arb_dec.urgent) busy_urgent++;
       end
       for (int l = 0; l < LANES; l++) begin
-        if (!dec[l].valid || dec_ready[l]) begin
+        if (!busy_offered[l] || dec_taken[l]) begin
           busy_passed[l] = 0;
         end else if (taken) begin
           busy_passed[l]++;
@@ -1238,7 +1254,10 @@ module tb_parse;
                            busy_passed[l]));
           end
         end
+        busy_offered[l] = dec[l].valid && !dec_taken[l];
       end
+    end else begin
+      busy_offered = '0;
     end
   end
 
