@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # =============================================================================
-# boundary.py : port budget of every path between units
+# boundary.py : timing of the paths between units
 # =============================================================================
 
 import argparse
@@ -39,7 +39,7 @@ def read_connections(top):
 
 
 def read_constraints(path):
-    """Figures and stated port shares of the unit constraints."""
+    """Figures of the unit constraints."""
     text = path.read_text()
     figures = {}
     for name in ("core_period", "core_uncertainty", "unit_max_delay", "unit_wire_delay"):
@@ -47,12 +47,7 @@ def read_constraints(path):
         if not match:
             raise SystemExit(f"{path}: no {name}")
         figures[name] = float(match.group(1))
-    match = re.search(r"^set port_budgets \{(.*?)^\}", text, re.M | re.S)
-    words = match.group(1).split() if match else []
-    if len(words) % 3:
-        raise SystemExit(f"{path}: port_budgets is not a list of unit, port and share")
-    budgets = {(words[i], words[i + 1]): float(words[i + 2]) for i in range(0, len(words), 3)}
-    return figures, budgets
+    return figures
 
 
 # Commands that take paths out of timing or change their checks
@@ -80,14 +75,25 @@ def unexplained_exceptions(path):
 
 
 def read_ports(folder, unit):
-    delays = {}
+    """Port delays and paths through the unit, or None without a file."""
     path = folder / f"{unit}.ports"
     if not path.exists():
         return None
+    delays = {}
+    through = {}
     for line in path.read_text().splitlines():
-        direction, bus, value = line.split("\t")
-        delays[(direction, bus)] = None if value == "unconstrained" else float(value)
-    return delays
+        words = line.split("\t")
+        if words[0] == "through" and len(words) == 4:
+            through[(words[1], words[2])] = None if words[3] == "unconstrained" else float(words[3])
+        elif words[0] in ("in", "out") and len(words) == 3:
+            delays[(words[0], words[1])] = None if words[2] == "unconstrained" else float(words[2])
+        else:
+            raise SystemExit(f"{path}: unparsed line: {line}")
+    return delays, through
+
+
+def text(value):
+    return "-" if value is None else f"{value:.2f}"
 
 
 def main():
@@ -98,71 +104,119 @@ def main():
     parser.add_argument("--exceptions", nargs="*", default=["syn/zt_unit.sdc", "syn/zt_top.sdc"])
     args = parser.parse_args()
 
-    figures, budgets = read_constraints(pathlib.Path(args.sdc))
+    figures = read_constraints(pathlib.Path(args.sdc))
     usable = figures["core_period"] - figures["core_uncertainty"]
     wire = figures["unit_wire_delay"]
-    default_share = usable - figures["unit_max_delay"]
+    port_delay = figures["unit_max_delay"]
+    share = usable - port_delay
+    through_share = usable - 2 * port_delay
 
     drivers, loads = read_connections(pathlib.Path(args.top))
     folder = pathlib.Path(args.ports)
     units = {u for d in drivers.values() for u, _ in d} | {u for l in loads.values() for u, _ in l}
-    delays = {u: read_ports(folder, u) for u in units}
-    missing = sorted(u for u, d in delays.items() if d is None)
-    unknown = sorted(f"{u}.{p}" for u, p in budgets if u not in units)
+    read = {u: read_ports(folder, u) for u in units}
+    missing = sorted(u for u, r in read.items() if r is None)
+    if missing:
+        print("no port delays for: " + " ".join(missing), file=sys.stderr)
+        return 1
+    delays = {u: r[0] for u, r in read.items()}
+    through = {u: r[1] for u, r in read.items()}
 
     # Each load of a glue signal is a load of every unit output behind it
     for derived, sources in GLUE.items():
         for source in sources:
             loads.setdefault(source, []).extend(loads.get(derived, []))
 
-    # A connection holds if the shares of its two sides and the wire fit in
-    # the period, or if one side is quick enough for the port delay that the
-    # other side was laid out with. Each side must also be within its own
-    # share, as its layout assumes.
+    connections = sorted({(out, load) for signal, outs in drivers.items() for out in outs
+                          for load in loads.get(signal, []) if out[0] != load[0]})
+    arcs_from = {}
+    for unit, pairs in through.items():
+        for (in_port, out_port), delay in pairs.items():
+            arcs_from.setdefault((unit, in_port), []).append((out_port, delay))
+    through_out = {(unit, out_port) for unit, pairs in through.items() for _, out_port in pairs}
+
+    # A connection from a register of one unit to a register of another holds
+    # if one side with the wire is within the port delay that the other side
+    # was laid out with. Each side must also be within the share of the period
+    # that its own layout gives it. A side whose only timed paths cross its
+    # unit is checked with the chains below.
     failed = 0
-    used = set()
-    print("driver\tload\tout_ns\tin_ns\tout_share\tin_share\tresult")
-    pairs = sorted((out, load) for signal, outs in drivers.items() for out in outs
-                   for load in loads.get(signal, []) if out[0] != load[0])
-    for (out_unit, out_port), (in_unit, in_port) in pairs:
-        out_share = budgets.get((out_unit, out_port), default_share)
-        in_share = budgets.get((in_unit, in_port), default_share)
-        used.update({(out_unit, out_port), (in_unit, in_port)})
-        out_ns = in_ns = None
-        if delays[out_unit] is None or delays[in_unit] is None:
-            result = "no data"
-        else:
-            out_ns = delays[out_unit].get(("out", out_port))
-            in_ns = delays[in_unit].get(("in", in_port))
-            if out_ns is None or in_ns is None:
-                result = "unread or constant"
-            elif out_ns > out_share or in_ns > in_share:
+    print("# connections")
+    print("driver\tload\tout_ns\tin_ns\tresult")
+    for (out_unit, out_port), (in_unit, in_port) in connections:
+        out_ns = delays[out_unit].get(("out", out_port))
+        in_ns = delays[in_unit].get(("in", in_port))
+        if out_ns is not None and in_ns is not None:
+            if out_ns > share or in_ns > share:
                 result = "over its share"
-            elif out_share + wire + in_share <= usable + 1e-9:
-                result = "shares stated"
-            elif out_ns + wire <= usable - in_share + 1e-9:
+            elif out_ns + wire <= port_delay + 1e-9:
                 result = "driver registered"
-            elif in_ns + wire <= usable - out_share + 1e-9:
+            elif in_ns + wire <= port_delay + 1e-9:
                 result = "load registered"
             else:
-                result = "neither registered, no shares stated"
-        if result in ("no data", "over its share", "neither registered, no shares stated"):
+                result = "neither registered"
+        elif (out_unit, out_port) in through_out or (in_unit, in_port) in arcs_from:
+            result = "through a unit, see chains"
+        else:
+            result = "unread or constant"
+        if result in ("over its share", "neither registered"):
             failed += 1
-        text = lambda value: "-" if value is None else f"{value:.2f}"
-        print(f"{out_unit}.{out_port}\t{in_unit}.{in_port}\t{text(out_ns)}\t{text(in_ns)}\t"
-              f"{out_share:.2f}\t{in_share:.2f}\t{result}")
+        print(f"{out_unit}.{out_port}\t{in_unit}.{in_port}\t{text(out_ns)}\t{text(in_ns)}\t{result}")
 
-    # Every stated share names a port of a connection, and every exception
-    # has its reason
-    stale = sorted(f"{u}.{p}" for u, p in budgets if (u, p) not in used) + unknown
+    # A path that leaves a register of one unit, crosses a second unit without
+    # a register and enters a third holds where one of the three layouts
+    # covers it: the third unit's, if the path reaches it within the port
+    # delay that it was laid out with, the first unit's, if the rest of the
+    # path after it fits in its own port delay, or the second unit's, if both
+    # outer ends with their wires fit in its port delays. A path that crosses
+    # two units in a row cannot be closed unit by unit and fails.
+    print("# chains")
+    print("driver\tthrough\tload\tout_ns\tthrough_ns\tin_ns\ttotal_ns\tresult")
+    chains = 0
+    for (out_unit, out_port), (mid_unit, mid_in) in connections:
+        out_ns = delays[out_unit].get(("out", out_port))
+        if out_ns is None:
+            continue
+        for mid_out, through_ns in sorted(arcs_from.get((mid_unit, mid_in), [])):
+            for driver, (end_unit, end_in) in connections:
+                if driver != (mid_unit, mid_out):
+                    continue
+                in_ns = delays[end_unit].get(("in", end_in))
+                ends = []
+                if in_ns is not None:
+                    ends.append((in_ns, False))
+                if (end_unit, end_in) in arcs_from:
+                    ends.append((None, True))
+                for end_ns, onward in ends:
+                    chains += 1
+                    total = None
+                    if through_ns is None:
+                        result = "through path untimed"
+                    elif onward:
+                        result = "crosses two units"
+                    elif through_ns > through_share:
+                        result = "through over its share"
+                    elif out_ns + through_ns + 2 * wire <= port_delay + 1e-9:
+                        result = "load laid out for it"
+                    elif through_ns + end_ns + 2 * wire <= port_delay + 1e-9:
+                        result = "driver laid out for it"
+                    elif out_ns + wire <= port_delay + 1e-9 and end_ns + wire <= port_delay + 1e-9:
+                        result = "ends registered"
+                    else:
+                        result = "no layout covers it"
+                    if through_ns is not None and end_ns is not None:
+                        total = out_ns + wire + through_ns + wire + end_ns
+                    if result not in ("load laid out for it", "driver laid out for it", "ends registered"):
+                        failed += 1
+                    print(f"{out_unit}.{out_port}\t{mid_unit}.{mid_in}>{mid_out}\t{end_unit}.{end_in}\t"
+                          f"{text(out_ns)}\t{text(through_ns)}\t{text(end_ns)}\t{text(total)}\t{result}")
+
+    # Every exception has its reason
     unexplained = [line for path in args.exceptions for line in unexplained_exceptions(pathlib.Path(path))]
-    for line in stale:
-        print(f"stated share on no connection: {line}")
     for line in unexplained:
         print(f"exception without its reason: {line}")
-    if missing:
-        print("no port delays for: " + " ".join(missing), file=sys.stderr)
-    return 1 if failed or stale or unexplained or missing else 0
+    print(f"# {len(connections)} connections, {chains} chains through a unit, {failed} failed")
+    return 1 if failed or unexplained else 0
 
 
 if __name__ == "__main__":

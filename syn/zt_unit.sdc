@@ -49,10 +49,9 @@ set_input_delay  -min $unit_min_delay -clock core_clk $unit_inputs
 set_output_delay -max $unit_max_delay -clock core_clk $unit_outputs
 set_output_delay -min $unit_min_delay -clock core_clk $unit_outputs
 
-# Every connection between units is registered on at least one side, and a
-# path that crosses a unit combinationally is registered at both of its outer
-# ends. make boundary checks both against unit_max_delay with unit_wire_delay
-# for the wires of each connection.
+# Every path between units, also one that crosses a unit combinationally,
+# must fit in the port delays that one of its units is laid out with. make
+# boundary checks this with unit_wire_delay for the wires of each connection.
 set unit_wire_delay 1.0
 
 # The capture pins are asynchronous and pass a synchronizer
