@@ -340,31 +340,40 @@ layout-top:
 	@$(call LAYOUT_CHECK,$(LAYOUT_BUILD),$(SYNTH_TOP),layout-top,$(TOP_FLOW))
 
 # -----------------------------------------------------------------------------
-# Port budget between units
+# Timing between units
 # -----------------------------------------------------------------------------
 
 # The logic delay at each port of every unit netlist of synth-unit, by
-# OpenSTA at the slow corner without wires, joined over the connections of
-# zt_top. A unit without a netlist fails the target.
+# OpenSTA at the slow corner without wires, and of every path from an input
+# to an output of the unit, joined over the connections of zt_top into pairs
+# of units and chains through a unit. A unit without a netlist fails the
+# target. The units are timed BOUNDARY_JOBS at a time.
 STA              ?= sta
 BOUNDARY_DIR     := build/boundary
 BOUNDARY_UNITS   := $(filter zt_%,$(SYNTH_UNITS))
+BOUNDARY_JOBS    ?= 2
 
-.PHONY: boundary
+.PHONY: boundary $(addprefix boundary-,$(BOUNDARY_UNITS))
 boundary:
 	@mkdir -p $(BOUNDARY_DIR)
-	@for u in $(BOUNDARY_UNITS); do \
-	  test -s $(SYNTH_BUILD)/$$u.v || { echo "FAIL boundary: no netlist of $$u, run make synth-unit UNIT=$$u"; exit 1; }; \
-	  libs="$(SYNTH_CELL_LIB)"; \
-	  for m in $$(grep -o 'RM_IHPSG13_[A-Za-z0-9_]*' $(SYNTH_BUILD)/$$u.v | sort -u); do \
-	    libs="$$libs $(SYNTH_PDK)/sg13g2_sram/lib/$${m}_slow_1p08V_125C.lib"; \
-	  done; \
-	  rm -f $(BOUNDARY_DIR)/$$u.ports; \
-	  UNIT=$$u NETLIST=$(SYNTH_BUILD)/$$u.v OUT=$(BOUNDARY_DIR)/$$u.ports LIBS="$$libs" \
-	    $(STA) -no_init -no_splash -exit syn/boundary.tcl > $(BOUNDARY_DIR)/$$u.log 2>&1 && \
-	  test -s $(BOUNDARY_DIR)/$$u.ports || { tail -5 $(BOUNDARY_DIR)/$$u.log; echo "FAIL boundary: $$u"; exit 1; }; \
-	done
+	@rm -f $(BOUNDARY_DIR)/boundary.tsv
+	@$(MAKE) --no-print-directory -k -j $(BOUNDARY_JOBS) $(addprefix boundary-,$(BOUNDARY_UNITS))
 	@python3 syn/boundary.py --ports $(BOUNDARY_DIR) > $(BOUNDARY_DIR)/boundary.tsv; rc=$$?; \
 	  cat $(BOUNDARY_DIR)/boundary.tsv; \
 	  test $$rc -eq 0 || { echo "FAIL boundary: see the lines above"; exit 1; }
 	@echo "PASS boundary: $(BOUNDARY_DIR)/boundary.tsv"
+
+$(addprefix boundary-,$(BOUNDARY_UNITS)): boundary-%:
+	@mkdir -p $(BOUNDARY_DIR)
+	@rm -f $(BOUNDARY_DIR)/$*.ports
+	@test -s $(SYNTH_BUILD)/$*.v || { echo "FAIL boundary: no netlist of $*, run make synth-unit UNIT=$*"; exit 1; }
+	@libs="$(SYNTH_CELL_LIB)"; \
+	  for m in $$(grep -o 'RM_IHPSG13_[A-Za-z0-9_]*' $(SYNTH_BUILD)/$*.v | sort -u); do \
+	    libs="$$libs $(SYNTH_PDK)/sg13g2_sram/lib/$${m}_slow_1p08V_125C.lib"; \
+	  done; \
+	  UNIT=$* NETLIST=$(SYNTH_BUILD)/$*.v OUT=$(BOUNDARY_DIR)/$*.ports.tmp LIBS="$$libs" \
+	    $(STA) -no_init -no_splash -exit syn/boundary.tcl > $(BOUNDARY_DIR)/$*.log 2>&1 && \
+	  ! grep -q "^Error" $(BOUNDARY_DIR)/$*.log && test -s $(BOUNDARY_DIR)/$*.ports.tmp || \
+	  { tail -5 $(BOUNDARY_DIR)/$*.log; echo "FAIL boundary: $*"; exit 1; }
+	@mv $(BOUNDARY_DIR)/$*.ports.tmp $(BOUNDARY_DIR)/$*.ports
+	@echo "boundary $*: $$(grep -c '^through' $(BOUNDARY_DIR)/$*.ports) paths through the unit"
