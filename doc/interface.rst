@@ -600,19 +600,19 @@ takes one decision every three cycles (section 4.6).
 A lane offers its decision from its output register and holds it until its
 taken pulse, which the arbiter registers and sends in the cycle after the
 take. The arbiter takes the decision into its output register in the cycle of
-the take, as it would with a ready in the same cycle, and leaves the lane out
-of the pick while the pulse is high. The lane pops on the pulse and can offer
-its next decision in the cycle after it, so one lane is taken at most once in
-two cycles, while the arbiter still takes one decision a cycle from different
-lanes. No decision that the arbiter can take when it is offered waits longer
-because of the pulse. A decision queued behind an older one of its own lane is
-offered two cycles after that one's take, a cycle later than with a ready in
-the same cycle, which changes none of the bounds of this section or of
-section 4.6, for two reasons:
+the take and leaves the lane out of the pick while the pulse is high, so the
+pulse adds no cycle to a decision that the arbiter takes when it is offered.
+The lane pops on the pulse and can offer its next decision in the cycle after
+it. One lane is therefore taken at most once in two cycles, while the arbiter
+still takes one decision a cycle from different lanes. A decision queued
+behind an older one of its own lane is offered two cycles after that one's
+take, which lengthens none of the waits of this section or of section 4.6,
+for two reasons:
 
 * The older decision's lane was served in the current round, so the decision
-  behind it is taken in the next round with either handshake, and at most 16
-  decisions of other lanes are taken between its offer and its take.
+  behind it cannot be taken before the next round, and it is taken in that
+  round with at most 16 decisions of other lanes taken between its offer and
+  its take.
 * Admission takes a decision at most every three cycles, so a decision that
   reaches the arbiter's output register two cycles after the one before it is
   there before admission can take it.

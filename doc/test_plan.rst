@@ -607,7 +607,7 @@ Round-robin pick (zt_fdb_rr_fv)           smtbmc       unbounded,    step 10   P
                                           k-induction  depth 20
 Rounds and lane wait of the decision      smtbmc       unbounded,    step 56   PASS    make formal
 arbiter (zt_fdb_arb_fv)                   k-induction  depth 8
-Decision order of a parser lane, four     smtbmc       unbounded,    step 10   PASS    make formal
+Decision order of a parser lane, four     smtbmc       unbounded,    step 13   PASS    make formal
 places (zt_parse_dec_fv)                  k-induction  depth 12
 Selection progress and top class          smtbmc       unbounded,    step 6    PASS    make formal
 (zt_gcl_sel_fv)                           k-induction  depth 8
@@ -1035,8 +1035,9 @@ c_wait_bound    6     A grant after the longest wait that a_progress allows
 -----------------------------------
 
 The decision harness (``zt_parse_dec_fv``) drives one lane's decision queue
-with free records, lookup answers, two-step answers and back pressure. The
-queue has four places, three pending slots and the output register. The
+with free records, lookup answers, two-step answers and the arbiter's picks.
+A pick comes in a free cycle other than that of a taken pulse, and its taken
+pulse follows in the next cycle, when the lane pops. The queue has four places, three pending slots and the output register. The
 records are masked to what a lane can present: a frame is offered only while a
 place is free, that is while fewer than three frames wait behind the output
 register or while the oldest of them forms in that cycle, which the waits of
@@ -1048,10 +1049,11 @@ as its id. The properties are listed in the following table.
 Property                Statement
 ======================  ==================================================================
 a_dec_in_order          The decision offered carries the id of the oldest frame not yet
-                        taken, so decisions leave in frame order, none is skipped and
+                        popped, so decisions leave in frame order, none is skipped and
                         none is matched to another frame
+a_taken_offered         The taken pulse finds the decision that was picked still offered
 a_dec_in_flight         A decision is offered only for a frame in flight
-a_flight_count          The frames in flight are exactly those triggered and not taken
+a_flight_count          The frames in flight are exactly those triggered and not popped
 a_flight_held           The queue and the output register hold every frame in flight
 a_flight_bound          At most four frames are in flight
 a_slot_free             A frame offered finds a free place (the unit's own a_slot_free)
@@ -1067,12 +1069,12 @@ steps. The covers are listed in the following table.
 Cover              Step  Behaviour
 =================  ====  ============================================================
 c_two_step         4     A two-step answer for the second slot
-c_queue_full       6     A decision taken with all four places in use
+c_queue_full       6     A decision popped with all four places in use
 c_full_turn        6     A frame offered to the full queue in the cycle in which its
-                         oldest decision is taken
-c_full_drained     9     After all four places were in use, the last decision taken
+                         oldest decision is popped
+c_full_drained     12    After all four places were in use, the last decision popped
                          with no frame behind it
-c_lookup_wait      10    A full queue whose oldest pending frame waited for its
+c_lookup_wait      13    A full queue whose oldest pending frame waited for its
                          lookup, drained to one frame
 =================  ====  ============================================================
 
@@ -1088,9 +1090,11 @@ eight lost picks, the longest wait the bound allows.
 
 The arbiter harness (``zt_fdb_arb_fv``) drives the decision arbiter of the
 forwarding table with nine lanes. Each lane offers a decision from free inputs
-and holds it, with its urgency, until the arbiter takes it. Each decision
-carries its lane as its ingress port and the count of its lane's decisions
-taken before it as its id. Admission takes
+and holds it, with its urgency, until its taken pulse, which comes in the
+cycle after the take. The lane pops on the pulse and may offer its next
+decision in the cycle after it, as a parser lane does. Each decision carries
+its lane as its ingress port and the count of its lane's decisions popped
+before it as its id. Admission takes
 one decision at most every three cycles and may hold for any number of cycles,
 as the Zanzibar-TSN interface, section 4.9, describes. One lane, chosen by a
 free value at reset, is followed: the harness counts the decisions of other
@@ -1107,7 +1111,10 @@ a_lane_wait             A waiting lane is taken within 49 cycles of the first cy
 a_round_once            Within a round no lane is taken twice
 a_urgent_first          Within a round an urgent lane is never passed over for one that
                         is not urgent
-a_take_one              At most one lane is taken in a cycle, and only one that offers
+a_take_one              At most one lane is taken in a cycle, and only one that offers a
+                        decision not yet taken
+a_taken_pulse           The taken pulse comes in the cycle after the take, for the lane
+                        taken alone, while that lane still offers the decision
 a_out_order             The decision offered to admission is the oldest one of its lane
                         not yet admitted, so each lane's decisions leave in order, none
                         is lost or repeated and none carries another lane
@@ -1276,6 +1283,9 @@ zt_psf_dec_fv       The end of a frame decided before it is still kept   a_ended
                                                                          step
 zt_psf_dec_fv       The slot lengths are not shifted when the oldest     a_ended_len (slot 1),
                     ended frame is decided                               induction step
+zt_fdb_arb_fv       A lane is not left out of the pick in the cycle of   a_take_one, step 4
+                    its taken pulse
+zt_parse_dec_fv     The taken pulse does not free the output register    a_slot_free, step 6
 ==================  ===================================================  ==========================
 
 The rows of zt_qm_free_fv, zt_qm_walk_fv, zt_qm_buf_fv and zt_gcl_sel_fv that
