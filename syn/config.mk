@@ -74,6 +74,12 @@ endif
 # take every track of the edge
 export PLACE_PINS_ARGS     ?= -min_distance 1 -min_distance_in_tracks
 
+# The macros of zt_fdb line its left, top and upper right edges, so its pins keep to the free edges
+ifeq ($(DESIGN_NAME),zt_fdb)
+export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks -exclude left:* -exclude top:* \
+                             -exclude right:1300-2104
+endif
+
 # -----------------------------------------------------------------------------
 # Timing repair
 # -----------------------------------------------------------------------------
