@@ -1301,7 +1301,7 @@ A base time already past and a base time nearer than the bound are therefore
 handled the same way. The remainder is found by a loop that shifts in one bit
 of the 78-bit distance per cycle and subtracts the cycle time where it fits,
 after a shift-and-add multiplication of the seconds by 10^9 over 30 cycles. S is
-known at most 115 cycles after T and is shown in CHANGE_NS, CHANGE_LO and
+known at most 116 cycles after T and is shown in CHANGE_NS, CHANGE_LO and
 CHANGE_HI with STATUS.CHANGE_KNOWN. The 24,576 ns of the bound are the fetch
 horizon of 20,480 ns (section 8.5) plus 4,096 ns for the computation, so every
 frame granted under the old list ends before S and the guard band sees the new

@@ -32,6 +32,7 @@ module zt_gcl_calc
 
   typedef enum logic [2:0] {
     CALC_IDLE,
+    CALC_DIST,
     CALC_MUL,
     CALC_ADD,
     CALC_REM,
@@ -54,12 +55,16 @@ module zt_gcl_calc
   logic        [       6:0] step_nxt;
   logic        [ IVL_W-1:0] cycle_r;
   logic        [ IVL_W-1:0] cycle_nxt;
+  gtime_t                   base_r;
+  gtime_t                   base_nxt;
   gtime_t                   bound_r;
   gtime_t                   bound_nxt;
   gtime_t                   result_r;
   gtime_t                   result_nxt;
 
-  // Distance between base and bound as seconds and ns, never negative
+  // Distance between base and bound as seconds and ns, never negative. It is
+  // taken from registered copies, because the bound can come straight from
+  // the time of day and the subtraction would not fit in its cycle.
   gtime_t                   hi;
   gtime_t                   lo;
   logic                     base_ahead;
@@ -69,9 +74,9 @@ module zt_gcl_calc
   logic        [ IVL_W-1:0] offset;
 
   always_comb begin
-    base_ahead = time_ge(i_base, i_bound);
-    hi         = base_ahead ? i_base : i_bound;
-    lo         = base_ahead ? i_bound : i_base;
+    base_ahead = time_ge(base_r, bound_r);
+    hi         = base_ahead ? base_r : bound_r;
+    lo         = base_ahead ? bound_r : base_r;
     if (hi.ns >= lo.ns) begin
       diff_sec = SEC_W'(hi.sec - lo.sec);
       diff_ns  = hi.ns - lo.ns;
@@ -90,6 +95,7 @@ module zt_gcl_calc
     rem_nxt      = rem_r;
     step_nxt     = step_r;
     cycle_nxt    = cycle_r;
+    base_nxt     = base_r;
     bound_nxt    = bound_r;
     result_nxt   = result_r;
     rem_shift    = {rem_r[IVL_W-1:0], dist_r[DIST_W-1]};
@@ -98,15 +104,20 @@ module zt_gcl_calc
     case (state_r)
       CALC_IDLE: begin
         if (i_start) begin
-          state_nxt    = CALC_MUL;
-          ahead_nxt    = base_ahead;
-          dist_sec_nxt = diff_sec;
-          dist_ns_nxt  = diff_ns;
-          dist_nxt     = '0;
-          step_nxt     = '0;
-          cycle_nxt    = i_cycle;
-          bound_nxt    = i_bound;
+          state_nxt = CALC_DIST;
+          cycle_nxt = i_cycle;
+          base_nxt  = i_base;
+          bound_nxt = i_bound;
         end
+      end
+
+      CALC_DIST: begin
+        state_nxt    = CALC_MUL;
+        ahead_nxt    = base_ahead;
+        dist_sec_nxt = diff_sec;
+        dist_ns_nxt  = diff_ns;
+        dist_nxt     = '0;
+        step_nxt     = '0;
       end
 
       // Seconds times 10^9, one bit of the constant per cycle
@@ -172,6 +183,7 @@ module zt_gcl_calc
       rem_r      <= '0;
       step_r     <= '0;
       cycle_r    <= '0;
+      base_r     <= '0;
       bound_r    <= '0;
       result_r   <= '0;
       o_done     <= 1'b0;
@@ -184,6 +196,7 @@ module zt_gcl_calc
       rem_r      <= rem_nxt;
       step_r     <= step_nxt;
       cycle_r    <= cycle_nxt;
+      base_r     <= base_nxt;
       bound_r    <= bound_nxt;
       result_r   <= result_nxt;
       o_done     <= (state_r == CALC_DONE) && !i_abort;
@@ -204,7 +217,7 @@ module zt_gcl_calc
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> i_cycle != '0);
 
   // Done within the stated bound unless aborted
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> ##111 (o_done || $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> ##112 (o_done || $past(
       i_abort, 1
   ) || state_r == CALC_IDLE));
 `endif
