@@ -1150,8 +1150,8 @@ the octet counter on the frames of its frame counter, as aOctetsTransmittedOK
 follows aFramesTransmittedOK in IEEE 802.3, clause 30. Unlike
 aFramesTransmittedOK, TX_FRAME includes frames that leave with a bad FCS.
 
-The class counters of port 8 read zero. Counter values are kept in a RAM bank
-per port behind small pre-counters, and a read returns the sum of both, so
+The class counters of port 8 read zero. Counter values are kept in a register
+bank per port behind small pre-counters, and a read returns the sum of both, so
 every event before the decode cycle of the read (section 7.1) is in the value
 returned.
 

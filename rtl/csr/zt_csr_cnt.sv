@@ -17,7 +17,6 @@ module zt_csr_cnt #(
     input  logic                           i_rst_n,
     input  logic [ NUM_EVT-1:0]            i_evt,
     input  logic [NUM_WIDE-1:0][INC_W-1:0] i_inc,
-    input  logic                           i_rd_en,
     input  logic [   IDX_W-1:0]            i_rd_idx,
     input  logic                           i_clear,
     output logic [WIDE_CNT-1:0]            o_count
@@ -54,14 +53,10 @@ module zt_csr_cnt #(
   logic                             inflight_nxt;
   logic   [ WIDE_W-1:0]             flush_pre_r;
   logic                             flush_written_r;
-  logic   [  IDX_W-1:0]             rd_idx_r;
+  logic   [  CNT_W-1:0]             flush_word_r;
   logic   [  IDX_W-1:0]             flush_idx_inc;
   logic                             clear_flush;
-
-  logic                             ram_en;
-  logic                             ram_we;
-  logic   [  IDX_W-1:0]             ram_addr;
-  logic   [  CNT_W-1:0]             ram_rdata;
+  logic                             bank_we;
   logic   [WIDE_CNT-1:0]            bank_value;
   logic   [WIDE_CNT-1:0]            read_base;
 
@@ -78,10 +73,7 @@ module zt_csr_cnt #(
   // Flush engine
   // ===========================================================================
 
-  // A register read takes the bank port in its setup cycle, and the flush
-  // engine waits. Its read data is always taken in the cycle after its own
-  // read, so the capture step never needs the port.
-  assign bank_value = flush_written_r ? {flush_top, ram_rdata} : '0;
+  assign bank_value = flush_written_r ? {flush_top, flush_word_r} : '0;
 
   // The sweep wraps at the last counter, not at a power of two
   assign flush_idx_inc = (flush_idx_r == IDX_W'(NUM_CNT - 1)) ? '0 : flush_idx_r + IDX_W'(1);
@@ -106,7 +98,7 @@ module zt_csr_cnt #(
         flush_wide = 1'b1;
         flush_top  = top_r[w];
       end
-      if (rd_idx_r == IDX_W'(NUM_EVT + w)) begin
+      if (i_rd_idx == IDX_W'(NUM_EVT + w)) begin
         read_top = top_r[w];
       end
     end
@@ -119,9 +111,7 @@ module zt_csr_cnt #(
     inflight_nxt  = inflight_r;
     written_nxt   = written_r;
     top_nxt       = top_r;
-    ram_en        = 1'b0;
-    ram_we        = 1'b0;
-    ram_addr      = flush_idx_r;
+    bank_we       = 1'b0;
 
     for (int i = 0; i < NUM_CNT; i++) begin
       pre_nxt[i] = pre_r[i] + inc[i];
@@ -129,10 +119,7 @@ module zt_csr_cnt #(
 
     case (state_r)
       FL_READ: begin
-        if (!i_rd_en) begin
-          ram_en    = 1'b1;
-          state_nxt = FL_CAPTURE;
-        end
+        state_nxt = FL_CAPTURE;
       end
       FL_CAPTURE: begin
         sum_nxt      = bank_value + WIDE_CNT'(flush_pre_r);
@@ -141,6 +128,9 @@ module zt_csr_cnt #(
         if (!flush_wide) begin
           sum_nxt[WIDE_CNT-1:CNT_W] = '0;
         end
+        if (clear_flush) begin
+          sum_nxt = '0;
+        end
         for (int i = 0; i < NUM_CNT; i++) begin
           if (flush_idx_r == IDX_W'(i)) begin
             pre_nxt[i] = inc[i];
@@ -148,38 +138,31 @@ module zt_csr_cnt #(
         end
       end
       default: begin
-        if (!i_rd_en) begin
-          ram_en                   = 1'b1;
-          ram_we                   = 1'b1;
-          inflight_nxt             = 1'b0;
-          flush_idx_nxt            = flush_idx_inc;
-          state_nxt                = FL_READ;
-          for (int i = 0; i < NUM_CNT; i++) begin
-            if (flush_idx_r == IDX_W'(i)) begin
-              written_nxt[i] = 1'b1;
-            end
+        bank_we       = 1'b1;
+        inflight_nxt  = 1'b0;
+        flush_idx_nxt = flush_idx_inc;
+        state_nxt     = FL_READ;
+        for (int i = 0; i < NUM_CNT; i++) begin
+          if (flush_idx_r == IDX_W'(i)) begin
+            written_nxt[i] = 1'b1;
           end
-          for (int w = 0; w < NUM_WIDE; w++) begin
-            if (flush_idx_r == IDX_W'(NUM_EVT + w)) begin
-              top_nxt[w] = clear_flush ? '0 : sum_r[WIDE_CNT-1:CNT_W];
-            end
+        end
+        for (int w = 0; w < NUM_WIDE; w++) begin
+          if (flush_idx_r == IDX_W'(NUM_EVT + w)) begin
+            top_nxt[w] = clear_flush ? '0 : sum_r[WIDE_CNT-1:CNT_W];
           end
         end
       end
     endcase
 
-    if (i_rd_en) begin
-      ram_en   = 1'b1;
-      ram_addr = i_rd_idx;
-    end
-
     // A clearing read restarts its counter from the events of its access
-    // cycle. A flush of that counter then writes zero, or starts from zero.
+    // cycle. A flush of that counter then captures or writes zero, or starts
+    // from zero.
     if (i_clear) begin
       for (int i = 0; i < NUM_CNT; i++) begin
-        if (rd_idx_r == IDX_W'(i)) begin
+        if (i_rd_idx == IDX_W'(i)) begin
           pre_nxt[i] = inc[i];
-          if (!(state_r == FL_WRITE && flush_idx_r == rd_idx_r)) begin
+          if (!(state_r == FL_WRITE && flush_idx_r == i_rd_idx)) begin
             written_nxt[i] = 1'b0;
           end
         end
@@ -205,7 +188,7 @@ module zt_csr_cnt #(
     end
   end
 
-  assign clear_flush = i_clear && flush_idx_r == rd_idx_r;
+  assign clear_flush = i_clear && flush_idx_r == i_rd_idx;
 
   logic [SPAN-1:0][WIDE_W-1:0] pre_next_view;
 
@@ -232,18 +215,33 @@ module zt_csr_cnt #(
   // Bank
   // ===========================================================================
 
-  zt_ram_sp #(
-      .DEPTH(NUM_CNT),
-      .WIDTH(CNT_W)
-  ) u_bank (
-      .i_clk  (i_clk),
-      .i_en   (ram_en),
-      .i_we   (ram_we),
-      .i_addr (ram_addr),
-      .i_wdata(clear_flush ? '0 : sum_r[CNT_W-1:0]),
-      .i_wmask({CNT_W{1'b1}}),
-      .o_rdata(ram_rdata)
-  );
+  // The bank is a register array with two read ports, so a register read
+  // looks up its counter in the decode cycle from the registered index and
+  // never holds up the flush. The flush reads its word one cycle ahead of the
+  // capture add. Words are written only by the flush, which needs no reset,
+  // because a word is read only once its written flag is set.
+  logic [NUM_CNT-1:0][CNT_W-1:0] bank_r;
+  logic [   SPAN-1:0][CNT_W-1:0] bank_view;
+  logic [  CNT_W-1:0]            bank_word;
+
+  assign bank_view = $bits(bank_view)'(bank_r);
+  assign bank_word = bank_view[i_rd_idx];
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < NUM_CNT; i++) begin
+      if (bank_we && flush_idx_r == IDX_W'(i)) begin
+        bank_r[i] <= clear_flush ? '0 : sum_r[CNT_W-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush_word_r <= '0;
+    end else if (state_r == FL_READ) begin
+      flush_word_r <= bank_view[flush_idx_r];
+    end
+  end
 
   // ===========================================================================
   // Register read
@@ -251,35 +249,35 @@ module zt_csr_cnt #(
 
   localparam int HIGH_W = WIDE_CNT - WIDE_W;
 
-  logic [HIGH_W-1:0] ram_high_inc;
+  logic [HIGH_W-1:0] bank_high_inc;
   logic [HIGH_W-1:0] sum_high_inc;
   logic [HIGH_W-1:0] read_high_inc;
   logic [  WIDE_W:0] read_low;
-  logic [WIDE_CNT-1:0] ram_full;
+  logic [WIDE_CNT-1:0] bank_full;
 
   // The read sum is split at the pre-counter width, and the upper part is
   // incremented ahead of the lower add and picked by its carry. The whole
   // read has to fit in the decode cycle of the register access.
-  assign ram_full     = {read_top, ram_rdata};
-  assign ram_high_inc = ram_full[WIDE_CNT-1:WIDE_W] + HIGH_W'(1);
+  assign bank_full     = {read_top, bank_word};
+  assign bank_high_inc = bank_full[WIDE_CNT-1:WIDE_W] + HIGH_W'(1);
   assign sum_high_inc = sum_r[WIDE_CNT-1:WIDE_W] + HIGH_W'(1);
 
   // The value in flight between capture and write-back is neither in the
   // bank nor in its pre-counter, so a read of that counter takes it instead.
   always_comb begin
-    if (inflight_r && rd_idx_r == flush_idx_r) begin
+    if (inflight_r && i_rd_idx == flush_idx_r) begin
       read_base     = sum_r;
       read_high_inc = sum_high_inc;
-    end else if (written_view[rd_idx_r]) begin
-      read_base     = ram_full;
-      read_high_inc = ram_high_inc;
+    end else if (written_view[i_rd_idx]) begin
+      read_base     = bank_full;
+      read_high_inc = bank_high_inc;
     end else begin
       read_base     = '0;
       read_high_inc = HIGH_W'(1);
     end
   end
 
-  assign read_low = {1'b0, read_base[WIDE_W-1:0]} + {1'b0, pre_view[rd_idx_r]};
+  assign read_low = {1'b0, read_base[WIDE_W-1:0]} + {1'b0, pre_view[i_rd_idx]};
   assign o_count  = {read_low[WIDE_W] ? read_high_inc : read_base[WIDE_CNT-1:WIDE_W],
                      read_low[WIDE_W-1:0]};
 
@@ -296,7 +294,6 @@ module zt_csr_cnt #(
       flush_idx_r <= '0;
       sum_r       <= '0;
       inflight_r  <= 1'b0;
-      rd_idx_r    <= '0;
     end else begin
       pre_r       <= pre_nxt;
       written_r   <= written_nxt;
@@ -305,9 +302,6 @@ module zt_csr_cnt #(
       flush_idx_r <= flush_idx_nxt;
       sum_r       <= sum_nxt;
       inflight_r  <= inflight_nxt;
-      if (i_rd_en) begin
-        rd_idx_r <= i_rd_idx;
-      end
     end
   end
 
@@ -329,13 +323,9 @@ module zt_csr_cnt #(
       pre_r[i] <= WIDE_W'((1 << WIDE_W) - (1 << INC_W)));
   end
 
-  // A clear only in the access cycle of a read
-  a_clear_after_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |-> $past(i_rd_en));
-
-  // Register reads come at most every other cycle
-  a_read_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_en |=> !i_rd_en);
+  // Clears come at most every other cycle
+  a_clear_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |=> !i_clear);
 
   // Flush operands match the counter under capture
   a_flush_pre :
@@ -343,15 +333,15 @@ module zt_csr_cnt #(
     (state_r == FL_CAPTURE) |-> (flush_pre_r == pre_view[flush_idx_r] &&
                                  flush_written_r == written_view[flush_idx_r]));
 
-  // Split read sum equals the plain one in the cycle that uses it
+  // Split read sum equals the plain one
   a_read_sum :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $past(i_rd_en) |-> (o_count == read_base + WIDE_CNT'(pre_view[rd_idx_r])));
+    o_count == read_base + WIDE_CNT'(pre_view[i_rd_idx]));
 
   // Indices stay below the last counter
   a_idx_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    flush_idx_r < IDX_W'(NUM_CNT) && (!i_rd_en || i_rd_idx < IDX_W'(NUM_CNT)));
+    flush_idx_r < IDX_W'(NUM_CNT) && (!i_clear || i_rd_idx < IDX_W'(NUM_CNT)));
 
   // In-flight value only between capture and write-back
   a_inflight :

@@ -121,14 +121,23 @@ module zt_csr_port
   logic [NUM_BPORTS-1:0]               cnt_clear;
   logic                                cnt_fetch;
   logic [ CNT_IDX_W-1:0]               cnt_fetch_idx;
+  logic [ CNT_IDX_W-1:0]               cnt_idx_r;
 
-  // Every bank is read in the setup cycle at the index of the raw address,
-  // ahead of the decode, so a counter read takes no more wait states than a
-  // register. Only the address bits and the page are looked at, to keep the
-  // bus inputs off deep logic.
+  // The counter index is decoded from the raw address in the setup cycle and
+  // registered, so every bank is looked up in the decode cycle from a flop.
+  // Only the address bits and the page are looked at, to keep the bus inputs
+  // off deep logic.
   assign cnt_fetch = i_rd_setup && i_paddr[15:12] == A_PORT_PAGE &&
                      i_paddr[7:2] >= P_CNT_BASE && i_paddr[7:2] < P_CNT_BASE + 6'(NUM_CNT);
   assign cnt_fetch_idx = CNT_IDX_W'(i_paddr[7:2] - P_CNT_BASE);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cnt_idx_r <= '0;
+    end else if (cnt_fetch) begin
+      cnt_idx_r <= cnt_fetch_idx;
+    end
+  end
 
   for (genvar p = 0; p < NUM_BPORTS; p++) begin : g_cnt
     logic       [ NUM_EVT-1:0]            evt;
@@ -164,8 +173,7 @@ module zt_csr_port
         .i_rst_n (i_rst_n),
         .i_evt   (evt),
         .i_inc   (bytes),
-        .i_rd_en (cnt_fetch),
-        .i_rd_idx(cnt_fetch_idx),
+        .i_rd_idx(cnt_idx_r),
         .i_clear (cnt_clear[p]),
         .o_count (port_count[p])
     );
@@ -298,13 +306,11 @@ module zt_csr_port
 
 `ifndef SYNTHESIS
 
-  // A bank read for every counter read
+  // The registered index is that of every counter read
   a_cnt_fetch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_rd_dec && is_port_cnt) |-> ($past(
       cnt_fetch
-  ) && $past(
-      cnt_fetch_idx
-  ) == cnt_idx));
+  ) && cnt_idx_r == cnt_idx));
 
   // An upper word is latched only by a read of its own counter
   a_bytes_hi_read :

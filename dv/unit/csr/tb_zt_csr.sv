@@ -763,7 +763,7 @@ module tb_zt_csr;
       p = $urandom_range(0, 8);
       i = $urandom_range(0, NUM_CNT - 1);
       @(negedge clk);
-      // Burst of back-to-back reads keeps the flush engine waiting
+      // Burst of back-to-back reads under events on every counter
       if (n % 500 == 0) begin
         evt_all = 1'b1;
         for (int b = 0; b < 200; b++) begin
@@ -1314,7 +1314,7 @@ module tb_zt_csr;
     repeat (400) @(negedge clk);
     while (u_dut.u_port.g_cnt[2].u_cnt.flush_idx_r == 6'(i)) @(negedge clk);
     check(u_dut.u_port.g_cnt[2].u_cnt.pre_r[i] == '0, "pre-counter flushed before a preset");
-    u_dut.u_port.g_cnt[2].u_cnt.u_bank.g_flops.mem[i] = value[31:0];
+    u_dut.u_port.g_cnt[2].u_cnt.bank_r[i] = value[31:0];
     u_dut.u_port.g_cnt[2].u_cnt.top_r[i-CNT_RX_BYTES] = value[63:32];
     u_dut.u_port.g_cnt[2].u_cnt.written_r[i] = 1'b1;
     model_port_cnt[2][i] = value;
