@@ -348,7 +348,9 @@ event model under traffic and with CLEAR_ON_READ, the timestamp FIFO, table
 commands and the unit windows. The byte counters of port 2 are set through the
 hierarchy just below a carry into bit 32, three times, and read back to back
 across it. RX_BYTES_HI and TX_BYTES_HI are checked after every read of their low
-word, and a clearing read must restart all 64 bits. A frame truncated at
+word, and a clearing read must restart all 64 bits. The clearing reads are
+spaced at random, and the run fails unless some of them meet the flush of
+their own counter in their decode cycle. A frame truncated at
 queueMaxSDU is given as the egress units report it, and TX_FRAME, TX_BAD_FCS,
 TX_TRUNC, its TX_CLASS and TX_BYTES must grow by the amounts of section 7.7.
 BUF_FREE, BUF_LOW and QDEPTH are read while the buffer status changes, against

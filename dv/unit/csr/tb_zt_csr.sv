@@ -871,6 +871,20 @@ module tb_zt_csr;
     penable = 1'b0;
   endtask
 
+  // Clearing reads whose decode cycle meets the flush capture of their own
+  // counter, where the captured sum must be dropped
+  int clear_capture_reads = 0;
+
+  for (genvar p = 0; p <= 8; p++) begin : g_clear_capture
+    always @(posedge clk) begin
+      if (rst_n && u_dut.u_port.g_cnt[p].u_cnt.i_clear &&
+          u_dut.u_port.g_cnt[p].u_cnt.state_r == 2'd1 &&
+          u_dut.u_port.g_cnt[p].u_cnt.flush_idx_r == u_dut.u_port.g_cnt[p].u_cnt.i_rd_idx) begin
+        clear_capture_reads++;
+      end
+    end
+  end
+
   // Every counter read twice with clear-on-read, under traffic
   task automatic test_clear_on_read();
     int nonzero = 0;
@@ -882,6 +896,8 @@ module tb_zt_csr;
         for (int i = 0; i < NUM_CNT; i++) begin
           logic [31:0] data;
           int unsigned expect_value;
+          // Random gaps keep the reads from locking to the flush sweep
+          repeat ($urandom_range(0, 3)) @(negedge clk);
           apb_read_at(16'(16'h1040 + 16'h100 * p + 4 * i), data, expect_value, p, i);
           check(data == expect_value, $sformatf(
                 "clearing read p%0d i%0d = %0d, expected %0d", p, i, data, expect_value));
@@ -907,6 +923,8 @@ module tb_zt_csr;
       check(data == 0 && expect_value == 0, $sformatf("counter %0d not cleared: %0d", i, data));
     end
     check(nonzero > 0, "clearing reads never saw a count");
+    $display("clear on read: %0d reads met the capture of their counter", clear_capture_reads);
+    check(clear_capture_reads > 0, "no clearing read met the capture of its counter");
     clear_on_read = 1'b0;
     wr(16'h0034, 32'h0);
   endtask
