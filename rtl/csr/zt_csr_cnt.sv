@@ -218,7 +218,7 @@ module zt_csr_cnt #(
   // The bank is a register array with two read ports, so a register read
   // looks up its counter in the decode cycle from the registered index and
   // never holds up the flush. The flush reads its word one cycle ahead of the
-  // capture add. Words are written only by the flush, which needs no reset,
+  // capture add. Only the flush writes the words, and they need no reset,
   // because a word is read only once its written flag is set.
   logic [NUM_CNT-1:0][CNT_W-1:0] bank_r;
   logic [   SPAN-1:0][CNT_W-1:0] bank_view;
