@@ -763,7 +763,7 @@ module tb_zt_csr;
       p = $urandom_range(0, 8);
       i = $urandom_range(0, NUM_CNT - 1);
       @(negedge clk);
-      // Burst of back-to-back reads keeps the flush engine waiting
+      // Burst of back-to-back reads under events on every counter
       if (n % 500 == 0) begin
         evt_all = 1'b1;
         for (int b = 0; b < 200; b++) begin
@@ -871,6 +871,20 @@ module tb_zt_csr;
     penable = 1'b0;
   endtask
 
+  // Clearing reads whose decode cycle meets the flush capture of their own
+  // counter, where the captured sum must be dropped
+  int clear_capture_reads = 0;
+
+  for (genvar p = 0; p <= 8; p++) begin : g_clear_capture
+    always @(posedge clk) begin
+      if (rst_n && u_dut.u_port.g_cnt[p].u_cnt.i_clear &&
+          u_dut.u_port.g_cnt[p].u_cnt.state_r == 2'd1 &&
+          u_dut.u_port.g_cnt[p].u_cnt.flush_idx_r == u_dut.u_port.g_cnt[p].u_cnt.i_rd_idx) begin
+        clear_capture_reads++;
+      end
+    end
+  end
+
   // Every counter read twice with clear-on-read, under traffic
   task automatic test_clear_on_read();
     int nonzero = 0;
@@ -882,6 +896,8 @@ module tb_zt_csr;
         for (int i = 0; i < NUM_CNT; i++) begin
           logic [31:0] data;
           int unsigned expect_value;
+          // Random gaps keep the reads from locking to the flush sweep
+          repeat ($urandom_range(0, 3)) @(negedge clk);
           apb_read_at(16'(16'h1040 + 16'h100 * p + 4 * i), data, expect_value, p, i);
           check(data == expect_value, $sformatf(
                 "clearing read p%0d i%0d = %0d, expected %0d", p, i, data, expect_value));
@@ -907,6 +923,8 @@ module tb_zt_csr;
       check(data == 0 && expect_value == 0, $sformatf("counter %0d not cleared: %0d", i, data));
     end
     check(nonzero > 0, "clearing reads never saw a count");
+    $display("clear on read: %0d reads met the capture of their counter", clear_capture_reads);
+    check(clear_capture_reads > 0, "no clearing read met the capture of its counter");
     clear_on_read = 1'b0;
     wr(16'h0034, 32'h0);
   endtask
@@ -1314,7 +1332,7 @@ module tb_zt_csr;
     repeat (400) @(negedge clk);
     while (u_dut.u_port.g_cnt[2].u_cnt.flush_idx_r == 6'(i)) @(negedge clk);
     check(u_dut.u_port.g_cnt[2].u_cnt.pre_r[i] == '0, "pre-counter flushed before a preset");
-    u_dut.u_port.g_cnt[2].u_cnt.u_bank.g_flops.mem[i] = value[31:0];
+    u_dut.u_port.g_cnt[2].u_cnt.bank_r[i] = value[31:0];
     u_dut.u_port.g_cnt[2].u_cnt.top_r[i-CNT_RX_BYTES] = value[63:32];
     u_dut.u_port.g_cnt[2].u_cnt.written_r[i] = 1'b1;
     model_port_cnt[2][i] = value;
