@@ -59,94 +59,98 @@ module zt_qm
   // Interconnect
   // ===========================================================================
 
-  logic                                     ready;
+  logic                                                    ready;
 
-  rx_beat_t   [NUM_BPORTS-1:0]              beat;
-  rx_stamp_t  [NUM_BPORTS-1:0]              stamp;
-  rx_beat_t                                 host_beat;
-  rx_stamp_t                                host_stamp;
+  rx_beat_t   [NUM_BPORTS-1:0]                             beat;
+  rx_stamp_t  [NUM_BPORTS-1:0]                             stamp;
+  rx_beat_t                                                host_beat;
+  rx_stamp_t                                               host_stamp;
 
-  bank_req_t  [   NUM_REQ-1:0]              bank_req;
-  logic       [NUM_BPORTS-1:0][ WORD_W-1:0] bank_wdata;
-  logic       [ NUM_BANKS-1:0][NUM_REQ-1:0] bank_gnt;
-  logic       [   NUM_REQ-1:0]              req_gnt;
-  logic       [ NUM_BANKS-1:0][ WORD_W-1:0] bank_rdata;
+  bank_req_t  [NUM_BPORTS-1:0][ NUM_BANKS-1:0]             wr_req;
+  logic       [NUM_BPORTS-1:0][ NUM_BANKS-1:0][WORD_W-1:0] wr_data;
+  logic       [NUM_BPORTS-1:0][ NUM_BANKS-1:0]             wr_gnt;
+  bank_req_t  [NUM_BPORTS-1:0]                             rd_req;
+  logic       [NUM_BPORTS-1:0]                             rd_gnt;
+  bank_req_t  [ NUM_BANKS-1:0][   NUM_REQ-1:0]             bank_req;
+  logic       [ NUM_BANKS-1:0][NUM_BPORTS-1:0][WORD_W-1:0] bank_wdata;
+  logic       [ NUM_BANKS-1:0][   NUM_REQ-1:0]             bank_gnt;
+  logic       [ NUM_BANKS-1:0][    WORD_W-1:0]             bank_rdata;
 
-  logic       [NUM_BPORTS-1:0]              link_wr_req;
-  logic       [NUM_BPORTS-1:0][ CELL_W-1:0] link_wr_addr;
-  logic       [NUM_BPORTS-1:0][ CELL_W-1:0] link_wr_data;
-  logic       [NUM_BPORTS-1:0]              link_wr_gnt;
-  logic       [NUM_BPORTS-1:0]              link_rd_req;
-  logic       [NUM_BPORTS-1:0][ CELL_W-1:0] link_rd_addr;
-  logic       [NUM_BPORTS-1:0]              link_rd_gnt;
-  logic       [    CELL_W-1:0]              link_rd_data;
+  logic       [NUM_BPORTS-1:0]                             link_wr_req;
+  logic       [NUM_BPORTS-1:0][    CELL_W-1:0]             link_wr_addr;
+  logic       [NUM_BPORTS-1:0][    CELL_W-1:0]             link_wr_data;
+  logic       [NUM_BPORTS-1:0]                             link_wr_gnt;
+  logic       [NUM_BPORTS-1:0]                             link_rd_req;
+  logic       [NUM_BPORTS-1:0][    CELL_W-1:0]             link_rd_addr;
+  logic       [NUM_BPORTS-1:0]                             link_rd_gnt;
+  logic       [    CELL_W-1:0]                             link_rd_data;
 
-  logic       [NUM_BPORTS-1:0]              alloc_req;
-  logic       [NUM_BPORTS-1:0]              alloc_pair;
-  logic       [NUM_BPORTS-1:0]              alloc_gnt;
-  logic       [    CELL_W-1:0]              alloc_id;
-  logic       [    CELL_W-1:0]              alloc_id2;
-  logic                                     alloc_two;
-  logic       [  NUM_BPORTS:0]              ret_req;
-  logic       [  NUM_BPORTS:0][ CELL_W-1:0] ret_id;
-  logic       [  NUM_BPORTS:0]              ret_gnt;
-  logic       [      CELL_W:0]              free_count;
+  logic       [NUM_BPORTS-1:0]                             alloc_req;
+  logic       [NUM_BPORTS-1:0]                             alloc_pair;
+  logic       [NUM_BPORTS-1:0]                             alloc_gnt;
+  logic       [    CELL_W-1:0]                             alloc_id;
+  logic       [    CELL_W-1:0]                             alloc_id2;
+  logic                                                    alloc_two;
+  logic       [  NUM_BPORTS:0]                             ret_req;
+  logic       [  NUM_BPORTS:0][    CELL_W-1:0]             ret_id;
+  logic       [  NUM_BPORTS:0]                             ret_gnt;
+  logic       [      CELL_W:0]                             free_count;
 
-  logic       [NUM_BPORTS-1:0]              sof_req;
-  logic       [NUM_BPORTS-1:0][ CELL_W-1:0] sof_id;
-  desc_sof_t  [NUM_BPORTS-1:0]              sof_data;
-  logic       [NUM_BPORTS-1:0]              sof_gnt;
-  logic       [NUM_BPORTS-1:0]              stat_req;
-  logic       [NUM_BPORTS-1:0][ CELL_W-1:0] stat_id;
-  desc_stat_t [NUM_BPORTS-1:0]              stat_data;
-  logic       [NUM_BPORTS-1:0]              stat_gnt;
+  logic       [NUM_BPORTS-1:0]                             sof_req;
+  logic       [NUM_BPORTS-1:0][    CELL_W-1:0]             sof_id;
+  desc_sof_t  [NUM_BPORTS-1:0]                             sof_data;
+  logic       [NUM_BPORTS-1:0]                             sof_gnt;
+  logic       [NUM_BPORTS-1:0]                             stat_req;
+  logic       [NUM_BPORTS-1:0][    CELL_W-1:0]             stat_id;
+  desc_stat_t [NUM_BPORTS-1:0]                             stat_data;
+  logic       [NUM_BPORTS-1:0]                             stat_gnt;
 
-  wr_prog_t   [NUM_BPORTS-1:0]              prog;
-  wr_prog_t   [NUM_BPORTS-1:0]              prog_end;
-  wr_fin_t    [NUM_BPORTS-1:0]              fin;
-  dec_note_t  [NUM_BPORTS-1:0]              note;
-  rel_t       [NUM_BPORTS-1:0]              wr_rel;
-  logic       [NUM_BPORTS-1:0]              wr_rel_gnt;
-  job_t       [NUM_BPORTS-1:0]              job;
-  logic       [NUM_BPORTS-1:0][   TC_W-1:0] job_tc;
-  logic       [NUM_BPORTS-1:0]              job_gnt;
-  walk_rel_t                                walk_rel;
-  logic       [NUM_BPORTS-1:0][STORE_W-1:0] owed;
-  logic       [NUM_BPORTS-1:0]              nocell;
-  logic       [NUM_BPORTS-1:0]              wr_busy;
+  wr_prog_t   [NUM_BPORTS-1:0]                             prog;
+  wr_prog_t   [NUM_BPORTS-1:0]                             prog_end;
+  wr_fin_t    [NUM_BPORTS-1:0]                             fin;
+  dec_note_t  [NUM_BPORTS-1:0]                             note;
+  rel_t       [NUM_BPORTS-1:0]                             wr_rel;
+  logic       [NUM_BPORTS-1:0]                             wr_rel_gnt;
+  job_t       [NUM_BPORTS-1:0]                             job;
+  logic       [NUM_BPORTS-1:0][      TC_W-1:0]             job_tc;
+  logic       [NUM_BPORTS-1:0]                             job_gnt;
+  walk_rel_t                                               walk_rel;
+  logic       [NUM_BPORTS-1:0][   STORE_W-1:0]             owed;
+  logic       [NUM_BPORTS-1:0]                             nocell;
+  logic       [NUM_BPORTS-1:0]                             wr_busy;
 
-  logic                                     dec_we;
-  logic       [    CELL_W-1:0]              dec_id;
-  desc_dec_t                                dec_data;
-  logic       [NUM_BPORTS-1:0]              drop_no_cell;
-  logic       [      TC_W-1:0]              drop_tc;
+  logic                                                    dec_we;
+  logic       [    CELL_W-1:0]                             dec_id;
+  desc_dec_t                                               dec_data;
+  logic       [NUM_BPORTS-1:0]                             drop_no_cell;
+  logic       [      TC_W-1:0]                             drop_tc;
 
-  logic       [NUM_BPORTS-1:0]              start_req;
-  logic       [NUM_BPORTS-1:0][ CELL_W-1:0] start_id;
-  logic       [NUM_BPORTS-1:0]              start_gnt;
-  desc_sof_t                                sof_q;
-  desc_dec_t                                dec_q;
+  logic       [NUM_BPORTS-1:0]                             start_req;
+  logic       [NUM_BPORTS-1:0][    CELL_W-1:0]             start_id;
+  logic       [NUM_BPORTS-1:0]                             start_gnt;
+  desc_sof_t                                               sof_q;
+  desc_dec_t                                               dec_q;
 
-  logic       [NUM_BPORTS-1:0]              pop;
-  logic       [NUM_BPORTS-1:0][   TC_W-1:0] pop_tc;
-  head_info_t [NUM_BPORTS-1:0][ NUM_TC-1:0] head;
-  rd_rel_t    [NUM_BPORTS-1:0]              rel_cur;
-  rd_rel_t    [NUM_BPORTS-1:0]              rel_fin;
-  logic       [NUM_BPORTS-1:0]              ecnt_req;
-  logic       [NUM_BPORTS-1:0][ CELL_W-1:0] ecnt_id;
-  logic       [NUM_BPORTS-1:0]              ecnt_gnt;
-  logic       [NUM_BPORTS-1:0]              ecnt_done;
-  logic                                     ecnt_last;
+  logic       [NUM_BPORTS-1:0]                             pop;
+  logic       [NUM_BPORTS-1:0][      TC_W-1:0]             pop_tc;
+  head_info_t [NUM_BPORTS-1:0][    NUM_TC-1:0]             head;
+  rd_rel_t    [NUM_BPORTS-1:0]                             rel_cur;
+  rd_rel_t    [NUM_BPORTS-1:0]                             rel_fin;
+  logic       [NUM_BPORTS-1:0]                             ecnt_req;
+  logic       [NUM_BPORTS-1:0][    CELL_W-1:0]             ecnt_id;
+  logic       [NUM_BPORTS-1:0]                             ecnt_gnt;
+  logic       [NUM_BPORTS-1:0]                             ecnt_done;
+  logic                                                    ecnt_last;
 
-  eg_grant_t  [NUM_BPORTS-1:0]              grant;
-  eg_word_t   [NUM_BPORTS-1:0]              word;
-  desc_t      [NUM_BPORTS-1:0]              desc;
-  logic       [NUM_BPORTS-1:0]              word_ready;
+  eg_grant_t  [NUM_BPORTS-1:0]                             grant;
+  eg_word_t   [NUM_BPORTS-1:0]                             word;
+  desc_t      [NUM_BPORTS-1:0]                             desc;
+  logic       [NUM_BPORTS-1:0]                             word_ready;
 
-  logic                                     host_word_ready;
+  logic                                                    host_word_ready;
 
-  logic                                     walk_ret_req;
-  logic       [    CELL_W-1:0]              walk_ret_id;
+  logic                                                    walk_ret_req;
+  logic       [    CELL_W-1:0]                             walk_ret_id;
 
   assign o_ready = ready;
 
@@ -206,9 +210,9 @@ module zt_qm
         .i_sdu_err   (i_sdu_err[p]),
         .i_stamp     (stamp[p]),
         .o_frame_id  (o_frame_id[p]),
-        .o_bank_req  (bank_req[p]),
-        .o_bank_data (bank_wdata[p]),
-        .i_bank_gnt  (req_gnt[p]),
+        .o_bank_req  (wr_req[p]),
+        .o_bank_data (wr_data[p]),
+        .i_bank_gnt  (wr_gnt[p]),
         .o_link_req  (link_wr_req[p]),
         .o_link_addr (link_wr_addr[p]),
         .o_link_data (link_wr_data[p]),
@@ -243,23 +247,38 @@ module zt_qm
   // Banks
   // ===========================================================================
 
+  // Each bank sees a writer's request for that bank and a reader's one
+  // request, so it still holds at most one request per requester.
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      for (int p = 0; p < NUM_BPORTS; p++) begin
+        bank_req[b][p]            = wr_req[p][b];
+        bank_wdata[b][p]          = wr_data[p][b];
+        bank_req[b][NUM_BPORTS+p] = rd_req[p];
+      end
+    end
+  end
+
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     zt_qm_bank #(
         .BANK(b)
     ) u_bank (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_req  (bank_req),
-        .i_wdata(bank_wdata),
+        .i_req  (bank_req[b]),
+        .i_wdata(bank_wdata[b]),
         .o_gnt  (bank_gnt[b]),
         .o_rdata(bank_rdata[b])
     );
   end
 
   always_comb begin
-    req_gnt = '0;
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      req_gnt = req_gnt | bank_gnt[b];
+    rd_gnt = '0;
+    for (int p = 0; p < NUM_BPORTS; p++) begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        wr_gnt[p][b] = bank_gnt[b][p];
+        rd_gnt[p]    = rd_gnt[p] | bank_gnt[b][NUM_BPORTS+p];
+      end
     end
   end
 
@@ -289,23 +308,23 @@ module zt_qm
   zt_qm_link #(
       .NUM_JOB(NUM_BPORTS)
   ) u_link (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_wr_req   (link_wr_req),
-      .i_wr_addr  (link_wr_addr),
-      .i_wr_data  (link_wr_data),
-      .o_wr_gnt   (link_wr_gnt),
-      .i_rd_req   (link_rd_req),
-      .i_rd_addr  (link_rd_addr),
-      .o_rd_gnt   (link_rd_gnt),
-      .o_rd_data  (link_rd_data),
-      .i_job      (job),
-      .i_job_tc   (job_tc),
-      .o_job_gnt  (job_gnt),
-      .o_walk_rel (walk_rel),
-      .o_ret_req  (walk_ret_req),
-      .o_ret_id   (walk_ret_id),
-      .i_ret_gnt  (ret_gnt[NUM_BPORTS])
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_wr_req  (link_wr_req),
+      .i_wr_addr (link_wr_addr),
+      .i_wr_data (link_wr_data),
+      .o_wr_gnt  (link_wr_gnt),
+      .i_rd_req  (link_rd_req),
+      .i_rd_addr (link_rd_addr),
+      .o_rd_gnt  (link_rd_gnt),
+      .o_rd_data (link_rd_data),
+      .i_job     (job),
+      .i_job_tc  (job_tc),
+      .o_job_gnt (job_gnt),
+      .o_walk_rel(walk_rel),
+      .o_ret_req (walk_ret_req),
+      .o_ret_id  (walk_ret_id),
+      .i_ret_gnt (ret_gnt[NUM_BPORTS])
   );
 
   zt_qm_desc u_desc (
@@ -403,8 +422,8 @@ module zt_qm
         .i_start_gnt (start_gnt[p]),
         .i_sof_q     (sof_q),
         .i_dec_q     (dec_q),
-        .o_bank_req  (bank_req[NUM_BPORTS+p]),
-        .i_bank_gnt  (req_gnt[NUM_BPORTS+p]),
+        .o_bank_req  (rd_req[p]),
+        .i_bank_gnt  (rd_gnt[p]),
         .i_bank_rdata(bank_rdata),
         .o_link_req  (link_rd_req[p]),
         .o_link_addr (link_rd_addr[p]),

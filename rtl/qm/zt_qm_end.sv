@@ -17,9 +17,8 @@ module zt_qm_end
     input logic  [WIDX_W-1:0] i_end_words,
     input logic               i_end_back,
 
-    // Words of ended frames still staged, and one written this cycle
-    input logic i_staged,
-    input logic i_written,
+    // Staged words of ended frames written this cycle, oldest first
+    input logic [STAGE_CNT_W-1:0] i_written,
 
     // Frame dropped by a decision after its end
     input  logic              i_drop,
@@ -73,9 +72,19 @@ module zt_qm_end
   logic                 hit_end;
   logic                 hit_next;
 
-  // Words still staged belong to the newest record, because the record in
-  // place 0 has none left once place 1 fills
-  assign o_stat_req        = end_r && (next_r || !i_staged);
+  // A frame that takes a record stages exactly words_of(len) words, and its
+  // status waits until all of them are written
+  logic    [WIDX_W-1:0] end_left;
+  logic    [WIDX_W-1:0] to_end;
+  logic    [WIDX_W-1:0] to_next;
+
+  always_comb begin
+    end_left = words_of(end_len_r) - end_words_r;
+    to_end   = (WIDX_W'(i_written) > end_left) ? end_left : WIDX_W'(i_written);
+    to_next  = WIDX_W'(i_written) - to_end;
+  end
+
+  assign o_stat_req        = end_r && (end_left == '0);
   assign o_stat_id         = end_id_r;
   assign o_stat_data.len   = end_len_r;
   assign o_stat_data.err   = end_err_r;
@@ -125,14 +134,9 @@ module zt_qm_end
       next_words = next_words_r;
       next_back  = next_back_r || hit_next;
 
-      // Staged word of the newest record written
-      if (i_written) begin
-        if (next_r) begin
-          next_words = next_words + WIDX_W'(1);
-        end else begin
-          end_words = end_words + WIDX_W'(1);
-        end
-      end
+      // Staged words written, those of the older record first
+      end_words  = end_words + to_end;
+      next_words = next_words + to_next;
 
       // Status recorded, the next record moves up
       fin_r <= '0;
@@ -181,16 +185,24 @@ module zt_qm_end
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  // Depth bound. A frame that takes a record has at least four words, and
-  // the stage holds three, so its last word finds every word of the record
-  // before written. That record then waits only for the status RAM, whose
-  // round robin takes it within NUM_BPORTS - 1 cycles, and the next frame
-  // that takes a record ends FRAME_CYCLES later.
+  // Depth bound. Frames that take a record end at least FRAME_CYCLES apart.
+  // A record waits for its last staged words and then for the status RAM,
+  // whose round robin takes it within NUM_BPORTS - 1 cycles, so two places
+  // are enough while the words of a frame are written within FRAME_CYCLES of
+  // its end.
   a_two_ending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_end |-> (!next_r || written));
 
-  a_end_unstaged :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_end && end_r && !written) |-> !i_staged);
+  a_words_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_written != '0) |-> (end_r && (!next_r || to_next <= words_of(
+      next_len_r
+  ) - next_words_r) && (next_r || to_next == '0)));
+
+  a_end_words :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) end_r |-> (end_words_r <= words_of(
+      end_len_r
+  )));
 
   logic [WAIT_W-1:0] next_wait_r;
 

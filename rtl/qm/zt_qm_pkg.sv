@@ -68,6 +68,17 @@ package zt_qm_pkg;
   localparam int WAIT_BOUND = AGE_LIMIT + NUM_REQ - 1;
   localparam int WAIT_W = 6;
 
+  // Words an ingress writer stages for the banks. Each word asks for its own
+  // bank when it is staged, and words of one frame in a row lie in different
+  // banks. A word staged in cycle t is written by cycle t + WAIT_BOUND + 1, and
+  // a lane stages at most four words in any such window (three a word time
+  // apart and the short last word of a frame). A word that finds an earlier
+  // word of the writer still waiting at its bank, which happens only across a
+  // frame boundary, waits for it first, and two more places cover that wait
+  // when the earlier word itself waited only at its bank.
+  localparam int STAGE_WORDS = 6;
+  localparam int STAGE_CNT_W = $clog2(STAGE_WORDS + 1);
+
   // ===========================================================================
   // Records
   // ===========================================================================
@@ -109,14 +120,14 @@ package zt_qm_pkg;
 
   // Descriptor part written at the decision
   typedef struct packed {
-    logic            mcast;
-    logic [TC_W-1:0] tc;
-    reason_e         reason;
-    logic            ts_req;
-    logic [7:0]      tag;
-    ptp_info_t       ptp;
-    ts_key_t         key;
-    logic            ts_hit;
+    logic              mcast;
+    logic [TC_W-1:0]   tc;
+    reason_e           reason;
+    logic              ts_req;
+    logic [7:0]        tag;
+    ptp_info_t         ptp;
+    ts_key_t           key;
+    logic              ts_hit;
     logic [CORR_W-1:0] ts_corr;
   } desc_dec_t;
 

@@ -19,10 +19,10 @@ module zt_qm_wr
     input  rx_stamp_t i_stamp,
     output frame_id_t o_frame_id,
 
-    // Bank write
-    output bank_req_t              o_bank_req,
-    output logic      [WORD_W-1:0] o_bank_data,
-    input  logic                   i_bank_gnt,
+    // Bank writes, one request per bank
+    output bank_req_t [NUM_BANKS-1:0]             o_bank_req,
+    output logic      [NUM_BANKS-1:0][WORD_W-1:0] o_bank_data,
+    input  logic      [NUM_BANKS-1:0]             i_bank_gnt,
 
     // Cell link write
     output logic              o_link_req,
@@ -75,55 +75,55 @@ module zt_qm_wr
   // State
   // ===========================================================================
 
-  logic      [    CELL_W-1:0]             wcell_r;
-  logic      [   NCELL_W-1:0]             held_r;
-  logic      [     UNDEC-1:0][CELL_W-1:0] held_id_r;
+  logic      [     CELL_W-1:0]             wcell_r;
+  logic      [    NCELL_W-1:0]             held_r;
+  logic      [      UNDEC-1:0][CELL_W-1:0] held_id_r;
 
-  logic                                   in_frame_r;
-  logic                                   busy_r;
-  logic      [    CELL_W-1:0]             id_r;
-  logic      [     LEN_W-1:0]             len_r;
-  logic      [    WORD_W-1:0]             asm_r;
-  logic      [           4:0]             asm_cnt_r;
-  logic      [    WIDX_W-1:0]             widx_r;
-  logic      [   NCELL_W-1:0]             cells_r;
-  logic      [    WIDX_W-1:0]             words_r;
+  logic                                    in_frame_r;
+  logic                                    busy_r;
+  logic      [     CELL_W-1:0]             id_r;
+  logic      [      LEN_W-1:0]             len_r;
+  logic      [     WORD_W-1:0]             asm_r;
+  logic      [            4:0]             asm_cnt_r;
+  logic      [     WIDX_W-1:0]             widx_r;
+  logic      [    NCELL_W-1:0]             cells_r;
+  logic      [     WIDX_W-1:0]             words_r;
 
-  logic                                   link_busy_r;
-  logic      [    CELL_W-1:0]             link_addr_r;
-  logic      [    CELL_W-1:0]             link_data_r;
-  logic                                   link_need_r;
+  logic                                    link_busy_r;
+  logic      [     CELL_W-1:0]             link_addr_r;
+  logic      [     CELL_W-1:0]             link_data_r;
+  logic                                    link_need_r;
 
-  logic                                   dec_r;
-  logic                                   keep_r;
-  logic      [NUM_BPORTS-1:0]             mask_r;
-  logic      [      TC_W-1:0]             tc_r;
-  logic      [   NCELL_W-1:0]             dnmax_r;
+  logic                                    dec_r;
+  logic                                    keep_r;
+  logic      [ NUM_BPORTS-1:0]             mask_r;
+  logic      [       TC_W-1:0]             tc_r;
+  logic      [    NCELL_W-1:0]             dnmax_r;
 
-  logic                                   sof_pend_r;
-  logic      [    CELL_W-1:0]             sof_id_r;
-  desc_sof_t                              sof_data_r;
+  logic                                    sof_pend_r;
+  logic      [     CELL_W-1:0]             sof_id_r;
+  desc_sof_t                               sof_data_r;
 
-  rel_t                                   rel_r;
-  frame_id_t                              fid_r;
-  logic                                   nocell_r;
+  rel_t                                    rel_r;
+  frame_id_t                               fid_r;
+  logic                                    nocell_r;
 
   // ===========================================================================
   // Staged words
   // ===========================================================================
 
-  logic                                   push;
-  logic      [    WORD_W-1:0]             push_data;
-  logic      [    CELL_W-1:0]             push_cell;
-  logic      [    WIDX_W-1:0]             push_widx;
-  logic                                   close;
-  logic                                   close_runt;
-  logic                                   frame_written;
-  logic                                   end_written;
-  logic                                   end_staged;
+  logic                                    push;
+  logic      [     WORD_W-1:0]             push_data;
+  logic      [     CELL_W-1:0]             push_cell;
+  logic      [     WIDX_W-1:0]             push_widx;
+  logic                                    close;
+  logic                                    close_runt;
+  logic      [STAGE_CNT_W-1:0]             frame_written;
+  logic      [STAGE_CNT_W-1:0]             end_written;
 
   zt_qm_stage #(
-      .PORT(PORT)
+      .PORT (PORT),
+      .STAGE(STAGE_WORDS)
   ) u_stage (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -134,12 +134,12 @@ module zt_qm_wr
       .i_close        (close),
       .i_runt         (close_runt),
       .i_link_busy    (link_busy_r),
+      .i_link_cell    (link_data_r),
       .o_bank_req     (o_bank_req),
       .o_bank_data    (o_bank_data),
       .i_bank_gnt     (i_bank_gnt),
       .o_frame_written(frame_written),
-      .o_end_written  (end_written),
-      .o_end_staged   (end_staged)
+      .o_end_written  (end_written)
   );
 
   assign o_link_req  = link_busy_r;
@@ -249,7 +249,6 @@ module zt_qm_wr
       .i_end_err  (rec_err),
       .i_end_words(rec_words),
       .i_end_back (rec_back),
-      .i_staged   (end_staged),
       .i_written  (end_written),
       .i_drop     (note_old && !i_note.keep),
       .i_drop_id  (old_id),
@@ -394,10 +393,8 @@ module zt_qm_wr
       link_busy_nxt = 1'b0;
     end
 
-    // Bank write done
-    if (frame_written) begin
-      words = words + WIDX_W'(1);
-    end
+    // Words written in order
+    words = words + WIDX_W'(frame_written);
 
     // Link into the current cell
     if (!link_busy_r && link_need_r && spare_ok && busy_r) begin

@@ -10,7 +10,7 @@ ROOT=$(cd "$(dirname "$0")/../../.." && pwd)
 OUT=${1:-$ROOT/build/unit/qm}
 [ $# -gt 0 ] && shift
 SEEDS=${*:-1}
-TESTS=${QM_TESTS:-"unicast multicast lockstep broadcast burst65 host_b2b errors host_long full reserve reserve_raise reserve_all sof_storm limit reset runt_late runt_close pop_close"}
+TESTS=${QM_TESTS:-"unicast multicast lockstep broadcast burst65 host_b2b errors host_long full reserve reserve_raise reserve_all sof_storm limit reset runt_late runt_close pop_close bank_lag"}
 
 mkdir -p "$OUT"
 OUT=$(cd "$OUT" && pwd)

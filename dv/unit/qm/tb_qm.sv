@@ -189,6 +189,7 @@ module tb_qm;
   int     limit_test;
   int     runt_test;
   int     runt_close;
+  int     bank_lag;
   int     runt_waits;
   int     two_records;
   bit     dec_hold;
@@ -470,6 +471,56 @@ module tb_qm;
           end
         end
       end
+    end
+  end
+
+  // ===========================================================================
+  // Staged words and bank waits of the lagging writer
+  // ===========================================================================
+
+  localparam int LAG_LANE = 7;
+
+  int lag_stage_max;
+  int lag_wait_max;
+  int lag_wait_sum;
+  int lag_grants;
+
+  always @(posedge clk) begin
+    if (rst_n && int'(u_dut.g_wr[LAG_LANE].u_wr.u_stage.cnt_r) > lag_stage_max) begin
+      lag_stage_max = int'(u_dut.g_wr[LAG_LANE].u_wr.u_stage.cnt_r);
+    end
+  end
+
+  // In case bank_lag each bank takes a request of the lagging writer only
+  // after it has been shown lag_hold cycles, as if every access met a queue
+  // of other requests, and then arbitrates it as usual
+  int lag_hold;
+  int lag_shown[NUM_BANKS];
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_lag
+    logic shown;
+
+    assign shown = u_dut.g_bank[b].u_bank.i_req[LAG_LANE].valid &&
+        (u_dut.g_bank[b].u_bank.i_req[LAG_LANE].bank == BANK_W'(b));
+
+    always @(posedge clk) begin
+      if (rst_n && u_dut.bank_gnt[b][LAG_LANE]) begin
+        lag_grants++;
+        lag_wait_sum += lag_shown[b];
+        if (lag_shown[b] > lag_wait_max) begin
+          lag_wait_max = lag_shown[b];
+        end
+      end
+      if (!rst_n || !shown || u_dut.bank_gnt[b][LAG_LANE]) begin
+        lag_shown[b] = 0;
+      end else begin
+        lag_shown[b]++;
+      end
+    end
+
+    initial begin
+      wait (bank_lag != 0);
+      force u_dut.g_bank[b].u_bank.req[LAG_LANE] = shown && (lag_shown[b] >= lag_hold);
     end
   end
 
@@ -1342,6 +1393,8 @@ module tb_qm;
   // while the other lanes go on, which leaves a backlog at every egress port,
   // and phase 4 is 65 bytes only again.
   localparam int BURST_MIXED = 16;
+  // 33 beats of a 65-byte frame and 10 cycles of gap and preamble
+  localparam int BANK_LAG_PERIOD = 43;
   localparam int BURST_FULL = 40;
   localparam int BURST_BCAST = 6;
   localparam int BURST_AFTER = 80;
@@ -1385,6 +1438,31 @@ module tb_qm;
     if (lane == HOST_PORT) begin
       htx_tvalid <= 1'b0;
       htx_tlast  <= 1'b0;
+    end
+  endtask
+
+  // Frames of 65 bytes at the least gap on every MAC lane. Lane q starts
+  // 8 * ((q - LAG_LANE) mod 4) - 1 cycles after lane LAG_LANE, so that each
+  // word of every other lane asks for the bank that lane LAG_LANE's word of
+  // the same word time needs one cycle ahead of it. Word 4 of a frame and
+  // word 0 of the next lie in one bank.
+  task automatic bank_lag_traffic(int lane);
+    longint start;
+    int     offset;
+    offset = (lane == LAG_LANE) ? 0 : 8 * ((lane - LAG_LANE + 8) % 4) - 1;
+    if (offset < 0) begin
+      offset += 32;
+    end
+    start = cycle + 20 + longint'(offset);
+    for (int n = 0; n < num_frames; n++) begin
+      int s;
+      while (cycle < start + longint'(BANK_LAG_PERIOD * n)) begin
+        @(negedge clk);
+      end
+      s = new_frame(lane, 65, pick_dest(lane, int'(mcast_pct != 0)), 0, 1'b0, FERR_NONE, 1'b0);
+      plan_q[lane].push_back(s);
+      sent_frames++;
+      send_beats(lane, s);
     end
   endtask
 
@@ -1442,6 +1520,10 @@ module tb_qm;
     end
     if (runt_close != 0) begin
       runt_close_traffic(lane);
+      return;
+    end
+    if (bank_lag != 0) begin
+      bank_lag_traffic(lane);
       return;
     end
     for (int n = 0; n < count; n++) begin
@@ -1826,6 +1908,8 @@ module tb_qm;
     rsv_cells     = 0;
     be_queue_port = -1;
     burst         = 0;
+    bank_lag      = 0;
+    if (!$value$plusargs("lag_hold=%d", lag_hold)) lag_hold = 20;
     if (!$value$plusargs("burst_skew=%d", burst_skew)) burst_skew = 1;
     if (!$value$plusargs("burst_host=%d", burst_host)) burst_host = 2;
     host_b2b    = 0;
@@ -1888,6 +1972,14 @@ module tb_qm;
       "runt_late": begin
         runt_test = 1;
         host_in   = 0;
+      end
+      "bank_lag": begin
+        bank_lag     = 1;
+        lock_step    = 1;
+        host_in      = 0;
+        num_frames   = 60;
+        ready_pct    = 100;
+        late_dec_pct = 0;
       end
       "runt_close": begin
         runt_close = 1;
@@ -2241,6 +2333,10 @@ module tb_qm;
         test_name, seed, sent_frames, delivered, skipped, refused.sum(), max_first, max_wait,
         cycle);
     $display("tb_qm: %0d MAC starts of frame with fewer than %0d cells", short_sof, SPARE_CELLS);
+    $display(
+        "tb_qm: writer %0d staged %0d words at most, its bank waits %0d cycles at most, %0d on average over %0d writes",
+        LAG_LANE, lag_stage_max, lag_wait_max, (lag_grants == 0) ? 0 : lag_wait_sum / lag_grants,
+        lag_grants);
     $display(
         "tb_qm: pops of a port at least %0d cycles apart, at least %0d cycles after a next-frame read, %0d with a read pending, reads deferred at most %0d cycles",
         pop_gap_min, read_pop_min, pop_near, read_wait_max);
