@@ -126,7 +126,8 @@ SIM_UNIT_CASES_mac   := +phase=5.3 +phase=11.9
 
 SIM_UNIT_qm          := -f dv/unit/qm/tb_qm.f
 SIM_UNIT_CASES_qm    := $(addprefix +test=,unicast multicast lockstep broadcast burst65 host_b2b errors \
-                        host_long full reserve reserve_raise reserve_all sof_storm limit reset runt_late runt_close pop_close)
+                        host_long full reserve reserve_raise reserve_all sof_storm limit reset runt_late runt_close pop_close \
+                        bank_lag)
 SIM_UNIT_PASS_qm     := ^tb_qm: PASS
 
 SIM_UNIT_corr        := rtl/zt_pkg.sv $(shell cat rtl/common/common.f rtl/sram/sram.f rtl/corr/corr.f) \
