@@ -153,3 +153,18 @@ under Verilator and the unit tests in the simulator.
      - The buffer unit test ``reserve_all``, in which every class 7 queue
        fills its reserve under a full pool while undecided frames hold cells
        on every lane, and ``reserve``
+   * - R13
+     - A writer's stage of three words asked for its head word only, so the
+       bank waits of a run of words added up, and only the simulation
+       assertion ``a_stage_room`` guarded the stage. A reader that asked for
+       one word at a time could fall behind its port the same way.
+     - High
+     - Every staged word asks for its own bank when it is staged, words are
+       reported in order, and the stage holds six words. The reader asks for
+       each of up to five words at its bank when it issues it and gives them
+       out in order. A word that meets a word of the frame before at its bank
+       still waits for it, and a chain of such waits is not bounded by the
+       per-access bound (open, test plan section 4.7).
+     - The buffer unit test ``bank_lag``, the reader's assertions
+       ``a_in_order`` and ``a_lands`` in every buffer case, and the proof
+       ``qm_stage`` for the case without a shared bank

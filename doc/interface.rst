@@ -388,10 +388,12 @@ Queue charges and reserves in F     Cycle c − 6, plus the full draw of every
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A GMII receiver cannot be stalled, so each queue that an ingress writer fills
-while it waits for a shared resource is sized from a wait that the design
+while it waits for a shared resource must be sized from a wait that the design
 bounds. The writer has five such queues, and each bound is checked by an
-assertion in ``zt_qm_wr`` or one of its parts. The writer hands no chain to
-the link walker, so it has no queue of free jobs.
+assertion in ``zt_qm_wr`` or one of its parts. The bound of the staged words
+holds only while no word waits behind a word of the frame before at its bank,
+as given below. The writer hands no chain to the link walker, so it has no
+queue of free jobs.
 
 The following table gives the queues.
 
@@ -400,9 +402,9 @@ Queue                            Depth  Shared resource               Assertion
 ===============================  =====  ============================  ========================
 Start record                     1      Start record RAM write        ``a_sof_wait``,
                                                                       ``a_sof_written``
-Staged words                     3      Bank writes                   ``a_stage_room``
+Staged words                     6      Bank writes                   ``a_stage_room``
 End records                      2      Status RAM write              ``a_two_ending``,
-                                                                      ``a_end_unstaged``,
+                                                                      ``a_words_owned``,
                                                                       ``a_next_wait``
 Frames ended before a decision   4      Decision (section 4.6)        ``a_one_undecided``
 Store of spare cells             14     Decision and free list        ``a_store_whole``,
@@ -420,26 +422,78 @@ end, before its decision and before the next frame starts. A runt is never
 read, so its record is dropped at its end if it is still waiting. One record
 per writer is then enough.
 
-Staged words. The writer assembles 16-byte words and stages at most three of
-them for the banks, one every eight cycles at line rate. Each bank access
-waits at most 23 cycles, which alone does not bound the stage, so its depth
-is checked only in simulation, by ``a_stage_room``.
+Staged words. The writer assembles 16-byte words, and each word asks for its
+own bank in the cycle after it is staged. Word k of a frame from port p lies
+in bank (k + p) mod 4, so the words of one frame in a row ask four different
+banks and the writer holds at most one request at each bank. A bank grants a
+request at most 23 cycles after it is first shown, so a word staged in cycle t
+is written by cycle t + 24. Words are reported as written in order, as the
+unbroken run from the start of the frame, and the first word of a cell also
+waits for the link into that cell. That link is asked for no later than the
+cycle in which the writer enters the cell, seven cycles before the word is
+staged, and the link RAM takes it within 17 cycles, so the wait for the link
+ends within the 24 cycles of the bank.
+
+A full word is staged at least eight cycles after the word or frame end
+before it, and the short last word of a frame can follow the word before it
+in the next cycle. A runt's last word and any of its words still waiting
+behind an earlier word at their bank are dropped, because a runt is never
+read. The densest run of staging is therefore cycles 0, 1, 9, 17 and 25, and
+any 25 cycles hold at most four staged words. The stage then holds at most
+four words (floor(23 / 8) + 1 for the full words and one for a frame's last
+word), as long as no word finds an earlier word of the writer at its bank.
+
+Only a frame boundary brings that about. Word 0 or 1 of a frame can share a
+bank with one of the last four words of the frame before, which was staged at
+least 10 cycles earlier at the least gap (word 4 of a frame of 65 to 80 bytes
+and word 0 of the next, for example). Such a word asks once the earlier word
+is granted, so it is written within 38 cycles of being staged if the earlier
+word waited only at its bank. From the first word of a frame, a lane stages
+at most five more words in those 38 cycles (at 8, 16, 24, 25 and 33), which
+sets the depth at six.
+
+The per-access bound does not limit a chain of such waits. Frames of 65 bytes
+at the least gap put two words of the lane into one bank every 36 cycles,
+while two accesses that each wait close to 23 cycles take up to 48, so the
+wait of the bank's words grows from frame to frame and the stage fills.
+Keeping the depth then needs a bank that serves a requester's requests at one
+bank faster than that lane's frames bring them, which the bank's bound per
+access does not state. The depth is checked in simulation by
+``a_stage_room``, and the test plan gives the proof of the case without a
+shared bank and the runs that show the chain.
+
+Egress reads. A reader holds up to five words of its frames, read or being
+read, and each asks for its own bank in the cycle after it is issued. Words
+leave in order, and the first word of a frame still asks with priority. A
+word issued in cycle t reaches the head of the reader's queue by cycle t + 26
+(23 cycles at the bank, one to show the request, one for the data and one to
+store it), which ``a_lands`` checks. A port takes one word every eight
+cycles, so four words in flight cover that wait and the fifth is the word
+being sent. As in the writer, a word that finds an earlier word of the reader
+waiting at its bank, which happens only across a frame boundary, asks once
+that word is granted, and the bound does not cover a chain of such waits. A
+cell that the reader has passed goes back to the free list, and a finished
+frame's cells are handed on, only once every read of them has been served,
+because the free list can hand a cell out again within a bank wait.
 
 End records. A frame's length and status are written into the status RAM once
 its last staged words are in the banks, and a reader that follows the frame
 cut-through learns its end only from that write. A runt is never read, so it
 takes no end record, and its staged words are written without being counted
-to any frame. Every other frame has at least four words, and the stage holds
-three, so when such a frame stages its last word, every word of the frame
-before it has been written. The record of that earlier frame then waits only
-for the status RAM, whose round robin over the nine writers takes it within
-eight cycles. Frames of 64 bytes or more end at least 32 cycles apart, so at
-most two records wait at once, and the second never waits more than eight
-cycles. The second record stays on the writer's progress port until the first
-is written, so that readers and admission see both frames. The frame that
-follows is shown from then on, at most nine cycles after the second frame's
-end and well before its own decision at byte 64. The bound does not depend on
-the bank waits.
+to any frame. Every other frame stages exactly one word for every 16 bytes of
+its length, rounded up, and the words written are counted to the records in
+order, oldest first, so a record is complete when that count is reached. The
+words of a frame are written within 24 cycles of its end, and the status RAM's
+round robin over the nine writers then takes the record within eight cycles.
+Frames of 64 bytes or more end at least 32 cycles apart, so at most two
+records wait at once, and the second never waits more than eight cycles. The
+second record stays on the writer's progress port until the first is written,
+so that readers and admission see both frames. The frame that follows is
+shown from then on, at most nine cycles after the second frame's end and well
+before its own decision at byte 64. A word that waits behind a word of the
+frame before at its bank (staged words, above) can hold its frame's record
+past these bounds, which ``a_two_ending`` and ``a_next_wait`` check in
+simulation.
 
 Two dropped heads can wait for their status at once only in those eight
 cycles, and only when the earlier frame's last words waited at least 23
@@ -565,7 +619,7 @@ as its head in the cycle in which it is queued (cycle c + 1 of section 4.6),
 a cycle before the head registers hold it. A decision that comes two cycles
 after the one before waits a further cycle, because admission takes at most one
 decision in three cycles. The first read takes 1 more, because the word passes
-the bank request, the RAM and the output FIFO registers. The descriptor read
+the bank request, the RAM and the reader's queue registers. The descriptor read
 goes out with the first bank read, and a decision write that meets a
 descriptor read is held for one cycle, so a read waits for a decision write
 only when another read met it in the cycle before. The receive path takes 2

@@ -373,7 +373,18 @@ byte 64. No other frame may be refused or cut. Every case reports the cycles
 in which a writer held its second end record (interface specification,
 section 4.6.1), which no case has reached, and fails if the head of a dropped
 frame goes back to its writer's store while either end record still holds
-it. After every
+it. In the case ``bank_lag`` every MAC lane sends 60 frames of 65 bytes, one
+every 43 cycles (10 cycles of gap and preamble), and lane q starts 8 × ((q − 7) mod 4) − 1 cycles after lane
+7, so that the other lanes' words ask for each bank one cycle ahead of lane
+7's word of the same word time. Word 4 of each frame and word 0 of the next
+share a bank. The testbench also holds every bank request of lane 7's writer
+for 20 cycles (``+lag_hold``) before the bank sees it, as if each access met a
+queue of other requests, and the bank then arbitrates it as usual. Every frame
+must arrive whole, and the case reports the most words the writer staged and
+the longest and mean wait of its accesses. In every case the readers check
+that words leave in frame order (``a_in_order``) and that each read that
+found no earlier read of its bank waiting lands within 25 cycles
+(``a_lands``). After every
 quiet spell of 64 cycles the buffer status (``o_stat``) is compared with the
 testbench's own count: each queue's charge from the lengths of its queued
 frames, and the free count from those charges once the free list holds every
@@ -625,6 +636,13 @@ Queue of ended frames filled and drained  abc bmc3     witness       step 134  P
 on lanes 0 and 8 (zt_psf_dec_fv)                       only
 Every cover of the ended frames on lane   smtbmc       164 steps     step 161  PASS    make formal-full
 0 (zt_psf_dec_fv)                         cover
+Staged words of a buffer writer against   smtbmc       40 steps      step 28   PASS    make formal
+banks that grant within 23 cycles, no
+word behind a word of the frame before
+(zt_qm_stage_fv)
+Stage filled by words held behind the     abc bmc3     witness       step 109  PASS    make formal-full
+frame before at one bank                               only
+(zt_qm_stage_fv)
 Every harness, random resets and          simulator    200,000                 PASS    make formal-sim
 clock phases                                           cycles,
                                                        seeds 1 to 3
@@ -1242,6 +1260,13 @@ The following are not proven, and are listed with their reasons.
   32 cycles, as given in section 4.1.
 * A frame offered to a full decision queue of a parser lane is kept from the
   queue by the harness, so the proof says nothing about such a frame.
+* The staged words of a buffer writer are bounded only while no word waits
+  behind a word of the frame before at its bank (section 4.9). Across frame
+  boundaries the per-access bound of a bank does not bound the stage, and the
+  witness ``qm_stage.deep_witness`` fills it. The buffer case ``bank_lag``
+  with ``+lag_hold=21`` fails ``a_stage_room`` and is a known issue kept out
+  of the unit list. The egress reader's queue has the same limit across
+  frame boundaries, and no proof covers the reader.
 
 4.8 Deliberate test bugs
 ------------------------
@@ -1286,6 +1311,80 @@ the inductions of this revision at the sizes of section 4.2, and each proof
 ended undecided, which fails ``make formal``. Both faults of zt_psf_dec_fv need
 more than the 4 steps of the base case to show, so the proof ends undecided
 with a failed induction step, which fails ``make formal``.
+
+4.9 Staged words of a buffer writer
+-----------------------------------
+
+The stage harness (``zt_qm_stage_fv``) drives the stage of one ingress writer
+with the words of one lane and four banks. A full word follows the word or
+frame end before it by at least eight cycles, a frame's last word may follow
+the word before it in the next cycle, a runt has at most three words before
+its last beat and every other frame at least four. Each bank grants only what
+is asked and grants a request by the cycle in which it has waited 23 cycles
+(WAIT_BOUND), and at any cycle before that. The link into a cell is taken as
+written before the cell's first word is staged, and data and cell addresses
+are left at zero.
+
+The proof (``qm_stage.proof``) also assumes that no word is staged while an
+earlier word of the writer still waits at its bank, which the interface
+specification, section 4.6.1, gives as the case of a single frame. It checks
+``a_stage_room``, the wait bound of every bank and that the stage holds at
+most four words (``a_four_words``), by bounded model check to 40 steps. An
+induction at depth 30 failed on ``a_four_words`` from an unreachable state,
+because the harness has no invariant that ties the ages of the staged words
+to the lane's spacing, so the proof is bounded. The covers are reached in the
+cover tasks at the steps of the following table.
+
+==============  ======  ============  ==========================================
+Cover           Step    Task          Behaviour
+==============  ======  ============  ==========================================
+c_behind        4       cover_behind  A word staged behind an earlier word of
+                                      the writer at its bank
+c_out_of_order  11      cover         A word granted while an older one waits
+c_wait_bound    26      cover         A grant after the full wait of 23 cycles
+c_four_words    28      cover         Four words staged
+==============  ======  ============  ==========================================
+
+The witness (``qm_stage.deep_witness``) takes away that assumption and follows
+frames of 65 bytes at the least gap in the harness, with every access granted
+at the bound. Word 4 of each frame and word 0 of the next share a bank, and
+the stage fills at step 109 (``w_stage_full``).
+
+The following table gives the runs on revision 4acbedf, with the process
+times that sby reports. The stage harness is not part of ``make formal-sim``.
+
+===========================  ==========  ==============  =====================
+Task                         Result      Process (s)     Reached
+===========================  ==========  ==============  =====================
+qm_stage.proof               PASS        84              40 steps
+qm_stage.cover               PASS        116             3 covers by step 28
+qm_stage.cover_behind        PASS        142             4 covers by step 28
+qm_stage.deep_witness        PASS        38              ``w_stage_full``,
+                                                         step 109
+===========================  ==========  ==============  =====================
+
+The buffer case ``bank_lag`` (section 3) was run in the simulator with ``make
+sim-unit-qm`` and on its own with the lag set by plusarg. The following table
+gives the results. Revision cfe1e8e holds the stage that asks for its head
+word only, c9ac8a2 the new stage with the reader of one word at a time, and
+ccc094a both the new stage and the new reader.
+
+==========  =========  ========  ===========  ==============  ======================
+Revision    Lag hold   Staged    Wait most    Wait mean       Result
+==========  =========  ========  ===========  ==============  ======================
+cfe1e8e     20         3         20           20              FAIL, ``a_stage_room``
+                                                              and 60 frames of lane
+                                                              7 with wrong bytes
+c9ac8a2     20         4         20           20              PASS
+ccc094a     20         4         20           20              PASS
+c9ac8a2     21         7         28           21              FAIL, ``a_stage_room``
+c9ac8a2     23         7         27           23              FAIL, ``a_stage_room``
+==========  =========  ========  ===========  ==============  ======================
+
+Waits are in cycles from the request shown by the stage to its grant, over
+the accesses of lane 7's writer. With a hold of 21 or more the bank's own
+arbitration lengthens some waits past 23 cycles, so those runs go beyond the
+bound, and the witness above shows the same fill within it.
 
 5 Cover points
 ==============

@@ -1441,7 +1441,7 @@ module tb_qm;
     end
   endtask
 
-  // Frames of 65 bytes at the least gap on every MAC lane. Lane q starts
+  // Frames of 65 bytes with 10 cycles of gap on every MAC lane. Lane q starts
   // 8 * ((q - LAG_LANE) mod 4) - 1 cycles after lane LAG_LANE, so that each
   // word of every other lane asks for the bank that lane LAG_LANE's word of
   // the same word time needs one cycle ahead of it. Word 4 of a frame and
