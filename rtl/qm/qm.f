@@ -9,7 +9,6 @@ rtl/qm/zt_qm_stage.sv
 rtl/qm/zt_qm_end.sv
 rtl/qm/zt_qm_late.sv
 rtl/qm/zt_qm_wr.sv
-rtl/qm/zt_qm_rdq.sv
 rtl/qm/zt_qm_rd.sv
 rtl/qm/zt_qm_ecnt.sv
 rtl/qm/zt_qm_rsv.sv

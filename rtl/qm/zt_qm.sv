@@ -69,8 +69,8 @@ module zt_qm
   bank_req_t  [NUM_BPORTS-1:0][ NUM_BANKS-1:0]             wr_req;
   logic       [NUM_BPORTS-1:0][ NUM_BANKS-1:0][WORD_W-1:0] wr_data;
   logic       [NUM_BPORTS-1:0][ NUM_BANKS-1:0]             wr_gnt;
-  bank_req_t  [NUM_BPORTS-1:0][ NUM_BANKS-1:0]             rd_req;
-  logic       [NUM_BPORTS-1:0][ NUM_BANKS-1:0]             rd_gnt;
+  bank_req_t  [NUM_BPORTS-1:0]                             rd_req;
+  logic       [NUM_BPORTS-1:0]                             rd_gnt;
   bank_req_t  [ NUM_BANKS-1:0][   NUM_REQ-1:0]             bank_req;
   logic       [ NUM_BANKS-1:0][NUM_BPORTS-1:0][WORD_W-1:0] bank_wdata;
   logic       [ NUM_BANKS-1:0][   NUM_REQ-1:0]             bank_gnt;
@@ -247,14 +247,14 @@ module zt_qm
   // Banks
   // ===========================================================================
 
-  // Each bank sees a writer's and a reader's request for that bank, so it
-  // still holds at most one request per requester.
+  // Each bank sees a writer's request for that bank and a reader's one
+  // request, so it still holds at most one request per requester.
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
       for (int p = 0; p < NUM_BPORTS; p++) begin
         bank_req[b][p]            = wr_req[p][b];
         bank_wdata[b][p]          = wr_data[p][b];
-        bank_req[b][NUM_BPORTS+p] = rd_req[p][b];
+        bank_req[b][NUM_BPORTS+p] = rd_req[p];
       end
     end
   end
@@ -273,10 +273,11 @@ module zt_qm
   end
 
   always_comb begin
+    rd_gnt = '0;
     for (int p = 0; p < NUM_BPORTS; p++) begin
       for (int b = 0; b < NUM_BANKS; b++) begin
         wr_gnt[p][b] = bank_gnt[b][p];
-        rd_gnt[p][b] = bank_gnt[b][NUM_BPORTS+p];
+        rd_gnt[p]    = rd_gnt[p] | bank_gnt[b][NUM_BPORTS+p];
       end
     end
   end

@@ -79,13 +79,6 @@ package zt_qm_pkg;
   localparam int STAGE_WORDS = 6;
   localparam int STAGE_CNT_W = $clog2(STAGE_WORDS + 1);
 
-  // Words an egress reader holds, read or being read. Each word asks for its
-  // own bank when it is issued and reaches the head of the queue at most
-  // WAIT_BOUND + 3 cycles later (ask, grant, data, landing). An egress port
-  // takes one word every eight cycles at line rate, so four words in flight
-  // cover that wait and one more is the word being sent.
-  localparam int RD_WORDS = 5;
-
   // ===========================================================================
   // Records
   // ===========================================================================

@@ -33,9 +33,9 @@ module zt_qm_rd
     input  desc_sof_t              i_sof_q,
     input  desc_dec_t              i_dec_q,
 
-    // Bank reads, one request per bank
-    output bank_req_t [NUM_BANKS-1:0]             o_bank_req,
-    input  logic      [NUM_BANKS-1:0]             i_bank_gnt,
+    // Bank read
+    output bank_req_t                             o_bank_req,
+    input  logic                                  i_bank_gnt,
     input  logic      [NUM_BANKS-1:0][WORD_W-1:0] i_bank_rdata,
 
     // Link read
@@ -60,9 +60,9 @@ module zt_qm_rd
 
     // Chain to free, charged to this port's queue of class o_job_tc until
     // the walker has returned it
-    output job_t            o_job,
-    output logic [TC_W-1:0] o_job_tc,
-    input  logic            i_job_gnt,
+    output job_t              o_job,
+    output logic [  TC_W-1:0] o_job_tc,
+    input  logic              i_job_gnt,
 
     // Egress words
     output eg_word_t o_word,
@@ -71,6 +71,7 @@ module zt_qm_rd
 );
 
   localparam bit HOST = (PORT == HOST_PORT);
+  localparam int DEPTH = 3;
 
   typedef enum logic [2:0] {
     FS_IDLE      = 3'd0,
@@ -85,57 +86,65 @@ module zt_qm_rd
   // State
   // ===========================================================================
 
-  logic                        run_r;
-  logic       [    CELL_W-1:0] fx_r;
-  logic       [    PORT_W-1:0] fport_r;
-  logic       [      TC_W-1:0] ftc_r;
-  logic                        known_r;
-  logic       [     LEN_W-1:0] len_r;
-  ferr_e                       err_r;
-  logic                        skip_r;
-  logic                        start_pend_r;
-  logic                        start_wait_r;
-  logic                        start_done_r;
-  logic                        early_r;
-  logic                        mcast_r;
-  desc_t                       desc_r;
+  logic                     run_r;
+  logic       [ CELL_W-1:0] fx_r;
+  logic       [ PORT_W-1:0] fport_r;
+  logic       [   TC_W-1:0] ftc_r;
+  logic                     known_r;
+  logic       [  LEN_W-1:0] len_r;
+  ferr_e                    err_r;
+  logic                     skip_r;
+  logic                     start_pend_r;
+  logic                     start_wait_r;
+  logic                     start_done_r;
+  logic                     early_r;
+  logic                     mcast_r;
+  desc_t                    desc_r;
 
-  logic       [    WIDX_W-1:0] k_r;
-  logic       [    CELL_W-1:0] cell_r;
-  logic       [   NCELL_W-1:0] cidx_r;
-  logic       [    CELL_W-1:0] nlink_r;
-  logic                        nlink_ok_r;
-  logic                        link_pend_r;
-  logic                        link_wait_r;
+  logic       [ WIDX_W-1:0] k_r;
+  logic       [ CELL_W-1:0] cell_r;
+  logic       [NCELL_W-1:0] cidx_r;
+  logic       [ CELL_W-1:0] nlink_r;
+  logic                     nlink_ok_r;
+  logic                     link_pend_r;
+  logic                     link_wait_r;
 
-  logic                        mret_r;
-  logic       [    CELL_W-1:0] mret_id_r;
-  logic       [      TC_W-1:0] mret_tc_r;
+  bank_req_t                req_r;
+  eg_word_t                 req_meta_r;
+  logic                     infl_r;
+  logic       [ BANK_W-1:0] infl_bank_r;
+  eg_word_t                 infl_meta_r;
 
-  fin_state_e                  fs_r;
-  logic       [    CELL_W-1:0] fz_id_r;
-  logic       [    CELL_W-1:0] fz_last_r;
-  logic       [   NCELL_W-1:0] fz_cells_r;
-  logic       [      TC_W-1:0] fz_tc_r;
-  logic                        fz_rel_r;
-  logic                        hold_v_r;
-  logic       [    CELL_W-1:0] hold_id_r;
-  logic       [    CELL_W-1:0] hold_last_r;
-  logic       [   NCELL_W-1:0] hold_cells_r;
-  logic       [      TC_W-1:0] hold_tc_r;
-  logic                        hold_mcast_r;
-  logic                        hold_skip_r;
-  logic                        hold_tag_r;
-  logic                        tag_r;
-  job_t                        job_r;
+  eg_word_t   [  DEPTH-1:0] fifo_r;
+  logic       [        1:0] cnt_r;
+  logic       [        1:0] sof_cnt_r;
+
+  logic                     mret_r;
+  logic       [ CELL_W-1:0] mret_id_r;
+  logic       [   TC_W-1:0] mret_tc_r;
+
+  fin_state_e               fs_r;
+  logic       [ CELL_W-1:0] fz_id_r;
+  logic       [ CELL_W-1:0] fz_last_r;
+  logic       [NCELL_W-1:0] fz_cells_r;
+  logic       [   TC_W-1:0] fz_tc_r;
+  logic                     fz_rel_r;
+  logic                     hold_v_r;
+  logic       [ CELL_W-1:0] hold_id_r;
+  logic       [ CELL_W-1:0] hold_last_r;
+  logic       [NCELL_W-1:0] hold_cells_r;
+  logic       [   TC_W-1:0] hold_tc_r;
+  logic                     hold_mcast_r;
+  logic                     hold_skip_r;
+  job_t                     job_r;
 
   // ===========================================================================
   // Frame start
   // ===========================================================================
 
-  head_info_t                  head;
-  logic                        start;
-  logic                        head_fin;
+  head_info_t               head;
+  logic                     start;
+  logic                     head_fin;
 
   // Writer state by port number, the numbers past the last port empty
   wr_fin_t    [PORT_SLOTS-1:0] fin_of;
@@ -193,10 +202,6 @@ module zt_qm_rd
   // ===========================================================================
 
   logic              room;
-  logic              reading;
-  logic              mret_busy;
-  logic [       1:0] tag_busy;
-  logic              has_sof;
   logic              word_ok;
   logic              new_cell;
   logic              cell_ok;
@@ -211,6 +216,7 @@ module zt_qm_rd
   logic              mid_ret_ok;
 
   always_comb begin
+    room = (32'(cnt_r) + 32'(infl_r) + 32'(req_r.valid)) < DEPTH;
     fin_free = !hold_v_r;
     word_ok = known_r ? (k_r < nwords) : (live && ((k_r + WIDX_W'(1)) < wcount));
     new_cell = (k_r[1:0] == 2'd0) && (k_r != '0);
@@ -220,10 +226,12 @@ module zt_qm_rd
     mid_ret_ok = !new_cell || mcast_r || (cidx_r == '0) || !mret_r;
     issue_cell = new_cell ? nlink_r : cell_r;
     // The first read may go out with the descriptor read, because its data
-    // lands in the queue no earlier than the descriptor
+    // reaches the output FIFO no earlier than the descriptor
     issue     = run_r && !skip_r && (start_done_r || start_wait_r || (o_start_req && i_start_gnt)) &&
-                room && word_ok && cell_ok && mid_ret_ok && (!last_word || fin_free);
-    skip_push = run_r && skip_r && start_done_r && room && !reading && fin_free;
+                (!req_r.valid || i_bank_gnt) && room && word_ok &&
+                cell_ok && mid_ret_ok && (!last_word || fin_free);
+    skip_push = run_r && skip_r && start_done_r && (cnt_r < 2'(DEPTH)) && !infl_r &&
+                !req_r.valid && fin_free;
     handoff = skip_push || (issue && last_word);
     need_link = known_r ? (cidx_r < (ncells - NCELL_W'(1))) :
                           (live && (32'(wcount) >= 4 * 32'(cidx_r) + 5));
@@ -231,7 +239,7 @@ module zt_qm_rd
 
   // A MAC port's first bank read is loaded with the grant instead of a cycle
   // later, when no word of an earlier frame could still need the descriptor
-  // register. Its word then waits at the queue head until the descriptor is
+  // register. Its word then waits at the FIFO head until the descriptor is
   // read.
   logic              head_cur;
   logic              head_end;
@@ -242,23 +250,28 @@ module zt_qm_rd
   logic              early;
 
   always_comb begin
-    head_cur = prog_of[head.port].active && (prog_of[head.port].id == head.id);
-    head_end = prog_end_of[head.port].active && (prog_end_of[head.port].id == head.id);
+    head_cur   = prog_of[head.port].active && (prog_of[head.port].id == head.id);
+    head_end   = prog_end_of[head.port].active && (prog_end_of[head.port].id == head.id);
     head_words = head_cur ? prog_of[head.port].words : prog_end_of[head.port].words;
     head_known = head.known || head_fin;
-    head_len = head_fin ? fin_of[head.port].len : head.len;
+    head_len   = head_fin ? fin_of[head.port].len : head.len;
     head_skip  = (head.known && (head.err != FERR_NONE)) ||
                  (head_fin && (fin_of[head.port].err != FERR_NONE));
-    early = !HOST && start && !head_skip &&
-        (head_known ? (words_of(head_len) > WIDX_W'(1)) :
-         ((head_cur || head_end) && (head_words > WIDX_W'(1)))) && room && !has_sof;
+    early      = !HOST && start && !head_skip &&
+                 (head_known ? (words_of(head_len) > WIDX_W'(1)) :
+                               ((head_cur || head_end) && (head_words > WIDX_W'(1)))) &&
+                 (!req_r.valid || i_bank_gnt) && room && (sof_cnt_r == '0) &&
+                 !(infl_r && infl_meta_r.sof) && !(req_r.valid && req_meta_r.sof);
   end
 
+  assign o_bank_req = req_r;
   assign o_link_req = link_pend_r;
   assign o_link_addr = cell_r;
   // The descriptor register is shared, so a start read waits until the sof
   // word of the previous frame has left.
-  assign o_start_req = start_pend_r && (early_r || !has_sof);
+  assign o_start_req = start_pend_r &&
+                       (early_r || ((sof_cnt_r == '0) && !(infl_r && infl_meta_r.sof) &&
+                                    !(req_r.valid && req_meta_r.sof)));
   assign o_start_id = fx_r;
 
   // ===========================================================================
@@ -266,9 +279,7 @@ module zt_qm_rd
   // ===========================================================================
 
   assign ret_fin = (fs_r == FS_RET_LAST) || (fs_r == FS_RET_HEAD);
-  // A cell goes back only once every read of it has been served, because the
-  // free list can hand it out again within a bank wait
-  assign o_ret_req = ret_fin || (mret_r && !mret_busy);
+  assign o_ret_req = ret_fin || mret_r;
   assign o_ret_id = ret_fin ? ((fs_r == FS_RET_LAST) ? fz_last_r : fz_id_r) : mret_id_r;
 
   always_comb begin
@@ -284,72 +295,35 @@ module zt_qm_rd
   assign o_job_tc   = fz_tc_r;
 
   // ===========================================================================
-  // Bank reads and words in order
+  // Output FIFO
   // ===========================================================================
 
-  logic                  read;
-  logic     [BANK_W-1:0] read_bank;
-  logic     [CELL_W-1:0] read_addr;
-  logic     [WIDX_W-1:0] read_widx;
-  eg_word_t              read_meta;
-  logic                  head_ok;
-  eg_word_t              head_word;
-  logic                  head_out;
-  logic                  pop_word;
+  logic     pop_word;
+  logic     push_word;
+  eg_word_t push_data;
+  logic     head_out;
 
-  always_comb begin
-    read            = issue || early;
-    read_bank       = early ? bank_of(head.port, '0) : bank_of(fport_r, (LEN_W - 4)'(k_r));
-    read_addr       = early ? head.id : issue_cell;
-    read_widx       = early ? '0 : k_r;
-    read_meta       = '0;
-    read_meta.valid = 1'b1;
-    if (skip_push) begin
-      read_meta.sof    = 1'b1;
-      read_meta.eof    = 1'b1;
-      read_meta.skip   = 1'b1;
-      read_meta.nbytes = 5'd1;
-      read_meta.err    = err_r;
-    end else if (early) begin
-      read_meta.sof    = 1'b1;
-      read_meta.nbytes = 5'd16;
-    end else begin
-      read_meta.sof    = (k_r == '0);
-      read_meta.eof    = last_word;
-      read_meta.nbytes = last_word ? 5'(len_r - {k_r[LEN_W-5:0], 4'b0000}) : 5'd16;
-      read_meta.err    = last_word ? err_r : FERR_NONE;
-    end
-  end
-
-  zt_qm_rdq u_rdq (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_read      (read),
-      .i_put       (skip_push),
-      .i_bank      (read_bank),
-      .i_addr      (read_addr),
-      .i_widx      (read_widx),
-      .i_meta      (read_meta),
-      .i_tag       (start ? !tag_r : tag_r),
-      .i_chk_cell  (mret_id_r),
-      .o_cell_busy (mret_busy),
-      .o_tag_busy  (tag_busy),
-      .o_bank_req  (o_bank_req),
-      .i_bank_gnt  (i_bank_gnt),
-      .i_bank_rdata(i_bank_rdata),
-      .o_room      (room),
-      .o_reading   (reading),
-      .o_has_sof   (has_sof),
-      .o_head_ok   (head_ok),
-      .o_head      (head_word),
-      .i_pop       (pop_word)
-  );
-
-  // A first word read early waits at the head until the descriptor is read
-  assign head_out = head_ok && !(early_r && head_word.sof && (start_pend_r || start_wait_r));
-  assign o_word   = head_out ? head_word : '0;
+  assign head_out = (cnt_r != '0) &&
+                    !(early_r && fifo_r[0].sof && (start_pend_r || start_wait_r));
+  assign o_word   = head_out ? fifo_r[0] : '0;
   assign o_desc   = desc_r;
   assign pop_word = head_out && i_word_ready;
+
+  always_comb begin
+    push_word = infl_r || skip_push;
+    push_data = infl_meta_r;
+    if (infl_r) begin
+      push_data.data = i_bank_rdata[infl_bank_r];
+    end else begin
+      push_data = '0;
+      push_data.valid  = 1'b1;
+      push_data.sof    = 1'b1;
+      push_data.eof    = 1'b1;
+      push_data.skip   = 1'b1;
+      push_data.nbytes = 5'd1;
+      push_data.err    = err_r;
+    end
+  end
 
   // ===========================================================================
   // Sequencing
@@ -378,6 +352,14 @@ module zt_qm_rd
       nlink_ok_r   <= 1'b0;
       link_pend_r  <= 1'b0;
       link_wait_r  <= 1'b0;
+      req_r        <= '0;
+      req_meta_r   <= '0;
+      infl_r       <= 1'b0;
+      infl_bank_r  <= '0;
+      infl_meta_r  <= '0;
+      fifo_r       <= '0;
+      cnt_r        <= '0;
+      sof_cnt_r    <= '0;
       mret_r       <= 1'b0;
       mret_id_r    <= '0;
       mret_tc_r    <= '0;
@@ -395,13 +377,14 @@ module zt_qm_rd
       hold_tc_r    <= '0;
       hold_mcast_r <= 1'b0;
       hold_skip_r  <= 1'b0;
-      hold_tag_r   <= 1'b0;
-      tag_r        <= 1'b0;
     end else begin
+      logic     [      1:0] cnt;
+      logic     [      1:0] sof_cnt;
+      eg_word_t [DEPTH-1:0] fifo;
+
       // Start of a frame
       if (start) begin
         run_r <= 1'b1;
-        tag_r <= !tag_r;
         fx_r <= head.id;
         fport_r <= head.port;
         ftc_r <= HOST ? '0 : i_grant.tc;
@@ -471,7 +454,18 @@ module zt_qm_rd
 
       // Issue one word
       if (issue) begin
-        k_r <= k_r + WIDX_W'(1);
+        req_r.valid       <= 1'b1;
+        req_r.first       <= (k_r == '0);
+        req_r.we          <= 1'b0;
+        req_r.bank        <= bank_of(fport_r, (LEN_W - 4)'(k_r));
+        req_r.addr        <= issue_cell;
+        req_meta_r        <= '0;
+        req_meta_r.valid  <= 1'b1;
+        req_meta_r.sof    <= (k_r == '0);
+        req_meta_r.eof    <= last_word;
+        req_meta_r.nbytes <= last_word ? 5'(len_r - {k_r[LEN_W-5:0], 4'b0000}) : 5'd16;
+        req_meta_r.err    <= last_word ? err_r : FERR_NONE;
+        k_r               <= k_r + WIDX_W'(1);
         if (new_cell) begin
           cell_r     <= nlink_r;
           cidx_r     <= cidx_r + NCELL_W'(1);
@@ -482,21 +476,60 @@ module zt_qm_rd
             mret_tc_r <= ftc_r;
           end
         end
+      end else if (req_r.valid && i_bank_gnt) begin
+        req_r.valid <= 1'b0;
       end
       if (early) begin
-        k_r <= WIDX_W'(1);
+        req_r.valid       <= 1'b1;
+        req_r.first       <= 1'b1;
+        req_r.we          <= 1'b0;
+        req_r.bank        <= bank_of(head.port, '0);
+        req_r.addr        <= head.id;
+        req_meta_r        <= '0;
+        req_meta_r.valid  <= 1'b1;
+        req_meta_r.sof    <= 1'b1;
+        req_meta_r.nbytes <= 5'd16;
+        k_r               <= WIDX_W'(1);
       end
 
       if (handoff) begin
         run_r <= 1'b0;
       end
 
+      infl_r      <= req_r.valid && i_bank_gnt;
+      infl_bank_r <= req_r.bank;
+      infl_meta_r <= req_meta_r;
+
       if (mret_r && i_ret_gnt && !ret_fin) begin
         mret_r <= 1'b0;
       end
 
+      // Output FIFO
+      cnt     = cnt_r;
+      sof_cnt = sof_cnt_r;
+      fifo    = fifo_r;
+      if (pop_word) begin
+        if (fifo[0].sof) begin
+          sof_cnt = sof_cnt - 2'd1;
+        end
+        for (int i = 0; i < DEPTH - 1; i++) begin
+          fifo[i] = fifo[i+1];
+        end
+        cnt = cnt - 2'd1;
+      end
+      if (push_word) begin
+        fifo[cnt] = push_data;
+        cnt = cnt + 2'd1;
+        if (push_data.sof) begin
+          sof_cnt = sof_cnt + 2'd1;
+        end
+      end
+      fifo_r    <= fifo;
+      cnt_r     <= cnt;
+      sof_cnt_r <= sof_cnt;
+
       // Finish of the frame
-      fz_rel_r <= 1'b0;
+      fz_rel_r  <= 1'b0;
       // A finished frame waits in a holding slot while the previous one is
       // still returning cells or updating its egress count, so the next
       // frame is read at full speed meanwhile.
@@ -508,11 +541,8 @@ module zt_qm_rd
         hold_tc_r    <= ftc_r;
         hold_mcast_r <= mcast_r;
         hold_skip_r  <= skip_r;
-        hold_tag_r   <= tag_r;
       end
-      // The cells of a finished frame are handed on once all its reads are
-      // served
-      if (hold_v_r && (fs_r == FS_IDLE) && !fz_rel_r && !tag_busy[hold_tag_r]) begin
+      if (hold_v_r && (fs_r == FS_IDLE) && !fz_rel_r) begin
         hold_v_r   <= 1'b0;
         fz_id_r    <= hold_id_r;
         fz_last_r  <= hold_last_r;
@@ -577,6 +607,10 @@ module zt_qm_rd
     assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> !run_r);
   end
 
+  a_fifo_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    push_word |-> ((cnt_r < 2'(DEPTH)) || pop_word));
+
   a_word_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_word.valid && !i_word_ready) |=> (o_word.valid && $stable(
@@ -587,11 +621,17 @@ module zt_qm_rd
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (issue && !known_r) |-> (live && (k_r < wcount)));
 
-  // The descriptor register is replaced only once the first word of the
-  // frame before has left
   a_start_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    start_wait_r |-> (early_r || !(head_ok && head_word.sof)));
+    start_wait_r |-> (early_r || (sof_cnt_r == '0)));
+
+  a_early_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) early_r |-> (sof_cnt_r <= 2'd1));
+
+  a_req_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (req_r.valid && !i_bank_gnt) |=> $stable(
+      req_r
+  ));
 
   // A frame of unknown length is held by its writer until its status comes,
   // or the reader waits for a word that is never counted
