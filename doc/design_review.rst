@@ -160,11 +160,9 @@ under Verilator and the unit tests in the simulator.
        one word at a time could fall behind its port the same way.
      - High
      - Every staged word asks for its own bank when it is staged, words are
-       reported in order, and the stage holds six words. The reader asks for
-       each of up to five words at its bank when it issues it and gives them
-       out in order. A word that meets a word of the frame before at its bank
-       still waits for it, and a chain of such waits is not bounded by the
-       per-access bound (open, test plan section 4.7).
-     - The buffer unit test ``bank_lag``, the reader's assertions
-       ``a_in_order`` and ``a_lands`` in every buffer case, and the proof
-       ``qm_stage`` for the case without a shared bank
+       reported in order, and the stage holds six words. A word that meets a
+       word of the frame before at its bank still waits for it, and a chain
+       of such waits is not bounded by the per-access bound. The reader still
+       asks for one word at a time. Both are open (test plan section 4.7).
+     - The buffer unit test ``bank_lag``, and the proof ``qm_stage`` for the
+       case without a shared bank

@@ -462,19 +462,9 @@ access does not state. The depth is checked in simulation by
 ``a_stage_room``, and the test plan gives the proof of the case without a
 shared bank and the runs that show the chain.
 
-Egress reads. A reader holds up to five words of its frames, read or being
-read, and each asks for its own bank in the cycle after it is issued. Words
-leave in order, and the first word of a frame still asks with priority. A
-word issued in cycle t reaches the head of the reader's queue by cycle t + 26
-(23 cycles at the bank, one to show the request, one for the data and one to
-store it), which ``a_lands`` checks. A port takes one word every eight
-cycles, so four words in flight cover that wait and the fifth is the word
-being sent. As in the writer, a word that finds an earlier word of the reader
-waiting at its bank, which happens only across a frame boundary, asks once
-that word is granted, and the bound does not cover a chain of such waits. A
-cell that the reader has passed goes back to the free list, and a finished
-frame's cells are handed on, only once every read of them has been served,
-because the free list can hand a cell out again within a bank wait.
+Egress reads. A reader still asks for one word at a time and holds three
+words, so its bank waits add up in the same way, and no bound from the bank
+keeps it ahead of its port. This is open.
 
 End records. A frame's length and status are written into the status RAM once
 its last staged words are in the banks, and a reader that follows the frame
@@ -619,7 +609,7 @@ as its head in the cycle in which it is queued (cycle c + 1 of section 4.6),
 a cycle before the head registers hold it. A decision that comes two cycles
 after the one before waits a further cycle, because admission takes at most one
 decision in three cycles. The first read takes 1 more, because the word passes
-the bank request, the RAM and the reader's queue registers. The descriptor read
+the bank request, the RAM and the output FIFO registers. The descriptor read
 goes out with the first bank read, and a decision write that meets a
 descriptor read is held for one cycle, so a read waits for a decision write
 only when another read met it in the cycle before. The receive path takes 2

@@ -381,10 +381,7 @@ share a bank. The testbench also holds every bank request of lane 7's writer
 for 20 cycles (``+lag_hold``) before the bank sees it, as if each access met a
 queue of other requests, and the bank then arbitrates it as usual. Every frame
 must arrive whole, and the case reports the most words the writer staged and
-the longest and mean wait of its accesses. In every case the readers check
-that words leave in frame order (``a_in_order``) and that each read that
-found no earlier read of its bank waiting lands within 25 cycles
-(``a_lands``). After every
+the longest and mean wait of its accesses. After every
 quiet spell of 64 cycles the buffer status (``o_stat``) is compared with the
 testbench's own count: each queue's charge from the lengths of its queued
 frames, and the free count from those charges once the free list holds every
@@ -1265,8 +1262,13 @@ The following are not proven, and are listed with their reasons.
   boundaries the per-access bound of a bank does not bound the stage, and the
   witness ``qm_stage.deep_witness`` fills it. The buffer case ``bank_lag``
   with ``+lag_hold=21`` fails ``a_stage_room`` and is a known issue kept out
-  of the unit list. The egress reader's queue has the same limit across
-  frame boundaries, and no proof covers the reader.
+  of the unit list. The egress reader still asks for one word at a time. A
+  reader queue of five words with one bank request per word passed the
+  buffer cases in the simulator and ``latency_ct``, ``latency_gated``,
+  ``line_rate_64``, ``line_rate_65`` and ``runt_storm``, but under Verilator
+  the case ``full`` ended with 48 cells (seed 1) and 23 cells (seed 2) still
+  charged and missing from the free list, so it was taken back with its
+  cause not found.
 
 4.8 Deliberate test bugs
 ------------------------
@@ -1350,24 +1352,25 @@ frames of 65 bytes at the least gap in the harness, with every access granted
 at the bound. Word 4 of each frame and word 0 of the next share a bank, and
 the stage fills at step 109 (``w_stage_full``).
 
-The following table gives the runs on revision 4acbedf, with the process
-times that sby reports. The stage harness is not part of ``make formal-sim``.
+The following table gives the runs of each task's make target on revision
+ccc094a, whose stage and harness are those of a33366d and whose package
+adds only a constant of the reader, with the process times that sby reports. The stage harness is not
+part of ``make formal-sim``.
 
 ===========================  ==========  ==============  =====================
 Task                         Result      Process (s)     Reached
 ===========================  ==========  ==============  =====================
-qm_stage.proof               PASS        84              40 steps
-qm_stage.cover               PASS        116             3 covers by step 28
-qm_stage.cover_behind        PASS        142             4 covers by step 28
-qm_stage.deep_witness        PASS        38              ``w_stage_full``,
+qm_stage.proof               PASS        66              40 steps
+qm_stage.cover               PASS        132             3 covers by step 28
+qm_stage.cover_behind        PASS        121             4 covers by step 28
+qm_stage.deep_witness        PASS        28              ``w_stage_full``,
                                                          step 109
 ===========================  ==========  ==============  =====================
 
 The buffer case ``bank_lag`` (section 3) was run in the simulator with ``make
 sim-unit-qm`` and on its own with the lag set by plusarg. The following table
 gives the results. Revision cfe1e8e holds the stage that asks for its head
-word only, c9ac8a2 the new stage with the reader of one word at a time, and
-ccc094a both the new stage and the new reader.
+word only, and c9ac8a2 the new stage.
 
 ==========  =========  ========  ===========  ==============  ======================
 Revision    Lag hold   Staged    Wait most    Wait mean       Result
@@ -1376,7 +1379,6 @@ cfe1e8e     20         3         20           20              FAIL, ``a_stage_ro
                                                               and 60 frames of lane
                                                               7 with wrong bytes
 c9ac8a2     20         4         20           20              PASS
-ccc094a     20         4         20           20              PASS
 c9ac8a2     21         7         28           21              FAIL, ``a_stage_room``
 c9ac8a2     23         7         27           23              FAIL, ``a_stage_room``
 ==========  =========  ========  ===========  ==============  ======================
