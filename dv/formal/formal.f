@@ -24,6 +24,8 @@ rtl/qm/zt_qm_pool.sv
 rtl/qm/zt_qm_admit.sv
 rtl/qm/zt_qm_adm.sv
 dv/formal/zt_qm_order_fv.sv
+rtl/qm/zt_qm_bank.sv
+dv/formal/zt_qm_bank_fv.sv
 rtl/gcl/zt_gcl_pkg.sv
 rtl/gcl/zt_gcl_sel.sv
 dv/formal/zt_gcl_sel_fv.sv
@@ -32,6 +34,7 @@ dv/formal/zt_parse_dec_fv.sv
 rtl/sram/zt_sram_model.sv
 rtl/sram/RM_IHPSG13_1P_256x64_c2_bm_bist.sv
 rtl/sram/RM_IHPSG13_1P_256x32_c2_bm_bist.sv
+rtl/sram/RM_IHPSG13_1P_2048x64_c2_bm_bist.sv
 rtl/psf/zt_psf_pkg.sv
 rtl/psf/zt_psf_pin.sv
 rtl/psf/zt_psf_filter.sv

@@ -127,6 +127,20 @@ module tb_formal;
       .i_tag_tc   (ord_tag_tc)
   );
 
+  // Cell buffer bank: 18 requesters, each holding its request until granted
+  logic                                                                bank_rst_n = 1'b0;
+  zt_qm_pkg::bank_req_t [zt_qm_pkg::NUM_REQ-1:0]                       bank_req = '0;
+  logic                 [zt_pkg::NUM_BPORTS-1:0][zt_pkg::WORD_W-1:0] bank_wdata = '0;
+  logic                 [4:0]                                          bank_watch = '0;
+
+  zt_qm_bank_fv u_qm_bank (
+      .i_clk  (wr_clk),
+      .i_rst_n(bank_rst_n),
+      .i_req  (bank_req),
+      .i_wdata(bank_wdata),
+      .i_watch(bank_watch)
+  );
+
   logic [7:0]        sel_gates = '0;
   logic [7:0][15:0]  sel_open_left = '0;
   logic              sel_busy = 1'b0;
@@ -374,6 +388,55 @@ module tb_formal;
     ord_pop_tc <= pop_tc;
   end
 
+  // Bank harness: requesters start new requests at random, and in bursts
+  // all of them ask for bank 0 at once while one of them reads first words,
+  // so the longest waits are reached
+  int bank_reset_left = 4;
+  int bank_burst = 0;
+  int bank_passer = 0;
+  int bank_grants = 0;
+  int bank_wait_most = 0;
+  logic [zt_qm_pkg::NUM_REQ-1:0] bank_hold = '0;
+
+  always @(posedge wr_clk) begin
+    if (bank_reset_left > 0) begin
+      bank_reset_left <= bank_reset_left - 1;
+      bank_rst_n      <= 1'b0;
+      bank_watch      <= 5'($urandom_range(0, zt_qm_pkg::NUM_REQ - 1));
+    end else if ($urandom_range(0, 9_999) == 0) begin
+      bank_reset_left <= 3;
+      bank_rst_n      <= 1'b0;
+    end else begin
+      bank_rst_n <= 1'b1;
+    end
+    if (bank_burst > 0) begin
+      bank_burst <= bank_burst - 1;
+    end else if ($urandom_range(0, 299) == 0) begin
+      bank_burst  <= 8;
+      bank_passer <= $urandom_range(0, zt_qm_pkg::NUM_REQ - 1);
+    end
+    // A request not granted at this edge is held, in reset too
+    bank_hold <= u_qm_bank.req & ~u_qm_bank.gnt;
+    for (int i = 0; i < zt_qm_pkg::NUM_REQ; i++) begin
+      if (bank_rst_n && u_qm_bank.gnt[i]) begin
+        bank_grants++;
+        if (int'(u_qm_bank.waited_r[i]) > bank_wait_most) bank_wait_most = int'(u_qm_bank.waited_r[i]);
+      end
+    end
+  end
+
+  always @(negedge wr_clk) begin
+    for (int i = 0; i < zt_qm_pkg::NUM_REQ; i++) begin
+      if (!bank_hold[i]) begin
+        bank_req[i].valid <= (bank_burst > 0) || ($urandom_range(0, 5) == 0);
+        bank_req[i].first <= (bank_burst > 0) ? (i == bank_passer) : ($urandom_range(0, 3) == 0);
+        bank_req[i].we    <= (i < zt_pkg::NUM_BPORTS) && ($urandom_range(0, 1) == 0);
+        bank_req[i].bank  <= (bank_burst > 0) ? 2'd0 : 2'($urandom());
+        bank_req[i].addr  <= 11'($urandom());
+      end
+    end
+  end
+
   // Selection inputs change every cycle, with open times around the guard
   // band of the longest frames
   always @(posedge wr_clk) begin
@@ -530,6 +593,11 @@ module tb_formal;
     $display("buffer harnesses: %0d cells walked back, %0d last copies, %0d full rounds", qm_walked,
              qm_lasts, qm_rounds);
     $display("selection harness: %0d grants", sel_grants);
+    $display("bank harness: %0d grants, longest wait %0d cycles", bank_grants, bank_wait_most);
+    if (bank_grants < 100_000 || bank_wait_most < 20) begin
+      $error("bank harness: %0d grants, longest wait %0d cycles", bank_grants, bank_wait_most);
+      $fatal(1);
+    end
     $display("queue harness: %0d tagged pairs left in order", ord_pairs);
     if (ord_pairs < 20) begin
       $error("queue harness: only %0d tagged pairs left in order", ord_pairs);
