@@ -206,7 +206,8 @@ module zt_qm_bank_fv
   cover property (@(posedge i_clk) i_rst_n && (gnt & first & ~pend_r) != '0 && pend_r != '0);
 
   c_aged :
-  cover property (@(posedge i_clk) i_rst_n && (gnt & pend_r) != '0 && u_bank.aged != '0 && first != '0);
+  cover property (@(posedge i_clk) i_rst_n && (gnt & pend_r & ~first) != '0 && (first & ~pend_r) != '0 &&
+                  u_bank.aged != '0);
 `endif
 
   // The long wait is searched by abc as an assertion that must fail, far
