@@ -103,12 +103,13 @@ module tb_formal;
   logic                                       ord_rst_n = 1'b0;
   logic                                       ord_commit = 1'b0;
   logic [1:0]                                 ord_copy = '0;
-  logic [3:0]                                 ord_id = '0;
-  logic [1:0]                                 ord_tc = '0;
+  logic [2:0]                                 ord_id = '0;
+  logic [3:0]                                 ord_port = '0;
+  logic                                       ord_tc = 1'b0;
   logic [1:0]                                 ord_pop = '0;
   logic [1:0]                                 ord_pop_tc = '0;
-  logic [3:0]                                 ord_tag_a = '0;
-  logic [3:0]                                 ord_tag_b = '0;
+  logic [2:0]                                 ord_tag_a = '0;
+  logic [2:0]                                 ord_tag_b = '0;
   logic                                       ord_tag_port = 1'b0;
   logic                                       ord_tag_tc = 1'b0;
 
@@ -118,7 +119,9 @@ module tb_formal;
       .i_commit   (ord_commit),
       .i_copy     (ord_copy),
       .i_id       (ord_id),
-      .i_tc_sel   (ord_tc),
+      .i_port     (ord_port),
+      .i_tc       (ord_tc),
+      .i_live     (1'b0),
       .i_pop      (ord_pop),
       .i_pop_tc   (ord_pop_tc),
       .i_tag_a    (ord_tag_a),
@@ -337,12 +340,14 @@ module tb_formal;
   // inputs are driven on the falling edge from its own state, so that they
   // meet its assumptions at the next rising edge. Commits come close to the
   // highest rate, and the pop rate changes in spells, so the queues both
-  // fill and drain.
+  // fill and drain. The bypass of a commit to an empty queue is not taken,
+  // because no writer holds the frame.
   int ord_reset_left = 4;
   int ord_spell = 0;
   int ord_pop_odds = 0;
 
   always @(posedge wr_clk) begin
+    logic [2:0] tag;
     if (ord_reset_left > 0) begin
       ord_reset_left <= ord_reset_left - 1;
       ord_rst_n      <= 1'b0;
@@ -358,23 +363,25 @@ module tb_formal;
     end else begin
       ord_spell <= ord_spell - 1;
     end
-    ord_tag_a    <= 4'($urandom());
-    ord_tag_b    <= 4'($urandom());
+    tag          = 3'($urandom());
+    ord_tag_a    <= tag;
+    ord_tag_b    <= tag + 3'($urandom_range(1, 7));
     ord_tag_port <= 1'($urandom());
     ord_tag_tc   <= 1'($urandom());
   end
 
   always @(negedge wr_clk) begin
-    logic [3:0] id;
+    logic [2:0] id;
     logic [1:0] copy;
     logic [1:0] pop;
     logic [1:0] pop_tc;
 
-    id     = 4'($urandom());
+    id     = 3'($urandom());
     copy   = 2'($urandom());
     pop_tc = 2'($urandom());
     for (int p = 0; p < 2; p++) begin
-      if (u_qm_order.queued_r[p][id] || u_qm_order.sent_r[p][id]) begin
+      if (u_qm_order.in_q[p][0][id] || u_qm_order.in_q[p][1][id] ||
+          (u_qm_order.gone_live_r[p] && u_qm_order.gone_r[p] == id)) begin
         copy[p] = 1'b0;
       end
       pop[p] = (u_qm_order.pop_gap_r[p] == '0) && u_qm_order.head[p][pop_tc[p]].valid &&
@@ -383,7 +390,8 @@ module tb_formal;
     ord_commit <= (u_qm_order.commit_gap_r == '0) && ($urandom_range(0, 7) != 0);
     ord_copy   <= copy;
     ord_id     <= id;
-    ord_tc     <= 2'($urandom());
+    ord_port   <= 4'($urandom_range(0, 8));
+    ord_tc     <= 1'($urandom());
     ord_pop    <= pop;
     ord_pop_tc <= pop_tc;
   end
@@ -546,7 +554,8 @@ module tb_formal;
     if (qm_rst_n && u_qm_walk.walk_ret) qm_walked++;
     if (qm_rst_n && u_qm_walk.copy_last) qm_lasts++;
     if (qm_rst_n && u_qm_buf.alloc_gnt != '0 && u_qm_buf.round_r[u_qm_buf.alloc_id] == u_qm_buf.R_BACK) qm_rounds++;
-    if (ord_rst_n && u_qm_order.pop_tag && u_qm_order.pop_id == u_qm_order.tag_b_r && u_qm_order.b_next_r) ord_pairs++;
+    if (ord_rst_n && u_qm_order.pop_tag && u_qm_order.pop_id[u_qm_order.tag_port_r] == u_qm_order.tag_b_r &&
+        u_qm_order.b_next_r) ord_pairs++;
   end
 
   always @(negedge wr_rst_n) wr_resets++;
