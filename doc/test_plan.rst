@@ -619,6 +619,13 @@ release of a chain's charge, 8 cells      k-induction  depth 3
 Free list, links, egress counts and the   smtbmc       unbounded,    step 19   PASS    make formal
 full multicast round of a cell, 8 cells   k-induction  depth 3
 (zt_qm_buf_fv)
+Frame order in the egress queues of two   smtbmc       unbounded,    step 11   PASS    make formal
+ports and two classes, 8 cells            k-induction  depth 3
+(zt_qm_order_fv)
+Wait bound of a cell buffer bank, 18      smtbmc       unbounded,    step 8    PASS    make formal
+requesters (zt_qm_bank_fv)                k-induction  depth 2
+Grant after a wait of 22 cycles at a      abc bmc3     witness       step 24   PASS    make formal
+bank (zt_qm_bank_fv)                                   only
 Ended frames of each of the nine stream   smtbmc       unbounded,    step 134  PASS    make formal
 filter lanes (zt_psf_dec_fv)              k-induction  depth 4
 Queue of ended frames filled and drained  abc bmc3     witness       step 134  PASS    make formal
@@ -679,6 +686,23 @@ qm_buf.proof             144         79
 qm_buf.cover             8           4
 qm_buf.cover_round       201         122
 Sum                      1361        732
+=======================  ==========  ==============
+
+In the run of ``make formal`` on revision 2b83f71 with FORMAL_PAR=2, all 35
+tasks passed, in 1,280 s of process time summed over the tasks and 21 minutes of
+wall time, on a machine whose load average stood near 34. The five tasks of the
+queue and bank proofs took the times of the following table. ``qm_bank.proof``
+took 189 s of process time in a run of its own.
+
+=======================  ==========  ==============
+Task                     Wall (s)    Process (s)
+=======================  ==========  ==============
+qm_order.proof           94          53
+qm_order.cover           203         123
+qm_bank.proof            409         230
+qm_bank.cover            57          29
+qm_bank.witness          58          31
+Sum                      821         466
 =======================  ==========  ==============
 
 ``make formal-full`` runs ``cdc_fifo.deep``, ``cdc_fifo.deep_witness`` and
@@ -940,54 +964,154 @@ back, fewer than 100 last copies are seen or fewer than 10 full rounds of
 harnesses holding.
 
 The spare invariant of admission (``a_spare_cover``, the free list holds every
-unused reserve and every cell owed to a writer's store) is in no proof. Its
-proof at a reduced size needs the writers, admission and the free list together,
-and it is not written. It is checked by the buffer unit cases ``reserve_all``
-and ``sof_storm``.
+unused reserve and every cell owed to a writer's store) and ``a_pool_bound``
+are in no proof (section 4.7). They are checked by the buffer unit cases
+``reserve_all`` and ``sof_storm``.
 
-The queue harness (``zt_qm_order_fv``) drives admission's queues (``zt_qm_adm``)
-at 16 cells, with its next-frame RAMs, status RAM and egress count RAM at that
-size, and runs in the simulator only. Admission's commit nets are forced from
-the harness, so every queue update comes from it. The harness bounds its inputs
-by assumptions, which the simulator checks, and they are the guarantees of the
-rest of the buffer (Zanzibar-TSN interface, section 4.6). A decision is
-committed at most once in three cycles, with or without copies, and a copy goes
-to a queue of port 0 or 1 and class 0 or 1 only while no queue of its port holds
-its id or has just sent it and still reads the next frame. A reader pops only a
-valid head, and a port at most once in three cycles, as the selection grants it.
-The harness holds back no pop and no commit beyond these rules, so admission's
-own assertions on the next-frame reads (``a_one_pop_read``,
-``a_next_write_gap``, ``a_next_read_wait`` and ``a_pop_gap``) are checked at the
-highest rates the design allows. The testbench commits in seven of eight cycles
-where a commit is allowed and pops at a rate that changes in spells. No writer
-is active and no status is written, so every new head becomes valid through a
-status read, and the head bypass of a copy to an empty queue is never taken,
-because no decision passes admission's own stages. Two frames A and B and one
-queue are picked at each reset, and B is behind A when it was committed to that
-queue while A was in it. The properties are listed in the following table.
+The queue harness (``zt_qm_order_fv``) proves the order of frames within the
+egress queues of admission (``zt_qm_adm``) by k-induction at depth 3.
+Admission is built at 8 cells (NUM_CELLS), so each next-frame RAM and the
+status RAM hold 8 entries, and the harness commits and pops frames on the four
+queues of ports 0 and 1 and classes 0 and 1. The proof cuts admission's commit
+nets and ties them to the harness's inputs, so the decision unit, the reserves
+and the pool drop out of the model, and the simulation forces the same nets.
+The flag of a commit whose frame may be shown at once as the head of an empty
+queue (the head bypass) is a free input of the proof, so any such frame can be
+popped straight through. The simulation holds that flag low, because a head
+shown by the bypass must belong to a frame that a writer still holds, and the
+harness has no writer. No status is written, so every other new head becomes
+valid through a status read.
+
+The harness bounds its inputs by assumptions (``m_*``), which the simulator
+checks as assertions. They are the guarantees of the rest of the buffer
+(Zanzibar-TSN interface, section 4.6). A decision is committed at most once in
+three cycles, with or without copies, and a copy goes to a port only while no
+queue of that port holds its id and the port is not still reading the next
+frame of that id. A reader pops only a valid head, and a port at most once in
+three cycles, as the selection grants it. Admission's own assertions on the
+next-frame reads (``a_one_pop_read``, ``a_next_write_gap``,
+``a_next_read_wait`` and ``a_pop_gap``) run in the simulation at the highest
+rates these rules allow.
+
+The harness keeps each of the four queues as a FIFO of frame ids. Two
+different frames A and B and one of the four queues are picked from free
+inputs at each reset, and B is behind A when it was committed to that queue
+while A was in it. The properties are listed in the following table.
 
 ======================  ==================================================================
 Property                Statement
 ======================  ==================================================================
-s_order                 B never leaves the queue while A, committed before it, is still
+a_pop_head              Every frame popped from a queue is the first of its FIFO, or the
+                        frame committed in that cycle when it is popped straight through
+                        an empty queue
+a_count                 Each queue's frame count equals the length of its FIFO
+a_order                 B never leaves the queue while A, committed before it, is still
                         in it
-s_pop_member            Every frame that leaves a queue was committed to it and has not
-                        left it since
-s_count                 Each queue's frame count equals the frames of the record in it
 ======================  ==================================================================
 
-The harness is reset about every 2,000 cycles, and the run fails if fewer than
-20 pairs leave in order (``c_order``). Seeds 1 to 3 saw 52, 70 and 53 in
-``make formal-sim``. The same harness was run by abc bmc3 with admission's
-decision unit and pool cut at their outputs and the commit bound by assumptions.
-It had checked 9 steps after 632 s without reaching B's departure right after
-A's. Admission keeps its 65 queues and 9 next-frame RAMs at this size (3,922
-flops in the model), which makes each step slow. So no proof of the order within
-a queue is kept, and the order rests on this simulation. The first bounded run
-also found an error of the harness, which counted B behind A when A left in the
-cycle B was committed. Cells within a frame are not part of this harness. Their
-order is proved for the walker (``a_walk_order``) and not for the readers, which
-follow the same links.
+The invariants of the following table tie admission's queue state to the
+FIFOs. The induction proves them as assertions, and the simulation checks the
+first three as ``s_inv``.
+
+======================  ==================================================================
+Invariant               Statement
+======================  ==================================================================
+a_inv_queue             The ids of each FIFO are distinct, the tail register holds the
+                        last, and each id but the last is linked in its port's next-frame
+                        RAM to the one after it. The head register holds the first id,
+                        unless the queue waits for a next-frame read (H_WAIT). Then it
+                        holds the frame just popped, whose link is the first id, and the
+                        read is pending at that frame or returns that link.
+a_inv_port              A port has one next-frame read in flight at most, for its one
+                        queue in H_WAIT, the frame just popped is in no queue of the
+                        port, no id is in two queues of the port, and the read lies
+                        within the pop and commit gaps that the assumptions allow
+a_inv_tag               While B is behind A, A comes before B in the picked FIFO
+a_inv_gap               The gap counters of the record are in range
+======================  ==================================================================
+
+Frame ids are only addresses to this logic, and every queue and port runs the
+same logic, so 8 cells and four queues reach each case of it: a pop and a
+commit to one queue in the same cycle, a commit to the other class of a port
+while its next-frame read waits, a copy to both ports and a frame popped
+straight through. The 61 other queues are in the model but take no commits or
+pops, so the host queue, whose class is ignored, is not checked. The covers
+are listed in the following table with the step at which each is first
+reached.
+
+==========  ====  ==================================================================
+Cover       Step  Behaviour
+==========  ====  ==================================================================
+c_through   2     A frame of the picked queue popped straight through the bypass
+c_three     9     The picked queue holds three frames
+c_order     11    B leaves right after A
+==========  ====  ==================================================================
+
+The induction closes because the record holds the whole FIFO of each queue
+and the link of every queued frame. A bounded run of the earlier harness,
+whose record held the tagged pair alone, had checked 9 steps after 632 s. The
+simulation resets the harness about every 2,000 cycles and fails if fewer than
+20 pairs leave in order (``c_order``). Seeds 1 to 3 saw 151, 157 and 157 in
+``make formal-sim`` on revision 2b83f71. Cells within a frame are not part of
+this harness. Their order is proved for the walker (``a_walk_order``) and not
+for the readers, which follow the same links.
+
+The bank harness (``zt_qm_bank_fv``) proves the wait bound of one cell buffer
+bank (``zt_qm_bank``) by k-induction at depth 2, at the full size of 18
+requesters. Requests come from free inputs, and each requester holds its
+request unchanged until it is granted (the bank's ``a_req_stable``), and a
+reader never writes. One requester is picked at reset from a free input, and
+the harness counts the cycles its request has waited. The bank's RAM output is
+not read, so the RAM drops out of the model. The properties are listed in the
+following table.
+
+======================  ==================================================================
+Property                Statement
+======================  ==================================================================
+a_wait_bound            A request of the picked requester has waited at most
+                        WAIT_BOUND = AGE_LIMIT + NUM_REQ - 1 = 23 cycles
+a_one_grant             At most one request is granted in a cycle
+a_grant_req             Only a request at this bank is granted
+a_grant_served          A bank with a request grants one
+a_inv_state             The picked requester's wait counter equals the record, is not
+                        zero exactly while it waits and is at most 23
+a_inv_order             The waiting flags equal the record, and the age matrix orders the
+                        waiting requests strictly, totally and transitively
+a_inv_ahead             Once the picked request has waited AGE_LIMIT cycles, its wait
+                        and the number of waiting requests older than it add up to at
+                        most 23
+======================  ==================================================================
+
+The last three are the invariants of the induction. Once the picked request
+has waited AGE_LIMIT cycles no first read passes it, so every cycle grants a
+request older than it, whatever the other requesters have waited, and their
+wait counters are left free. The requester is picked freely, so the bound holds
+for each of the 18. The covers and the witness are listed in the following
+table with the step at which each is first reached.
+
+================  ====  ==============================================================
+Cover             Step  Behaviour
+================  ====  ==============================================================
+c_first_passes    3     A first read granted while an older request waits
+c_aged            8     A waiting request granted ahead of a first read, because a
+                        request has waited AGE_LIMIT cycles
+w_long_wait       24    A request granted after 22 cycles (witness, guided)
+================  ====  ==============================================================
+
+The witness is searched under a guide in which every requester asks for the
+bank in every cycle and only requester 0 reads first words, and every trace
+found under it is also a trace of the free inputs. The longest wait reached is
+22 cycles, one short of WAIT_BOUND. The requester that passes a request is not
+waiting, so at most 16 requests can be ahead of one that was passed. The proof
+shows the bound of 23 and not that 22 is the largest wait. The simulation
+sends all 18 requests to one bank in bursts, with one requester reading first
+words, and fails if fewer than 100,000 grants are made or no wait reaches 20
+cycles. Seeds 1 to 3 made about 150,000 grants each and reached 22 cycles in
+``make formal-sim`` on revision 2b83f71. An earlier induction that tied every
+requester's wait counter to the record and bounded each by its own count of
+older requests also passed, in 382 s of process time, and one that stated the
+age order through the wait counters instead of transitivity had not finished
+after 10 minutes.
 
 4.3 Transmission selection
 --------------------------
@@ -1227,15 +1351,16 @@ The following are not proven, and are listed with their reasons.
 
 * The spare invariant of the buffer (``a_spare_cover``: the free list holds at
   least the unused reserves of all queues and the cells owed to the writers'
-  stores) has no proof. Admission and the writer take their sizes as
-  parameters, but the proof needs the writers, admission and the free list
-  together, with the walker's release of charges, and it is not written.
+  stores) and the pool bound (``a_pool_bound``) have no proof. The proof needs
+  admission's decision unit, reserves and pool, the free list, the writers'
+  owed counts and the walker's release of charges together. Admission, its
+  decision unit, reserves and pool are built for the 65 queues and nine ports
+  of the package, with no parameter for fewer ports or classes, and the
+  harness and the parameters for a reduced size are not written.
 * Only lane 0 of the stream filter is checked, with the filter's units cut
   (section 4.6).
-* The order of frames within an egress queue (``zt_qm_adm``) is not proven.
-  ``a_walk_order`` covers the order of cells within a chain handed to the
-  walker only. The queue state is sized by the package constants, with no
-  parameters for a reduced size.
+* The order of frames in the host queue, and in the queues of ports 2 to 7 and
+  classes 2 to 7, which the queue harness does not drive (section 4.2).
 * The properties of the walker and buffer harnesses at more than 8 cells, with
   chains of three or four cells or with a job FIFO deeper than two entries,
   which only the simulation checks (section 4.2), and the FIFO's busy bound of
@@ -1276,6 +1401,15 @@ zt_psf_dec_fv       The end of a frame decided before it is still kept   a_ended
                                                                          step
 zt_psf_dec_fv       The slot lengths are not shifted when the oldest     a_ended_len (slot 1),
                     ended frame is decided                               induction step
+zt_qm_order_fv      A next-frame link is written at the head of its      a_inv_queue, induction
+                    queue instead of its tail                            step, and step 9 bounded,
+                                                                         a_pop_head and a_order
+                                                                         step 13 bounded without
+                                                                         the invariants
+zt_qm_bank_fv       A first read may pass at any wait, with the age      a_inv_ahead step 10, and
+                    limit left out                                       a_wait_bound step 26
+                                                                         without the invariants,
+                                                                         bounded and guided
 ==================  ===================================================  ==========================
 
 The rows of zt_qm_free_fv, zt_qm_walk_fv, zt_qm_buf_fv and zt_gcl_sel_fv that
@@ -1286,6 +1420,14 @@ the inductions of this revision at the sizes of section 4.2, and each proof
 ended undecided, which fails ``make formal``. Both faults of zt_psf_dec_fv need
 more than the 4 steps of the base case to show, so the proof ends undecided
 with a failed induction step, which fails ``make formal``.
+
+The row of zt_qm_order_fv was run on revision 2b83f71 and the row of
+zt_qm_bank_fv on revision 57ca730. The order fault was run against the
+induction, which ended undecided with a failed induction step, and in bounded
+runs of abc bmc3 with every assertion and with the invariants removed. The
+bank fault was run in bounded runs of abc bmc3 under the witness guide of
+section 4.2, with every assertion and with the invariants removed, and not
+against the induction.
 
 5 Cover points
 ==============
