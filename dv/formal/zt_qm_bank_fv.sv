@@ -186,9 +186,9 @@ module zt_qm_bank_fv
   // ===========================================================================
 
   // A first read that passes a waiting request, and a request served after
-  // 22 cycles. Only a requester that is not waiting can pass, so at most 16
-  // requests are ahead of one that is passed, and 22 cycles is the longest
-  // wait that can be reached, one short of WAIT_BOUND.
+  // 22 cycles. The requester that passes is not waiting itself, so at most
+  // 16 requests are ahead of one that is passed, and 22 cycles is sought
+  // rather than WAIT_BOUND.
   localparam int LONG_WAIT = AGE_LIMIT + NUM_REQ - 2;
 
   logic [NUM_REQ-1:0] first;
