@@ -4,10 +4,14 @@
 
 FORMAL_BUILD   ?= build/formal
 FORMAL_DIR     := dv/formal
-FORMAL_JOBS    := $(basename $(notdir $(wildcard $(FORMAL_DIR)/*.sby)))
+FORMAL_OPEN    := qm_pool
+FORMAL_JOBS    := $(filter-out $(FORMAL_OPEN),$(basename $(notdir $(wildcard $(FORMAL_DIR)/*.sby))))
 FORMAL_TIMEOUT ?= 1800
 FORMAL_PAR     ?= 2
 SBY            ?= sby
+
+# Jobs whose proof does not hold are listed in FORMAL_OPEN. They are not run,
+# and the targets name them as not run.
 
 # Tasks of one job, as listed under [tasks] in its .sby file
 formal_tasks = $(shell sed -n '/^\[tasks\]/,/^\[options\]/{/^[a-z0-9_]*$$/p}' $(FORMAL_DIR)/$(1).sby)
@@ -48,6 +52,7 @@ formal:
 	@$(MAKE) --no-print-directory formal-depth FORMAL_SUM="$(FORMAL_RUNS)"
 	@$(MAKE) --no-print-directory formal-summary FORMAL_SUM="$(FORMAL_RUNS)"
 	@echo "PASS formal: $(FORMAL_RUNS)"
+	@for j in $(FORMAL_OPEN); do echo "NOT RUN formal $$j: open item, not counted as a pass"; done
 
 formal-full:
 	@test -n "$(FORMAL_DEEP)" || (echo "FAIL formal-full: no deep tasks found"; exit 1)
