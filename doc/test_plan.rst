@@ -1360,15 +1360,16 @@ The following are not proven, and are listed with their reasons.
   admission at 16 cells broke ``a_pool_bound`` this way. A reserve of 12 was
   lowered to 0 under a six-cell copy to its queue, and a twelve-cell copy to
   another queue, offered five cycles later, was admitted with six cells
-  left. The pool harness
+  left. The same sequence broke it at the full 2,048 cells, with a reserve of
+  1,910 cells in force on a third queue. The pool harness
   (``zt_qm_pool_fv``) states the bound at 16 cells with invariants of the
   pool's adder tree and of admission's stages 2 and 3, and its induction fails
   on the stage 2 invariant in the same way. The formal target lists its job as
-  not run. With the lowering held off while a decision is in stage 1 or 2,
-  the induction at depth 4 was stopped unfinished after 10 minutes. Its cover
-  task reaches a pool drawn to zero (``c_pool_empty``) and a scheduled queue
-  charged up to its reserve while another queue holds pool cells
-  (``c_reserve_full``), both at step 9, in 48 s.
+  not run. With an assumption that holds the lowering off while a decision is
+  in stage 1 or 2, the induction at depth 4 was stopped unfinished after 10
+  minutes. Its cover task reaches a pool drawn to zero (``c_pool_empty``) and
+  a scheduled queue charged up to its reserve while another queue holds pool
+  cells (``c_reserve_full``), both at step 9, in 48 s.
 * The spare invariant also needs the free list, the writers' owed counts and
   the walker's release of charges, and admission and its units are still
   built for the 65 queues and nine ports of the package, with no parameter for
