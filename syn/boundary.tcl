@@ -21,8 +21,8 @@ set period      [get_property [get_clocks core_clk] period]
 set uncertainty $core_uncertainty
 set timed       [delete_from_list $unit_inputs $capture_inputs]
 
-set_input_delay  0 -clock core_clk $timed
-set_output_delay 0 -clock core_clk $unit_outputs
+set_input_delay  0 {*}$port_clock $timed
+set_output_delay 0 {*}$port_clock $unit_outputs
 
 # -----------------------------------------------------------------------------
 # Port delays

@@ -78,6 +78,10 @@ export PLACE_PINS_ARGS     ?= -min_distance 1 -min_distance_in_tracks
 # Timing repair
 # -----------------------------------------------------------------------------
 
+# Port delays refer to the clock pin of one of the unit's registers, so that
+# they take the unit's own clock tree (zt_unit.sdc)
+export PORT_CLOCK_REFERENCE = 1
+
 export HOLD_SLACK_MARGIN   ?= 0.2
 export TNS_END_PERCENT     ?= 100
 

@@ -13,13 +13,30 @@ set rx_period        15.998
 create_clock -name core_clk -period $core_period [get_ports i_clk]
 set_clock_uncertainty $core_uncertainty [get_clocks core_clk]
 
+# Port delays count from the clock at the registers of the unit across the
+# port, and those sit as deep in the whole design's tree as this unit's own.
+# Synthesis takes the virtual port clock for that clock, because its edge is
+# the one at the registers. The layout sets PORT_CLOCK_REFERENCE, and the
+# delays then refer to the clock pin of one register of the unit, so that
+# after clock tree synthesis they start with the unit's own insertion delay
+# at every corner. The skew between that register and the others is within
+# the uncertainty.
+if {[info exists ::env(PORT_CLOCK_REFERENCE)]} {
+  set port_reference [lindex [all_registers -clock core_clk -clock_pins] 0]
+  set port_clock     [list -clock core_clk -reference_pin $port_reference]
+} else {
+  create_clock -name port_clk -period $core_period
+  set_clock_uncertainty $core_uncertainty [get_clocks port_clk]
+  set port_clock     [list -clock port_clk]
+}
+
 # The MAC also has the receive clock of its port, which crosses into the core
 # through the FIFO and the stamp synchronizer only, as in the whole design
 set rx_clock [get_ports -quiet i_rx_clk]
 if {[llength $rx_clock] > 0} {
   create_clock -name rx_clk -period $rx_period $rx_clock
   set_clock_uncertainty $core_uncertainty [get_clocks rx_clk]
-  set_clock_groups -asynchronous -group [get_clocks core_clk] -group [get_clocks rx_clk]
+  set_clock_groups -asynchronous -group [get_clocks -quiet {core_clk port_clk}] -group [get_clocks rx_clk]
 }
 
 # -----------------------------------------------------------------------------
@@ -44,10 +61,10 @@ set unit_inputs    [delete_from_list [all_inputs] \
                      [concat [get_ports i_clk] $rx_clock $capture_inputs $rx_inputs]]
 set unit_outputs   [all_outputs]
 
-set_input_delay  -max $unit_max_delay -clock core_clk $unit_inputs
-set_input_delay  -min $unit_min_delay -clock core_clk $unit_inputs
-set_output_delay -max $unit_max_delay -clock core_clk $unit_outputs
-set_output_delay -min $unit_min_delay -clock core_clk $unit_outputs
+set_input_delay  -max $unit_max_delay {*}$port_clock $unit_inputs
+set_input_delay  -min $unit_min_delay {*}$port_clock $unit_inputs
+set_output_delay -max $unit_max_delay {*}$port_clock $unit_outputs
+set_output_delay -min $unit_min_delay {*}$port_clock $unit_outputs
 
 # Where neither unit of a connection registers the signal, each side gets its
 # own share of the period: the logic delay in ns that the unit may take
