@@ -65,6 +65,15 @@ export CORE_ASPECT_RATIO   ?= 1
 export CORE_MARGIN         ?= 20
 export PLACE_DENSITY       ?= 0.60
 
+# The 46 macros of the buffer take two thirds of its cell area. It gets a
+# larger core, a lower placement density and wider macro halos than the other
+# units, to leave room for the routes around the macros.
+ifeq ($(DESIGN_NAME),zt_qm)
+export CORE_UTILIZATION    = 35
+export PLACE_DENSITY       = 0.45
+export MACRO_PLACE_HALO    = 50 50
+endif
+
 # The grid of the platform, with straps for the SRAM supplies
 ifneq ($(strip $(SRAM_MACROS)),)
 export PDN_TCL             ?= $(SYN_DIR)/pdn.tcl
