@@ -67,11 +67,14 @@ export PLACE_DENSITY       ?= 0.60
 
 # The 46 macros of the buffer take two thirds of its cell area. It gets a
 # larger core, a lower placement density and wider macro halos than the other
-# units, to leave room for the routes around the macros.
+# units, to leave room for the routes around the macros. Hold paths into the
+# SRAM data pins lost 0.26 ns or more between global and detailed routing, so
+# hold is repaired to a margin of 0.4 ns.
 ifeq ($(DESIGN_NAME),zt_qm)
 export CORE_UTILIZATION    = 35
 export PLACE_DENSITY       = 0.45
 export MACRO_PLACE_HALO    = 50 50
+export HOLD_SLACK_MARGIN   = 0.4
 endif
 
 # The grid of the platform, with straps for the SRAM supplies
