@@ -299,7 +299,9 @@ reserves must add up to at most 1,922 cells.
 
 Admission applies a reserve in force for each queue, and RESERVE in the rest
 of this section means that value. A lower RESERVE is in force from the cycle
-after the write. A higher one is taken in steps, because cells already drawn
+after the write, except that the reserve in force never changes while a
+decision is in its cycles c − 1 and c (below), so a lower RESERVE written then
+is in force from cycle c + 1. A higher one is taken in steps, because cells already drawn
 from the shared pool are not taken back. The queues are visited one per cycle
 in turn, and a step raises the visited queue's reserve in force by at most F
 (below) plus its charge above the reserve in force. No step is taken while a

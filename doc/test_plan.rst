@@ -379,6 +379,15 @@ testbench's own count: each queue's charge from the lengths of its queued
 frames, and the free count from those charges once the free list holds every
 other cell.
 
+The admission testbench (``make sim-unit-qm_adm``) builds admission alone at
+16 cells with 4 held for the stores. A copy that fits its queue's reserve of 12
+cells is decided, the reserve is lowered to 0 in the cycle after admission
+takes it, and a copy of 12 cells to another queue follows after 0 to 11
+cycles. By section 4.6 the first copy then holds 6 cells above its reserve, so
+the second must be refused at every offset. On the RTL before the reserve in
+force was held for a decision in its cycles c − 1 and c, the second copy was
+admitted at offsets 5 and 6 and the pool overdrawn.
+
 The peer-delay testbench (``make unit-pdly``, about 1.1 million cycles) answers
 the unit's Pdelay_Req frames from an ideal link peer with a set link delay and a
 rate offset of ±100 ppm, in one-step and two-step form, and with lost, late,

@@ -76,8 +76,11 @@ module zt_qm_rsv
       rsv_r <= '0;
       idx_r <= '0;
     end else begin
+      // A lower reserve waits while a decision is in stages 1 and 2, which
+      // took their draws against the reserve in force and would overdraw the
+      // pool if it fell under them.
       for (int q = 0; q < NQ; q++) begin
-        if (i_qcfg[q].reserve < rsv_r[q]) begin
+        if (!i_hold && (i_qcfg[q].reserve < rsv_r[q])) begin
           rsv_r[q] <= i_qcfg[q].reserve;
         end else if (take && (idx_r == QIDX_W'(q))) begin
           rsv_r[q] <= rsv_r[q] + step;
@@ -100,12 +103,17 @@ module zt_qm_rsv
 `ifndef SYNTHESIS
   for (genvar q = 0; q < NQ; q++) begin : g_queue
     a_force_le_written :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) ($past(
         i_rst_n
-    ) |-> (rsv_r[q] <= $past(
+    ) && !$past(
+        i_hold
+    )) |-> (rsv_r[q] <= $past(
         i_qcfg[q].reserve
     )));
   end
+
+  a_hold_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hold |=> $stable(rsv_r));
 
   a_step_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) POOL_W'(o_step_cells) <= i_room);
