@@ -113,7 +113,7 @@ include tools/synth.mk
 # names its sources, its seeds, its cases (one plusarg each) and its pass line.
 # Each log starts with a TEST line once the testbench has elaborated, which
 # tells the mutant runner that it built.
-SIM_UNITS            := parse mac qm corr corr_top gcl psf fdb csr ts pdly
+SIM_UNITS            := parse mac qm qm_adm corr corr_top gcl psf fdb csr ts pdly
 
 SIM_UNIT_parse       := rtl/zt_pkg.sv $(shell cat rtl/parse/parse.f) rtl/fdb/zt_fdb_rr.sv rtl/fdb/zt_fdb_arb.sv \
                         dv/unit/parse/tb_parse.sv
@@ -128,6 +128,11 @@ SIM_UNIT_qm          := -f dv/unit/qm/tb_qm.f
 SIM_UNIT_CASES_qm    := $(addprefix +test=,unicast multicast lockstep broadcast burst65 host_b2b errors \
                         host_long full reserve reserve_raise reserve_all sof_storm limit reset runt_late runt_close pop_close)
 SIM_UNIT_PASS_qm     := ^tb_qm: PASS
+
+SIM_UNIT_qm_adm      := rtl/zt_pkg.sv -f rtl/common/common.f -f rtl/sram/sram.f rtl/qm/zt_qm_pkg.sv \
+                        rtl/qm/zt_qm_rr.sv rtl/qm/zt_qm_ecnt.sv rtl/qm/zt_qm_desc.sv rtl/qm/zt_qm_rsv.sv \
+                        rtl/qm/zt_qm_pool.sv rtl/qm/zt_qm_admit.sv rtl/qm/zt_qm_adm.sv dv/unit/qm/tb_qm_adm.sv
+SIM_UNIT_PASS_qm_adm := ^tb_qm_adm: PASS
 
 SIM_UNIT_corr        := rtl/zt_pkg.sv $(shell cat rtl/common/common.f rtl/sram/sram.f rtl/corr/corr.f) \
                         dv/unit/corr/tb_corr_lane.sv dv/unit/corr/corr_model.c -sv_lib $(basename $(SIM_LIBZ))
