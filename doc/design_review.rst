@@ -141,6 +141,21 @@ under Verilator and the unit tests in the simulator.
      - The swap waits for the first new-list cycle start at least one horizon
        after the change is seen.
      - ``gcl_late_change``, and the gate unit test ``late``
+   * - R11
+     - Urgent requests went first at every arbiter of the decision path, so a
+       best-effort lane waited on the urgent traffic of every other lane, and
+       the stream filter's loads and the writer's RAM requests added waits that
+       no queue size counted. ``runt_storm`` lost a start record under
+       Verilator.
+     - High
+     - Each lane is served at least once per round on every arbiter of the
+       path, urgency orders requests only within a round, and each queue is
+       sized from the worst case with every stall counted (interface
+       specification, sections 4.6.1 and 4.9).
+     - ``runt_storm`` in both simulators, ``ingress_waits`` (urgent,
+       identified and metered traffic on seven lanes beside minimum
+       best-effort frames on the eighth), the depth assertions of each queue,
+       and the proofs ``arb`` and ``parse_dec``
    * - R12
      - The spares that stand in for undecided frames were refilled from free
        cells that stood for unused reserves, so a scheduled queue that filled
@@ -152,7 +167,9 @@ under Verilator and the unit tests in the simulator.
        and the cells owed to the stores (assertion ``a_spare_cover``).
      - The buffer unit test ``reserve_all``, in which every class 7 queue
        fills its reserve under a full pool while undecided frames hold cells
-       on every lane, and ``reserve``
+       on every lane, ``reserve``, and the admission test ``tb_qm_adm``, which
+       lowers a reserve under a decision. The invariant is in no proof (test
+       plan, section 4.7)
    * - R13
      - A writer's stage of three words asked for its head word only, so the
        bank waits of a run of words added up, and only the simulation

@@ -1507,24 +1507,22 @@ The following are not proven, and are listed with their reasons.
 * The spare invariant of the buffer (``a_spare_cover``: the free list holds at
   least the unused reserves of all queues and the cells owed to the writers'
   stores) and the pool bound (``a_pool_bound``) have no proof.
-* The pool bound does not hold when a RESERVE is lowered while a decision for
-  its queue is in stage 1 or 2 of admission. The copy is admitted with the
-  draw taken against the higher reserve, or with none if it fitted that
-  reserve, so its charge grows beyond its draw, and six cycles later the free
-  count of the pool shows room that is not there. A directed simulation of
-  admission at 16 cells broke ``a_pool_bound`` this way. A reserve of 12 was
-  lowered to 0 under a six-cell copy to its queue, and a twelve-cell copy to
-  another queue, offered five cycles later, was admitted with six cells
-  left. The same sequence broke it at the full 2,048 cells, with a reserve of
-  1,910 cells in force on a third queue. The pool harness
-  (``zt_qm_pool_fv``) states the bound at 16 cells with invariants of the
-  pool's adder tree and of admission's stages 2 and 3, and its induction fails
-  on the stage 2 invariant in the same way. The formal target lists its job as
-  not run. With an assumption that holds the lowering off while a decision is
-  in stage 1 or 2, the induction at depth 4 was stopped unfinished after 10
-  minutes. Its cover task reaches a pool drawn to zero (``c_pool_empty``) and
-  a scheduled queue charged up to its reserve while another queue holds pool
-  cells (``c_reserve_full``), both at step 9, in 48 s.
+* The pool bound did not hold when a RESERVE was lowered while a decision
+  for its queue was in stage 1 or 2 of admission. The copy was admitted with
+  the draw taken against the higher reserve, so its charge grew beyond its
+  draw, and six cycles later the free count of the pool showed room that was
+  not there. The pool harness (``zt_qm_pool_fv``, 16 cells, ports 0 and 1,
+  classes 0 and 1) found it, its induction failing on the stage 2 invariant,
+  and a directed simulation of admission broke ``a_pool_bound`` at 16 and at
+  2,048 cells. The reserve in force is now held while a decision is in its
+  cycles c − 1 and c (interface specification, section 4.6), and the
+  admission test ``tb_qm_adm`` (section 3) fails on the earlier RTL and passes.
+  The induction of the harness with the lowering held off was stopped
+  unfinished at depth 4 after 10 minutes, so the bound is still in no proof,
+  and the formal target lists its job as not run. Its cover task reaches a
+  pool drawn to zero (``c_pool_empty``) and a scheduled queue charged up to
+  its reserve while another queue holds pool cells (``c_reserve_full``), both
+  at step 9, in 48 s.
 * The spare invariant also needs the free list, the writers' owed counts and
   the walker's release of charges, and admission and its units are still
   built for the 65 queues and nine ports of the package, with no parameter for
