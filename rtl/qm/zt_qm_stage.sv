@@ -225,6 +225,9 @@ module zt_qm_stage
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  a_head_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(head_r) < STAGE);
+
   a_stage_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> (cnt_r < CNT_W'(STAGE) || ret_n != '0));
 
