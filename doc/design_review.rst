@@ -169,7 +169,7 @@ under Verilator and the unit tests in the simulator.
        fills its reserve under a full pool while undecided frames hold cells
        on every lane, ``reserve``, and the admission test ``tb_qm_adm``, which
        lowers a reserve under a decision. The invariant is in no proof (test
-       plan, section 4.7)
+       plan, section 4.8)
    * - R13
      - A writer's stage of three words asked for its head word only, so the
        bank waits of a run of words added up, and only the simulation
@@ -180,7 +180,7 @@ under Verilator and the unit tests in the simulator.
        reported in order, and the stage holds six words. A word that meets a
        word of the frame before at its bank still waits for it, and a chain
        of such waits is not bounded by the per-access bound. The reader still
-       asks for one word at a time. Both are open (test plan section 4.7).
+       asks for one word at a time. Both are open (test plan, section 4.8).
      - The buffer unit test ``bank_lag``, and the proof ``qm_stage`` for the
        case without a shared bank
    * - R14

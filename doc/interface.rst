@@ -603,7 +603,7 @@ Total                                                                           
 
 The stage figures are taken at core clock edges, each as its own worst frame,
 so they do not add up exactly to the figure at the pins. At the pins the worst
-frame takes 893.1 ns (55.8 cycles), which meets the target by 106.9 ns.
+frame takes 893.4 ns (55.8 cycles), which meets the target by 106.6 ns.
 
 The enqueue takes 3 cycles more than planned. A decision passes the three
 stages of admission, and a copy queued to an empty queue of a MAC port is shown

@@ -722,8 +722,6 @@ Every cover of the ended frames on lane   smtbmc       164 steps     step 161  P
 0 (zt_psf_dec_fv)                         cover
 Slot load of the stream filter within 6   smtbmc       14 steps      step 11   PASS    make formal
 cycles, full size (zt_psf_load_fv)        bmc
-Every harness but zt_psf_load_fv,        simulator    200,000                 PASS    make formal-sim
-random resets and clock phases                         cycles,
 Staged words of a buffer writer against   smtbmc       40 steps      step 28   PASS    make formal
 banks that grant within 23 cycles, no
 word behind a word of the frame before
@@ -731,9 +729,9 @@ word behind a word of the frame before
 Stage filled by words held behind the     abc bmc3     witness       step 109  PASS    make formal-full
 frame before at one bank                               only
 (zt_qm_stage_fv)
-Every harness, random resets and          simulator    200,000                 PASS    make formal-sim
-clock phases                                           cycles,
-                                                       seeds 1 to 3
+Every harness but zt_psf_load_fv,         simulator    200,000                 PASS    make formal-sim
+zt_qm_stage_fv and zt_qm_pool_fv, random               cycles,
+resets and clock phases                                seeds 1 to 3
 ========================================  ===========  ============  ========  ======  ================
 
 In the run of ``make formal`` on revision 7cf0a80 with FORMAL_PAR=2, the 30
@@ -1064,7 +1062,7 @@ harnesses holding.
 
 The spare invariant of admission (``a_spare_cover``, the free list holds every
 unused reserve and every cell owed to a writer's store) and ``a_pool_bound``
-are in no proof (section 4.7). They are checked by the buffer unit cases
+are in no proof (section 4.8). They are checked by the buffer unit cases
 ``reserve_all`` and ``sof_storm``.
 
 The queue harness (``zt_qm_order_fv``) proves the order of frames within the
@@ -1549,13 +1547,7 @@ The following are not proven, and are listed with their reasons.
   boundaries the per-access bound of a bank does not bound the stage, and the
   witness ``qm_stage.deep_witness`` fills it. The buffer case ``bank_lag``
   with ``+lag_hold=21`` fails ``a_stage_room`` and is a known issue kept out
-  of the unit list. The egress reader still asks for one word at a time. A
-  reader queue of five words with one bank request per word passed the
-  buffer cases in the simulator and ``latency_ct``, ``latency_gated``,
-  ``line_rate_64``, ``line_rate_65`` and ``runt_storm``, but under Verilator
-  the case ``full`` ended with 48 cells (seed 1) and 23 cells (seed 2) still
-  charged and missing from the free list, so it was taken back with its
-  cause not found.
+  of the unit list. The egress reader still asks for one word at a time.
 
 4.9 Deliberate test bugs
 ------------------------
@@ -1614,6 +1606,38 @@ ended undecided, which fails ``make formal``. Both faults of zt_psf_dec_fv need
 more than the 4 steps of the base case to show, so the proof ends undecided
 with a failed induction step, which fails ``make formal``.
 
+The row of zt_qm_order_fv was run on revision 2b83f71 and the row of
+zt_qm_bank_fv on revision 57ca730. The order fault was run against the
+induction, which ended undecided with a failed induction step, and in bounded
+runs of abc bmc3 with every assertion and with the invariants removed. The
+bank fault was run in bounded runs of abc bmc3 under the witness guide of
+section 4.2, with every assertion and with the invariants removed, and not
+against the induction.
+
+4.10 Staged words of a buffer writer
+------------------------------------
+
+The stage harness (``zt_qm_stage_fv``) drives the stage of one ingress writer
+with the words of one lane and four banks. A full word follows the word or
+frame end before it by at least eight cycles, a frame's last word may follow
+the word before it in the next cycle, a runt has at most three words before
+its last beat and every other frame at least four. Each bank grants only what
+is asked and grants a request by the cycle in which it has waited 23 cycles
+(WAIT_BOUND), and at any cycle before that. The link into a cell is taken as
+written before the cell's first word is staged, and data and cell addresses
+are left at zero.
+
+The proof (``qm_stage.proof``) also assumes that no word is staged while an
+earlier word of the writer still waits at its bank, which the interface
+specification, section 4.6.1, gives as the case of a single frame. It checks
+``a_stage_room``, the wait bound of every bank and that the stage holds at
+most four words (``a_four_words``), by bounded model check to 40 steps. An
+induction at depth 30 failed on ``a_four_words`` from an unreachable state,
+because the harness has no invariant that ties the ages of the staged words
+to the lane's spacing, so the proof is bounded. The covers are reached in the
+cover tasks at the steps of the following table.
+
+==============  ======  ============  ==========================================
 Cover           Step    Task          Behaviour
 ==============  ======  ============  ==========================================
 c_behind        4       cover_behind  A word staged behind an earlier word of
@@ -1663,39 +1687,7 @@ Waits are in cycles from the request shown by the stage to its grant, over
 the accesses of lane 7's writer. With a hold of 21 or more the bank's own
 arbitration lengthens some waits past 23 cycles, so those runs go beyond the
 bound, and the witness above shows the same fill within it.
-=======
-The row of zt_qm_order_fv was run on revision 2b83f71 and the row of
-zt_qm_bank_fv on revision 57ca730. The order fault was run against the
-induction, which ended undecided with a failed induction step, and in bounded
-runs of abc bmc3 with every assertion and with the invariants removed. The
-bank fault was run in bounded runs of abc bmc3 under the witness guide of
-section 4.2, with every assertion and with the invariants removed, and not
-against the induction.
 
-4.9 Staged words of a buffer writer
------------------------------------
-
-The stage harness (``zt_qm_stage_fv``) drives the stage of one ingress writer
-with the words of one lane and four banks. A full word follows the word or
-frame end before it by at least eight cycles, a frame's last word may follow
-the word before it in the next cycle, a runt has at most three words before
-its last beat and every other frame at least four. Each bank grants only what
-is asked and grants a request by the cycle in which it has waited 23 cycles
-(WAIT_BOUND), and at any cycle before that. The link into a cell is taken as
-written before the cell's first word is staged, and data and cell addresses
-are left at zero.
-
-The proof (``qm_stage.proof``) also assumes that no word is staged while an
-earlier word of the writer still waits at its bank, which the interface
-specification, section 4.6.1, gives as the case of a single frame. It checks
-``a_stage_room``, the wait bound of every bank and that the stage holds at
-most four words (``a_four_words``), by bounded model check to 40 steps. An
-induction at depth 30 failed on ``a_four_words`` from an unreachable state,
-because the harness has no invariant that ties the ages of the staged words
-to the lane's spacing, so the proof is bounded. The covers are reached in the
-cover tasks at the steps of the following table.
-
-==============  ======  ============  ===================================
 5 Cover points
 ==============
 
@@ -1821,3 +1813,650 @@ pdly_init           Pdelay_Resp from the ideal responders in P2P
 Delay_Req, Pdelay_Req and Pdelay_Resp are discarded or terminated in some modes
 (Zanzibar-TSN interface, section 6.2), so their bins count frames sent, not
 frames forwarded.
+
+
+6 Measured results and findings
+===============================
+
+The figures of the README are measured by the tests and runs that this section
+describes. It gives how each was run, the secondary figures behind it, and the
+faults found on the way with their causes.
+
+6.1 Frame path and transparent clock
+------------------------------------
+
+The shares are measured over a span of a few hundred frames, and the test
+allows two frames of the class and one lower-class frame either way. The
+latency figures are taken at the GMII pins from the first preamble byte in to
+the first preamble byte out, without PHY latency. Under Verilator, whose PHY
+clocks drift differently, ``latency_ct`` gave 919.8 ns on revision f6d9d27. The
+stage probes of ``latency_ct`` give the cycles in the following table against
+the plan, on revision 391fb55.
+
+====================================  =====  ========  =======================
+Stage                                 Plan   Measured  Make target
+====================================  =====  ========  =======================
+Receive preamble to first beat        8      10        make sim-run-latency_ct
+First beat to decision                37     36        make sim-run-latency_ct
+Decision to enqueue                   1      4         make sim-run-latency_ct
+Enqueue to grant                      1      1         make sim-run-latency_ct
+Grant to first read                   2      3         make sim-run-latency_ct
+First read to transmit beat (lane)    2      3         make sim-run-latency_ct
+Transmit beat to first preamble byte  2      1         make sim-run-latency_ct
+Total                                 53     57        make sim-run-latency_ct
+====================================  =====  ========  =======================
+
+``chain_short`` runs at 4,096 cycles per Sync, 24 Syncs idle and 24 loaded in
+each mode. ``chain_full`` runs at 128 Syncs per second (488,281 cycles per
+Sync). Each switch starts warm, with its ADJ seeded from its clock's rate and
+its ToD within 15 ns of the grandmaster, and then locks for 3 Syncs. The slave
+offsets are taken over 4 Syncs idle and 4 Syncs under near-100% background
+traffic both ways by default. The figures in the table were measured over 6
+Syncs idle and 6 loaded (``CHAIN_MEASURE_SYNCS=6``), so each mean rests on 6
+offsets. One mode at that span is 7.82 million cycles of two switches, which
+took 44 wall minutes (E2E) and 56 wall minutes (P2P) in the simulator (2,965
+and 2,329 cycles per wall second), with each mode in its own run on a machine
+loaded by other work. An E2E run at the default span (5.86 million cycles) took
+22 wall minutes on revision 69bf9a8 and gave 6.045 ns worst idle, 5.677 ns
+worst loaded and a -5.002 ns shift, the same as on revision d85850f. Verilator
+ran the same top at 367 cycles per CPU second with the earlier link model,
+which lost frames (section 6.5, item 21), and at about 470 with the queued link, so the
+long runs use the simulator. ``chain_short`` took 375 CPU seconds in the
+simulator, build included, for 603,000 cycles. Lock from a cold start is
+measured by ``servo_lock`` (section 6.2).
+
+The two-step runs send their event messages in batches of eight from one
+source per port and hold one of four source tokens until the batch's last
+Follow_Up or Delay_Resp has left, which keeps the table within the load of no
+refusal of the interface specification, section 9.3. ``ts_accuracy`` takes
+1.35 million cycles (about 17 wall minutes in the simulator) and
+``ts_accuracy_full`` 2.9 million (about 31). Before the batches their bursts
+had filled the shared pool on revision 69bf9a8, and PTP copies of a class
+without a reserve were refused, so the bursts toward the grandmaster port were
+halved and each phase checks that no copy is refused for want of cells.
+``tc_rollover`` ran 3.93 million cycles in 12 wall minutes.
+
+6.2 Servo
+---------
+
+The whole switch, locked by its own servo to an ideal grandmaster from a cold
+start at 128 Syncs per second (``servo_lock``, one case per run, 40 Syncs
+each), gives the figures in the following table. Each loop update matched the
+double-precision model within 4.3 ns. Each case ran alone on revision 69bf9a8
+and passed with its capture check, which needs at least one captured frame of
+the switch's own: 10 Delay_Req in each E2E case and 41 Pdelay_Req in each P2P
+case. A case is 19.5 million cycles (E2E) or 19.8 million (P2P), and the four
+runs, side by side on a machine loaded by other work, took 56, 43, 62 and 44
+wall minutes. The P2P cases measure their link with the switch's own initiator,
+one exchange a Sync interval. The exchanges run half an interval from the
+Syncs, because a Pdelay_Resp and its Follow_Up on the grandmaster's line can
+hold back a Sync's Follow_Up and with it the loop update. With the exchanges
+near the Syncs, ``servo_lock_short`` missed its tracking check by 12.7 ns
+against the model at its second P2P Sync. That cause is reasoned from the
+testbench and was not traced in a waveform.
+
+A run of all four cases in one run (``make sim-run-servo_lock``, revision
+52d99fb, in the simulator) passed with its capture check (102 frames of the
+switch's own), in 78.6 million cycles, 2,368 CPU seconds and 116 wall minutes.
+It gives the figures in the following table. The measured offset stayed
+within 4.41 ns of the clock offset in every case.
+
+=================================  ==========  ===============================
+Case in the four-case run          Target      Measured
+=================================  ==========  ===============================
+E2E, +100 ppm, +10 us              Sync 40,    lock from Sync 9, 0.843 ns at
+                                   ±50 ns      Sync 40, at most 38.8 ns after
+                                               lock
+E2E, -100 ppm, -10 us              Sync 40,    lock from Sync 9, -2.611 ns at
+                                   ±50 ns      Sync 40, at most 43.6 ns after
+                                               lock
+P2P, +100 ppm, -10 us              Sync 40,    lock from Sync 8, -4.280 ns at
+                                   ±50 ns      Sync 40, at most 48.5 ns after
+                                               lock
+P2P, -100 ppm, +10 us              Sync 40,    lock from Sync 8, 3.181 ns at
+                                   ±50 ns      Sync 40, at most 41.6 ns after
+                                               lock
+=================================  ==========  ===============================
+
+6.3 Memories, synthesis and layout
+----------------------------------
+
+The RAM wrapper tiles every array over 4,096 bits with the kit's 1P macros by a
+plan of least area (``rtl/sram/gen_plan.py``, which writes
+``rtl/common/zt_ram_plan_pkg.sv``). Against the earlier rule of 64-bit macros
+only, it gives the figures in the following table, from the typical-corner
+Liberty areas (``python3 rtl/sram/gen_plan.py --report``).
+
+===============================  ==================  ==================
+Arrays                           64-bit macros only  Least-area plan
+===============================  ==================  ==================
+Arrays of the earlier design     35, 14.70 mm2       51, 10.30 mm2
+Every array of this design       62, 17.56 mm2       87, 12.76 mm2
+===============================  ==================  ==================
+
+Synthesis of the whole design at the slow corner (1.08 V, 125 C) with ``make
+synth`` took 44 wall minutes and 4.1 GB on revision 6006ce3 of the gate and
+register block changes, whose buffer, stream filter, decision and two-step RTL
+is that of revision cfe1e8e. Its estimate of the layout, with sized cells,
+wires and the clock tree, misses the core clock by 0.63 ns on one path inside
+zt_qm (``u_qm/u_adm/u_admit/s3_r`` to ``u_qm/g_wr[6].u_wr/u_store/spare_r``).
+The paths from the time of day into the recompute of a port schedule and from
+the APB address into a counter bank, which missed by 1.65 ns and 0.50 ns on
+revision 69bf9a8, are now registered and no longer among the failures.
+Synthesis gave no warning, the earlier warning of a register that powers up
+with a value included. Its source was not traced on the old revision. The
+counter bank words of zt_csr are the one register array without a reset, and
+they are read only once their written flag is set. ``make gls`` ran
+``tc_modes`` on that netlist from unknown state in 54,220 cycles and 532 s,
+with every control output known after reset.
+
+The units are laid out alone with the settings of ``syn/config.mk`` and the
+constraints of ``syn/zt_unit.sdc``. The port delays of the constraints count
+from the clock pin of one register of the unit in layout, so that every port
+path starts with the unit's own clock tree at both corners, and from a virtual
+clock without latency in synthesis. Before that change the hold repair of
+zt_qm buffered 23,569 port paths at the fast corner. zt_tod, zt_mac and zt_qm
+were laid out under the new port delays, and the other rows under the earlier
+ones. The layout and proof times of the following table are wall times on a
+machine shared with other runs.
+
+The following table gives the further figures of each layout of the README.
+
+=========  ===========  ===========  ==========  ===========  ==========  ==========================
+Unit       Utilization  Routed nets  Router DRC  Layout time  Proof time  Port delays
+=========  ===========  ===========  ==========  ===========  ==========  ==========================
+zt_tod     52.7%        18,430       0           361 s        496 s       From a unit register
+zt_mac     52.7%        13,095       0           293 s        38 s        From a unit register
+zt_parse   59.5%        not read     0           345 s        69 s        From the clock source
+zt_fdb     45.1%        43,151       0           180 s        13 s        From the clock source
+zt_psf     46.5%        176,273      0           453 s        480 s       From the clock source
+zt_pdly    56.1%        219,393      0           1,119 s      550 s       From the clock source
+zt_csr     52.5%        201,538      0           1,555 s      240 s       From the clock source
+zt_gcl     46.4%        364,286      0           4,038 s      856 s       From the clock source
+zt_corr    57.4%        305,065      0           907 s        82 s        From the clock source
+zt_qm      38.6%        462,558      0           1,290 s      326 s       From a unit register
+=========  ===========  ===========  ==========  ===========  ==========  ==========================
+
+zt_fdb keeps its pins off the edges that its macros line, because 146 pins
+of ``i_dec`` placed between its macros on the left edge left 327 router DRC
+violations on revision 986e502. The zt_qm row is the fourth attempt, which
+repeated the stages from global routing on with a hold margin of 0.4 ns on
+the clock tree of the third, on the buffer RTL of revision cfe1e8e, before the
+bank request change, and its layout time is that of the repeated stages. The
+third attempt, a full ``make layout-unit UNIT=zt_qm`` at a hold margin of
+0.2 ns, missed hold at the fast corner by 0.060 ns on two register to SRAM
+paths. zt_tod, zt_mac and zt_pdly are laid out on RTL that has not changed
+since. The row of zt_servo comes from an earlier revision.
+
+``make boundary`` times every unit netlist of ``make synth-unit`` at the slow
+corner without wires and gives the logic delay at each port, from a register
+or an input to an output or from an input to a register. A connection passes
+when the driver's delay and the 1.0 ns wire fit the 4.0 ns input delay that
+the load was laid out with, or the load's delay and the wire fit the driver's
+output delay, and a path that crosses a unit without a register is added up
+over the three units. Of 112 connections and 13 paths through a unit, one
+fails: zt_qm.o_qhead to zt_gcl.i_qhead, 3.08 ns after the driver's register
+through admission's head bypass and 4.51 ns to the load's register, which
+leaves 7.1 ns of the 15.7 ns usable but exceeds the input delay of zt_gcl's
+layout by 0.08 ns.
+
+6.4 Coverage, mutants and CI runs
+---------------------------------
+
+Line and branch coverage comes from ``make coverage``, which ``make test``
+runs with the long tests at their CI span. The unit testbenches' coverage is
+not merged into it. The mutant table (``dv/mutants/mutants.tsv``, deliberate
+test faults applied to copies of the tree) holds 71 one-line faults over every
+unit, and ``.ci/run`` runs every row. Each row runs the one case and seed of
+its unit testbench that kills it, or one top-level test for the time base.
+Rows M01, M65 and M66 left the table because their lines are gone with
+the register bank and the writer's stage, and rows M71 to M75 were drawn
+from the changed files. Row M72 moved the wrap of the
+stage's head by one, which the slot arithmetic absorbs, and it survived every
+buffer case until the head's range was asserted.
+
+A run of ``.ci/run`` on a clean clone of revision afaed62 with an empty HOME
+passed on this eight-core machine in 38 minutes of wall time and 207 CPU
+minutes, beside two chain runs and a two-step run in the simulator. Its steps
+took the times of the following table. All 71 top-level tests passed under
+Verilator, 40 formal tasks passed with their covers and witnesses reached and
+the pool harness was listed as not run, and of the 71 mutant rows 67 were
+killed, M04 and M54 were proved equivalent, and M22 and M38 are waived with
+the reasons given in the table.
+
+======================================  ===========  ==========  ===========================
+Step                                    CPU minutes  Wall         Run
+======================================  ===========  ==========  ===========================
+Coverage build of the suite             35.1         580 s       make coverage-build
+Lint, elaboration and formal proofs     30.6         1,930 s     make lint elab formal
+Mutant rows                             30.9         2,249 s     make mutants
+Unit testbenches, suite, chain          110.4        1,526 s     make test
+Total                                   207.0
+======================================  ===========  ==========  ===========================
+
+The formal tasks add up to 1,730 s of process time, against 13.4 CPU minutes
+for the whole step on revision b6abb30. A run limited to two cores was not
+made on this revision. Revision cfe1e8e, whose code is that of revision
+b6abb30, took 39 minutes on two cores, and b6abb30 took 172 CPU minutes on
+eight, so the 207 CPU minutes of this revision put a two-core run near 47
+minutes by proportion, within the limit of 120.
+
+6.5 Findings and limits of the checks
+-------------------------------------
+
+The following items give the causes of faults found in the tests, the limits
+of the checks and the weaknesses found by reasoning. The known issues of the
+README point to them by number.
+
+1. A parser lane queues at most four decisions, a stream filter lane keeps at
+   most four frames that ended before their decisions, and a buffer writer at
+   most four. The depths follow from the waits of the interface specification,
+   section 4.9: the arbiter takes a decision at most 83 cycles after its
+   decision point while admission takes one decision every three cycles, and
+   the parser's queue absorbs a further 44 cycles. The parser testbench with
+   ``+long_holds`` (not run by ``make sim-unit-parse``) holds admission for 32
+   to 96 cycles at random, with no spacing between holds, and fails on
+   ``a_slot_free`` of the host lane with seeds 1, 4, 5 and 6 in the simulator.
+   Seeds 2 and 3 pass, and so do seeds 1 to 6 without the plusarg. This is not
+   a fault of the parser or the arbiter, because each failure needs holds
+   beyond the bound. In seed 1 the oldest decision of the host lane, whose
+   frames of 64 bytes come 32 cycles apart, was still untaken 128 cycles after
+   its decision point (cycle 130404), so the fifth frame found all four places
+   full. Admission had held for 113 of those 128 cycles, in holds of 73 and 68
+   cycles with 15 cycles between them, and the arbiter had taken only six
+   decisions of other lanes ahead of the lane, against the 16 it allows. In
+   seeds 4, 5 and 6 two holds of 58 to 97 cycles each fall within about 230
+   cycles. The decisions that back up behind the first hold are cleared slowly,
+   because a busy lane gains only 5 cycles in each round (27 cycles of nine
+   decisions against 32 cycles between its own), so the second hold finds the
+   queue still partly full, and again 128 cycles pass from the oldest decision
+   point with 3 to 7 decisions of other lanes taken ahead. Every first hold
+   alone exceeds the 44 cycles that the queue absorbs. The case is kept as a
+   check beyond the bound.
+
+2. The stream filters hold a decision at most 3 cycles while the slot of its
+   stream loads (interface specification, section 4.9). The bound rests on
+   three figures that are now closed in the RTL. The least gap from a frame's
+   last beat to the next first beat at the MAC's output is 2 cycles, not the 4
+   taken before, because the receive FIFO can give back one of the three
+   receive cycles between them when the receive clock runs 200 ppm fast, and
+   the MAC asserts it (``a_frame_gap``). With that gap the old RTL held a
+   decision 5 cycles in the unit case ``runt_least``. A meter fetch now takes
+   the row of a charge of its meter still in flight instead of waiting for it,
+   no write is issued in the cycle of a lookup answer that loads a slot nor in
+   the cycle after another write, and fetches go ahead of every charge, so a
+   slot loads within 6 cycles and the hold stays at 3. The slot load bound is
+   proved by bounded model check to 14 steps with the filter and meter units at
+   full size and their RAM data cut (``psf_load``), past its last cover at step
+   11. It covers loads answered in the first 6 steps after reset, and its
+   induction fails from an unreachable state, because the harness has no
+   invariants. The charge queue's room and the 40-cycle charge bound rest on
+   simulation assertions only. No unit case fails when the meter's stage 1
+   forwarding is removed, so that path rests on reading.
+
+3. The top-level tests ``host_lookup_mix`` and ``dresp_runt_wait`` check the
+   stream filter's lookups through frames and counters alone, because the
+   testbench sees no slot, pin or hold. ``host_lookup_mix`` sends host frames
+   with and without a lookup, mixed, while every MAC lane sends runts of other
+   identified streams at the least gap. The host lane carries no runt.
+   ``dresp_runt_wait`` sends each two-step Delay_Resp of an identified stream
+   right behind five runts of five other identified streams, on every MAC port
+   in turn under a full shared pool, and checks that every Delay_Resp leaves
+   corrected and no PTP copy is refused. A lookup waiting behind a runt's is
+   aimed at, not shown.
+
+4. ``psf_churn`` failed on seeds 2 to 6 on the admission assertion
+   ``a_dec_stable``, because the stream filters offered a decision while
+   admission was busy and its ``drop`` field followed the gate and meter as
+   they changed. The stream filters now raise ``o_dec.valid`` only in the cycle
+   in which admission takes the decision (interface specification, section
+   12.2), which the unit case ``dec_hold`` checks.
+
+5. Every random stream of the testbench now takes its seed from ``+SEED``.
+   Under Verilator the main process had owned a generator seeded from a fixed
+   value, because the tests use ``disable fork``, so ``+SEED`` changed none of
+   its stimulus. In the simulator the stimulus of the main process is unchanged
+   for every seed, while the receive clock drift of each PHY now follows its
+   own seed. After that change ``fwd_order``, ``line_rate_64``,
+   ``line_rate_65``, ``errors``, ``random_init``, ``psf_churn``,
+   ``runt_storm``, ``runt_sweep``, ``mixed_line_rate``, ``dresp_pool_full``,
+   ``qcfg_reserve_full``, ``sg_short_run`` and the two new tests were run on
+   seeds 1 to 6 in the simulator, and all pass but ``psf_churn`` on seeds 2 to
+   6, on the stream filter fault above, now fixed. The rest of the suite was
+   not run again.
+
+6. The four slots of each stream filter lane and the 37 meter copies behind
+   them, each brought up to date every cycle, make the unit far larger than its
+   first form. Synthesis of zt_psf alone (``make synth-unit UNIT=zt_psf``)
+   gives 138,864 cells, 14,525 of them registers, and 2.58 mm2 with its RAM
+   macros on revision 4615e44, and meets 16 ns by 0.19 ns on the final stream
+   filter RTL, against 0.02 ns before.
+
+7. ``psf_dec.deep_cover`` of ``make formal-full`` passes on this revision when
+   run alone with its make target. Its four covers were reached at steps 34,
+   130, 134 and 161 in 857 s (502 s of process time), against a time-out of 30
+   minutes, on a machine shared with other runs. Its witness of the drained
+   queue runs in ``make formal`` (``psf_dec.witness`` and
+   ``psf_dec.witness_lane8``, step 134). The other tasks of ``make formal-
+   full`` were not run on this revision.
+
+8. Each staged word of a buffer writer requests its own bank in the cycle it is
+   staged, each bank serves the writer's words oldest first, only the unbroken
+   run of words from a frame's start is reported as written, and the stage
+   holds six words (interface specification, section 4.6.1). Any 25 cycles hold
+   at most four staged words of one frame, so the per-access bound of 23 cycles
+   sizes the stage within a frame. Word 4 of a frame of 65 to 80 bytes and word
+   0 of the next frame share a bank as little as 10 cycles apart, so at the
+   least gap two words meet in one bank every 36 cycles while two accesses near
+   the bound take up to 48, and the wait grows from frame to frame. The stage
+   witness (``qm_stage.deep_witness``) fills the stage at step 109 with every
+   grant at the bound. The stage is therefore still not bounded by construction
+   over a run of frames. A fix needs a start bank per frame that continues the
+   writer's rotation, or a bank that guarantees each requester a rate. The
+   egress reader still requests one word at a time, so its prefetch is not
+   sized from the bank bound. The unit case ``bank_lag`` hides
+   each request of one writer from its bank for 20 cycles while the other lanes
+   run one cycle ahead on its banks: the earlier stage fails it
+   (``a_stage_room`` and 60 frames with wrong bytes), the new one passes, and
+   holds of 21 or 23 cycles, which push some waits past 23 cycles, fail it on
+   the new stage as well.
+
+9. Each buffer writer owns a store of 14 cells, a partition of its own
+   (interface specification, sections 4.6 and 4.6.1), which takes 126 cells
+   from the shared pool. The size rests on the 93-cycle decision bound, 96
+   cycles with the stream filters' holds, and on a refill wait of 32 cycles
+   that is reasoned from the free list's round robin and checked only by
+   ``a_store_ready`` in simulation. The invariant that the free list holds
+   every unused reserve and every cell owed to a store (``a_spare_cover``) and
+   the pool bound (``a_pool_bound``) are asserted and checked by the buffer
+   unit cases ``reserve_all`` and ``sof_storm``, and are in no proof (test
+   plan, section 4.8). The pool harness found that a reserve lowered under a
+   decision in admission overdrew the pool, which the RTL now prevents (section
+   3, ``tb_qm_adm``).
+
+10. The near-full pool burst of the two-step tests (``runt_after_dresp``,
+    ``runt_storm``) is sized from the shared pool of section 4.6, now 77 frames
+    of 1,518 bytes from each of two ports against 82 before, so a cell that is
+    never returned still shows as a refused copy only when some 50 cells are
+    lost. The idle checks of BUF_FREE in the release tests catch a single cell.
+
+11. ``ts_accuracy_full`` lost one Follow_Up of 48,000 on revision c87bbf7,
+    because the insert of its Sync found all four ways of its set valid with 15
+    entries in the table. The set was a fold of the whole key. It now takes the
+    low three bits of sequenceId and of the egress port, with the fold of the
+    source fields on top (interface specification, sections 9.2 and 9.3), so a
+    source within eight consecutive sequenceIds holds at most one entry per set
+    and four such sources never see a refusal. The stimulus of ``ts_accuracy``
+    and ``ts_accuracy_full`` had up to 15 sources live at once and is now sent
+    in batches that keep it within that load, which makes the runs longer, and
+    both count every copy, TS_SET_FULL and TS_MISS strictly.
+
+12. Admission sees a reduced queue charge 6 cycles late (interface
+    specification, section 4.6). For those cycles a copy can be refused that the
+    pool could take, though never a copy that fits its queue's reserve, whose
+    charge is taken in the cycle of the decision.
+
+13. The enqueue (3 to 4 cycles against 1 planned) and the first read (3 against
+    2) exceed the latency plan. Three enqueue cycles are the stages of
+    admission, because admission takes at most one decision in three cycles, and
+    the first read passes the bank request, the RAM and the output FIFO
+    registers. Closer figures need admission at one decision in two cycles, or a
+    first word passed from the RAM to the egress lane without its FIFO register.
+    Both latency targets hold.
+
+14. After both domains of a port were in reset together, each side of the
+    receive FIFO waits 9 cycles of its own clock before it requests a restart,
+    so that the answer to a dropped request clears. That holds only while
+    neither clock runs more than twice as fast as the other, which the proof
+    assumes and the interface specification does not state. The 72-step proof
+    reaches the first words after power-up but no second reset after traffic,
+    and the busy bound of section 3.2 is checked only in simulation.
+    Metastability is not modelled.
+
+15. The netlist from unknown state is simulated for ``tc_modes`` only.
+
+16. zt_qm was laid out twice without success on earlier revisions (hold repair
+    to +0.111 ns with 30,605 hold buffers, then 21,787 DRC violations). The hold
+    paths ran from the ports: the unit constraints timed every port against the
+    clock source, while the unit's registers see about 2.4 ns of clock tree at
+    the fast corner and 4.55 ns at the slow one. The port delays of
+    ``syn/zt_unit.sdc`` now refer to the clock pin of one register of the unit
+    in layout, which removed every port path from the hold violations. At 35%
+    utilization, a placement density of 0.45 and macro halos of 50 um, the third
+    attempt missed hold at the fast corner by 0.060 ns on two register to SRAM
+    paths, and the fourth, which repeated the stages from global routing on with
+    a hold margin of 0.4 ns on the same clock tree, signed off with 0.002 ns of
+    setup slack at the slow corner. That layout is of the buffer RTL before the
+    bank request change, and a full ``make layout-unit UNIT=zt_qm`` with the
+    committed settings has not been run.
+
+17. The whole design has not been laid out. One run of ``make layout-top`` on
+    the netlist of ``make synth`` for revision 447c525 (1,312,931 cells and 89
+    SRAM macros, a core of 80.4 mm2 at 40% utilization, two threads) passed the
+    floorplan, macro placement, taps, supply grid and the first placement, and
+    ended in global placement 22 minutes after its start. That step was ended by
+    signal 9 at a peak of 7.5 GB, when the memory left on the machine, which
+    other runs shared, had fallen to about 1 GB. No stop of the run's own fired,
+    so the kernel's out-of-memory kill is the likely cause. It was not started
+    again, because the later steps need more memory still. Timing between units
+    is therefore checked only by ``make boundary``, without wires.
+
+18. The decision ready from zt_fdb to the parser lanes was registered on neither
+    side and was timed by stated shares that left 0.7 ns of the period. The
+    arbiter now sends each lane a registered taken pulse in the cycle after the
+    take and leaves that lane out of the next pick, so no connection between
+    units is timed by stated shares. ``make boundary`` now also follows paths
+    that cross a unit without a register into a third unit. On the netlists of
+    the earlier RTL it fails the path from parse.o_dec through zt_fdb to
+    parse.i_dec_ready (8.46 ns with wires), which the new RTL does not have. It
+    checks 112 connections and 13 paths through a unit and fails one:
+    zt_qm.o_qhead to zt_gcl.i_qhead, whose driver takes 3.08 ns after its
+    register through admission's head bypass, which with the 1.0 ns wire passes
+    the 4.0 ns input delay that zt_gcl was laid out with. The check has no
+    wires, and it leaves out the glue gates of zt_top.
+
+19. Synthesis trades spare time for area, so the margins of ``make synth`` and
+    ``make synth-unit`` are small and move by some tenths of a nanosecond
+    between nearly equal netlists. On revision 908fdf5 the synthesis estimate of
+    the register block alone missed the clock by 1.92 ns on a counter path,
+    while its layout met it with 2.782 ns to spare. On revision 447c525 the
+    estimate of zt_gcl alone missed it by 1.84 ns on a path from the time bus
+    input (``make synth-unit UNIT=zt_gcl``), and its layout met it with 0.284 ns
+    to spare. The estimate of zt_csr alone misses it by 0.97 ns on a counter
+    path of the same revision and of revision 69bf9a8, and its layout on 69bf9a8
+    meets it with 3.346 ns to spare.
+
+20. The buffer unit case ``host_long`` failed on seeds 2 and 3 with one host
+    frame refused for want of cells that its model admitted. The fault was in
+    the model. A host frame redrawn as one longer than the longest was still
+    marked for a decision at its end when its first draw was under 128 bytes, so
+    the model waited for its end, while the buffer ended it with an error when
+    it needed a sixth cell undecided. The interface specification, section 4.6,
+    requires exactly that, because a frame of 2,000 bytes reaches its decision
+    point at byte 64 and never ends before it. Such a frame now takes its
+    decision at its decision point in the model, and the case passes on seeds 1
+    to 6 in the simulator.
+
+21. ``chain_short`` failed under Verilator through its testbench. The link
+    between the switches delayed every change by an intra-assignment delay of 95
+    ns, longer than a clock period, and Verilator keeps one value per such
+    statement, so each pending beat took the newest value and the preamble of
+    every frame was lost. The link now replays its changes from a queue
+    (``dv/tb/zt_tb_link.sv``), and the simulator gives the same figures as
+    before. ``make dv-run-chain_short`` passes under Verilator. Its worst slave
+    offset is 7.318 ns E2E and 9.310 ns P2P, and its mean shift 1.293 ns E2E and
+    0.190 ns P2P, against 7.319 ns, 9.310 ns, 1.294 ns and 0.190 ns in the
+    simulator. Verilator took 1,297 CPU seconds for 604,959 cycles (about 470
+    cycles per CPU second, build not included), against 375 CPU seconds in the
+    simulator with its build, so the simulator stays the faster for the long
+    chain runs.
+
+22. The time base's mutant row M38 (reset value of ``busy_r``) stays waived,
+    without a kill or an equivalence proof. ``make mutant-miter-m38`` runs the
+    rate unit against the mutated copy by bounded model check and finds RR_ACC
+    apart 13 cycles after reset, and the difference still moving after cycle 40
+    while RR_EPS or the addend changes within 9 cycles of the last change, so
+    the earlier argument that RR_ACC is only off by a constant does not hold. No
+    test of the specification's figures can separate the two, because the
+    specification does not state when a change of RR_EPS or the addend enters
+    RR_ACC, and once both hold for 18 cycles the copies differ by a constant of
+    the full-precision accumulator, which moves a difference of RR_ACC by at
+    most one unit of 2^-16 ns. This is reasoned from the source and the two
+    traces, not proved. With M22 the table holds two waivers, its limit. The
+    mutant rows run their unit testbenches from unknown values in the simulator,
+    not from a random start state.
+
+23. The rate unit multiplies the addend by RR_EPS over 8 cycles and takes new
+    operands only between products, so a value of RR_EPS or the addend held for
+    fewer than 9 cycles may never enter RR_ACC, and a change enters it up to 19
+    cycles late. Section 5.3 of the interface specification applies a change
+    during residence to the time after it, which a correction then misses by up
+    to 19 cycles of the change, 0.03 ns for a change of 100 ppm. This is
+    reasoned from the source and no test measures it.
+
+24. ``random_init`` and ``dresp_pool_full`` failed under Verilator through the
+    testbench (reset copies random before the first edge, and a forked loop that
+    kept its own copy of a stop flag). Both causes are fixed and both tests pass
+    under Verilator. ``apb_tables`` had a flag of the same kind, which stopped
+    its watch of ``o_pready`` over a core reset, and it is now kept outside its
+    task as well. ``apb_tables`` passes with it under Verilator and in the
+    simulator.
+
+25. The buffer proofs of ``make formal`` are k-inductions where the test plan,
+    section 4.2, says so. The free list is proved at 16 cells and three ports,
+    and the walker and the whole buffer at 8 cells, three ports, chains of one
+    or two cells and a job FIFO of two entries, with covers of a multicast
+    cell's whole round. The per-access wait bound of a bank is proved by
+    k-induction at the full 18 requesters (``qm_bank``, 230 s), and the longest
+    wait reached is 22 cycles. The order of frames within an egress queue is
+    proved by k-induction on admission at 8 cells (``qm_order``), for the queues
+    of ports 0 and 1 and classes 0 and 1; the host queue and the other queues
+    are in the model but not driven. Chains of three or four cells and the
+    deeper job FIFO are checked only in simulation. ``a_spare_cover`` and
+    ``a_pool_bound`` are in no proof (item 9). The RTL's own assertions are not
+    part of the proofs, because the formal front end drops concurrent
+    assertions, so each harness states its own.
+
+26. The guard band point is sampled by the window monitor of the gate tests when
+    a frame waits on an idle port, without a shaper, through a whole open window
+    of its class that began at least 1 us after its decision. The rule is taken
+    from the pins and the lists written, and a frame held for another reason
+    that the monitor does not know of would also hit it.
+
+27. The runts of ``runt_sweep`` and ``runt_storm`` follow their frames after one
+    idle beat and two preamble bytes, the least that the MAC accepts (sections
+    2.2 and 3.3 of the interface specification). They end closer together than
+    the 35 cycles between frames of 64 bytes, but no gap shorter than one idle
+    beat is sent, because GMII forbids it.
+
+28. ``dresp_pool_full`` answers IPv6 Delay_Req with a tag by padded Delay_Resp
+    under a full pool while flooded pairs, started with the requests in one
+    cycle, keep the table's inserts and lookups busy. The testbench can neither
+    see nor set the cycle, of the 31 allowed (section 9.6 of the interface
+    specification), at which each two-step answer comes, so an answer at the
+    last allowed cycle is aimed at, not shown.
+
+29. The cover points of the event messages are sampled with the TC_MODE last
+    written before the frame reaches its driver, not the mode at its decision.
+    The buffer points come from DROP_NO_CELL reads and QCFG writes, and the
+    counter-based points fire only when a test reads a non-zero count.
+
+30. The rules that PASSING_SDU counts every frame that passes the maximum SDU
+    check, that a frame ended for its maximum SDU is still learned, and that
+    TX_BYTES and TX_CLASS count truncated and bad-FCS frames follow IEEE 802.1Q
+    and IEEE 802.3 as recalled, without their text at hand. The top-level tests
+    check MLD and DELAY within ±2.5 ns, not the bound of the interface
+    specification, section 10.5.
+
+31. The two-step table model decides every insert and lookup whose live entries
+    meet the load rule of the interface specification, section 9.3, and counts
+    the rest as undecided, which ``ts_accuracy`` requires to be zero. A
+    Follow_Up copy can start up to 31 cycles late when ingress Delay_Resp
+    lookups compete for the table, within the specified bound. The model
+    brackets the stream filter's decision with a window of 48 cycles after the
+    decision byte, shorter than the 92-cycle decision wait that section 4.9
+    allows, and the existing tests were not checked one by one against it.
+
+32. After a swap the port gate control lists keep the former oper list as their
+    admin list (section 8.3), while the stream gate list keeps what software
+    wrote (section 12.4).
+
+33. The stream filter unit case ``sg_phase`` failed on seeds 4 and 6 because its
+    gate model let an entry that starts late after a stretched one last only to
+    its scheduled end. The interface specification, section 12.4, shows every
+    entry for at least 48 ns, so such an entry lasts 48 ns from its late start,
+    as the stream gate does. The model now follows that rule, and the case
+    passes on seeds 1 to 12 in the simulator. Its lists hold short entries that
+    stand alone between longer ones, so a run of late entries arises only behind
+    a short entry followed by one of less than 96 ns. No test checks a run of
+    short entries, whose delay adds up.
+
+34. The stream filter unit testbench's model was written with its RTL, so only
+    its cases ``idle``, ``ended``, ``sg_admin``, ``sg_short``, ``sg_ro``,
+    ``sg_phase``, ``sdu_count``, the read-backs of ``sched`` and the hold and
+    pin checks of ``runt_late`` and ``host_lookup`` are an independent check.
+    Its lookup requests follow the parser's timing as read from the parser's
+    source, not from the parser itself.
+
+35. The octet counters' carry into the high word is checked only in the register
+    block's unit testbench, which presets the counters through internal signals.
+
+36. The egress stamp that a lane predicts at the commit is off by at most 7
+    times an addend change that falls between the commit and the SFD (0.012 ns
+    for a step of 100 ppm).
+
+37. The servo takes the ToD less the RC at its Delay_Req egress when the stamp
+    returns, not at the SFD, and does not correct the frequency error between t2
+    and t3. Both are below 0.1 ns once the frequency is within 10 ppm. After a
+    ToD set or step the servo ignores records for 2,048 cycles. Frequency wander
+    of the grandmaster is not tested.
+
+38. The rate-ratio estimator meets its error budget (below 10^-8) only with a
+    window of at least 0.8 s, shown by calculation.
+
+39. ``psf_meter`` failed on seed 2 in the simulator, on revision 69bf9a8 as
+    well, and on seed 1 under Verilator once every PHY drifted by its own seed:
+    frames of a metered stream that the model let pass were dropped by their
+    meter (DROP_METER). The fault was the model's. A replay of the rule of the
+    interface specification, section 12.5, with the charges that the design
+    wrote gave the design's buckets at all 436 decisions of seed 2. Where the
+    model's two bounds of a decision disagreed on the colour, its low bound
+    charged one bucket only, although a decision between them can take yellow
+    and charge the excess bucket. The model now charges an uncertain frame to
+    every bucket it can hit in its low bound and counts yellow between green and
+    red under planned writes, and ``psf_meter`` passes on seeds 1 to 6 in the
+    simulator. The check of each metered frame is looser for it, and the byte
+    allowance and counter ranges of the test remain the tighter checks.
+
+40. The synthesis estimate of the whole design (``make synth``) missed the core
+    clock by 1.65 ns on revision 69bf9a8, from the time of day into the
+    recompute of a port schedule of zt_gcl, and by 0.50 ns from the APB address
+    into a counter bank of zt_csr. Both paths are now registered, at one more
+    cycle of a schedule's change time (116 cycles) and none of an APB read. The
+    second attempt misses by 0.63 ns, on a path inside zt_qm from admission's
+    stage 3 to the store of a writer (``u_adm/u_admit/s3_r`` to
+    ``u_store/spare_r``), while zt_qm alone meets the clock in synthesis and in
+    its layout. The netlist of that run passes ``make gls``.
+
+41. The stream filters raised the decision valid from admission's ready in the
+    same cycle. The decision is now offered from a register whatever the ready,
+    with its gate, meter, maximum SDU and counter outcome taken at the first
+    offer and held until admission takes it (interface specification, section
+    12.2). The meter is charged at the first offer, not at the take, so that a
+    frame that ends between them is still checked against the filter its
+    decision used. The unit case ``dec_offer`` fails on the earlier RTL. The
+    gate engine's swap-time steps and the exclusive swap and advance conditions
+    were rewritten, which removes the unknown constant that the equivalence
+    check of zt_psf had named in its reference.
+
+42. ``rr_track`` failed under Verilator once every PHY drifted by its own seed.
+    At the short window of ``+SPAN=ci`` the rate-ratio estimate is within its
+    bound of about 30 ppm, and 6.8 ppm off in that run, while the counter model
+    of the corrections was given the exact ratio, so a residence of 140 us
+    differed by 0.9 ns more than the stamp limit allows. The model is now given
+    the measured ratio once ``rr_check`` has held it to its bound, and the test
+    passes in the simulator at both spans.
+
+43. Later work of the requirements (frame preemption, replication and
+    elimination, several gPTP domains, 2.5 Gb/s ports, cyclic queuing and
+    forwarding) is not built.
