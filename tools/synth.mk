@@ -305,9 +305,9 @@ eq-split:
 # Release layout
 # -----------------------------------------------------------------------------
 
-# Units whose layout and equivalence check pass alone. zt_mac is laid out
-# once, for port 0, because its PORT parameter changes no logic.
-PNR_UNITS        ?= zt_tod zt_servo zt_fdb zt_mac zt_parse zt_psf zt_pdly zt_csr zt_gcl zt_corr
+# Every unit of the design, each laid out and proved alone. zt_mac is laid
+# out once, for port 0, because its PORT parameter changes no logic.
+PNR_UNITS        ?= zt_tod zt_servo zt_fdb zt_mac zt_parse zt_psf zt_pdly zt_csr zt_gcl zt_corr zt_qm
 
 pnr:
 	@failed=""; \
