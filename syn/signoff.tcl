@@ -88,6 +88,131 @@ foreach corner $::env(CORNERS) {
   puts $out [format "%-6s hold_ws     %.3f" $corner [worst_slack -min -scene $corner]]
   puts $out [format "%-6s hold_tns    %.3f" $corner [total_negative_slack -min -scene $corner]]
 }
+
+# -----------------------------------------------------------------------------
+# Clock crossings
+# -----------------------------------------------------------------------------
+
+proc pin_names {pins} {
+  set names {}
+  foreach pin $pins {
+    lappend names [get_full_name $pin]
+  }
+  return $names
+}
+
+# Receive clocks by name
+set rx_clocks {}
+foreach clock [all_clocks] {
+  if {[string match rx_clk* [get_name $clock]]} {
+    lappend rx_clocks $clock
+  }
+}
+puts $out [format "rx_clocks           %d" [llength $rx_clocks]]
+
+# Crossing endpoints found from the netlist alone, so that a crossing which
+# the constraints leave out still counts: pins that a register of a receive
+# clock reaches outside its domain, and data pins of the domain that a
+# register of another clock reaches. Paths from ports are found by timing only.
+set crossings [dict create]
+set rx_period inf
+foreach clock $rx_clocks {
+  set rx_period [expr {min($rx_period, [get_property $clock period])}]
+  set own_data  [dict create]
+  set own_clock [dict create]
+  set capture   [all_registers -clock $clock -data_pins]
+  set launch    [all_registers -clock $clock -output_pins]
+  foreach name [pin_names $capture] {
+    dict set own_data $name 1
+  }
+  foreach name [pin_names [all_registers -clock $clock -clock_pins]] {
+    dict set own_clock $name 1
+  }
+
+  # Out of the domain
+  if {[llength $launch] > 0} {
+    foreach name [pin_names [get_fanout -from $launch -endpoints_only]] {
+      if {![dict exists $own_data $name] && ![dict exists $own_clock $name]} {
+        dict set crossings $name 1
+      }
+    }
+  }
+
+  # Into the domain
+  set foreign {}
+  if {[llength $capture] > 0} {
+    foreach pin [get_fanin -to $capture -startpoints_only] {
+      if {[get_property $pin is_register_clock] && ![dict exists $own_clock [get_full_name $pin]]} {
+        lappend foreign {*}[get_pins -of_objects [get_cells -of_objects $pin] -filter "direction == output"]
+      }
+    }
+  }
+  if {[llength $foreign] > 0} {
+    foreach name [pin_names [get_fanout -from $foreign -endpoints_only]] {
+      if {[dict exists $own_data $name]} {
+        dict set crossings $name 1
+      }
+    }
+  }
+}
+
+# Each corner gives the endpoints of paths between a receive clock and any
+# other clock that the crossing bound times, their worst slack, the largest
+# bound, and the crossing endpoints that no bound reaches. The bound of a path
+# is its required time plus the setup time, which is the delay of
+# set_max_delay where clock latency is left out.
+if {[llength $rx_clocks] > 0} {
+  puts $out [format "rx_period           %.3f" $rx_period]
+  foreach corner $::env(CORNERS) {
+    set bounded [dict create]
+    set open    [dict create]
+    set slack   inf
+    set bound   0.0
+    foreach clock $rx_clocks {
+      set others {}
+      foreach other [all_clocks] {
+        if {[get_name $other] ne [get_name $clock]} {
+          lappend others $other
+        }
+      }
+      if {[llength $others] == 0} {
+        continue
+      }
+      foreach {from to} [list $clock $others $others $clock] {
+        foreach end [find_timing_paths -from $from -to $to -path_delay max -scenes $corner \
+                       -group_path_count 1000000 -endpoint_path_count 1] {
+          set name [get_full_name [$end pin]]
+          if {![$end is_path_delay]} {
+            dict set open $name 1
+            continue
+          }
+          dict set bounded $name 1
+          set slack [expr {min($slack, [sta::time_sta_ui [$end slack]])}]
+          set limit [sta::time_sta_ui [expr {[$end data_required_time] + [$end margin]}]]
+          set bound [expr {max($bound, $limit)}]
+        }
+      }
+    }
+    foreach name [dict keys $crossings] {
+      if {![dict exists $bounded $name]} {
+        dict set open $name 1
+      }
+    }
+    foreach name [dict keys $open] {
+      puts "$corner crossing without bound: $name"
+    }
+
+    puts $out [format "%-6s cross_ends  %d" $corner [dict size $bounded]]
+    puts $out [format "%-6s cross_open  %d" $corner [dict size $open]]
+    if {[dict size $bounded] > 0} {
+      puts $out [format "%-6s cross_ws    %.3f" $corner $slack]
+      puts $out [format "%-6s cross_bound %.3f" $corner $bound]
+    } else {
+      puts $out [format "%-6s cross_ws    none" $corner]
+      puts $out [format "%-6s cross_bound none" $corner]
+    }
+  }
+}
 close $out
 
 # Worst paths, for a layout that misses

@@ -18,18 +18,22 @@ for {set p 0} {$p < 8} {incr p} {
   set_clock_uncertainty 0.30 [get_clocks rx_clk_$p]
 }
 
-# Every receive domain crosses into the core through the FIFO and the stamp
-# synchronizer only, so the domains are timed apart.
-set_clock_groups -asynchronous \
-  -group [get_clocks core_clk] \
-  -group [get_clocks rx_clk_0] \
-  -group [get_clocks rx_clk_1] \
-  -group [get_clocks rx_clk_2] \
-  -group [get_clocks rx_clk_3] \
-  -group [get_clocks rx_clk_4] \
-  -group [get_clocks rx_clk_5] \
-  -group [get_clocks rx_clk_6] \
-  -group [get_clocks rx_clk_7]
+# -----------------------------------------------------------------------------
+# Clock crossings
+# -----------------------------------------------------------------------------
+
+# Each path between a receive clock and the core clock gets at most one
+# receive period of data delay, clock latency left out, and no hold check.
+# The FIFO's Gray pointers, its restart handshake and the SFD toggle are
+# taken by synchronizers, so each bit must settle within one receive period,
+# and a FIFO word must reach the core before the pointer that announces it.
+# No path joins two receive clocks.
+for {set p 0} {$p < 8} {incr p} {
+  set_max_delay $rx_period -ignore_clock_latency -from [get_clocks rx_clk_$p] -to [get_clocks core_clk]
+  set_max_delay $rx_period -ignore_clock_latency -from [get_clocks core_clk] -to [get_clocks rx_clk_$p]
+  set_false_path -hold -from [get_clocks rx_clk_$p] -to [get_clocks core_clk]
+  set_false_path -hold -from [get_clocks core_clk] -to [get_clocks rx_clk_$p]
+}
 
 # -----------------------------------------------------------------------------
 # Core I/O

@@ -30,13 +30,28 @@ if {[info exists ::env(PORT_CLOCK_REFERENCE)]} {
   set port_clock     [list -clock port_clk]
 }
 
-# The MAC also has the receive clock of its port, which crosses into the core
-# through the FIFO and the stamp synchronizer only, as in the whole design
+# The MAC also has the receive clock of its port
 set rx_clock [get_ports -quiet i_rx_clk]
 if {[llength $rx_clock] > 0} {
   create_clock -name rx_clk -period $rx_period $rx_clock
   set_clock_uncertainty $core_uncertainty [get_clocks rx_clk]
-  set_clock_groups -asynchronous -group [get_clocks -quiet {core_clk port_clk}] -group [get_clocks rx_clk]
+}
+
+# -----------------------------------------------------------------------------
+# Clock crossings
+# -----------------------------------------------------------------------------
+
+# Each path between a receive clock and the core clock gets at most one
+# receive period of data delay, clock latency left out, and no hold check.
+# The FIFO's Gray pointers, its restart handshake and the SFD toggle are
+# taken by synchronizers, so each bit must settle within one receive period,
+# and a FIFO word must reach the core before the pointer that announces it.
+if {[llength $rx_clock] > 0} {
+  set core_clocks [get_clocks -quiet {core_clk port_clk}]
+  set_max_delay $rx_period -ignore_clock_latency -from [get_clocks rx_clk] -to $core_clocks
+  set_max_delay $rx_period -ignore_clock_latency -from $core_clocks -to [get_clocks rx_clk]
+  set_false_path -hold -from [get_clocks rx_clk] -to $core_clocks
+  set_false_path -hold -from $core_clocks -to [get_clocks rx_clk]
 }
 
 # -----------------------------------------------------------------------------
