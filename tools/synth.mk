@@ -137,7 +137,10 @@ UNIT_FLOW        = make -C $(SYNTH_UNIT_DIR) $(FLOW_ARGS) DESIGN_NAME=$(UNIT) \
 # Sign-off of a layout in folder $(1) of design $(2) for target $(3): the
 # router's DRC count and report, then the routed nets, supply grid, gaps in
 # the constraints, cells and the worst setup and hold slack of each corner from
-# the signoff script. A missing or unparsed line fails.
+# the signoff script. A design with receive clocks must also have, at each
+# corner, crossing endpoints under the crossing bound, none outside it, no
+# negative slack against it, and no bound above the receive period. A missing
+# or unparsed line fails.
 define LAYOUT_CHECK
 dir=$(1); base=reports/ihp-sg13g2/$(2)/base; logs=logs/ihp-sg13g2/$(2)/base; \
 grep -q '"detailedroute__route__drc_errors": 0,' $$dir/$$logs/5_2_route.json || \
@@ -157,6 +160,9 @@ awk -v corners="$(LAYOUT_CORNERS)" ' \
   NF == 3 && $$2 ~ /^(setup|hold)_(ws|tns)$$/ { \
     seen[$$1 " " $$2] = 1; \
     if (($$2 ~ /_ws$$/ && $$3 ~ /^-/) || $$3 < 0) { print "negative " $$1 " " $$2; bad++ } next } \
+  $$1 == "rx_clocks" && NF == 2 && $$2 ~ /^[0-9]+$$/ { rx_clocks = $$2; seen["rx_clocks"] = 1; next } \
+  $$1 == "rx_period" && NF == 2 && $$2 ~ /^[0-9.]+$$/ { rx_period = $$2; seen["rx_period"] = 1; next } \
+  NF == 3 && $$2 ~ /^cross_(ends|open|ws|bound)$$/ { seen[$$1 " " $$2] = 1; cross[$$1 " " $$2] = $$3; next } \
   { print "unparsed: " $$0; bad++ } \
   END { \
     if (unrouted != 0) { print "unrouted nets: " unrouted; bad++ } \
@@ -168,8 +174,19 @@ awk -v corners="$(LAYOUT_CORNERS)" ' \
     split("setup_ws setup_tns hold_ws hold_tns", items, " "); \
     for (c = 1; c <= n; c++) for (i in items) \
       if (!((corner[c] " " items[i]) in seen)) { print "missing " corner[c] " " items[i]; bad++ } \
+    if (!("rx_clocks" in seen)) { print "missing rx_clocks"; bad++ } \
+    if (rx_clocks > 0 && !("rx_period" in seen)) { print "missing rx_period"; bad++ } \
+    split("ends open ws bound", kinds, " "); \
+    for (c = 1; c <= n && rx_clocks > 0; c++) { \
+      key = corner[c] " cross_"; \
+      for (i in kinds) if (!((key kinds[i]) in seen)) { print "missing " key kinds[i]; bad++ } \
+      if (cross[key "ends"] !~ /^[0-9]+$$/ || cross[key "ends"] == 0) { print "no crossing under its bound at " corner[c]; bad++ } \
+      if (cross[key "open"] != "0") { print "crossings without bound at " corner[c] ": " cross[key "open"]; bad++ } \
+      if (cross[key "ws"] !~ /^[0-9.]+$$/) { print "crossing slack at " corner[c] ": " cross[key "ws"]; bad++ } \
+      if (cross[key "bound"] !~ /^[0-9.]+$$/ || cross[key "bound"] + 0 > rx_period + 0) { \
+        print "crossing bound at " corner[c] ": " cross[key "bound"] ", receive period " rx_period; bad++ } } \
     exit (bad > 0) }' $$dir/signoff.txt || { echo "FAIL $(3): see above, paths in $$dir/signoff.log"; exit 1; }; \
-echo "PASS $(3): $$dir/results, routed, supplies joined, ports constrained, no router DRC violation, slack met at $(LAYOUT_CORNERS)"
+echo "PASS $(3): $$dir/results, routed, supplies joined, ports constrained, no router DRC violation, slack met at $(LAYOUT_CORNERS), crossings bounded"
 endef
 
 .PHONY: synth-unit layout-unit signoff-unit eq-unit eq-whole eq-split pnr
