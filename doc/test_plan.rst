@@ -1966,7 +1966,7 @@ The following table gives the further figures of each layout of the README.
 Unit       Utilization  Routed nets  Router DRC  Layout time  Proof time  Port delays
 =========  ===========  ===========  ==========  ===========  ==========  ==========================
 zt_tod     52.7%        18,430       0           361 s        496 s       From a unit register
-zt_mac     52.7%        13,095       0           293 s        38 s        From a unit register
+zt_mac     52.7%        13,079       0           54 s         3 s         From a unit register
 zt_parse   59.5%        not read     0           345 s        69 s        From the clock source
 zt_fdb     45.1%        43,151       0           180 s        13 s        From the clock source
 zt_psf     46.5%        176,273      0           453 s        480 s       From the clock source
@@ -1987,6 +1987,24 @@ third attempt, a full ``make layout-unit UNIT=zt_qm`` at a hold margin of
 0.2 ns, missed hold at the fast corner by 0.060 ns on two register to SRAM
 paths. zt_tod, zt_mac and zt_pdly are laid out on RTL that has not changed
 since. The row of zt_servo comes from an earlier revision.
+
+Every path between a receive clock and the core clock is bounded in both
+constraint files to one receive period (15.998 ns) of data delay without
+clock latency, in both directions, and has no hold check. The bound covers
+the Gray pointers, the FIFO words, the SFD toggle, the restart handshake and
+the reset and configuration levels that cross. The signoff script finds
+the crossing endpoints both from the netlist and by timing, and the layout
+check fails when a design with a receive clock has no endpoint under the
+bound, an endpoint outside it, negative slack against it or a bound above the
+receive period. ``make layout-unit UNIT=zt_mac`` on revision 5c37487 put 318
+crossing endpoints under the bound at both corners, with a worst slack of
+10.116 ns at the slow corner and 11.215 ns at the fast one, and the zt_mac row
+above comes from that run. Timed on the same layout, the Gray pointer bits
+arrived within 0.55 ns of their launching edge and the FIFO words within
+5.19 ns at the slow corner. The top-level constraints were read by OpenSTA, by
+the router and by synthesis against a stand-in netlist with the ports of
+zt_top, without a warning. The whole design has not been synthesized or laid
+out under them.
 
 ``make boundary`` times every unit netlist of ``make synth-unit`` at the slow
 corner without wires and gives the logic delay at each port, from a register
