@@ -345,6 +345,7 @@ module zt_top
     .i_clk          (i_clk),
     .i_rst_n        (rst_n[RST_CORR]),
     .i_timebus      (timebus),
+    .i_rr_eps       (rr_eps),
     .i_port_cfg     (eg_port_cfg),
     .i_tc_cfg       (tc_cfg),
     .i_grant        (grant),

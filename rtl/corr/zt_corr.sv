@@ -10,6 +10,7 @@ module zt_corr
   input  logic                          i_rst_n,
 
   input  timebus_t                      i_timebus,
+  input  logic       [EPS_W-1:0]        i_rr_eps,
   input  port_cfg_t  [NUM_BPORTS-1:0]   i_port_cfg,
   // Only the port toward the grandmaster is read, the mode travels with frames
   /* verilator lint_off UNUSEDSIGNAL */
@@ -71,6 +72,22 @@ module zt_corr
   end
 
   // ===========================================================================
+  // PHY latency terms
+  // ===========================================================================
+
+  phy_term_t [NUM_PORTS-1:0] rx_term;
+  phy_term_t [NUM_PORTS-1:0] tx_term;
+
+  zt_corr_phy u_phy (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_port_cfg (i_port_cfg),
+    .i_eps      (i_rr_eps),
+    .o_rx_term  (rx_term),
+    .o_tx_term  (tx_term)
+  );
+
+  // ===========================================================================
   // Lanes
   // ===========================================================================
 
@@ -89,6 +106,8 @@ module zt_corr
       .i_rr_step     (rr_step_r),
       .i_port_cfg    (i_port_cfg),
       .i_gm_port     (i_tc_cfg.gm_port),
+      .i_rx_term     (rx_term),
+      .i_tx_term     (tx_term[p]),
       .i_grant       (i_grant[p]),
       .o_sel_req     (o_sel_req[p]),
       .i_eg_word     (i_eg_word[p]),
