@@ -128,11 +128,22 @@ static int64_t sext48(uint64_t x) {
   return (x & 0x800000000000ULL) ? (int64_t)(x | 0xFFFF000000000000ULL) : (int64_t)x;
 }
 
-// Value the lane adds for an event message
+// A latency in ns times RR_EPS (2^-41) in 2^-16 ns, rounded down
+static int64_t phy_term(int lat, int eps) {
+  int64_t prod = (int64_t)(lat & 0xFFFF) * (int64_t)eps;
+  int64_t unit = (int64_t)1 << 25;
+  return prod >= 0 ? prod / unit : -((-prod + unit - 1) / unit);
+}
+
+// Value the lane adds for an event message. RR_ACC is taken at the pins, and
+// at the stamps it is further on by the PHY latencies times RR_EPS, so the sum
+// is the residence between the stamps times RR.
 long long model_add(int add_link, int link_delay, int in_sec, int in_ns, int in_sub,
-                    long long in_rr, int eg_sec, int eg_ns, int eg_sub, long long eg_rr) {
+                    long long in_rr, int eg_sec, int eg_ns, int eg_sub, long long eg_rr,
+                    int rx_lat, int tx_lat, int eps) {
   int64_t add = residence(in_sec, in_ns, in_sub, eg_sec, eg_ns, eg_sub);
   add += sext48((uint64_t)eg_rr - (uint64_t)in_rr);
+  add += phy_term(rx_lat, eps) + phy_term(tx_lat, eps);
   if (add_link) {
     add += (int64_t)(uint32_t)link_delay;
   }
@@ -184,9 +195,9 @@ int model_expect_value(const svOpenArrayHandle in, const svOpenArrayHandle out, 
 int model_expect(const svOpenArrayHandle in, const svOpenArrayHandle out, int len, int enc,
                  int l3, int ptp_off, int msg_len, int corr, int add_link, int link_delay,
                  int bad, int in_sec, int in_ns, int in_sub, long long in_rr, int eg_sec,
-                 int eg_ns, int eg_sub, long long eg_rr) {
+                 int eg_ns, int eg_sub, long long eg_rr, int rx_lat, int tx_lat, int eps) {
   long long add = model_add(add_link, link_delay, in_sec, in_ns, in_sub, in_rr, eg_sec, eg_ns,
-                            eg_sub, eg_rr);
+                            eg_sub, eg_rr, rx_lat, tx_lat, eps);
   return model_expect_value(in, out, len, enc, l3, ptp_off, msg_len, corr, add, bad);
 }
 

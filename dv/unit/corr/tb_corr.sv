@@ -21,7 +21,8 @@ module tb_corr;
                                             input int in_sec, input int in_ns, input int in_sub,
                                             input longint in_rr, input int eg_sec,
                                             input int eg_ns, input int eg_sub,
-                                            input longint eg_rr);
+                                            input longint eg_rr, input int rx_lat,
+                                            input int tx_lat, input int eps);
   import "DPI-C" function int model_fcs_good(input byte unsigned frame[], input int len);
 
   // ===========================================================================
@@ -29,11 +30,29 @@ module tb_corr;
   // ===========================================================================
 
   localparam int     PAIRS     = 40;
+  localparam int     PHASES    = 7;
   localparam longint ADDEND_NF = (64'd16 << 32) | 64'h0000_5A5A;
-  localparam longint RR_STEP   = 23;
   localparam longint SEC_NF    = 64'd4_294_967_296_000_000_000;
-  localparam int     WATCHDOG  = 100_000;
+  localparam longint SUB_PER_S = 64'd65_536_000_000_000;
+  localparam int     WATCHDOG  = 400_000;
   localparam int     SRC_DELAY = 4;
+
+  // RR_EPS is in units of 2^-41, and RR_ACC keeps 57 bits below 2^-16 ns
+  localparam int     EPS_SHIFT = 41;
+  localparam int     RR_LOW_W  = 57;
+
+  // Ingress stamps are taken up to 375 cycles back. A change of RR_EPS or of
+  // a latency waits out that history and the terms' refresh.
+  localparam int     HISTORY   = 1024;
+  localparam int     BACK_MIN  = 63;
+  localparam int     BACK_MAX  = 375;
+  localparam int     SETTLE    = 400;
+
+  // The value may stray from the residence times RR by the floors of RR_ACC
+  // at both ends, of the two PHY terms and of the product here, by the RR_ACC
+  // step carried over the 3 cycles to the SFD and by the unit of the egress
+  // stamp, 9 units of 2^-16 ns in all
+  localparam longint SPEC_TOL  = 9;
 
   // ===========================================================================
   // Clock, reset and time bus
@@ -43,26 +62,31 @@ module tb_corr;
   logic rst_n = 1'b0;
   always #8 clk = ~clk;
 
-  longint unsigned bus_sec;
-  longint unsigned bus_nf;
-  longint unsigned bus_rr;
-  timebus_t        timebus;
-  longint          cycle = 0;
+  // RR_ACC advances by the addend times RR_EPS, held exactly in 2^-73 ns
+  longint unsigned     bus_sec;
+  longint unsigned     bus_nf;
+  logic signed [127:0] rr_exact;
+  logic [RR_ACC_W-1:0] bus_rr;
+  logic [EPS_W-1:0]    rr_eps;
+  timebus_t            timebus;
+  longint              cycle = 0;
+
+  assign bus_rr = rr_exact[RR_LOW_W+:RR_ACC_W];
 
   always_ff @(posedge clk) begin
     cycle <= cycle + 1;
     if (!rst_n) begin
-      bus_sec <= 64'd7;
-      bus_nf  <= 64'd500_000_000 << 32;
-      bus_rr  <= 64'h0000_0000_1000_0000;
-    end else if (bus_nf + ADDEND_NF >= SEC_NF) begin
-      bus_nf  <= bus_nf + ADDEND_NF - SEC_NF;
-      bus_sec <= bus_sec + 1;
+      bus_sec  <= 64'd7;
+      bus_nf   <= 64'd500_000_000 << 32;
+      rr_exact <= 128'h1000_0000 << RR_LOW_W;
     end else begin
-      bus_nf <= bus_nf + ADDEND_NF;
-    end
-    if (rst_n) begin
-      bus_rr <= (bus_rr + RR_STEP) & 64'hFFFF_FFFF_FFFF;
+      if (bus_nf + ADDEND_NF >= SEC_NF) begin
+        bus_nf  <= bus_nf + ADDEND_NF - SEC_NF;
+        bus_sec <= bus_sec + 1;
+      end else begin
+        bus_nf <= bus_nf + ADDEND_NF;
+      end
+      rr_exact <= rr_exact + 128'(ADDEND_NF) * 128'(signed'(rr_eps));
     end
   end
 
@@ -74,9 +98,20 @@ module tb_corr;
     timebus.tod.sec     = bus_sec[SEC_W-1:0];
     timebus.tod.ns      = bus_nf[61:32];
     timebus.tod.frac    = bus_nf[31:0];
-    timebus.rr_acc      = bus_rr[RR_ACC_W-1:0];
+    timebus.rr_acc      = bus_rr;
     timebus.addend.ns   = ADDEND_NF[39:32];
     timebus.addend.frac = ADDEND_NF[31:0];
+  end
+
+  // Counter values of the past cycles, for the ingress pins
+  longint unsigned     hist_sec[HISTORY];
+  longint unsigned     hist_nf[HISTORY];
+  logic [RR_ACC_W-1:0] hist_rr[HISTORY];
+
+  always @(posedge clk) begin
+    hist_sec[cycle % HISTORY] = bus_sec;
+    hist_nf[cycle % HISTORY]  = bus_nf;
+    hist_rr[cycle % HISTORY]  = bus_rr;
   end
 
   // ===========================================================================
@@ -110,6 +145,7 @@ module tb_corr;
     .i_clk         (clk),
     .i_rst_n       (rst_n),
     .i_timebus     (timebus),
+    .i_rr_eps      (rr_eps),
     .i_port_cfg    (port_cfg),
     .i_tc_cfg      (tc_cfg),
     .i_grant       (grant),
@@ -137,6 +173,37 @@ module tb_corr;
   );
 
   // ===========================================================================
+  // Phases
+  // ===========================================================================
+
+  // Two-step phases send Sync and Follow_Up pairs, one-step phases Syncs alone.
+  // The last two draw RR_EPS and every latency, the host's included.
+  typedef struct packed {
+    bit one_step;
+    bit host_only;
+    bit drawn;
+    int eps;
+    int lat;
+  } phase_t;
+
+  localparam phase_t PLAN[PHASES] = '{
+    '{one_step: 1'b0, host_only: 1'b1, drawn: 1'b0, eps: 0, lat: 0},
+    '{one_step: 1'b1, host_only: 1'b0, drawn: 1'b0, eps: 32'h7FFF_FFFF, lat: 16'hFFFF},
+    '{one_step: 1'b0, host_only: 1'b0, drawn: 1'b0, eps: 32'h7FFF_FFFF, lat: 16'hFFFF},
+    '{one_step: 1'b1, host_only: 1'b0, drawn: 1'b0, eps: 32'h8000_0001, lat: 16'hFFFF},
+    '{one_step: 1'b0, host_only: 1'b0, drawn: 1'b0, eps: 32'h8000_0001, lat: 16'hFFFF},
+    '{one_step: 1'b1, host_only: 1'b0, drawn: 1'b1, eps: 0, lat: 0},
+    '{one_step: 1'b0, host_only: 1'b0, drawn: 1'b1, eps: 0, lat: 0}
+  };
+
+  int                         phase = 0;
+  bit                         one_step = 1'b0;
+  bit                         host_only = 1'b1;
+  int                         eps = 0;
+
+  assign rr_eps = EPS_W'(eps);
+
+  // ===========================================================================
   // Frames
   // ===========================================================================
 
@@ -144,15 +211,31 @@ module tb_corr;
 
   localparam logic [79:0] SOURCE = 80'h0011_22FF_FE33_4455_0001;
 
+  typedef struct {
+    desc_t           desc;
+    int              n;
+    int              seq;
+    bit              one_step;
+    longint          old_corr;
+    longint unsigned in_sec;
+    int              rx_lat;
+  } sent_t;
+
   int errors = 0;
   int checked = 0;
 
-  // Minimum-size two-step Sync (n even) or its Follow_Up (n odd)
-  function automatic void build(int n, output frame_bytes_t f, output desc_t d,
-                                input longint unsigned now_ns);
-    longint unsigned then_ns;
+  // Minimum-size Sync, or in two-step mode a Sync (n even) or its Follow_Up
+  // (n odd). The ingress pin is a past cycle, and the stamp is RX_PHY_LAT
+  // before it, as the receive MAC gives it.
+  function automatic void build(int n, int seq, int in_port, output frame_bytes_t f,
+                                output sent_t rec);
     bit              follow;
-    follow = n[0];
+    int              k;
+    longint unsigned sec;
+    longint unsigned nf;
+    longint unsigned lat_nf;
+    desc_t           d;
+    follow = n[0] && !one_step;
     for (int i = 0; i < FRAME_LEN; i++) begin
       f[i] = 8'($urandom);
     end
@@ -166,85 +249,103 @@ module tb_corr;
     f[16] = 8'h00;
     f[17] = 8'd44;
     f[18] = 8'h00;
-    f[20] = follow ? 8'h00 : 8'h02;
+    f[20] = (follow || one_step) ? 8'h00 : 8'h02;
     for (int i = 0; i < 10; i++) begin
       f[34 + i] = SOURCE[8*(9-i)+:8];
     end
-    f[44] = 8'((n / 2) >> 8);
-    f[45] = 8'(n / 2);
+    f[44] = 8'(seq >> 8);
+    f[45] = 8'(seq);
     model_finish(f, FRAME_LEN, 0, 14);
 
-    then_ns = now_ns - 64'd1000 - 64'($urandom_range(5000));
+    rec.rx_lat = (in_port < NUM_PORTS) ? int'(port_cfg[in_port].rx_phy_lat) : 0;
+    k = int'((cycle - longint'($urandom_range(BACK_MAX, BACK_MIN))) % HISTORY);
+    sec = hist_sec[k];
+    nf = hist_nf[k];
+    lat_nf = longint'(rec.rx_lat) << 32;
+    if (nf < lat_nf) begin
+      nf  = nf + SEC_NF - lat_nf;
+      sec = sec - 1;
+    end else begin
+      nf = nf - lat_nf;
+    end
+
     d = '0;
-    d.in_port           = 4'd8;
-    d.rc_sec            = 2'((then_ns / 64'd1_000_000_000) % 4);
-    d.rc_ns             = NS_W'(then_ns % 64'd1_000_000_000);
-    d.rc_sub            = SUB_W'($urandom);
-    d.rr_acc            = RR_ACC_W'({$urandom, $urandom});
+    d.in_port           = PORT_W'(in_port);
+    d.rc_sec            = sec[1:0];
+    d.rc_ns             = nf[61:32];
+    d.rc_sub            = nf[31:16];
+    d.rr_acc            = hist_rr[k];
     d.ptp.is_ptp        = 1'b1;
     d.ptp.supported     = 1'b1;
     d.ptp.enc           = ENC_L2;
     d.ptp.ptp_off       = 7'd14;
     d.ptp.msg_type      = follow ? PTP_FOLLOW_UP : PTP_SYNC;
-    d.ptp.two_step_flag = !follow;
+    d.ptp.two_step_flag = !follow && !one_step;
     d.ptp.msg_len       = 11'd44;
-    d.ptp.ts_insert     = !follow;
+    d.ptp.corr_en       = one_step;
+    d.ptp.ts_insert     = !follow && !one_step;
     d.ptp.ts_lookup     = follow;
-    d.ptp.mode.two_step = 1'b1;
-    d.key               = '{is_dreq: 1'b0, domain: 8'd0, port_id: SOURCE, seq_id: 16'(n / 2)};
+    d.ptp.mode.two_step = !one_step;
+    d.key               = '{is_dreq: 1'b0, domain: 8'd0, port_id: SOURCE, seq_id: 16'(seq)};
+
+    rec.desc     = d;
+    rec.n        = n;
+    rec.seq      = seq;
+    rec.one_step = one_step;
+    rec.in_sec   = sec;
+    rec.old_corr = 0;
+    for (int i = 0; i < 8; i++) begin
+      rec.old_corr = (rec.old_corr << 8) | longint'(f[22 + i]);
+    end
   endfunction
 
   // ===========================================================================
-  // Sources, one per port, sending Sync and Follow_Up pairs back to back
+  // Sources, one per port, sending frames back to back
   // ===========================================================================
 
-  desc_t  sent_desc[NUM_PORTS][$];
-  int     sent_n[NUM_PORTS][$];
-  longint sent_old[NUM_PORTS][$];
-  int     left[NUM_PORTS];
+  sent_t sent_q[NUM_PORTS][$];
+  int    left[NUM_PORTS];
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_src
     initial begin
       frame_bytes_t f;
-      desc_t        d;
+      sent_t        rec;
+      int           n;
+      int           in_port;
       eg_word[p] = '0;
       eg_desc[p] = '0;
       grant[p]   = '0;
-      left[p]    = 2 * PAIRS;
+      left[p]    = 0;
       wait (rst_n);
-      for (int n = 0; n < 2 * PAIRS; n++) begin
+      forever begin
         @(posedge clk);
-        while (!sel_req[p]) @(posedge clk);
-        grant[p] <= '{valid: 1'b1, local_src: 1'b0, tc: 3'd7, max_sdu: '0};
-        @(posedge clk);
-        grant[p] <= '0;
-        repeat (SRC_DELAY) @(posedge clk);
-        build(n, f, d, bus_sec * 64'd1_000_000_000 + (bus_nf >> 32));
-        sent_desc[p].push_back(d);
-        sent_n[p].push_back(n);
-        if (n % 2 == 1) begin
-          automatic longint v = 0;
-          for (int i = 0; i < 8; i++) begin
-            v = (v << 8) | longint'(f[22 + i]);
+        if (left[p] != 0) begin
+          while (!sel_req[p]) @(posedge clk);
+          grant[p] <= '{valid: 1'b1, local_src: 1'b0, tc: 3'd7, max_sdu: '0};
+          @(posedge clk);
+          grant[p] <= '0;
+          repeat (SRC_DELAY) @(posedge clk);
+          n = 2 * PAIRS - left[p];
+          in_port = host_only ? HOST_PORT : $urandom_range(NUM_BPORTS - 1);
+          build(n, phase * 2 * PAIRS + n / 2, in_port, f, rec);
+          sent_q[p].push_back(rec);
+          for (int w = 0; w < FRAME_LEN / 16; w++) begin
+            eg_word[p].valid  <= 1'b1;
+            eg_word[p].sof    <= (w == 0);
+            eg_word[p].eof    <= (w == FRAME_LEN / 16 - 1);
+            eg_word[p].skip   <= 1'b0;
+            eg_word[p].nbytes <= 5'd16;
+            eg_word[p].err    <= FERR_NONE;
+            for (int b = 0; b < 16; b++) begin
+              eg_word[p].data[8*b+:8] <= f[16*w+b];
+            end
+            eg_desc[p] <= (w == 0) ? rec.desc : '0;
+            do @(posedge clk); while (!(eg_word[p].valid && eg_ready[p]));
           end
-          sent_old[p].push_back(v);
+          eg_word[p] <= '0;
+          eg_desc[p] <= '0;
+          left[p]--;
         end
-        for (int w = 0; w < FRAME_LEN / 16; w++) begin
-          eg_word[p].valid  <= 1'b1;
-          eg_word[p].sof    <= (w == 0);
-          eg_word[p].eof    <= (w == FRAME_LEN / 16 - 1);
-          eg_word[p].skip   <= 1'b0;
-          eg_word[p].nbytes <= 5'd16;
-          eg_word[p].err    <= FERR_NONE;
-          for (int b = 0; b < 16; b++) begin
-            eg_word[p].data[8*b+:8] <= f[16*w+b];
-          end
-          eg_desc[p] <= (w == 0) ? d : '0;
-          do @(posedge clk); while (!(eg_word[p].valid && eg_ready[p]));
-        end
-        eg_word[p] <= '0;
-        eg_desc[p] <= '0;
-        left[p]--;
       end
     end
   end
@@ -253,19 +354,23 @@ module tb_corr;
   // MACs
   // ===========================================================================
 
-  int           starved[NUM_PORTS];
-  int           frames_out[NUM_PORTS];
-  longint       insert_value[NUM_PORTS][int];
+  // The egress stamp is TX_PHY_LAT after the SFD leaves. The lane carries
+  // RR_ACC from the commit to the SFD by the step of the cycle before, and
+  // the exact model is given RR_ACC taken that way.
+  int starved[NUM_PORTS];
+  int frames_out[NUM_PORTS];
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_mac
-    int           state = 0;
-    int           ifg_left = 0;
-    int           pre_left = 0;
-    int           sfd_left = 0;
-    int           got_len = 0;
-    frame_bytes_t got;
-    stamp_t       mac_rc;
-    longint       mac_rr;
+    int                  state = 0;
+    int                  ifg_left = 0;
+    int                  pre_left = 0;
+    int                  sfd_left = 0;
+    int                  got_len = 0;
+    frame_bytes_t        got;
+    stamp_t              mac_rc;
+    longint unsigned     mac_sec;
+    longint unsigned     mac_nf;
+    logic [RR_ACC_W-1:0] mac_rr;
 
     always @(posedge clk) begin
       tx_commit[p] <= '0;
@@ -283,7 +388,7 @@ module tb_corr;
             pre_left = 0;
             sfd_left = 6;
             got_len  = 0;
-          end else if (frames_out[p] > 0 && left[p] + sent_desc[p].size() != 0) begin
+          end else if (frames_out[p] > 0 && left[p] + sent_q[p].size() != 0) begin
             starved[p]++;
           end
         end else if (state == 1) begin
@@ -297,10 +402,17 @@ module tb_corr;
         if (sfd_left > 0) begin
           sfd_left--;
           if (sfd_left == 1) begin
-            mac_rc.sec = bus_sec[SEC_W-1:0];
-            mac_rc.ns  = bus_nf[61:32];
-            mac_rc.sub = bus_nf[31:16];
-            mac_rr     = longint'(bus_rr);
+            mac_sec = bus_sec;
+            mac_nf  = bus_nf + (longint'(port_cfg[p].tx_phy_lat) << 32);
+            if (mac_nf >= SEC_NF) begin
+              mac_nf  = mac_nf - SEC_NF;
+              mac_sec = mac_sec + 1;
+            end
+            mac_rc.sec = mac_sec[SEC_W-1:0];
+            mac_rc.ns  = mac_nf[61:32];
+            mac_rc.sub = mac_nf[31:16];
+            mac_rr     = hist_rr[(cycle - 3) % HISTORY] +
+                         3 * (hist_rr[(cycle - 4) % HISTORY] - hist_rr[(cycle - 5) % HISTORY]);
           end
           if (sfd_left == 0) begin
             tx_stamp[p] <= '{valid: 1'b1, rc: mac_rc, tod: mac_rc};
@@ -316,7 +428,7 @@ module tb_corr;
             state = 0;
             ifg_left = 6;
             frames_out[p]++;
-            check(p, got, got_len, mac_rc, mac_rr);
+            check(p, got, got_len, mac_sec, mac_rc, mac_rr);
           end
         end
       end
@@ -327,40 +439,77 @@ module tb_corr;
   // Checks
   // ===========================================================================
 
-  function automatic void check(int p, frame_bytes_t got, int len, stamp_t rc, longint rr);
-    desc_t  d;
-    int     n;
-    longint old;
+  // Each value is checked twice: exactly against the model, which takes the
+  // PHY terms from the latencies and RR_EPS, and within SPEC_TOL against the
+  // residence between the two stamps times RR = 1 + RR_EPS x 2^-41.
+  longint insert_exact[NUM_PORTS][int];
+  longint insert_spec[NUM_PORTS][int];
+  longint worst = 0;
+
+  function automatic longint spec_value(sent_t rec, longint unsigned eg_sec, stamp_t eg);
+    longint              residence;
+    logic signed [127:0] scaled;
+    residence = longint'(eg_sec - rec.in_sec) * longint'(SUB_PER_S) +
+                ((longint'(eg.ns) << 16) | longint'(eg.sub)) -
+                ((longint'(rec.desc.rc_ns) << 16) | longint'(rec.desc.rc_sub));
+    scaled = (128'(residence) * 128'(eps)) >>> EPS_SHIFT;
+    return residence + longint'(scaled);
+  endfunction
+
+  function automatic void compare(int p, sent_t rec, longint got, longint exact, longint spec);
+    longint dev;
+    dev = got - spec;
+    if (dev < 0) begin
+      dev = -dev;
+    end
+    if (dev > worst) begin
+      worst = dev;
+    end
+    if (got != exact || dev > SPEC_TOL) begin
+      $error("port %0d in %0d seq %0d: added %0d, model %0d, residence times RR %0d", p,
+             rec.desc.in_port, rec.seq, got, exact, spec);
+      errors++;
+    end
+  endfunction
+
+  function automatic void check(int p, frame_bytes_t got, int len, longint unsigned eg_sec,
+                                stamp_t eg, logic [RR_ACC_W-1:0] eg_rr);
+    sent_t  rec;
     longint now;
-    longint want;
-    if (sent_desc[p].size() == 0) begin
+    longint exact;
+    longint spec;
+    if (sent_q[p].size() == 0) begin
       $error("port %0d: frame out with none sent", p);
       errors++;
       return;
     end
-    d = sent_desc[p].pop_front();
-    n = sent_n[p].pop_front();
+    rec = sent_q[p].pop_front();
     checked++;
     if (len != FRAME_LEN || model_fcs_good(got, len) == 0) begin
-      $error("port %0d frame %0d: length %0d or FCS wrong", p, n, len);
+      $error("port %0d frame %0d: length %0d or FCS wrong", p, rec.n, len);
       errors++;
       return;
     end
-    old = 0;
+    now = 0;
     for (int i = 0; i < 8; i++) begin
-      old = (old << 8) | longint'(got[22 + i]);
+      now = (now << 8) | longint'(got[22 + i]);
     end
-    if (n % 2 == 0) begin
-      insert_value[p][n / 2] = model_add(0, 0, int'(d.rc_sec), int'(d.rc_ns), int'(d.rc_sub),
-                                         longint'(d.rr_acc), int'(rc.sec[1:0]), int'(rc.ns),
-                                         int'(rc.sub), rr);
+    if (rec.one_step || rec.n % 2 == 0) begin
+      exact = model_add(0, 0, int'(rec.desc.rc_sec), int'(rec.desc.rc_ns), int'(rec.desc.rc_sub),
+                        longint'(rec.desc.rr_acc), int'(eg.sec[1:0]), int'(eg.ns), int'(eg.sub),
+                        longint'(eg_rr), rec.rx_lat, int'(port_cfg[p].tx_phy_lat), eps);
+      spec = spec_value(rec, eg_sec, eg);
+    end
+    if (rec.one_step) begin
+      compare(p, rec, now - rec.old_corr, exact, spec);
+    end else if (rec.n % 2 == 0) begin
+      insert_exact[p][rec.seq] = exact;
+      insert_spec[p][rec.seq]  = spec;
+    end else if (!insert_exact[p].exists(rec.seq)) begin
+      $error("port %0d Follow_Up %0d: no Sync", p, rec.seq);
+      errors++;
     end else begin
-      now  = old;
-      want = sent_old[p].pop_front() + insert_value[p][n / 2];
-      if (now != want) begin
-        $error("port %0d Follow_Up %0d: correctionField %0h, expected %0h", p, n / 2, now, want);
-        errors++;
-      end
+      compare(p, rec, now - rec.old_corr, insert_exact[p][rec.seq], insert_spec[p][rec.seq]);
     end
   endfunction
 
@@ -376,7 +525,7 @@ module tb_corr;
       if (cycle > WATCHDOG) begin
         for (int p = 0; p < NUM_PORTS; p++) begin
           $display("port %0d: %0d frames out, %0d left to send, %0d in flight", p, frames_out[p],
-                   left[p], sent_desc[p].size());
+                   left[p], sent_q[p].size());
         end
         $error("watchdog");
         errors++;
@@ -406,14 +555,34 @@ module tb_corr;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
 
-    quiet = 0;
-    while (quiet < 50) begin
-      automatic bit busy = 0;
-      @(posedge clk);
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        busy |= left[p] != 0 || sent_desc[p].size() != 0;
+    for (int ph = 0; ph < PHASES; ph++) begin
+      // Settings, then the history and the terms settle
+      eps       = PLAN[ph].drawn ? int'($urandom) : PLAN[ph].eps;
+      one_step  = PLAN[ph].one_step;
+      host_only = PLAN[ph].host_only;
+      for (int p = 0; p < NUM_BPORTS; p++) begin
+        port_cfg[p].rx_phy_lat = 16'(PLAN[ph].drawn ? $urandom : PLAN[ph].lat);
+        port_cfg[p].tx_phy_lat = 16'(PLAN[ph].drawn ? $urandom : PLAN[ph].lat);
       end
-      quiet = busy ? 0 : quiet + 1;
+      repeat (SETTLE) @(posedge clk);
+
+      phase = ph;
+      worst = 0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        frames_out[p] = 0;
+        left[p]       = 2 * PAIRS;
+      end
+      quiet = 0;
+      while (quiet < 50) begin
+        automatic bit busy = 0;
+        @(posedge clk);
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          busy |= left[p] != 0 || sent_q[p].size() != 0;
+        end
+        quiet = busy ? 0 : quiet + 1;
+      end
+      $display("phase %0d, %s, RR_EPS %08h: %0d frames checked, largest deviation %0d, %0d errors",
+               ph, one_step ? "one-step" : "two-step", eps, checked, worst, errors);
     end
 
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -422,7 +591,7 @@ module tb_corr;
         errors++;
       end
     end
-    if (ts_miss != 0 || set_full != 0 || checked != NUM_PORTS * 2 * PAIRS) begin
+    if (ts_miss != 0 || set_full != 0 || checked != PHASES * NUM_PORTS * 2 * PAIRS) begin
       $error("%0d frames checked, %0d misses, %0d refused inserts", checked, ts_miss, set_full);
       errors++;
     end

@@ -27,12 +27,14 @@ module tb_corr_lane;
                                            input int bad, input int in_sec, input int in_ns,
                                            input int in_sub, input longint in_rr,
                                            input int eg_sec, input int eg_ns,
-                                           input int eg_sub, input longint eg_rr);
+                                           input int eg_sub, input longint eg_rr,
+                                           input int rx_lat, input int tx_lat, input int eps);
   import "DPI-C" function longint model_add(input int add_link, input int link_delay,
                                             input int in_sec, input int in_ns, input int in_sub,
                                             input longint in_rr, input int eg_sec,
                                             input int eg_ns, input int eg_sub,
-                                            input longint eg_rr);
+                                            input longint eg_rr, input int rx_lat,
+                                            input int tx_lat, input int eps);
   import "DPI-C" function int model_expect_value(input byte unsigned in_frame[],
                                                  inout byte unsigned out_frame[], input int len,
                                                  input int enc, input int l3, input int ptp_off,
@@ -100,10 +102,31 @@ module tb_corr_lane;
   end
 
   // ===========================================================================
+  // PHY latency terms
+  // ===========================================================================
+
+  // The lane takes the terms of the PHY latencies as inputs, made here from
+  // RR_EPS and the latencies of port_cfg
+  port_cfg_t [NUM_BPORTS-1:0] port_cfg;
+  int                         eps;
+  phy_term_t [NUM_PORTS-1:0]  rx_term;
+  phy_term_t                  tx_term;
+
+  function automatic phy_term_t term_of(int lat, int rr_eps);
+    return phy_term_t'((longint'(lat) * longint'(rr_eps)) >>> PHY_SHIFT);
+  endfunction
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      rx_term[p] = term_of(int'(port_cfg[p].rx_phy_lat), eps);
+    end
+    tx_term = term_of(int'(port_cfg[0].tx_phy_lat), eps);
+  end
+
+  // ===========================================================================
   // Device under test
   // ===========================================================================
 
-  port_cfg_t [NUM_BPORTS-1:0] port_cfg;
   eg_grant_t                  grant;
   logic                       sel_req;
   eg_word_t                   eg_word;
@@ -136,6 +159,8 @@ module tb_corr_lane;
     .i_rr_step     (RR_STEP_W'(RR_STEP)),
     .i_port_cfg    (port_cfg),
     .i_gm_port     (gm_port),
+    .i_rx_term     (rx_term),
+    .i_tx_term     (tx_term),
     .i_grant       (grant),
     .o_sel_req     (sel_req),
     .i_eg_word     (eg_word),
@@ -310,6 +335,11 @@ module tb_corr_lane;
     f.in_rr  = {$urandom, $urandom} & 64'hFFFF_FFFF_FFFF;
   endfunction
 
+  // The host has no receive PHY
+  function automatic int rx_lat_of(tb_frame f);
+    return (f.in_port < NUM_PORTS) ? int'(port_cfg[f.in_port].rx_phy_lat) : 0;
+  endfunction
+
   function automatic desc_t desc_of(tb_frame f);
     desc_t d = '0;
     d.in_port          = PORT_W'(f.in_port);
@@ -467,7 +497,7 @@ module tb_corr_lane;
   function automatic stamp_t stamp_of(longint unsigned sec, longint unsigned nf);
     stamp_t          s;
     longint unsigned add_nf;
-    add_nf = longint'(PHY_LAT + (sfd_hi ? 8 : 0)) << 32;
+    add_nf = longint'(int'(port_cfg[0].tx_phy_lat) + (sfd_hi ? 8 : 0)) << 32;
     nf = nf + add_nf;
     if (nf >= SEC_NF) begin
       nf  = nf - SEC_NF;
@@ -677,7 +707,8 @@ module tb_corr_lane;
         rec = ins_got_q.pop_front();
         want = model_add(int'(f.add_link), int'(port_cfg[f.in_port].link_delay), f.in_sec,
                          f.in_ns, f.in_sub, f.in_rr, int'(mac_rc.sec[1:0]), int'(mac_rc.ns),
-                         int'(mac_rc.sub), longint'(mac_rr));
+                         int'(mac_rc.sub), longint'(mac_rr), rx_lat_of(f),
+                         int'(port_cfg[0].tx_phy_lat), eps);
         if (rec.key != f.key || rec.value != want) begin
           $error("frame %0d: insert value %0d, expected %0d", frames_checked, rec.value, want);
           errors++;
@@ -718,7 +749,8 @@ module tb_corr_lane;
       void'(model_expect(f.data, expect_bytes, f.len, f.enc, f.l3, f.ptp_off, f.msg_len,
                          int'(corr), int'(f.add_link), int'(port_cfg[f.in_port].link_delay),
                          int'(bad), f.in_sec, f.in_ns, f.in_sub, f.in_rr, int'(mac_rc.sec[1:0]),
-                         int'(mac_rc.ns), int'(mac_rc.sub), longint'(mac_rr)));
+                         int'(mac_rc.ns), int'(mac_rc.sub), longint'(mac_rr), rx_lat_of(f),
+                         int'(port_cfg[0].tx_phy_lat), eps));
     end
     if (comp_cut) begin
       expect_bytes[f.ptp_off + f.msg_len]     = f.data[f.ptp_off + f.msg_len];
@@ -854,8 +886,10 @@ module tb_corr_lane;
     port_cfg = '0;
     for (int p = 0; p < NUM_BPORTS; p++) begin
       port_cfg[p].tx_phy_lat = (p == 0) ? 16'(PHY_LAT) : 16'($urandom_range(100));
+      port_cfg[p].rx_phy_lat = 16'($urandom_range(100));
       port_cfg[p].link_delay = $urandom;
     end
+    eps = int'($urandom);
     tx_ready  = 1'b0;
     tx_commit = '0;
     tx_stamp  = '0;
@@ -1097,6 +1131,42 @@ module tb_corr_lane;
       errors++;
     end
     check_counts("pairs");
+
+    // Largest PHY latencies, the host's included, with RR_EPS near either end.
+    // One-step Syncs from every port and the host, two-step Syncs and local
+    // Pdelay_Resp frames.
+    for (int sign = 0; sign < 2; sign++) begin
+      wait_idle();
+      eps = (sign == 0) ? 32'h7FFF_FFFF : 32'h8000_0001;
+      for (int p = 0; p < NUM_BPORTS; p++) begin
+        port_cfg[p].rx_phy_lat = 16'hFFFF;
+        port_cfg[p].tx_phy_lat = 16'hFFFF;
+      end
+      for (int i = 0; i < 60; i++) begin
+        int kind;
+        kind = $urandom_range(3);
+        if (kind <= 1) begin
+          fr = build(kind == 0 ? 0 : $urandom_range(2), 0, 0, 1'b1, 44, 0);
+          fr.in_port = $urandom_range(NUM_BPORTS - 1);
+        end else if (kind == 2) begin
+          fr = build(0, 0, 0, 0, 44, 0);
+          fr.in_port      = $urandom_range(NUM_BPORTS - 1);
+          fr.two_step     = 1'b1;
+          fr.ts_insert    = 1'b1;
+          fr.corr_en      = 1'b0;
+          fr.ins_expected = 1'b1;
+        end else begin
+          fr = build(0, 0, 3, 1'b0, 54, 0);
+          fr.local_src = 1'b1;
+          fr.in_port   = 0;
+          fr.add_link  = 1'b0;
+        end
+        queue_frame(fr, longint'($urandom_range(2_000_000)));
+      end
+      wait_idle();
+      check_counts(sign == 0 ? "PHY latencies, RR_EPS positive" :
+                               "PHY latencies, RR_EPS negative");
+    end
 
     if (errors == 0) begin
       $display("PASS: %0d frames", frames_checked);
