@@ -528,13 +528,25 @@ static void ptp_segment_push(int64_t time_fs)
 }
 
 /* ----------------------------------------------------------------------------
- * Residence on the residence counter, times RR, between two wire times
+ * Residence from stamp to stamp, times RR
  *
- * Both counters are integrated over the addend and RR_EPS history, so a change
- * during residence applies only to the time after it. RR_ACC moves only with
- * core cycles, so the PHY latencies enter the stamps unscaled. The lane offset
- * is left in the wire time, which errs by 8 ns times the counter's rate offset.
+ * Both counters are integrated over the addend and RR_EPS history between the
+ * pins, so a change during residence applies only to the time after it. The
+ * PHY latencies lengthen the residence at both ends and are scaled by the RR in
+ * force at their pins. The lane offset is left in the wire time, which errs by
+ * 8 ns times the counter's rate offset.
  * ---------------------------------------------------------------------------- */
+
+static double ptp_rate_ratio_at(int64_t time_fs)
+{
+    int i = 0;
+
+    if (ptp_segment_count == 0)
+        return 1.0;
+    while (i + 1 < ptp_segment_count && ptp_segments[i + 1].start_fs <= time_fs)
+        i++;
+    return 1.0 + ldexp((double)ptp_segments[i].rr_eps, -41);
+}
 
 static double ptp_syntonized_correction_ns(int64_t in_fs, int64_t out_fs, int rx_lat_ns,
                                            int tx_lat_ns, double rx_lat_true_ns,
@@ -558,7 +570,8 @@ static double ptp_syntonized_correction_ns(int64_t in_fs, int64_t out_fs, int rx
         rr += cycles * addend_ns * ldexp((double)ptp_segments[i].rr_eps, -41);
     }
 
-    return rc + rr + (double)(rx_lat_ns + tx_lat_ns);
+    return rc + rr + (double)rx_lat_ns * ptp_rate_ratio_at(from) +
+           (double)tx_lat_ns * ptp_rate_ratio_at(to);
 }
 
 /* ----------------------------------------------------------------------------
