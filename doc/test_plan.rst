@@ -93,6 +93,13 @@ tc_tod_step           34 k      A ToD step and a slew while a Sync is resident
 tc_b2b_l2             21 k      Back-to-back untagged L2 one-step Syncs (R8)
 tc_modes              54 k      Two-step, one-step, P2P discards, uncorrected counts, two-
                                 step drops on a miss
+tc_phy_rr             7 k       RX_PHY_LAT of port 0 and TX_PHY_LAT of port 1 at 0xFFFF,
+                                RR_EPS at 0x7FFFFFFF and 0x80000001: a flooded one-step
+                                Sync, a two-step Sync with its Follow_Up, and the
+                                responder's one-step Pdelay_Resp on both ports, each
+                                within 4.02 ns (the stamp bound, plus 16 ns of lane offset
+                                times RR - 1) of the residence from stamp to stamp times
+                                RR (known failure)
 tc_msg_cross          34 k      Sync, two-step Sync with its Follow_Up, Delay_Req with its
                                 Delay_Resp, Pdelay_Req, Pdelay_Resp and
                                 Pdelay_Resp_Follow_Up over L2, VLAN, IPv4 and IPv6, each IP

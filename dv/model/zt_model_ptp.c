@@ -828,6 +828,14 @@ void zt_ptp_gm_ppm(double ppm)
     ptp_gm_scale = 1.0 + ppm * 1.0e-6;
 }
 
+/* Expected correction between two wire times, for frames the tests check */
+double zt_ptp_syntonized_ns(long long in_fs, long long out_fs, int rx_lat_ns, int tx_lat_ns,
+                            double rx_lat_true_ns, double tx_lat_true_ns)
+{
+    return ptp_syntonized_correction_ns(in_fs, out_fs, rx_lat_ns, tx_lat_ns, rx_lat_true_ns,
+                                        tx_lat_true_ns);
+}
+
 /* Open capture for frames checked outside this file, -1 when none */
 int zt_ptp_pcap_handle(void)
 {

@@ -4,6 +4,10 @@
 
   import zt_tb_gm_pkg::*;
 
+  import "DPI-C" function real zt_ptp_syntonized_ns(input longint in_fs, input longint out_fs,
+                                                    input int rx_lat_ns, input int tx_lat_ns,
+                                                    input real rx_lat_true_ns, input real tx_lat_true_ns);
+
   // ===========================================================================
   // Settings
   // ===========================================================================
@@ -876,6 +880,160 @@
   endtask
 
   // ===========================================================================
+  // tc_phy_rr
+  // ===========================================================================
+
+  localparam int  PTP_PHY_LAT_MAX     = 'hFFFF;
+  localparam real PTP_RR_UNIT         = 1.0 / 2199023255552.0;
+
+  // The stamp bound, plus 8 ns of lane offset at each end times an RR_EPS of
+  // up to 2^-10, which the model scales and a stamp need not
+  localparam real PTP_PHY_RR_LIMIT_NS = 4.02;
+
+  task automatic ptp_take_copies(input int port, output zt_tx_frame copies[$]);
+    zt_tx_frame f;
+    copies.delete();
+    while (tx_mbx[port].try_get(f))
+      copies.push_back(f);
+  endtask
+
+  function automatic zt_tx_frame ptp_copy_of(zt_tx_frame copies[$], int msg_type, int sequence_id);
+    foreach (copies[i]) begin
+      zt_ptp_msg msg = ptp_parse(copies[i].data);
+      if (msg.found && msg.msg_type == msg_type && msg.sequence_id == sequence_id)
+        return copies[i];
+    end
+    return null;
+  endfunction
+
+  // Correction added between two wire times against the model's residence
+  // from stamp to stamp times RR
+  task automatic ptp_phy_rr_check(input string label, input realtime in_ps, input realtime out_ps,
+                                  input longint corr_in, input longint corr_out, input int rx_lat_ns,
+                                  input int tx_lat_ns, output real expect_ns);
+    real added_ns = real'(corr_out - corr_in) / 65536.0;
+    expect_ns = zt_ptp_syntonized_ns(to_fs(in_ps), to_fs(out_ps), rx_lat_ns, tx_lat_ns, real'(rx_lat_ns),
+                                     real'(tx_lat_ns));
+    $display("MEASURE %s_err_ns %0.3f (added %0.3f ns, model %0.3f ns)", label, added_ns - expect_ns, added_ns,
+             expect_ns);
+    if (added_ns - expect_ns > PTP_PHY_RR_LIMIT_NS || expect_ns - added_ns > PTP_PHY_RR_LIMIT_NS)
+      tb_error($sformatf("%s: added %0.3f ns, residence from stamp to stamp times RR is %0.3f ns", label,
+                         added_ns, expect_ns));
+  endtask
+
+  // Port 0 receives and port 1 sends with the longest PHY latency, at RR_EPS
+  // of either sign. One flooded Sync in E2E one-step mode, one two-step Sync
+  // with its Follow_Up, and a Pdelay_Req to each of the two ports in P2P
+  // one-step mode. The added value of each port 1 copy and each turnaround is
+  // checked here, and every copy by the model.
+  task automatic test_tc_phy_rr();
+    longint unsigned start = cycle;
+    int        eps_values [2] = '{32'h7FFF_FFFF, 32'h8000_0001};
+    int        rx_lat [2] = '{PTP_PHY_LAT_MAX, 0};
+    int        tx_lat [2] = '{0, PTP_PHY_LAT_MAX};
+    int        count, ts_count, hits, misses;
+    real       ts_max, ts_mean, ts_stamp, ts_residence;
+    bit [63:0] clock = ts_clock_of(0, 1);
+    zt_tb_peer_pkg::zt_tb_peer peers [2];
+
+    tb_budget(30000);
+    ptp_pcap("tc_phy_rr");
+    zt_ptp_stats_clear();
+    zt_ts_enable(1);
+    zt_ts_lookahead(64'd3000000000000);
+    zt_ts_gm_port(0);
+    zt_ts_stats_clear();
+
+    phy_rx_lat_ps[0] = 1000.0 * PTP_PHY_LAT_MAX;
+    phy_tx_lat_ps[1] = 1000.0 * PTP_PHY_LAT_MAX;
+    apb_write(port_reg(0, PR_RX_PHY_LAT), PTP_PHY_LAT_MAX);
+    apb_write(port_reg(1, PR_TX_PHY_LAT), PTP_PHY_LAT_MAX);
+    tx_mbx_en[1] = 1'b1;
+    foreach (peers[p]) begin
+      peers[p] = new(p, 0.0, 300.0e3, 1'b0);
+      add_tx_listener(peers[p]);
+    end
+
+    foreach (eps_values[round]) begin
+      string      sign = round ? "minus" : "plus";
+      int         sequence_id;
+      real        expect_ns;
+      zt_rx_frame sync, two_step, follow;
+      zt_tx_frame copies[$];
+      zt_tx_frame sync_out, two_step_out, follow_out;
+
+      // E2E one-step
+      tb_tc_mode(0);
+      apb_write(REG_RR_EPS, eps_values[round]);
+      zt_ptp_gm_ppm(real'(eps_values[round]) * PTP_RR_UNIT * 1.0e6);
+      ptp_send(0, -1, "l2", "sync", 0, 6, 1'b0, 0, 0, sync);
+      tb_drain();
+      ptp_take_copies(1, copies);
+      sequence_id = ptp_parse(sync.data).sequence_id;
+      sync_out = ptp_copy_of(copies, MSG_SYNC, sequence_id);
+      if (sync_out == null)
+        tb_error($sformatf("RR_EPS 0x%08h: no Sync copy on port 1", eps_values[round]));
+      else
+        ptp_phy_rr_check({"tc_phy_rr_sync_", sign}, sync.sfd_ps, sync_out.sfd_ps, ptp_parse(sync.data).correction,
+                         ptp_parse(sync_out.data).correction, PTP_PHY_LAT_MAX, PTP_PHY_LAT_MAX, expect_ns);
+
+      // E2E two-step, the value carried by the Follow_Up
+      tb_tc_mode(MODE_TWO_STEP);
+      sequence_id = ptp_sequence[0];
+      ts_send(0, ts_frame("l2", "sync_two_step", -1, sequence_id, clock, 1), 6, 0, two_step);
+      ts_send(0, ts_frame("l2", "follow_up", -1, sequence_id, clock, 1), 6, 0, follow);
+      ptp_sequence[0] = (sequence_id + 1) & 'hFFFF;
+      tb_drain();
+      ptp_take_copies(1, copies);
+      two_step_out = ptp_copy_of(copies, MSG_SYNC, sequence_id);
+      follow_out = ptp_copy_of(copies, MSG_FOLLOW_UP, sequence_id);
+      if (two_step_out == null || follow_out == null)
+        tb_error($sformatf("RR_EPS 0x%08h: two-step Sync or Follow_Up copy missing on port 1", eps_values[round]));
+      else
+        ptp_phy_rr_check({"tc_phy_rr_follow_up_", sign}, two_step.sfd_ps, two_step_out.sfd_ps,
+                         ptp_parse(follow.data).correction, ptp_parse(follow_out.data).correction, PTP_PHY_LAT_MAX,
+                         PTP_PHY_LAT_MAX, expect_ns);
+
+      // P2P one-step, the responder's turnaround on each port
+      sv_identity(0, 1'b0);
+      tb_tc_mode(MODE_P2P);
+      foreach (peers[p]) begin
+        zt_rx_frame request;
+        zt_tx_frame answer;
+        zt_ptp_msg  request_msg;
+        peers[p].answers.delete();
+        peers[p].send_request(100 * round + p, request);
+        request_msg = ptp_parse(request.data);
+        tb_wait_cycles(600);
+        if (peers[p].answers.size() != 1) begin
+          tb_error($sformatf("port %0d: %0d answers to Pdelay_Req %0d", p, peers[p].answers.size(),
+                             request_msg.sequence_id));
+          continue;
+        end
+        answer = peers[p].answers[0];
+        pd_check_format(answer, p, MSG_PDELAY_RESP, request);
+        ptp_phy_rr_check($sformatf("tc_phy_rr_turnaround%0d_%s", p, sign), request.sfd_ps, answer.sfd_ps,
+                         request_msg.correction, ptp_parse(answer.data).correction, rx_lat[p], tx_lat[p],
+                         expect_ns);
+        sv_pcap(answer, 1'b1, request_msg.correction + longint'(expect_ns * 65536.0));
+      end
+      tb_drain();
+    end
+
+    ptp_results("tc_phy_rr", 14, 1'b0, count);
+    if (count != 14)
+      tb_error($sformatf("%0d one-step Sync copies checked, 14 expected", count));
+    zt_ts_stats(ts_count, ts_max, ts_mean, ts_stamp, ts_residence, hits, misses);
+    $display("MEASURE tc_phy_rr_two_step_err_max_ns %0.3f", ts_max);
+    $display("MEASURE tc_phy_rr_two_step_stamp_err_max_ns %0.3f", ts_stamp);
+    if (hits != 14 || misses != 0)
+      tb_error($sformatf("%0d Follow_Up copies hit and %0d missed, 14 hits expected", hits, misses));
+    tb_check_counters();
+    ptp_pcap_done();
+    ptp_cycles("tc_phy_rr", start);
+  endtask
+
+  // ===========================================================================
   // Dispatch
   // ===========================================================================
 
@@ -891,6 +1049,7 @@
       "tc_b2b_l2":     test_tc_b2b_l2();
       "tc_modes":      test_tc_modes();
       "pps_capture":   test_pps_capture();
+      "tc_phy_rr":     test_tc_phy_rr();
       default:         found = 1'b0;
     endcase
   endtask
