@@ -41,7 +41,7 @@ TESTS         += $(DV_MSG_TESTS)
 
 # Tests that fail on the current design, each listed in the known issues of the
 # README. They run and report, but do not fail the suite.
-TESTS_KNOWN_FAIL ?= tc_phy_rr
+TESTS_KNOWN_FAIL ?=
 
 # Tests that pass in the simulator but fail under Verilator, each listed in the
 # known issues of the README. They count as known failures of dv-test and
