@@ -1057,8 +1057,9 @@ the clockIdentity that the switch puts in the messages that it sends itself.
 
 The time base registers are listed in the following table. A read of TOD_NS
 latches the whole ToD into a snapshot that TOD_SEC_LO and TOD_SEC_HI return, and
-a read of RC_NS does the same for the RC. The snapshot is the value at the
-``i_clk`` edge that ends the decode cycle of the read (section 7.1).
+a read of RC_NS does the same for the RC. The snapshot is the ToD (or the RC)
+of the ``i_clk`` edge that starts the decode cycle of the read (section 7.1), on
+the scale of the stamps of section 5.2.
 
 ======  ============  ======  ==========  ====================================================
 Offset  Name          Access  Reset       Fields
