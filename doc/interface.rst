@@ -234,9 +234,10 @@ The forwarding table is looked up with (DA, VID). A hit on a static entry gives
 its port mask, and a hit on a learned entry gives its port. A miss, a broadcast
 and a group DA without a static entry are flooded to the ingress port's
 FLOOD_MASK. The ingress port is always removed from the destination set. A frame
-with no destination left is dropped and counted (DROP_DEST). No frame is sent to
-a port whose TX_EN is clear. A port whose RX_EN is clear ignores its PHY, so its
-frames are neither counted nor learned.
+with no destination left is dropped and counted (DROP_DEST). A frame whose
+receive error is known at its decision is counted by its error alone, not in
+DROP_DEST. No frame is sent to a port whose TX_EN is clear. A port whose RX_EN
+is clear ignores its PHY, so its frames are neither counted nor learned.
 
 Host frames with LOOKUP set are looked up as if received on port 8. Host frames
 with LOOKUP clear go to PORT_MASK with class TC and no lookup.
