@@ -1234,10 +1234,11 @@ the octet counter on the frames of its frame counter, as aOctetsTransmittedOK
 follows aFramesTransmittedOK in IEEE 802.3, clause 30. Unlike
 aFramesTransmittedOK, TX_FRAME includes frames that leave with a bad FCS.
 
-The class counters of port 8 read zero. Counter values are kept in a register
-bank per port behind small pre-counters, and a read returns the sum of both, so
-every event before the decode cycle of the read (section 7.1) is in the value
-returned.
+Of port 8, only DROP_NO_CELL, DROP_DEST, PTP_DISCARDED, DROP_SGATE, DROP_METER
+and DROP_SDU count, and its other counters read zero. Counter values are kept in
+a register bank per port behind small pre-counters, and a read returns the sum
+of both, so every event before the decode cycle of the read (section 7.1) is in
+the value returned.
 
 With CNT_CTRL.CLEAR_ON_READ set, a read of a counter returns its value and
 restarts it from zero in its decode cycle. Events of that counter in the decode
