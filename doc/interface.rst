@@ -1202,14 +1202,18 @@ i      Name             Counts
 4      RX_PHY           Frames with rx_er
 5      RX_RESET         Frames cut by a receive reset
 6      DROP_NO_CELL     Copies refused at admission or cut by lack of cells (egress)
-7      DROP_DEST        Frames with no destination (ingress)
+7      DROP_DEST        Frames with no destination (ingress), other than PTP
+                        messages discarded or terminated in P2P mode and general
+                        messages dropped by GEN_ACTION
 8      TX_FRAME         Frames sent, bad FCS included
 9      TX_BAD_FCS       Frames sent with a bad FCS
 10     TX_UNDERRUN      Egress underruns
 11     TX_TRUNC         Frames truncated at queueMaxSDU
 12     PTP_CORRECTED    Event messages corrected (egress)
 13     PTP_UNCORRECTED  Recognized event messages sent uncorrected (egress)
-14     PTP_DISCARDED    PTP messages discarded by the message table (ingress)
+14     PTP_DISCARDED    Delay_Req and Delay_Resp discarded in P2P mode and general
+                        messages dropped by GEN_ACTION (ingress). Terminated Pdelay
+                        messages are not counted
 15     TS_MISS          Follow_Up or Delay_Resp copies dropped on a two-step miss
 16     DROP_SGATE       Frames dropped by a closed stream gate (ingress)
 17     DROP_METER       Frames dropped by a flow meter (ingress)
