@@ -1719,6 +1719,9 @@ Any other frame                    Any             None
 Any frame                          One-step        None
 =================================  ==============  ===========================
 
+Copies of a Delay_Req in two-step E2E mode on ports other than GM_PORT leave
+unchanged and are counted neither as PTP_CORRECTED nor as PTP_UNCORRECTED.
+
 An insert writes the lowest free way of its set, with EPOCH set to the current
 epoch (section 9.5). It does not check for an entry with the same key. If all
 four ways are valid the insert is refused, the table is left unchanged and
