@@ -1000,7 +1000,7 @@ Access                                    Wait states
 ========================================  ===========================================
 Register or counter read or write         Exactly 1
 Address not listed, or not word-aligned   Exactly 1
-FDB_CMD write that starts a command       2 or more, until the command is done
+FDB_CMD write with OP 1 to 4              2 or more, until the command is done
 Unit window                               2 to 33, until the unit answers (7.10)
 ========================================  ===========================================
 
@@ -1008,8 +1008,8 @@ A register access therefore completes in the second cycle after the setup
 cycle. Read data and the side effects of a read (snapshots, pops and clears)
 are taken in the decode cycle, and a write takes effect at the edge that
 completes the access. ``o_pready`` and ``o_pslverr`` are defined only in the
-access phase. An FDB_CMD write that starts a command sends its table request in
-the cycle after the decode cycle and completes in the cycle after the table
+access phase. An FDB_CMD write with OP 1 to 4 sends its table request in the
+cycle after the decode cycle and completes in the cycle after the table
 answers, within 64 cycles. An access to an address not listed below completes
 with ``o_pslverr`` high, and a write to it has no effect. So does an access with
 ``i_paddr[1:0]`` not zero. Reserved bits read as zero.
@@ -1112,7 +1112,8 @@ Offset  Name          Access  Reset       Fields
 ---------------------------
 
 The forwarding table is reached through the registers in the following table. A
-write of FDB_CMD starts a command and completes when the command is done.
+write of FDB_CMD with OP 1 to 4 starts a command and completes when the command
+is done.
 
 ======  ============  ======  ==========  ====================================================
 Offset  Name          Access  Reset       Fields
@@ -1130,12 +1131,13 @@ Offset  Name          Access  Reset       Fields
 Insert writes a static entry for (MAC, VID) into the way that holds that key or
 into a free way, replacing a learned entry of the same key, and sets FAIL when
 the set has no such way. Look up and read return the entry in FDB_MAC_LO,
-FDB_MAC_HI and FDB_DATA and set FOUND. Read by index sets FOUND to the entry's VALID bit. Delete
-sets FOUND when it removed an entry and returns that entry. Insert always writes
-VALID and STATIC as 1 and AGE as 0. Other OP values complete with FAIL. A learned
-entry's PORT_MASK has one bit set. Commands and the switch's own lookups and learns meet on the table, and each
-table operation is atomic. A learn of a key that an insert has just written finds
-the static entry and leaves it unchanged.
+FDB_MAC_HI and FDB_DATA and set FOUND. Read by index sets FOUND to the entry's
+VALID bit. Delete sets FOUND when it removed an entry and returns that entry.
+Insert always writes VALID and STATIC as 1 and AGE as 0. Other OP values
+complete with FAIL after exactly 1 wait state. A learned entry's PORT_MASK has
+one bit set. Commands and the switch's own lookups and learns meet on the table,
+and each table operation is atomic. A learn of a key that an insert has just
+written finds the static entry and leaves it unchanged.
 
 7.6 Queue configuration
 -----------------------
