@@ -929,7 +929,8 @@ Value  Name          Meaning
 ``o_pps`` rises in the first core cycle whose ToD has passed a whole second and
 stays high for PPS_WIDTH cycles. Each capture input is synchronized, and its
 rising edge latches the ToD of the edge, with the synchronizer delay removed, to
-within ±16 ns, and sets its IRQ_STATUS bit.
+within ±16 ns, and sets its IRQ_STATUS bit. Each capture input must stay high
+and then low for at least two core cycles (32 ns) each.
 
 6 Transparent clock messages
 ============================
