@@ -1545,7 +1545,7 @@ Offset   Name             Access  Reset   Fields
                                           this value into admin entry INDEX and adds
                                           one to INDEX (255 wraps to 0)
 0x50     CBS_EN           RW      0       7:0 shaper enable, bit c for class c
-0x54     GATE_NOW         RO      0       7:0 gate states in force
+0x54     GATE_NOW         RO      0xFF    7:0 gate states in force
 0x60+4c  MAX_SDU[c]       RW      0       10:0 queueMaxSDU of class c, bytes with FCS,
                                           0 no limit
 0x80+4c  IDLE_SLOPE[c]    RW      0       16:0 idleSlope of class c, units of 2^-16 of
@@ -1567,8 +1567,8 @@ no effect, and so does a write of a read-only register. A write that sets
 CTRL.CHANGE completes with ``err`` and is ignored while PENDING is set, or when
 ADMIN_CYCLE is 0, ADMIN_LEN is 0 or ADMIN_LEN is above 256. Writes of the
 ADMIN registers and of LIST_INTERVAL complete with ``err`` and are ignored while
-PENDING is set. GATE_NOW reads 0 after a reset or a time set until the engine
-has fetched the entry in force.
+PENDING is set. GATE_NOW reads 0xFF while no oper list runs, and 0 after a time
+set until the engine has fetched the entry in force.
 
 8.9 Counters
 ------------
