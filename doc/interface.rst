@@ -898,10 +898,13 @@ added to correctionField, in units of 2^-16 ns, is
     (RC_egress - RC_ingress) + (RR_ACC_egress - RR_ACC_ingress) + LD
 
 where LD is the ingress port's LINK_DELAY for a Sync in peer-to-peer mode and 0
-otherwise. While RR_EPS is constant this is the residence time times
-RR = 1 + RR_EPS × 2^-41. A change of RR_EPS or of the addend during residence is
-applied only to the time after the change. A residence of up to 3 s, across
-seconds rollovers, is corrected exactly.
+otherwise. RC_ingress and RC_egress are the stamps of section 5.2, and
+RR_ACC_ingress and RR_ACC_egress are taken at the same instants, so RX_PHY_LAT
+and TX_PHY_LAT are scaled by RR with the rest of the residence. While RR_EPS is
+constant this is the residence time times RR = 1 + RR_EPS × 2^-41. A change of
+RR_EPS or of the addend during residence is applied only to the time after the
+change. A residence of up to 3 s, across seconds rollovers, is corrected
+exactly.
 
 The egress lane computes RC_egress when the MAC commits to the frame, from the
 RC and the fixed number of cycles to the SFD. An addend change in those cycles
