@@ -234,9 +234,10 @@ The forwarding table is looked up with (DA, VID). A hit on a static entry gives
 its port mask, and a hit on a learned entry gives its port. A miss, a broadcast
 and a group DA without a static entry are flooded to the ingress port's
 FLOOD_MASK. The ingress port is always removed from the destination set. A frame
-with no destination left is dropped and counted (DROP_DEST). A frame from a port
-whose RX_EN is clear is dropped, and no frame is sent to a port whose TX_EN is
-clear.
+with no destination left is dropped and counted (DROP_DEST). A frame whose
+receive error is known at its decision is counted by its error alone, not in
+DROP_DEST. No frame is sent to a port whose TX_EN is clear. A port whose RX_EN
+is clear ignores its PHY, so its frames are neither counted nor learned.
 
 Host frames with LOOKUP set are looked up as if received on port 8. Host frames
 with LOOKUP clear go to PORT_MASK with class TC and no lookup.
@@ -897,10 +898,13 @@ added to correctionField, in units of 2^-16 ns, is
     (RC_egress - RC_ingress) + (RR_ACC_egress - RR_ACC_ingress) + LD
 
 where LD is the ingress port's LINK_DELAY for a Sync in peer-to-peer mode and 0
-otherwise. While RR_EPS is constant this is the residence time times
-RR = 1 + RR_EPS × 2^-41. A change of RR_EPS or of the addend during residence is
-applied only to the time after the change. A residence of up to 3 s, across
-seconds rollovers, is corrected exactly.
+otherwise. RC_ingress and RC_egress are the stamps of section 5.2, and
+RR_ACC_ingress and RR_ACC_egress are taken at the same instants, so RX_PHY_LAT
+and TX_PHY_LAT are scaled by RR with the rest of the residence. While RR_EPS is
+constant this is the residence time times RR = 1 + RR_EPS × 2^-41. A change of
+RR_EPS or of the addend during residence is applied only to the time after the
+change. A residence of up to 3 s, across seconds rollovers, is corrected
+exactly.
 
 The egress lane computes RC_egress when the MAC commits to the frame, from the
 RC and the fixed number of cycles to the SFD. An addend change in those cycles
@@ -928,7 +932,8 @@ Value  Name          Meaning
 ``o_pps`` rises in the first core cycle whose ToD has passed a whole second and
 stays high for PPS_WIDTH cycles. Each capture input is synchronized, and its
 rising edge latches the ToD of the edge, with the synchronizer delay removed, to
-within ±16 ns, and sets its IRQ_STATUS bit.
+within ±16 ns, and sets its IRQ_STATUS bit. Each capture input must stay high
+and then low for at least two core cycles (32 ns) each.
 
 6 Transparent clock messages
 ============================
@@ -999,7 +1004,7 @@ Access                                    Wait states
 ========================================  ===========================================
 Register or counter read or write         Exactly 1
 Address not listed, or not word-aligned   Exactly 1
-FDB_CMD write that starts a command       2 or more, until the command is done
+FDB_CMD write with OP 1 to 4              2 or more, until the command is done
 Unit window                               2 to 33, until the unit answers (7.10)
 ========================================  ===========================================
 
@@ -1007,8 +1012,8 @@ A register access therefore completes in the second cycle after the setup
 cycle. Read data and the side effects of a read (snapshots, pops and clears)
 are taken in the decode cycle, and a write takes effect at the edge that
 completes the access. ``o_pready`` and ``o_pslverr`` are defined only in the
-access phase. An FDB_CMD write that starts a command sends its table request in
-the cycle after the decode cycle and completes in the cycle after the table
+access phase. An FDB_CMD write with OP 1 to 4 sends its table request in the
+cycle after the decode cycle and completes in the cycle after the table
 answers, within 64 cycles. An access to an address not listed below completes
 with ``o_pslverr`` high, and a write to it has no effect. So does an access with
 ``i_paddr[1:0]`` not zero. Reserved bits read as zero.
@@ -1057,8 +1062,9 @@ the clockIdentity that the switch puts in the messages that it sends itself.
 
 The time base registers are listed in the following table. A read of TOD_NS
 latches the whole ToD into a snapshot that TOD_SEC_LO and TOD_SEC_HI return, and
-a read of RC_NS does the same for the RC. The snapshot is the value at the
-``i_clk`` edge that ends the decode cycle of the read (section 7.1).
+a read of RC_NS does the same for the RC. The snapshot is the ToD (or the RC)
+of the ``i_clk`` edge that starts the decode cycle of the read (section 7.1), on
+the scale of the stamps of section 5.2.
 
 ======  ============  ======  ==========  ====================================================
 Offset  Name          Access  Reset       Fields
@@ -1110,7 +1116,8 @@ Offset  Name          Access  Reset       Fields
 ---------------------------
 
 The forwarding table is reached through the registers in the following table. A
-write of FDB_CMD starts a command and completes when the command is done.
+write of FDB_CMD with OP 1 to 4 starts a command and completes when the command
+is done.
 
 ======  ============  ======  ==========  ====================================================
 Offset  Name          Access  Reset       Fields
@@ -1128,12 +1135,13 @@ Offset  Name          Access  Reset       Fields
 Insert writes a static entry for (MAC, VID) into the way that holds that key or
 into a free way, replacing a learned entry of the same key, and sets FAIL when
 the set has no such way. Look up and read return the entry in FDB_MAC_LO,
-FDB_MAC_HI and FDB_DATA and set FOUND. Read by index sets FOUND to the entry's VALID bit. Delete
-sets FOUND when it removed an entry and returns that entry. Insert always writes
-VALID and STATIC as 1 and AGE as 0. Other OP values complete with FAIL. A learned
-entry's PORT_MASK has one bit set. Commands and the switch's own lookups and learns meet on the table, and each
-table operation is atomic. A learn of a key that an insert has just written finds
-the static entry and leaves it unchanged.
+FDB_MAC_HI and FDB_DATA and set FOUND. Read by index sets FOUND to the entry's
+VALID bit. Delete sets FOUND when it removed an entry and returns that entry.
+Insert always writes VALID and STATIC as 1 and AGE as 0. Other OP values
+complete with FAIL after exactly 1 wait state. A learned entry's PORT_MASK has
+one bit set. Commands and the switch's own lookups and learns meet on the table,
+and each table operation is atomic. A learn of a key that an insert has just
+written finds the static entry and leaves it unchanged.
 
 7.6 Queue configuration
 -----------------------
@@ -1200,14 +1208,18 @@ i      Name             Counts
 4      RX_PHY           Frames with rx_er
 5      RX_RESET         Frames cut by a receive reset
 6      DROP_NO_CELL     Copies refused at admission or cut by lack of cells (egress)
-7      DROP_DEST        Frames with no destination (ingress)
+7      DROP_DEST        Frames with no destination (ingress), other than PTP
+                        messages discarded or terminated in P2P mode and general
+                        messages dropped by GEN_ACTION
 8      TX_FRAME         Frames sent, bad FCS included
 9      TX_BAD_FCS       Frames sent with a bad FCS
 10     TX_UNDERRUN      Egress underruns
 11     TX_TRUNC         Frames truncated at queueMaxSDU
 12     PTP_CORRECTED    Event messages corrected (egress)
 13     PTP_UNCORRECTED  Recognized event messages sent uncorrected (egress)
-14     PTP_DISCARDED    PTP messages discarded by the message table (ingress)
+14     PTP_DISCARDED    Delay_Req and Delay_Resp discarded in P2P mode and general
+                        messages dropped by GEN_ACTION (ingress). Terminated Pdelay
+                        messages are not counted
 15     TS_MISS          Follow_Up or Delay_Resp copies dropped on a two-step miss
 16     DROP_SGATE       Frames dropped by a closed stream gate (ingress)
 17     DROP_METER       Frames dropped by a flow meter (ingress)
@@ -1232,10 +1244,11 @@ the octet counter on the frames of its frame counter, as aOctetsTransmittedOK
 follows aFramesTransmittedOK in IEEE 802.3, clause 30. Unlike
 aFramesTransmittedOK, TX_FRAME includes frames that leave with a bad FCS.
 
-The class counters of port 8 read zero. Counter values are kept in a register
-bank per port behind small pre-counters, and a read returns the sum of both, so
-every event before the decode cycle of the read (section 7.1) is in the value
-returned.
+Of port 8, only DROP_NO_CELL, DROP_DEST, PTP_DISCARDED, DROP_SGATE, DROP_METER
+and DROP_SDU count, and its other counters read zero. Counter values are kept in
+a register bank per port behind small pre-counters, and a read returns the sum
+of both, so every event before the decode cycle of the read (section 7.1) is in
+the value returned.
 
 With CNT_CTRL.CLEAR_ON_READ set, a read of a counter returns its value and
 restarts it from zero in its decode cycle. Events of that counter in the decode
@@ -1535,7 +1548,7 @@ Offset   Name             Access  Reset   Fields
                                           this value into admin entry INDEX and adds
                                           one to INDEX (255 wraps to 0)
 0x50     CBS_EN           RW      0       7:0 shaper enable, bit c for class c
-0x54     GATE_NOW         RO      0       7:0 gate states in force
+0x54     GATE_NOW         RO      0xFF    7:0 gate states in force
 0x60+4c  MAX_SDU[c]       RW      0       10:0 queueMaxSDU of class c, bytes with FCS,
                                           0 no limit
 0x80+4c  IDLE_SLOPE[c]    RW      0       16:0 idleSlope of class c, units of 2^-16 of
@@ -1557,8 +1570,8 @@ no effect, and so does a write of a read-only register. A write that sets
 CTRL.CHANGE completes with ``err`` and is ignored while PENDING is set, or when
 ADMIN_CYCLE is 0, ADMIN_LEN is 0 or ADMIN_LEN is above 256. Writes of the
 ADMIN registers and of LIST_INTERVAL complete with ``err`` and are ignored while
-PENDING is set. GATE_NOW reads 0 after a reset or a time set until the engine
-has fetched the entry in force.
+PENDING is set. GATE_NOW reads 0xFF while no oper list runs, and 0 after a time
+set until the engine has fetched the entry in force.
 
 8.9 Counters
 ------------
@@ -1711,6 +1724,9 @@ Delay_Req                          E2E, two-step   One, on port GM_PORT only
 Any other frame                    Any             None
 Any frame                          One-step        None
 =================================  ==============  ===========================
+
+Copies of a Delay_Req in two-step E2E mode on ports other than GM_PORT leave
+unchanged and are counted neither as PTP_CORRECTED nor as PTP_UNCORRECTED.
 
 An insert writes the lowest free way of its set, with EPOCH set to the current
 epoch (section 9.5). It does not check for an entry with the same key. If all
