@@ -67,11 +67,13 @@ export PLACE_DENSITY       ?= 0.60
 
 # The 46 macros of the buffer take two thirds of its cell area. It gets a
 # larger core, a lower placement density and wider macro halos than the other
-# units, to leave room for the routes around the macros. Hold paths into the
-# SRAM data pins lost 0.26 ns or more between global and detailed routing, so
-# hold is repaired to a margin of 0.4 ns.
+# units, to leave room for the routes around the macros and for the hold
+# buffers. At 35% the reader lanes near the die edge were congested after
+# global routing, and detours of the router cost them up to 6.7 ns of setup
+# slack. Hold paths into the SRAM data pins lost 0.26 ns or more between
+# global and detailed routing, so hold is repaired to a margin of 0.4 ns.
 ifeq ($(DESIGN_NAME),zt_qm)
-export CORE_UTILIZATION    = 35
+export CORE_UTILIZATION    = 30
 export PLACE_DENSITY       = 0.45
 export MACRO_PLACE_HALO    = 50 50
 export HOLD_SLACK_MARGIN   = 0.4
