@@ -197,3 +197,37 @@ under Verilator and the unit tests in the simulator.
        refusal counted, and ``ts_accuracy``. The release run
        ``ts_accuracy_full`` (``make sim-run-ts_accuracy_full``) corrects all
        48,000 messages with no refused insert
+   * - R15
+     - A Sync from a port with RX_PHY_LAT 0xFFFF to a port with TX_PHY_LAT
+       0xFFFF at RR_EPS 0x7FFFFFFF got 127.1 ns less than its residence
+       between the stamps times RR, because RR_ACC covered only the time
+       between the pins. The two-step value and the one-step Pdelay_Resp
+       turnaround came from the same sum.
+     - High
+     - The editor keeps each port's RX_PHY_LAT and TX_PHY_LAT times RR_EPS,
+       renewed within 18 cycles of a change, and adds the ingress port's
+       receive term and the egress port's transmit term to the RR_ACC
+       difference. RR_ACC_ingress and RR_ACC_egress are taken at the
+       instants of the stamps (interface specification, section 5.3).
+     - ``tc_phy_rr`` (one-step Sync, Follow_Up of a two-step Sync and the
+       responder's Pdelay_Resp on both ports, at either sign of RR_EPS), and
+       the PHY latency cases of the editor unit tests, all of which fail on
+       the earlier RTL
+   * - R16
+     - The receive clock crossings were cut by asynchronous clock groups, so
+       neither layout nor sign-off bounded the skew of a Gray pointer or the
+       delay of a FIFO word against the pointer that announces it.
+     - High
+     - Every path between a receive clock and the core clock is bounded to
+       one receive period of data delay, without clock latency and without
+       a hold check, in the unit and the whole-design constraints. Sign-off
+       counts the crossing endpoints and fails on one outside the bound.
+     - ``make layout-unit UNIT=zt_mac`` (318 crossing endpoints under the
+       bound at both corners) and ``make eq-unit UNIT=zt_mac``
+   * - R17
+     - ``make pnr`` passed without laying out zt_qm, the buffer, which is
+       about 40% of the cell area.
+     - High
+     - zt_qm is in ``PNR_UNITS``, so ``make pnr`` fails until its layout and
+       its proof pass on the shipped RTL.
+     - ``make pnr``, which fails on zt_qm (README, section 5)

@@ -99,7 +99,7 @@ tc_phy_rr             7 k       RX_PHY_LAT of port 0 and TX_PHY_LAT of port 1 at
                                 responder's one-step Pdelay_Resp on both ports, each
                                 within 4.02 ns (the stamp bound, plus 16 ns of lane offset
                                 times RR - 1) of the residence from stamp to stamp times
-                                RR (known failure)
+                                RR
 tc_msg_cross          34 k      Sync, two-step Sync with its Follow_Up, Delay_Req with its
                                 Delay_Resp, Pdelay_Req, Pdelay_Resp and
                                 Pdelay_Resp_Follow_Up over L2, VLAN, IPv4 and IPv6, each IP
@@ -1942,20 +1942,14 @@ Every array of this design       62, 17.56 mm2       87, 12.76 mm2
 ===============================  ==================  ==================
 
 Synthesis of the whole design at the slow corner (1.08 V, 125 C) with ``make
-synth`` took 44 wall minutes and 4.1 GB on revision 6006ce3 of the gate and
-register block changes, whose buffer, stream filter, decision and two-step RTL
-is that of revision cfe1e8e. Its estimate of the layout, with sized cells,
-wires and the clock tree, misses the core clock by 0.63 ns on one path inside
-zt_qm (``u_qm/u_adm/u_admit/s3_r`` to ``u_qm/g_wr[6].u_wr/u_store/spare_r``).
-The paths from the time of day into the recompute of a port schedule and from
-the APB address into a counter bank, which missed by 1.65 ns and 0.50 ns on
-revision 69bf9a8, are now registered and no longer among the failures.
-Synthesis gave no warning, the earlier warning of a register that powers up
-with a value included. Its source was not traced on the old revision. The
-counter bank words of zt_csr are the one register array without a reset, and
-they are read only once their written flag is set. ``make gls`` ran
-``tc_modes`` on that netlist from unknown state in 54,220 cycles and 532 s,
-with every control output known after reset.
+synth`` took 335 s of process time and 4.5 GB on revision e8335fb, with four
+threads. Its estimate of the layout, with sized cells, wires and the clock
+tree, meets the core clock with 0.014 ns to spare (section 6.5, item 40) and
+every receive clock, whose crossings are bounded as below. The counter bank
+words of zt_csr are the one register array without a reset, and they are read
+only once their written flag is set. ``make gls`` ran ``tc_modes`` on that
+netlist from unknown state in 54,220 cycles and 64 s, with every control
+output known after reset.
 
 The units are laid out alone with the settings of ``syn/config.mk`` and the
 constraints of ``syn/zt_unit.sdc``. The port delays of the constraints count
@@ -1981,18 +1975,18 @@ zt_pdly    56.1%        219,393      0           1,119 s      550 s       From t
 zt_csr     52.5%        201,538      0           1,555 s      240 s       From the clock source
 zt_gcl     46.4%        364,286      0           4,038 s      856 s       From the clock source
 zt_corr    57.4%        305,065      0           907 s        82 s        From the clock source
-zt_qm      38.6%        462,558      0           1,290 s      326 s       From a unit register
+zt_qm      33.4%        not read     0           953 s        not run     From a unit register
 =========  ===========  ===========  ==========  ===========  ==========  ==========================
 
 zt_fdb keeps its pins off the edges that its macros line, because 146 pins
 of ``i_dec`` placed between its macros on the left edge left 327 router DRC
-violations on revision 986e502. The zt_qm row is the fourth attempt, which
-repeated the stages from global routing on with a hold margin of 0.4 ns on
-the clock tree of the third, on the buffer RTL of revision cfe1e8e, before the
-bank request change, and its layout time is that of the repeated stages. The
-third attempt, a full ``make layout-unit UNIT=zt_qm`` at a hold margin of
-0.2 ns, missed hold at the fast corner by 0.060 ns on two register to SRAM
-paths. zt_tod, zt_mac and zt_pdly are laid out on RTL that has not changed
+violations on revision 986e502. The zt_qm row is the second full ``make layout-unit UNIT=zt_qm`` on the
+shipped buffer RTL, at 30% utilization. It misses setup at the slow corner by
+0.161 ns (0.164 ns in all) from ``u_adm/cnt_r`` into the statistics RAM,
+through two hold buffers of 0.61 and 0.66 ns. The first, at 35% utilization,
+had 1.06 ns of setup slack after global routing, and missed by 5.607 ns after
+detailed routing, on paths from the bank SRAMs into reader 5, whose wires the
+router led around congestion at the die edge. zt_tod, zt_mac and zt_pdly are laid out on RTL that has not changed
 since. The row of zt_servo comes from an earlier revision.
 
 Every path between a receive clock and the core clock is bounded in both
@@ -2008,10 +2002,9 @@ crossing endpoints under the bound at both corners, with a worst slack of
 10.116 ns at the slow corner and 11.215 ns at the fast one, and the zt_mac row
 above comes from that run. Timed on the same layout, the Gray pointer bits
 arrived within 0.55 ns of their launching edge and the FIFO words within
-5.19 ns at the slow corner. The top-level constraints were read by OpenSTA, by
-the router and by synthesis against a stand-in netlist with the ports of
-zt_top, without a warning. The whole design has not been synthesized or laid
-out under them.
+5.19 ns at the slow corner. ``make synth`` on revision e8335fb applied the
+top-level constraints without a warning and met every receive clock, and the
+whole design has not been laid out under them.
 
 ``make boundary`` times every unit netlist of ``make synth-unit`` at the slow
 corner without wires and gives the logic delay at each port, from a register
@@ -2240,20 +2233,16 @@ README point to them by number.
 
 15. The netlist from unknown state is simulated for ``tc_modes`` only.
 
-16. zt_qm was laid out twice without success on earlier revisions (hold repair
-    to +0.111 ns with 30,605 hold buffers, then 21,787 DRC violations). The hold
-    paths ran from the ports: the unit constraints timed every port against the
-    clock source, while the unit's registers see about 2.4 ns of clock tree at
-    the fast corner and 4.55 ns at the slow one. The port delays of
-    ``syn/zt_unit.sdc`` now refer to the clock pin of one register of the unit
-    in layout, which removed every port path from the hold violations. At 35%
-    utilization, a placement density of 0.45 and macro halos of 50 um, the third
-    attempt missed hold at the fast corner by 0.060 ns on two register to SRAM
-    paths, and the fourth, which repeated the stages from global routing on with
-    a hold margin of 0.4 ns on the same clock tree, signed off with 0.002 ns of
-    setup slack at the slow corner. That layout is of the buffer RTL before the
-    bank request change, and a full ``make layout-unit UNIT=zt_qm`` with the
-    committed settings has not been run.
+16. zt_qm is in ``PNR_UNITS``, and ``make pnr`` fails on it. Its port delays
+    refer to the clock pin of one register of the unit in layout, which keeps
+    port paths out of the hold repair. On the shipped RTL, at a placement
+    density of 0.45, macro halos of 50 um and a hold margin of 0.4 ns, a full
+    ``make layout-unit UNIT=zt_qm`` at 35% utilization missed setup at the
+    slow corner by 5.607 ns after detailed routing, and one at 30% by
+    0.161 ns on a path that hold repair had lengthened by 1.27 ns (section
+    6.3). These are the two attempts, and the miss stands. The last layout
+    that signed off is of revision a1eced0, on the buffer RTL before the bank
+    request change.
 
 17. The whole design has not been laid out. One run of ``make layout-top`` on
     the netlist of ``make synth`` for revision 447c525 (1,312,931 cells and 89
@@ -2453,15 +2442,15 @@ README point to them by number.
     simulator. The check of each metered frame is looser for it, and the byte
     allowance and counter ranges of the test remain the tighter checks.
 
-40. The synthesis estimate of the whole design (``make synth``) missed the core
-    clock by 1.65 ns on revision 69bf9a8, from the time of day into the
-    recompute of a port schedule of zt_gcl, and by 0.50 ns from the APB address
-    into a counter bank of zt_csr. Both paths are now registered, at one more
-    cycle of a schedule's change time (116 cycles) and none of an APB read. The
-    second attempt misses by 0.63 ns, on a path inside zt_qm from admission's
-    stage 3 to the store of a writer (``u_adm/u_admit/s3_r`` to
-    ``u_store/spare_r``), while zt_qm alone meets the clock in synthesis and in
-    its layout. The netlist of that run passes ``make gls``.
+40. The synthesis estimate of the whole design (``make synth``) meets the core
+    clock with 0.014 ns to spare on revision e8335fb, on the path from a
+    correction lane's slot select to the sum of its link delay and receive
+    PHY term (``calc_slot_r`` to ``u_calc/s4_link_r``). Synthesis gives two
+    index warnings (SV-276 in ``tools/logs``) for reads of ``finished`` and
+    ``own_r`` in zt_qm_stage at slots past the six of the stage, which a head
+    at or past slot 6 would make. The assertion ``a_head_range`` holds the
+    head below 6 in every simulation, and no proof covers it. The estimate of
+    revision 6006ce3 had missed by 0.63 ns inside zt_qm.
 
 41. The stream filters raised the decision valid from admission's ready in the
     same cycle. The decision is now offered from a register whatever the ready,
@@ -2481,6 +2470,18 @@ README point to them by number.
     differed by 0.9 ns more than the stamp limit allows. The model is now given
     the measured ratio once ``rr_check`` has held it to its bound, and the test
     passes in the simulator at both spans.
+
+44. The receive core samples RR_ACC in the cycle in which the stamp
+    synchronizer sees the SFD, while its RC and ToD stamps are taken back by
+    the synchronizer latency of 36 ns. The ingress RR_ACC is therefore 36 ns
+    late, which changes a correction by 36 ns times RR_EPS × 2^-41, at most
+    0.04 ns. This was found by reading the RTL and is not measured.
+
+45. The receive clock crossings are bounded, not cut, in the constraints.
+    Synthesis promises that a change in a register of another clock is kept
+    out of a selected path only for cut paths, so the glitch freedom of the
+    FIFO read multiplexer rests on its AND-OR form in the netlist, which was
+    read on the worst path of zt_mac only.
 
 43. Later work of the requirements (frame preemption, replication and
     elimination, several gPTP domains, 2.5 Gb/s ports, cyclic queuing and
