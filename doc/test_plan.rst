@@ -1956,9 +1956,9 @@ constraints of ``syn/zt_unit.sdc``. The port delays of the constraints count
 from the clock pin of one register of the unit in layout, so that every port
 path starts with the unit's own clock tree at both corners, and from a virtual
 clock without latency in synthesis. Before that change the hold repair of
-zt_qm buffered 23,569 port paths at the fast corner. zt_tod, zt_mac and zt_qm
-were laid out under the new port delays, and the other rows under the earlier
-ones. The layout and proof times of the following table are wall times on a
+zt_qm buffered 23,569 port paths at the fast corner. zt_tod, zt_mac, zt_corr
+and zt_qm were laid out under the new port delays, and the other rows under
+the earlier ones. The layout and proof times of the following table are wall times on a
 machine shared with other runs.
 
 The following table gives the further figures of each layout of the README.
@@ -1974,8 +1974,8 @@ zt_psf     46.5%        176,273      0           453 s        480 s       From t
 zt_pdly    56.1%        219,393      0           1,119 s      550 s       From the clock source
 zt_csr     52.5%        201,538      0           1,555 s      240 s       From the clock source
 zt_gcl     46.4%        364,286      0           4,038 s      856 s       From the clock source
-zt_corr    57.4%        305,065      0           907 s        82 s        From the clock source
-zt_qm      33.4%        not read     0           953 s        not run     From a unit register
+zt_corr    50.8%        286,531      0           362 s        73 s        From a unit register
+zt_qm      33.4%        526,211      0           953 s        4,442 s     From a unit register
 =========  ===========  ===========  ==========  ===========  ==========  ==========================
 
 zt_fdb keeps its pins off the edges that its macros line, because 146 pins
@@ -2033,10 +2033,10 @@ from the changed files. Row M72 moved the wrap of the
 stage's head by one, which the slot arithmetic absorbs, and it survived every
 buffer case until the head's range was asserted.
 
-A run of ``.ci/run`` on a clean clone of revision afaed62 with an empty HOME
-passed on this eight-core machine in 38 minutes of wall time and 207 CPU
-minutes, beside two chain runs and a two-step run in the simulator. Its steps
-took the times of the following table. All 71 top-level tests passed under
+A run of ``.ci/run`` on a clean clone of revision e8335fb with an empty HOME,
+held to two cores with ``taskset -c 0,1`` while layouts, synthesis and proofs
+ran on the other six, passed in 2,543 s (42 minutes) of wall time. Its steps
+took the times of the following table. All 72 top-level tests passed under
 Verilator, 40 formal tasks passed with their covers and witnesses reached and
 the pool harness was listed as not run, and of the 71 mutant rows 67 were
 killed, M04 and M54 were proved equivalent, and M22 and M38 are waived with
@@ -2045,19 +2045,12 @@ the reasons given in the table.
 ======================================  ===========  ==========  ===========================
 Step                                    CPU minutes  Wall         Run
 ======================================  ===========  ==========  ===========================
-Coverage build of the suite             35.1         580 s       make coverage-build
-Lint, elaboration and formal proofs     30.6         1,930 s     make lint elab formal
-Mutant rows                             30.9         2,249 s     make mutants
-Unit testbenches, suite, chain          110.4        1,526 s     make test
-Total                                   207.0
+Coverage build of the suite             16.7         781 s       make coverage-build
+Lint, elaboration and formal proofs     12.6         511 s       make lint elab formal
+Mutant rows                             10.7         1,063 s     make mutants
+Unit testbenches, suite, chain          50.9         1,756 s     make test
+Total                                   91.0
 ======================================  ===========  ==========  ===========================
-
-The formal tasks add up to 1,730 s of process time, against 13.4 CPU minutes
-for the whole step on revision b6abb30. A run limited to two cores was not
-made on this revision. Revision cfe1e8e, whose code is that of revision
-b6abb30, took 39 minutes on two cores, and b6abb30 took 172 CPU minutes on
-eight, so the 207 CPU minutes of this revision put a two-core run near 47
-minutes by proportion, within the limit of 120.
 
 6.5 Findings and limits of the checks
 -------------------------------------
