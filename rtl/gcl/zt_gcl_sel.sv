@@ -45,15 +45,30 @@ module zt_gcl_sel
   logic   [NUM_TC-1:0][   LEN_W-1:0] length;
   logic   [NUM_TC-1:0][  NEED_W-1:0] need;
   logic   [NUM_TC-1:0]               band_ok;
+  logic   [NUM_TC-1:0]               shaped_wait;
+  logic   [NUM_TC-1:0]               deferred;
   logic   [NUM_TC-1:0]               ready;
   logic   [NUM_TC-1:0]               eligible;
   logic   [NUM_TC-1:0]               in_flight;
   logic   [NUM_TC-1:0][CREDIT_W-1:0] credit_r;
 
+  // A shaped class with its own frame on the wire and another waiting holds
+  // back itself and every class below it until the last beat is charged. A
+  // lower class granted earlier would take the frame boundary at which the
+  // credit has to decide.
   always_comb begin
     for (int c = 0; c < NUM_TC; c++) begin
-      is_local[c] = (TC_W'(c) == i_ptp_tc) && i_local_head.valid;
-      cand[c]     = is_local[c] ? i_local_head : i_qhead[c];
+      is_local[c]    = (TC_W'(c) == i_ptp_tc) && i_local_head.valid;
+      cand[c]        = is_local[c] ? i_local_head : i_qhead[c];
+      shaped_wait[c] = i_cfg.cbs_en[c] && !is_local[c] && cand[c].valid && i_gates[c] && in_flight[c];
+    end
+    for (int c = 0; c < NUM_TC; c++) begin
+      deferred[c] = |(shaped_wait >> c);
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_TC; c++) begin
       if (cand[c].len_known) begin
         length[c] = cand[c].len;
       end else if (i_cfg.max_sdu[c] != '0) begin
@@ -63,9 +78,8 @@ module zt_gcl_sel
       end
       need[c] = ((NEED_W'(length[c]) + NEED_W'(PREAMBLE_LEN)) << 3) + NEED_W'(GB_START + GB_STALE);
       band_ok[c] = (i_open_left[c] >= need[c]);
-      ready[c]    = cand[c].valid && i_gates[c] && !i_busy &&
-                    (!i_cfg.cbs_en[c] || (!credit_r[c][CREDIT_W-1] && !in_flight[c]) ||
-                     is_local[c]);
+      ready[c]    = cand[c].valid && i_gates[c] && !i_busy && !deferred[c] &&
+                    (!i_cfg.cbs_en[c] || !credit_r[c][CREDIT_W-1] || is_local[c]);
       eligible[c] = ready[c] && band_ok[c];
     end
   end
@@ -107,7 +121,8 @@ module zt_gcl_sel
     end
   end
 
-  // Guard-band holds, one per head frame
+  // Guard-band holds, one per head frame. A deferred class is not ready and
+  // counts no hold until its turn comes.
   always_comb begin
     counted_nxt       = counted_r;
     counted_local_nxt = counted_local_r;
@@ -169,9 +184,7 @@ module zt_gcl_sel
   assign beat_tc    = i_tx_beat.sof ? next_tc_r : send_tc_r;
   assign overrun    = beat_frame && !i_gates[beat_tc] && (i_tx_beat.sof || !overrun_r);
 
-  // A shaped class waits for the last beat of its own frame before its next
-  // grant. The request comes up to a frame ahead, and the bytes still to be
-  // charged would otherwise let the next frame start on negative credit.
+  // Class on the wire, up to and including the last beat
   always_comb begin
     for (int c = 0; c < NUM_TC; c++) begin
       in_flight[c] = (sending_r && send_tc_r == TC_W'(c)) ||
@@ -291,6 +304,11 @@ module zt_gcl_sel
   // No eligible class above the granted one
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     grant_nxt.valid |-> (eligible >> grant_nxt.tc) == NUM_TC'(1));
+
+  // No grant at or below a shaped class that waits for its own last beat
+  a_shaped_defer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    grant_nxt.valid |-> (shaped_wait >> grant_nxt.tc) == '0);
 
   // Start of a granted frame. The MAC takes the first beat after four cycles
   // of preamble, so the guard band's start lies three cycles before that take.
