@@ -59,6 +59,7 @@ module tb_gcl;
   logic [NUM_PORTS-1:0]                   dut_busy;
   logic [NUM_PORTS-1:0][NUM_TC-1:0]       dut_debt;
   logic [NUM_PORTS-1:0][NUM_TC-1:0]       shaped;
+  logic [NUM_PORTS-1:0][NUM_TC-1:0][31:0] dut_credit;
   logic [NUM_PORTS-1:0][NUM_TC-1:0][15:0] dut_open;
   logic [NUM_PORTS-1:0][NUM_TC-1:0][15:0] open_prev;
 
@@ -68,7 +69,8 @@ module tb_gcl;
     assign dut_open[p]  = u_dut.g_port[p].open_left;
     for (genvar c = 0; c < NUM_TC; c++) begin : g_class
       assign shaped[p][c]   = u_dut.g_port[p].u_sel.i_cfg.cbs_en[c];
-      assign dut_debt[p][c] = shaped[p][c] && u_dut.g_port[p].u_sel.credit_r[c][31];
+      assign dut_debt[p][c]   = shaped[p][c] && u_dut.g_port[p].u_sel.credit_r[c][31];
+      assign dut_credit[p][c] = u_dut.g_port[p].u_sel.credit_r[c];
     end
   end
 
@@ -324,6 +326,7 @@ module tb_gcl;
   frame_t queue             [NUM_PORTS] [NUM_TC] [$];
   frame_t local_q           [NUM_PORTS] [     $];
   int     fill_len          [NUM_PORTS] [NUM_TC];
+  int     fill_max          [NUM_PORTS] [NUM_TC];
   bit     fill_on           [NUM_PORTS] [NUM_TC];
   bit     lane_next         [NUM_PORTS];
   frame_t next_frame        [NUM_PORTS];
@@ -338,13 +341,16 @@ module tb_gcl;
   longint cycle_no = 0;
   int     sent              [NUM_PORTS] [NUM_TC];
   longint wire_ns           [NUM_PORTS] [NUM_TC];
+  longint wire_beat_ns      [NUM_PORTS] [NUM_TC];
   int     holds             [NUM_PORTS];
   int     overruns          [NUM_PORTS];
   bit     traffic_on = 1'b0;
 
   function automatic frame_t new_frame(int p, int c);
     frame_t f;
-    f.len       = (fill_len[p][c] > 0) ? fill_len[p][c] : $urandom_range(64, 1522);
+    if (fill_max[p][c] > 0) f.len = $urandom_range(fill_len[p][c], fill_max[p][c]);
+    else if (fill_len[p][c] > 0) f.len = fill_len[p][c];
+    else f.len = $urandom_range(64, 1522);
     f.known     = $urandom_range(0, 1);
     f.local_src = 1'b0;
     f.tc        = c;
@@ -374,20 +380,27 @@ module tb_gcl;
     return 8 * (len + 8) + int'(GB_FIXED);
   endfunction
 
-  // Expected grant from the decision cycle
+  // Expected grant from the decision cycle. A shaped class with a beat of its
+  // own on the wire and a queue frame waiting holds back itself and every
+  // class below it.
   function automatic void check_grant(int p);
     int top;
+    int defer;
     bit band;
     int need;
     longint left;
-    top = -1;
+    top   = -1;
+    defer = -1;
     for (int c = 0; c < NUM_TC; c++) begin
+      if (flight_prev[p][c] && head_prev[p][c].valid && gate_at(p, tod_prev) [c] &&
+          !(local_prev[p].valid && port_cfg[p].ptp_tc == TC_W'(c)))
+        defer = c;
+    end
+    for (int c = defer + 1; c < NUM_TC; c++) begin
       qhead_t h;
       h = (local_prev[p].valid && port_cfg[p].ptp_tc == TC_W'(c)) ? local_prev[p] : head_prev[p][c];
       if (!h.valid || busy_prev[p] || !gate_at(p, tod_prev) [c]) continue;
-      if ((debt_prev[p][c] || flight_prev[p][c]) &&
-          !(local_prev[p].valid && port_cfg[p].ptp_tc == TC_W'(c)))
-        continue;
+      if (debt_prev[p][c] && !(local_prev[p].valid && port_cfg[p].ptp_tc == TC_W'(c))) continue;
       need = need_of(p, c, h);
       left = open_left(p, c, tod_prev, tod_prev2);
       band = (left >= need);
@@ -439,13 +452,13 @@ module tb_gcl;
         next_exempt[p] = 1'b0;
         next_frame[p]  = f;
         next_start[p]  = cycle_no + $urandom_range(4, 12);
-        if (next_start[p] < last_end[p] + 11) next_start[p] = last_end[p] + 11;
       end
 
-      // Beats, taken by the MAC at once
+      // Beats, taken by the MAC at once. A frame starts ten cycles or more
+      // after the last beat of the one ahead, for the gap and the preamble.
       tx_beat[p]  = '0;
       tx_ready[p] = 1'b0;
-      if (!lane_send[p] && lane_next[p] && cycle_no >= next_start[p]) begin
+      if (!lane_send[p] && lane_next[p] && cycle_no >= next_start[p] && cycle_no >= last_end[p] + 11) begin
         lane_send[p]   = 1'b1;
         lane_next[p]   = 1'b0;
         beat_exempt[p] = next_exempt[p];
@@ -460,6 +473,7 @@ module tb_gcl;
         tx_beat[p].eof      = (beats_left[p] == 0);
         tx_beat[p].hi_valid = !(tx_beat[p].eof && send_frame[p].len % 2 == 1);
         beat_tc[p]          = send_frame[p].tc;
+        wire_beat_ns[p][beat_tc[p]] += (tx_beat[p].hi_valid ? 16 : 8) + (tx_beat[p].sof ? 160 : 0);
         if (tx_beat[p].eof) begin
           lane_send[p] = 1'b0;
           last_end[p]  = cycle_no;
@@ -490,6 +504,57 @@ module tb_gcl;
       end
     end
   endtask
+
+  // ===========================================================================
+  // Shaper model
+  // ===========================================================================
+
+  // Credits kept from the beats that the lane hands to the MAC, one step for
+  // the edge that takes the inputs just driven
+  localparam longint CREDIT_TOP = 64'sd2_147_483_647;
+  localparam longint CREDIT_BOTTOM = -64'sd2_147_483_648;
+  localparam longint BYTE_CREDIT = 8 * 65_536;
+
+  int     slope_set[NUM_PORTS][NUM_TC];
+  longint credit_m [NUM_PORTS][NUM_TC];
+  int     starts_shaped = 0;
+
+  function automatic void shaper_step(int p);
+    for (int c = 0; c < NUM_TC; c++) begin
+      bit     own_beat;
+      bit     gate;
+      bit     waiting;
+      bit     sending;
+      longint sum;
+      own_beat = tx_beat[p].valid && tx_ready[p] && beat_tc[p] == c;
+      gate     = gate_at(p, tod) [c];
+      waiting  = (local_head[p].valid && port_cfg[p].ptp_tc == TC_W'(c)) || qhead[p][c].valid;
+      sending  = own_beat || (lane_next[p] && !grant[p].valid && next_frame[p].tc == c);
+
+      // The shaper's own credit must follow the model, and a shaped queue
+      // frame must start on a model credit of zero or more
+      if (shaped[p][c] && credit_m[p][c] != longint'($signed(dut_credit[p][c])))
+        fail($sformatf("port %0d class %0d credit %0d, model %0d", p, c, $signed(dut_credit[p][c]),
+                       credit_m[p][c]));
+      if (own_beat && tx_beat[p].sof && shaped[p][c] && !send_frame[p].local_src) begin
+        starts_shaped++;
+        if (credit_m[p][c] < 0)
+          fail($sformatf("port %0d class %0d frame started on credit %0d", p, c, credit_m[p][c]));
+      end
+
+      sum = credit_m[p][c];
+      if (own_beat) begin
+        sum -= BYTE_CREDIT * (tx_beat[p].hi_valid ? 2 : 1);
+        if (tx_beat[p].sof) sum -= BYTE_CREDIT * 20;
+      end
+      if (gate && (waiting || sending || credit_m[p][c] < 0)) sum += 16 * slope_set[p][c];
+      if (gate && !waiting && !sending && credit_m[p][c] > 0) sum = 0;
+      if (!shaped[p][c]) sum = 0;
+      else if (sum > CREDIT_TOP) sum = CREDIT_TOP;
+      else if (sum < CREDIT_BOTTOM) sum = CREDIT_BOTTOM;
+      credit_m[p][c] = sum;
+    end
+  endfunction
 
   // ===========================================================================
   // Cycle loop
@@ -528,6 +593,7 @@ module tb_gcl;
           fail($sformatf("port %0d class %0d beat outside its window", p, beat_tc[p]));
 
         check_grant(p);
+        shaper_step(p);
 
         // Swap in the model once no check looks before it
         if (next_ok[p] && tod_prev2 >= swap_at[p] && tod >= swap_at[p]) begin
@@ -566,6 +632,7 @@ module tb_gcl;
         take_prev[p]  = 1'b0;
         grant_prev[p] = 1'b0;
         busy_len[p]   = 0;
+        for (int c = 0; c < NUM_TC; c++) credit_m[p][c] = 0;
       end
     end
   end
@@ -636,6 +703,11 @@ module tb_gcl;
       fill_len[p][c] = len;
     end
     traffic_on = 1'b1;
+  endtask
+
+  task automatic set_slope(int p, int c, int slope);
+    wr(p, R_SLOPE + 12'(4 * c), 32'(slope));
+    slope_set[p][c] = slope;
   endtask
 
   task automatic run_ns(longint ns);
@@ -886,7 +958,7 @@ module tb_gcl;
     real           share;
     logic   [31:0] held;
     bit            held_set;
-    wr(0, R_SLOPE + 12'h18, 16_384);
+    set_slope(0, 6, 16_384);
     wr(0, R_CBS_EN, 32'h40);
     start_traffic(0, 8'h44);
     run_ns(1_000_000);
@@ -914,6 +986,51 @@ module tb_gcl;
         held_set = 1'b0;
       end
     end
+  endtask
+
+  // A shaped class and the class below it, both always backlogged, with every
+  // gate open. The shaped class must get IDLE_SLOPE / 65,536 of the wire time
+  // over the window, to within one frame of each class.
+  task automatic cbs_backlog(int c, int slope, int own_min, int own_max, int low_min, int low_max,
+                             longint span);
+    longint t0;
+    longint w0;
+    longint low0;
+    real    share;
+    real    target;
+    real    tolerance;
+    set_slope(0, c, slope);
+    wr(0, R_CBS_EN, 32'(1 << c));
+    start_traffic(0, 8'(3 << (c - 1)));
+    fill_len[0][c]   = own_min;
+    fill_max[0][c]   = own_max;
+    fill_len[0][c-1] = low_min;
+    fill_max[0][c-1] = low_max;
+    run_ns(20_000);
+
+    t0   = tod;
+    w0   = wire_beat_ns[0][c];
+    low0 = wire_beat_ns[0][c-1];
+    run_ns(span);
+    share     = real'(wire_beat_ns[0][c] - w0) / real'(tod - t0);
+    target    = real'(slope) / 65_536.0;
+    tolerance = 8.0 * real'(own_max + 20 + low_max + 20) / real'(tod - t0);
+    $display("tb_gcl: MEASURE class %0d share %0.4f target %0.4f tolerance %0.4f, class %0d share %0.4f",
+             c, share, target, tolerance, c - 1, real'(wire_beat_ns[0][c-1] - low0) / real'(tod - t0));
+    if (share < target - tolerance || share > target + tolerance)
+      fail($sformatf("class %0d share %0.4f, target %0.4f within %0.4f", c, share, target, tolerance));
+    if (sent[0][c-1] == 0) fail("lower class sent nothing");
+    if (starts_shaped == 0) fail("no shaped frame started");
+  endtask
+
+  // Short shaped frames above full-size ones
+  task automatic test_cbs_short();
+    cbs_backlog(3, 17_649, 64, 64, 1518, 1518, 400_000);
+  endtask
+
+  // Frames of 64 to 300 bytes in both classes
+  task automatic test_cbs_equal();
+    cbs_backlog(3, 34_334, 64, 300, 64, 300, 1_000_000);
   endtask
 
   // A local frame and a queue frame of the PTP class in one cycle
@@ -1100,11 +1217,15 @@ module tb_gcl;
       holds[p]           = 0;
       overruns[p]        = 0;
       for (int c = 0; c < NUM_TC; c++) begin
-        fill_on[p][c]  = 1'b0;
-        fill_len[p][c] = 0;
-        max_sdu[p][c]  = 0;
-        sent[p][c]     = 0;
-        wire_ns[p][c]  = 0;
+        fill_on[p][c]      = 1'b0;
+        fill_len[p][c]     = 0;
+        fill_max[p][c]     = 0;
+        max_sdu[p][c]      = 0;
+        sent[p][c]         = 0;
+        wire_ns[p][c]      = 0;
+        wire_beat_ns[p][c] = 0;
+        slope_set[p][c]    = 0;
+        credit_m[p][c]     = 0;
       end
     end
     repeat (4) @(negedge clk);
@@ -1127,6 +1248,8 @@ module tb_gcl;
       "tod_pending":  test_tod_pending();
       "requests":     test_requests();
       "cbs":          test_cbs();
+      "cbs_short":    test_cbs_short();
+      "cbs_equal":    test_cbs_equal();
       "local":        test_local();
       "reset":        test_reset();
       "held":         test_held();
