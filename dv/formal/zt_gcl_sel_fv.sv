@@ -5,6 +5,11 @@
 module zt_gcl_sel_fv
   import zt_pkg::*;
   import zt_gcl_pkg::*;
+#(
+    // Covers of selection (bit 0) and of the shaper's deferral (bit 1). A
+    // cover task names at most five, because the tool's summary lists no more.
+    parameter logic [1:0] COVERS = 2'b11
+)
 (
     input logic                             i_clk,
     input logic                             i_rst_n,
@@ -47,18 +52,70 @@ module zt_gcl_sel_fv
   );
 
   // ===========================================================================
+  // Frame on the wire
+  // ===========================================================================
+
+  // A frame takes the class of the latest grant at its first beat and is on
+  // the wire up to and including its last beat
+  logic              beat;
+  logic              beat_on;
+  logic [TC_W-1:0]   beat_class;
+  logic              wire_on_r;
+  logic [TC_W-1:0]   wire_tc_r;
+  logic [TC_W-1:0]   granted_tc_r;
+  logic [NUM_TC-1:0] flight;
+
+  assign beat       = i_tx_beat.valid && i_tx_ready;
+  assign beat_on    = beat && (i_tx_beat.sof || wire_on_r);
+  assign beat_class = i_tx_beat.sof ? granted_tc_r : wire_tc_r;
+
+  always_comb begin
+    for (int c = 0; c < NUM_TC; c++) begin
+      flight[c] = (wire_on_r && wire_tc_r == TC_W'(c)) || (beat_on && beat_class == TC_W'(c));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wire_on_r    <= 1'b0;
+      wire_tc_r    <= '0;
+      granted_tc_r <= '0;
+    end else begin
+      if (grant.valid) begin
+        granted_tc_r <= grant.tc;
+      end
+      if (beat && i_tx_beat.sof) begin
+        wire_on_r <= !i_tx_beat.eof;
+        wire_tc_r <= granted_tc_r;
+      end else if (beat && i_tx_beat.eof) begin
+        wire_on_r <= 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
   // Allowed classes
   // ===========================================================================
 
   // A class is allowed when it has a head frame, its gate is open, the frame
   // ends 1,056 ns plus 8 ns a byte of preamble and frame before the gate
   // closes, and its shaper, if enabled, holds a credit at or above zero. The
-  // credit is read from the shaper and may take any value.
+  // credit is read from the shaper and may take any value. A shaped class
+  // with a frame on the wire and a queue frame waiting behind it holds back
+  // itself and every class below it.
+  logic [NUM_TC-1:0] shaped_wait;
   logic [NUM_TC-1:0] allowed;
   logic [NUM_TC-1:0] band_short;
   logic [NUM_TC-1:0] band_exact;
   logic [TC_W-1:0]   top;
   logic              any_allowed;
+
+  always_comb begin
+    for (int c = 0; c < NUM_TC; c++) begin
+      shaped_wait[c] = i_cfg.cbs_en[c] && flight[c] && i_gates[c] && i_qhead[c].valid &&
+                       !((TC_W'(c) == i_ptp_tc) && i_local_head.valid);
+    end
+  end
 
   always_comb begin
     allowed    = '0;
@@ -70,10 +127,12 @@ module zt_gcl_sel_fv
       qhead_t      head;
       logic [31:0] bytes;
       logic        credit_ok;
+      logic        behind;
       logic [31:0] need;
 
       local_head = (TC_W'(c) == i_ptp_tc) && i_local_head.valid;
       head       = local_head ? i_local_head : i_qhead[c];
+      behind     = (shaped_wait >> c) != '0;
       if (head.len_known) begin
         bytes = 32'(head.len);
       end else if (i_cfg.max_sdu[c] != '0) begin
@@ -81,11 +140,12 @@ module zt_gcl_sel_fv
       end else begin
         bytes = 32'd2000;
       end
-      credit_ok  = !i_cfg.cbs_en[c] || local_head ||
-                   (!u_sel.credit_r[c][CREDIT_W-1] && !u_sel.in_flight[c]);
+      credit_ok  = !i_cfg.cbs_en[c] || local_head || !u_sel.credit_r[c][CREDIT_W-1];
       need          = 32'd8 * (bytes + 32'd8) + 32'd1056;
-      allowed[c]    = head.valid && i_gates[c] && !i_busy && credit_ok && 32'(i_open_left[c]) >= need;
-      band_short[c] = head.valid && i_gates[c] && !i_busy && credit_ok && 32'(i_open_left[c]) < need;
+      allowed[c]    = head.valid && i_gates[c] && !i_busy && credit_ok && !behind &&
+                      32'(i_open_left[c]) >= need;
+      band_short[c] = head.valid && i_gates[c] && !i_busy && credit_ok && !behind &&
+                      32'(i_open_left[c]) < need;
       band_exact[c] = 32'(i_open_left[c]) == need;
       if (allowed[c]) begin
         top = TC_W'(c);
@@ -100,26 +160,29 @@ module zt_gcl_sel_fv
 
   // Cycles in which the port asks for a frame and some class is allowed but
   // no grant is shown
-  logic [2:0]      wait_r;
-  logic            expect_r;
-  logic [TC_W-1:0] expect_tc_r;
-  logic            asked_r;
+  logic [2:0]        wait_r;
+  logic              expect_r;
+  logic [TC_W-1:0]   expect_tc_r;
+  logic              asked_r;
+  logic [NUM_TC-1:0] shaped_wait_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wait_r      <= '0;
-      expect_r    <= 1'b0;
-      expect_tc_r <= '0;
-      asked_r     <= 1'b0;
+      wait_r        <= '0;
+      expect_r      <= 1'b0;
+      expect_tc_r   <= '0;
+      asked_r       <= 1'b0;
+      shaped_wait_r <= '0;
     end else begin
       if (grant.valid || !(i_sel_req && any_allowed)) begin
         wait_r <= '0;
       end else if (wait_r != 3'd7) begin
         wait_r <= wait_r + 3'd1;
       end
-      expect_r    <= any_allowed;
-      expect_tc_r <= top;
-      asked_r     <= i_sel_req;
+      expect_r      <= any_allowed;
+      expect_tc_r   <= top;
+      asked_r       <= i_sel_req;
+      shaped_wait_r <= shaped_wait;
     end
   end
 
@@ -135,6 +198,15 @@ module zt_gcl_sel_fv
 
   a_grant_asked :
   assert property (@(posedge i_clk) !i_rst_n || !grant.valid || asked_r);
+
+  a_shaped_defer :
+  assert property (@(posedge i_clk) !i_rst_n || !grant.valid || (shaped_wait_r >> grant.tc) == '0);
+
+  // The shaper's frame tracking agrees with the one above
+  a_wire :
+  assert property (@(posedge i_clk) !i_rst_n ||
+    (wire_on_r == u_sel.sending_r && granted_tc_r == u_sel.next_tc_r &&
+     (!wire_on_r || wire_tc_r == u_sel.send_tc_r) && flight == u_sel.in_flight));
 
   // ===========================================================================
   // Concurrent forms for the simulator
@@ -152,6 +224,10 @@ module zt_gcl_sel_fv
 
   s_grant_asked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) grant.valid |-> $past(i_sel_req));
+
+  s_shaped_defer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    grant.valid |-> ($past(shaped_wait) >> grant.tc) == '0);
 `endif
 
   // ===========================================================================
@@ -159,34 +235,69 @@ module zt_gcl_sel_fv
   // ===========================================================================
 
   // The longest wait, a frame that fits its guard band exactly, a lower class
-  // sent while a higher one waits for its next window, and the local frame
-  logic exact_r;
-  logic passed_r;
-  logic local_r;
+  // sent while a higher one waits for its next window, and the local frame.
+  // After the last beat of a deferring shaped class, with a lower class
+  // allowed, the grant goes to the lower class on a negative credit and to
+  // the shaped class otherwise.
+  logic            exact_r;
+  logic            passed_r;
+  logic            local_r;
+  logic            ended_r;
+  logic [TC_W-1:0] ended_tc_r;
+  logic            lower_ok;
+  logic            debt;
+  logic            after_debt_r;
+  logic            after_credit_r;
+  logic [TC_W-1:0] decide_tc_r;
+
+  assign lower_ok = (allowed & ((NUM_TC'(1) << ended_tc_r) - NUM_TC'(1))) != '0;
+  assign debt     = u_sel.credit_r[ended_tc_r][CREDIT_W-1];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      exact_r  <= 1'b0;
-      passed_r <= 1'b0;
-      local_r  <= 1'b0;
+      exact_r        <= 1'b0;
+      passed_r       <= 1'b0;
+      local_r        <= 1'b0;
+      ended_r        <= 1'b0;
+      ended_tc_r     <= '0;
+      after_debt_r   <= 1'b0;
+      after_credit_r <= 1'b0;
+      decide_tc_r    <= '0;
     end else begin
-      exact_r  <= any_allowed && band_exact[top];
-      passed_r <= any_allowed && (band_short >> top) > NUM_TC'(1);
-      local_r  <= any_allowed && top == i_ptp_tc && i_local_head.valid;
+      exact_r        <= any_allowed && band_exact[top];
+      passed_r       <= any_allowed && (band_short >> top) > NUM_TC'(1);
+      local_r        <= any_allowed && top == i_ptp_tc && i_local_head.valid;
+      ended_r        <= beat_on && i_tx_beat.eof && shaped_wait[beat_class] && i_sel_req;
+      ended_tc_r     <= beat_class;
+      after_debt_r   <= ended_r && i_sel_req && lower_ok && i_cfg.cbs_en[ended_tc_r] && debt;
+      after_credit_r <= ended_r && i_sel_req && lower_ok && i_cfg.cbs_en[ended_tc_r] && !debt &&
+                        allowed[ended_tc_r];
+      decide_tc_r    <= ended_tc_r;
     end
   end
 
-  c_wait_bound :
-  cover property (@(posedge i_clk) i_rst_n && grant.valid && wait_r == 3'(WAIT_MAX));
+  if (COVERS[0]) begin : g_select
+    c_wait_bound :
+    cover property (@(posedge i_clk) i_rst_n && grant.valid && wait_r == 3'(WAIT_MAX));
 
-  c_band_exact :
-  cover property (@(posedge i_clk) i_rst_n && grant.valid && exact_r);
+    c_band_exact :
+    cover property (@(posedge i_clk) i_rst_n && grant.valid && exact_r);
 
-  c_lower_passes :
-  cover property (@(posedge i_clk) i_rst_n && grant.valid && passed_r);
+    c_lower_passes :
+    cover property (@(posedge i_clk) i_rst_n && grant.valid && passed_r);
 
-  c_local :
-  cover property (@(posedge i_clk) i_rst_n && grant.valid && grant.local_src && local_r);
+    c_local :
+    cover property (@(posedge i_clk) i_rst_n && grant.valid && grant.local_src && local_r);
+  end
+
+  if (COVERS[1]) begin : g_defer
+    c_defer_lower :
+    cover property (@(posedge i_clk) i_rst_n && grant.valid && after_debt_r && grant.tc < decide_tc_r);
+
+    c_defer_shaped :
+    cover property (@(posedge i_clk) i_rst_n && grant.valid && after_credit_r &&
+                    grant.tc == decide_tc_r);
+  end
 
 `ifdef FORMAL
   logic init_r = 1'b1;
