@@ -45,6 +45,7 @@ module zt_gcl_sel
   logic   [NUM_TC-1:0][   LEN_W-1:0] length;
   logic   [NUM_TC-1:0][  NEED_W-1:0] need;
   logic   [NUM_TC-1:0]               band_ok;
+  logic                              wire_busy;
   logic   [NUM_TC-1:0]               shaped_wait;
   logic   [NUM_TC-1:0]               deferred;
   logic   [NUM_TC-1:0]               ready;
@@ -52,15 +53,19 @@ module zt_gcl_sel
   logic   [NUM_TC-1:0]               in_flight;
   logic   [NUM_TC-1:0][CREDIT_W-1:0] credit_r;
 
-  // A shaped class with its own frame on the wire and another waiting holds
-  // back itself and every class below it until the last beat is charged. A
-  // lower class granted earlier would take the frame boundary at which the
-  // credit has to decide.
+  // While a frame is on the wire, a shaped class with a queue frame waiting
+  // that only its credit or its own frame keeps from a grant holds back every
+  // class below it until the last beat is charged. The request comes up to a
+  // frame ahead, and a lower class granted then would take the frame boundary
+  // at which the credit has to decide. Local frames do not wait.
+  assign wire_busy = |in_flight;
+
   always_comb begin
     for (int c = 0; c < NUM_TC; c++) begin
       is_local[c]    = (TC_W'(c) == i_ptp_tc) && i_local_head.valid;
       cand[c]        = is_local[c] ? i_local_head : i_qhead[c];
-      shaped_wait[c] = i_cfg.cbs_en[c] && !is_local[c] && cand[c].valid && i_gates[c] && in_flight[c];
+      shaped_wait[c] = i_cfg.cbs_en[c] && !is_local[c] && cand[c].valid && i_gates[c] && wire_busy &&
+                       (in_flight[c] || credit_r[c][CREDIT_W-1]);
     end
     for (int c = 0; c < NUM_TC; c++) begin
       deferred[c] = |(shaped_wait >> c);
@@ -78,7 +83,7 @@ module zt_gcl_sel
       end
       need[c] = ((NEED_W'(length[c]) + NEED_W'(PREAMBLE_LEN)) << 3) + NEED_W'(GB_START + GB_STALE);
       band_ok[c] = (i_open_left[c] >= need[c]);
-      ready[c]    = cand[c].valid && i_gates[c] && !i_busy && !deferred[c] &&
+      ready[c]    = cand[c].valid && i_gates[c] && !i_busy && (!deferred[c] || is_local[c]) &&
                     (!i_cfg.cbs_en[c] || !credit_r[c][CREDIT_W-1] || is_local[c]);
       eligible[c] = ready[c] && band_ok[c];
     end
@@ -305,10 +310,11 @@ module zt_gcl_sel
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     grant_nxt.valid |-> (eligible >> grant_nxt.tc) == NUM_TC'(1));
 
-  // No grant at or below a shaped class that waits for its own last beat
+  // No queue frame granted at or below a shaped class that waits for the
+  // frame boundary
   a_shaped_defer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    grant_nxt.valid |-> (shaped_wait >> grant_nxt.tc) == '0);
+    grant_nxt.valid && !grant_nxt.local_src |-> (shaped_wait >> grant_nxt.tc) == '0);
 
   // Start of a granted frame. The MAC takes the first beat after four cycles
   // of preamble, so the guard band's start lies three cycles before that take.
