@@ -100,39 +100,31 @@ module zt_gcl_sel_fv
   // A class is allowed when it has a head frame, its gate is open, the frame
   // ends 1,056 ns plus 8 ns a byte of preamble and frame before the gate
   // closes, and its shaper, if enabled, holds a credit at or above zero. The
-  // credit is read from the shaper and may take any value. A shaped class
-  // with a frame on the wire and a queue frame waiting behind it holds back
-  // itself and every class below it.
+  // credit is read from the shaper and may take any value. While a frame is
+  // on the wire, a shaped class with a queue frame next, its gate open and
+  // its guard band clear, which a negative credit or its own frame keeps from
+  // a grant, holds back every class below it. The local frame is not held.
+  logic [NUM_TC-1:0] local_head;
+  logic [NUM_TC-1:0] debt;
+  logic [NUM_TC-1:0] band_ok;
+  logic [NUM_TC-1:0] band_exact;
+  logic              wire_on;
   logic [NUM_TC-1:0] shaped_wait;
   logic [NUM_TC-1:0] allowed;
   logic [NUM_TC-1:0] band_short;
-  logic [NUM_TC-1:0] band_exact;
   logic [TC_W-1:0]   top;
   logic              any_allowed;
 
-  always_comb begin
-    for (int c = 0; c < NUM_TC; c++) begin
-      shaped_wait[c] = i_cfg.cbs_en[c] && flight[c] && i_gates[c] && i_qhead[c].valid &&
-                       !((TC_W'(c) == i_ptp_tc) && i_local_head.valid);
-    end
-  end
+  assign wire_on = |flight;
 
   always_comb begin
-    allowed    = '0;
-    band_short = '0;
-    band_exact = '0;
-    top        = '0;
     for (int c = 0; c < NUM_TC; c++) begin
-      logic        local_head;
       qhead_t      head;
       logic [31:0] bytes;
-      logic        credit_ok;
-      logic        behind;
       logic [31:0] need;
 
-      local_head = (TC_W'(c) == i_ptp_tc) && i_local_head.valid;
-      head       = local_head ? i_local_head : i_qhead[c];
-      behind     = (shaped_wait >> c) != '0;
+      local_head[c] = (TC_W'(c) == i_ptp_tc) && i_local_head.valid;
+      head          = local_head[c] ? i_local_head : i_qhead[c];
       if (head.len_known) begin
         bytes = 32'(head.len);
       end else if (i_cfg.max_sdu[c] != '0) begin
@@ -140,13 +132,25 @@ module zt_gcl_sel_fv
       end else begin
         bytes = 32'd2000;
       end
-      credit_ok  = !i_cfg.cbs_en[c] || local_head || !u_sel.credit_r[c][CREDIT_W-1];
-      need          = 32'd8 * (bytes + 32'd8) + 32'd1056;
-      allowed[c]    = head.valid && i_gates[c] && !i_busy && credit_ok && !behind &&
-                      32'(i_open_left[c]) >= need;
-      band_short[c] = head.valid && i_gates[c] && !i_busy && credit_ok && !behind &&
-                      32'(i_open_left[c]) < need;
-      band_exact[c] = 32'(i_open_left[c]) == need;
+      need           = 32'd8 * (bytes + 32'd8) + 32'd1056;
+      band_ok[c]     = 32'(i_open_left[c]) >= need;
+      band_exact[c]  = 32'(i_open_left[c]) == need;
+      debt[c]        = i_cfg.cbs_en[c] && u_sel.credit_r[c][CREDIT_W-1];
+      shaped_wait[c] = i_cfg.cbs_en[c] && !local_head[c] && i_qhead[c].valid && i_gates[c] && band_ok[c] &&
+                       wire_on && (flight[c] || debt[c]);
+    end
+  end
+
+  always_comb begin
+    allowed    = '0;
+    band_short = '0;
+    top        = '0;
+    for (int c = 0; c < NUM_TC; c++) begin
+      logic ready;
+      ready         = (local_head[c] || i_qhead[c].valid) && i_gates[c] && !i_busy &&
+                      (local_head[c] || (!debt[c] && (shaped_wait >> c) == '0));
+      allowed[c]    = ready && band_ok[c];
+      band_short[c] = ready && !band_ok[c];
       if (allowed[c]) begin
         top = TC_W'(c);
       end
@@ -200,7 +204,8 @@ module zt_gcl_sel_fv
   assert property (@(posedge i_clk) !i_rst_n || !grant.valid || asked_r);
 
   a_shaped_defer :
-  assert property (@(posedge i_clk) !i_rst_n || !grant.valid || (shaped_wait_r >> grant.tc) == '0);
+  assert property (@(posedge i_clk) !i_rst_n || !grant.valid || grant.local_src ||
+                   (shaped_wait_r >> grant.tc) == '0);
 
   // The shaper's frame tracking agrees with the one above
   a_wire :
@@ -227,7 +232,7 @@ module zt_gcl_sel_fv
 
   s_shaped_defer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    grant.valid |-> ($past(shaped_wait) >> grant.tc) == '0);
+    grant.valid && !grant.local_src |-> ($past(shaped_wait) >> grant.tc) == '0);
 `endif
 
   // ===========================================================================
@@ -236,29 +241,45 @@ module zt_gcl_sel_fv
 
   // The longest wait, a frame that fits its guard band exactly, a lower class
   // sent while a higher one waits for its next window, and the local frame.
-  // After the last beat of a deferring shaped class, with a lower class
-  // allowed, the grant goes to the lower class on a negative credit and to
-  // the shaped class otherwise.
-  logic            exact_r;
-  logic            passed_r;
-  logic            local_r;
-  logic            ended_r;
-  logic [TC_W-1:0] ended_tc_r;
-  logic            lower_ok;
-  logic            debt;
-  logic            after_debt_r;
-  logic            after_credit_r;
-  logic [TC_W-1:0] decide_tc_r;
+  // At the decision after the last beat of a frame that a shaped class waited
+  // for, with a lower class allowed, the grant goes to the lower class on a
+  // negative credit, and to the shaped class when its credit came back during
+  // another class's frame. And a local frame granted past a waiting class.
+  logic              exact_r;
+  logic              passed_r;
+  logic              local_r;
+  logic [TC_W-1:0]   wait_top;
+  logic [NUM_TC-1:0] debt_asked;
+  logic [NUM_TC-1:0] debt_asked_r;
+  logic              ended_r;
+  logic              ended_other_r;
+  logic [TC_W-1:0]   ended_tc_r;
+  logic              lower_ok;
+  logic              after_debt_r;
+  logic              after_credit_r;
+  logic [TC_W-1:0]   decide_tc_r;
 
-  assign lower_ok = (allowed & ((NUM_TC'(1) << ended_tc_r) - NUM_TC'(1))) != '0;
-  assign debt     = u_sel.credit_r[ended_tc_r][CREDIT_W-1];
+  always_comb begin
+    wait_top = '0;
+    for (int c = 0; c < NUM_TC; c++) begin
+      if (shaped_wait[c]) begin
+        wait_top = TC_W'(c);
+      end
+    end
+  end
+
+  // Shaped classes asked for in debt during the frame of another class
+  assign debt_asked = debt_asked_r | ({NUM_TC{i_sel_req}} & shaped_wait & debt & ~flight);
+  assign lower_ok   = (allowed & ((NUM_TC'(1) << ended_tc_r) - NUM_TC'(1))) != '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       exact_r        <= 1'b0;
       passed_r       <= 1'b0;
       local_r        <= 1'b0;
+      debt_asked_r   <= '0;
       ended_r        <= 1'b0;
+      ended_other_r  <= 1'b0;
       ended_tc_r     <= '0;
       after_debt_r   <= 1'b0;
       after_credit_r <= 1'b0;
@@ -267,11 +288,12 @@ module zt_gcl_sel_fv
       exact_r        <= any_allowed && band_exact[top];
       passed_r       <= any_allowed && (band_short >> top) > NUM_TC'(1);
       local_r        <= any_allowed && top == i_ptp_tc && i_local_head.valid;
-      ended_r        <= beat_on && i_tx_beat.eof && shaped_wait[beat_class] && i_sel_req;
-      ended_tc_r     <= beat_class;
-      after_debt_r   <= ended_r && i_sel_req && lower_ok && i_cfg.cbs_en[ended_tc_r] && debt;
-      after_credit_r <= ended_r && i_sel_req && lower_ok && i_cfg.cbs_en[ended_tc_r] && !debt &&
-                        allowed[ended_tc_r];
+      debt_asked_r   <= (beat_on && i_tx_beat.eof) ? '0 : debt_asked;
+      ended_r        <= beat_on && i_tx_beat.eof && shaped_wait != '0 && i_sel_req;
+      ended_other_r  <= debt_asked[wait_top] && beat_class != wait_top;
+      ended_tc_r     <= wait_top;
+      after_debt_r   <= ended_r && i_sel_req && lower_ok && debt[ended_tc_r];
+      after_credit_r <= ended_r && ended_other_r && i_sel_req && lower_ok && allowed[ended_tc_r];
       decide_tc_r    <= ended_tc_r;
     end
   end
@@ -291,12 +313,15 @@ module zt_gcl_sel_fv
   end
 
   if (COVERS[1]) begin : g_defer
-    c_defer_lower :
+    c_boundary_debt :
     cover property (@(posedge i_clk) i_rst_n && grant.valid && after_debt_r && grant.tc < decide_tc_r);
 
-    c_defer_shaped :
-    cover property (@(posedge i_clk) i_rst_n && grant.valid && after_credit_r &&
-                    grant.tc == decide_tc_r);
+    c_boundary_credit :
+    cover property (@(posedge i_clk) i_rst_n && grant.valid && after_credit_r && grant.tc == decide_tc_r);
+
+    c_local_past :
+    cover property (@(posedge i_clk) i_rst_n && grant.valid && grant.local_src &&
+                    (shaped_wait_r >> grant.tc) != '0);
   end
 
 `ifdef FORMAL

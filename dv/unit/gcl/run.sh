@@ -10,7 +10,7 @@ ROOT=$(cd "$(dirname "$0")/../../.." && pwd)
 OUT=${1:-$ROOT/build/unit/gcl}
 [ $# -gt 0 ] && shift
 SEEDS=${*:-1}
-TESTS=${GCL_TESTS:-"open basic short tiny past late ext tod tod_pending requests cbs cbs_short cbs_equal local reset held held_refused cycle_short"}
+TESTS=${GCL_TESTS:-"open basic short tiny past late ext tod tod_pending requests cbs cbs_short cbs_equal cbs_late local local_defer reset held held_refused cycle_short"}
 
 mkdir -p "$OUT"
 OUT=$(cd "$OUT" && pwd)

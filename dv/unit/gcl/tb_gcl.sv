@@ -54,11 +54,9 @@ module tb_gcl;
     .o_evt       (evt)
   );
 
-  // Probes of the present gate states and of the busy flag
+  // Probes of the present gate states, the busy flag and the credits
   logic [NUM_PORTS-1:0][NUM_TC-1:0]       dut_gates;
   logic [NUM_PORTS-1:0]                   dut_busy;
-  logic [NUM_PORTS-1:0][NUM_TC-1:0]       dut_debt;
-  logic [NUM_PORTS-1:0][NUM_TC-1:0]       shaped;
   logic [NUM_PORTS-1:0][NUM_TC-1:0][31:0] dut_credit;
   logic [NUM_PORTS-1:0][NUM_TC-1:0][15:0] dut_open;
   logic [NUM_PORTS-1:0][NUM_TC-1:0][15:0] open_prev;
@@ -68,11 +66,12 @@ module tb_gcl;
     assign dut_busy[p]  = u_dut.g_port[p].busy;
     assign dut_open[p]  = u_dut.g_port[p].open_left;
     for (genvar c = 0; c < NUM_TC; c++) begin : g_class
-      assign shaped[p][c]   = u_dut.g_port[p].u_sel.i_cfg.cbs_en[c];
-      assign dut_debt[p][c]   = shaped[p][c] && u_dut.g_port[p].u_sel.credit_r[c][31];
       assign dut_credit[p][c] = u_dut.g_port[p].u_sel.credit_r[c];
     end
   end
+
+  // Shaped classes as written to CBS_EN
+  logic [NUM_PORTS-1:0][NUM_TC-1:0] shaped = '0;
 
   // ===========================================================================
   // Time of day, linear ns
@@ -345,6 +344,7 @@ module tb_gcl;
   int     holds             [NUM_PORTS];
   int     overruns          [NUM_PORTS];
   bit     traffic_on = 1'b0;
+  int     ask_lead = 20;
 
   function automatic frame_t new_frame(int p, int c);
     frame_t f;
@@ -363,7 +363,9 @@ module tb_gcl;
   logic   [NUM_PORTS-1:0]             take_prev;
   logic   [NUM_PORTS-1:0]             busy_prev;
   logic   [NUM_PORTS-1:0][NUM_TC-1:0] debt_prev;
+  logic   [NUM_PORTS-1:0][NUM_TC-1:0] debt_now;
   logic   [NUM_PORTS-1:0][NUM_TC-1:0] flight_prev;
+  logic   [NUM_PORTS-1:0]             wire_prev;
   logic   [NUM_PORTS-1:0]             grant_prev;
   logic   [NUM_PORTS-1:0]             grant_prev2;
   logic   [NUM_PORTS-1:0][NUM_TC-1:0] max_sdu_set;
@@ -373,6 +375,7 @@ module tb_gcl;
   bit                                 check_prio = 1'b1;
   bit                                 check_gates = 1'b1;
   int                                 busy_len           [NUM_PORTS];
+  int                                 local_past_wait    [NUM_PORTS];
 
   function automatic int need_of(int p, int c, qhead_t h);
     int len;
@@ -380,56 +383,84 @@ module tb_gcl;
     return 8 * (len + 8) + int'(GB_FIXED);
   endfunction
 
-  // Expected grant from the decision cycle. A shaped class with a beat of its
-  // own on the wire and a queue frame waiting holds back itself and every
-  // class below it.
+  // Expected grant from the decision cycle. While a frame is on the wire, a
+  // shaped class with a queue frame next, its gate open and its guard band
+  // clear, which a negative credit or its own frame keeps from a grant, holds
+  // back every class below it. The local frame is not held back.
   function automatic void check_grant(int p);
-    int top;
-    int defer;
-    bit band;
-    int need;
-    longint left;
+    bit       is_local[NUM_TC];
+    bit       band    [NUM_TC];
+    bit [7:0] gates;
+    int       top;
+    int       defer;
+    qhead_t   h;
     top   = -1;
     defer = -1;
+    gates = gate_at(p, tod_prev);
     for (int c = 0; c < NUM_TC; c++) begin
-      if (flight_prev[p][c] && head_prev[p][c].valid && gate_at(p, tod_prev) [c] &&
-          !(local_prev[p].valid && port_cfg[p].ptp_tc == TC_W'(c)))
+      is_local[c] = local_prev[p].valid && port_cfg[p].ptp_tc == TC_W'(c);
+      h           = is_local[c] ? local_prev[p] : head_prev[p][c];
+      band[c]     = 1'b0;
+      if (h.valid && gates[c] && !busy_prev[p])
+        band[c] = open_left(p, c, tod_prev, tod_prev2) >= need_of(p, c, h);
+      if (shaped[p][c] && !is_local[c] && band[c] && wire_prev[p] &&
+          (flight_prev[p][c] || debt_prev[p][c]))
         defer = c;
     end
-    for (int c = defer + 1; c < NUM_TC; c++) begin
-      qhead_t h;
-      h = (local_prev[p].valid && port_cfg[p].ptp_tc == TC_W'(c)) ? local_prev[p] : head_prev[p][c];
-      if (!h.valid || busy_prev[p] || !gate_at(p, tod_prev) [c]) continue;
-      if (debt_prev[p][c] && !(local_prev[p].valid && port_cfg[p].ptp_tc == TC_W'(c))) continue;
-      need = need_of(p, c, h);
-      left = open_left(p, c, tod_prev, tod_prev2);
-      band = (left >= need);
-      if (band) top = c;
-      else if (exact && left >= need + 32) fail($sformatf("port %0d class %0d held", p, c));
+    for (int c = 0; c < NUM_TC; c++) begin
+      if (!band[c]) continue;
+      if (c <= defer && !is_local[c]) continue;
+      if (debt_prev[p][c] && !is_local[c]) continue;
+      top = c;
     end
+
     if (grant[p].valid) begin
       if (!take_prev[p])
-        fail($sformatf("port %0d grant without request sel %b gp %b", p, sel_req[p], grant_prev[p]
-             ));
+        fail($sformatf("port %0d grant without request", p));
       else if (top < 0)
         fail($sformatf("port %0d grant of class %0d with none ready", p, grant[p].tc));
       else if (int'(grant[p].tc) > top || (exact && int'(grant[p].tc) != top))
         fail($sformatf("port %0d granted class %0d, model %0d", p, grant[p].tc, top));
+      else if (grant[p].local_src != is_local[grant[p].tc])
+        fail($sformatf("port %0d class %0d grant source %0d", p, grant[p].tc, grant[p].local_src));
+      if (grant[p].local_src && defer >= int'(grant[p].tc)) local_past_wait[p]++;
     end else if (take_prev[p] && top >= 0 && exact && check_prio) begin
-      fail($sformatf(
-           "port %0d no grant, model class %0d left %0d rtl left %0d gates %02h",
-           p,
-           top,
-           open_left(
-               p, top, tod_prev, tod_prev2
-           ),
-           open_prev[p][top],
-           gate_at(
-               p, tod_prev
-           )
-           ));
-      $display("dbg count %0d slots %p pop_r %b swap_at %0d", u_dut.g_port[0].u_sched.count_r,
-               u_dut.g_port[0].u_sched.slot_r, u_dut.g_port[0].u_sched.u_open.pop_r, swap_at[0]);
+      fail($sformatf("port %0d no grant, model class %0d left %0d rtl left %0d gates %02h", p, top,
+                     open_left(p, top, tod_prev, tod_prev2), open_prev[p][top], gate_at(p, tod_prev)));
+    end
+  endfunction
+
+  // Gaps from the last beat of a frame to the first beat of the next, apart
+  // for frames decided after that last beat although asked for during it
+  bit     asked_on_wire[NUM_PORTS];
+  bit     next_late    [NUM_PORTS];
+  bit     sent_any     [NUM_PORTS];
+  int     gap_count    [NUM_PORTS] [2];
+  longint gap_min      [NUM_PORTS] [2];
+  longint gap_max      [NUM_PORTS] [2];
+  longint gap_sum      [NUM_PORTS] [2];
+
+  function automatic void count_gap(int p, bit late, longint gap);
+    if (gap_count[p][late] == 0 || gap < gap_min[p][late]) gap_min[p][late] = gap;
+    if (gap_count[p][late] == 0 || gap > gap_max[p][late]) gap_max[p][late] = gap;
+    gap_count[p][late]++;
+    gap_sum[p][late] += gap;
+  endfunction
+
+  function automatic void clear_gaps(int p);
+    for (int k = 0; k < 2; k++) begin
+      gap_count[p][k] = 0;
+      gap_sum[p][k]   = 0;
+    end
+  endfunction
+
+  function automatic void show_gaps(int p);
+    string name[2] = '{"ahead", "after last beat"};
+    for (int k = 0; k < 2; k++) begin
+      if (gap_count[p][k] == 0) $display("tb_gcl: MEASURE gap, decided %s: no frames", name[k]);
+      else
+        $display("tb_gcl: MEASURE gap, decided %s: %0d frames, %0d to %0d cycles, mean %0.2f", name[k],
+                 gap_count[p][k], gap_min[p][k], gap_max[p][k], real'(gap_sum[p][k]) / gap_count[p][k]);
     end
   endfunction
 
@@ -448,10 +479,12 @@ module tb_gcl;
 
         // The lane ends a frame at queueMaxSDU, as zt_corr does (TX_TRUNC)
         if (grant[p].max_sdu != '0 && f.len > int'(grant[p].max_sdu)) f.len = int'(grant[p].max_sdu);
-        lane_next[p]   = 1'b1;
-        next_exempt[p] = 1'b0;
-        next_frame[p]  = f;
-        next_start[p]  = cycle_no + $urandom_range(4, 12);
+        lane_next[p]     = 1'b1;
+        next_exempt[p]   = 1'b0;
+        next_frame[p]    = f;
+        next_start[p]    = cycle_no + $urandom_range(4, 12);
+        next_late[p]     = asked_on_wire[p] && !tx_beat[p].valid;
+        asked_on_wire[p] = 1'b0;
       end
 
       // Beats, taken by the MAC at once. A frame starts ten cycles or more
@@ -465,6 +498,8 @@ module tb_gcl;
         send_frame[p]  = next_frame[p];
         beats_left[p]  = (next_frame[p].len + 1) / 2;
         tx_beat[p].sof = 1'b1;
+        if (sent_any[p]) count_gap(p, next_late[p], cycle_no - last_end[p]);
+        sent_any[p] = 1'b1;
       end
       if (lane_send[p]) begin
         tx_beat[p].valid = 1'b1;
@@ -484,7 +519,8 @@ module tb_gcl;
 
       // Request a frame once the one ahead is nearly out
       sel_req[p] = traffic_on && !lane_next[p] && !grant[p].valid &&
-                   (!lane_send[p] || beats_left[p] <= 20);
+                   (!lane_send[p] || beats_left[p] <= ask_lead);
+      if (sel_req[p] && tx_beat[p].valid) asked_on_wire[p] = 1'b1;
 
       // Queue heads
       for (int c = 0; c < NUM_TC; c++) begin
@@ -556,6 +592,42 @@ module tb_gcl;
     end
   endfunction
 
+  // Boundaries that a shaped class must win. A request during a frame of a
+  // lower class finds the watched class waiting on a negative credit. When
+  // the credit is back at zero or above once the last beat is charged, the
+  // next frame must be the watched class's.
+  int watch_tc = -1;
+  bit watch_armed = 1'b0;
+  bit watch_due = 1'b0;
+  int boundary_won = 0;
+  int boundary_lost = 0;
+  int boundary_debt = 0;
+
+  function automatic void watch_boundary(int p);
+    bit take;
+    int w;
+    if (p != 0 || watch_tc < 0) return;
+    w    = watch_tc;
+    take = sel_req[0] && !grant[0].valid && !grant_prev[0];
+    if (watch_due && tx_beat[0].valid && tx_beat[0].sof) begin
+      watch_due = 1'b0;
+      if (beat_tc[0] == w) begin
+        boundary_won++;
+      end else begin
+        boundary_lost++;
+        fail($sformatf("class %0d took the boundary from class %0d", beat_tc[0], w));
+      end
+    end
+    if (watch_armed && !tx_beat[0].valid) begin
+      watch_armed = 1'b0;
+      if (credit_m[0][w] >= 0 && qhead[0][w].valid && gate_at(0, tod) [w]) watch_due = 1'b1;
+      else boundary_debt++;
+    end
+    if (take && tx_beat[0].valid && beat_tc[0] < w && qhead[0][w].valid && gate_at(0, tod) [w] &&
+        credit_m[0][w] < 0)
+      watch_armed = 1'b1;
+  endfunction
+
   // ===========================================================================
   // Cycle loop
   // ===========================================================================
@@ -592,7 +664,10 @@ module tb_gcl;
         if (tx_beat[p].valid && tx_ready[p] && !beat_exempt[p] && !gate_at(p, tod) [beat_tc[p]])
           fail($sformatf("port %0d class %0d beat outside its window", p, beat_tc[p]));
 
+        // The model credits before this step are the ones the edge decides on
         check_grant(p);
+        watch_boundary(p);
+        for (int c = 0; c < NUM_TC; c++) debt_now[p][c] = shaped[p][c] && credit_m[p][c] < 0;
         shaper_step(p);
 
         // Swap in the model once no check looks before it
@@ -616,9 +691,10 @@ module tb_gcl;
       for (int p = 0; p < NUM_PORTS; p++) begin
         take_prev[p]  = sel_req[p] && !grant[p].valid && !grant_prev[p];
         busy_prev[p]  = dut_busy[p];
-        debt_prev[p]  = dut_debt[p];
+        debt_prev[p]  = debt_now[p];
+        wire_prev[p]  = tx_beat[p].valid && tx_ready[p];
         for (int c = 0; c < NUM_TC; c++) begin
-          flight_prev[p][c] = shaped[p][c] && tx_beat[p].valid && tx_ready[p] && beat_tc[p] == c;
+          flight_prev[p][c] = wire_prev[p] && beat_tc[p] == c;
         end
         open_prev[p]  = dut_open[p];
         grant_prev[p] = grant[p].valid;
@@ -708,6 +784,11 @@ module tb_gcl;
   task automatic set_slope(int p, int c, int slope);
     wr(p, R_SLOPE + 12'(4 * c), 32'(slope));
     slope_set[p][c] = slope;
+  endtask
+
+  task automatic set_cbs(int p, bit [7:0] classes);
+    wr(p, R_CBS_EN, 32'(classes));
+    shaped[p] = classes;
   endtask
 
   task automatic run_ns(longint ns);
@@ -959,7 +1040,7 @@ module tb_gcl;
     logic   [31:0] held;
     bit            held_set;
     set_slope(0, 6, 16_384);
-    wr(0, R_CBS_EN, 32'h40);
+    set_cbs(0, 8'h40);
     start_traffic(0, 8'h44);
     run_ns(1_000_000);
     total = wire_ns[0][6] + wire_ns[0][2];
@@ -997,10 +1078,11 @@ module tb_gcl;
     longint w0;
     longint low0;
     real    share;
+    real    low_share;
     real    target;
     real    tolerance;
     set_slope(0, c, slope);
-    wr(0, R_CBS_EN, 32'(1 << c));
+    set_cbs(0, 8'(1 << c));
     start_traffic(0, 8'(3 << (c - 1)));
     fill_len[0][c]   = own_min;
     fill_max[0][c]   = own_max;
@@ -1011,12 +1093,16 @@ module tb_gcl;
     t0   = tod;
     w0   = wire_beat_ns[0][c];
     low0 = wire_beat_ns[0][c-1];
+    clear_gaps(0);
     run_ns(span);
     share     = real'(wire_beat_ns[0][c] - w0) / real'(tod - t0);
+    low_share = real'(wire_beat_ns[0][c-1] - low0) / real'(tod - t0);
     target    = real'(slope) / 65_536.0;
     tolerance = 8.0 * real'(own_max + 20 + low_max + 20) / real'(tod - t0);
     $display("tb_gcl: MEASURE class %0d share %0.4f target %0.4f tolerance %0.4f, class %0d share %0.4f",
-             c, share, target, tolerance, c - 1, real'(wire_beat_ns[0][c-1] - low0) / real'(tod - t0));
+             c, share, target, tolerance, c - 1, low_share);
+    $display("tb_gcl: MEASURE wire use %0.4f", share + low_share);
+    show_gaps(0);
     if (share < target - tolerance || share > target + tolerance)
       fail($sformatf("class %0d share %0.4f, target %0.4f within %0.4f", c, share, target, tolerance));
     if (sent[0][c-1] == 0) fail("lower class sent nothing");
@@ -1031,6 +1117,58 @@ module tb_gcl;
   // Frames of 64 to 300 bytes in both classes
   task automatic test_cbs_equal();
     cbs_backlog(3, 34_334, 64, 300, 64, 300, 1_000_000);
+  endtask
+
+  // Frames of 1,000 to 1,518 bytes in class 2 below 64-byte frames of a
+  // shaped class 3, whose credit often comes back to zero in the last beats of
+  // a class 2 frame. The lane asks 48 beats ahead, which still starts the
+  // next frame within the guard band's 1,024 ns of its grant. Class 3 must win
+  // every boundary at which its credit has come back.
+  task automatic test_cbs_late();
+    set_slope(0, 3, 3_460);
+    set_cbs(0, 8'h08);
+    watch_tc = 3;
+    ask_lead = 48;
+    start_traffic(0, 8'h0C);
+    fill_len[0][3] = 64;
+    fill_len[0][2] = 1000;
+    fill_max[0][2] = 1518;
+    clear_gaps(0);
+    run_ns(3_000_000);
+    $display("tb_gcl: MEASURE boundaries after a late credit: %0d won, %0d lost, %0d still in debt",
+             boundary_won, boundary_lost, boundary_debt);
+    show_gaps(0);
+    if (boundary_won < 5 || boundary_debt < 5)
+      fail($sformatf("%0d boundaries won and %0d in debt, 5 of each needed", boundary_won, boundary_debt));
+  endtask
+
+  // Local frames of class 2 below a shaped class 3, both classes backlogged.
+  // While class 3 holds back the classes below it, the local frame must still
+  // be granted.
+  task automatic test_local_defer();
+    frame_t f;
+    port_cfg[0].ptp_tc = 3'd2;
+    f.len              = 68;
+    f.known            = 1'b1;
+    f.local_src        = 1'b1;
+    f.tc               = 2;
+    set_slope(0, 3, 26_214);
+    set_cbs(0, 8'h08);
+    start_traffic(0, 8'h0C);
+    fill_len[0][3] = 200;
+    fill_max[0][3] = 600;
+    fill_len[0][2] = 64;
+    fill_max[0][2] = 1518;
+    repeat (40) begin
+      run_ns($urandom_range(2_000, 8_000));
+      local_q[0].push_back(f);
+    end
+    run_ns(2 * 8 * (1_522 + 20) + 2_000);
+    $display("tb_gcl: MEASURE local frames granted past a waiting shaped class: %0d of 40",
+             local_past_wait[0]);
+    if (local_q[0].size() != 0) fail("local frames left");
+    if (local_past_wait[0] < 10)
+      fail($sformatf("only %0d local frames granted past a waiting class", local_past_wait[0]));
   endtask
 
   // A local frame and a queue frame of the PTP class in one cycle
@@ -1216,6 +1354,10 @@ module tb_gcl;
       last_end[p]        = 0;
       holds[p]           = 0;
       overruns[p]        = 0;
+      local_past_wait[p] = 0;
+      asked_on_wire[p]   = 1'b0;
+      sent_any[p]        = 1'b0;
+      clear_gaps(p);
       for (int c = 0; c < NUM_TC; c++) begin
         fill_on[p][c]      = 1'b0;
         fill_len[p][c]     = 0;
@@ -1250,6 +1392,8 @@ module tb_gcl;
       "cbs":          test_cbs();
       "cbs_short":    test_cbs_short();
       "cbs_equal":    test_cbs_equal();
+      "cbs_late":     test_cbs_late();
+      "local_defer":  test_local_defer();
       "local":        test_local();
       "reset":        test_reset();
       "held":         test_held();
