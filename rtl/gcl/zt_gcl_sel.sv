@@ -62,10 +62,19 @@ module zt_gcl_sel
 
   always_comb begin
     for (int c = 0; c < NUM_TC; c++) begin
-      is_local[c]    = (TC_W'(c) == i_ptp_tc) && i_local_head.valid;
-      cand[c]        = is_local[c] ? i_local_head : i_qhead[c];
-      shaped_wait[c] = i_cfg.cbs_en[c] && !is_local[c] && cand[c].valid && i_gates[c] && wire_busy &&
-                       (in_flight[c] || credit_r[c][CREDIT_W-1]);
+      is_local[c] = (TC_W'(c) == i_ptp_tc) && i_local_head.valid;
+      cand[c]     = is_local[c] ? i_local_head : i_qhead[c];
+      if (cand[c].len_known) begin
+        length[c] = cand[c].len;
+      end else if (i_cfg.max_sdu[c] != '0) begin
+        length[c] = i_cfg.max_sdu[c];
+      end else begin
+        length[c] = LEN_W'(MAX_FRAME);
+      end
+      need[c]        = ((NEED_W'(length[c]) + NEED_W'(PREAMBLE_LEN)) << 3) + NEED_W'(GB_START + GB_STALE);
+      band_ok[c]     = (i_open_left[c] >= need[c]);
+      shaped_wait[c] = i_cfg.cbs_en[c] && !is_local[c] && cand[c].valid && i_gates[c] && band_ok[c] &&
+                       wire_busy && (in_flight[c] || credit_r[c][CREDIT_W-1]);
     end
     for (int c = 0; c < NUM_TC; c++) begin
       deferred[c] = |(shaped_wait >> c);
@@ -74,15 +83,6 @@ module zt_gcl_sel
 
   always_comb begin
     for (int c = 0; c < NUM_TC; c++) begin
-      if (cand[c].len_known) begin
-        length[c] = cand[c].len;
-      end else if (i_cfg.max_sdu[c] != '0) begin
-        length[c] = i_cfg.max_sdu[c];
-      end else begin
-        length[c] = LEN_W'(MAX_FRAME);
-      end
-      need[c] = ((NEED_W'(length[c]) + NEED_W'(PREAMBLE_LEN)) << 3) + NEED_W'(GB_START + GB_STALE);
-      band_ok[c] = (i_open_left[c] >= need[c]);
       ready[c]    = cand[c].valid && i_gates[c] && !i_busy && (!deferred[c] || is_local[c]) &&
                     (!i_cfg.cbs_en[c] || !credit_r[c][CREDIT_W-1] || is_local[c]);
       eligible[c] = ready[c] && band_ok[c];
