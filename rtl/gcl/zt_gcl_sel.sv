@@ -45,10 +45,20 @@ module zt_gcl_sel
   logic   [NUM_TC-1:0][   LEN_W-1:0] length;
   logic   [NUM_TC-1:0][  NEED_W-1:0] need;
   logic   [NUM_TC-1:0]               band_ok;
+  logic                              wire_busy;
+  logic   [NUM_TC-1:0]               shaped_wait;
+  logic   [NUM_TC-1:0]               deferred;
   logic   [NUM_TC-1:0]               ready;
   logic   [NUM_TC-1:0]               eligible;
   logic   [NUM_TC-1:0]               in_flight;
   logic   [NUM_TC-1:0][CREDIT_W-1:0] credit_r;
+
+  // While a frame is on the wire, a shaped class with a queue frame waiting
+  // that only its credit or its own frame keeps from a grant holds back every
+  // class below it until the last beat is charged. The request comes up to a
+  // frame ahead, and a lower class granted then would take the frame boundary
+  // at which the credit has to decide. Local frames do not wait.
+  assign wire_busy = |in_flight;
 
   always_comb begin
     for (int c = 0; c < NUM_TC; c++) begin
@@ -61,11 +71,20 @@ module zt_gcl_sel
       end else begin
         length[c] = LEN_W'(MAX_FRAME);
       end
-      need[c] = ((NEED_W'(length[c]) + NEED_W'(PREAMBLE_LEN)) << 3) + NEED_W'(GB_START + GB_STALE);
-      band_ok[c] = (i_open_left[c] >= need[c]);
-      ready[c]    = cand[c].valid && i_gates[c] && !i_busy &&
-                    (!i_cfg.cbs_en[c] || (!credit_r[c][CREDIT_W-1] && !in_flight[c]) ||
-                     is_local[c]);
+      need[c]        = ((NEED_W'(length[c]) + NEED_W'(PREAMBLE_LEN)) << 3) + NEED_W'(GB_START + GB_STALE);
+      band_ok[c]     = (i_open_left[c] >= need[c]);
+      shaped_wait[c] = i_cfg.cbs_en[c] && !is_local[c] && cand[c].valid && i_gates[c] && band_ok[c] &&
+                       wire_busy && (in_flight[c] || credit_r[c][CREDIT_W-1]);
+    end
+    for (int c = 0; c < NUM_TC; c++) begin
+      deferred[c] = |(shaped_wait >> c);
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_TC; c++) begin
+      ready[c]    = cand[c].valid && i_gates[c] && !i_busy && (!deferred[c] || is_local[c]) &&
+                    (!i_cfg.cbs_en[c] || !credit_r[c][CREDIT_W-1] || is_local[c]);
       eligible[c] = ready[c] && band_ok[c];
     end
   end
@@ -107,7 +126,8 @@ module zt_gcl_sel
     end
   end
 
-  // Guard-band holds, one per head frame
+  // Guard-band holds, one per head frame. A deferred class is not ready and
+  // counts no hold until its turn comes.
   always_comb begin
     counted_nxt       = counted_r;
     counted_local_nxt = counted_local_r;
@@ -169,9 +189,7 @@ module zt_gcl_sel
   assign beat_tc    = i_tx_beat.sof ? next_tc_r : send_tc_r;
   assign overrun    = beat_frame && !i_gates[beat_tc] && (i_tx_beat.sof || !overrun_r);
 
-  // A shaped class waits for the last beat of its own frame before its next
-  // grant. The request comes up to a frame ahead, and the bytes still to be
-  // charged would otherwise let the next frame start on negative credit.
+  // Class on the wire, up to and including the last beat
   always_comb begin
     for (int c = 0; c < NUM_TC; c++) begin
       in_flight[c] = (sending_r && send_tc_r == TC_W'(c)) ||
@@ -291,6 +309,12 @@ module zt_gcl_sel
   // No eligible class above the granted one
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     grant_nxt.valid |-> (eligible >> grant_nxt.tc) == NUM_TC'(1));
+
+  // No queue frame granted at or below a shaped class that waits for the
+  // frame boundary
+  a_shaped_defer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    grant_nxt.valid && !grant_nxt.local_src |-> (shaped_wait >> grant_nxt.tc) == '0);
 
   // Start of a granted frame. The MAC takes the first beat after four cycles
   // of preamble, so the guard band's start lies three cycles before that take.
