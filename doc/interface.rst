@@ -898,12 +898,15 @@ added to correctionField, in units of 2^-16 ns, is
     (RC_egress - RC_ingress) + (RR_ACC_egress - RR_ACC_ingress) + LD
 
 where LD is the ingress port's LINK_DELAY for a Sync in peer-to-peer mode and 0
-otherwise. RC_ingress and RC_egress are the stamps of section 5.2, and
-RR_ACC_ingress and RR_ACC_egress are taken at the same instants, so RX_PHY_LAT
-and TX_PHY_LAT are scaled by RR with the rest of the residence. While RR_EPS is
-constant this is the residence time times RR = 1 + RR_EPS × 2^-41. A change of
-RR_EPS or of the addend during residence is applied only to the time after the
-change. A residence of up to 3 s, across seconds rollovers, is corrected
+otherwise. RC_ingress and RC_egress are the stamps of section 5.2. RR_ACC_ingress
+is RR_ACC when the SFD reaches the MAC less RX_PHY_LAT × RR_EPS × 2^-41, and
+RR_ACC_egress is RR_ACC when the SFD leaves the MAC plus TX_PHY_LAT × RR_EPS ×
+2^-41. RX_PHY_LAT is scaled by the RR_EPS in force when the SFD is received,
+and that term is fixed with the frame's other ingress stamps. TX_PHY_LAT is
+scaled by the RR_EPS in force when the MAC commits to the frame. While RR_EPS is
+constant the value is the residence time times RR = 1 + RR_EPS × 2^-41. A
+change of RR_EPS or of the addend during residence is applied only to the time
+after the change. A residence of up to 3 s, across seconds rollovers, is corrected
 exactly.
 
 The egress lane computes RC_egress when the MAC commits to the frame, from the
@@ -1502,11 +1505,17 @@ that the MAC takes. The queue head can be empty between the grant and the first
 beat, and the credit earned while waiting must survive that gap. A grant that
 ``zt_corr`` skips ends at the next ``sel_req``.
 
-A ``sel_req`` can come while the frame ahead is still being sent. A shaped
-class is therefore not granted in any cycle in which the MAC is still taking
-beats of its own frame, up to and including the last one. Its credit then
-includes every byte sent so far and cannot fall below zero before the next frame
-starts. The local frame is not shaped and does not wait.
+A ``sel_req`` can come while the frame ahead is still being sent. While the
+MAC is still taking beats of a frame of a shaped class, up to and including the
+last one, and that class's gate is open and it has another frame waiting,
+neither that class nor any class below it is granted. The choice among them is
+made once the last beat has been taken, with the credit the class then has, as
+at a frame boundary of IEEE 802.1Q, section 8.6.8. The credit then includes
+every byte sent so far, so no shaped frame starts on a negative credit, and a
+lower class is chosen at that boundary only if the shaped class's credit is
+negative or its gate or guard band does not allow its frame. Classes above the
+shaped class are granted as before. The local frame is not
+shaped and does not wait.
 
 While the gate is closed the credit is held. A shaped class that always has
 frames waiting gets IDLE_SLOPE / 65,536 of the wire time over any interval in

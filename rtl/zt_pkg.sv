@@ -67,6 +67,24 @@ package zt_pkg;
   localparam int CORE_NS        = 16;
   localparam int LANE_NS        = 8;
 
+  // PHY latency terms: a latency in ns times RR_EPS in units of 2^-41, in
+  // RR_ACC units of 2^-16 ns. Dropping the low product bits rounds toward
+  // minus infinity, as RR_ACC does.
+  localparam int PHY_LAT_W      = 16;
+  localparam int EPS_FRAC_W     = 41;
+  localparam int PHY_SHIFT      = EPS_FRAC_W - SUB_W;
+  localparam int PHY_PROD_W     = PHY_LAT_W + 1 + EPS_W;
+  localparam int PHY_TERM_W     = PHY_PROD_W - PHY_SHIFT;
+
+  typedef logic signed [PHY_TERM_W-1:0] phy_term_t;
+
+  function automatic phy_term_t phy_term(input logic [PHY_LAT_W-1:0] lat,
+                                         input logic [EPS_W-1:0]     eps);
+    logic signed [PHY_PROD_W-1:0] product;
+    product = PHY_PROD_W'(signed'({1'b0, lat})) * PHY_PROD_W'(signed'(eps));
+    return phy_term_t'(product >>> PHY_SHIFT);
+  endfunction
+
   // Time of day and residence counter, as held in zt_tod
   typedef struct packed {
     logic [SEC_W-1:0]  sec;
@@ -124,7 +142,9 @@ package zt_pkg;
     ferr_e       err;
   } rx_beat_t;
 
-  // Ingress stamps referred to the medium at the SFD
+  // Ingress stamps referred to the medium at the SFD. rr_acc is RR_ACC when
+  // the SFD reached the MAC less RX_PHY_LAT times the RR_EPS then in force,
+  // which is RR_ACC at the medium (interface section 5.3).
   typedef struct packed {
     logic                valid;
     stamp_t              rc;

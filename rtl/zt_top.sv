@@ -197,6 +197,7 @@ module zt_top
       .i_cfg        (port_cfg[p]),
       .i_core_ready (core_ready),
       .i_timebus    (timebus),
+      .i_rr_eps     (rr_eps),
       .o_rx_beat    (rx_beat[p]),
       .o_rx_stamp   (rx_stamp[p]),
       .i_tx_beat    (tx_beat[p]),

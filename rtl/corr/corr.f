@@ -1,6 +1,5 @@
 rtl/corr/zt_corr_pkg.sv
 rtl/corr/zt_corr_crc.sv
-rtl/corr/zt_corr_phy.sv
 rtl/corr/zt_corr_calc.sv
 rtl/corr/zt_corr_field.sv
 rtl/corr/zt_corr_evt.sv

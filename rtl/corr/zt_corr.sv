@@ -72,22 +72,6 @@ module zt_corr
   end
 
   // ===========================================================================
-  // PHY latency terms
-  // ===========================================================================
-
-  phy_term_t [NUM_PORTS-1:0] rx_term;
-  phy_term_t [NUM_PORTS-1:0] tx_term;
-
-  zt_corr_phy u_phy (
-    .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
-    .i_port_cfg (i_port_cfg),
-    .i_eps      (i_rr_eps),
-    .o_rx_term  (rx_term),
-    .o_tx_term  (tx_term)
-  );
-
-  // ===========================================================================
   // Lanes
   // ===========================================================================
 
@@ -106,8 +90,7 @@ module zt_corr
       .i_rr_step     (rr_step_r),
       .i_port_cfg    (i_port_cfg),
       .i_gm_port     (i_tc_cfg.gm_port),
-      .i_rx_term     (rx_term),
-      .i_tx_term     (tx_term[p]),
+      .i_rr_eps      (i_rr_eps),
       .i_grant       (i_grant[p]),
       .o_sel_req     (o_sel_req[p]),
       .i_eg_word     (i_eg_word[p]),

@@ -19,7 +19,7 @@ module zt_corr_calc
   /* verilator lint_on UNUSEDSIGNAL */
   input  logic signed [RR_STEP_W-1:0] i_rr_step,
   input  logic [15:0]                 i_tx_phy_lat,
-  input  phy_term_t                   i_tx_term,
+  input  logic [EPS_W-1:0]            i_rr_eps,
 
   // Ingress side of the frame, stable from the third cycle after start
   input  logic [1:0]                  i_rc_sec,
@@ -27,7 +27,6 @@ module zt_corr_calc
   input  logic [SUB_W-1:0]            i_rc_sub,
   input  logic [RR_ACC_W-1:0]         i_rr_acc,
   input  logic [31:0]                 i_link_delay,
-  input  phy_term_t                   i_rx_term,
 
   output logic                        o_egress_valid,
   output logic [1:0]                  o_egress_sec,
@@ -42,8 +41,6 @@ module zt_corr_calc
   // ===========================================================================
 
   localparam int NF_W = NS_W + FRAC_W;
-  localparam int LINK_W = $bits(i_link_delay);
-  localparam int LINK_SUM_W = LINK_W + 2;
   localparam int NS_SUB_W = NS_W + SUB_W;
   localparam logic [63:0] SEC_NF = 64'd4_294_967_296_000_000_000;
   localparam logic [47:0] SEC_SUB = 48'd65_536_000_000_000;
@@ -60,8 +57,10 @@ module zt_corr_calc
   // ===========================================================================
 
   // Every stage below is one add, or two adds side by side, with any select
-  // on registered inputs. The total is valid 7 cycles after the commit and the
-  // new correctionField 8 cycles after it. The MAC pulls the start beat 3
+  // on registered inputs. The exceptions are the transmit term's product in
+  // stage 2 and the three-input RR_ACC sum in stage 3, both from registers.
+  // The total is valid 7 cycles after the commit and the new correctionField
+  // 8 cycles after it. The MAC pulls the start beat 3
   // cycles after the commit and one beat per cycle after that, so frame byte
   // 22 (the first correctionField byte of an untagged L2 frame) is pulled 14
   // cycles after the commit and must be formed some cycles earlier. The lane
@@ -77,6 +76,7 @@ module zt_corr_calc
   logic [2:0]                  s1_cycles_r;
   logic                        s1_sfd_hi_r;
   logic [15:0]                 s1_phy_r;
+  logic [EPS_W-1:0]            s1_eps_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -86,18 +86,19 @@ module zt_corr_calc
     end
   end
 
-  // RR_ACC is taken at the pins, and each PHY term moves it to its stamp.
-  // The transmit term is added here, the receive term with the link delay.
+  // The ingress RR_ACC already holds the receive PHY term. The transmit term
+  // takes the RR_EPS in force at the commit, and joins RR_ACC in stage 3.
   always_ff @(posedge i_clk) begin
     if (i_start) begin
       s1_sec_r    <= i_timebus.rc.sec[1:0];
       s1_nf_r     <= {i_timebus.rc.ns, i_timebus.rc.frac};
       s1_addend_r <= i_timebus.addend;
-      s1_rr_r     <= i_timebus.rr_acc + RR_ACC_W'(i_tx_term);
+      s1_rr_r     <= i_timebus.rr_acc;
       s1_step_r   <= i_rr_step;
       s1_cycles_r <= i_cycles;
       s1_sfd_hi_r <= i_sfd_hi;
       s1_phy_r    <= i_tx_phy_lat;
+      s1_eps_r    <= i_rr_eps;
     end
   end
 
@@ -112,6 +113,7 @@ module zt_corr_calc
   logic [63:0]               s2_base_r;
   logic [RR_ACC_W-1:0]       s2_rr_a_r;
   logic [RR_ACC_W-1:0]       s2_rr_b_r;
+  phy_term_t                 s2_tx_term_r;
   logic [1:0]                s2_sec_r;
 
   always_comb begin
@@ -123,12 +125,13 @@ module zt_corr_calc
 
   always_ff @(posedge i_clk) begin
     if (stage_v_r[1]) begin
-      s2_part_a_r <= step_ns[0] + step_ns[1];
-      s2_part_b_r <= step_ns[2] + {16'd0, s1_phy_r, 32'd0};
-      s2_base_r   <= {2'd0, s1_nf_r} + (s1_sfd_hi_r ? 64'(LANE_NS) << FRAC_W : 64'd0);
-      s2_rr_a_r   <= s1_rr_r + step_rr[0];
-      s2_rr_b_r   <= step_rr[1] + step_rr[2];
-      s2_sec_r    <= s1_sec_r;
+      s2_part_a_r  <= step_ns[0] + step_ns[1];
+      s2_part_b_r  <= step_ns[2] + {16'd0, s1_phy_r, 32'd0};
+      s2_base_r    <= {2'd0, s1_nf_r} + (s1_sfd_hi_r ? 64'(LANE_NS) << FRAC_W : 64'd0);
+      s2_rr_a_r    <= s1_rr_r + step_rr[0];
+      s2_rr_b_r    <= step_rr[1] + step_rr[2];
+      s2_tx_term_r <= phy_term(s1_phy_r, s1_eps_r);
+      s2_sec_r     <= s1_sec_r;
     end
   end
 
@@ -147,7 +150,7 @@ module zt_corr_calc
       s3_offset_r    <= s2_part_a_r + s2_part_b_r;
       s3_base_r      <= s2_base_r;
       s3_base_wrap_r <= s2_base_r - SEC_NF;
-      s3_rr_r        <= s2_rr_a_r + s2_rr_b_r;
+      s3_rr_r        <= s2_rr_a_r + s2_rr_b_r + RR_ACC_W'(s2_tx_term_r);
       s3_sec_r       <= s2_sec_r;
     end
   end
@@ -156,14 +159,14 @@ module zt_corr_calc
   // Stage 4, egress stamp both ways, ingress side sampled
   // ===========================================================================
 
-  logic [63:0]                  s4_plain_r;
-  logic [63:0]                  s4_wrap_r;
-  logic [1:0]                   s4_sec_r;
-  logic [47:0]                  s4_rc_r;
-  logic [47:0]                  s4_rc_wrap_r;
-  logic [1:0]                   s4_rc_sec_r;
-  logic [RR_ACC_W-1:0]          s4_rr_r;
-  logic signed [LINK_SUM_W-1:0] s4_link_r;
+  logic [63:0]         s4_plain_r;
+  logic [63:0]         s4_wrap_r;
+  logic [1:0]          s4_sec_r;
+  logic [47:0]         s4_rc_r;
+  logic [47:0]         s4_rc_wrap_r;
+  logic [1:0]          s4_rc_sec_r;
+  logic [RR_ACC_W-1:0] s4_rr_r;
+  logic [31:0]         s4_link_r;
 
   always_ff @(posedge i_clk) begin
     if (stage_v_r[3]) begin
@@ -174,7 +177,7 @@ module zt_corr_calc
       s4_rc_wrap_r <= SEC_SUB - {2'd0, i_rc_ns, i_rc_sub};
       s4_rc_sec_r  <= i_rc_sec;
       s4_rr_r      <= s3_rr_r - i_rr_acc;
-      s4_link_r    <= LINK_SUM_W'(signed'({1'b0, i_link_delay})) + LINK_SUM_W'(i_rx_term);
+      s4_link_r    <= i_link_delay;
     end
   end
 
@@ -211,7 +214,7 @@ module zt_corr_calc
       s5_diff_r      <= egress_ns_sub - s4_rc_r;
       s5_diff_wrap_r <= egress_ns_sub + s4_rc_wrap_r;
       s5_sec_diff_r  <= s4_sec_r + {1'b0, egress_rolls} - s4_rc_sec_r;
-      s5_extra_r     <= CORR_W'(signed'(s4_rr_r)) + CORR_W'(s4_link_r);
+      s5_extra_r     <= CORR_W'(signed'(s4_rr_r)) + {32'd0, s4_link_r};
     end
   end
 
@@ -293,8 +296,6 @@ module zt_corr_calc
   initial begin
     assert (NS_SUB_W <= 46)
     else $error("stamp does not fit the difference");
-    assert (PHY_TERM_W <= LINK_W + 1)
-    else $error("receive term does not fit the link sum");
   end
 `endif
 

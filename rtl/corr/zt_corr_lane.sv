@@ -15,8 +15,7 @@ module zt_corr_lane
   input  logic signed [RR_STEP_W-1:0] i_rr_step,
   input  port_cfg_t [NUM_BPORTS-1:0]  i_port_cfg,
   input  logic [PORT_W-1:0]           i_gm_port,
-  input  phy_term_t [NUM_PORTS-1:0]   i_rx_term,
-  input  phy_term_t                   i_tx_term,
+  input  logic [EPS_W-1:0]            i_rr_eps,
 
   // Selection
   input  eg_grant_t                   i_grant,
@@ -517,7 +516,6 @@ module zt_corr_lane
   slot_desc_t         calc_desc;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [31:0]        link_delay;
-  phy_term_t          rx_term;
   logic               egress_valid;
   logic [1:0]         egress_sec;
   logic [NS_W-1:0]    egress_ns;
@@ -526,18 +524,11 @@ module zt_corr_lane
 
   assign calc_desc = slot_r[calc_slot_r];
 
-  // Host frames have no receive PHY
   always_comb begin
     link_delay = '0;
-    rx_term    = '0;
     for (int p = 0; p < NUM_BPORTS; p++) begin
       if (calc_desc.add_link && calc_desc.in_port == PORT_W'(p)) begin
         link_delay = i_port_cfg[p].link_delay;
-      end
-    end
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      if (calc_desc.in_port == PORT_W'(p)) begin
-        rx_term = i_rx_term[p];
       end
     end
   end
@@ -558,7 +549,7 @@ module zt_corr_lane
     .i_timebus        (i_timebus),
     .i_rr_step        (i_rr_step),
     .i_tx_phy_lat     (i_port_cfg[PORT].tx_phy_lat),
-    .i_tx_term        (i_tx_term),
+    .i_rr_eps         (i_rr_eps),
     .i_tx_commit      (i_tx_commit),
     .i_ts_insert      (slot_r[beat_slot_r].ts_insert),
     .i_key            (slot_r[beat_slot_r].key),
@@ -567,7 +558,6 @@ module zt_corr_lane
     .i_rc_sub         (calc_desc.rc_sub),
     .i_rr_acc         (calc_desc.rr_acc),
     .i_link_delay     (link_delay),
-    .i_rx_term        (rx_term),
     .i_ts_add         (calc_desc.ts_add),
     .i_ts_value       (calc_desc.ts_value),
     .i_comp_odd       (calc_desc.comp_odd),

@@ -31,16 +31,6 @@ package zt_corr_pkg;
   localparam int TS_REQ_W = 5;
   localparam int TS_PRESCALE_W = 11;
 
-  // PHY latency terms, a latency in ns times RR_EPS in units of 2^-41, held in
-  // RR_ACC units of 2^-16 ns
-  localparam int PHY_LAT_W = 16;
-  localparam int EPS_FRAC_W = 41;
-  localparam int PHY_SHIFT = EPS_FRAC_W - SUB_W;
-  localparam int PHY_PROD_W = PHY_LAT_W + 1 + EPS_W;
-  localparam int PHY_TERM_W = PHY_PROD_W - PHY_SHIFT;
-
-  typedef logic signed [PHY_TERM_W-1:0] phy_term_t;
-
   // ===========================================================================
   // Records
   // ===========================================================================

@@ -26,6 +26,7 @@ module zt_mac
     input port_cfg_t i_cfg,
     input logic      i_core_ready,
     input timebus_t  i_timebus,
+    input logic [EPS_W-1:0] i_rr_eps,
 
     // Receive to the core
     output rx_beat_t  o_rx_beat,
@@ -130,6 +131,7 @@ module zt_mac
       .i_cfg        (i_cfg),
       .i_core_ready (i_core_ready),
       .i_timebus    (i_timebus),
+      .i_eps        (i_rr_eps),
       .i_fifo_valid (rd_valid),
       .i_fifo_beat  (rd_beat),
       .i_fifo_sfd_hi(rd_sfd_hi),

@@ -12,6 +12,7 @@ module zt_mac_rx_core
     input port_cfg_t i_cfg,
     input logic      i_core_ready,
     input timebus_t  i_timebus,
+    input logic [EPS_W-1:0] i_eps,
 
     // FIFO read side
     input  logic     i_fifo_valid,
@@ -86,6 +87,26 @@ module zt_mac_rx_core
   end
 
   // ===========================================================================
+  // Receive PHY term
+  // ===========================================================================
+
+  // The term follows RR_EPS two cycles late, which is about the time from the
+  // SFD at the MAC to the cycle that sees its toggle. The stamp therefore takes
+  // the latency at the RR_EPS in force when the SFD was received.
+  logic [EPS_W-1:0] eps_r;
+  phy_term_t        term_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      eps_r  <= '0;
+      term_r <= '0;
+    end else begin
+      eps_r  <= i_eps;
+      term_r <= phy_term(i_cfg.rx_phy_lat, eps_r);
+    end
+  end
+
+  // ===========================================================================
   // Stamp capture
   // ===========================================================================
 
@@ -151,7 +172,7 @@ module zt_mac_rx_core
     if (seen) begin
       rc_cap_r  <= capture_time(i_timebus.rc, sub_lane0, sub_lane1, wrap_lane0, wrap_lane1);
       tod_cap_r <= capture_time(i_timebus.tod, sub_lane0, sub_lane1, wrap_lane0, wrap_lane1);
-      rr_acc_r  <= i_timebus.rr_acc;
+      rr_acc_r  <= i_timebus.rr_acc - RR_ACC_W'(term_r);
     end
   end
 
