@@ -93,16 +93,19 @@ module zt_mac_rx_core
   // The term follows RR_EPS two cycles late, which is about the time from the
   // SFD at the MAC to the cycle that sees its toggle. The stamp therefore takes
   // the latency at the RR_EPS in force when the SFD was received.
-  logic [EPS_W-1:0] eps_r;
-  phy_term_t        term_r;
+  logic [PHY_LAT_W-1:0] rx_lat_r;
+  logic [EPS_W-1:0]     eps_r;
+  phy_term_t            term_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      eps_r  <= '0;
-      term_r <= '0;
+      rx_lat_r <= '0;
+      eps_r    <= '0;
+      term_r   <= '0;
     end else begin
-      eps_r  <= i_eps;
-      term_r <= phy_term(i_cfg.rx_phy_lat, eps_r);
+      rx_lat_r <= i_cfg.rx_phy_lat;
+      eps_r    <= i_eps;
+      term_r   <= phy_term(rx_lat_r, eps_r);
     end
   end
 
