@@ -90,19 +90,24 @@ module zt_mac_rx_core
   // Receive PHY term
   // ===========================================================================
 
-  // The term follows RR_EPS two cycles late, which is about the time from the
-  // SFD at the MAC to the cycle that sees its toggle. The stamp therefore takes
-  // the latency at the RR_EPS in force when the SFD was received.
+  // The term follows RR_EPS three cycles late. The SFD reaches the MAC in the
+  // third core cycle before the one that sees its toggle: one receive cycle to
+  // the toggle flop, up to one core cycle to the first synchronizer stage and
+  // one more to the second. The stamp therefore takes the latency at the
+  // RR_EPS in force when the SFD was received.
   logic [EPS_W-1:0] eps_r;
   phy_term_t        term_r;
+  phy_term_t        term_sfd_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      eps_r  <= '0;
-      term_r <= '0;
+      eps_r      <= '0;
+      term_r     <= '0;
+      term_sfd_r <= '0;
     end else begin
-      eps_r  <= i_eps;
-      term_r <= phy_term(i_cfg.rx_phy_lat, eps_r);
+      eps_r      <= i_eps;
+      term_r     <= phy_term(i_cfg.rx_phy_lat, eps_r);
+      term_sfd_r <= term_r;
     end
   end
 
@@ -172,7 +177,7 @@ module zt_mac_rx_core
     if (seen) begin
       rc_cap_r  <= capture_time(i_timebus.rc, sub_lane0, sub_lane1, wrap_lane0, wrap_lane1);
       tod_cap_r <= capture_time(i_timebus.tod, sub_lane0, sub_lane1, wrap_lane0, wrap_lane1);
-      rr_acc_r  <= i_timebus.rr_acc - RR_ACC_W'(term_r);
+      rr_acc_r  <= i_timebus.rr_acc - RR_ACC_W'(term_sfd_r);
     end
   end
 
