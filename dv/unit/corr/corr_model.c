@@ -129,21 +129,20 @@ static int64_t sext48(uint64_t x) {
 }
 
 // A latency in ns times RR_EPS (2^-41) in 2^-16 ns, rounded down
-static int64_t phy_term(int lat, int eps) {
+long long model_phy_term(int lat, int eps) {
   int64_t prod = (int64_t)(lat & 0xFFFF) * (int64_t)eps;
   int64_t unit = (int64_t)1 << 25;
   return prod >= 0 ? prod / unit : -((-prod + unit - 1) / unit);
 }
 
-// Value the lane adds for an event message. RR_ACC is taken at the pins, and
-// at the stamps it is further on by the PHY latencies times RR_EPS, so the sum
-// is the residence between the stamps times RR.
+// Value the lane adds for an event message. The ingress RR_ACC already holds
+// the receive PHY term, and the transmit term takes the RR_EPS of the commit.
 long long model_add(int add_link, int link_delay, int in_sec, int in_ns, int in_sub,
                     long long in_rr, int eg_sec, int eg_ns, int eg_sub, long long eg_rr,
-                    int rx_lat, int tx_lat, int eps) {
+                    int tx_lat, int tx_eps) {
   int64_t add = residence(in_sec, in_ns, in_sub, eg_sec, eg_ns, eg_sub);
   add += sext48((uint64_t)eg_rr - (uint64_t)in_rr);
-  add += phy_term(rx_lat, eps) + phy_term(tx_lat, eps);
+  add += model_phy_term(tx_lat, tx_eps);
   if (add_link) {
     add += (int64_t)(uint32_t)link_delay;
   }
@@ -195,9 +194,9 @@ int model_expect_value(const svOpenArrayHandle in, const svOpenArrayHandle out, 
 int model_expect(const svOpenArrayHandle in, const svOpenArrayHandle out, int len, int enc,
                  int l3, int ptp_off, int msg_len, int corr, int add_link, int link_delay,
                  int bad, int in_sec, int in_ns, int in_sub, long long in_rr, int eg_sec,
-                 int eg_ns, int eg_sub, long long eg_rr, int rx_lat, int tx_lat, int eps) {
+                 int eg_ns, int eg_sub, long long eg_rr, int tx_lat, int tx_eps) {
   long long add = model_add(add_link, link_delay, in_sec, in_ns, in_sub, in_rr, eg_sec, eg_ns,
-                            eg_sub, eg_rr, rx_lat, tx_lat, eps);
+                            eg_sub, eg_rr, tx_lat, tx_eps);
   return model_expect_value(in, out, len, enc, l3, ptp_off, msg_len, corr, add, bad);
 }
 

@@ -21,8 +21,9 @@ module tb_corr;
                                             input int in_sec, input int in_ns, input int in_sub,
                                             input longint in_rr, input int eg_sec,
                                             input int eg_ns, input int eg_sub,
-                                            input longint eg_rr, input int rx_lat,
-                                            input int tx_lat, input int eps);
+                                            input longint eg_rr, input int tx_lat,
+                                            input int tx_eps);
+  import "DPI-C" function longint model_phy_term(input int lat, input int eps);
   import "DPI-C" function int model_fcs_good(input byte unsigned frame[], input int len);
 
   // ===========================================================================
@@ -30,7 +31,7 @@ module tb_corr;
   // ===========================================================================
 
   localparam int     PAIRS     = 40;
-  localparam int     PHASES    = 7;
+  localparam int     PHASES    = 9;
   localparam longint ADDEND_NF = (64'd16 << 32) | 64'h0000_5A5A;
   localparam longint SEC_NF    = 64'd4_294_967_296_000_000_000;
   localparam longint SUB_PER_S = 64'd65_536_000_000_000;
@@ -41,8 +42,8 @@ module tb_corr;
   localparam int     EPS_SHIFT = 41;
   localparam int     RR_LOW_W  = 57;
 
-  // Ingress stamps are taken up to 375 cycles back. A change of RR_EPS or of
-  // a latency waits out that history and the terms' refresh.
+  // Ingress stamps are taken up to 375 cycles back. A phase with a new
+  // RR_EPS waits out that history.
   localparam int     HISTORY   = 1024;
   localparam int     BACK_MIN  = 63;
   localparam int     BACK_MAX  = 375;
@@ -51,7 +52,8 @@ module tb_corr;
   // The value may stray from the residence times RR by the floors of RR_ACC
   // at both ends, of the two PHY terms and of the product here, by the RR_ACC
   // step carried over the 3 cycles to the SFD and by the unit of the egress
-  // stamp, 9 units of 2^-16 ns in all
+  // stamp, 9 units of 2^-16 ns in all. The bound is checked in the phases
+  // that hold RR_EPS.
   localparam longint SPEC_TOL  = 9;
 
   // ===========================================================================
@@ -103,15 +105,17 @@ module tb_corr;
     timebus.addend.frac = ADDEND_NF[31:0];
   end
 
-  // Counter values of the past cycles, for the ingress pins
+  // Counter values and RR_EPS of the past cycles, for the ingress pins
   longint unsigned     hist_sec[HISTORY];
   longint unsigned     hist_nf[HISTORY];
   logic [RR_ACC_W-1:0] hist_rr[HISTORY];
+  logic [EPS_W-1:0]    hist_eps[HISTORY];
 
   always @(posedge clk) begin
     hist_sec[cycle % HISTORY] = bus_sec;
     hist_nf[cycle % HISTORY]  = bus_nf;
     hist_rr[cycle % HISTORY]  = bus_rr;
+    hist_eps[cycle % HISTORY] = rr_eps;
   end
 
   // ===========================================================================
@@ -177,31 +181,46 @@ module tb_corr;
   // ===========================================================================
 
   // Two-step phases send Sync and Follow_Up pairs, one-step phases Syncs alone.
-  // The last two draw RR_EPS and every latency, the host's included.
+  // Drawn phases draw RR_EPS, and every latency that the plan leaves at 0. In
+  // the moving phases RR_EPS takes a new drawn value every 1 to 30 cycles.
   typedef struct packed {
     bit one_step;
     bit host_only;
     bit drawn;
+    bit moving;
     int eps;
     int lat;
   } phase_t;
 
   localparam phase_t PLAN[PHASES] = '{
-    '{one_step: 1'b0, host_only: 1'b1, drawn: 1'b0, eps: 0, lat: 0},
-    '{one_step: 1'b1, host_only: 1'b0, drawn: 1'b0, eps: 32'h7FFF_FFFF, lat: 16'hFFFF},
-    '{one_step: 1'b0, host_only: 1'b0, drawn: 1'b0, eps: 32'h7FFF_FFFF, lat: 16'hFFFF},
-    '{one_step: 1'b1, host_only: 1'b0, drawn: 1'b0, eps: 32'h8000_0001, lat: 16'hFFFF},
-    '{one_step: 1'b0, host_only: 1'b0, drawn: 1'b0, eps: 32'h8000_0001, lat: 16'hFFFF},
-    '{one_step: 1'b1, host_only: 1'b0, drawn: 1'b1, eps: 0, lat: 0},
-    '{one_step: 1'b0, host_only: 1'b0, drawn: 1'b1, eps: 0, lat: 0}
+    '{one_step: 1'b0, host_only: 1'b1, drawn: 1'b0, moving: 1'b0, eps: 0, lat: 0},
+    '{one_step: 1'b1, host_only: 1'b0, drawn: 1'b0, moving: 1'b0, eps: 32'h7FFF_FFFF, lat: 16'hFFFF},
+    '{one_step: 1'b0, host_only: 1'b0, drawn: 1'b0, moving: 1'b0, eps: 32'h7FFF_FFFF, lat: 16'hFFFF},
+    '{one_step: 1'b1, host_only: 1'b0, drawn: 1'b0, moving: 1'b0, eps: 32'h8000_0001, lat: 16'hFFFF},
+    '{one_step: 1'b0, host_only: 1'b0, drawn: 1'b0, moving: 1'b0, eps: 32'h8000_0001, lat: 16'hFFFF},
+    '{one_step: 1'b1, host_only: 1'b0, drawn: 1'b1, moving: 1'b0, eps: 0, lat: 0},
+    '{one_step: 1'b0, host_only: 1'b0, drawn: 1'b1, moving: 1'b0, eps: 0, lat: 0},
+    '{one_step: 1'b1, host_only: 1'b0, drawn: 1'b1, moving: 1'b1, eps: 0, lat: 0},
+    '{one_step: 1'b0, host_only: 1'b0, drawn: 1'b1, moving: 1'b1, eps: 0, lat: 16'hFFFF}
   };
 
   int                         phase = 0;
   bit                         one_step = 1'b0;
   bit                         host_only = 1'b1;
-  int                         eps = 0;
+  bit                         moving = 1'b0;
+  int                         eps_hold = 0;
+  int                         eps_wait = 0;
 
-  assign rr_eps = EPS_W'(eps);
+  always @(posedge clk) begin
+    if (!moving) begin
+      rr_eps <= EPS_W'(eps_hold);
+    end else if (eps_wait > 0) begin
+      eps_wait--;
+    end else begin
+      rr_eps   <= EPS_W'($urandom);
+      eps_wait = $urandom_range(29);
+    end
+  end
 
   // ===========================================================================
   // Frames
@@ -225,8 +244,9 @@ module tb_corr;
   int checked = 0;
 
   // Minimum-size Sync, or in two-step mode a Sync (n even) or its Follow_Up
-  // (n odd). The ingress pin is a past cycle, and the stamp is RX_PHY_LAT
-  // before it, as the receive MAC gives it.
+  // (n odd). The ingress pin is a past cycle. As the receive MAC gives them,
+  // the RC stamp is RX_PHY_LAT before it and RR_ACC is less RX_PHY_LAT times
+  // the RR_EPS of that cycle. The host has no receive PHY.
   function automatic void build(int n, int seq, int in_port, output frame_bytes_t f,
                                 output sent_t rec);
     bit              follow;
@@ -274,7 +294,7 @@ module tb_corr;
     d.rc_sec            = sec[1:0];
     d.rc_ns             = nf[61:32];
     d.rc_sub            = nf[31:16];
-    d.rr_acc            = hist_rr[k];
+    d.rr_acc            = hist_rr[k] - RR_ACC_W'(model_phy_term(rec.rx_lat, int'(hist_eps[k])));
     d.ptp.is_ptp        = 1'b1;
     d.ptp.supported     = 1'b1;
     d.ptp.enc           = ENC_L2;
@@ -356,7 +376,8 @@ module tb_corr;
 
   // The egress stamp is TX_PHY_LAT after the SFD leaves. The lane carries
   // RR_ACC from the commit to the SFD by the step of the cycle before, and
-  // the exact model is given RR_ACC taken that way.
+  // the exact model is given RR_ACC taken that way, with the RR_EPS in force
+  // in the commit cycle.
   int starved[NUM_PORTS];
   int frames_out[NUM_PORTS];
 
@@ -371,8 +392,12 @@ module tb_corr;
     longint unsigned     mac_sec;
     longint unsigned     mac_nf;
     logic [RR_ACC_W-1:0] mac_rr;
+    logic [EPS_W-1:0]    mac_eps;
 
     always @(posedge clk) begin
+      if (tx_commit[p].valid) begin
+        mac_eps = rr_eps;
+      end
       tx_commit[p] <= '0;
       tx_stamp[p]  <= '0;
       if (!rst_n) begin
@@ -428,7 +453,7 @@ module tb_corr;
             state = 0;
             ifg_left = 6;
             frames_out[p]++;
-            check(p, got, got_len, mac_sec, mac_rc, mac_rr);
+            check(p, got, got_len, mac_sec, mac_rc, mac_rr, mac_eps);
           end
         end
       end
@@ -439,9 +464,10 @@ module tb_corr;
   // Checks
   // ===========================================================================
 
-  // Each value is checked twice: exactly against the model, which takes the
-  // PHY terms from the latencies and RR_EPS, and within SPEC_TOL against the
-  // residence between the two stamps times RR = 1 + RR_EPS x 2^-41.
+  // Each value is checked exactly against the model, and while RR_EPS holds
+  // also within SPEC_TOL against the residence between the two stamps times
+  // RR = 1 + RR_EPS x 2^-41. A moving RR_EPS has no such closed form, so the
+  // moving phases check against the model alone.
   longint insert_exact[NUM_PORTS][int];
   longint insert_spec[NUM_PORTS][int];
   longint worst = 0;
@@ -452,7 +478,7 @@ module tb_corr;
     residence = longint'(eg_sec - rec.in_sec) * longint'(SUB_PER_S) +
                 ((longint'(eg.ns) << 16) | longint'(eg.sub)) -
                 ((longint'(rec.desc.rc_ns) << 16) | longint'(rec.desc.rc_sub));
-    scaled = (128'(residence) * 128'(eps)) >>> EPS_SHIFT;
+    scaled = (128'(residence) * 128'(eps_hold)) >>> EPS_SHIFT;
     return residence + longint'(scaled);
   endfunction
 
@@ -465,7 +491,7 @@ module tb_corr;
     if (dev > worst) begin
       worst = dev;
     end
-    if (got != exact || dev > SPEC_TOL) begin
+    if (got != exact || (!moving && dev > SPEC_TOL)) begin
       $error("port %0d in %0d seq %0d: added %0d, model %0d, residence times RR %0d", p,
              rec.desc.in_port, rec.seq, got, exact, spec);
       errors++;
@@ -473,7 +499,7 @@ module tb_corr;
   endfunction
 
   function automatic void check(int p, frame_bytes_t got, int len, longint unsigned eg_sec,
-                                stamp_t eg, logic [RR_ACC_W-1:0] eg_rr);
+                                stamp_t eg, logic [RR_ACC_W-1:0] eg_rr, logic [EPS_W-1:0] eg_eps);
     sent_t  rec;
     longint now;
     longint exact;
@@ -497,7 +523,7 @@ module tb_corr;
     if (rec.one_step || rec.n % 2 == 0) begin
       exact = model_add(0, 0, int'(rec.desc.rc_sec), int'(rec.desc.rc_ns), int'(rec.desc.rc_sub),
                         longint'(rec.desc.rr_acc), int'(eg.sec[1:0]), int'(eg.ns), int'(eg.sub),
-                        longint'(eg_rr), rec.rx_lat, int'(port_cfg[p].tx_phy_lat), eps);
+                        longint'(eg_rr), int'(port_cfg[p].tx_phy_lat), int'(eg_eps));
       spec = spec_value(rec, eg_sec, eg);
     end
     if (rec.one_step) begin
@@ -557,12 +583,15 @@ module tb_corr;
 
     for (int ph = 0; ph < PHASES; ph++) begin
       // Settings, then the history and the terms settle
-      eps       = PLAN[ph].drawn ? int'($urandom) : PLAN[ph].eps;
+      eps_hold  = PLAN[ph].drawn ? int'($urandom) : PLAN[ph].eps;
       one_step  = PLAN[ph].one_step;
       host_only = PLAN[ph].host_only;
+      moving    = PLAN[ph].moving;
       for (int p = 0; p < NUM_BPORTS; p++) begin
-        port_cfg[p].rx_phy_lat = 16'(PLAN[ph].drawn ? $urandom : PLAN[ph].lat);
-        port_cfg[p].tx_phy_lat = 16'(PLAN[ph].drawn ? $urandom : PLAN[ph].lat);
+        port_cfg[p].rx_phy_lat = 16'(PLAN[ph].lat != 0 ? PLAN[ph].lat :
+                                     PLAN[ph].drawn ? $urandom : 0);
+        port_cfg[p].tx_phy_lat = 16'(PLAN[ph].lat != 0 ? PLAN[ph].lat :
+                                     PLAN[ph].drawn ? $urandom : 0);
       end
       repeat (SETTLE) @(posedge clk);
 
@@ -581,8 +610,13 @@ module tb_corr;
         end
         quiet = busy ? 0 : quiet + 1;
       end
-      $display("phase %0d, %s, RR_EPS %08h: %0d frames checked, largest deviation %0d, %0d errors",
-               ph, one_step ? "one-step" : "two-step", eps, checked, worst, errors);
+      if (moving) begin
+        $display("phase %0d, %s, RR_EPS moving: %0d frames checked, %0d errors", ph,
+                 one_step ? "one-step" : "two-step", checked, errors);
+      end else begin
+        $display("phase %0d, %s, RR_EPS %08h: %0d frames checked, largest deviation %0d, %0d errors",
+                 ph, one_step ? "one-step" : "two-step", eps_hold, checked, worst, errors);
+      end
     end
 
     for (int p = 0; p < NUM_PORTS; p++) begin

@@ -28,13 +28,13 @@ module tb_corr_lane;
                                            input int in_sub, input longint in_rr,
                                            input int eg_sec, input int eg_ns,
                                            input int eg_sub, input longint eg_rr,
-                                           input int rx_lat, input int tx_lat, input int eps);
+                                           input int tx_lat, input int tx_eps);
   import "DPI-C" function longint model_add(input int add_link, input int link_delay,
                                             input int in_sec, input int in_ns, input int in_sub,
                                             input longint in_rr, input int eg_sec,
                                             input int eg_ns, input int eg_sub,
-                                            input longint eg_rr, input int rx_lat,
-                                            input int tx_lat, input int eps);
+                                            input longint eg_rr, input int tx_lat,
+                                            input int tx_eps);
   import "DPI-C" function int model_expect_value(input byte unsigned in_frame[],
                                                  inout byte unsigned out_frame[], input int len,
                                                  input int enc, input int l3, input int ptp_off,
@@ -102,26 +102,22 @@ module tb_corr_lane;
   end
 
   // ===========================================================================
-  // PHY latency terms
+  // Port settings and RR_EPS
   // ===========================================================================
 
-  // The lane takes the terms of the PHY latencies as inputs, made here from
-  // RR_EPS and the latencies of port_cfg
   port_cfg_t [NUM_BPORTS-1:0] port_cfg;
-  int                         eps;
-  phy_term_t [NUM_PORTS-1:0]  rx_term;
-  phy_term_t                  tx_term;
+  logic      [EPS_W-1:0]      rr_eps;
+  logic      [EPS_W-1:0]      eps_hold;
 
-  function automatic phy_term_t term_of(int lat, int rr_eps);
-    return phy_term_t'((longint'(lat) * longint'(rr_eps)) >>> PHY_SHIFT);
+  // Either sign, with the ends of the range and the smallest magnitudes
+  function automatic logic [EPS_W-1:0] draw_eps();
+    case ($urandom_range(7))
+      0: return 32'h7FFF_FFFF;
+      1: return 32'h8000_0000;
+      2: return $urandom_range(1) ? 32'h0000_0001 : 32'hFFFF_FFFF;
+      default: return EPS_W'($urandom);
+    endcase
   endfunction
-
-  always_comb begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      rx_term[p] = term_of(int'(port_cfg[p].rx_phy_lat), eps);
-    end
-    tx_term = term_of(int'(port_cfg[0].tx_phy_lat), eps);
-  end
 
   // ===========================================================================
   // Device under test
@@ -159,8 +155,7 @@ module tb_corr_lane;
     .i_rr_step     (RR_STEP_W'(RR_STEP)),
     .i_port_cfg    (port_cfg),
     .i_gm_port     (gm_port),
-    .i_rx_term     (rx_term),
-    .i_tx_term     (tx_term),
+    .i_rr_eps      (rr_eps),
     .i_grant       (grant),
     .o_sel_req     (sel_req),
     .i_eg_word     (eg_word),
@@ -335,11 +330,6 @@ module tb_corr_lane;
     f.in_rr  = {$urandom, $urandom} & 64'hFFFF_FFFF_FFFF;
   endfunction
 
-  // The host has no receive PHY
-  function automatic int rx_lat_of(tb_frame f);
-    return (f.in_port < NUM_PORTS) ? int'(port_cfg[f.in_port].rx_phy_lat) : 0;
-  endfunction
-
   function automatic desc_t desc_of(tb_frame f);
     desc_t d = '0;
     d.in_port          = PORT_W'(f.in_port);
@@ -494,6 +484,15 @@ module tb_corr_lane;
   stamp_t          mac_tod;
   longint unsigned mac_rr;
 
+  // RR_EPS of the commit cycle. With eps_lead set the MAC writes RR_EPS 0 to
+  // 20 cycles before each commit and again in each of the 8 to 12 cycles after
+  // it, while the pipeline runs.
+  logic [EPS_W-1:0] mac_eps;
+  bit               eps_lead = 0;
+  int               lead_left = -1;
+  int               churn_left = 0;
+  int               lead_count[21];
+
   function automatic stamp_t stamp_of(longint unsigned sec, longint unsigned nf);
     stamp_t          s;
     longint unsigned add_nf;
@@ -510,17 +509,36 @@ module tb_corr_lane;
   endfunction
 
   always @(posedge clk) begin
+    if (tx_commit.valid) begin
+      mac_eps = rr_eps;
+    end
     tx_commit <= '0;
     tx_stamp  <= '0;
     if (!rst_n) begin
       tx_ready  <= 1'b0;
       mac_state <= MAC_IDLE;
+      rr_eps    <= eps_hold;
     end else begin
+      if (churn_left > 0) begin
+        rr_eps <= draw_eps();
+        churn_left--;
+      end else if (!eps_lead) begin
+        rr_eps <= eps_hold;
+      end
       case (mac_state)
         MAC_IDLE: begin
+          if (ifg_left == 0 && tx_beat.valid && tx_beat.sof && eps_lead && lead_left < 0) begin
+            lead_left = $urandom_range(20);
+            lead_count[lead_left]++;
+            rr_eps <= draw_eps();
+          end
           if (ifg_left > 0) begin
             ifg_left <= ifg_left - 1;
+          end else if (lead_left > 0) begin
+            lead_left--;
           end else if (tx_beat.valid && tx_beat.sof) begin
+            lead_left  = -1;
+            churn_left = eps_lead ? 8 + $urandom_range(4) : 0;
             sfd_cycles = 3 + $urandom_range(2);
             sfd_hi     = 1'($urandom_range(1));
             tx_commit  <= '{valid: 1'b1, cycles: 3'(sfd_cycles), sfd_hi: sfd_hi};
@@ -707,8 +725,8 @@ module tb_corr_lane;
         rec = ins_got_q.pop_front();
         want = model_add(int'(f.add_link), int'(port_cfg[f.in_port].link_delay), f.in_sec,
                          f.in_ns, f.in_sub, f.in_rr, int'(mac_rc.sec[1:0]), int'(mac_rc.ns),
-                         int'(mac_rc.sub), longint'(mac_rr), rx_lat_of(f),
-                         int'(port_cfg[0].tx_phy_lat), eps);
+                         int'(mac_rc.sub), longint'(mac_rr), int'(port_cfg[0].tx_phy_lat),
+                         int'(mac_eps));
         if (rec.key != f.key || rec.value != want) begin
           $error("frame %0d: insert value %0d, expected %0d", frames_checked, rec.value, want);
           errors++;
@@ -749,8 +767,8 @@ module tb_corr_lane;
       void'(model_expect(f.data, expect_bytes, f.len, f.enc, f.l3, f.ptp_off, f.msg_len,
                          int'(corr), int'(f.add_link), int'(port_cfg[f.in_port].link_delay),
                          int'(bad), f.in_sec, f.in_ns, f.in_sub, f.in_rr, int'(mac_rc.sec[1:0]),
-                         int'(mac_rc.ns), int'(mac_rc.sub), longint'(mac_rr), rx_lat_of(f),
-                         int'(port_cfg[0].tx_phy_lat), eps));
+                         int'(mac_rc.ns), int'(mac_rc.sub), longint'(mac_rr),
+                         int'(port_cfg[0].tx_phy_lat), int'(mac_eps)));
     end
     if (comp_cut) begin
       expect_bytes[f.ptp_off + f.msg_len]     = f.data[f.ptp_off + f.msg_len];
@@ -889,7 +907,7 @@ module tb_corr_lane;
       port_cfg[p].rx_phy_lat = 16'($urandom_range(100));
       port_cfg[p].link_delay = $urandom;
     end
-    eps = int'($urandom);
+    eps_hold = EPS_W'($urandom);
     tx_ready  = 1'b0;
     tx_commit = '0;
     tx_stamp  = '0;
@@ -1132,12 +1150,11 @@ module tb_corr_lane;
     end
     check_counts("pairs");
 
-    // Largest PHY latencies, the host's included, with RR_EPS near either end.
-    // One-step Syncs from every port and the host, two-step Syncs and local
-    // Pdelay_Resp frames.
+    // Largest PHY latencies with RR_EPS near either end. One-step Syncs,
+    // two-step Syncs and local Pdelay_Resp frames.
     for (int sign = 0; sign < 2; sign++) begin
       wait_idle();
-      eps = (sign == 0) ? 32'h7FFF_FFFF : 32'h8000_0001;
+      eps_hold = (sign == 0) ? 32'h7FFF_FFFF : 32'h8000_0001;
       for (int p = 0; p < NUM_BPORTS; p++) begin
         port_cfg[p].rx_phy_lat = 16'hFFFF;
         port_cfg[p].tx_phy_lat = 16'hFFFF;
@@ -1166,6 +1183,47 @@ module tb_corr_lane;
       wait_idle();
       check_counts(sign == 0 ? "PHY latencies, RR_EPS positive" :
                                "PHY latencies, RR_EPS negative");
+    end
+
+    // RR_EPS written 0 to 20 cycles before each commit and in every cycle of
+    // the pipeline after it. The transmit term must take the value of the
+    // commit cycle, at the largest latency and at drawn ones.
+    for (int half = 0; half < 2; half++) begin
+      wait_idle();
+      for (int p = 0; p < NUM_BPORTS; p++) begin
+        port_cfg[p].rx_phy_lat = 16'($urandom);
+        port_cfg[p].tx_phy_lat = (half == 0) ? 16'hFFFF : 16'($urandom);
+      end
+      eps_lead = 1'b1;
+      for (int i = 0; i < 150; i++) begin
+        int kind;
+        kind = $urandom_range(3);
+        if (kind <= 1) begin
+          fr = build($urandom_range(2), 1'($urandom_range(1)), 0, 1'b1, 44, $urandom_range(8));
+        end else if (kind == 2) begin
+          fr = build(0, 0, 0, 0, 44, 0);
+          fr.two_step     = 1'b1;
+          fr.ts_insert    = 1'b1;
+          fr.corr_en      = 1'b0;
+          fr.ins_expected = 1'b1;
+        end else begin
+          fr = build(0, 0, 3, 1'b0, 54, 0);
+          fr.local_src = 1'b1;
+          fr.in_port   = 0;
+          fr.add_link  = 1'b0;
+        end
+        queue_frame(fr, longint'($urandom_range(2_000_000)));
+      end
+      wait_idle();
+      eps_lead = 1'b0;
+      check_counts(half == 0 ? "RR_EPS around the commit, largest latency" :
+                               "RR_EPS around the commit, drawn latencies");
+    end
+    foreach (lead_count[d]) begin
+      if (lead_count[d] == 0) begin
+        $error("no commit %0d cycles after a write of RR_EPS", d);
+        errors++;
+      end
     end
 
     if (errors == 0) begin
