@@ -18,6 +18,11 @@ module tb;
   localparam real BASE_SUB_NS = 0.25;
   localparam int RX_PHY_LAT = 100;
   localparam int TX_PHY_LAT = 50;
+  // RR_ACC of a cycle is RR_BASE plus the cycle number shifted up by
+  // RR_CYCLE_SHIFT, wrapping part way through the run. A receive term is less
+  // than 2^22 in magnitude, so the cycle can be read back from a stamp.
+  localparam int RR_CYCLE_SHIFT = 24;
+  localparam logic [RR_ACC_W-1:0] RR_BASE = 48'hFF60_0000_0123;
   // One receive period at 100 ppm off nominal lies between the SFD edge and
   // the toggle, so the bound carries 1.6 ps for it
   localparam real RX_TOL_NS = 16.0 * 100.0e-6;
@@ -112,6 +117,7 @@ module tb;
   port_cfg_t         cfg;
   logic              core_ready;
   timebus_t          timebus;
+  logic  [EPS_W-1:0] rr_eps;
   rx_beat_t          rx_beat;
   rx_stamp_t         rx_stamp;
   tx_beat_t          tx_beat;
@@ -139,6 +145,7 @@ module tb;
       .i_cfg       (cfg),
       .i_core_ready(core_ready),
       .i_timebus   (timebus),
+      .i_rr_eps    (rr_eps),
       .o_rx_beat   (rx_beat),
       .o_rx_stamp  (rx_stamp),
       .i_tx_beat   (tx_beat),
@@ -169,15 +176,85 @@ module tb;
     return real'(total - base_ns) + real'(value.sub) / 65536.0;
   endfunction
 
-  // Counter of a cycle is the time of the rising edge that starts it
+  // ===========================================================================
+  // RR_EPS
+  // ===========================================================================
+
+  typedef enum int {
+    EPS_HOLD,
+    EPS_EVERY,
+    EPS_STEPS
+  } eps_mode_e;
+
+  eps_mode_e        eps_mode;
+  logic [EPS_W-1:0] eps_hold;
+  int               eps_wait;
+  int unsigned      eps_state;
+  logic [EPS_W-1:0] eps_hist[MAX_CYCLES+2];
+
+  // Own generator, so that the frames draw the same values in every mode
+  function automatic int unsigned eps_rnd();
+    eps_state ^= eps_state << 13;
+    eps_state ^= eps_state >> 17;
+    eps_state ^= eps_state << 5;
+    return eps_state;
+  endfunction
+
+  // Either sign, with the ends of the range and the smallest magnitudes
+  function automatic logic [EPS_W-1:0] draw_eps();
+    case (eps_rnd() % 8)
+      0: return 32'h7FFF_FFFF;
+      1: return 32'h8000_0000;
+      2: return eps_rnd() % 2 == 0 ? 32'h0000_0001 : 32'hFFFF_FFFF;
+      default: return EPS_W'(eps_rnd());
+    endcase
+  endfunction
+
+  // Latency times RR_EPS in 2^-16 ns, rounded toward minus infinity
+  function automatic longint rx_term(int lat, logic [EPS_W-1:0] eps);
+    longint product;
+    longint unit;
+    longint quotient;
+    product  = longint'(lat) * longint'(signed'(eps));
+    unit     = 64'd1 << 25;
+    quotient = product / unit;
+    if (product % unit != 0 && product < 0) quotient--;
+    return quotient;
+  endfunction
+
+  // ===========================================================================
+  // Ideal counters
+  // ===========================================================================
+
+  function automatic logic [RR_ACC_W-1:0] rr_of(longint at);
+    return RR_BASE + (RR_ACC_W'(at) << RR_CYCLE_SHIFT);
+  endfunction
+
+  // Counter of a cycle is the time of the rising edge that starts it, and
+  // eps_hist holds the RR_EPS of each cycle
   always @(posedge clk) begin
-    longint now_ns;
+    longint           now_ns;
+    logic [EPS_W-1:0] eps;
     now_ns = longint'($realtime);
+    eps    = rr_eps;
+    case (eps_mode)
+      EPS_EVERY: eps = draw_eps();
+      EPS_STEPS: begin
+        if (eps_wait == 0) begin
+          eps      = draw_eps();
+          eps_wait = 1 + int'(eps_rnd() % 6);
+        end
+        eps_wait--;
+      end
+      default: eps = eps_hold;
+    endcase
     timebus.rc      <= make_tod(RC_BASE_NS + now_ns);
     timebus.tod     <= make_tod(TOD_BASE_NS + now_ns);
-    timebus.rr_acc  <= RR_ACC_W'(cycle);
+    timebus.rr_acc  <= rr_of(cycle);
     timebus.addend  <= ADDEND_NOMINAL;
     timebus.tod_set <= 1'b0;
+    rr_eps          <= eps;
+    eps_hist[cycle] = eps;
     cycle           <= cycle + 1;
     if (cycle > MAX_CYCLES) $fatal(1, "watchdog: %0d core cycles", cycle);
   end
@@ -368,14 +445,21 @@ module tb;
   int           lat_count;
   int           exp_evt      [7];
   int           got_evt      [7];
+  int           rx_lat_now;
+  int           eps_before;
+  int           eps_after;
 
   task automatic check_rx_frame(ferr_e err);
-    rx_frame_c f;
-    real       rc_err;
-    real       tod_err;
-    real       truth;
-    real       seen_time;
-    real       latency;
+    rx_frame_c           f;
+    real                 rc_err;
+    real                 tod_err;
+    real                 truth;
+    real                 seen_time;
+    real                 latency;
+    logic [RR_ACC_W-1:0] rr_offset;
+    logic [RR_ACC_W-1:0] rr_want;
+    longint              seen;
+    longint              sfd_cycle;
     if (rx_exp_q.size() == 0) begin
       fail($sformatf("unexpected frame of %0d bytes, err %s", mon_data.size(), err.name()));
       return;
@@ -416,17 +500,32 @@ module tb;
     exp_evt[int'(f.err)]++;
 
     // Stamp against the true SFD time
-    truth   = f.t_sfd + (f.lane ? 8.0 : 0.0) - real'(RX_PHY_LAT) + BASE_SUB_NS;
+    truth   = f.t_sfd + (f.lane ? 8.0 : 0.0) - real'(rx_lat_now) + BASE_SUB_NS;
     rc_err  = stamp_offset(mon_stamp.rc, RC_BASE_NS) - truth;
     tod_err = stamp_offset(mon_stamp.tod, TOD_BASE_NS) - truth;
     if (rc_err > STAMP_LIMIT || rc_err < -STAMP_LIMIT) begin
       fail($sformatf("frame %0d rc stamp error %0.4f ns", f.id, rc_err));
     end
     if (tod_err != rc_err) fail($sformatf("frame %0d tod and rc stamps differ", f.id));
-    seen_time = real'(mon_stamp.rr_acc) * 16.0 + CORE_HALF;
+
+    // RR_ACC is that of the cycle that sees the SFD, less RX_PHY_LAT times the
+    // RR_EPS in force at the SFD. The RR_EPS in force is that of the core
+    // cycle in which the SFD edge lies on the pins.
+    rr_offset = mon_stamp.rr_acc - RR_BASE + (RR_ACC_W'(1) << (RR_CYCLE_SHIFT - 1));
+    seen      = longint'(rr_offset >> RR_CYCLE_SHIFT);
+    seen_time = real'(seen) * 16.0 + CORE_HALF;
+    sfd_cycle = longint'($floor((f.t_sfd - CORE_HALF) / 16.0));
     if (seen_time - f.t_sfd <= 16.0 || seen_time - f.t_sfd > 56.0) begin
       fail($sformatf(
            "frame %0d rr_acc from a cycle %0.2f ns after the SFD", f.id, seen_time - f.t_sfd));
+    end else begin
+      rr_want = rr_of(seen) - RR_ACC_W'(rx_term(rx_lat_now, eps_hist[sfd_cycle]));
+      if (mon_stamp.rr_acc != rr_want) begin
+        fail($sformatf("frame %0d rr_acc %012h, expected %012h with RR_EPS %08h", f.id,
+                       mon_stamp.rr_acc, rr_want, eps_hist[sfd_cycle]));
+      end
+      if (eps_hist[sfd_cycle] != eps_hist[sfd_cycle-1]) eps_before++;
+      if (eps_hist[sfd_cycle+1] != eps_hist[sfd_cycle]) eps_after++;
     end
     stamp_count++;
     stamp_sum += rc_err;
@@ -779,6 +878,36 @@ module tb;
     end
   endtask
 
+  // Frames at one receive latency while RR_EPS holds or moves. Frames whose
+  // RR_EPS changed at the start of the SFD's cycle or of the next one are
+  // counted, and a moving RR_EPS must give some of each.
+  task automatic eps_run(string name, eps_mode_e mode, int lat, logic [EPS_W-1:0] hold,
+                         int count);
+    rx_frame_c f;
+    wait_rx_done();
+    rx_lat_now     = lat;
+    cfg.rx_phy_lat = 16'(lat);
+    eps_hold       = hold;
+    eps_mode       = mode;
+    repeat (10) @(posedge clk);
+    stamp_reset();
+    eps_before = 0;
+    eps_after  = 0;
+    for (int i = 0; i < count; i++) begin
+      send_frame(rnd_range(64, 80), 0, rnd_range(2, 7), 1'(rnd()), -1, 1, KIND_NORMAL, f);
+      if (sym_q.size() > 400) while (sym_q.size() >= 200) @(posedge rx_clk);
+    end
+    wait_rx_done();
+    stamp_report(name);
+    $display("%-22s RR_EPS moved at the SFD's cycle for %0d frames, one cycle later for %0d",
+             name, eps_before, eps_after);
+    if (stamp_count != count)
+      fail($sformatf("%s received %0d of %0d frames", name, stamp_count, count));
+    if (mode != EPS_HOLD && (eps_before == 0 || eps_after == 0))
+      fail($sformatf("%s never moved RR_EPS next to an SFD", name));
+    eps_mode = EPS_HOLD;
+  endtask
+
   // One short frame alone on an idle line, with a 7-byte preamble and a
   // 12-byte gap, and the change of each receive event count it gives
   task automatic lone_frame(int len, bit start_hi, int er_at, int frame_add, int runt_add,
@@ -999,6 +1128,11 @@ module tb;
     cfg.tx_en      = 1'b1;
     cfg.max_len    = LEN_W'(1518);
     cfg.rx_phy_lat = 16'(RX_PHY_LAT);
+    rx_lat_now     = RX_PHY_LAT;
+    eps_state      = 32'h9E37_79B9 ^ seed;
+    eps_mode       = EPS_HOLD;
+    eps_hold       = 32'hF1E2_D3C4;
+    eps_wait       = 0;
     cfg.tx_phy_lat = 16'(TX_PHY_LAT);
     foreach (exp_evt[i]) begin
       exp_evt[i] = 0;
@@ -1021,9 +1155,18 @@ module tb;
       tx_test();
     join
     core_reset_test();
+    eps_mode = EPS_STEPS;
     drift_run("+100 ppm", 100.0, 500);
     drift_run("-100 ppm", -100.0, 500);
+    eps_mode = EPS_HOLD;
     rx_half = 8.0;
+
+    // RR_EPS moving around the SFDs and held at either end, at the largest
+    // receive latency and a drawn one
+    eps_run("RR_EPS every cycle", EPS_EVERY, 16'hFFFF, '0, 300);
+    eps_run("RR_EPS steps", EPS_STEPS, rnd_range(0, 16'hFFFF), '0, 300);
+    eps_run("RR_EPS most positive", EPS_HOLD, 16'hFFFF, 32'h7FFF_FFFF, 40);
+    eps_run("RR_EPS most negative", EPS_HOLD, 16'hFFFF, 32'h8000_0000, 40);
 
     $display("pins to sof beat  mean %0.2f  max %0.2f core cycles", lat_sum / real'(lat_count),
              lat_max);
