@@ -909,10 +909,11 @@ change of RR_EPS or of the addend during residence is applied only to the time
 after the change. A residence of up to 3 s, across seconds rollovers, is corrected
 exactly.
 
-The egress lane computes RC_egress when the MAC commits to the frame, from the
-RC and the fixed number of cycles to the SFD. An addend change in those cycles
-(at most 7) is not foreseen, so RC_egress is then off by at most 7 times the
-change of the addend, 0.012 ns for a change of 100 ppm.
+The egress lane computes RC_egress and RR_ACC_egress when the MAC commits to the
+frame, from the RC, RR_ACC, their steps and the fixed number of cycles to the
+SFD. A change of the addend or of RR_EPS in those cycles (at most 7) is not
+foreseen, so the correction is then off by at most 7 cycles times the change
+of the rate, 0.012 ns for a change of 100 ppm.
 
 5.4 Host reasons
 ----------------
