@@ -121,6 +121,8 @@ module zt_mac_rx_core
   // Both lanes are stamped and wrapped in the cycle that sees the toggle,
   // the difference and its wrapped value side by side, so the sof cycle only
   // selects. The sof can leave the FIFO one cycle after the toggle is seen.
+  // The receive term is taken off RR_ACC in the sof cycle, between registers,
+  // to keep the subtraction off the time bus input.
   typedef struct packed {
     logic [SEC_W-1:0] sec;
     logic [SEC_W-1:0] sec_less;
@@ -161,6 +163,7 @@ module zt_mac_rx_core
   capture_t                rc_cap_r;
   capture_t                tod_cap_r;
   logic     [RR_ACC_W-1:0] rr_acc_r;
+  phy_term_t               term_cap_r;
   logic                    accept_r;
 
   assign sub_lane0  = fell ? lat_hi_r : lat_mid_r;
@@ -178,9 +181,10 @@ module zt_mac_rx_core
 
   always_ff @(posedge i_clk) begin
     if (seen) begin
-      rc_cap_r  <= capture_time(i_timebus.rc, sub_lane0, sub_lane1, wrap_lane0, wrap_lane1);
-      tod_cap_r <= capture_time(i_timebus.tod, sub_lane0, sub_lane1, wrap_lane0, wrap_lane1);
-      rr_acc_r  <= i_timebus.rr_acc - RR_ACC_W'(term_sfd_r);
+      rc_cap_r   <= capture_time(i_timebus.rc, sub_lane0, sub_lane1, wrap_lane0, wrap_lane1);
+      tod_cap_r  <= capture_time(i_timebus.tod, sub_lane0, sub_lane1, wrap_lane0, wrap_lane1);
+      rr_acc_r   <= i_timebus.rr_acc;
+      term_cap_r <= term_sfd_r;
     end
   end
 
@@ -272,7 +276,7 @@ module zt_mac_rx_core
           stamp_nxt.valid  = 1'b1;
           stamp_nxt.rc     = rc_stamp;
           stamp_nxt.tod    = tod_stamp;
-          stamp_nxt.rr_acc = rr_acc_r;
+          stamp_nxt.rr_acc = rr_acc_r - RR_ACC_W'(term_cap_r);
         end
         if (i_fifo_beat.eof) begin
           evt_nxt.rx_frame  = (i_fifo_beat.err == FERR_NONE);
