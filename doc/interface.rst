@@ -911,9 +911,9 @@ exactly.
 
 The egress lane computes RC_egress and RR_ACC_egress when the MAC commits to the
 frame, from the RC, RR_ACC, their steps and the fixed number of cycles to the
-SFD. A change of the addend or of RR_EPS in those cycles (at most 7) is not
-foreseen, so the correction is then off by at most 7 cycles times the change
-of the rate, 0.012 ns for a change of 100 ppm.
+SFD. A change of the addend or of RR_ACC's step in those cycles (at most 7) is
+not foreseen, so the correction is then off by at most 7 cycles times the
+change of the rate, 0.012 ns for a change of 100 ppm.
 
 5.4 Host reasons
 ----------------
@@ -1506,17 +1506,18 @@ that the MAC takes. The queue head can be empty between the grant and the first
 beat, and the credit earned while waiting must survive that gap. A grant that
 ``zt_corr`` skips ends at the next ``sel_req``.
 
-A ``sel_req`` can come while the frame ahead is still being sent. While the
-MAC is still taking beats of a frame of a shaped class, up to and including the
-last one, and that class's gate is open and it has another frame waiting,
-neither that class nor any class below it is granted. The choice among them is
-made once the last beat has been taken, with the credit the class then has, as
-at a frame boundary of IEEE 802.1Q, section 8.6.8. The credit then includes
-every byte sent so far, so no shaped frame starts on a negative credit, and a
-lower class is chosen at that boundary only if the shaped class's credit is
-negative or its gate or guard band does not allow its frame. Classes above the
-shaped class are granted as before. The local frame is not
-shaped and does not wait.
+A ``sel_req`` can come while the frame ahead is still being sent. While a
+frame is on the wire, a shaped class whose gate is open, whose next frame is a
+queue frame and which is kept from a grant only by a negative credit or by its
+own frame on the wire holds back every class below it. The choice among them
+is made once the MAC has taken the last beat of the frame on the wire, with
+the credits of that cycle, as at a frame boundary of IEEE 802.1Q, section
+8.6.8. Every byte sent so far is then charged, so no shaped frame starts on a
+negative credit, and a lower class is chosen at that boundary only if the
+shaped class's credit is negative or its gate or guard band does not allow its
+frame. A frame chosen at the boundary can leave a gap longer than the minimum
+behind the frame before it. Classes above the shaped class are granted as
+before. The local frame is not shaped and does not wait.
 
 While the gate is closed the credit is held. A shaped class that always has
 frames waiting gets IDLE_SLOPE / 65,536 of the wire time over any interval in
