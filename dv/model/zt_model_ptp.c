@@ -459,6 +459,9 @@ void zt_ptp_fix(unsigned char *frame, int len, int bad_fcs)
 #define CORR_LIMIT_NS        16.0
 #define STAMP_LIMIT_NS       4.0
 
+/* Commit to SFD at the MAC, at most 7 cycles, plus the lane offset */
+#define COMMIT_WINDOW_FS     (7 * 16000000LL + 8000000LL)
+
 /* Lane offsets are scaled with the counter rate here but not in the design,
  * which differs by 8 ns times 2e-4 at most */
 #define STAMP_MODEL_NS       0.005
@@ -531,31 +534,60 @@ static void ptp_segment_push(int64_t time_fs)
  * Residence from stamp to stamp, times RR
  *
  * Both counters are integrated over the addend and RR_EPS history between the
- * pins, so a change during residence applies only to the time after it. The
- * PHY latencies lengthen the residence at both ends and are scaled by the RR in
- * force at their pins. The lane offset is left in the wire time, which errs by
- * 8 ns times the counter's rate offset.
+ * SFD at the receiving MAC and the SFD at the sending MAC, so a change during
+ * residence applies only to the time after it. RX_PHY_LAT is scaled by the RR
+ * in force when the SFD reaches the MAC. TX_PHY_LAT is scaled by the RR in
+ * force at the commit, which the model cannot place closer than the 7 cycles
+ * before the SFD leaves the MAC, plus the lane offset. Every RR in force
+ * within that window is accepted, so the value is a range, and it is a single
+ * value whenever RR_EPS was not written within the window. The lane offset is
+ * left in the wire time, which errs by 8 ns times the counter's rate offset.
  * ---------------------------------------------------------------------------- */
 
-static double ptp_rate_ratio_at(int64_t time_fs)
+static int ptp_segment_at(int64_t time_fs)
 {
     int i = 0;
 
-    if (ptp_segment_count == 0)
-        return 1.0;
     while (i + 1 < ptp_segment_count && ptp_segments[i + 1].start_fs <= time_fs)
         i++;
-    return 1.0 + ldexp((double)ptp_segments[i].rr_eps, -41);
+    return i;
 }
 
-static double ptp_syntonized_correction_ns(int64_t in_fs, int64_t out_fs, int rx_lat_ns,
-                                           int tx_lat_ns, double rx_lat_true_ns,
-                                           double tx_lat_true_ns)
+static double ptp_rate_ratio_of(int segment)
+{
+    if (ptp_segment_count == 0)
+        return 1.0;
+    return 1.0 + ldexp((double)ptp_segments[segment].rr_eps, -41);
+}
+
+/* Lowest and highest RR that can be in force at the commit. A write that
+ * takes effect at the commit's own edge may or may not be seen, so the window
+ * starts with the segment in force just before its first edge. */
+static void ptp_commit_rate_ratio(int64_t mac_sfd_fs, double *low, double *high)
+{
+    int first = ptp_segment_at(mac_sfd_fs - COMMIT_WINDOW_FS - 1);
+    int last  = ptp_segment_at(mac_sfd_fs);
+
+    *low  = ptp_rate_ratio_of(first);
+    *high = *low;
+    for (int i = first + 1; i <= last; i++) {
+        double ratio = ptp_rate_ratio_of(i);
+        if (ratio < *low)
+            *low = ratio;
+        if (ratio > *high)
+            *high = ratio;
+    }
+}
+
+static void ptp_syntonized_range(int64_t in_fs, int64_t out_fs, int rx_lat_ns, int tx_lat_ns,
+                                 double rx_lat_true_ns, double tx_lat_true_ns, double *low_ns,
+                                 double *high_ns)
 {
     int64_t from = in_fs + (int64_t)(rx_lat_true_ns * 1e6);
     int64_t to   = out_fs - (int64_t)(tx_lat_true_ns * 1e6);
     double  rc   = 0.0;
     double  rr   = 0.0;
+    double  commit_low, commit_high;
 
     for (int i = 0; i < ptp_segment_count; i++) {
         int64_t start = ptp_segments[i].start_fs;
@@ -570,8 +602,20 @@ static double ptp_syntonized_correction_ns(int64_t in_fs, int64_t out_fs, int rx
         rr += cycles * addend_ns * ldexp((double)ptp_segments[i].rr_eps, -41);
     }
 
-    return rc + rr + (double)rx_lat_ns * ptp_rate_ratio_at(from) +
-           (double)tx_lat_ns * ptp_rate_ratio_at(to);
+    double base = rc + rr + (double)rx_lat_ns * ptp_rate_ratio_of(ptp_segment_at(from));
+    ptp_commit_rate_ratio(to, &commit_low, &commit_high);
+    *low_ns  = base + (double)tx_lat_ns * commit_low;
+    *high_ns = base + (double)tx_lat_ns * commit_high;
+}
+
+/* Distance of a value from a range, 0 inside it */
+static double ptp_outside(double value, double low, double high)
+{
+    if (value < low)
+        return value - low;
+    if (value > high)
+        return value - high;
+    return 0.0;
 }
 
 /* ----------------------------------------------------------------------------
@@ -730,8 +774,14 @@ int zt_model_ptp_check(const zt_model_frame_t *f, int port, const uint8_t *obs, 
     if (state->action == ZT_PTP_ACT_TWO_STEP) {
         int ld_units = (state->mode & ZT_PTP_MODE_P2P) && info.msg_type == ZT_PTP_SYNC ? state->link_delay : 0;
         int tx_lat   = (int)(ptp_port_reg(port, PR_TX_PHY_LAT) & 0xFFFF);
-        double counters = ptp_syntonized_correction_ns(f->sfd_fs, sfd_fs, state->rx_lat_ns, tx_lat,
-                                                       state->rx_lat_ns, tx_lat) + (double)ld_units / 65536.0;
+        double low, high;
+
+        /* The table check takes one value, the middle of the range. The range
+         * is wide only when RR_EPS was written within the commit window, which
+         * the tests avoid for two-step events with a long TX_PHY_LAT. */
+        ptp_syntonized_range(f->sfd_fs, sfd_fs, state->rx_lat_ns, tx_lat, state->rx_lat_ns, tx_lat, &low,
+                             &high);
+        double counters = 0.5 * (low + high) + (double)ld_units / 65536.0;
         zt_model_ts_event_left(f, &info, port, sfd_fs, (double)residence_ps / 1000.0 + (double)ld_units / 65536.0,
                                counters, zt_ptp_residence_units_c(residence_ps) + ld_units);
     }
@@ -763,10 +813,12 @@ int zt_model_ptp_check(const zt_model_frame_t *f, int port, const uint8_t *obs, 
     int    ld         = ((state->mode & ZT_PTP_MODE_P2P) && info.msg_type == ZT_PTP_SYNC)
                             ? state->link_delay : 0;
     int    tx_lat_ns  = (int)(ptp_port_reg(port, PR_TX_PHY_LAT) & 0xFFFF);
-    double syntonized = ptp_syntonized_correction_ns(f->sfd_fs, sfd_fs, state->rx_lat_ns, tx_lat_ns,
-                                                 state->rx_lat_ns, tx_lat_ns) +
-                        (double)ld / 65536.0;
-    double stamp_ns   = seen_added - syntonized;
+    double low, high;
+    ptp_syntonized_range(f->sfd_fs, sfd_fs, state->rx_lat_ns, tx_lat_ns, state->rx_lat_ns, tx_lat_ns, &low,
+                         &high);
+    low  += (double)ld / 65536.0;
+    high += (double)ld / 65536.0;
+    double stamp_ns   = ptp_outside(seen_added, low, high);
 
     ptp_stat_count++;
     ptp_stat_sum += error_ns;
@@ -803,9 +855,9 @@ int zt_model_ptp_check(const zt_model_frame_t *f, int port, const uint8_t *obs, 
     if (fabs(stamp_ns) > STAMP_LIMIT_NS + STAMP_MODEL_NS + ldexp(1.0, -15)) {
         ptp_stat_fail++;
         snprintf(msg, (size_t)msg_len,
-                 "PTP type %d seq %u port %d->%d: added %.4f ns, counters give %.4f ns "
-                 "(difference %.4f ns)", info.msg_type, info.sequence_id, f->in_port, port,
-                 seen_added, syntonized, stamp_ns);
+                 "PTP type %d seq %u port %d->%d: added %.4f ns, counters give %.4f to %.4f ns "
+                 "(outside by %.4f ns)", info.msg_type, info.sequence_id, f->in_port, port,
+                 seen_added, low, high, stamp_ns);
         return ZT_CHECK_MISMATCH;
     }
     return ZT_CHECK_PASS;
@@ -828,12 +880,14 @@ void zt_ptp_gm_ppm(double ppm)
     ptp_gm_scale = 1.0 + ppm * 1.0e-6;
 }
 
-/* Expected correction between two wire times, for frames the tests check */
-double zt_ptp_syntonized_ns(long long in_fs, long long out_fs, int rx_lat_ns, int tx_lat_ns,
-                            double rx_lat_true_ns, double tx_lat_true_ns)
+/* Expected correction between two wire times, for frames the tests check, as
+ * the range of the commit window */
+void zt_ptp_syntonized_range(long long in_fs, long long out_fs, int rx_lat_ns, int tx_lat_ns,
+                             double rx_lat_true_ns, double tx_lat_true_ns, double *low_ns,
+                             double *high_ns)
 {
-    return ptp_syntonized_correction_ns(in_fs, out_fs, rx_lat_ns, tx_lat_ns, rx_lat_true_ns,
-                                        tx_lat_true_ns);
+    ptp_syntonized_range(in_fs, out_fs, rx_lat_ns, tx_lat_ns, rx_lat_true_ns, tx_lat_true_ns, low_ns,
+                         high_ns);
 }
 
 /* Open capture for frames checked outside this file, -1 when none */

@@ -94,8 +94,9 @@ int       zt_ptp_pcap_open(const char *path);
 void      zt_ptp_pcap_close(void);
 int       zt_ptp_pcap_handle(void);
 void      zt_ptp_gm_ppm(double ppm);
-double    zt_ptp_syntonized_ns(long long in_fs, long long out_fs, int rx_lat_ns, int tx_lat_ns,
-                               double rx_lat_true_ns, double tx_lat_true_ns);
+void      zt_ptp_syntonized_range(long long in_fs, long long out_fs, int rx_lat_ns, int tx_lat_ns,
+                                  double rx_lat_true_ns, double tx_lat_true_ns, double *low_ns,
+                                  double *high_ns);
 void      zt_ptp_stats_clear(void);
 void      zt_ptp_stats(int *count, int *failures, double *max_ns, double *mean_ns,
                        double *stamp_ns, double *residence_max_ns);

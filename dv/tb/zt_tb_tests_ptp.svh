@@ -4,9 +4,10 @@
 
   import zt_tb_gm_pkg::*;
 
-  import "DPI-C" function real zt_ptp_syntonized_ns(input longint in_fs, input longint out_fs,
-                                                    input int rx_lat_ns, input int tx_lat_ns,
-                                                    input real rx_lat_true_ns, input real tx_lat_true_ns);
+  import "DPI-C" function void zt_ptp_syntonized_range(input longint in_fs, input longint out_fs,
+                                                       input int rx_lat_ns, input int tx_lat_ns,
+                                                       input real rx_lat_true_ns, input real tx_lat_true_ns,
+                                                       output real low_ns, output real high_ns);
 
   // ===========================================================================
   // Settings
@@ -907,18 +908,25 @@
   endfunction
 
   // Correction added between two wire times against the model's residence
-  // from stamp to stamp times RR
+  // from stamp to stamp times RR. The model gives a range when RR_EPS was
+  // written within the commit window, and a single value otherwise.
   task automatic ptp_phy_rr_check(input string label, input realtime in_ps, input realtime out_ps,
                                   input longint corr_in, input longint corr_out, input int rx_lat_ns,
                                   input int tx_lat_ns, output real expect_ns);
     real added_ns = real'(corr_out - corr_in) / 65536.0;
-    expect_ns = zt_ptp_syntonized_ns(to_fs(in_ps), to_fs(out_ps), rx_lat_ns, tx_lat_ns, real'(rx_lat_ns),
-                                     real'(tx_lat_ns));
-    $display("MEASURE %s_err_ns %0.3f (added %0.3f ns, model %0.3f ns)", label, added_ns - expect_ns, added_ns,
-             expect_ns);
-    if (added_ns - expect_ns > PTP_PHY_RR_LIMIT_NS || expect_ns - added_ns > PTP_PHY_RR_LIMIT_NS)
-      tb_error($sformatf("%s: added %0.3f ns, residence from stamp to stamp times RR is %0.3f ns", label,
-                         added_ns, expect_ns));
+    real low_ns, high_ns, error_ns;
+    zt_ptp_syntonized_range(to_fs(in_ps), to_fs(out_ps), rx_lat_ns, tx_lat_ns, real'(rx_lat_ns), real'(tx_lat_ns),
+                            low_ns, high_ns);
+    expect_ns = 0.5 * (low_ns + high_ns);
+    error_ns = added_ns < low_ns ? added_ns - low_ns : added_ns > high_ns ? added_ns - high_ns : 0.0;
+    if (high_ns - low_ns > 0.001)
+      $display("MEASURE %s_err_ns %0.3f (added %0.3f ns, model %0.3f to %0.3f ns)", label, error_ns, added_ns,
+               low_ns, high_ns);
+    else
+      $display("MEASURE %s_err_ns %0.3f (added %0.3f ns, model %0.3f ns)", label, error_ns, added_ns, low_ns);
+    if (error_ns > PTP_PHY_RR_LIMIT_NS || error_ns < -PTP_PHY_RR_LIMIT_NS)
+      tb_error($sformatf("%s: added %0.3f ns, residence from stamp to stamp times RR is %0.3f to %0.3f ns", label,
+                         added_ns, low_ns, high_ns));
   endtask
 
   // Port 0 receives and port 1 sends with the longest PHY latency, at RR_EPS
