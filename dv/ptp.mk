@@ -4,9 +4,9 @@
 
 # tc_rollover runs about 4 million cycles, because the residence counter
 # cannot be set and reaches its seconds rollover only through a raised addend.
-DV_PTP_TESTS   := tc_accuracy tc_lock_phase tc_freq_step tc_bad_fcs tc_tod_step tc_b2b_l2 tc_modes tc_phy_rr pps_capture
+DV_PTP_TESTS   := tc_accuracy tc_lock_phase tc_freq_step tc_bad_fcs tc_tod_step tc_b2b_l2 tc_modes tc_phy_rr tc_phy_rr_change pps_capture
 DV_PTP_RELEASE := tc_rollover
-DV_PTP_PCAP    := tc_accuracy tc_lock_phase tc_freq_step tc_bad_fcs tc_tod_step tc_b2b_l2 tc_modes tc_phy_rr tc_rollover
+DV_PTP_PCAP    := tc_accuracy tc_lock_phase tc_freq_step tc_bad_fcs tc_tod_step tc_b2b_l2 tc_modes tc_phy_rr tc_phy_rr_change tc_rollover
 
 PTP_CHECK      ?= python3 dv/scripts/check_pcap.py
 

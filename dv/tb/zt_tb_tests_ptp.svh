@@ -1042,6 +1042,331 @@
   endtask
 
   // ===========================================================================
+  // tc_phy_rr_change
+  // ===========================================================================
+
+  localparam int  PTP_GCL_BASE       = 'h2000;
+  localparam int  PTP_GCL_STRIDE     = 'h100;
+  localparam int  PTP_GCL_CTRL       = 'h00;
+  localparam int  PTP_GCL_STATUS     = 'h04;
+  localparam int  PTP_GCL_BASE_NS    = 'h08;
+  localparam int  PTP_GCL_BASE_LO    = 'h0C;
+  localparam int  PTP_GCL_BASE_HI    = 'h10;
+  localparam int  PTP_GCL_CYCLE      = 'h14;
+  localparam int  PTP_GCL_CYCLE_EXT  = 'h18;
+  localparam int  PTP_GCL_LEN        = 'h1C;
+  localparam int  PTP_GCL_INDEX      = 'h44;
+  localparam int  PTP_GCL_GATES      = 'h48;
+  localparam int  PTP_GCL_INTERVAL   = 'h4C;
+  localparam int  PTP_GCL_OPER_VALID = 1;
+
+  // PTP_TC at reset, and the gate list that holds it back
+  localparam int  PTP_TC_RESET       = 7;
+  localparam int  PTP_CLOSED_NS      = 40000;
+  localparam int  PTP_OPEN_NS        = 20000;
+  localparam int  PTP_GATE_CYCLE_NS  = PTP_CLOSED_NS + PTP_OPEN_NS;
+  localparam int  PTP_ARRIVE_NS      = 1000;
+
+  // Port p runs the list PTP_STAGGER_NS p later than port 0, so that no two
+  // ports open at once and the egress port's SFD follows its gate opening by a
+  // fixed number of cycles
+  localparam int  PTP_STAGGER_NS     = 2000;
+
+  // On the receive side RR_EPS is last written longer than the largest PHY
+  // latency before the event reaches the MAC
+  localparam int  PTP_SETTLE_NS      = 66000;
+  localparam int  PTP_LEAD_NS        = 3000;
+
+  // The MAC commits to a frame at most 7 cycles before its SFD, and the
+  // transmit-side writes land 8 to 15 cycles before it
+  localparam int  PTP_COMMIT_CYCLES  = 7;
+  localparam int  PTP_PLACE_MAX      = 15;
+
+  localparam int  PTP_KIND_SYNC      = 0;
+  localparam int  PTP_KIND_FOLLOW_UP = 1;
+  localparam int  PTP_KIND_PDELAY    = 2;
+
+  localparam string PTP_KIND_NAMES [3] = '{"sync", "follow_up", "pdelay"};
+
+  zt_tb_peer_pkg::zt_tb_peer ptp_peers [NUM_PORTS];
+  int                        ptp_open_to_sfd [3];
+  int                        ptp_rr_mode;
+  realtime                   ptp_rr_written_ps;
+
+  task automatic ptp_gcl_write(input int port, input int offset, input int data);
+    int rdata, waits;
+    bit slverr;
+    apb_access(1'b1, PTP_GCL_BASE + PTP_GCL_STRIDE * port + offset, data, 'hF, rdata, slverr, waits);
+    if (slverr)
+      tb_error($sformatf("port %0d: gate register 0x%02x refused 0x%08x", port, offset, data));
+  endtask
+
+  // Class PTP_TC_RESET closed for PTP_CLOSED_NS and every gate open for
+  // PTP_OPEN_NS
+  task automatic ptp_gate_lists();
+    int status;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      ptp_gcl_write(p, PTP_GCL_INDEX, 0);
+      ptp_gcl_write(p, PTP_GCL_GATES, 'hFF & ~(1 << PTP_TC_RESET));
+      ptp_gcl_write(p, PTP_GCL_INTERVAL, PTP_CLOSED_NS);
+      ptp_gcl_write(p, PTP_GCL_GATES, 'hFF);
+      ptp_gcl_write(p, PTP_GCL_INTERVAL, PTP_OPEN_NS);
+      ptp_gcl_write(p, PTP_GCL_BASE_NS, PTP_STAGGER_NS * p);
+      ptp_gcl_write(p, PTP_GCL_BASE_LO, 0);
+      ptp_gcl_write(p, PTP_GCL_BASE_HI, 0);
+      ptp_gcl_write(p, PTP_GCL_CYCLE, PTP_GATE_CYCLE_NS);
+      ptp_gcl_write(p, PTP_GCL_CYCLE_EXT, 0);
+      ptp_gcl_write(p, PTP_GCL_LEN, 2);
+      ptp_gcl_write(p, PTP_GCL_CTRL, 1);
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      int polls = 0;
+      do begin
+        tb_wait_cycles(200);
+        apb_read(PTP_GCL_BASE + PTP_GCL_STRIDE * p + PTP_GCL_STATUS, status);
+        polls++;
+      end while (!status[PTP_GCL_OPER_VALID] && polls < 100);
+      if (!status[PTP_GCL_OPER_VALID])
+        tb_error($sformatf("port %0d: gate list not in operation after %0d polls", p, polls));
+    end
+  endtask
+
+  // Only the PHY latency under test is set, so that no other term can hide
+  // its error
+  task automatic ptp_phy_lat_only(input int rx_port, input int tx_port);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      int rx = p == rx_port ? PTP_PHY_LAT_MAX : 0;
+      int tx = p == tx_port ? PTP_PHY_LAT_MAX : 0;
+      phy_rx_lat_ps[p] = 1000.0 * rx;
+      phy_tx_lat_ps[p] = 1000.0 * tx;
+      apb_write(port_reg(p, PR_RX_PHY_LAT), rx);
+      apb_write(port_reg(p, PR_TX_PHY_LAT), tx);
+    end
+  endtask
+
+  task automatic ptp_rr_mode_set(input int mode);
+    ptp_rr_mode = mode;
+    tb_tc_mode(mode);
+  endtask
+
+  task automatic ptp_rr_write(input int eps);
+    apb_write(REG_RR_EPS, eps);
+    ptp_rr_written_ps = $realtime;
+  endtask
+
+  // One event held at the closed gate of port dst while RR_EPS changes to eps.
+  // On the receive side RX_PHY_LAT of src is the longest and the write
+  // completes place cycles after the SFD reaches the MAC. On the transmit side
+  // TX_PHY_LAT of dst is the longest and the write completes place cycles
+  // before the SFD leaves the MAC, as foreseen from the gate opening. A
+  // Pdelay_Req comes in and its Pdelay_Resp goes out on one port.
+  task automatic ptp_rr_round(input int kind, input bit tx_side, input int src, input int dst, input int place,
+                              input int eps, input int index);
+    string      label = $sformatf("tc_phy_rr_change_%s_%s%0d", PTP_KIND_NAMES[kind], tx_side ? "tx" : "rx", index);
+    int         sequence_id;
+    int         sfd_cycles;
+    realtime    ref_ps, arrive_ps, open_ps, mac_in_ps, mac_out_ps, write_ps, earliest_ps;
+    real        ref_ns, earliest_ns, cycle_ns, expect_ns;
+    zt_rx_frame event_in, follow_in;
+    zt_tx_frame event_out, follow_out;
+    zt_tx_frame copies[$];
+
+    ptp_phy_lat_only(tx_side ? -1 : src, tx_side ? dst : -1);
+
+    // First closed window of dst that the event can reach in time
+    ptp_tod_reference(ref_ps, ref_ns);
+    earliest_ps = $realtime + PTP_LEAD_NS * 1000.0;
+    if (!tx_side && ptp_rr_written_ps + PTP_SETTLE_NS * 1000.0 > earliest_ps)
+      earliest_ps = ptp_rr_written_ps + PTP_SETTLE_NS * 1000.0;
+    earliest_ns = ref_ns + (earliest_ps - ref_ps) / 1000.0 - PTP_ARRIVE_NS - PTP_STAGGER_NS * dst;
+    cycle_ns = $ceil(earliest_ns / PTP_GATE_CYCLE_NS) * PTP_GATE_CYCLE_NS + PTP_STAGGER_NS * dst;
+    arrive_ps = ref_ps + (cycle_ns + PTP_ARRIVE_NS - ref_ns) * 1000.0;
+    open_ps = ref_ps + $ceil((cycle_ns + PTP_CLOSED_NS - ref_ns) / 16.0) * CYCLE_PS;
+
+    case (kind)
+      PTP_KIND_SYNC: begin
+        ptp_send(src, -1, "l2", "sync", ptp_rr_mode, 6, 1'b0, 0, 0, event_in, arrive_ps - 160000.0);
+        sequence_id = ptp_parse(event_in.data).sequence_id;
+      end
+      PTP_KIND_FOLLOW_UP: begin
+        bit [63:0] clock = ts_clock_of(src, 1);
+        sequence_id = ptp_sequence[src];
+        ptp_sequence[src] = (sequence_id + 1) & 'hFFFF;
+        event_in = new();
+        event_in.port = src;
+        event_in.data = ts_frame("l2", "sync_two_step", -1, sequence_id, clock, src + 1);
+        event_in.lane = $urandom_range(0, 1);
+        event_in.start_ps = arrive_ps - 160000.0;
+        follow_in = new();
+        follow_in.port = src;
+        follow_in.data = ts_frame("l2", "follow_up", -1, sequence_id, clock, src + 1);
+        follow_in.lane = $urandom_range(0, 1);
+        phy_send(event_in);
+        phy_send(follow_in);
+      end
+      default: begin
+        sequence_id = 1000 + index;
+        ptp_peers[src].answers.delete();
+        wait_sim(arrive_ps - 400000.0);
+        ptp_peers[src].send_request(sequence_id, event_in);
+      end
+    endcase
+
+    while (event_in.sfd_ps == 0.0)
+      @(posedge clk);
+    mac_in_ps = event_in.sfd_ps + phy_rx_lat_ps[src];
+
+    // The write is issued between edges, so that it completes on the third
+    // edge after the next one
+    if (tx_side)
+      write_ps = open_ps + (ptp_open_to_sfd[kind] - place) * CYCLE_PS;
+    else
+      write_ps = ref_ps + ($ceil((mac_in_ps - ref_ps) / CYCLE_PS) + place) * CYCLE_PS;
+    wait_sim(write_ps - 3 * CYCLE_PS - 4000.0);
+    ptp_rr_write(eps);
+    if ($realtime != write_ps)
+      $display("%s: RR_EPS write completed at %0.1f ns, planned for %0.1f ns", label, $realtime / 1000.0,
+               write_ps / 1000.0);
+    write_ps = $realtime;
+    if (!tx_side && (write_ps - mac_in_ps < 600 * CYCLE_PS || write_ps - mac_in_ps > 1400 * CYCLE_PS ||
+                     write_ps >= open_ps))
+      tb_error($sformatf("%s: RR_EPS written %0.1f ns after the SFD, the gate opens %0.1f ns after it", label,
+                         (write_ps - mac_in_ps) / 1000.0, (open_ps - mac_in_ps) / 1000.0));
+
+    // Copies on dst
+    if (kind == PTP_KIND_PDELAY) begin
+      int waited = 0;
+      while (ptp_peers[src].answers.size() == 0 && waited < 8000) begin
+        repeat (16) @(posedge clk);
+        waited += 16;
+      end
+      event_out = ptp_peers[src].answers.size() == 1 ? ptp_peers[src].answers[0] : null;
+      if (event_out != null)
+        pd_check_format(event_out, src, MSG_PDELAY_RESP, event_in);
+      tb_wait_cycles(400);
+    end else begin
+      tb_drain();
+      ptp_take_copies(dst, copies);
+      event_out = ptp_copy_of(copies, MSG_SYNC, sequence_id);
+      if (kind == PTP_KIND_FOLLOW_UP)
+        follow_out = ptp_copy_of(copies, MSG_FOLLOW_UP, sequence_id);
+    end
+    for (int p = 0; p < NUM_PORTS; p++)
+      ptp_take_copies(p, copies);
+    if (event_out == null || (kind == PTP_KIND_FOLLOW_UP && follow_out == null)) begin
+      tb_error($sformatf("%s: copy missing on port %0d", label, dst));
+      return;
+    end
+
+    // Where the write fell against the SFD at the sending MAC
+    mac_out_ps = event_out.sfd_ps - phy_tx_lat_ps[dst];
+    sfd_cycles = int'($floor((mac_out_ps - open_ps) / CYCLE_PS));
+    if (!tx_side) begin
+      if (ptp_open_to_sfd[kind] == 0)
+        ptp_open_to_sfd[kind] = sfd_cycles;
+      else if (ptp_open_to_sfd[kind] != sfd_cycles)
+        $display("%s: SFD left the MAC %0d cycles after the gate opened, %0d in an earlier round", label,
+                 sfd_cycles, ptp_open_to_sfd[kind]);
+    end else begin
+      int ahead = int'($floor((mac_out_ps - write_ps) / CYCLE_PS));
+      $display("MEASURE %s_write_to_sfd_cycles %0d", label, ahead);
+      if (ahead <= PTP_COMMIT_CYCLES || ahead > PTP_PLACE_MAX)
+        tb_error($sformatf("%s: RR_EPS written %0d cycles before the SFD left the MAC, %0d planned", label, ahead,
+                           place));
+    end
+
+    if (kind == PTP_KIND_FOLLOW_UP)
+      ptp_phy_rr_check(label, event_in.sfd_ps, event_out.sfd_ps, ptp_parse(follow_in.data).correction,
+                       ptp_parse(follow_out.data).correction, tx_side ? 0 : PTP_PHY_LAT_MAX,
+                       tx_side ? PTP_PHY_LAT_MAX : 0, expect_ns);
+    else
+      ptp_phy_rr_check(label, event_in.sfd_ps, event_out.sfd_ps, ptp_parse(event_in.data).correction,
+                       ptp_parse(event_out.data).correction, tx_side ? 0 : PTP_PHY_LAT_MAX,
+                       tx_side ? PTP_PHY_LAT_MAX : 0, expect_ns);
+    if (kind == PTP_KIND_PDELAY)
+      sv_pcap(event_out, 1'b1, ptp_parse(event_in.data).correction + longint'(expect_ns * 65536.0));
+  endtask
+
+  // RR_EPS of 68 to 100 ppm, every write a change of sign. The model's
+  // grandmaster runs at 0 ppm, near the mean rate, so its accuracy check is
+  // loose here, and the check that counts is the one against the counters.
+  task automatic test_tc_phy_rr_change();
+    longint unsigned start = cycle;
+    int        ppm_68  = 149533581;
+    int        ppm_71  = 156079162;
+    int        ppm_77  = 168863114;
+    int        ppm_82  = 180319907;
+    int        ppm_100 = 219902326;
+    int        count, ts_count, hits, misses;
+    real       ts_max, ts_mean, ts_stamp, ts_residence;
+
+    tb_budget(250000);
+    ptp_pcap("tc_phy_rr_change");
+    zt_ptp_stats_clear();
+    zt_ptp_gm_ppm(0.0);
+    zt_ts_enable(1);
+    zt_ts_lookahead(64'd3000000000000);
+    zt_ts_gm_port(0);
+    zt_ts_stats_clear();
+    for (int p = 0; p < NUM_PORTS; p++)
+      tx_mbx_en[p] = 1'b1;
+    foreach (ptp_open_to_sfd[k])
+      ptp_open_to_sfd[k] = 0;
+    ptp_rr_write(ppm_71);
+    ptp_gate_lists();
+
+    // E2E one-step Syncs, flooded. The transmit side is placed from the
+    // latency of the first receive-side round.
+    ptp_rr_mode_set(0);
+    ptp_rr_round(PTP_KIND_SYNC,      1'b0, 0, 1, 900,  -ppm_71,  0);
+    ptp_rr_round(PTP_KIND_SYNC,      1'b1, 2, 5, 8,     ppm_77,  0);
+    ptp_rr_round(PTP_KIND_SYNC,      1'b1, 4, 0, 9,    -ppm_77,  1);
+    ptp_rr_round(PTP_KIND_SYNC,      1'b0, 3, 6, 600,   ppm_68,  1);
+    ptp_rr_round(PTP_KIND_SYNC,      1'b1, 6, 3, 10,   -ppm_100, 2);
+    ptp_rr_round(PTP_KIND_SYNC,      1'b0, 5, 2, 1390,  ppm_82,  2);
+    ptp_rr_round(PTP_KIND_SYNC,      1'b1, 1, 7, 11,   -ppm_82,  3);
+    ptp_rr_round(PTP_KIND_SYNC,      1'b0, 7, 4, 1150,  ppm_100, 3);
+    ptp_rr_round(PTP_KIND_SYNC,      1'b1, 0, 2, 12,   -ppm_68,  4);
+    ptp_rr_round(PTP_KIND_SYNC,      1'b1, 3, 1, 13,    ppm_71,  5);
+    ptp_rr_round(PTP_KIND_SYNC,      1'b1, 5, 6, 14,   -ppm_100, 6);
+    ptp_rr_round(PTP_KIND_SYNC,      1'b1, 7, 5, 15,    ppm_82,  7);
+
+    // E2E two-step, the value carried by the Follow_Up
+    ptp_rr_mode_set(MODE_TWO_STEP);
+    ptp_rr_round(PTP_KIND_FOLLOW_UP, 1'b0, 1, 4, 1000, -ppm_71,  0);
+    ptp_rr_round(PTP_KIND_FOLLOW_UP, 1'b1, 2, 7, 9,     ppm_77,  0);
+    ptp_rr_round(PTP_KIND_FOLLOW_UP, 1'b0, 6, 0, 700,  -ppm_100, 1);
+    ptp_rr_round(PTP_KIND_FOLLOW_UP, 1'b1, 4, 3, 14,    ppm_68,  1);
+
+    // P2P one-step, the responder's turnaround
+    sv_identity(0, 1'b0);
+    ptp_rr_mode_set(MODE_P2P);
+    foreach (ptp_peers[p]) begin
+      ptp_peers[p] = new(p, 0.0, 300.0e3, 1'b0);
+      add_tx_listener(ptp_peers[p]);
+    end
+    ptp_rr_round(PTP_KIND_PDELAY,    1'b0, 3, 3, 800,  -ppm_71,  0);
+    ptp_rr_round(PTP_KIND_PDELAY,    1'b1, 0, 0, 10,    ppm_77,  0);
+    ptp_rr_round(PTP_KIND_PDELAY,    1'b0, 6, 6, 1300, -ppm_100, 1);
+    ptp_rr_round(PTP_KIND_PDELAY,    1'b1, 5, 5, 13,    ppm_82,  1);
+    tb_drain();
+
+    foreach (ptp_open_to_sfd[k])
+      $display("MEASURE tc_phy_rr_change_%s_open_to_sfd_cycles %0d", PTP_KIND_NAMES[k], ptp_open_to_sfd[k]);
+    ptp_results("tc_phy_rr_change", 84, 1'b0, count);
+    if (count != 84)
+      tb_error($sformatf("%0d one-step Sync copies checked, 84 expected", count));
+    zt_ts_stats(ts_count, ts_max, ts_mean, ts_stamp, ts_residence, hits, misses);
+    $display("MEASURE tc_phy_rr_change_two_step_err_max_ns %0.3f", ts_max);
+    $display("MEASURE tc_phy_rr_change_two_step_stamp_err_max_ns %0.3f", ts_stamp);
+    if (hits != 28 || misses != 0)
+      tb_error($sformatf("%0d Follow_Up copies hit and %0d missed, 28 hits expected", hits, misses));
+    tb_check_counters();
+    ptp_pcap_done();
+    ptp_cycles("tc_phy_rr_change", start);
+  endtask
+
+  // ===========================================================================
   // Dispatch
   // ===========================================================================
 
@@ -1058,6 +1383,7 @@
       "tc_modes":      test_tc_modes();
       "pps_capture":   test_pps_capture();
       "tc_phy_rr":     test_tc_phy_rr();
+      "tc_phy_rr_change": test_tc_phy_rr_change();
       default:         found = 1'b0;
     endcase
   endtask
