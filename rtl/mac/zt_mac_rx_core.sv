@@ -12,6 +12,7 @@ module zt_mac_rx_core
     input port_cfg_t i_cfg,
     input logic      i_core_ready,
     input timebus_t  i_timebus,
+    input logic [EPS_W-1:0] i_eps,
 
     // FIFO read side
     input  logic     i_fifo_valid,
@@ -86,12 +87,42 @@ module zt_mac_rx_core
   end
 
   // ===========================================================================
+  // Receive PHY term
+  // ===========================================================================
+
+  // The term follows RR_EPS three cycles late. The SFD reaches the MAC in the
+  // third core cycle before the one that sees its toggle: one receive cycle to
+  // the toggle flop, up to one core cycle to the first synchronizer stage and
+  // one more to the second. The stamp therefore takes the latency at the
+  // RR_EPS in force when the SFD was received.
+  logic [PHY_LAT_W-1:0] rx_lat_r;
+  logic [EPS_W-1:0]     eps_r;
+  phy_term_t            term_r;
+  phy_term_t            term_sfd_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rx_lat_r   <= '0;
+      eps_r      <= '0;
+      term_r     <= '0;
+      term_sfd_r <= '0;
+    end else begin
+      rx_lat_r   <= i_cfg.rx_phy_lat;
+      eps_r      <= i_eps;
+      term_r     <= phy_term(rx_lat_r, eps_r);
+      term_sfd_r <= term_r;
+    end
+  end
+
+  // ===========================================================================
   // Stamp capture
   // ===========================================================================
 
   // Both lanes are stamped and wrapped in the cycle that sees the toggle,
   // the difference and its wrapped value side by side, so the sof cycle only
   // selects. The sof can leave the FIFO one cycle after the toggle is seen.
+  // The receive term is taken off RR_ACC in the sof cycle, between registers,
+  // to keep the subtraction off the time bus input.
   typedef struct packed {
     logic [SEC_W-1:0] sec;
     logic [SEC_W-1:0] sec_less;
@@ -132,6 +163,7 @@ module zt_mac_rx_core
   capture_t                rc_cap_r;
   capture_t                tod_cap_r;
   logic     [RR_ACC_W-1:0] rr_acc_r;
+  phy_term_t               term_cap_r;
   logic                    accept_r;
 
   assign sub_lane0  = fell ? lat_hi_r : lat_mid_r;
@@ -149,9 +181,10 @@ module zt_mac_rx_core
 
   always_ff @(posedge i_clk) begin
     if (seen) begin
-      rc_cap_r  <= capture_time(i_timebus.rc, sub_lane0, sub_lane1, wrap_lane0, wrap_lane1);
-      tod_cap_r <= capture_time(i_timebus.tod, sub_lane0, sub_lane1, wrap_lane0, wrap_lane1);
-      rr_acc_r  <= i_timebus.rr_acc;
+      rc_cap_r   <= capture_time(i_timebus.rc, sub_lane0, sub_lane1, wrap_lane0, wrap_lane1);
+      tod_cap_r  <= capture_time(i_timebus.tod, sub_lane0, sub_lane1, wrap_lane0, wrap_lane1);
+      rr_acc_r   <= i_timebus.rr_acc;
+      term_cap_r <= term_sfd_r;
     end
   end
 
@@ -243,7 +276,7 @@ module zt_mac_rx_core
           stamp_nxt.valid  = 1'b1;
           stamp_nxt.rc     = rc_stamp;
           stamp_nxt.tod    = tod_stamp;
-          stamp_nxt.rr_acc = rr_acc_r;
+          stamp_nxt.rr_acc = rr_acc_r - RR_ACC_W'(term_cap_r);
         end
         if (i_fifo_beat.eof) begin
           evt_nxt.rx_frame  = (i_fifo_beat.err == FERR_NONE);
