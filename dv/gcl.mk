@@ -3,8 +3,12 @@
 # =============================================================================
 
 DV_GCL_TESTS  := ptp_trap vid0 sp_order latency_gated gcl_edges gcl_swap_mid_frame gcl_base_past gcl_cte \
-                 gcl_short_entries gcl_tod_set gcl_late_change cbs_share qmaxsdu_trunc \
+                 gcl_short_entries gcl_tod_set gcl_late_change cbs_share cbs_lower qmaxsdu_trunc \
                  psf_filter psf_oversize psf_meter psf_ipv stats apb_tables
 
 DV_C          += dv/model/zt_model_gcl.c dv/model/zt_model_psf.c
+
+# A shaped class hands the turn after each of its frames to a lower class, so
+# it gets about 0.05 of the wire whatever its IDLE_SLOPE (section 8.7)
+TESTS_KNOWN_FAIL += cbs_lower
 

@@ -24,6 +24,8 @@
 #define EDGE_TOL_NS       16LL
 #define CREDIT_LINE       (8LL * 65536LL)
 #define CREDIT_FRAME_EXTRA 20LL
+#define GRANT_LEAD_NS     1056LL
+#define GUARD_FRAME_MAX   2000
 #define MSG_LEN           512
 
 /* ----------------------------------------------------------------------------
@@ -65,6 +67,23 @@ typedef struct {
     double  worst;
 } cbs_t;
 
+typedef struct {
+    int     active;
+    int     cls;
+    int64_t slope;
+    int64_t mark_ns;         /* ToD at which open_ns is taken */
+    int64_t open_ns;         /* open time of the gate since the start */
+    int64_t charged;         /* 2^-16 bit of the class's frames */
+    int64_t lo;              /* start credit at least this */
+    int64_t hi;              /* start credit below this */
+    int64_t lo_ns;
+    int64_t hi_ns;
+    int     shaped;
+    int     lower;
+    int     skipped;
+    int     failed;
+} replay_t;
+
 static struct {
     gcl_list_t    admin[PORTS];
     gcl_segment_t seg[PORTS][MAX_SEGMENTS];
@@ -80,6 +99,8 @@ static struct {
     int64_t       worst_end_ns;
     char          msg[MSG_LEN];
 } gcl;
+
+static replay_t replay[PORTS];
 
 /* ----------------------------------------------------------------------------
  * Arithmetic
@@ -106,6 +127,7 @@ static int64_t mod_pos(int64_t a, int64_t b)
 void zt_gcl_model_reset(void)
 {
     memset(&gcl, 0, sizeof(gcl));
+    memset(replay, 0, sizeof(replay));
     gcl.worst_start_ns = INT64_MAX;
     gcl.worst_end_ns = INT64_MAX;
 }
@@ -480,6 +502,134 @@ double zt_gcl_model_cbs_frame(int port, int cls, long long first_fs, int len)
 double zt_gcl_model_cbs_worst(int port, int cls)
 {
     return gcl.cbs[port][cls].worst;
+}
+
+/* ----------------------------------------------------------------------------
+ * Credit replay of a backlogged shaped class
+ *
+ * While a shaped class has a frame waiting all the time, its credit is its
+ * unknown value at the start of the replay plus IDLE_SLOPE per ns of open
+ * gate, less (L + 20) bytes for each of its frames. A frame of the class needs
+ * a credit at or above zero at its grant, which bounds the start value from
+ * below. A lower-class frame granted while the shaped gate is open and the
+ * guard band would pass the shaped head needs a negative credit, which bounds
+ * it from above. The run breaks the shaper's rules when no start value meets
+ * both bounds.
+ *
+ * The grant precedes the first preamble byte by at most 1,056 ns (section
+ * 8.5), so a shaped frame is taken at its first byte and a lower frame 1,056
+ * ns before it. Both choices lean toward a pass.
+ *
+ * Section 8.7 bars a shaped class from a grant while the MAC still takes its
+ * own frame, and does not say whether a lower class may take that turn. The
+ * replay charges every earlier shaped frame in full before a lower frame, so
+ * such a turn counts against the design, because with it the share that
+ * section 8.7 promises cannot hold.
+ * ---------------------------------------------------------------------------- */
+
+/* Open time of a class's gate over [from, to) */
+static int64_t open_time(int port, int cls, int64_t from, int64_t to)
+{
+    int64_t sum = 0;
+    int64_t t = from;
+    while (t < to) {
+        int64_t next;
+        uint8_t g = gates_at(port, t, &next);
+        int64_t stop = next < to && next > t ? next : to;
+        if ((g >> cls) & 1)
+            sum += stop - t;
+        t = stop;
+    }
+    return sum;
+}
+
+/* Credit less the start value at ToD t, with every frame charged so far */
+static int64_t replay_credit(int port, replay_t *r, int64_t t)
+{
+    int64_t open = t >= r->mark_ns ? r->open_ns + open_time(port, r->cls, r->mark_ns, t)
+                                   : r->open_ns - open_time(port, r->cls, t, r->mark_ns);
+    return r->slope * open - r->charged;
+}
+
+void zt_gcl_model_replay_start(int port, int cls, long long from_fs)
+{
+    if (port < 0 || port >= PORTS || cls < 0 || cls >= CLASSES)
+        return;
+    replay_t *r = &replay[port];
+    memset(r, 0, sizeof(*r));
+    r->active = 1;
+    r->cls = cls;
+    r->slope = gcl.cbs[port][cls].idle_slope;
+    r->mark_ns = tod_of(from_fs, -1);
+    r->lo = INT64_MIN;
+    r->hi = INT64_MAX;
+}
+
+/* Takes every frame sent on the port in order. Returns 1 for the frame that
+ * first leaves no start value, with the message set. */
+int zt_gcl_model_replay_frame(int port, int cls, long long first_fs, int len)
+{
+    if (port < 0 || port >= PORTS || !replay[port].active)
+        return 0;
+    replay_t *r = &replay[port];
+    int64_t first = tod_of(first_fs, -1);
+    int     was_ok = r->lo < r->hi;
+
+    if (cls == r->cls) {
+        int64_t need = -replay_credit(port, r, first);
+        if (need > r->lo) {
+            r->lo = need;
+            r->lo_ns = first;
+        }
+        r->open_ns += open_time(port, r->cls, r->mark_ns, first);
+        r->mark_ns = first;
+        r->charged += (int64_t)(len + CREDIT_FRAME_EXTRA) * CREDIT_LINE;
+        r->shaped++;
+    } else if (cls < r->cls) {
+        int     sdu = gcl.max_sdu[port][r->cls];
+        int64_t guard = BYTE_NS * ((sdu ? sdu : GUARD_FRAME_MAX) + 8) + GRANT_LEAD_NS;
+        int64_t bad;
+        int64_t grant = first - GRANT_LEAD_NS;
+        if (!open_throughout(port, r->cls, grant - EDGE_TOL_NS, first + guard + EDGE_TOL_NS, &bad)) {
+            r->skipped++;
+            return 0;
+        }
+        int64_t limit = -replay_credit(port, r, grant);
+        if (limit < r->hi) {
+            r->hi = limit;
+            r->hi_ns = first;
+        }
+        r->lower++;
+    }
+    if (was_ok && r->lo >= r->hi && !r->failed) {
+        r->failed = 1;
+        snprintf(gcl.msg, MSG_LEN,
+                 "port %d class %d: no credit fits both the class frame sent at ToD %lld.%09lld and the lower-class "
+                 "frame sent at %lld.%09lld, the lower class went ahead with %0.1f bytes of credit",
+                 port, r->cls, (long long)(r->lo_ns / 1000000000LL), (long long)(r->lo_ns % 1000000000LL),
+                 (long long)(r->hi_ns / 1000000000LL), (long long)(r->hi_ns % 1000000000LL),
+                 (double)(r->lo - r->hi) / (double)CREDIT_LINE);
+        return 1;
+    }
+    return 0;
+}
+
+/* Room between the bounds in bytes, negative when the rules were broken */
+double zt_gcl_model_replay_room(int port, int *shaped, int *lower, int *skipped)
+{
+    replay_t *r = &replay[port];
+    *shaped = r->shaped;
+    *lower = r->lower;
+    *skipped = r->skipped;
+    if (r->lo == INT64_MIN || r->hi == INT64_MAX)
+        return 1.0e9;
+    return (double)(r->hi - r->lo) / (double)CREDIT_LINE;
+}
+
+void zt_gcl_model_replay_stop(int port)
+{
+    if (port >= 0 && port < PORTS)
+        replay[port].active = 0;
 }
 
 /* ----------------------------------------------------------------------------

@@ -44,6 +44,10 @@ int         zt_gcl_model_check(int port, int cls, long long first_fs, int len, i
 int         zt_gcl_model_map_count(void);
 double      zt_gcl_model_cbs_frame(int port, int cls, long long first_fs, int len);
 double      zt_gcl_model_cbs_worst(int port, int cls);
+void        zt_gcl_model_replay_start(int port, int cls, long long from_fs);
+int         zt_gcl_model_replay_frame(int port, int cls, long long first_fs, int len);
+double      zt_gcl_model_replay_room(int port, int *shaped, int *lower, int *skipped);
+void        zt_gcl_model_replay_stop(int port);
 const char *zt_gcl_model_message(void);
 void        zt_gcl_model_stats(int *checked, int *overruns, long long *worst_end_ns);
 

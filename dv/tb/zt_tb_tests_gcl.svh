@@ -26,6 +26,12 @@
   import "DPI-C" function int zt_gcl_model_map_count();
   import "DPI-C" function real zt_gcl_model_cbs_frame(input int port, input int cls, input longint first_fs,
                                                       input int len);
+  import "DPI-C" function void zt_gcl_model_replay_start(input int port, input int cls, input longint from_fs);
+  import "DPI-C" function int zt_gcl_model_replay_frame(input int port, input int cls, input longint first_fs,
+                                                        input int len);
+  import "DPI-C" function real zt_gcl_model_replay_room(input int port, output int shaped, output int lower,
+                                                        output int skipped);
+  import "DPI-C" function void zt_gcl_model_replay_stop(input int port);
   import "DPI-C" function string zt_gcl_model_message();
   import "DPI-C" function void zt_gcl_model_stats(output int checked, output int overruns,
                                                   output longint worst_end_ns);
@@ -1089,6 +1095,228 @@
   endtask
 
   // ===========================================================================
+  // cbs_lower
+  // ===========================================================================
+
+  // A shaped class and a lower class on one egress port, each fed at line rate
+  // from an ingress port of its own, so that both queues stay full
+  class cbs_lower_case extends zt_tx_listener;
+    string   label;
+    int      port;
+    int      shaped;
+    int      lower;
+    int      slope;
+    int      shaped_src;
+    int      lower_src;
+    int      shaped_len [2];
+    int      lower_len [2];
+    int      shaped_limit;
+    int      lower_limit;
+    realtime from_ps;
+    realtime to_ps;
+    realtime open_from_ps [$];
+    realtime open_to_ps [$];
+    real     wire_ns [$];
+    int      frames [8];
+    int      depth_min [2] = '{32'h7FFF_FFFF, 32'h7FFF_FFFF};
+
+    function new(string name, int egress, int shaped_class, int lower_class, int idle_slope, int shaped_from,
+                 int lower_from, int shaped_lo, int shaped_hi, int lower_lo, int lower_hi, int shaped_cells,
+                 int lower_cells);
+      label = name;
+      port = egress;
+      shaped = shaped_class;
+      lower = lower_class;
+      slope = idle_slope;
+      shaped_src = shaped_from;
+      lower_src = lower_from;
+      shaped_len = '{shaped_lo, shaped_hi};
+      lower_len = '{lower_lo, lower_hi};
+      shaped_limit = shaped_cells;
+      lower_limit = lower_cells;
+    endfunction
+
+    // One frame of each class, each with its preamble, SFD and 12-byte gap
+    function real tolerance_ns();
+      return (shaped_len[1] + 20 + lower_len[1] + 20) * 8.0;
+    endfunction
+
+    function void observe(zt_tx_frame f);
+      int      cls;
+      realtime end_ps;
+      if (f.port != port)
+        return;
+      cls = f.data.size() > 15 && f.data[12] == 8'h81 ? int'(f.data[14] >> 5) : 0;
+      if (f.first_ps >= from_ps && f.first_ps < to_ps) begin
+        frames[cls]++;
+        if (zt_gcl_model_replay_frame(port, cls, to_fs(f.first_ps), f.data.size()) != 0)
+          tb_error({label, ": ", zt_gcl_model_message()});
+      end
+      if (cls != shaped)
+        return;
+      end_ps = f.first_ps + (f.data.size() + 20) * LANE_PS;
+      foreach (open_from_ps[i]) begin
+        realtime a = f.first_ps > open_from_ps[i] ? f.first_ps : open_from_ps[i];
+        realtime b = end_ps < open_to_ps[i] ? end_ps : open_to_ps[i];
+        if (b > a)
+          wire_ns[i] += (b - a) / 1000.0;
+      end
+    endfunction
+  endclass
+
+  // Queues, shaper and floods of one case
+  task automatic cbs_lower_start(input cbs_lower_case c, input realtime settle_ps, input realtime stop_ps);
+    int slopes [8] = '{default: 0};
+    apb_write(REG_QCFG + 4 * (8 * c.port + c.shaped), c.shaped_limit << 16);
+    apb_write(REG_QCFG + 4 * (8 * c.port + c.lower), c.lower_limit << 16);
+    zt_model_set_lossy(c.port, (1 << c.shaped) | (1 << c.lower));
+    slopes[c.shaped] = c.slope;
+    gcl_set_cbs(c.port, 1 << c.shaped, slopes);
+    c.from_ps = $realtime + settle_ps;
+    c.to_ps = stop_ps;
+    add_tx_listener(c);
+    gcl_flood(c.shaped_src, c.port, c.shaped, stop_ps, c.shaped_len[0], c.shaped_len[1]);
+    gcl_flood(c.lower_src, c.port, c.lower, stop_ps, c.lower_len[0], c.lower_len[1]);
+  endtask
+
+  // Intervals of the window with the shaped gate open, and the replay from
+  // the start of the window
+  task automatic cbs_lower_window(input cbs_lower_case c);
+    longint t = tod_at(c.from_ps);
+    longint t_end = tod_at(c.to_ps);
+    while (t < t_end) begin
+      longint opened = zt_gcl_model_next_edge(c.port, c.shaped, t, 1);
+      longint closed;
+      if (opened < 0 || opened >= t_end)
+        break;
+      closed = zt_gcl_model_next_edge(c.port, c.shaped, opened, 0);
+      if (closed < 0 || closed > t_end)
+        closed = t_end;
+      c.open_from_ps.push_back(opened == t ? c.from_ps : sim_of(opened));
+      c.open_to_ps.push_back(closed == t_end ? c.to_ps : sim_of(closed));
+      c.wire_ns.push_back(0.0);
+      t = closed;
+    end
+    zt_gcl_model_replay_start(c.port, c.shaped, to_fs(c.from_ps));
+  endtask
+
+  // Both queues are read every 2 us of the window. The shaped queue must hold
+  // three of its longest frames, or the replay, which takes the class as
+  // waiting throughout, does not apply.
+  task automatic cbs_lower_depth(input cbs_lower_case c);
+    localparam int QDEPTH = 'h0600;
+    fork
+      begin
+        wait_sim(c.from_ps);
+        while ($realtime < c.to_ps) begin
+          int depth [2];
+          apb_read(QDEPTH + 4 * (8 * c.port + c.shaped), depth[0]);
+          apb_read(QDEPTH + 4 * (8 * c.port + c.lower), depth[1]);
+          for (int i = 0; i < 2; i++)
+            if ((depth[i] & 'h1FFF) < c.depth_min[i])
+              c.depth_min[i] = depth[i] & 'h1FFF;
+          #2000000;
+        end
+      end
+    join_none
+  endtask
+
+  task automatic cbs_lower_check(input cbs_lower_case c);
+    int  shaped_frames, lower_frames, skipped;
+    int  depth_need = 3 * ((c.shaped_len[1] + 63) / 64);
+    real room = zt_gcl_model_replay_room(c.port, shaped_frames, lower_frames, skipped);
+    real share = real'(c.slope) / 65536.0;
+    real open_sum = 0.0;
+    real wire_sum = 0.0;
+
+    zt_gcl_model_replay_stop(c.port);
+    foreach (c.wire_ns[i]) begin
+      real open_ns = (c.open_to_ps[i] - c.open_from_ps[i]) / 1000.0;
+      real expect_ns = open_ns * share;
+      open_sum += open_ns;
+      wire_sum += c.wire_ns[i];
+      $display("MEASURE cbs_lower_%s_share_%0d %0.4f of %0.1f us (IDLE_SLOPE %0.4f, within %0.4f)", c.label, i,
+               c.wire_ns[i] / open_ns, open_ns / 1000.0, share, c.tolerance_ns() / open_ns);
+      if (c.wire_ns[i] < expect_ns - c.tolerance_ns() || c.wire_ns[i] > expect_ns + c.tolerance_ns())
+        tb_error($sformatf({"%s: port %0d class %0d had %0.0f ns of wire in %0.0f ns of open gate, IDLE_SLOPE ",
+                            "gives %0.0f ns within %0.0f ns (share %0.4f, expected %0.4f)"}, c.label, c.port,
+                           c.shaped, c.wire_ns[i], open_ns, expect_ns, c.tolerance_ns(), c.wire_ns[i] / open_ns,
+                           share));
+    end
+    if (open_sum < 50000.0)
+      tb_error($sformatf("%s: the shaped gate was open for %0.0f ns of the window, at least 50 us expected", c.label,
+                         open_sum));
+    $display("MEASURE cbs_lower_%s_share %0.4f (IDLE_SLOPE %0.4f)", c.label, wire_sum / open_sum, share);
+    $display("MEASURE cbs_lower_%s_frames class %0d %0d, class %0d %0d, judged %0d, skipped at gate edges %0d",
+             c.label, c.shaped, c.frames[c.shaped], c.lower, c.frames[c.lower], lower_frames, skipped);
+    $display("MEASURE cbs_lower_%s_credit_room_bytes %0.1f", c.label, room);
+    $display("MEASURE cbs_lower_%s_min_qdepth_cells %0d %0d", c.label, c.depth_min[0], c.depth_min[1]);
+    if (shaped_frames < 10 || lower_frames < 5)
+      tb_error($sformatf("%s: the replay took %0d frames of class %0d and judged %0d lower frames, too few", c.label,
+                         shaped_frames, c.shaped, lower_frames));
+    if (c.depth_min[0] < depth_need)
+      tb_error($sformatf("%s: queue of port %0d class %0d held %0d cells in the window, %0d needed for a backlog",
+                         c.label, c.port, c.shaped, c.depth_min[0], depth_need));
+    if (c.depth_min[1] == 0)
+      tb_error($sformatf("%s: queue of port %0d class %0d ran empty in the window", c.label, c.port, c.lower));
+  endtask
+
+  // The window runs from 40 us after the floods start, when both queues are
+  // full, to the end of the floods
+  task automatic cbs_lower_phase(input cbs_lower_case cases [$], input int span_cycles, input int quiet_cycles);
+    realtime stop_ps = $realtime + span_cycles * CYCLE_PS;
+    foreach (cases[i]) begin
+      cbs_lower_start(cases[i], 40.0e6, stop_ps);
+      cbs_lower_window(cases[i]);
+      cbs_lower_depth(cases[i]);
+    end
+    wait_sim(stop_ps);
+    tb_wait_cycles(4);
+    foreach (cases[i])
+      cbs_lower_check(cases[i]);
+    tb_drain(80000, quiet_cycles);
+  endtask
+
+  // A class shaped below its share of a saturated port, against a lower class
+  // that always has frames. The first phase has no lists: 64-byte frames
+  // against 1,518-byte frames, and 64 to 300 bytes in both classes. In the
+  // second the shaped class's gate closes for 30 us of every 100 us.
+  task automatic test_cbs_lower();
+    longint unsigned start = cycle;
+    cbs_lower_case   cases [$];
+    cbs_lower_case   short_long, equal, gated, other;
+    gcl_list         list = new();
+    longint          s_ns;
+    int              span_cycles = 18750;
+
+    tb_budget(300000);
+    gcl_setup();
+    gcl_start('h4D);
+
+    // IDLE_SLOPE of 0.2693, 0.5239, 0.3300 and 0.2200 of the line
+    short_long = new("short_long", 0, 3, 2, 17649, 1, 2, 64, 64, 1518, 1518, 40, 400);
+    equal = new("equal", 3, 5, 1, 34334, 4, 5, 64, 300, 64, 300, 200, 400);
+    cases = '{short_long, equal};
+    cbs_lower_phase(cases, span_cycles, 3000);
+
+    list.cycle_ns = 100000;
+    list.add(8'hFF, 70000);
+    list.add(8'hEF, 30000);
+    gcl_program(6, list, tod_at($realtime) + 50000, s_ns);
+    wait_tod(s_ns);
+    gated = new("gated", 6, 4, 2, 21627, 7, 1, 64, 64, 1518, 1518, 40, 400);
+    other = new("other_port", 2, 1, 0, 14418, 3, 4, 64, 64, 1518, 1518, 40, 400);
+    cases = '{gated, other};
+    cbs_lower_phase(cases, span_cycles, 2 * int'(list.cycle_ns / 16) + 3000);
+
+    $display("MEASURE cbs_lower_credit_bound_min_bytes %0.1f", gmon.credit_worst);
+    gcl_results("cbs_lower", 300);
+    gcl_check_overrun_counters();
+    tb_check_counters();
+    $display("MEASURE cbs_lower_cycles %0d", cycle - start);
+  endtask
+
+  // ===========================================================================
   // qmaxsdu_trunc
   // ===========================================================================
 
@@ -1140,6 +1368,7 @@
       "gcl_tod_set":        test_gcl_tod_set();
       "gcl_late_change":    test_gcl_late_change();
       "cbs_share":          test_cbs_share();
+      "cbs_lower":          test_cbs_lower();
       "qmaxsdu_trunc":      test_qmaxsdu_trunc();
       default:              found = 1'b0;
     endcase
