@@ -1172,6 +1172,10 @@
     zt_model_set_lossy(c.port, (1 << c.shaped) | (1 << c.lower));
     slopes[c.shaped] = c.slope;
     gcl_set_cbs(c.port, 1 << c.shaped, slopes);
+    // With MAX_SDU at the longest shaped frame the guard band holds the class
+    // only for that length before a close, so the replay can judge more of
+    // the lower frames
+    gcl_set_max_sdu(c.port, c.shaped, c.shaped_len[1]);
     c.from_ps = $realtime + settle_ps;
     c.to_ps = stop_ps;
     add_tx_listener(c);
