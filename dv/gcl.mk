@@ -8,7 +8,3 @@ DV_GCL_TESTS  := ptp_trap vid0 sp_order latency_gated gcl_edges gcl_swap_mid_fra
 
 DV_C          += dv/model/zt_model_gcl.c dv/model/zt_model_psf.c
 
-# A shaped class hands the turn after each of its frames to a lower class, so
-# it gets about 0.05 of the wire whatever its IDLE_SLOPE (section 8.7)
-TESTS_KNOWN_FAIL += cbs_lower
-
