@@ -147,7 +147,7 @@ SIM_UNIT_SEEDS_corr_top := 1 2 3
 SIM_UNIT_gcl         := -f dv/unit/gcl/tb_gcl.f
 SIM_UNIT_SEEDS_gcl   := 1 2
 SIM_UNIT_CASES_gcl   := $(addprefix +test=,open basic short tiny past late ext tod tod_pending requests cbs held \
-                        held_refused cycle_short local reset)
+                        held_refused cycle_short local reset cbs_short cbs_equal cbs_late local_defer)
 SIM_UNIT_PASS_gcl    := ^tb_gcl: PASS
 
 SIM_UNIT_psf         := --timescale 1ns/1ps -Idv/unit/psf rtl/zt_pkg.sv -f rtl/common/common.f \
