@@ -204,11 +204,11 @@ under Verilator and the unit tests in the simulator.
        between the pins. The two-step value and the one-step Pdelay_Resp
        turnaround came from the same sum.
      - High
-     - The editor keeps each port's RX_PHY_LAT and TX_PHY_LAT times RR_EPS,
-       renewed within 18 cycles of a change, and adds the ingress port's
-       receive term and the egress port's transmit term to the RR_ACC
-       difference. RR_ACC_ingress and RR_ACC_egress are taken at the
-       instants of the stamps (interface specification, section 5.3).
+     - Each receive core takes RX_PHY_LAT times RR_EPS off the ingress
+       RR_ACC with the other stamps, and the correction pipeline adds
+       TX_PHY_LAT times the RR_EPS of the commit to the egress RR_ACC, so
+       both are referred to the pins (interface specification, section
+       5.3).
      - ``tc_phy_rr`` (one-step Sync, Follow_Up of a two-step Sync and the
        responder's Pdelay_Resp on both ports, at either sign of RR_EPS), and
        the PHY latency cases of the editor unit tests, all of which fail on
@@ -231,3 +231,34 @@ under Verilator and the unit tests in the simulator.
      - zt_qm is in ``PNR_UNITS``, so ``make pnr`` fails until its layout and
        its proof pass on the shipped RTL.
      - ``make pnr``, which fails on zt_qm (README, section 5)
+   * - R18
+     - A Sync from a port with RX_PHY_LAT 0xFFFF waited at a closed gate
+       while RR_EPS was written from +71 ppm to -71 ppm, and got 9.3 ns less
+       than its residence at the rate in force over each part of it, because
+       the receive latency was scaled by the RR_EPS of the egress. With
+       TX_PHY_LAT 0xFFFF and the write 8 to 15 cycles before the egress SFD
+       it got 10.2 ns more, because the transmit term followed RR_EPS up to
+       18 cycles late.
+     - High
+     - The receive term is fixed with the ingress stamps at the RR_EPS in
+       force when the SFD reached the MAC, and the transmit term is formed
+       in the correction pipeline from the RR_EPS of the commit (interface
+       specification, section 5.3).
+     - ``tc_phy_rr_change`` (one-step Syncs, Follow_Up of two-step Syncs and
+       the responder's Pdelay_Resp, both sides, eight port pairs, 68 to
+       100 ppm at both signs), which fails on the earlier RTL, and the
+       moving RR_EPS cases of the editor and MAC unit tests
+   * - R19
+     - A shaped class of 64-byte frames at IDLE_SLOPE 0.2693 against a
+       backlogged lower class of 1,518-byte frames got 0.052 of the wire,
+       because the next grant was decided while the shaped class's own frame
+       was on the wire, with that class out of the running.
+     - High
+     - While a frame is on the wire, a shaped class kept from a grant only by
+       its credit or by its own frame holds back the classes below it, and
+       the choice is made at the frame boundary with the credit of that
+       cycle. The local frame does not wait (interface specification,
+       section 8.7).
+     - ``cbs_lower``, which fails on the earlier RTL, the ``cbs_short``,
+       ``cbs_equal``, ``cbs_late`` and ``local_defer`` cases of the gate
+       engine unit test and the ``gcl_sel`` proof with its deferral covers

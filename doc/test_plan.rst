@@ -100,6 +100,13 @@ tc_phy_rr             7 k       RX_PHY_LAT of port 0 and TX_PHY_LAT of port 1 at
                                 within 4.02 ns (the stamp bound, plus 16 ns of lane offset
                                 times RR - 1) of the residence from stamp to stamp times
                                 RR
+tc_phy_rr_change      113 k     RX_PHY_LAT or TX_PHY_LAT at 0xFFFF while RR_EPS changes
+                                sign during residence (68 to 100 ppm, eight port pairs):
+                                the receive side with the write 600 to 1,390 cycles after
+                                the ingress SFD, the transmit side with the write 8 to 15
+                                cycles before the egress SFD, over one-step Syncs, the
+                                Follow_Up of two-step Syncs and the responder's Pdelay_Resp
+                                (R18)
 tc_msg_cross          34 k      Sync, two-step Sync with its Follow_Up, Delay_Req with its
                                 Delay_Resp, Pdelay_Req, Pdelay_Resp and
                                 Pdelay_Resp_Follow_Up over L2, VLAN, IPv4 and IPv6, each IP
@@ -224,6 +231,12 @@ gb_hold               38 k      A gate window of 3 us that a stored 1,518-byte f
 cbs_share             800 k     Shares of two shaped classes at saturation, the credit
                                 held while the gate is closed, and no shaped frame started
                                 on a negative credit (seeds 1 to 5)
+cbs_lower             83 k      A shaped class against a backlogged lower class on four
+                                ports (64 against 1,518-byte frames, equal frames of 64 to
+                                300 bytes, a gate list): the share, a replay of the credit
+                                from the frames at the pins that fails a lower frame sent
+                                while the shaped class had credit, gate windows and zero
+                                overruns (R19)
 qmaxsdu_trunc         8 k       Truncation at queueMaxSDU with an inverted FCS, TX_TRUNC and
                                 TX_BAD_FCS
 psf_filter            14 k      Gate closed, priority mismatch, red, oversize with a block
@@ -644,6 +657,15 @@ tod_pending      ToD set while a change is pending
 requests         Second change and admin writes while pending, bad offsets,
                  the swap interrupt
 cbs              Shaped share of 0.25 at saturation, credit held while closed
+cbs_short        Shaped class of 64-byte frames at 0.2693 over a backlogged
+                 lower class of 1,518-byte frames, share over 400 us and no
+                 shaped frame started on the bench's own negative credit (R19)
+cbs_equal        Frames of 64 to 300 bytes in both classes at 0.5239, share
+                 over 1 ms (R19)
+cbs_late         A shaped class whose credit reaches zero during a lower
+                 class's frame, after the request, wins the next boundary (R19)
+local_defer      Local frames of a class below a deferring shaped class are
+                 granted without waiting (R19)
 local            Local frames and queue frames of the PTP class together
 reset            Core reset in mid-traffic and a read in the first cycle after
 held             Write of the admin entry held in the entry register before a
@@ -1943,21 +1965,21 @@ Every array of this design       62, 17.56 mm2       87, 12.76 mm2
 
 Synthesis of the whole design at the slow corner (1.08 V, 125 C) with ``make
 synth`` took 335 s of process time and 4.5 GB on revision e8335fb, with four
-threads. Its estimate of the layout, with sized cells, wires and the clock
-tree, meets the core clock with 0.014 ns to spare (section 6.5, item 40) and
+threads. On revision 4e85f19 its estimate of the layout, with sized cells,
+wires and the clock tree, meets the core clock with 0.010 ns to spare (section 6.5, item 40) and
 every receive clock, whose crossings are bounded as below. The counter bank
 words of zt_csr are the one register array without a reset, and they are read
-only once their written flag is set. ``make gls`` ran ``tc_modes`` on that
-netlist from unknown state in 54,220 cycles and 64 s, with every control
-output known after reset.
+only once their written flag is set. ``make gls`` ran ``tc_modes`` on the
+netlist of revision 4e85f19 from unknown state in 54,220 cycles and 67 s,
+with every control output known after reset.
 
 The units are laid out alone with the settings of ``syn/config.mk`` and the
 constraints of ``syn/zt_unit.sdc``. The port delays of the constraints count
 from the clock pin of one register of the unit in layout, so that every port
 path starts with the unit's own clock tree at both corners, and from a virtual
 clock without latency in synthesis. Before that change the hold repair of
-zt_qm buffered 23,569 port paths at the fast corner. zt_tod, zt_mac, zt_corr
-and zt_qm were laid out under the new port delays, and the other rows under
+zt_qm buffered 23,569 port paths at the fast corner. zt_tod, zt_mac, zt_gcl,
+zt_corr and zt_qm were laid out under the new port delays, and the other rows under
 the earlier ones. The layout and proof times of the following table are wall times on a
 machine shared with other runs.
 
@@ -1967,14 +1989,14 @@ The following table gives the further figures of each layout of the README.
 Unit       Utilization  Routed nets  Router DRC  Layout time  Proof time  Port delays
 =========  ===========  ===========  ==========  ===========  ==========  ==========================
 zt_tod     52.7%        18,430       0           361 s        496 s       From a unit register
-zt_mac     52.7%        13,079       0           54 s         3 s         From a unit register
+zt_mac     51.3%        15,977       0           39 s         6 s         From a unit register
 zt_parse   59.5%        not read     0           345 s        69 s        From the clock source
 zt_fdb     45.1%        43,151       0           180 s        13 s        From the clock source
 zt_psf     46.5%        176,273      0           453 s        480 s       From the clock source
 zt_pdly    56.1%        219,393      0           1,119 s      550 s       From the clock source
 zt_csr     52.5%        201,538      0           1,555 s      240 s       From the clock source
-zt_gcl     46.4%        364,286      0           4,038 s      856 s       From the clock source
-zt_corr    50.8%        286,531      0           362 s        73 s        From a unit register
+zt_gcl     46.0%        361,611      0           856 s        252 s       From a unit register
+zt_corr    50.6%        296,511      0           353 s        46 s        From a unit register
 zt_qm      33.4%        526,211      0           953 s        4,442 s     From a unit register
 =========  ===========  ===========  ==========  ===========  ==========  ==========================
 
@@ -1997,10 +2019,10 @@ the reset and configuration levels that cross. The signoff script finds
 the crossing endpoints both from the netlist and by timing, and the layout
 check fails when a design with a receive clock has no endpoint under the
 bound, an endpoint outside it, negative slack against it or a bound above the
-receive period. ``make layout-unit UNIT=zt_mac`` on revision 5c37487 put 318
+receive period. ``make layout-unit UNIT=zt_mac`` on revision 857339c put 318
 crossing endpoints under the bound at both corners, with a worst slack of
-10.116 ns at the slow corner and 11.215 ns at the fast one, and the zt_mac row
-above comes from that run. Timed on the same layout, the Gray pointer bits
+9.740 ns at the slow corner and 11.067 ns at the fast one, and the zt_mac row
+above comes from that run. Timed on the layout of revision 5c37487, the Gray pointer bits
 arrived within 0.55 ns of their launching edge and the FIFO words within
 5.19 ns at the slow corner. ``make synth`` on revision e8335fb applied the
 top-level constraints without a warning and met every receive clock, and the
@@ -2041,6 +2063,16 @@ Verilator, 40 formal tasks passed with their covers and witnesses reached and
 the pool harness was listed as not run, and of the 71 mutant rows 67 were
 killed, M04 and M54 were proved equivalent, and M22 and M38 are waived with
 the reasons given in the table.
+
+A run on a clean clone of revision 4e85f19, with an empty HOME and held to six
+cores with ``taskset -c 0-5`` while synthesis, a layout and simulations ran on
+the other two, passed in 1,507 s of wall time and 108.8 CPU minutes: 74
+top-level tests, 41 formal tasks (the new ``gcl_sel.cover_defer`` among
+them, the pool harness again not run) and the same mutant results. Its steps
+took 484 s and 19.2 CPU minutes (coverage build), 913 s and 14.4 (checks),
+1,499 s and 14.4 (mutant rows, one job) and 817 s and 60.8 (tests). It was
+not repeated on two cores, and the CPU minutes include the contention of the
+other runs.
 
 ======================================  ===========  ==========  ===========================
 Step                                    CPU minutes  Wall         Run
@@ -2318,8 +2350,11 @@ README point to them by number.
     fewer than 9 cycles may never enter RR_ACC, and a change enters it up to 19
     cycles late. Section 5.3 of the interface specification applies a change
     during residence to the time after it, which a correction then misses by up
-    to 19 cycles of the change, 0.03 ns for a change of 100 ppm. This is
-    reasoned from the source and no test measures it.
+    to 19 cycles of the change, 0.03 ns for a change of 100 ppm. The PHY
+    terms take RR_EPS within 3 cycles of the SFD and at the commit, so after a
+    change the body of a residence follows RR_EPS up to 19 cycles later than
+    its two PHY terms. This is reasoned from the source and no test measures
+    it.
 
 24. ``random_init`` and ``dresp_pool_full`` failed under Verilator through the
     testbench (reset copies random before the first edge, and a forked loop that
@@ -2436,9 +2471,11 @@ README point to them by number.
     allowance and counter ranges of the test remain the tighter checks.
 
 40. The synthesis estimate of the whole design (``make synth``) meets the core
-    clock with 0.014 ns to spare on revision e8335fb, on the path from a
-    correction lane's slot select to the sum of its link delay and receive
-    PHY term (``calc_slot_r`` to ``u_calc/s4_link_r``). Synthesis gives two
+    clock with 0.010 ns to spare on revision 4e85f19, on the path from a
+    correction lane's slot select to its new correctionField (``calc_slot_r``
+    to ``u_field/new_corr_r``), whose logic the PHY term change did not
+    alter. On revision e8335fb it met with 0.014 ns, on the sum of the link
+    delay and receive PHY term that the change removed. Synthesis gives two
     index warnings (SV-276 in ``tools/logs``) for reads of ``finished`` and
     ``own_r`` in zt_qm_stage at slots past the six of the stage, which a head
     at or past slot 6 would make. The assertion ``a_head_range`` holds the
@@ -2475,6 +2512,60 @@ README point to them by number.
     out of a selected path only for cut paths, so the glitch freedom of the
     FIFO read multiplexer rests on its AND-OR form in the netlist, which was
     read on the worst path of zt_mac only.
+
+46. RX_PHY_LAT is scaled by the RR_EPS of the core cycle in which the SFD
+    reached the MAC pins, taken three cycles before the cycle in which the
+    stamp synchronizer sees it. The MAC unit test puts every SFD of its
+    moving RR_EPS runs in that cycle. A synchronizer sample that resolves a
+    cycle late in silicon would take the RR_EPS one cycle later.
+    ``tc_phy_rr_change`` keeps its writes at least 600 cycles from an ingress
+    SFD and out of the 7 cycles between a commit and its SFD, where the model
+    accepts either value for a one-step message but takes one for the
+    two-step table, so a write in those windows is checked only by the unit
+    tests.
+
+47. A shaped class that defers the classes below it (interface
+    specification, section 8.7) leaves the grant of the next frame to the
+    cycle after the last beat, so a lower frame chosen there can start later
+    than the minimum gap behind the frame before it. In the gate engine unit
+    test, whose lane model starts a frame 4 to 12 cycles after it sees the
+    grant, such a decision cost at most 3 cycles (48 ns), and the wire use of
+    64-byte shaped frames over 1,518-byte lower frames was 0.9964. The gap in
+    the whole switch depends on the egress lane and was not measured. A
+    deferred lower class whose gate closes before the boundary counts no
+    GB_HOLD. The credit replay of ``cbs_lower`` cannot see grants, so it
+    times a lower frame 1,056 ns before its first byte and misses a single
+    lower choice made with less credit than IDLE_SLOPE over that time (36 to
+    69 bytes in the test). The backlog of the shaped queue is read every
+    2 us, not proved cycle by cycle.
+
+48. The neighbor rate ratio of the peer delay initiator is measured on RC
+    stamps over a second or more and applied to a fresh round trip, so in
+    peer-to-peer mode with the servo moving the addend it lags the rate of
+    the RC. A change of 10 ppm moves the link delay by 0.1 ns for a round
+    trip of 20 us. This is reasoned from the source and not measured.
+
+49. The Verilator build of the suite depends on its file lists, not on the
+    RTL files or the model library, so a local run after an edit of either
+    can use the old binary. CI builds from a clean clone and is not
+    affected.
+
+50. zt_mac, zt_corr and zt_gcl were laid out once on the RTL of the PHY term
+    and selection changes (revisions 857339c, 2922293 and 56426e7), with
+    the settings of the earlier layouts. Each meets both corners and its
+    proof, but some figures fall below the earlier layouts of the README.
+    zt_mac's worst setup path at the slow corner (2.835 ns, against 3.289)
+    runs from the captured RR_ACC through the 48-bit subtraction of the
+    receive term, which synthesis built as a ripple carry. Its fast hold
+    (0.158 ns, against 0.196) and crossing slack (9.740 ns, against 10.116,
+    on the reset input into the receive reset synchronizer) moved with
+    placement. The worst setup paths of zt_corr (2.291 ns, from a lane's slot
+    select into its new correctionField, against 2.725) and zt_gcl (0.794
+    ns, inside the scheduler, against 1.060) and the fast hold of both (0.025
+    and 0.109 ns, against 0.066 and 0.127) lie on logic that the changes did
+    not alter. Two earlier zt_mac layouts, with the subtraction at the time
+    bus input, gave 3.299 and 3.260 ns. No further layout of these units was
+    run.
 
 43. Later work of the requirements (frame preemption, replication and
     elimination, several gPTP domains, 2.5 Gb/s ports, cyclic queuing and
