@@ -1476,9 +1476,10 @@ keeps a class open passes frames of 1,522 bytes at line rate.
 
 At each frame boundary (``sel_req``) the port grants the highest class that has
 a head frame, an open gate, a clear guard band and, when its shaper is enabled,
-a credit at or above zero. The gate engine adds no cycle: a grant follows the
-``sel_req`` by one cycle as in section 4.4, and two blocked cycles follow each
-grant. No grant is given while STATUS.BUSY is set.
+a credit at or above zero, unless a shaped class above it holds it back
+(section 8.7). Apart from that hold, the gate engine adds no cycle: a grant
+follows the ``sel_req`` by one cycle as in section 4.4, and two blocked cycles
+follow each grant. No grant is given while STATUS.BUSY is set.
 
 The port's local frame (``i_local_head``, from the peer-delay formatter) belongs
 to the port's PTP class (PTP_TC) and goes ahead of that class's queue. It obeys
