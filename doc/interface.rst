@@ -2210,9 +2210,14 @@ a = (addend - 16 ns) / 16 ns in units of 2^-41, is then removed as
 The first-order part follows a change of the addend in the next cycle, and the
 product within 400 cycles. EPS_MEAS holds the result, and
 ``o_eps`` is EPS_MEAS when tc_cfg_t.rr_auto and RR_VALID are set, and RR_EPS
-otherwise. A window longer than 2^27 cycles or a ratio with magnitude of 2^-10
-or more gives no result and starts a new window. A Sync whose Follow_Up has
-not arrived before the next Sync is left out.
+otherwise.
+
+The first Sync after reset or after a change of GM_PORT opens a window, and
+the Sync that closes a window opens the next, so estimates come at Syncs
+RR_WINDOW + 1, 2 × RR_WINDOW + 1 and so on. A ratio with magnitude of 2^-10 or
+more gives no result. A window still open 2^27 cycles after its first Sync
+gives no result either, and the next Sync opens a new window in its place. A
+Sync whose Follow_Up has not arrived before the next Sync is left out.
 
 The estimate's error is set by the ingress stamps, each within ±4 ns, so the
 error of e is within 8 ns / (RR_WINDOW × Sync interval). The correction budget
@@ -2479,6 +2484,9 @@ ADJUST write while the loop runs                 ADJ takes the written value unc
 ADJUST write while a loop update is computed,    The written value is kept, and the update sets
 or in the cycle of its result                    only the slew
 ``tod_set`` and a loop update in one cycle       The update is discarded (section 11.6)
+A paired Sync whose difference is complete in    The Sync is counted in SYNC_COUNT, and its offset
+the cycle of a ``tod_set`` pulse or of CTRL.EN   is discarded, so OFFSET and the loop keep their
+low                                              values
 CMD.REARM and a Sync beyond the limit            STOPPED stays set
 A paired Sync and the time-out in one cycle      The Sync is taken, no time-out
 A W1C clear and a new event of one IRQ bit       The bit stays set
