@@ -201,6 +201,13 @@ servo_lock_short      399 k     Servo lock at 8,192 cycles per Sync, E2E with a 
                                 link, every update held to the double-precision model
 servo_phase_resident  66 k      Servo slew while Syncs are resident
 servo_limits          514 k     Offset limit and rearm, Sync loss, ToD step while locked
+rr_windows            401 k     Rate-ratio windows Sync by Sync from reset, at RR_WINDOW 4
+                                and 0: the estimate count, RR_VALID, RR_REJECT, RR_UPDATE
+                                and EPS_MEAS against the stamp bound after every Sync, over
+                                one-step and two-step Syncs, Syncs without their Follow_Up,
+                                Syncs of the old GM_PORT and of another domain, three
+                                GM_PORT changes and windows at +1,500 and -1,500 ppm that
+                                give no estimate (section 6.5, item 51)
 ptp_trap              6 k       Announce, Signaling and Management over L2, VLAN, IPv4 and
                                 IPv6 with the forward, copy, trap and drop actions, host
                                 IN_PORT, REASON and ToD stamp
@@ -367,6 +374,7 @@ servo_limits          4,096 cycles a Sync, 14, 8 and 16 Syncs in   8,192 cycles 
 runt_after_dresp      12 rounds on each grandmaster port           48 rounds on each grandmaster port
 pdly_init             12 exchanges a port at 4,096 cycles          24 exchanges a port at 8,192 cycles
 rr_track              Window of 8 Syncs                            Window of 32 Syncs
+rr_windows            2,048 cycles a Sync                          8,192 cycles a Sync
 gcl_tod_set           5 list cycles after each set, traffic for    20 list cycles after each set, traffic for
                       40,000 cycles, the two flooded queues at     100,000 cycles, LIMIT 2,047, at least 200
                       LIMIT 256, at least 60 frames checked        frames checked
@@ -2566,6 +2574,19 @@ README point to them by number.
     not alter. Two earlier zt_mac layouts, with the subtraction at the time
     bus input, gave 3.299 and 3.260 ns. No further layout of these units was
     run.
+
+51. ``rr_windows`` does not run a window left open for 2^27 cycles. At about
+    60 wall seconds per million idle cycles in the simulator (measured over
+    4.2 million), 2^27 cycles would take about 2.2 hours. The interface
+    specification, section 10.7, does not say whether a change of GM_PORT
+    ends the open window with RR_REJECT, whether RR_VALID stays set after a
+    change of GM_PORT or a window without an estimate, or whether RR_UPDATE
+    counts a ratio of 2^-10 or more. The test reports these values but does
+    not check them. On the current design RR_REJECT stays clear at a change
+    of GM_PORT, RR_VALID stays set and RR_UPDATE does not count a rejected
+    ratio. Nor does the section say when a write of RR_WINDOW applies to an
+    open window, so the test changes GM_PORT after each write before the
+    next Sync.
 
 43. Later work of the requirements (frame preemption, replication and
     elimination, several gPTP domains, 2.5 Gb/s ports, cyclic queuing and

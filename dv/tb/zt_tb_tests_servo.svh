@@ -1087,6 +1087,342 @@
   endtask
 
   // ===========================================================================
+  // rr_windows
+  // ===========================================================================
+
+  localparam int  RW_SETTLE        = 1000;
+  localparam int  RW_STRAY_SLOT    = 1200;
+  localparam int  RW_DOMAIN        = 5;
+  localparam int  GCNT_RR_UPDATE   = 5;
+  localparam real RW_RATIO_LIMIT   = 1.0 / 1024.0;
+  localparam real RW_UNITS         = 2199023255552.0;
+
+  localparam int  RW_ONE_STEP      = 0;
+  localparam int  RW_TWO_STEP      = 1;
+  localparam int  RW_NO_FOLLOW_UP  = 2;
+
+  // Expected estimator state and the outcomes reached
+  class rw_tracker;
+    int      window = 128;
+    int      taken;
+    realtime last_ps;
+    realtime open_ps;
+    real     open_gm_ps;
+    longint  addend;
+    int      estimates;
+    int      eps;
+    int      updates;
+    bit      valid;
+    bit      valid_known = 1'b1;
+    bit      reject;
+    bit      reject_known = 1'b1;
+    real     err_max;
+    real     err_bound_min = 1.0e30;
+    int      opened;
+    int      estimated;
+    int      rejected;
+    int      left_out;
+    int      strays;
+    int      valid_open_seen;
+    int      reject_open_seen;
+    int      updates_at_reject;
+  endclass
+
+  task automatic rw_rx_edge(input int port);
+    wait (!rx_clk[port]);
+    wait (rx_clk[port]);
+  endtask
+
+  // A one-step Sync must carry its time before the PHY reads the frame. It is
+  // queued a quarter receive period after an edge of the idle line, so its
+  // SFD is the second lane of the sixth edge after that one.
+  task automatic rw_send(zt_tb_rate_gm gm, input int kind, output realtime sfd_ps, output real gm_ps);
+    zt_rx_frame f = new();
+    zt_ptp_msg  msg;
+    longint     fraction;
+
+    f.port = gm.port;
+    f.gap_beats = 0;
+    if (kind == RW_ONE_STEP) begin
+      realtime edge_ps, period_ps, predict_ps;
+      f.data = gm.frame("sync", gm.sequence_id);
+      f.lane = 0;
+      msg = ptp_parse(f.data);
+      while (rx_pending[gm.port] != 0)
+        @(posedge clk);
+      repeat (4) rw_rx_edge(gm.port);
+      edge_ps = $realtime;
+      rw_rx_edge(gm.port);
+      period_ps = $realtime - edge_ps;
+      predict_ps = $realtime + 6.0 * period_ps + LANE_PS - phy_rx_lat_ps[gm.port];
+      ptp_put_timestamp(f.data, msg.offset + BODY_OFFSET, gm.gm_time(predict_ps - gm.link_ps), fraction);
+      peer_put_correction(f.data, msg.offset, fraction);
+      ptp_refresh(f.data);
+      #(period_ps / 4.0);
+      phy_send_wait(f);
+      if (f.sfd_ps - predict_ps > 1.0 || predict_ps - f.sfd_ps > 1.0)
+        tb_error($sformatf("one-step Sync %0d on port %0d: SFD at %0.3f ps, its timestamp is for %0.3f ps",
+                           gm.sequence_id, gm.port, f.sfd_ps, predict_ps));
+    end else begin
+      f.data = gm.frame("sync_two_step", gm.sequence_id);
+      f.lane = $urandom_range(0, 1);
+      ptp_refresh(f.data);
+      phy_send_wait(f);
+      if (kind == RW_TWO_STEP) begin
+        zt_rx_frame follow = new();
+        follow.port = gm.port;
+        follow.data = gm.frame("follow_up", gm.sequence_id);
+        follow.gap_beats = 6;
+        msg = ptp_parse(follow.data);
+        ptp_put_timestamp(follow.data, msg.offset + BODY_OFFSET, gm.gm_time(f.sfd_ps - gm.link_ps), fraction);
+        peer_put_correction(follow.data, msg.offset, fraction);
+        ptp_refresh(follow.data);
+        phy_send_wait(follow);
+      end
+    end
+    sfd_ps = f.sfd_ps;
+    gm_ps = gm.gm_time(f.sfd_ps - gm.link_ps);
+    gm.sequence_id = (gm.sequence_id + 1) & 'hFFFF;
+  endtask
+
+  // Registers read back once the last record is taken and the arithmetic has
+  // answered both requests of an estimate
+  task automatic rw_check(rw_tracker t, input string what, input bit counted, input realtime sfd_ps,
+                          input real gm_ps);
+    int    status, eps, irq, updates;
+    string outcome = "none";
+    real   ratio, window_ns, limit, expect_eps, err;
+
+    // Expected outcome
+    if (counted && t.taken == 0) begin
+      outcome = "open";
+      t.taken = 1;
+      t.open_ps = sfd_ps;
+      t.open_gm_ps = gm_ps;
+      t.opened++;
+    end else if (counted) begin
+      t.taken++;
+    end
+    if (counted && t.taken == (t.window == 0 ? 1 : t.window) + 1) begin
+      window_ns = (sfd_ps - t.open_ps) / 1000.0;
+      ratio = (gm_ps - t.open_gm_ps) / (sfd_ps - t.open_ps) - 1.0;
+      limit = (8.0 / window_ns + 1.0e-11) * RW_UNITS;
+      expect_eps = rr_expect(ratio * 1.0e6, t.addend);
+      err = (ratio < 0.0 ? -ratio : ratio) - RW_RATIO_LIMIT;
+      if (err < limit / RW_UNITS && err > -limit / RW_UNITS)
+        tb_error($sformatf("%s: ratio %0.3e of the window is within the estimate's error of 2^-10", what, ratio));
+      outcome = (ratio < RW_RATIO_LIMIT && ratio > -RW_RATIO_LIMIT) ? "estimate" : "reject";
+      t.taken = 1;
+      t.open_ps = sfd_ps;
+      t.open_gm_ps = gm_ps;
+    end
+    if (!counted)
+      t.strays++;
+
+    tb_wait_cycles(RW_SETTLE);
+    apb_read(PD_RR_STATUS, status);
+    apb_read(PD_EPS_MEAS, eps);
+    apb_read(PD_IRQ_STATUS, irq);
+    apb_read(REG_GCOUNTER + 4 * GCNT_RR_UPDATE, updates);
+    $display("PROGRESS %s: %s, RR_STATUS 0x%08h, EPS_MEAS %0d, IRQ_STATUS 0x%0h, RR_UPDATE %0d", what, outcome, status,
+             eps, irq, updates);
+
+    // Count, EPS_MEAS and RR_UPDATE
+    if (outcome == "estimate") begin
+      t.estimates++;
+      t.estimated++;
+      err = real'(eps) - expect_eps;
+      $display("MEASURE rr_windows_estimate %0d eps %0d model %0.1f error %0.1f bound %0.1f", t.estimates, eps,
+               expect_eps, err, limit);
+      if (err < 0.0) err = -err;
+      if (err > t.err_max) t.err_max = err;
+      if (limit < t.err_bound_min) t.err_bound_min = limit;
+      if (err > limit)
+        tb_error($sformatf("%s: EPS_MEAS %0d, model %0.1f, bound %0.1f", what, eps, expect_eps, limit));
+      if (updates != t.updates + 1)
+        tb_error($sformatf("%s: RR_UPDATE rose by %0d at an estimate", what, updates - t.updates));
+      t.valid = 1'b1;
+      t.valid_known = 1'b1;
+    end else begin
+      if (eps != t.eps)
+        tb_error($sformatf("%s: EPS_MEAS moved from %0d to %0d without an estimate", what, t.eps, eps));
+      if (outcome == "reject") begin
+        t.rejected++;
+        t.reject = 1'b1;
+        t.valid_known = 1'b0;
+        t.updates_at_reject += updates - t.updates;
+      end else if (updates != t.updates)
+        tb_error($sformatf("%s: RR_UPDATE rose by %0d at a Sync that closes no window", what, updates - t.updates));
+    end
+    t.eps = eps;
+    t.updates = updates;
+    if (status[31:16] != 16'(t.estimates))
+      tb_error($sformatf("%s: RR_STATUS counts %0d estimates, %0d expected", what, status[31:16], t.estimates));
+
+    // RR_VALID
+    if (t.valid_known && status[0] != t.valid)
+      tb_error($sformatf("%s: RR_VALID %0d, %0d expected", what, status[0], t.valid));
+    else if (!t.valid_known)
+      t.valid_open_seen += status[0];
+
+    // RR_REJECT, cleared once seen
+    if (t.reject_known && irq[8] != t.reject)
+      tb_error($sformatf("%s: RR_REJECT %0d, %0d expected", what, irq[8], t.reject));
+    else if (!t.reject_known)
+      t.reject_open_seen += irq[8];
+    if (irq[8]) begin
+      apb_write(PD_IRQ_STATUS, 1 << 8);
+      apb_read(PD_IRQ_STATUS, irq);
+      if (irq[8])
+        tb_error($sformatf("%s: RR_REJECT still set after its W1C clear", what));
+    end
+    t.reject = 1'b0;
+    if (outcome == "open")
+      t.reject_known = 1'b1;
+  endtask
+
+  task automatic rw_sync(rw_tracker t, zt_tb_rate_gm gm, input string what, input int kind, input int interval,
+                         input bit counted = 1'b1);
+    realtime slot_ps = $realtime + interval * CYCLE_PS;
+    realtime sfd_ps;
+    real     gm_ps;
+    rw_send(gm, kind, sfd_ps, gm_ps);
+    t.last_ps = sfd_ps;
+    rw_check(t, what, counted && kind != RW_NO_FOLLOW_UP, sfd_ps, gm_ps);
+    if (kind == RW_NO_FOLLOW_UP)
+      t.left_out++;
+    while ($realtime < slot_ps)
+      @(posedge clk);
+  endtask
+
+  // Rate step at a Sync's departure, the grandmaster's time kept continuous
+  function automatic void rw_step(zt_tb_rate_gm gm, input realtime at_ps, input real ppm);
+    gm.offset_ps = gm.gm_time(at_ps);
+    gm.base_ps = at_ps;
+    gm.ppm = ppm;
+  endfunction
+
+  // New RR_WINDOW, then a new GM_PORT with no Sync in between, so that the
+  // first window on the new port is the first opened after the write
+  task automatic rw_restart(rw_tracker t, input int port, input int window);
+    int value;
+    apb_write(PD_RR_WINDOW, window);
+    apb_read(PD_RR_WINDOW, value);
+    if (value != window)
+      tb_error($sformatf("RR_WINDOW reads %0d after a write of %0d", value, window));
+    tb_gm_port(port, 1'b0);
+    t.window = window;
+    t.taken = 0;
+    t.valid_known = 1'b0;
+    t.reject_known = 1'b0;
+  endtask
+
+  task automatic test_rr_windows();
+    longint unsigned start = cycle;
+    bit           ci_span = $test$plusargs("SPAN=ci");
+    int           interval = ci_span ? 2048 : 8192;
+    rw_tracker    t = new();
+    zt_tb_rate_gm gm_a, gm_b, gm_c;
+    int           value;
+
+    tb_budget(ci_span ? 140000 : 500000);
+    ts_setup(0, 0.0);
+    sv_identity(0, 1'b0);
+    t.addend = longint'(16.0 * 4294967296.0 + 0.5);
+    apb_write(PD_CTRL, RW_DOMAIN << 8);
+
+    // Grandmasters: A on port 0, B on port 3 in RR_DOMAIN, C on port 3 in
+    // domain 0 with its own clock
+    gm_a = new(0, 0, "l2", 400.0, 5.0e12);
+    gm_b = new(3, 3, "l2", -300.0, 7.3e12);
+    gm_c = new(3, 3, "l2", 700.0, 2.1e12);
+    gm_a.domain = RW_DOMAIN;
+    gm_b.domain = RW_DOMAIN;
+    gm_c.clock_id = 64'h0200_5AFF_FE47_4DC3;
+
+    // Reset values
+    apb_read(PD_RR_WINDOW, value);
+    if (value != 'h80)
+      tb_error($sformatf("RR_WINDOW reads 0x%0h after reset, 0x80 expected", value));
+    apb_read(PD_RR_STATUS, value);
+    if (value != 0)
+      tb_error($sformatf("RR_STATUS reads 0x%08h after reset", value));
+    apb_read(PD_EPS_MEAS, t.eps);
+    if (t.eps != 0)
+      tb_error($sformatf("EPS_MEAS reads %0d after reset", t.eps));
+    apb_read(REG_GCOUNTER + 4 * GCNT_RR_UPDATE, t.updates);
+    apb_write(PD_RR_WINDOW, 4);
+    t.window = 4;
+
+    // Windows of 4 one-step Syncs from reset
+    for (int k = 1; k <= 14; k++)
+      rw_sync(t, gm_a, $sformatf("A Sync %0d", k), RW_ONE_STEP, interval);
+
+    // New GM_PORT two Syncs into a window. A Sync without its Follow_Up opens
+    // nothing, and one each leaves a window short and is in the place of its
+    // closing Sync. Syncs of the old port and of domain 0 come between.
+    rw_restart(t, 3, 4);
+    rw_sync(t, gm_b, "B Sync 1, no Follow_Up", RW_NO_FOLLOW_UP, interval);
+    rw_sync(t, gm_b, "B Sync 2", RW_TWO_STEP, interval);
+    rw_sync(t, gm_a, "B old port", RW_ONE_STEP, RW_STRAY_SLOT, 1'b0);
+    rw_sync(t, gm_b, "B Sync 3", RW_TWO_STEP, interval);
+    rw_sync(t, gm_c, "B domain 0", RW_TWO_STEP, RW_STRAY_SLOT, 1'b0);
+    rw_sync(t, gm_b, "B Sync 4, no Follow_Up", RW_NO_FOLLOW_UP, interval);
+    rw_sync(t, gm_b, "B Sync 5", RW_TWO_STEP, interval);
+    rw_sync(t, gm_b, "B Sync 6", RW_TWO_STEP, interval);
+    rw_sync(t, gm_b, "B Sync 7, no Follow_Up", RW_NO_FOLLOW_UP, interval);
+    rw_sync(t, gm_b, "B Sync 8", RW_TWO_STEP, interval);
+    rw_sync(t, gm_a, "B old port", RW_ONE_STEP, RW_STRAY_SLOT, 1'b0);
+    rw_sync(t, gm_b, "B Sync 9", RW_TWO_STEP, interval);
+    rw_sync(t, gm_c, "B domain 0", RW_ONE_STEP, RW_STRAY_SLOT, 1'b0);
+    rw_sync(t, gm_b, "B Sync 10", RW_ONE_STEP, interval);
+    rw_sync(t, gm_b, "B Sync 11", RW_ONE_STEP, interval);
+    rw_sync(t, gm_b, "B Sync 12", RW_ONE_STEP, interval);
+
+    // RR_WINDOW 0 is a window of one Sync
+    rw_restart(t, 0, 0);
+    for (int k = 1; k <= 5; k++)
+      rw_sync(t, gm_a, $sformatf("C Sync %0d", k), RW_ONE_STEP, interval);
+    rw_sync(t, gm_b, "C old port", RW_ONE_STEP, RW_STRAY_SLOT, 1'b0);
+
+    // Ratios of +1,500 and -1,500 ppm end two windows without an estimate,
+    // then two windows at +200 ppm
+    rw_restart(t, 3, 4);
+    gm_b.step_rate(1500.0);
+    for (int k = 1; k <= 17; k++) begin
+      rw_sync(t, gm_b, $sformatf("D Sync %0d", k), RW_ONE_STEP, interval);
+      if (k == 5)
+        rw_step(gm_b, t.last_ps, -1500.0);
+      if (k == 9)
+        rw_step(gm_b, t.last_ps, 200.0);
+    end
+
+    // Outcomes reached
+    $display("MEASURE rr_windows_estimates %0d", t.estimated);
+    $display("MEASURE rr_windows_rejected %0d", t.rejected);
+    $display("MEASURE rr_windows_left_out %0d", t.left_out);
+    $display("MEASURE rr_windows_ignored %0d", t.strays - t.left_out);
+    $display("MEASURE rr_windows_eps_err_max %0.1f units of 2^-41, smallest bound %0.1f", t.err_max,
+             t.err_bound_min);
+    $display("MEASURE rr_windows_rr_valid_set_where_open %0d", t.valid_open_seen);
+    $display("MEASURE rr_windows_rr_reject_at_port_change %0d", t.reject_open_seen);
+    $display("MEASURE rr_windows_rr_update_at_rejects %0d", t.updates_at_reject);
+    if (t.estimated != 3 + 2 + 4 + 2)
+      tb_error($sformatf("%0d estimates reached, 11 planned", t.estimated));
+    if (t.rejected != 2)
+      tb_error($sformatf("%0d windows beyond 2^-10 reached, 2 planned", t.rejected));
+    if (t.opened != 4)
+      tb_error($sformatf("%0d windows opened from no window, 4 planned", t.opened));
+    if (t.left_out != 3 || t.strays != 8)
+      tb_error($sformatf("%0d Syncs without a Follow_Up and %0d others left out, 3 and 5 planned", t.left_out,
+                         t.strays - t.left_out));
+
+    tb_drain(20000);
+    tb_check_counters();
+    ptp_cycles("rr_windows", start);
+  endtask
+
+  // ===========================================================================
   // Dispatch
   // ===========================================================================
 
@@ -1101,6 +1437,7 @@
       "servo_lock":           test_servo_lock();
       "servo_phase_resident": test_servo_phase_resident();
       "servo_limits":         test_servo_limits();
+      "rr_windows":           test_rr_windows();
       default:                found = 1'b0;
     endcase
   endtask
