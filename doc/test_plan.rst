@@ -201,6 +201,13 @@ servo_lock_short      399 k     Servo lock at 8,192 cycles per Sync, E2E with a 
                                 link, every update held to the double-precision model
 servo_phase_resident  66 k      Servo slew while Syncs are resident
 servo_limits          514 k     Offset limit and rearm, Sync loss, ToD step while locked
+servo_flush           822 k     CTRL.EN low and a ToD set placed at every cycle of one P2P
+                                Sync's path at an offset of 1 us, twice: the Sync counted
+                                at most once and never before a later trial's, OFFSET and
+                                ADJUST kept or updated as the outcome requires, SYNC_COUNT,
+                                OFFSET and ADJUST held and SLEW 0 after EN rises and across
+                                the guard window, a Sync inside the guard ignored and the
+                                first one after it used, every outcome reached
 ptp_trap              6 k       Announce, Signaling and Management over L2, VLAN, IPv4 and
                                 IPv6 with the forward, copy, trap and drop actions, host
                                 IN_PORT, REASON and ToD stamp
@@ -364,6 +371,9 @@ servo_lock_short      20 Syncs a case at 4,096 cycles a Sync,      24 Syncs a ca
                       lock by Sync 16                              lock by Sync 16
 servo_limits          4,096 cycles a Sync, 14, 8 and 16 Syncs in   8,192 cycles a Sync, 20, 12 and 20 Syncs in
                       its three runs                               its three runs
+servo_flush           Events at both ends of the path and at the   Events at every cycle from 8 (EN) or 16
+                      15 or 16 cycles around the count, twice      (set) cycles before the Sync to 8 cycles
+                                                                   after ADJUST shows it, twice
 runt_after_dresp      12 rounds on each grandmaster port           48 rounds on each grandmaster port
 pdly_init             12 exchanges a port at 4,096 cycles          24 exchanges a port at 8,192 cycles
 rr_track              Window of 8 Syncs                            Window of 32 Syncs

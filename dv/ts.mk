@@ -7,7 +7,7 @@ DV_C           += dv/model/zt_model_ts.c dv/model/zt_model_servo.c
 # Per-change tests, each stating its simulated length in the test plan
 DV_TS_TESTS    := ts_accuracy ts_flood_dresp ts_mode_switch ts_cut_key ts_mcast_miss ts_aging \
                   runt_after_dresp dresp_pool_full pdly_resp pdly_init rr_track p2p_sync \
-                  servo_lock_short servo_phase_resident servo_limits
+                  servo_lock_short servo_phase_resident servo_limits servo_flush
 
 
 # Release runs, with their own target

@@ -1087,6 +1087,500 @@
   endtask
 
   // ===========================================================================
+  // servo_flush
+  // ===========================================================================
+
+  // Gains far below those of a Sync interval, so that SLEW and ADJ stay clear
+  // of their clamps over hundreds of updates near 1 us: at 1 us p is 2.0e7
+  // and i is 8,000 units of 2^-32 ns per cycle
+  localparam int  SF_PORT        = 0;
+  localparam int  SF_KP          = 'h0050_0000;
+  localparam int  SF_KI          = 'h0000_0800;
+  localparam int  SF_CTRL        = (1 << 8) | (2 << 2) | (1 << 1) | 1;
+  localparam real SF_LINK_NS     = 350.0;
+  localparam real SF_OFFSET_NS   = 1000.0;
+  localparam real SF_GM_PPM      = 20.0;
+  localparam int  SF_LEAD        = 40;
+  localparam int  SF_GUARD       = 2048;
+  localparam int  SF_SETTLE      = 48;
+  localparam int  SF_EN_WAIT     = 300;
+  localparam int  SF_GUARD_SYNC  = 600;
+  localparam real SF_SLEW_BOUND  = 1.0 + real'(SF_KP) / 65536.0;
+  localparam real SF_ADJ_BOUND   = 2.0 * (1.0 + real'(SF_KI) / 65536.0);
+
+  localparam int  SF_NONE        = 0;
+  localparam int  SF_HELD        = 1;
+  localparam int  SF_OFFSET      = 2;
+  localparam int  SF_USED        = 3;
+
+  typedef struct {
+    int     count;
+    longint offset;
+    int     slew;
+    int     adj;
+  } sf_regs_t;
+
+  function automatic string sf_outcome_name(int outcome);
+    case (outcome)
+      SF_NONE:   return "not_counted";
+      SF_HELD:   return "counted_offset_discarded";
+      SF_OFFSET: return "offset_only";
+      default:   return "used";
+    endcase
+  endfunction
+
+  function automatic string sf_show(sf_regs_t r);
+    return $sformatf("SYNC_COUNT %0d OFFSET %0d SLEW %0d ADJUST %0d", r.count, r.offset, r.slew, r.adj);
+  endfunction
+
+  function automatic bit sf_near(int value, real model, real bound);
+    return real'(value) - model <= bound && model - real'(value) <= bound;
+  endfunction
+
+  task automatic sf_read(output sf_regs_t r);
+    apb_read(SV_SYNC_COUNT, r.count);
+    sv_read64(SV_OFFSET_LO, r.offset);
+    apb_read(SV_SLEW, r.slew);
+    apb_read(SV_ADJUST, r.adj);
+  endtask
+
+  // Clock offset at a Sync's ingress, drifting from a snapshot at the rates
+  // in force
+  function automatic real sf_theta(zt_tb_rate_gm gm, sf_regs_t state, realtime at_ps, real offset_ref,
+                                   realtime sfd_ps);
+    return offset_ref + (sfd_ps - at_ps) / CYCLE_PS *
+           ((real'(state.adj) + real'(state.slew)) / 4294967296.0 - 16.0e-6 * gm.ppm);
+  endfunction
+
+  // Trial timing
+  function automatic realtime sf_core_edge(realtime t_ps);
+    return CYCLE_PS / 2.0 + ($floor((t_ps - CYCLE_PS / 2.0) / CYCLE_PS) + 1.0) * CYCLE_PS;
+  endfunction
+
+  // The Sync is started from a receive edge of its port, so its first beat is
+  // sampled exactly SF_LEAD + 3 receive periods later. Cycle 0 of a trial is
+  // the first core edge after that sample.
+  task automatic sf_align(output realtime start_ps, output realtime period_ps, output realtime first_ps,
+                          output realtime ref_ps);
+    realtime edge_ps;
+    @(posedge rx_clk[SF_PORT]);
+    edge_ps = $realtime;
+    @(posedge rx_clk[SF_PORT]);
+    period_ps = $realtime - edge_ps;
+    edge_ps = $realtime;
+    start_ps = edge_ps + (SF_LEAD + 1.5) * period_ps;
+    first_ps = edge_ps + (SF_LEAD + 3) * period_ps;
+    ref_ps = sf_core_edge(first_ps);
+  endtask
+
+  // Two-step Sync and Follow_Up as zt_tb_rate_gm sends them, on lane 0 from a
+  // set start. The Follow_Up is given a start 6 beats after the Sync too,
+  // because the PHY driver may or may not idle one beat before it takes the
+  // next frame from its queue.
+  task automatic sf_send(zt_tb_rate_gm gm, input realtime start_ps, input realtime period_ps,
+                         output zt_rx_frame f, output zt_rx_frame follow);
+    bytes_t    fu = gm.frame("follow_up", gm.sequence_id);
+    zt_ptp_msg msg = ptp_parse(fu);
+    longint    fraction;
+    f = new();
+    f.port = gm.port;
+    f.data = gm.frame("sync_two_step", gm.sequence_id);
+    ptp_refresh(f.data);
+    f.gap_beats = 0;
+    f.lane = 0;
+    f.start_ps = start_ps;
+    phy_send_wait(f);
+    ptp_put_timestamp(fu, msg.offset + BODY_OFFSET, gm.gm_time(f.sfd_ps - gm.link_ps), fraction);
+    peer_put_correction(fu, msg.offset, fraction);
+    ptp_refresh(fu);
+    follow = new();
+    follow.port = gm.port;
+    follow.data = fu;
+    follow.gap_beats = 0;
+    follow.lane = 0;
+    follow.start_ps = $realtime + 6.5 * period_ps;
+    phy_send_wait(follow);
+    gm.sequence_id = (gm.sequence_id + 1) & 'hFFFF;
+  endtask
+
+  // Sync with the event at core edge x of its path: the write of CTRL with EN
+  // clear, or of TIME_CMD with SET, is issued at that edge. Returns once the
+  // path and the update it may give are over.
+  task automatic sf_event_sync(zt_tb_rate_gm gm, input bit tod_set, input int x, input int x_hi,
+                               output realtime event_ps, output zt_rx_frame f, output real margin);
+    realtime    start_ps, period_ps, first_ps, ref_ps;
+    zt_rx_frame follow;
+
+    sf_align(start_ps, period_ps, first_ps, ref_ps);
+    event_ps = ref_ps + x * CYCLE_PS;
+    margin = (ref_ps - first_ps) / 1000.0;
+    if (margin > CYCLE_PS / 2000.0)
+      margin = CYCLE_PS / 1000.0 - margin;
+    if (tod_set) begin
+      real    t_ns = gm.gm_time(event_ps + 6 * CYCLE_PS) / 1000.0 + SF_OFFSET_NS;
+      longint seconds = longint'($floor(t_ns / 1.0e9));
+      apb_write(PTP_REG_SET_SEC_HI, int'(seconds >> 32));
+      apb_write(PTP_REG_SET_SEC_LO, int'(seconds));
+      apb_write(PTP_REG_SET_NS, int'(t_ns - real'(seconds) * 1.0e9));
+    end
+    if (event_ps <= $realtime)
+      tb_error($sformatf("trial at cycle %0d: its event edge has already passed", x));
+
+    fork
+      sf_send(gm, start_ps, period_ps, f, follow);
+      begin
+        while ($realtime < event_ps)
+          @(posedge clk);
+        if (tod_set)
+          apb_write(PTP_REG_TIME_CMD, PTP_TIME_SET);
+        else
+          apb_write(SV_CTRL, SF_CTRL & ~1);
+      end
+    join
+
+    if (f.first_ps - first_ps > 100.0 || first_ps - f.first_ps > 100.0)
+      tb_error($sformatf("trial at cycle %0d: first beat sampled at %0.1f ps, placed at %0.1f ps", x, f.first_ps,
+                         first_ps));
+    while ($realtime < ref_ps + (x_hi + SF_SETTLE) * CYCLE_PS)
+      @(posedge clk);
+  endtask
+
+  // Outcome of a trial's Sync from the registers before it and after the
+  // event. A Sync not counted leaves OFFSET and the loop alone, a counted one
+  // either keeps them all or gives OFFSET the clock offset, with or without
+  // the loop update for that theta. SLEW is compared only for an undisturbed
+  // Sync. What it reads while EN is low is not fixed, and a set zeroes it.
+  task automatic sf_outcome(input string label, input sf_regs_t prior, input sf_regs_t after, input real theta_ns,
+                            input bit slew_kept, output int outcome);
+    real slew_model, adj_model, err;
+    int  locked, stopped, updates;
+
+    outcome = -1;
+    if (after.count - prior.count < 0 || after.count - prior.count > 1) begin
+      tb_error($sformatf("%s: SYNC_COUNT rose by %0d for one Sync", label, after.count - prior.count));
+      return;
+    end
+    if (after.count == prior.count || after.offset == prior.offset) begin
+      outcome = after.count == prior.count ? SF_NONE : SF_HELD;
+      if (after.offset != prior.offset || after.adj != prior.adj || (slew_kept && after.slew != prior.slew))
+        tb_error($sformatf("%s: %s, yet %s became %s", label,
+                           outcome == SF_NONE ? "Sync not counted" : "Sync counted with OFFSET kept",
+                           sf_show(prior), sf_show(after)));
+      return;
+    end
+
+    err = real'(after.offset) / 65536.0 - theta_ns;
+    if (err > SV_THETA_LIMIT_NS || err < -SV_THETA_LIMIT_NS)
+      tb_error($sformatf("%s: OFFSET %0.3f ns, clock offset %0.3f ns", label, real'(after.offset) / 65536.0,
+                         theta_ns));
+    zt_servo_model_adjust(real'(prior.adj));
+    void'(zt_servo_model_update(real'(after.offset), slew_model, adj_model, locked, stopped, updates));
+    if (sf_near(after.adj, adj_model, SF_ADJ_BOUND) && (!slew_kept || sf_near(after.slew, slew_model, SF_SLEW_BOUND)))
+      outcome = SF_USED;
+    else if (after.adj == prior.adj && (!slew_kept || after.slew == prior.slew))
+      outcome = SF_OFFSET;
+    else
+      tb_error($sformatf("%s: new OFFSET, %s, from %s, model SLEW %0.1f ADJ %0.1f", label, sf_show(after),
+                         sf_show(prior), slew_model, adj_model));
+  endtask
+
+  // One undisturbed Sync, its first beat no earlier than not_before_ps,
+  // counted once and used by the loop
+  task automatic sf_used_sync(zt_tb_rate_gm gm, input string label, input realtime not_before_ps, input int x_hi,
+                              inout sf_regs_t state);
+    realtime    at_ps, start_ps, period_ps, first_ps, ref_ps;
+    real        offset_ref;
+    zt_rx_frame f, follow;
+    sf_regs_t   after;
+    int         outcome;
+
+    while ($realtime < not_before_ps - (SF_LEAD + 3) * CYCLE_PS)
+      @(posedge clk);
+    sv_offset(gm, at_ps, offset_ref);
+    sf_align(start_ps, period_ps, first_ps, ref_ps);
+    if (first_ps < not_before_ps)
+      tb_error($sformatf("%s: Sync placed %0.1f ns early", label, (not_before_ps - first_ps) / 1000.0));
+    sf_send(gm, start_ps, period_ps, f, follow);
+    while ($realtime < ref_ps + (x_hi + SF_SETTLE) * CYCLE_PS)
+      @(posedge clk);
+    sf_read(after);
+    sf_outcome(label, state, after, sf_theta(gm, state, at_ps, offset_ref, f.sfd_ps), 1'b1, outcome);
+    if (outcome != SF_USED)
+      tb_error($sformatf("%s: Sync %s, counted and used expected", label, sf_outcome_name(outcome)));
+    if (after.slew == 0)
+      tb_error($sformatf("%s: SLEW 0 after a theta of %0.1f ns", label, real'(after.offset) / 65536.0));
+    state = after;
+  endtask
+
+  // Cycles from cycle 0 of an undisturbed Sync to the read calls that first
+  // show it in SYNC_COUNT, then in SLEW and then in ADJUST
+  task automatic sf_calibrate(zt_tb_rate_gm gm, inout sf_regs_t state, output int x_count, output int x_slew,
+                              output int x_adjust);
+    realtime    at_ps, start_ps, period_ps, first_ps, ref_ps;
+    real        offset_ref;
+    zt_rx_frame f, follow;
+    sf_regs_t   after;
+    int         outcome;
+
+    x_count = -1;
+    x_slew = -1;
+    x_adjust = -1;
+    sv_offset(gm, at_ps, offset_ref);
+    sf_align(start_ps, period_ps, first_ps, ref_ps);
+    fork
+      sf_send(gm, start_ps, period_ps, f, follow);
+      begin
+        int      value;
+        realtime call_ps;
+        while ($realtime < ref_ps)
+          @(posedge clk);
+        while (x_count < 0 && $realtime < ref_ps + 600 * CYCLE_PS) begin
+          call_ps = $realtime;
+          apb_read(SV_SYNC_COUNT, value);
+          if (value != state.count)
+            x_count = int'((call_ps - ref_ps) / CYCLE_PS);
+        end
+        while (x_slew < 0 && $realtime < ref_ps + 600 * CYCLE_PS) begin
+          call_ps = $realtime;
+          apb_read(SV_SLEW, value);
+          if (value != state.slew)
+            x_slew = int'((call_ps - ref_ps) / CYCLE_PS);
+        end
+        while (x_adjust < 0 && $realtime < ref_ps + 600 * CYCLE_PS) begin
+          call_ps = $realtime;
+          apb_read(SV_ADJUST, value);
+          if (value != state.adj)
+            x_adjust = int'((call_ps - ref_ps) / CYCLE_PS);
+        end
+      end
+    join
+    tb_wait_cycles(SF_SETTLE);
+    sf_read(after);
+    sf_outcome("calibration", state, after, sf_theta(gm, state, at_ps, offset_ref, f.sfd_ps), 1'b1, outcome);
+    if (outcome != SF_USED)
+      tb_error($sformatf("calibration: Sync %s, counted and used expected", sf_outcome_name(outcome)));
+    state = after;
+  endtask
+
+  // Sweep A trial: EN low at cycle x, then high again with no Sync. A loop
+  // update cut short by EN low is told apart from one completed by ADJUST.
+  task automatic sf_trial_en(zt_tb_rate_gm gm, input int x, input int x_hi, inout sf_regs_t state,
+                             output int outcome, output real margin);
+    string      label = $sformatf("EN low at cycle %0d", x);
+    realtime    at_ps, event_ps;
+    real        offset_ref;
+    zt_rx_frame f;
+    sf_regs_t   low, high;
+    int         status;
+
+    sv_offset(gm, at_ps, offset_ref);
+    sf_event_sync(gm, 1'b0, x, x_hi, event_ps, f, margin);
+    sf_read(low);
+    sf_outcome(label, state, low, sf_theta(gm, state, at_ps, offset_ref, f.sfd_ps), 1'b0, outcome);
+
+    apb_write(SV_CTRL, SF_CTRL);
+    tb_wait_cycles(SF_EN_WAIT);
+    sf_read(high);
+    apb_read(SV_STATUS, status);
+    if (high.count != low.count || high.offset != low.offset || high.adj != low.adj || high.slew != 0)
+      tb_error($sformatf("%s: after EN rose %s, while low %s, SLEW 0 expected", label, sf_show(high),
+                         sf_show(low)));
+    if ((status & (SV_LOCKED | SV_STOPPED | SV_TIMED_OUT | SV_DELAY_VALID)) != SV_DELAY_VALID)
+      tb_error($sformatf("%s: STATUS 0x%0h after EN rose, only DELAY_VALID expected", label, status));
+    state = high;
+  endtask
+
+  // Sweep B trial: ToD set at cycle x, optionally a Sync inside the guard
+  // window, then the first Sync after it
+  task automatic sf_trial_set(zt_tb_rate_gm gm, input int x, input int x_hi, input bit guard_sync,
+                              inout sf_regs_t state, output int outcome, output real margin, output bit guard_sent);
+    string      label = $sformatf("ToD set at cycle %0d", x);
+    realtime    at_ps, event_ps, start_ps, period_ps, first_ps, ref_ps;
+    real        offset_ref;
+    zt_rx_frame f, follow;
+    sf_regs_t   after, guard_end;
+
+    sv_offset(gm, at_ps, offset_ref);
+    sf_event_sync(gm, 1'b1, x, x_hi, event_ps, f, margin);
+    sf_read(after);
+    sf_outcome(label, state, after, sf_theta(gm, state, at_ps, offset_ref, f.sfd_ps), 1'b0, outcome);
+    if (after.slew != 0)
+      tb_error($sformatf("%s: SLEW %0d after the set, 0 expected", label, after.slew));
+
+    guard_sent = 1'b0;
+    if (guard_sync) begin
+      while ($realtime < event_ps + SF_GUARD_SYNC * CYCLE_PS)
+        @(posedge clk);
+      sf_align(start_ps, period_ps, first_ps, ref_ps);
+      sf_send(gm, start_ps, period_ps, f, follow);
+      if (follow.end_ps > event_ps + (SF_GUARD - 200) * CYCLE_PS)
+        tb_error($sformatf("%s: Sync for the guard window ended %0d cycles after the set", label,
+                           int'((follow.end_ps - event_ps) / CYCLE_PS)));
+      else
+        guard_sent = 1'b1;
+    end
+    while ($realtime < event_ps + (SF_GUARD - 80) * CYCLE_PS)
+      @(posedge clk);
+    sf_read(guard_end);
+    if (guard_end.count != after.count || guard_end.offset != after.offset || guard_end.adj != after.adj ||
+        guard_end.slew != 0)
+      tb_error($sformatf("%s: %s at the end of the guard window%s, %s after the set", label, sf_show(guard_end),
+                         guard_sent ? " with a Sync inside it" : "", sf_show(after)));
+
+    // The pulse comes within 8 cycles of the write, so the next Sync's first
+    // beat is held back 16 cycles past the guard from the write
+    sf_used_sync(gm, {label, ", first Sync after the guard"}, event_ps + (SF_GUARD + 16) * CYCLE_PS, x_hi,
+                 guard_end);
+    state = guard_end;
+  endtask
+
+  // Two passes over the cycles xs. Within a pass a Sync counted at one cycle
+  // must be counted at every later one.
+  task automatic sf_sweep(zt_tb_rate_gm gm, input bit tod_set, input int xs [$], input int x_hi,
+                          inout sf_regs_t state, output int first_counted);
+    string name = tod_set ? "servo_flush_set" : "servo_flush_en";
+    int    total [4] = '{0, 0, 0, 0};
+    int    guard_syncs = 0;
+    real   margin_min = CYCLE_PS;
+
+    first_counted = x_hi + 1;
+    for (int pass = 0; pass < 2; pass++) begin
+      int    n [4] = '{0, 0, 0, 0};
+      int    counted_from = x_hi + 1;
+      int    used_from = x_hi + 1;
+      string held = "";
+
+      foreach (xs[i]) begin
+        int  outcome;
+        real margin;
+        bit  guard_sent;
+        $display("PROGRESS %s pass %0d cycle %0d: trial at cycle %0d", name, pass, cycle, xs[i]);
+        if (tod_set)
+          sf_trial_set(gm, xs[i], x_hi, i % 2 == 1, state, outcome, margin, guard_sent);
+        else
+          sf_trial_en(gm, xs[i], x_hi, state, outcome, margin);
+        if (margin < margin_min)
+          margin_min = margin;
+        if (tod_set && guard_sent)
+          guard_syncs++;
+        if (outcome < 0)
+          continue;
+        n[outcome]++;
+        if (outcome == SF_NONE && counted_from <= xs[i])
+          tb_error($sformatf("%s pass %0d: Sync not counted at cycle %0d, counted at cycle %0d", name, pass, xs[i],
+                             counted_from));
+        if (outcome != SF_NONE && xs[i] < counted_from)
+          counted_from = xs[i];
+        if (outcome == SF_USED && xs[i] < used_from)
+          used_from = xs[i];
+        if (outcome == SF_HELD)
+          held = $sformatf("%s %0d", held, xs[i]);
+      end
+
+      $display("MEASURE %s_pass%0d_counted_from %0d used_from %0d offset_discarded_at%s", name, pass, counted_from,
+               used_from, held == "" ? " none" : held);
+      for (int k = 0; k < 4; k++) begin
+        $display("MEASURE %s_pass%0d_%s %0d", name, pass, sf_outcome_name(k), n[k]);
+        total[k] += n[k];
+      end
+      if (counted_from < first_counted)
+        first_counted = counted_from;
+    end
+
+    $display("MEASURE %s_trials %0d", name, 2 * xs.size());
+    $display("MEASURE %s_phase_margin_min_ns %0.3f", name, margin_min);
+    if (tod_set)
+      $display("MEASURE %s_guard_syncs %0d", name, guard_syncs);
+    if (total[SF_NONE] == 0)
+      tb_error($sformatf("%s: no trial reached a Sync left uncounted", name));
+    if (total[SF_HELD] == 0)
+      tb_error($sformatf("%s: no trial reached a Sync counted with its offset discarded", name));
+    if (total[SF_USED] == 0)
+      tb_error($sformatf("%s: no trial reached a Sync used before the event", name));
+    if (tod_set && guard_syncs == 0)
+      tb_error($sformatf("%s: no Sync sent inside a guard window", name));
+  endtask
+
+  // CTRL.EN low and ToD sets swept across one Sync's path, peer to peer with
+  // a clock offset of 1 us. The CI span sweeps only the cycles around the
+  // count, and both ends.
+  task automatic test_servo_flush();
+    longint unsigned start = cycle;
+    bit           ci_span = $test$plusargs("SPAN=ci");
+    zt_tb_rate_gm gm;
+    sf_regs_t     state;
+    int           x_count, x_slew, x_adjust, x_hi, counted_en, counted_set;
+    int           xs_en [$];
+    int           xs_set [$];
+
+    tb_budget(ci_span ? 250000 : 2000000);
+    ts_setup(MODE_P2P, 0.0);
+    sv_identity(SF_PORT, 1'b0);
+    gm = new(SF_PORT, 0, "l2", SF_GM_PPM, 3.0e12 + 5.0e6);
+    gm.link_ps = SF_LINK_NS * 1000.0;
+    apb_write(port_reg(SF_PORT, PR_LINK_DELAY), int'(SF_LINK_NS * 65536.0));
+
+    // Servo, peer to peer
+    apb_write(SV_KP, SF_KP);
+    apb_write(SV_KI, SF_KI);
+    apb_write(SV_SLEW_MAX, 'h7FFF_FFFF);
+    apb_write(SV_ADDEND_RANGE, 'h0200_0000);
+    apb_write(SV_LOCK_BOUND, 50);
+    apb_write(SV_LOCK_COUNT, 4);
+    apb_write(SV_OFFSET_LIMIT, 1000000);
+    apb_write(SV_SYNC_TIMEOUT, 0);
+    apb_write(SV_ADJUST, 0);
+    zt_servo_model_config(real'(SF_KP), real'(SF_KI), real'('h7FFF_FFFF), real'('h0200_0000), 50.0, 4, 1000000.0, 2);
+    zt_servo_model_enable();
+    sv_set_tod(gm, SF_OFFSET_NS);
+    apb_write(SV_CTRL, SF_CTRL);
+    tb_wait_cycles(100);
+    sf_read(state);
+
+    // Span of the path
+    sf_calibrate(gm, state, x_count, x_slew, x_adjust);
+    $display("MEASURE servo_flush_seen_cycles SYNC_COUNT %0d SLEW %0d ADJUST %0d", x_count, x_slew, x_adjust);
+    if (x_count < 0 || x_slew < 0 || x_adjust < 0) begin
+      tb_error("undisturbed Sync not seen in SYNC_COUNT, SLEW and ADJUST within 600 cycles");
+      return;
+    end
+    x_hi = (x_slew > x_adjust ? x_slew : x_adjust) + 8;
+
+    // Sweep A, CTRL.EN low
+    if (ci_span) begin
+      xs_en.push_back(-8);
+      for (int x = x_count - 10; x <= x_count + 4; x++)
+        xs_en.push_back(x);
+      xs_en.push_back(x_hi);
+    end else begin
+      for (int x = -8; x <= x_hi; x++)
+        xs_en.push_back(x);
+    end
+    sf_sweep(gm, 1'b0, xs_en, x_hi, state, counted_en);
+
+    // Sweep B, ToD set. The pulse lands up to 8 cycles after the write, so
+    // the window sits earlier than that of sweep A.
+    if (ci_span) begin
+      xs_set.push_back(-16);
+      for (int x = counted_en - 12; x <= counted_en + 3; x++)
+        xs_set.push_back(x);
+      xs_set.push_back(x_hi);
+    end else begin
+      for (int x = -16; x <= x_hi; x++)
+        xs_set.push_back(x);
+    end
+    sf_sweep(gm, 1'b1, xs_set, x_hi, state, counted_set);
+
+    // Loop running as before
+    for (int k = 0; k < 3; k++)
+      sf_used_sync(gm, $sformatf("Sync %0d after the sweeps", k), $realtime + 400 * CYCLE_PS, x_hi, state);
+
+    apb_write(SV_CTRL, 0);
+    tb_drain(20000);
+    ptp_cycles("servo_flush", start);
+  endtask
+
+  // ===========================================================================
   // Dispatch
   // ===========================================================================
 
@@ -1101,6 +1595,7 @@
       "servo_lock":           test_servo_lock();
       "servo_phase_resident": test_servo_phase_resident();
       "servo_limits":         test_servo_limits();
+      "servo_flush":          test_servo_flush();
       default:                found = 1'b0;
     endcase
   endtask
