@@ -208,6 +208,13 @@ rr_windows            401 k     Rate-ratio windows Sync by Sync from reset, at R
                                 Syncs of the old GM_PORT and of another domain, three
                                 GM_PORT changes and windows at +1,500 and -1,500 ppm that
                                 give no estimate (section 6.5, item 51)
+servo_flush           822 k     CTRL.EN low and a ToD set placed at every cycle of one P2P
+                                Sync's path at an offset of 1 us, twice: the Sync counted
+                                at most once and never before a later trial's, OFFSET and
+                                ADJUST kept or updated as the outcome requires, SYNC_COUNT,
+                                OFFSET and ADJUST held and SLEW 0 after EN rises and across
+                                the guard window, a Sync inside the guard ignored and the
+                                first one after it used, every outcome reached
 ptp_trap              6 k       Announce, Signaling and Management over L2, VLAN, IPv4 and
                                 IPv6 with the forward, copy, trap and drop actions, host
                                 IN_PORT, REASON and ToD stamp
@@ -371,6 +378,9 @@ servo_lock_short      20 Syncs a case at 4,096 cycles a Sync,      24 Syncs a ca
                       lock by Sync 16                              lock by Sync 16
 servo_limits          4,096 cycles a Sync, 14, 8 and 16 Syncs in   8,192 cycles a Sync, 20, 12 and 20 Syncs in
                       its three runs                               its three runs
+servo_flush           Events at both ends of the path and at the   Events at every cycle from 8 (EN) or 16
+                      15 or 16 cycles around the count, twice      (set) cycles before the Sync to 8 cycles
+                                                                   after ADJUST shows it, twice
 runt_after_dresp      12 rounds on each grandmaster port           48 rounds on each grandmaster port
 pdly_init             12 exchanges a port at 4,096 cycles          24 exchanges a port at 8,192 cycles
 rr_track              Window of 8 Syncs                            Window of 32 Syncs
