@@ -182,7 +182,7 @@ module zt_servo_pi
 
   a_done_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_kill)
-    i_start |-> ##(DIGITS + 3) done_r)
+    i_start && !i_kill |-> ##(DIGITS + 3) done_r)
   else $error("loop update took too long");
 `endif
 
