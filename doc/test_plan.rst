@@ -2064,9 +2064,12 @@ layout by 0.08 ns.
 Line and branch coverage comes from ``make coverage``, which ``make test``
 runs with the long tests at their CI span. The unit testbenches' coverage is
 not merged into it. The mutant table (``dv/mutants/mutants.tsv``, deliberate
-test faults applied to copies of the tree) holds 71 one-line faults over every
+test faults applied to copies of the tree) holds 73 one-line faults over every
 unit, and ``.ci/run`` runs every row. Each row runs the one case and seed of
 its unit testbench that kills it, or one top-level test for the time base.
+Rows M76 (the open condition of a rate-ratio window) and M77 (the kill of the
+second stage of the servo's difference pipeline) run ``rr_windows`` and
+``servo_flush`` at their CI span.
 Rows M01, M65 and M66 left the table because their lines are gone with
 the register bank and the writer's stage, and rows M71 to M75 were drawn
 from the changed files. Row M72 moved the wrap of the
@@ -2597,6 +2600,16 @@ README point to them by number.
     ratio. Nor does the section say when a write of RR_WINDOW applies to an
     open window, so the test changes GM_PORT after each write before the
     next Sync.
+
+52. ``servo_flush`` does not check four outcomes that the interface
+    specification, section 11, leaves open. These are what SLEW reads while
+    CTRL.EN is low, whether a loop update whose difference was complete
+    before CTRL.EN fell is still sent, whether Syncs are paired while
+    CTRL.EN is low, and whether a Sync whose pairing record has arrived but
+    whose difference is not complete counts in SYNC_COUNT. On the current
+    design SLEW reads 0, such an update is dropped (sweep A, cycles 85 to
+    105), no Sync is paired, and a Sync counts once its difference is
+    complete. The test accepts an update either made or dropped there.
 
 43. Later work of the requirements (frame preemption, replication and
     elimination, several gPTP domains, 2.5 Gb/s ports, cyclic queuing and
