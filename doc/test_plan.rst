@@ -2095,6 +2095,16 @@ took 484 s and 19.2 CPU minutes (coverage build), 913 s and 14.4 (checks),
 not repeated on two cores, and the CPU minutes include the contention of the
 other runs.
 
+A run on a clean clone of revision b655364, with an empty HOME and held to two
+cores with ``taskset -c 0,1`` while the other six were idle, passed in 6,216 s
+of wall time and 203.7 CPU minutes: 76 top-level tests, 41 formal tasks and 73
+mutant rows with 69 killed, M04 and M54 proved equivalent and M22 and M38
+waived. Its steps took 1,858 s and 32.2 CPU minutes (coverage build), 1,563 s
+and 25.6 (checks), 3,876 s and 118.6 (tests, after the build) and 6,207 s
+and 27.3 (mutant rows, one job at a lower priority). The tests ended 5,734 s
+after the start, so the run is over the 90 minutes allowed on two cores even
+without the mutant rows (section 6.5, item 53).
+
 ======================================  ===========  ==========  ===========================
 Step                                    CPU minutes  Wall         Run
 ======================================  ===========  ==========  ===========================
@@ -2610,6 +2620,14 @@ README point to them by number.
     design SLEW reads 0, such an update is dropped (sweep A, cycles 85 to
     105), no Sync is paired, and a Sync counts once its difference is
     complete. The test accepts an update either made or dropped there.
+
+53. ``.ci/run`` on two cores took 6,216 s (104 minutes) on revision b655364,
+    over the 90 minutes allowed there and under the 120 of the hard limit.
+    Every step took 1.7 to 2.0 times the CPU time of the six-core run of
+    revision 4e85f19, and ``rr_windows`` and ``servo_flush`` add about
+    216,000 cycles to the suite. No run of an earlier revision on two cores
+    of this machine was made to separate the machine from the suite's
+    growth, and no test was moved out of CI.
 
 43. Later work of the requirements (frame preemption, replication and
     elimination, several gPTP domains, 2.5 Gb/s ports, cyclic queuing and
