@@ -238,6 +238,8 @@ module zt_qm_adm
   desc_stat_t                  stat_wdata;
   logic                        stat_rd;
   logic       [    QIDX_W-1:0] stat_rd_q;
+  logic                        stat_rd_sent_r;
+  logic       [    QIDX_W-1:0] stat_rd_sent_q_r;
   logic                        stat_rd_pend_r;
   logic       [    QIDX_W-1:0] stat_rd_q_r;
   desc_stat_t                  stat_q;
@@ -308,15 +310,39 @@ module zt_qm_adm
     end
   end
 
+  // The RAM's inputs are registered, because hold repair at the macro pins
+  // adds more than a nanosecond to every path into them. Accesses keep their
+  // order, and the data of a read returns two cycles after its grant.
+  logic                        ram_en_r;
+  logic                        ram_we_r;
+  logic       [    CELL_W-1:0] ram_addr_r;
+  desc_stat_t                  ram_wdata_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ram_en_r    <= 1'b0;
+      ram_we_r    <= 1'b0;
+      ram_addr_r  <= '0;
+      ram_wdata_r <= '0;
+    end else begin
+      ram_en_r <= stat_we || stat_rd;
+      ram_we_r <= stat_we;
+      if (stat_we || stat_rd) begin
+        ram_addr_r  <= stat_we ? stat_waddr : head_of[stat_rd_q];
+        ram_wdata_r <= stat_wdata;
+      end
+    end
+  end
+
   zt_ram_sp #(
       .DEPTH(NUM_CELLS),
       .WIDTH(STAT_W)
   ) u_stat_ram (
       .i_clk  (i_clk),
-      .i_en   (stat_we || stat_rd),
-      .i_we   (stat_we),
-      .i_addr (stat_we ? stat_waddr : head_of[stat_rd_q]),
-      .i_wdata(stat_wdata),
+      .i_en   (ram_en_r),
+      .i_we   (ram_we_r),
+      .i_addr (ram_addr_r),
+      .i_wdata(ram_wdata_r),
       .i_wmask({STAT_W{1'b1}}),
       .o_rdata(stat_q)
   );
@@ -538,11 +564,15 @@ module zt_qm_adm
       nx_addr_r      <= '0;
       nx_wait_r      <= '0;
       nx_rtc_r       <= '0;
-      stat_rd_pend_r <= 1'b0;
-      stat_rd_q_r    <= '0;
+      stat_rd_sent_r   <= 1'b0;
+      stat_rd_sent_q_r <= '0;
+      stat_rd_pend_r   <= 1'b0;
+      stat_rd_q_r      <= '0;
     end else begin
-      stat_rd_pend_r <= stat_rd;
-      stat_rd_q_r <= stat_rd_q;
+      stat_rd_sent_r   <= stat_rd;
+      stat_rd_sent_q_r <= stat_rd_q;
+      stat_rd_pend_r   <= stat_rd_sent_r;
+      stat_rd_q_r      <= stat_rd_sent_q_r;
 
       // The class of an issued read is kept apart from nx_tc_r, so a pop of
       // another class in the read cycle cannot take the returning word.
