@@ -203,6 +203,12 @@ synth-unit:
 	@grep "\[FLOW-04[0-6]\]" $(SYNTH_UNIT_DIR)/synth.log
 	@echo "PASS synth-unit: $(SYNTH_UNIT_NETLIST)"
 
+# The databases of the steps before the final one take some 14 GB for the
+# buffer alone, so they are removed once the flow has finished. The sign-off
+# and the proof read only the final layout, its netlist and parasitics.
+LAYOUT_RESULTS     = results/ihp-sg13g2/$(UNIT)/base
+LAYOUT_STAGE_FILES := [1-5]_*.odb 6_1_fill.odb 6_1_fill.v 6_1_merged.gds route.guide
+
 # The flow takes the netlist as it is, and laypnr runs every step of OpenROAD.
 # The layout's results are cleared first, because the flow would otherwise
 # keep the stages of an older netlist.
@@ -213,6 +219,7 @@ layout-unit: synth-unit
 	$(UNIT_FLOW) finish > $(SYNTH_UNIT_DIR)/flow.log 2>&1 || \
 	  { tail -30 $(SYNTH_UNIT_DIR)/flow.log; echo "FAIL layout-unit $(UNIT)"; exit 1; }; \
 	echo "layout_s $$(( $$(date +%s) - start ))" > $(SYNTH_UNIT_DIR)/runtime.txt; cat $(SYNTH_UNIT_DIR)/runtime.txt
+	@rm -f $(addprefix $(SYNTH_UNIT_DIR)/$(LAYOUT_RESULTS)/,$(LAYOUT_STAGE_FILES))
 	@$(call LAYOUT_CHECK,$(SYNTH_UNIT_DIR),$(UNIT),layout-unit $(UNIT),$(UNIT_FLOW))
 
 # The same checks on a layout that is already there
@@ -322,18 +329,37 @@ eq-split:
 # Release layout
 # -----------------------------------------------------------------------------
 
-# Every unit of the design, each laid out and proved alone. zt_mac is laid
-# out once, for port 0, because its PORT parameter changes no logic.
-PNR_UNITS        ?= zt_tod zt_servo zt_fdb zt_mac zt_parse zt_psf zt_pdly zt_csr zt_gcl zt_corr zt_qm
+# Every unit of the design, each laid out and proved alone, and the netlist of
+# synth simulated from unknown state (gls). zt_mac is laid out once, for port
+# 0, because its PORT parameter changes no logic. PNR_JOBS units run at once,
+# the buffer first because it takes longest.
+PNR_UNITS        ?= zt_qm zt_gcl zt_corr zt_pdly zt_csr zt_psf zt_parse zt_servo zt_fdb zt_tod zt_mac
+PNR_JOBS         ?= 2
+PNR_DIR          := $(SYNTH_BUILD)/pnr
 
+.PHONY: $(addprefix pnr-,$(PNR_UNITS)) pnr-gls
 pnr:
+	@test -s $(SYNTH_NETLIST) || { echo "FAIL pnr: no netlist of the whole design, run make synth first"; exit 1; }
+	@rm -rf $(PNR_DIR)
+	@mkdir -p $(PNR_DIR)
+	@$(MAKE) --no-print-directory -k -j $(PNR_JOBS) pnr-gls $(addprefix pnr-,$(PNR_UNITS)) || true
 	@failed=""; \
-	for u in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory layout-unit UNIT=$$u && \
-	  $(MAKE) --no-print-directory eq-unit UNIT=$$u || failed="$$failed $$u"; \
-	done; \
+	for u in gls $(PNR_UNITS); do test -e $(PNR_DIR)/$$u.pass || failed="$$failed $$u"; done; \
 	test -z "$$failed" || { echo "FAIL pnr:$$failed"; exit 1; }; \
-	echo "PASS pnr: $(PNR_UNITS)"
+	echo "PASS pnr: gls $(PNR_UNITS)"
+
+# The stock flow is run one step at a time, so a unit's make takes neither
+# the job slots nor the keep-going of this one
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
+	@$(MAKE) --no-print-directory -j1 -S layout-unit UNIT=$* > $(PNR_DIR)/$*.log 2>&1 && \
+	  $(MAKE) --no-print-directory -j1 -S eq-unit UNIT=$* >> $(PNR_DIR)/$*.log 2>&1; rc=$$?; \
+	  grep -E "^(PASS|FAIL|NOTE)|^(slow|fast) |^negative|^missing|^unparsed" $(PNR_DIR)/$*.log | sed 's/^/$*: /'; \
+	  test $$rc -eq 0 && touch $(PNR_DIR)/$*.pass
+
+pnr-gls:
+	@$(MAKE) --no-print-directory -j1 -S gls > $(PNR_DIR)/gls.log 2>&1; rc=$$?; \
+	  grep -E "^(PASS|FAIL)" $(PNR_DIR)/gls.log | sed 's/^/gls: /'; \
+	  test $$rc -eq 0 && touch $(PNR_DIR)/gls.pass
 
 # -----------------------------------------------------------------------------
 # Whole design laid out from the netlist of synth
