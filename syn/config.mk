@@ -72,11 +72,15 @@ export PLACE_DENSITY       ?= 0.60
 # global routing, and detours of the router cost them up to 6.7 ns of setup
 # slack. Hold paths into the SRAM data pins lost 0.26 ns or more between
 # global and detailed routing, so hold is repaired to a margin of 0.4 ns.
+# Repaired to zero slack, its worst paths lost up to 1.3 ns between global
+# routing and sign-off, on wires of up to 7 mm, so setup is repaired to a
+# margin of 2.0 ns.
 ifeq ($(DESIGN_NAME),zt_qm)
 export CORE_UTILIZATION    = 30
 export PLACE_DENSITY       = 0.45
 export MACRO_PLACE_HALO    = 50 50
 export HOLD_SLACK_MARGIN   = 0.4
+export SETUP_SLACK_MARGIN  = 2.0
 endif
 
 # The grid of the platform, with straps for the SRAM supplies
