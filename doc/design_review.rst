@@ -228,9 +228,9 @@ under Verilator and the unit tests in the simulator.
      - ``make pnr`` passed without laying out zt_qm, the buffer, which is
        about 40% of the cell area.
      - High
-     - zt_qm is in ``PNR_UNITS``, so ``make pnr`` fails until its layout and
-       its proof pass on the shipped RTL.
-     - ``make pnr``, which fails on zt_qm (README, section 5)
+     - zt_qm is in ``PNR_UNITS``, and ``make pnr`` lays it out, signs it off
+       and proves it with the other units.
+     - ``make pnr``, which passes with zt_qm laid out (README, section 4.3)
    * - R18
      - A Sync from a port with RX_PHY_LAT 0xFFFF waited at a closed gate
        while RR_EPS was written from +71 ppm to -71 ppm, and got 9.3 ns less

@@ -1983,51 +1983,56 @@ Every array of this design       62, 17.56 mm2       87, 12.76 mm2
 
 Synthesis of the whole design at the slow corner (1.08 V, 125 C) with ``make
 synth`` took 335 s of process time and 4.5 GB on revision e8335fb, with four
-threads. On revision 4e85f19 its estimate of the layout, with sized cells,
-wires and the clock tree, meets the core clock with 0.010 ns to spare (section 6.5, item 40) and
-every receive clock, whose crossings are bounded as below. The counter bank
-words of zt_csr are the one register array without a reset, and they are read
-only once their written flag is set. ``make gls`` ran ``tc_modes`` on the
-netlist of revision 4e85f19 from unknown state in 54,220 cycles and 67 s,
-with every control output known after reset.
+threads. On revision 3868abb it took 488 s of wall time with three threads
+on a machine shared with other runs, and its estimate of the layout, with
+sized cells, wires and the clock tree, meets the core clock with 0.046 ns to
+spare (section 6.5, item 40) and every receive clock, whose crossings are
+bounded as below. The counter bank words of zt_csr are the one register array
+without a reset, and they are read only once their written flag is set.
+``make gls`` ran ``tc_modes`` on the netlist of revision 3868abb from unknown
+state in 54,220 cycles and 422 s of wall time, with every control output known
+after reset.
 
 The units are laid out alone with the settings of ``syn/config.mk`` and the
 constraints of ``syn/zt_unit.sdc``. The port delays of the constraints count
 from the clock pin of one register of the unit in layout, so that every port
 path starts with the unit's own clock tree at both corners, and from a virtual
 clock without latency in synthesis. Before that change the hold repair of
-zt_qm buffered 23,569 port paths at the fast corner. zt_tod, zt_mac, zt_gcl,
-zt_corr and zt_qm were laid out under the new port delays, and the other rows under
-the earlier ones. The layout and proof times of the following table are wall times on a
-machine shared with other runs.
+zt_qm buffered 23,569 port paths at the fast corner. Every row of the
+following table comes from one run of ``make synth`` and then ``make pnr`` on
+a clean checkout of revision 3868abb, with two units at a time and three
+threads each. Its layout and proof times are wall times on a machine shared
+with other runs. The run left 20 GB in ``build`` once the databases of the
+earlier layout steps were removed, and the layout of zt_qm takes 23 GB before
+that removal.
 
 The following table gives the further figures of each layout of the README.
 
-=========  ===========  ===========  ==========  ===========  ==========  ==========================
-Unit       Utilization  Routed nets  Router DRC  Layout time  Proof time  Port delays
-=========  ===========  ===========  ==========  ===========  ==========  ==========================
-zt_tod     52.7%        18,430       0           361 s        496 s       From a unit register
-zt_mac     51.3%        15,977       0           39 s         6 s         From a unit register
-zt_parse   59.5%        not read     0           345 s        69 s        From the clock source
-zt_fdb     45.1%        43,151       0           180 s        13 s        From the clock source
-zt_psf     46.5%        176,273      0           453 s        480 s       From the clock source
-zt_pdly    56.1%        219,393      0           1,119 s      550 s       From the clock source
-zt_csr     52.5%        201,538      0           1,555 s      240 s       From the clock source
-zt_gcl     46.0%        361,611      0           856 s        252 s       From a unit register
-zt_corr    50.6%        296,511      0           353 s        46 s        From a unit register
-zt_qm      33.4%        526,211      0           953 s        4,442 s     From a unit register
-=========  ===========  ===========  ==========  ===========  ==========  ==========================
+=========  ===========  ===========  ==========  ===========  ===========
+Unit       Utilization  Routed nets  Router DRC  Layout time  Proof time
+=========  ===========  ===========  ==========  ===========  ===========
+zt_tod     52.7%        18,430       0           61 s         150 s
+zt_servo   53.6%        41,175       0           85 s         27 s
+zt_mac     51.3%        15,977       0           68 s         8 s
+zt_parse   56.6%        126,814      0           185 s        28 s
+zt_fdb     43.6%        39,266       0           209 s        10 s
+zt_psf     45.4%        172,607      0           496 s        3,028 s
+zt_pdly    51.2%        202,897      0           346 s        72 s
+zt_csr     51.7%        201,745      0           331 s        64 s
+zt_gcl     46.0%        361,611      0           1,053 s      536 s
+zt_corr    50.6%        296,511      0           833 s        84 s
+zt_qm      33.5%        533,303      0           2,181 s      6,685 s
+=========  ===========  ===========  ==========  ===========  ===========
 
 zt_fdb keeps its pins off the edges that its macros line, because 146 pins
 of ``i_dec`` placed between its macros on the left edge left 327 router DRC
-violations on revision 986e502. The zt_qm row is the second full ``make layout-unit UNIT=zt_qm`` on the
-shipped buffer RTL, at 30% utilization. It misses setup at the slow corner by
-0.161 ns (0.164 ns in all) from ``u_adm/cnt_r`` into the statistics RAM,
-through two hold buffers of 0.61 and 0.66 ns. The first, at 35% utilization,
-had 1.06 ns of setup slack after global routing, and missed by 5.607 ns after
-detailed routing, on paths from the bank SRAMs into reader 5, whose wires the
-router led around congestion at the die edge. zt_tod, zt_mac and zt_pdly are laid out on RTL that has not changed
-since. The row of zt_servo comes from an earlier revision.
+violations on revision 986e502. zt_qm is laid out at 30% utilization, a
+placement density of 0.45 and macro halos of 50 um, with hold repaired to a
+margin of 0.4 ns and setup to a margin of 2.0 ns (``syn/config.mk``). The
+inputs of its frame status RAM are registered, because hold buffers at the
+macro pins had lengthened the path from a queue's count through the status
+read arbiter into the RAM address by 1.27 ns. The layouts of the buffer are
+listed in section 6.5, item 16.
 
 Every path between a receive clock and the core clock is bounded in both
 constraint files to one receive period (15.998 ns) of data delay without
@@ -2052,11 +2057,12 @@ or an input to an output or from an input to a register. A connection passes
 when the driver's delay and the 1.0 ns wire fit the 4.0 ns input delay that
 the load was laid out with, or the load's delay and the wire fit the driver's
 output delay, and a path that crosses a unit without a register is added up
-over the three units. Of 112 connections and 13 paths through a unit, one
-fails: zt_qm.o_qhead to zt_gcl.i_qhead, 3.08 ns after the driver's register
-through admission's head bypass and 4.51 ns to the load's register, which
-leaves 7.1 ns of the 15.7 ns usable but exceeds the input delay of zt_gcl's
-layout by 0.08 ns.
+over the three units. On the unit netlists of the ``make pnr`` run of
+revision 3868abb it checks 114 connections and 11 paths through a unit, and
+none fails. The closest is zt_qm.o_qhead to zt_gcl.i_qhead, 2.95 ns after the
+driver's register through admission's head bypass and 4.86 ns to the load's
+register, which with the 1.0 ns wire fits the input delay of zt_gcl's layout
+with 0.05 ns to spare (section 6.5, item 18).
 
 6.4 Coverage, mutants and CI runs
 ---------------------------------
@@ -2104,6 +2110,15 @@ and 25.6 (checks), 3,876 s and 118.6 (tests, after the build) and 6,207 s
 and 27.3 (mutant rows, one job at a lower priority). The tests ended 5,734 s
 after the start, so the run is over the 90 minutes allowed on two cores even
 without the mutant rows (section 6.5, item 53).
+
+A run on a clean clone of revision ab0d162, whose RTL is that of revision
+3868abb, with an empty HOME and held to cores 6 and 7 with ``taskset -c 6,7``
+while layouts and proofs ran on all eight cores, passed in 5,111 s of wall
+time and 163.0 CPU minutes, with the same counts of tests, formal tasks and
+mutant results. Its steps took 1,673 s and 28.5 CPU minutes (coverage build),
+1,420 s and 22.7 (checks), 3,036 s and 91.4 (tests) and 5,104 s and 20.3
+(mutant rows). The layouts took time on its two cores, so these are no
+two-core figures.
 
 ======================================  ===========  ==========  ===========================
 Step                                    CPU minutes  Wall         Run
@@ -2289,16 +2304,15 @@ README point to them by number.
 
 15. The netlist from unknown state is simulated for ``tc_modes`` only.
 
-16. zt_qm is in ``PNR_UNITS``, and ``make pnr`` fails on it. Its port delays
-    refer to the clock pin of one register of the unit in layout, which keeps
-    port paths out of the hold repair. On the shipped RTL, at a placement
-    density of 0.45, macro halos of 50 um and a hold margin of 0.4 ns, a full
-    ``make layout-unit UNIT=zt_qm`` at 35% utilization missed setup at the
-    slow corner by 5.607 ns after detailed routing, and one at 30% by
-    0.161 ns on a path that hold repair had lengthened by 1.27 ns (section
-    6.3). These are the two attempts, and the miss stands. The last layout
-    that signed off is of revision a1eced0, on the buffer RTL before the bank
-    request change.
+16. zt_qm meets setup at the slow corner with 1.642 ns to spare only because
+    its setup is repaired to a margin of 2.0 ns. The final status record of
+    each writer (``u_end.fin_r``) reaches the head state of all 65 queues
+    (``u_adm/hlen_r``, ``hst_r``) in the cycle after it is registered, across
+    a core about 7 mm wide, and on the RTL of revision 3868abb a layout
+    repaired to zero slack missed on that path by 0.104 ns, 9.9 ns of it in
+    the buffers of the record's wires. With a margin of 1.0 ns the layout met
+    with 0.604 ns. The path was not shortened in the RTL, because a register
+    on the record would make the length of a head known a cycle later.
 
 17. The whole design has not been laid out. One run of ``make layout-top`` on
     the netlist of ``make synth`` for revision 447c525 (1,312,931 cells and 89
@@ -2309,7 +2323,9 @@ README point to them by number.
     other runs shared, had fallen to about 1 GB. No stop of the run's own fired,
     so the kernel's out-of-memory kill is the likely cause. It was not started
     again, because the later steps need more memory still. Timing between units
-    is therefore checked only by ``make boundary``, without wires.
+    is therefore checked only by ``make boundary``, without wires, and the
+    glue of zt_top (the OR gates of the event vectors and the reset
+    synchronizers) is synthesized by ``make synth`` and in no layout.
 
 18. The decision ready from zt_fdb to the parser lanes was registered on neither
     side and was timed by stated shares that left 0.7 ns of the period. The
@@ -2318,11 +2334,12 @@ README point to them by number.
     units is timed by stated shares. ``make boundary`` now also follows paths
     that cross a unit without a register into a third unit. On the netlists of
     the earlier RTL it fails the path from parse.o_dec through zt_fdb to
-    parse.i_dec_ready (8.46 ns with wires), which the new RTL does not have. It
-    checks 112 connections and 13 paths through a unit and fails one:
-    zt_qm.o_qhead to zt_gcl.i_qhead, whose driver takes 3.08 ns after its
-    register through admission's head bypass, which with the 1.0 ns wire passes
-    the 4.0 ns input delay that zt_gcl was laid out with. The check has no
+    parse.i_dec_ready (8.46 ns with wires), which the new RTL does not have.
+    zt_qm.o_qhead to zt_gcl.i_qhead passes with 0.05 ns to spare, because its
+    driver takes 2.95 ns after its register through admission's head bypass
+    against the 3.0 ns that the 1.0 ns wire leaves of zt_gcl's 4.0 ns input
+    delay. The bypass is unchanged since it missed by 0.08 ns at 3.08 ns, and
+    only the netlist of the buffer around it changed. The check has no
     wires, and it leaves out the glue gates of zt_top.
 
 19. Synthesis trades spare time for area, so the margins of ``make synth`` and
@@ -2502,11 +2519,10 @@ README point to them by number.
     allowance and counter ranges of the test remain the tighter checks.
 
 40. The synthesis estimate of the whole design (``make synth``) meets the core
-    clock with 0.010 ns to spare on revision 4e85f19, on the path from a
-    correction lane's slot select to its new correctionField (``calc_slot_r``
-    to ``u_field/new_corr_r``), whose logic the PHY term change did not
-    alter. On revision e8335fb it met with 0.014 ns, on the sum of the link
-    delay and receive PHY term that the change removed. Synthesis gives two
+    clock with 0.046 ns to spare on revision 3868abb, on the path from the
+    cycle end of a port's schedule to its slot table
+    (``u_sched/cycle_end_r`` to ``u_sched/slot_r``) in zt_gcl. On revision
+    4e85f19 it met with 0.010 ns inside zt_corr. Synthesis gives two
     index warnings (SV-276 in ``tools/logs``) for reads of ``finished`` and
     ``own_r`` in zt_qm_stage at slots past the six of the stage, which a head
     at or past slot 6 would make. The assertion ``a_head_range`` holds the

@@ -73,7 +73,7 @@ export PLACE_DENSITY       ?= 0.60
 # slack. Hold paths into the SRAM data pins lost 0.26 ns or more between
 # global and detailed routing, so hold is repaired to a margin of 0.4 ns.
 # Repaired to zero slack, its worst paths lost up to 1.3 ns between global
-# routing and sign-off, on wires of up to 7 mm, so setup is repaired to a
+# routing and sign-off across a core about 7 mm wide, so setup is repaired to a
 # margin of 2.0 ns.
 ifeq ($(DESIGN_NAME),zt_qm)
 export CORE_UTILIZATION    = 30
